@@ -1,0 +1,584 @@
+Covellite-TMR interface specification
+=====================================
+
+Covellite-TMR sits between three lockstepped 64-bit core lanes and the payload processor's
+interconnect. Every request the lanes issue is voted before it leaves on one AXI4 manager port,
+and every response and interrupt is handed back to the three lanes at the same lane-relative
+cycle. This note specifies what is seen at the ports and registers. It is written so that a
+testbench and a reference model can be built from it alone.
+
+The block runs on one clock, ``clk``, at 450 MHz. Every rule below counts cycles of ``clk``.
+A signal is "high in cycle c" when it is high at the rising edge that ends cycle c, and a
+handshake happens in cycle c when VALID and READY are both high in cycle c.
+
+Lane time
+---------
+
+The lanes run deliberately staggered. Lane i has an active offset O_i of 0 to 3 cycles, and the
+skew S is the largest offset among the lanes in the vote mask. Lane-relative cycle t of lane i is
+absolute cycle t + O_i. Internally, the subsystem produces everything it sends to the lanes at a
+common cycle c, and lane i sees it at lane-relative cycle c. Everything a lane sends is
+re-aligned inside the subsystem, so the three copies of lane-relative cycle t meet at common
+cycle t + S.
+
+With distinct offsets a transient shared by the lanes lands on a different lane-relative cycle in
+each lane, so it corrupts at most one copy of any beat. Equal offsets are legal and give no time
+diversity.
+
+The active offsets and S are loaded from the ``LANE_OFFSET`` register at every restart, that is
+at the cycle the lanes leave halt, when every queue is empty. During reset and until the first
+restart they hold the register's reset values (0, 1 and 2, so S = 2). Writing ``LANE_OFFSET``
+while the lanes run changes nothing until the next restart.
+
+Ports
+-----
+
+All lane ports are packed arrays indexed by lane (``[LANES-1:0]``, LANES = 3). Outputs toward
+lane i are valid at lane i's lane-relative cycles.
+
+.. list-table:: Clock and reset
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - the only clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - power-on reset, active low, asynchronous at the pin, synchronized inside
+   * - ``sup_reset_req_i``
+     - in
+     - 1
+     - external supervisor's reset request, asynchronous, synchronized and filtered
+   * - ``sup_fault_o``
+     - out
+     - 2
+     - two-rail fault indication: 01 healthy, 10 full-reset request; 00 and 11 never occur
+
+.. list-table:: Lane AXI4 subordinate ports, one per lane
+   :header-rows: 1
+
+   * - ports
+     - dir
+     - width
+     - description
+   * - ``lane_aw{valid,id,addr,len,size,burst,lock,cache,prot,qos}_i``
+     - in
+     - 1, 4, 48, 8, 3, 2, 1, 4, 3, 4
+     - write address
+   * - ``lane_awready_o``
+     - out
+     - 1
+     - common AW grant through the lane's outbound delay
+   * - ``lane_w{valid,data,strb,last}_i``
+     - in
+     - 1, 128, 16, 1
+     - write data
+   * - ``lane_wready_o``
+     - out
+     - 1
+     - common W grant through the lane's outbound delay
+   * - ``lane_b{valid,id,resp}_o``, ``lane_bready_i``
+     - out, in
+     - 1, 4, 2, 1
+     - write response
+   * - ``lane_ar{valid,id,addr,len,size,burst,lock,cache,prot,qos}_i``
+     - in
+     - as AW
+     - read address
+   * - ``lane_arready_o``
+     - out
+     - 1
+     - common AR grant through the lane's outbound delay
+   * - ``lane_r{valid,id,data,resp,last}_o``, ``lane_rready_i``
+     - out, in
+     - 1, 4, 128, 2, 1, 1
+     - read data
+
+.. list-table:: Lane heartbeat, state port and control, one per lane
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``lane_heartbeat_i``
+     - in
+     - 32
+     - retired-instruction count, sampled every cycle
+   * - ``lane_state_req_valid_o``
+     - out
+     - 1
+     - one state-port request in this cycle
+   * - ``lane_state_req_op_o``
+     - out
+     - 2
+     - 0 READ, 1 WRITE, 2 FLUSH
+   * - ``lane_state_req_index_o``
+     - out
+     - 9
+     - state word index, 512 words of 64 bits (4 KiB)
+   * - ``lane_state_req_wdata_o``
+     - out
+     - 64
+     - data for WRITE
+   * - ``lane_state_rsp_valid_i``
+     - in
+     - 1
+     - one response, in request order
+   * - ``lane_state_rsp_rdata_i``
+     - in
+     - 64
+     - data for READ, ignored for WRITE and FLUSH
+   * - ``lane_halted_i``
+     - in
+     - 1
+     - the lane is halted at an instruction boundary with nothing outstanding
+   * - ``lane_irq_o``
+     - out
+     - 16
+     - one-cycle interrupt pulses; lines 0 to 14 follow ``sys_irq_i``, line 15 is the error event
+   * - ``lane_halt_o``
+     - out
+     - 1
+     - halt request
+   * - ``lane_reset_o``
+     - out
+     - 1
+     - lane reset, active high
+
+.. list-table:: Voted egress AXI4 manager port
+   :header-rows: 1
+
+   * - ports
+     - dir
+     - width
+     - description
+   * - ``m_aw{valid,id,addr,len,size,burst,lock,cache,prot,qos}_o``, ``m_awready_i``
+     - out, in
+     - 1, 5, 48, 8, 3, 2, 1, 4, 3, 4, 1
+     - write address
+   * - ``m_w{valid,data,strb,last}_o``, ``m_wready_i``
+     - out, in
+     - 1, 128, 16, 1, 1
+     - write data
+   * - ``m_b{valid,id,resp}_i``, ``m_bready_o``
+     - in, out
+     - 1, 5, 2, 1
+     - write response
+   * - ``m_ar{valid,id,addr,len,size,burst,lock,cache,prot,qos}_o``, ``m_arready_i``
+     - out, in
+     - as AW
+     - read address
+   * - ``m_r{valid,id,data,resp,last}_i``, ``m_rready_o``
+     - in, out
+     - 1, 5, 128, 2, 1, 1
+     - read data
+
+The egress ID is the lane ID with a fifth bit set to 0. The fifth bit is reserved for writes
+released from the DMR hold buffer, which is not built yet.
+
+.. list-table:: APB4, interrupts
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - byte address, bits 1:0 ignored
+   * - ``pwdata_i``, ``pstrb_i``, ``pprot_i``
+     - in
+     - 32, 4, 3
+     - write data, byte strobes, protection (ignored)
+   * - ``pready_o``, ``prdata_o``, ``pslverr_o``
+     - out
+     - 1, 32, 1
+     - completion
+   * - ``sys_irq_i``
+     - in
+     - 15
+     - system interrupt lines, asynchronous, delivered to the lanes as edges
+   * - ``irq_error_o``
+     - out
+     - 1
+     - error-event interrupt, level: any bit set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``
+
+What a lane must do
+-------------------
+
+We build the lane cores as identical deterministic machines, so the rules below hold in every
+lane at the same lane-relative cycle.
+
+- A lane holds ``lane_rready_i`` and ``lane_bready_i`` high while it has requests outstanding.
+  If either is low in the lane-relative cycle in which a beat is presented to it, the beat is
+  still taken as delivered and a ``LANE_RSP_LOW`` event names the lane.
+- A lane issues at most 16 reads and 16 writes outstanding, and keeps AXI4 rules: VALID and
+  payload stay stable until READY, bursts do not cross 4 KiB, WRAP bursts have 2, 4, 8 or 16
+  beats. W beats may be presented before their AW.
+- On ``lane_halt_o`` the lane stops at an instruction boundary, waits for every outstanding
+  response, and then raises ``lane_halted_i``. While halted it issues nothing on AXI and answers
+  state-port requests. It resumes in the lane-relative cycle in which it sees ``lane_halt_o``
+  low, and drops ``lane_halted_i`` then.
+- State-port requests arrive only while the lane is halted, at most one a cycle. The lane answers
+  each in order with one ``lane_state_rsp_valid_i`` pulse, at most 8 requests in flight. READ
+  returns the word, WRITE stores it, and FLUSH writes back every dirty L1 line through its AXI
+  port and then invalidates the whole L1. A FLUSH is answered after its last B has returned.
+  During FLUSH the lane's AXI port works although the lane is halted.
+- On ``lane_reset_o`` the lane resets its architectural state and its L1, and it leaves reset
+  halted when ``lane_halt_o`` is high.
+
+Request path
+------------
+
+Grants and READY
+~~~~~~~~~~~~~~~~
+
+Each of AW, W and AR has a common grant G(c), made at common cycle c. Lane i's READY in
+lane-relative cycle c equals G(c), so the three lanes see the same READY at the same
+lane-relative cycle. A grant is made only while the lanes are running, the voter is not in HOLD,
+and the channel's queues can take every beat already granted. With no backpressure from the
+destinations the AW and AR grants stay high, and one beat per cycle is taken on each channel.
+
+A W grant is made only for a burst whose AW has been voted. The AW taken at lane-relative t
+allows W grants from common cycle t + S + 2 on. Lanes may present W before AW, and the W beats
+then wait at the lane port.
+
+Voting
+~~~~~~
+
+Each lane queues only the beats it hands over, with check bits over W data computed in the lane.
+The handshake itself is re-aligned, so at common cycle t + S + 1 the voter knows which lanes
+handed over a beat at lane-relative t. The beat is voted then, unless an older beat of the same
+channel still waits. Each lane's copy counts as its vote, and a lane with no beat for that cycle
+votes "no beat".
+
+- Every lane in the vote mask agrees: the beat is released.
+- Two of three agree (TMR): the majority is released, or nothing when the majority is "no beat".
+  The odd lane is reported with an ``ODD_LANE`` event (lane, channel, address). For W the address
+  is the start address of the burst.
+- No two agree: nothing is released, and the voter enters HOLD with a ``NO_MAJORITY`` event.
+- DMR (two lanes in the vote mask): the two must agree, otherwise HOLD with a ``DMR_MISMATCH``
+  event.
+
+Two copies agree when both have no beat, or both have a beat with every payload bit equal.
+The compared payload is AW or AR with all fields, or W data, check bits, strobes and last.
+
+In HOLD every grant is low and nothing new is voted. A burst whose AW has been released is
+finished with W beats of null strobes (``WSTRB`` zero, data zero) and the right ``WLAST``, so
+neither destination sees a broken burst or a written byte. HOLD ends only with a reset, and it
+raises the full-reset request (``sup_fault_o`` = 10) because rollback is not built yet.
+
+Egress timing
+~~~~~~~~~~~~~
+
+Let a device-bound beat be handed over by the lanes at lane-relative t. On the egress port it is
+first presented in cycle
+
+  P = max(t + S + 3, A + 1)
+
+where A is the cycle in which the previous device-bound beat of the same channel was accepted
+(VALID and READY high). On an idle channel the latency is therefore exactly S + 3. A beat behind a
+stalled beat is presented in the cycle after that beat is accepted. The rule holds while none of
+the following applies, and a device-bound beat waits for nothing else:
+
+- HOLD, or the drain that follows a supervisor reset;
+- an SRAM-bound beat ahead of it on the same channel finds its SRAM queue full. The SRAM queues
+  take one beat per cycle and hold 16 AR, 16 AW and 16 W beats.
+
+SRAM-bound beats and per-ID ordering never delay a device-bound beat.
+
+Routing
+~~~~~~~
+
+An address in ``[SRAM_BASE, SRAM_BASE + SRAM size)`` goes to the shared SRAM, and every other
+address goes to the egress port. The SRAM size is 1 MiB in the product build and 64 KiB in the
+layout build, and ``SRAM_BASE`` is 1 MiB aligned. Every device write is treated as
+non-idempotent. A W beat goes where its burst's AW went.
+
+Responses
+~~~~~~~~~
+
+Responses for one ID reach the lanes in the order their requests were voted, whichever
+destination served each. Responses of different IDs may interleave, and R beats of different IDs
+may interleave. Device R beats and B responses wait inside the subsystem while an older
+transaction of their ID is still open at the SRAM, and an SRAM read waits to start while an older
+read of its ID is still open at the egress port. No wait of one ID blocks another ID.
+
+Response and interrupt path
+---------------------------
+
+One R beat and one B are issued per common cycle, each to every lane in the vote mask at the same
+lane-relative cycle. R data travels with its check bits to each lane's outbound register and is
+corrected there, so a single-bit upset on the way does not reach a lane.
+
+An R beat or B accepted on the egress port in cycle a reaches the lanes at lane-relative a + 2 at
+the earliest. It is later when an older transaction of its ID is still open, or when an SRAM R
+beat takes the same issue cycle. When both sources have a beat ready, the source that lost the
+previous contest wins. ``m_rready_o`` and ``m_bready_o`` are low only while their two-entry
+buffer is full, and during reset.
+
+Interrupts
+~~~~~~~~~~
+
+A rising edge on ``sys_irq_i[j]``, low in cycle c - 1 and high in cycle c, is delivered as a
+one-cycle pulse on ``lane_irq_o[i][j]`` at lane-relative cycle c + 4 in every lane, when the lanes
+are running. A rising edge of ``irq_error_o`` in cycle c is delivered on line 15 at lane-relative
+c + 2. Edges that arrive while the lanes are halted stay pending and are delivered together at
+lane-relative cycle R + 1, where R is the restart cycle. Several edges of one line before its
+delivery make one pulse.
+
+Halt, reset and state-port requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each is issued at a common cycle and reaches every lane at the same lane-relative cycle.
+Responses on the state port and ``lane_halted_i`` are re-aligned like the request channels.
+
+Shared SRAM
+-----------
+
+The SRAM holds SECDED(137,128) codewords, four to a 64-byte row, bit-interleaved so that four
+adjacent physical bits belong to four codewords. Byte address bits 5:4 select the codeword, bits
+8:6 the bank and the rest the row.
+
+- Reads correct a single-bit error, return the corrected data with OKAY, write the corrected row
+  back and post an ``SRAM_CE`` event. An uncorrectable codeword returns SLVERR for its beat and
+  posts ``SRAM_UE``.
+- Writes honor strobes. A write into a codeword that is uncorrectable and not fully written keeps
+  the codeword's old bits, returns SLVERR in its B, and posts ``SRAM_UE``. A fully written
+  codeword is always replaced.
+- Exclusive accesses get OKAY, so an exclusive store to the SRAM always fails in AXI terms.
+- The top 16 KiB is the system area: checkpoint slot 0, checkpoint slot 1 and the 8 KiB event
+  ring, in that order. Lanes may read it. A lane write there returns SLVERR and changes nothing.
+- INCR, WRAP and FIXED bursts up to 256 beats and narrow transfers are supported.
+- After ``rst_ni`` the controller fills the SRAM with zero codewords before ``STATUS.SRAM_READY``
+  rises, and the lanes are not started before that. A supervisor reset keeps the contents.
+- The patrol scrubber reads one row per bank every ``SCRUB_INTERVAL`` cycles. A correctable error
+  is written back (``PATROL_CE``), an uncorrectable one is reported (``PATROL_UE``), and a row
+  with two or more erroneous codewords is reported as ``MBU`` and not written back if any of them
+  is uncorrectable.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - same ID, one request to the SRAM and one to a device
+     - responses in voted order; the younger waits inside the subsystem
+   * - read and write to one SRAM address in flight together
+     - the read sees every write whose B reached the lanes before its AR was taken; any other
+       overlap may go either way, as in AXI
+   * - two SRAM writes to one row
+     - take effect in voted order
+   * - patrol or read correction of a row that a lane writes
+     - the lane data always stands; a write-back that read the row before the lane write is
+       dropped
+   * - W presented before its AW
+     - WREADY stays low until the AW is voted
+   * - HOLD in mid-burst
+     - the burst is finished with null strobes
+   * - software writes an event counter in the cycle an event counts
+     - the counter is cleared and then counts the event, so it reads 1
+   * - software clears an ``IRQ_STATUS`` bit in the cycle its event arrives
+     - the bit stays set
+
+Resets
+------
+
+``rst_ni`` is the power-on reset. It resets every register, raises ``lane_reset_o`` and
+``lane_halt_o`` in every lane, and starts the SRAM fill. A honored supervisor request (the
+synchronized ``sup_reset_req_i`` high for 4 consecutive cycles) resets the same logic, with these
+exceptions, because the interconnect is not reset with it:
+
+- ``RESET_CAUSE`` and the SRAM contents are kept;
+- the egress port's presented beats stay presented, unchanged, until accepted;
+- the egress port's counts of owed W beats and open transactions are kept. After the reset it
+  finishes a cut burst with null strobes and the right ``WLAST``, accepts and drops every owed
+  response (``RSP_DROPPED``), and issues nothing new until all are back.
+
+The supervisor reset lasts while the synchronized request stays high. The reset synchronizers and
+the filter are held in three copies, and their majority is the reset, so one upset flop resets
+nothing.
+
+While the logic behind a port is in reset, the port takes no transfer: every lane READY is low,
+``pready_o`` is low, and after ``rst_ni`` ``m_rready_o`` and ``m_bready_o`` are low. An access in
+the first cycle after a reset ends is served normally.
+
+After either reset ``lane_reset_o`` stays high for 16 more cycles and falls at one lane-relative
+cycle in every lane, with ``lane_halt_o`` still high. The sequencer waits until the SRAM is ready
+and every lane in the vote mask reports halted, loads the offsets and the vote mask, and drops
+``lane_halt_o`` at one lane-relative cycle R in every lane. The boot checkpoint is not built yet.
+
+Lane enable
+~~~~~~~~~~~
+
+Clearing a bit of ``CTRL.LANE_ENABLE`` retires the lane at once: it leaves the vote mask, and
+``lane_reset_o`` holds it in reset. The skew and the alignment do not change until the next
+restart. A write that would leave fewer than two lanes enabled is ignored and answered with
+PSLVERR. Setting a bit takes effect at the next restart.
+
+Registers
+---------
+
+Registers are 32 bits wide. Configuration and counters are held in three copies with self-voting
+refresh. ``pready_o`` is high in every access phase outside reset, so transfers take two cycles.
+An access to an unmapped offset returns zero with PSLVERR. Writes to read-only registers are
+ignored. Byte strobes are honored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x43560100
+     - identification
+   * - 0x004
+     - CTRL
+     - RW
+     - 0x7
+     - [2:0] LANE_ENABLE
+   * - 0x008
+     - LANE_OFFSET
+     - RW
+     - 0x24
+     - [1:0] lane 0, [3:2] lane 1, [5:4] lane 2; loaded at restart
+   * - 0x00C
+     - SRAM_BASE
+     - RW
+     - 0x800
+     - [27:0] address bits 47:20 of the SRAM window; change only while the lanes are halted
+   * - 0x010
+     - SCRUB_INTERVAL
+     - RW
+     - 1024
+     - [15:0] cycles between patrol reads of one bank; values below 64 read back and act as 64
+   * - 0x014
+     - STATUS
+     - RO
+     - see fields
+     - [2:0] vote mask, [5:4] skew S, [8] HOLD, [9] running, [10] SRAM_READY, [11] full-reset
+       request, [12] DMR
+   * - 0x018
+     - RESET_CAUSE
+     - W1C
+     - 0x1
+     - [0] power-on, [1] supervisor; reset only by ``rst_ni``
+   * - 0x020
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] ODD_LANE, [1] NO_MAJORITY or DMR_MISMATCH, [2] SRAM_CE or PATROL_CE, [3] SRAM_UE or
+       PATROL_UE, [4] MBU, [5] LANE_RSP_LOW, [6] RSP_DROPPED or STRAY_RSP, [7] full-reset request,
+       [8] TMR copy corrected
+   * - 0x024
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x040 to 0x048
+     - CNT_ODD_LANE0..2
+     - RC
+     - 0
+     - odd-lane votes per lane
+   * - 0x04C
+     - CNT_NO_MAJORITY
+     - RC
+     - 0
+     - NO_MAJORITY and DMR_MISMATCH events
+   * - 0x050
+     - CNT_LANE_RSP
+     - RC
+     - 0
+     - LANE_RSP_LOW events
+   * - 0x054
+     - CNT_RSP_DROPPED
+     - RC
+     - 0
+     - dropped and stray egress responses
+   * - 0x058
+     - CNT_TMR_CORRECTED
+     - RC
+     - 0
+     - cycles in which any TMR copy disagreed
+   * - 0x060 to 0x070
+     - CNT_SRAM_CE, CNT_SRAM_UE, CNT_PATROL_CE, CNT_PATROL_UE, CNT_MBU
+     - RC
+     - 0
+     - SRAM events
+   * - 0x080, 0x084
+     - LAST_EVENT_ADDR_LO, _HI
+     - RO
+     - 0
+     - address of the most recent event, bits 31:0 and 47:32
+   * - 0x088
+     - LAST_EVENT_INFO
+     - RO
+     - 0
+     - [4:0] event type, [9:8] lane, [24:16] syndrome
+
+Counters (RC) saturate at 2^32 - 1 and are cleared by a write of any value. Events posted in one
+cycle by several units all count. When several events arrive in one cycle, ``LAST_EVENT_*`` keeps
+the one from the lowest-numbered source in this order: voter, SRAM, egress, merge, replicator.
+
+Event codes are those of the event record: 1 ODD_LANE, 2 NO_MAJORITY, 3 DMR_MISMATCH, 4 SRAM_CE,
+5 SRAM_UE, 6 PATROL_CE, 7 PATROL_UE, 8 MBU, 21 STRAY_RSP, 22 LANE_RSP_LOW, 23 RSP_DROPPED. The
+others belong to units not yet built.
+
+SECDED(137,128)
+---------------
+
+The code is an extended Hamming code. Codeword positions 1 to 136 hold the Hamming code, with the
+eight check bits c0 to c7 at positions 1, 2, 4, ..., 128 and data bit j at the j-th position that
+is not a power of two (data bit 0 at position 3, bit 1 at 5, bit 2 at 6, bit 3 at 7, bit 4 at 9).
+Check bit ck is the XOR of the data bits whose position has bit k set. Check bit c8 is the XOR of
+all data bits and c0 to c7. In a stored word and in the check bits on the lane W path, check bit
+k is bit k of the 9-bit check field.
+
+The decoder forms the 8-bit position syndrome and the overall parity p. A zero syndrome with p = 0
+is clean. With p = 1 it is a single error at the syndrome's position (zero means c8), and a
+position above 136 is uncorrectable. A non-zero syndrome with p = 0 is a double error. The 9-bit
+syndrome reported in events is {p, position}.
+
+In a row, bit b of codeword k (bits 0 to 127 data, 128 to 136 check) is physical bit 4b + k.
+
+Not yet built
+-------------
+
+The following outputs and behaviors are held at the values given, and each stands in the
+known-issues list of the README.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - held behavior
+   * - checkpoint, resync, rollback
+     - no state-port requests are issued; ``lane_state_req_valid_o`` stays low
+   * - undo log and DMR hold buffer
+     - device writes in DMR mode are released when voted; egress ID bit 4 is 0
+   * - SEFI watchdog
+     - heartbeats are re-aligned and not checked
+   * - event log
+     - events are counted in registers and not written to the ring
+   * - error injection registers
+     - not mapped

@@ -1,0 +1,65 @@
+// Triplicated reset synchronizers and supervisor request filter.
+module cv_reset_ctrl
+  import cv_pkg::*;
+(
+    input  logic clk,
+    input  logic rst_ni,
+    input  logic sup_reset_req_i,
+    output logic rst_por_no,
+    output logic rst_sys_no,
+    output logic supervisor_reset_o,
+    output logic tmr_corrected_o
+);
+
+  localparam int unsigned COPIES = 3;
+  localparam int unsigned FILTER_W = $clog2(SUP_FILTER_CYCLES + 1);
+
+  logic [COPIES-1:0] por_n;
+  logic [COPIES-1:0] request;
+  logic [COPIES-1:0] honored;
+  logic [COPIES-1:0][FILTER_W-1:0] filter_q;
+  logic por_voted_n;
+  logic honored_voted;
+
+  // SYNCHRONIZERS AND FILTERS, ONE PER COPY
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    cv_sync #(
+        .WIDTH(2)
+    ) u_sync (
+        .clk(clk),
+        .d_i({sup_reset_req_i, rst_ni}),
+        .q_o({request[copy], por_n[copy]})
+    );
+
+    always_ff @(posedge clk) begin
+      if (!por_voted_n || !request[copy]) begin
+        filter_q[copy] <= '0;
+      end else if (filter_q[copy] != FILTER_W'(SUP_FILTER_CYCLES)) begin
+        filter_q[copy] <= filter_q[copy] + 1'b1;
+      end
+    end
+
+    assign honored[copy] = (filter_q[copy] == FILTER_W'(SUP_FILTER_CYCLES));
+  end
+
+  // MAJORITY RESETS
+  cv_vote3 u_vote_por (
+      .a_i(por_n[0]),
+      .b_i(por_n[1]),
+      .c_i(por_n[2]),
+      .y_o(por_voted_n)
+  );
+
+  cv_vote3 u_vote_sup (
+      .a_i(honored[0]),
+      .b_i(honored[1]),
+      .c_i(honored[2]),
+      .y_o(honored_voted)
+  );
+
+  assign rst_por_no = por_voted_n;
+  assign rst_sys_no = por_voted_n && !honored_voted;
+  assign supervisor_reset_o = honored_voted;
+  assign tmr_corrected_o = (por_n != {COPIES{por_n[0]}}) || (honored != {COPIES{honored[0]}});
+
+endmodule
