@@ -336,6 +336,7 @@ module cv_top
       .ckpt_word      (ckpt_word),
       .status         (status),
       .hold_i         (hold),
+      .sram_ready_i   (status.sram_ready),
       .sup_fault_o    (sup_fault_o),
       .tmr_corrected_o(tmr_corrected[FIX_SEQUENCER])
   );
