@@ -1,4 +1,5 @@
 // Bitwise two-of-three majority.
+(* keep_hierarchy *)
 module cv_vote3 #(
     parameter int unsigned WIDTH = 1
 ) (
