@@ -1,0 +1,338 @@
+// Assertions on the egress port, its owed counts and its triplicated stages.
+module cv_egress_sva
+  import cv_pkg::*;
+#(
+    localparam int unsigned OPEN_W = $clog2(MAX_OUTSTANDING + 1),
+    localparam int unsigned OWED_W = $clog2(MAX_OUTSTANDING * (1 << AXI_LEN_W) + 1),
+    localparam int unsigned AX_W   = $bits(axi_ax_t),
+    localparam int unsigned W_W    = AXI_DATA_W + AXI_STRB_W + 1
+) (
+    input logic                                clk,
+    input logic                                rst_por_ni,
+    input logic                                rst_ni,
+    input logic                                drain,
+    input logic    [     OWED_W-1:0]           owed_w,
+    input logic    [     OPEN_W-1:0]           open_reads,
+    input logic    [     OPEN_W-1:0]           open_writes,
+    input logic                                r_push,
+    input logic                                b_push,
+    input logic                                r_full,
+    input logic                                b_full,
+    input logic                                aw_release_valid,
+    input logic                                ar_release_valid,
+    input logic    [      LANES-1:0][AX_W-1:0] aw_output_copy,
+    input logic    [      LANES-1:0][ W_W-1:0] w_output_copy,
+    input logic    [      LANES-1:0][AX_W-1:0] ar_output_copy,
+    input logic                                device_aw_valid,
+    input logic                                device_aw_ready,
+    input axi_ax_t [      LANES-1:0]           device_aw_copy,
+    input logic                                device_w_valid,
+    input logic                                device_w_ready,
+    input logic                                device_ar_valid,
+    input logic                                device_ar_ready,
+    input axi_ax_t [      LANES-1:0]           device_ar_copy,
+    input logic                                m_awvalid_o,
+    input logic                                m_awready_i,
+    input logic    [EGRESS_ID_W-1:0]           m_awid_o,
+    input logic    [ AXI_ADDR_W-1:0]           m_awaddr_o,
+    input logic    [  AXI_LEN_W-1:0]           m_awlen_o,
+    input logic    [ AXI_SIZE_W-1:0]           m_awsize_o,
+    input logic    [AXI_BURST_W-1:0]           m_awburst_o,
+    input logic                                m_awlock_o,
+    input logic    [AXI_CACHE_W-1:0]           m_awcache_o,
+    input logic    [ AXI_PROT_W-1:0]           m_awprot_o,
+    input logic    [  AXI_QOS_W-1:0]           m_awqos_o,
+    input logic                                m_wvalid_o,
+    input logic                                m_wready_i,
+    input logic    [ AXI_DATA_W-1:0]           m_wdata_o,
+    input logic    [ AXI_STRB_W-1:0]           m_wstrb_o,
+    input logic                                m_wlast_o,
+    input logic                                m_bvalid_i,
+    input logic                                m_bready_o,
+    input logic    [EGRESS_ID_W-1:0]           m_bid_i,
+    input logic                                m_arvalid_o,
+    input logic                                m_arready_i,
+    input logic    [EGRESS_ID_W-1:0]           m_arid_o,
+    input logic    [ AXI_ADDR_W-1:0]           m_araddr_o,
+    input logic    [  AXI_LEN_W-1:0]           m_arlen_o,
+    input logic    [ AXI_SIZE_W-1:0]           m_arsize_o,
+    input logic    [AXI_BURST_W-1:0]           m_arburst_o,
+    input logic                                m_arlock_o,
+    input logic    [AXI_CACHE_W-1:0]           m_arcache_o,
+    input logic    [ AXI_PROT_W-1:0]           m_arprot_o,
+    input logic    [  AXI_QOS_W-1:0]           m_arqos_o,
+    input logic                                m_rvalid_i,
+    input logic                                m_rready_o,
+    input logic    [EGRESS_ID_W-1:0]           m_rid_i,
+    input logic                                m_rlast_i
+);
+
+  // A testbench that forces upsets into stage copies passes +cv_allow_upsets. The strict copy
+  // comparison is then off, and only the majority check below stays on.
+  bit allow_upsets;
+  initial allow_upsets = $test$plusargs("cv_allow_upsets");
+
+  function automatic logic [AXI_LEN_W-1:0] majority_len(input axi_ax_t [LANES-1:0] copies);
+    return (copies[0].len & copies[1].len) | (copies[0].len & copies[2].len)
+        | (copies[1].len & copies[2].len);
+  endfunction
+
+  function automatic axi_ax_t majority_ax(input axi_ax_t [LANES-1:0] copies);
+    return (copies[0] & copies[1]) | (copies[0] & copies[2]) | (copies[1] & copies[2]);
+  endfunction
+
+  // REFERENCE BOOKKEEPING
+  // Burst lengths are taken at the egress input, which every W beat of the burst follows.
+  int unsigned burst_len_q[$];
+  int unsigned burst_beat;
+  int unsigned model_owed_w;
+  int unsigned model_open_reads;
+  int unsigned model_open_writes;
+  logic model_len_known;
+  logic model_last;
+  logic model_w_owed;
+  logic r_take;
+  logic b_take;
+  logic r_expected_stray;
+  logic b_expected_stray;
+  logic aw_take;
+  logic w_take;
+  logic ar_take;
+
+  assign aw_take = m_awvalid_o && m_awready_i;
+  assign w_take = m_wvalid_o && m_wready_i;
+  assign ar_take = m_arvalid_o && m_arready_i;
+  assign r_take = m_rvalid_i && m_rready_o;
+  assign b_take = m_bvalid_i && m_bready_o;
+  assign r_expected_stray = m_rid_i[EGRESS_ID_W-1] || (model_open_reads == 0);
+  assign b_expected_stray = m_bid_i[EGRESS_ID_W-1] || (model_open_writes == 0);
+  always_comb model_len_known = (burst_len_q.size() != 0);
+  always_comb model_last = model_len_known && (burst_beat == burst_len_q[0]);
+  assign model_w_owed = (model_owed_w != 0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_por_ni) begin
+      burst_len_q.delete();
+      burst_beat <= 0;
+      model_owed_w <= 0;
+      model_open_reads <= 0;
+      model_open_writes <= 0;
+    end else begin
+      if (device_aw_valid && device_aw_ready) begin
+        burst_len_q.push_back(int'(majority_len(device_aw_copy)));
+      end
+      if (w_take && model_len_known) begin
+        if (model_last) begin
+          void'(burst_len_q.pop_front());
+          burst_beat <= 0;
+        end else begin
+          burst_beat <= burst_beat + 1;
+        end
+      end
+      model_owed_w <= model_owed_w + ((device_aw_valid && device_aw_ready) ? int'(majority_len(
+          device_aw_copy
+      )) + 1 : 0) - ((w_take && model_w_owed) ? 1 : 0);
+      model_open_reads <= model_open_reads + (ar_take ? 1 : 0)
+          - ((r_take && m_rlast_i && !r_expected_stray) ? 1 : 0);
+      model_open_writes <= model_open_writes + (aw_take ? 1 : 0)
+          - ((b_take && !b_expected_stray) ? 1 : 0);
+    end
+  end
+
+  // PORT STABILITY
+  // Only the power-on reset disables these, so they also hold through a supervisor reset.
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      m_awvalid_o && !m_awready_i |=> m_awvalid_o && $stable(
+      {m_awid_o, m_awaddr_o, m_awlen_o, m_awsize_o, m_awburst_o, m_awlock_o, m_awcache_o,
+          m_awprot_o, m_awqos_o}
+  ));
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      m_wvalid_o && !m_wready_i |=> m_wvalid_o && $stable(
+      {m_wdata_o, m_wstrb_o, m_wlast_o}
+  ));
+
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      m_arvalid_o && !m_arready_i |=> m_arvalid_o && $stable(
+      {m_arid_o, m_araddr_o, m_arlen_o, m_arsize_o, m_arburst_o, m_arlock_o, m_arcache_o,
+          m_arprot_o, m_arqos_o}
+  ));
+
+  a_egress_id :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      (m_awvalid_o -> !m_awid_o[EGRESS_ID_W-1]) && (m_arvalid_o -> !m_arid_o[EGRESS_ID_W-1]));
+
+  // W BURSTS AND OWED COUNTS
+  a_w_release_has_burst :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      device_w_valid && device_w_ready |-> model_len_known);
+
+  a_w_has_burst :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) w_take |-> model_len_known);
+
+  a_wlast_matches_awlen :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) w_take |-> m_wlast_o == model_last);
+
+  a_owed_w_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) w_take |-> model_w_owed);
+
+  a_owed_w_count :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) int'(owed_w) == model_owed_w);
+
+  a_open_reads_count :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) int'(open_reads) == model_open_reads);
+
+  a_open_writes_count :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) int'(open_writes) == model_open_writes);
+
+  a_open_reads_bound :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) model_open_reads <= MAX_OUTSTANDING);
+
+  a_open_writes_bound :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) model_open_writes <= MAX_OUTSTANDING);
+
+  // RESPONSES
+  a_ready_low_in_por :
+  assert property (@(posedge clk) !rst_por_ni |-> !m_rready_o && !m_bready_o);
+
+  a_rready_low_only_full :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) !m_rready_o |-> r_full);
+
+  a_bready_low_only_full :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) !m_bready_o |-> b_full);
+
+  a_r_stray_dropped :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) r_take && r_expected_stray |-> !r_push);
+
+  a_b_stray_dropped :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) b_take && b_expected_stray |-> !b_push);
+
+  a_r_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      r_take && !r_expected_stray && !drain |-> r_push);
+
+  a_b_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      b_take && !b_expected_stray && !drain |-> b_push);
+
+  a_drain_drops :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) drain |-> !r_push && !b_push);
+
+  // RELEASES
+  a_no_release_in_reset_or_drain :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      (!rst_ni || drain) |-> !device_aw_ready && !device_w_ready && !device_ar_ready);
+
+  a_drain_ends :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      drain && rst_ni && !m_awvalid_o && !m_wvalid_o && !m_arvalid_o && !aw_release_valid
+      && !ar_release_valid && model_owed_w == 0 && model_open_reads == 0
+      && model_open_writes == 0 && burst_len_q.size() == 0 |=> !drain);
+
+  // An idle channel presents a released beat two cycles after the release stage takes it.
+  a_ar_latency :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      device_ar_valid && device_ar_ready && !ar_release_valid && !m_arvalid_o
+      |-> ##2 m_arvalid_o && (m_araddr_o == $past(
+      majority_ax(device_ar_copy).addr, 2
+  )));
+
+  a_aw_latency :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      device_aw_valid && device_aw_ready && !aw_release_valid && !m_awvalid_o
+      |-> ##2 m_awvalid_o && (m_awaddr_o == $past(
+      majority_ax(device_aw_copy).addr, 2
+  )));
+
+  a_ar_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      device_ar_valid && !drain && (!ar_release_valid || !m_arvalid_o || m_arready_i)
+      |-> device_ar_ready);
+
+  // TRIPLICATED OUTPUT STAGES
+  a_aw_copies_equal :
+  assert property (@(posedge clk) disable iff (!rst_por_ni || allow_upsets)
+      aw_output_copy[0] == aw_output_copy[1] && aw_output_copy[0] == aw_output_copy[2]);
+
+  a_w_copies_equal :
+  assert property (@(posedge clk) disable iff (!rst_por_ni || allow_upsets)
+      w_output_copy[0] == w_output_copy[1] && w_output_copy[0] == w_output_copy[2]);
+
+  a_ar_copies_equal :
+  assert property (@(posedge clk) disable iff (!rst_por_ni || allow_upsets)
+      ar_output_copy[0] == ar_output_copy[1] && ar_output_copy[0] == ar_output_copy[2]);
+
+  a_copies_majority :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      (aw_output_copy[0] == aw_output_copy[1] || aw_output_copy[0] == aw_output_copy[2]
+      || aw_output_copy[1] == aw_output_copy[2])
+      && (w_output_copy[0] == w_output_copy[1] || w_output_copy[0] == w_output_copy[2]
+      || w_output_copy[1] == w_output_copy[2])
+      && (ar_output_copy[0] == ar_output_copy[1] || ar_output_copy[0] == ar_output_copy[2]
+      || ar_output_copy[1] == ar_output_copy[2]));
+
+endmodule
+
+bind cv_egress cv_egress_sva u_egress_sva (
+    .clk             (clk),
+    .rst_por_ni      (rst_por_ni),
+    .rst_ni          (rst_ni),
+    .drain           (drain),
+    .owed_w          (owed_w),
+    .open_reads      (open_reads),
+    .open_writes     (open_writes),
+    .r_push          (u_rsp.r_push),
+    .b_push          (u_rsp.b_push),
+    .r_full          (u_rsp.r_full),
+    .b_full          (u_rsp.b_full),
+    .aw_release_valid(aw_release_valid),
+    .ar_release_valid(ar_release_valid),
+    .aw_output_copy  (u_aw_stage.output_copy),
+    .w_output_copy   (u_w_stage.output_copy),
+    .ar_output_copy  (u_ar_stage.output_copy),
+    .device_aw_valid (device.aw_valid),
+    .device_aw_ready (device.aw_ready),
+    .device_aw_copy  (device.aw_copy),
+    .device_w_valid  (device.w_valid),
+    .device_w_ready  (device.w_ready),
+    .device_ar_valid (device.ar_valid),
+    .device_ar_ready (device.ar_ready),
+    .device_ar_copy  (device.ar_copy),
+    .m_awvalid_o     (m_awvalid_o),
+    .m_awready_i     (m_awready_i),
+    .m_awid_o        (m_awid_o),
+    .m_awaddr_o      (m_awaddr_o),
+    .m_awlen_o       (m_awlen_o),
+    .m_awsize_o      (m_awsize_o),
+    .m_awburst_o     (m_awburst_o),
+    .m_awlock_o      (m_awlock_o),
+    .m_awcache_o     (m_awcache_o),
+    .m_awprot_o      (m_awprot_o),
+    .m_awqos_o       (m_awqos_o),
+    .m_wvalid_o      (m_wvalid_o),
+    .m_wready_i      (m_wready_i),
+    .m_wdata_o       (m_wdata_o),
+    .m_wstrb_o       (m_wstrb_o),
+    .m_wlast_o       (m_wlast_o),
+    .m_bvalid_i      (m_bvalid_i),
+    .m_bready_o      (m_bready_o),
+    .m_bid_i         (m_bid_i),
+    .m_arvalid_o     (m_arvalid_o),
+    .m_arready_i     (m_arready_i),
+    .m_arid_o        (m_arid_o),
+    .m_araddr_o      (m_araddr_o),
+    .m_arlen_o       (m_arlen_o),
+    .m_arsize_o      (m_arsize_o),
+    .m_arburst_o     (m_arburst_o),
+    .m_arlock_o      (m_arlock_o),
+    .m_arcache_o     (m_arcache_o),
+    .m_arprot_o      (m_arprot_o),
+    .m_arqos_o       (m_arqos_o),
+    .m_rvalid_i      (m_rvalid_i),
+    .m_rready_o      (m_rready_o),
+    .m_rid_i         (m_rid_i),
+    .m_rlast_i       (m_rlast_i)
+);

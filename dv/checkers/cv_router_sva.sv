@@ -1,0 +1,267 @@
+// Assertions on router releases, order allocation, W steering and the SRAM read table.
+module cv_router_sva
+  import cv_pkg::*;
+#(
+    parameter int unsigned SRAM_BYTES = SRAM_BYTES_FULL
+) (
+    input logic                                       clk,
+    input logic                                       rst_ni,
+    input logic    [AXI_ADDR_W-1:SRAM_WINDOW_ALIGN_W] sram_base,
+    input logic                                       voted_aw_valid,
+    input logic                                       voted_aw_ready,
+    input axi_ax_t [                       LANES-1:0] voted_aw_copy,
+    input logic                                       voted_w_valid,
+    input logic                                       voted_w_ready,
+    input axi_w_t  [                       LANES-1:0] voted_w_copy,
+    input logic                                       voted_ar_valid,
+    input logic                                       voted_ar_ready,
+    input axi_ax_t [                       LANES-1:0] voted_ar_copy,
+    input logic                                       device_aw_valid,
+    input logic                                       device_aw_ready,
+    input axi_ax_t [                       LANES-1:0] device_aw_copy,
+    input logic                                       device_w_valid,
+    input logic                                       device_w_ready,
+    input axi_w_t  [                       LANES-1:0] device_w_copy,
+    input logic                                       device_ar_valid,
+    input logic                                       device_ar_ready,
+    input axi_ax_t [                       LANES-1:0] device_ar_copy,
+    input logic                                       sram_ar_valid,
+    input logic                                       sram_ar_ready,
+    input axi_ax_t                                    sram_ar,
+    input logic    [                 ORDER_IDX_W-1:0] sram_ar_tag,
+    input logic                                       sram_aw_valid,
+    input logic                                       sram_aw_ready,
+    input axi_ax_t                                    sram_aw,
+    input logic    [                 ORDER_IDX_W-1:0] sram_aw_tag,
+    input logic                                       sram_w_valid,
+    input logic                                       sram_w_ready,
+    input axi_w_t                                     sram_w,
+    input logic                                       rd_alloc_valid,
+    input logic                                       rd_alloc_ready,
+    input dest_e                                      rd_alloc_dest,
+    input logic    [                    AXI_ID_W-1:0] rd_alloc_id,
+    input logic    [                 ORDER_IDX_W-1:0] rd_alloc_idx,
+    input logic                                       wr_alloc_valid,
+    input logic                                       wr_alloc_ready,
+    input dest_e                                      wr_alloc_dest,
+    input logic    [                    AXI_ID_W-1:0] wr_alloc_id,
+    input logic    [                 ORDER_IDX_W-1:0] wr_alloc_idx,
+    input logic                                       sram_rd_start_valid,
+    input logic    [                 ORDER_IDX_W-1:0] sram_rd_start_idx,
+    input logic                                       sram_rd_start_ack
+);
+
+  function automatic axi_ax_t majority_ax(input axi_ax_t [LANES-1:0] copies);
+    return (copies[0] & copies[1]) | (copies[0] & copies[2]) | (copies[1] & copies[2]);
+  endfunction
+
+  function automatic axi_w_t majority_w(input axi_w_t [LANES-1:0] copies);
+    return (copies[0] & copies[1]) | (copies[0] & copies[2]) | (copies[1] & copies[2]);
+  endfunction
+
+  // Window test written as a range compare, independent of the masked compare in the design.
+  function automatic dest_e expected_dest(input logic [AXI_ADDR_W-1:0] addr);
+    logic [AXI_ADDR_W-1:0] base;
+    base = {sram_base, {SRAM_WINDOW_ALIGN_W{1'b0}}};
+    return (addr >= base && addr - base < AXI_ADDR_W'(SRAM_BYTES)) ? DEST_SRAM : DEST_DEVICE;
+  endfunction
+
+  axi_ax_t ar_majority;
+  axi_ax_t aw_majority;
+  axi_w_t w_majority;
+  dest_e ar_dest;
+  dest_e aw_dest;
+  logic ar_release;
+  logic aw_release;
+  logic w_release;
+  logic w_dest_known;
+  dest_e w_dest;
+
+  assign ar_majority = majority_ax(voted_ar_copy);
+  assign aw_majority = majority_ax(voted_aw_copy);
+  assign w_majority = majority_w(voted_w_copy);
+  assign ar_dest = expected_dest(ar_majority.addr);
+  assign aw_dest = expected_dest(aw_majority.addr);
+  assign ar_release = voted_ar_valid && voted_ar_ready;
+  assign aw_release = voted_aw_valid && voted_aw_ready;
+  assign w_release = voted_w_valid && voted_w_ready;
+
+  // REFERENCE RECORDS
+  dest_e aw_dest_q[$];
+  axi_ax_t table_model[ORDER_ENTRIES];
+  logic [ORDER_IDX_W-1:0] started_q[$];
+  axi_ax_t started_payload_q[$];
+  logic start_known;
+  logic [ORDER_IDX_W-1:0] start_head;
+  axi_ax_t start_head_payload;
+
+  always_comb w_dest_known = (aw_dest_q.size() != 0);
+  always_comb w_dest = w_dest_known ? aw_dest_q[0] : DEST_DEVICE;
+  always_comb start_known = (started_q.size() != 0);
+  always_comb start_head = start_known ? started_q[0] : '0;
+  always_comb start_head_payload = start_known ? started_payload_q[0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      aw_dest_q.delete();
+      started_q.delete();
+      started_payload_q.delete();
+    end else begin
+      if (aw_release) begin
+        aw_dest_q.push_back(aw_dest);
+      end
+      if (w_release && w_majority.last && w_dest_known) begin
+        void'(aw_dest_q.pop_front());
+      end
+      if (ar_release && ar_dest == DEST_SRAM) begin
+        table_model[rd_alloc_idx] <= ar_majority;
+      end
+      if (sram_rd_start_valid && sram_rd_start_ack) begin
+        started_q.push_back(sram_rd_start_idx);
+        started_payload_q.push_back(table_model[sram_rd_start_idx]);
+      end
+      if (sram_ar_valid && sram_ar_ready && start_known) begin
+        void'(started_q.pop_front());
+        void'(started_payload_q.pop_front());
+      end
+    end
+  end
+
+  // ORDER ALLOCATION
+  a_rd_alloc_with_release :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      ar_release == (rd_alloc_valid && rd_alloc_ready));
+
+  a_wr_alloc_with_release :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      aw_release == (wr_alloc_valid && wr_alloc_ready));
+
+  a_rd_alloc_fields :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      ar_release |-> rd_alloc_dest == ar_dest && rd_alloc_id == ar_majority.id);
+
+  a_wr_alloc_fields :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      aw_release |-> wr_alloc_dest == aw_dest && wr_alloc_id == aw_majority.id);
+
+  // RELEASE ONLY TO A READY DESTINATION
+  a_ar_release_dest :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      ar_release |-> (ar_dest == DEST_SRAM) ? !device_ar_valid : (device_ar_valid && device_ar_ready));
+
+  a_aw_release_dest :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      aw_release |-> (aw_dest == DEST_SRAM)
+      ? (sram_aw_valid && sram_aw_ready && !device_aw_valid)
+      : (device_aw_valid && device_aw_ready && !sram_aw_valid));
+
+  a_device_ar_only_released :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      device_ar_valid && device_ar_ready |-> ar_release && ar_dest == DEST_DEVICE);
+
+  a_device_aw_only_released :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      device_aw_valid && device_aw_ready |-> aw_release && aw_dest == DEST_DEVICE);
+
+  a_sram_aw_only_released :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      sram_aw_valid && sram_aw_ready |-> aw_release && aw_dest == DEST_SRAM);
+
+  a_device_copies :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      (device_ar_valid -> device_ar_copy == voted_ar_copy)
+      && (device_aw_valid -> device_aw_copy == voted_aw_copy)
+      && (device_w_valid -> device_w_copy == voted_w_copy));
+
+  a_sram_aw_payload :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      sram_aw_valid |-> sram_aw == aw_majority && sram_aw_tag == wr_alloc_idx);
+
+  // W STEERING
+  a_w_follows_aw :
+  assert property (@(posedge clk) disable iff (!rst_ni) w_release |-> w_dest_known);
+
+  a_w_steered :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      w_release |-> (w_dest == DEST_SRAM)
+      ? (sram_w_valid && sram_w_ready && !device_w_valid)
+      : (device_w_valid && device_w_ready && !sram_w_valid));
+
+  a_w_no_stray_valid :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      (sram_w_valid || device_w_valid) |-> voted_w_valid && !(sram_w_valid && device_w_valid));
+
+  a_sram_w_payload :
+  assert property (@(posedge clk) disable iff (!rst_ni) sram_w_valid |-> sram_w == w_majority);
+
+  // SRAM READ TABLE
+  a_start_not_same_cycle :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      sram_rd_start_valid && ar_release && ar_dest == DEST_SRAM
+      |-> sram_rd_start_idx != rd_alloc_idx);
+
+  a_sram_ar_in_start_order :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      sram_ar_valid |-> start_known && sram_ar_tag == start_head);
+
+  a_sram_ar_payload :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      sram_ar_valid |-> sram_ar == start_head_payload);
+
+  a_sram_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      sram_ar_valid && !sram_ar_ready |=> sram_ar_valid && $stable(
+      {sram_ar, sram_ar_tag}
+  ));
+
+endmodule
+
+bind cv_router cv_router_sva #(
+    .SRAM_BYTES(SRAM_BYTES)
+) u_router_sva (
+    .clk                (clk),
+    .rst_ni             (rst_ni),
+    .sram_base          (cfg.sram_base),
+    .voted_aw_valid     (voted.aw_valid),
+    .voted_aw_ready     (voted.aw_ready),
+    .voted_aw_copy      (voted.aw_copy),
+    .voted_w_valid      (voted.w_valid),
+    .voted_w_ready      (voted.w_ready),
+    .voted_w_copy       (voted.w_copy),
+    .voted_ar_valid     (voted.ar_valid),
+    .voted_ar_ready     (voted.ar_ready),
+    .voted_ar_copy      (voted.ar_copy),
+    .device_aw_valid    (device.aw_valid),
+    .device_aw_ready    (device.aw_ready),
+    .device_aw_copy     (device.aw_copy),
+    .device_w_valid     (device.w_valid),
+    .device_w_ready     (device.w_ready),
+    .device_w_copy      (device.w_copy),
+    .device_ar_valid    (device.ar_valid),
+    .device_ar_ready    (device.ar_ready),
+    .device_ar_copy     (device.ar_copy),
+    .sram_ar_valid      (sram.ar_valid),
+    .sram_ar_ready      (sram.ar_ready),
+    .sram_ar            (sram.ar),
+    .sram_ar_tag        (sram.ar_tag),
+    .sram_aw_valid      (sram.aw_valid),
+    .sram_aw_ready      (sram.aw_ready),
+    .sram_aw            (sram.aw),
+    .sram_aw_tag        (sram.aw_tag),
+    .sram_w_valid       (sram.w_valid),
+    .sram_w_ready       (sram.w_ready),
+    .sram_w             (sram.w),
+    .rd_alloc_valid     (order.rd_alloc_valid),
+    .rd_alloc_ready     (order.rd_alloc_ready),
+    .rd_alloc_dest      (order.rd_alloc_dest),
+    .rd_alloc_id        (order.rd_alloc_id),
+    .rd_alloc_idx       (order.rd_alloc_idx),
+    .wr_alloc_valid     (order.wr_alloc_valid),
+    .wr_alloc_ready     (order.wr_alloc_ready),
+    .wr_alloc_dest      (order.wr_alloc_dest),
+    .wr_alloc_id        (order.wr_alloc_id),
+    .wr_alloc_idx       (order.wr_alloc_idx),
+    .sram_rd_start_valid(order.sram_rd_start_valid),
+    .sram_rd_start_idx  (order.sram_rd_start_idx),
+    .sram_rd_start_ack  (order.sram_rd_start_ack)
+);

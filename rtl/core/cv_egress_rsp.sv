@@ -1,0 +1,169 @@
+// Egress R and B intake with open-transaction counts, drop and stray handling.
+module cv_egress_rsp
+  import cv_pkg::*;
+#(
+    localparam int unsigned OPEN_W = $clog2(MAX_OUTSTANDING + 1)
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_por_ni,
+    input  logic                                     rst_ni,
+    input  logic                                     drain_i,
+    input  logic                                     ar_accept_i,
+    input  logic                                     aw_accept_i,
+           cv_egress_rsp_if.egress                   rsp,
+           cv_event_if.source                        events,
+    input  logic                                     m_rvalid_i,
+    output logic                                     m_rready_o,
+    input  logic                   [EGRESS_ID_W-1:0] m_rid_i,
+    input  logic                   [ AXI_DATA_W-1:0] m_rdata_i,
+    input  logic                   [ AXI_RESP_W-1:0] m_rresp_i,
+    input  logic                                     m_rlast_i,
+    input  logic                                     m_bvalid_i,
+    output logic                                     m_bready_o,
+    input  logic                   [EGRESS_ID_W-1:0] m_bid_i,
+    input  logic                   [ AXI_RESP_W-1:0] m_bresp_i,
+    output logic                   [     OPEN_W-1:0] open_reads_o,
+    output logic                   [     OPEN_W-1:0] open_writes_o,
+    output logic                                     corrected_o
+);
+
+  localparam int unsigned PENDING_W = 5;
+  localparam logic [PENDING_W-1:0] PENDING_MAX = '1;
+
+  typedef struct packed {
+    logic [OPEN_W-1:0]    open_reads;
+    logic [OPEN_W-1:0]    open_writes;
+    logic [PENDING_W-1:0] stray_pending;
+    logic [PENDING_W-1:0] dropped_pending;
+  } rsp_state_t;
+
+  rsp_state_t state_q;
+  rsp_state_t state_d;
+  logic state_corrected;
+
+  logic r_full;
+  logic b_full;
+  logic r_corrected;
+  logic b_corrected;
+  logic r_take;
+  logic r_stray;
+  logic r_drop;
+  logic r_push;
+  logic b_take;
+  logic b_stray;
+  logic b_drop;
+  logic b_push;
+  logic emit;
+  logic emit_stray;
+  logic [1:0] stray_new;
+  logic [1:0] dropped_new;
+  rsp_r_t r_entry;
+  rsp_b_t b_entry;
+
+  // CLASSIFICATION
+  // A set fifth ID bit belongs to the hold buffer, which issues nothing yet, so it marks a stray.
+  assign m_rready_o = rst_por_ni && !r_full;
+  assign m_bready_o = rst_por_ni && !b_full;
+
+  assign r_take = m_rvalid_i && m_rready_o;
+  assign r_stray = r_take && (m_rid_i[EGRESS_ID_W-1] || (state_q.open_reads == '0));
+  assign r_drop = r_take && !r_stray && drain_i;
+  assign r_push = r_take && !r_stray && !drain_i;
+
+  assign b_take = m_bvalid_i && m_bready_o;
+  assign b_stray = b_take && (m_bid_i[EGRESS_ID_W-1] || (state_q.open_writes == '0));
+  assign b_drop = b_take && !b_stray && drain_i;
+  assign b_push = b_take && !b_stray && !drain_i;
+
+  // READ DATA BUFFER
+  assign r_entry.id = m_rid_i[AXI_ID_W-1:0];
+  assign r_entry.word.data = m_rdata_i;
+  assign r_entry.resp = axi_resp_e'(m_rresp_i);
+  assign r_entry.last = m_rlast_i;
+
+  cv_secded_enc u_r_enc (
+      .data_i (m_rdata_i),
+      .check_o(r_entry.word.check)
+  );
+
+  cv_egress_buffer #(
+      .WIDTH($bits(rsp_r_t))
+  ) u_r_buffer (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .push_i     (r_push),
+      .push_data_i(r_entry),
+      .pop_i      (rsp.r_ready),
+      .head_o     (rsp.r),
+      .valid_o    (rsp.r_valid),
+      .full_o     (r_full),
+      .corrected_o(r_corrected)
+  );
+
+  // WRITE RESPONSE BUFFER
+  assign b_entry.id   = m_bid_i[AXI_ID_W-1:0];
+  assign b_entry.resp = axi_resp_e'(m_bresp_i);
+
+  cv_egress_buffer #(
+      .WIDTH($bits(rsp_b_t))
+  ) u_b_buffer (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .push_i     (b_push),
+      .push_data_i(b_entry),
+      .pop_i      (rsp.b_ready),
+      .head_o     (rsp.b),
+      .valid_o    (rsp.b_valid),
+      .full_o     (b_full),
+      .corrected_o(b_corrected)
+  );
+
+  // OPEN COUNTS AND PENDING EVENTS
+  // Events wait while the register file is in reset and are posted one a cycle afterwards. A
+  // pending count saturates, so a flood of strays can lose events but never wraps.
+  assign emit = rst_ni && ((state_q.stray_pending != '0) || (state_q.dropped_pending != '0));
+  assign emit_stray = emit && (state_q.stray_pending != '0);
+  assign stray_new = 2'(r_stray) + 2'(b_stray);
+  assign dropped_new = 2'(r_drop) + 2'(b_drop);
+
+  always_comb begin
+    logic [PENDING_W:0] stray_sum;
+    logic [PENDING_W:0] dropped_sum;
+
+    state_d = state_q;
+    state_d.open_reads = state_q.open_reads + OPEN_W'(ar_accept_i)
+        - OPEN_W'((r_drop || r_push) && m_rlast_i);
+    state_d.open_writes = state_q.open_writes + OPEN_W'(aw_accept_i) - OPEN_W'(b_drop || b_push);
+
+    stray_sum = {1'b0, state_q.stray_pending} + (PENDING_W + 1)'(stray_new)
+        - (PENDING_W + 1)'(emit_stray);
+    dropped_sum = {1'b0, state_q.dropped_pending} + (PENDING_W + 1)'(dropped_new)
+        - (PENDING_W + 1)'(emit && !emit_stray);
+    state_d.stray_pending = stray_sum[PENDING_W] ? PENDING_MAX : stray_sum[PENDING_W-1:0];
+    state_d.dropped_pending = dropped_sum[PENDING_W] ? PENDING_MAX : dropped_sum[PENDING_W-1:0];
+  end
+
+  cv_tmr_reg #(
+      .WIDTH($bits(rsp_state_t))
+  ) u_state (
+      .clk        (clk),
+      .rst_ni     (rst_por_ni),
+      .en_i       (1'b1),
+      .d_i        (state_d),
+      .q_o        (state_q),
+      .corrected_o(state_corrected)
+  );
+
+  assign open_reads_o = state_q.open_reads;
+  assign open_writes_o = state_q.open_writes;
+
+  // EVENTS
+  assign events.valid[0] = emit;
+  assign events.event_rec[0].kind = emit_stray ? EVT_STRAY_RSP : EVT_RSP_DROPPED;
+  assign events.event_rec[0].lane = '0;
+  assign events.event_rec[0].addr = '0;
+  assign events.event_rec[0].syndrome = '0;
+
+  assign corrected_o = state_corrected || r_corrected || b_corrected;
+
+endmodule
