@@ -1,0 +1,119 @@
+#ifndef CV_REGS_H
+#define CV_REGS_H
+
+#include <stdint.h>
+
+/* Register offsets */
+#define CV_REG_ID                  0x000u
+#define CV_REG_CTRL                0x004u
+#define CV_REG_LANE_OFFSET         0x008u
+#define CV_REG_SRAM_BASE           0x00Cu
+#define CV_REG_SCRUB_INTERVAL      0x010u
+#define CV_REG_STATUS              0x014u
+#define CV_REG_RESET_CAUSE         0x018u
+#define CV_REG_IRQ_STATUS          0x020u
+#define CV_REG_IRQ_ENABLE          0x024u
+#define CV_REG_CNT_ODD_LANE0       0x040u
+#define CV_REG_CNT_ODD_LANE1       0x044u
+#define CV_REG_CNT_ODD_LANE2       0x048u
+#define CV_REG_CNT_ODD_LANE(lane)  (CV_REG_CNT_ODD_LANE0 + 4u * (uint32_t)(lane))
+#define CV_REG_CNT_NO_MAJORITY     0x04Cu
+#define CV_REG_CNT_LANE_RSP        0x050u
+#define CV_REG_CNT_RSP_DROPPED     0x054u
+#define CV_REG_CNT_TMR_CORRECTED   0x058u
+#define CV_REG_CNT_SRAM_CE         0x060u
+#define CV_REG_CNT_SRAM_UE         0x064u
+#define CV_REG_CNT_PATROL_CE       0x068u
+#define CV_REG_CNT_PATROL_UE       0x06Cu
+#define CV_REG_CNT_MBU             0x070u
+#define CV_REG_LAST_EVENT_ADDR_LO  0x080u
+#define CV_REG_LAST_EVENT_ADDR_HI  0x084u
+#define CV_REG_LAST_EVENT_INFO     0x088u
+
+/* Reset values */
+#define CV_ID_VALUE                0x43560100u
+#define CV_CTRL_RESET              0x00000007u
+#define CV_LANE_OFFSET_RESET       0x00000024u
+#define CV_SRAM_BASE_RESET         0x00000800u
+#define CV_SCRUB_INTERVAL_RESET    0x00000400u
+#define CV_RESET_CAUSE_RESET       0x00000001u
+#define CV_IRQ_STATUS_RESET        0x00000000u
+#define CV_IRQ_ENABLE_RESET        0x00000000u
+#define CV_COUNTER_RESET           0x00000000u
+
+/* CTRL */
+#define CV_CTRL_LANE_ENABLE_SHIFT  0u
+#define CV_CTRL_LANE_ENABLE_MASK   0x00000007u
+#define CV_CTRL_LANE_ENABLE(lane)  (1u << (CV_CTRL_LANE_ENABLE_SHIFT + (uint32_t)(lane)))
+
+/* LANE_OFFSET, two bits per lane */
+#define CV_LANE_OFFSET_WIDTH       2u
+#define CV_LANE_OFFSET_SHIFT(lane) (CV_LANE_OFFSET_WIDTH * (uint32_t)(lane))
+#define CV_LANE_OFFSET_MASK(lane)  (0x3u << CV_LANE_OFFSET_SHIFT(lane))
+#define CV_LANE_OFFSET_MAX         3u
+
+/* SRAM_BASE holds address bits 47:20 */
+#define CV_SRAM_BASE_SHIFT         0u
+#define CV_SRAM_BASE_MASK          0x0FFFFFFFu
+#define CV_SRAM_BASE_ADDR_SHIFT    20u
+
+/* SCRUB_INTERVAL */
+#define CV_SCRUB_INTERVAL_SHIFT    0u
+#define CV_SCRUB_INTERVAL_MASK     0x0000FFFFu
+#define CV_SCRUB_INTERVAL_MIN      64u
+
+/* STATUS */
+#define CV_STATUS_VOTE_MASK_SHIFT  0u
+#define CV_STATUS_VOTE_MASK_MASK   0x00000007u
+#define CV_STATUS_SKEW_SHIFT       4u
+#define CV_STATUS_SKEW_MASK        0x00000030u
+#define CV_STATUS_HOLD             (1u << 8)
+#define CV_STATUS_RUNNING          (1u << 9)
+#define CV_STATUS_SRAM_READY       (1u << 10)
+#define CV_STATUS_FULL_RESET_REQ   (1u << 11)
+#define CV_STATUS_DMR              (1u << 12)
+
+/* RESET_CAUSE, write one to clear */
+#define CV_RESET_CAUSE_POWER_ON    (1u << 0)
+#define CV_RESET_CAUSE_SUPERVISOR  (1u << 1)
+
+/* IRQ_STATUS (write one to clear) and IRQ_ENABLE */
+#define CV_IRQ_ODD_LANE            (1u << 0)
+#define CV_IRQ_NO_MAJORITY         (1u << 1)
+#define CV_IRQ_SRAM_CE             (1u << 2)
+#define CV_IRQ_SRAM_UE             (1u << 3)
+#define CV_IRQ_MBU                 (1u << 4)
+#define CV_IRQ_LANE_RSP_LOW        (1u << 5)
+#define CV_IRQ_RSP_DROPPED         (1u << 6)
+#define CV_IRQ_FULL_RESET_REQ      (1u << 7)
+#define CV_IRQ_TMR_CORRECTED       (1u << 8)
+#define CV_IRQ_ALL                 0x000001FFu
+
+/* Event counters saturate and clear on any write */
+#define CV_COUNTER_MAX             0xFFFFFFFFu
+
+/* LAST_EVENT_ADDR_HI holds address bits 47:32 */
+#define CV_LAST_EVENT_ADDR_HI_MASK 0x0000FFFFu
+
+/* LAST_EVENT_INFO */
+#define CV_LAST_EVENT_TYPE_SHIFT   0u
+#define CV_LAST_EVENT_TYPE_MASK    0x0000001Fu
+#define CV_LAST_EVENT_LANE_SHIFT   8u
+#define CV_LAST_EVENT_LANE_MASK    0x00000300u
+#define CV_LAST_EVENT_SYND_SHIFT   16u
+#define CV_LAST_EVENT_SYND_MASK    0x01FF0000u
+
+/* Event codes */
+#define CV_EVT_ODD_LANE            1u
+#define CV_EVT_NO_MAJORITY         2u
+#define CV_EVT_DMR_MISMATCH        3u
+#define CV_EVT_SRAM_CE             4u
+#define CV_EVT_SRAM_UE             5u
+#define CV_EVT_PATROL_CE           6u
+#define CV_EVT_PATROL_UE           7u
+#define CV_EVT_MBU                 8u
+#define CV_EVT_STRAY_RSP           21u
+#define CV_EVT_LANE_RSP_LOW        22u
+#define CV_EVT_RSP_DROPPED         23u
+
+#endif
