@@ -1,0 +1,192 @@
+// Assertions on the SRAM controller's queues, row pipeline order, hand-off and fill.
+module cv_sram_ctrl_sva
+  import cv_pkg::*;
+  import cv_row_pkg::*;
+(
+    input logic clk,
+    input logic rst_por_ni,
+    input logic rst_ni,
+    input logic sram_ready,
+    input logic fill,
+
+    // Lane port
+    input logic                     ar_ready,
+    input logic                     aw_valid,
+    input logic                     aw_ready,
+    input logic                     aw_full,
+    input logic                     w_valid,
+    input logic                     w_ready,
+    input logic                     w_full,
+    input logic                     r_valid,
+    input logic                     r_ready,
+    input rsp_r_t                   r,
+    input logic   [ORDER_IDX_W-1:0] r_tag,
+    input logic                     b_valid,
+    input logic                     b_ready,
+    input rsp_b_t                   b,
+    input logic   [ORDER_IDX_W-1:0] b_tag,
+
+    // Internal ports
+    input logic word_ready,
+    input logic rec_ready,
+    input logic replay_ready,
+
+    // Queue pushes against full queues
+    input logic r_push,
+    input logic r_full,
+    input logic fix_push,
+    input logic fix_full,
+    input logic event_push,
+    input logic event_full,
+    input logic b_push,
+    input logic b_full,
+
+    // Row pipeline
+    input logic       issue,
+    input logic       issue_logged,
+    input logic       handoff_ready,
+    input logic       handoff_valid,
+    input row_addr_t  handoff_row_addr,
+    input row_stage_t s1,
+    input row_stage_t s2,
+    input row_stage_t s3,
+    input logic       s3_last,
+    input logic       s4_valid,
+    input logic       s4_write,
+    input row_addr_t  s4_row_addr,
+    input logic       row_write,
+    input row_addr_t  row_write_addr,
+
+    // Bank arbitration
+    input logic                   row_grant,
+    input logic [SRAM_BANK_W-1:0] row_bank,
+    input logic                   row_scrub,
+    input logic                   row_overdue,
+    input logic                   read_req,
+    input logic                   read_grant,
+    input logic [SRAM_BANK_W-1:0] read_bank
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // FILL BEFORE READY
+  assert property (disable iff (!rst_por_ni) sram_ready |-> !fill);
+  assert property (disable iff (!rst_por_ni)
+      !sram_ready |-> !(ar_ready || aw_ready || w_ready || word_ready || rec_ready ||
+      replay_ready));
+  assert property (disable iff (!rst_por_ni) !rst_ni |-> !sram_ready);
+
+  // INPUT QUEUE HANDSHAKES
+  assert property (disable iff (!rst_ni) sram_ready && !aw_ready |-> aw_full);
+  assert property (disable iff (!rst_ni) sram_ready && !w_ready |-> w_full);
+  assert property (disable iff (!rst_ni) aw_valid && aw_full |-> !aw_ready);
+  assert property (disable iff (!rst_ni) w_valid && w_full |-> !w_ready);
+
+  // RESPONSES HELD UNTIL TAKEN
+  assert property (disable iff (!rst_ni) r_valid && !r_ready |=> r_valid && $stable(
+      r
+  ) && $stable(
+      r_tag
+  ));
+  assert property (disable iff (!rst_ni) b_valid && !b_ready |=> b_valid && $stable(
+      b
+  ) && $stable(
+      b_tag
+  ));
+
+  // NO PUSH INTO A FULL QUEUE
+  assert property (disable iff (!rst_ni) r_push |-> !r_full);
+  assert property (disable iff (!rst_ni) fix_push |-> !fix_full);
+  assert property (disable iff (!rst_ni) event_push |-> !event_full);
+  assert property (disable iff (!rst_ni) b_push |-> !b_full);
+
+  // ONE LOGGED RMW START PER CYCLE, HAND-OFF WITH ITS ROW WRITE
+  assert property (disable iff (!rst_ni) issue && issue_logged |-> handoff_ready);
+  assert property (disable iff (!rst_ni)
+      handoff_valid |-> row_write && (handoff_row_addr == row_write_addr));
+
+  // SAME-ROW ORDER
+  // A row being written is never held by a younger operation that read it before the write,
+  // so no write-back lands over a newer write of the same row.
+  assert property (disable iff (!rst_ni)
+      s4_valid && s4_write && s3.valid && s3.ctrl.touches_row |->
+      s3.ctrl.row_addr != s4_row_addr);
+  assert property (disable iff (!rst_ni)
+      s4_valid && s4_write && s2.valid && s2.ctrl.touches_row |->
+      s2.ctrl.row_addr != s4_row_addr);
+  assert property (disable iff (!rst_ni)
+      s4_valid && s1.valid && s1.ctrl.touches_row && (s1.ctrl.row_addr == s4_row_addr) |->
+      s1.forward);
+  assert property (disable iff (!rst_ni) s1.valid && s1.forward |-> s4_valid);
+
+  // STAGE 3 IS FREE WHEN STAGE 2 MOVES ON
+  assert property (disable iff (!rst_ni) s2.valid && s3.valid |-> s3_last);
+
+  // BANK PORTS
+  assert property (disable iff (!rst_ni) row_grant && read_grant |-> row_bank != read_bank);
+  assert property (disable iff (!rst_ni)
+      row_write && row_grant |-> row_write_addr[SRAM_BANK_W-1:0] != row_bank);
+  assert property (disable iff (!rst_ni)
+      row_write && read_grant |-> row_write_addr[SRAM_BANK_W-1:0] != read_bank);
+
+  // A patrol read takes only a free bank cycle until overdue.
+  assert property (disable iff (!rst_ni)
+      row_grant && row_scrub && !row_overdue && read_req |-> read_bank != row_bank);
+
+endmodule
+
+bind cv_sram_ctrl cv_sram_ctrl_sva u_sram_ctrl_sva (
+    .clk             (clk),
+    .rst_por_ni      (rst_por_ni),
+    .rst_ni          (rst_ni),
+    .sram_ready      (status.sram_ready),
+    .fill            (fill),
+    .ar_ready        (lane.ar_ready),
+    .aw_valid        (lane.aw_valid),
+    .aw_ready        (lane.aw_ready),
+    .aw_full         (u_write_merge.aw_full),
+    .w_valid         (lane.w_valid),
+    .w_ready         (lane.w_ready),
+    .w_full          (u_write_merge.w_full),
+    .r_valid         (lane.r_valid),
+    .r_ready         (lane.r_ready),
+    .r               (lane.r),
+    .r_tag           (lane.r_tag),
+    .b_valid         (lane.b_valid),
+    .b_ready         (lane.b_ready),
+    .b               (lane.b),
+    .b_tag           (lane.b_tag),
+    .word_ready      (word.req_ready),
+    .rec_ready       (rec.req_ready),
+    .replay_ready    (replay.ready),
+    .r_push          (u_read_pipe.u_r_queue.push_i),
+    .r_full          (u_read_pipe.u_r_queue.full_o),
+    .fix_push        (u_read_pipe.u_fix_queue.push_i),
+    .fix_full        (u_read_pipe.u_fix_queue.full_o),
+    .event_push      (u_read_pipe.u_event_queue.push_i),
+    .event_full      (u_read_pipe.u_event_queue.full_o),
+    .b_push          (u_row_pipe.u_b_queue.push_i),
+    .b_full          (u_row_pipe.u_b_queue.full_o),
+    .issue           (u_row_pipe.issue),
+    .issue_logged    (u_row_pipe.next_op.logged),
+    .handoff_ready   (handoff.ready),
+    .handoff_valid   (handoff.valid),
+    .handoff_row_addr(handoff.row_addr),
+    .s1              (u_row_pipe.s1_q),
+    .s2              (u_row_pipe.s2_q),
+    .s3              (u_row_pipe.s3_q),
+    .s3_last         (u_row_pipe.s3_last),
+    .s4_valid        (u_row_pipe.s4_q.valid),
+    .s4_write        (u_row_pipe.s4_q.write),
+    .s4_row_addr     (u_row_pipe.s4_q.row_addr),
+    .row_write       (row_write),
+    .row_write_addr  (row_write_addr),
+    .row_grant       (row_grant),
+    .row_bank        (row_addr[SRAM_BANK_W-1:0]),
+    .row_scrub       (row_scrub),
+    .row_overdue     (row_overdue),
+    .read_req        (read_req),
+    .read_grant      (read_grant),
+    .read_bank       (read_addr[SRAM_BANK_W-1:0])
+);

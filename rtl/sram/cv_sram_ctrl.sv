@@ -1,0 +1,415 @@
+// Shared SRAM controller: eight SECDED-protected banks, lane and internal ports, patrol.
+module cv_sram_ctrl
+  import cv_pkg::*;
+  import cv_row_pkg::*;
+#(
+    parameter int unsigned SRAM_BYTES = SRAM_BYTES_FULL
+) (
+    input  logic                 clk,
+    input  logic                 rst_por_ni,
+    input  logic                 rst_ni,
+           cv_cfg_if.unit        cfg,
+           cv_sram_if.ctrl       lane,
+           cv_sram_word_if.ctrl  word,
+           cv_sram_rec_if.ctrl   rec,
+           cv_sram_row_if.sink   replay,
+           cv_sram_row_if.source handoff,
+           cv_event_if.source    events,
+           cv_status_if.sram     status,
+    output logic                 tmr_corrected_o
+);
+
+  localparam int unsigned ROWS = SRAM_BYTES / ROW_BYTES / SRAM_BANKS;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam offset_t OFFSET_MASK = offset_t'(SRAM_BYTES - 1);
+  localparam row_addr_t ROW_ADDR_MASK = row_addr_t'(ROWS * SRAM_BANKS - 1);
+
+  if ((SRAM_BYTES & (SRAM_BYTES - 1)) != 0 || SRAM_BYTES > SRAM_BYTES_FULL ||
+      SRAM_BYTES < 2 * SYS_AREA_BYTES) begin : g_bad_size
+    $error("cv_sram_ctrl: SRAM_BYTES must be a power of two from 32 KiB to 1 MiB");
+  end
+
+  typedef struct packed {
+    logic                    write;
+    offset_t                 addr;
+    logic [STATE_DATA_W-1:0] wdata;
+  } word_entry_t;
+
+  typedef struct packed {
+    offset_t   addr;
+    ecc_word_t word;
+  } rec_entry_t;
+
+  typedef struct packed {
+    row_addr_t row_addr;
+    sram_row_t row;
+  } replay_entry_t;
+
+  logic [9:0] corrected;
+
+  // POWER-ON FILL
+  logic enable;
+  logic fill;
+  logic [ROW_W-1:0] fill_row;
+
+  cv_sram_fill #(
+      .ROWS(ROWS)
+  ) u_fill (
+      .clk            (clk),
+      .rst_por_ni     (rst_por_ni),
+      .rst_ni         (rst_ni),
+      .fill_o         (fill),
+      .fill_row_o     (fill_row),
+      .ready_o        (enable),
+      .tmr_corrected_o(corrected[0])
+  );
+
+  assign status.sram_ready = enable;
+
+  // BANK TRAFFIC
+  sram_row_t [SRAM_BANKS-1:0] bank_data;
+  logic read_req;
+  row_addr_t read_addr;
+  logic read_grant;
+  logic row_req;
+  row_addr_t row_addr;
+  logic row_scrub;
+  logic row_overdue;
+  logic row_grant;
+  logic row_write;
+  row_addr_t row_write_addr;
+  sram_row_t row_write_data;
+
+  // LANE READS
+  logic read_event_valid;
+  event_t read_event;
+  logic read_event_take;
+  logic fix_valid;
+  row_addr_t fix_row_addr;
+  logic [CANDS-1:0] cand_valid;
+  op_ctrl_t [CANDS-1:0] cand_ctrl;
+  op_data_t [CANDS-1:0] cand_data;
+  logic [CANDS-1:0] cand_take;
+
+  cv_sram_read_pipe #(
+      .SRAM_BYTES(SRAM_BYTES)
+  ) u_read_pipe (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .enable_i       (enable),
+      .ar_valid_i     (lane.ar_valid),
+      .ar_ready_o     (lane.ar_ready),
+      .ar_i           (lane.ar),
+      .ar_tag_i       (lane.ar_tag),
+      .read_req_o     (read_req),
+      .read_row_addr_o(read_addr),
+      .read_grant_i   (read_grant),
+      .bank_data_i    (bank_data),
+      .r_valid_o      (lane.r_valid),
+      .r_ready_i      (lane.r_ready),
+      .r_o            (lane.r),
+      .r_tag_o        (lane.r_tag),
+      .fix_valid_o    (fix_valid),
+      .fix_row_addr_o (fix_row_addr),
+      .fix_take_i     (cand_take[CAND_FIX]),
+      .event_valid_o  (read_event_valid),
+      .event_o        (read_event),
+      .event_take_i   (read_event_take),
+      .tmr_corrected_o(corrected[1])
+  );
+
+  // LANE WRITES
+  cv_sram_write_merge #(
+      .SRAM_BYTES(SRAM_BYTES)
+  ) u_write_merge (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .enable_i       (enable),
+      .aw_valid_i     (lane.aw_valid),
+      .aw_ready_o     (lane.aw_ready),
+      .aw_i           (lane.aw),
+      .aw_tag_i       (lane.aw_tag),
+      .w_valid_i      (lane.w_valid),
+      .w_ready_o      (lane.w_ready),
+      .w_i            (lane.w),
+      .op_valid_o     (cand_valid[CAND_LANE]),
+      .op_ctrl_o      (cand_ctrl[CAND_LANE]),
+      .op_data_o      (cand_data[CAND_LANE]),
+      .op_take_i      (cand_take[CAND_LANE]),
+      .tmr_corrected_o(corrected[2])
+  );
+
+  // INTERNAL PORTS
+  word_entry_t word_head;
+  rec_entry_t rec_head;
+  replay_entry_t replay_head;
+  logic word_empty;
+  logic word_full;
+  logic rec_empty;
+  logic rec_full;
+  logic replay_empty;
+  logic replay_full;
+
+  logic unused_word_slot_count;
+
+  cv_sram_queue #(
+      .WIDTH($bits(word_entry_t)),
+      .DEPTH(1)
+  ) u_word_slot (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .push_i         (word.req_valid && word.req_ready),
+      .push_data_i    ({word.req_write, word.req_addr & OFFSET_MASK, word.req_wdata}),
+      .pop_i          (cand_take[CAND_WORD]),
+      .head_o         (word_head),
+      .empty_o        (word_empty),
+      .full_o         (word_full),
+      .count_o        (unused_word_slot_count),
+      .tmr_corrected_o(corrected[3])
+  );
+
+  logic unused_rec_slot_count;
+
+  cv_sram_queue #(
+      .WIDTH($bits(rec_entry_t)),
+      .DEPTH(1)
+  ) u_rec_slot (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .push_i         (rec.req_valid && rec.req_ready),
+      .push_data_i    ({rec.req_addr & OFFSET_MASK, rec.req_word}),
+      .pop_i          (cand_take[CAND_REC]),
+      .head_o         (rec_head),
+      .empty_o        (rec_empty),
+      .full_o         (rec_full),
+      .count_o        (unused_rec_slot_count),
+      .tmr_corrected_o(corrected[4])
+  );
+
+  logic unused_replay_slot_count;
+
+  cv_sram_queue #(
+      .WIDTH($bits(replay_entry_t)),
+      .DEPTH(1)
+  ) u_replay_slot (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .push_i         (replay.valid && replay.ready),
+      .push_data_i    ({replay.row_addr & ROW_ADDR_MASK, replay.row}),
+      .pop_i          (cand_take[CAND_REPLAY]),
+      .head_o         (replay_head),
+      .empty_o        (replay_empty),
+      .full_o         (replay_full),
+      .count_o        (unused_replay_slot_count),
+      .tmr_corrected_o(corrected[5])
+  );
+
+  assign word.req_ready = enable && !word_full;
+  assign rec.req_ready  = enable && !rec_full;
+  assign replay.ready   = enable && !replay_full;
+
+  // PATROL
+  logic scrub_valid;
+  row_addr_t scrub_row_addr;
+  logic scrub_overdue;
+  logic unused_due;
+
+  cv_scrubber #(
+      .ROWS(ROWS)
+  ) u_scrubber (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .enable_i       (enable),
+      .interval_i     (cfg.scrub_interval),
+      .req_valid_o    (scrub_valid),
+      .req_row_addr_o (scrub_row_addr),
+      .req_overdue_o  (scrub_overdue),
+      .req_take_i     (cand_take[CAND_SCRUB]),
+      .due_o          (unused_due),
+      .tmr_corrected_o(corrected[6])
+  );
+
+  // ROW REQUESTS
+  row_words_t replay_words;
+  logic [WORD_SEL_W-1:0] word_sel;
+  logic [WORD_SEL_W-1:0] rec_sel;
+
+  assign replay_words = row_split(replay_head.row);
+  assign word_sel = word_head.addr[BANK_SEL_LSB-1:WORD_SEL_LSB];
+  assign rec_sel = rec_head.addr[BANK_SEL_LSB-1:WORD_SEL_LSB];
+
+  always_comb begin
+    cand_valid[CAND_REPLAY] = !replay_empty;
+    cand_ctrl[CAND_REPLAY] = '0;
+    cand_ctrl[CAND_REPLAY].kind = OP_REPLAY;
+    cand_ctrl[CAND_REPLAY].row_addr = replay_head.row_addr;
+    cand_ctrl[CAND_REPLAY].touches_row = 1'b1;
+    cand_ctrl[CAND_REPLAY].full = '1;
+    cand_data[CAND_REPLAY].strb = '1;
+    for (int unsigned index = 0; index < ROW_WORDS; index++) begin
+      cand_data[CAND_REPLAY].check[index] = replay_words[index].check;
+      cand_data[CAND_REPLAY].data[index]  = replay_words[index].data;
+    end
+
+    cand_valid[CAND_FIX] = fix_valid;
+    cand_ctrl[CAND_FIX] = '0;
+    cand_ctrl[CAND_FIX].kind = OP_FIX;
+    cand_ctrl[CAND_FIX].row_addr = fix_row_addr;
+    cand_ctrl[CAND_FIX].touches_row = 1'b1;
+    cand_ctrl[CAND_FIX].needs_read = 1'b1;
+    cand_data[CAND_FIX] = '0;
+
+    cand_valid[CAND_WORD] = !word_empty;
+    cand_ctrl[CAND_WORD] = '0;
+    cand_ctrl[CAND_WORD].kind = word_head.write ? OP_WORD_WRITE : OP_WORD_READ;
+    cand_ctrl[CAND_WORD].row_addr = word_head.addr[SRAM_OFFSET_W-1:BANK_SEL_LSB];
+    cand_ctrl[CAND_WORD].touches_row = 1'b1;
+    cand_ctrl[CAND_WORD].needs_read = 1'b1;
+    cand_ctrl[CAND_WORD].word_sel = word_sel;
+    cand_ctrl[CAND_WORD].half_sel = word_head.addr[$clog2(STATE_DATA_W/8)];
+    cand_ctrl[CAND_WORD].encode = word_head.write ? ROW_WORDS'(1) << word_sel : '0;
+    cand_data[CAND_WORD].strb = word_head.write ?
+        ROW_STRB_W'(8'hff) << (8 * {word_sel, cand_ctrl[CAND_WORD].half_sel}) : '0;
+    cand_data[CAND_WORD].check = '0;
+    cand_data[CAND_WORD].data = {ROW_WORDS * HALVES{word_head.wdata}};
+
+    cand_valid[CAND_REC] = !rec_empty;
+    cand_ctrl[CAND_REC] = '0;
+    cand_ctrl[CAND_REC].kind = OP_REC_WRITE;
+    cand_ctrl[CAND_REC].row_addr = rec_head.addr[SRAM_OFFSET_W-1:BANK_SEL_LSB];
+    cand_ctrl[CAND_REC].touches_row = 1'b1;
+    cand_ctrl[CAND_REC].needs_read = 1'b1;
+    cand_ctrl[CAND_REC].word_sel = rec_sel;
+    cand_ctrl[CAND_REC].full = ROW_WORDS'(1) << rec_sel;
+    cand_data[CAND_REC].strb = ROW_STRB_W'({WORD_BYTES{1'b1}}) << (WORD_BYTES * rec_sel);
+    cand_data[CAND_REC].check = {ROW_WORDS{rec_head.word.check}};
+    cand_data[CAND_REC].data = {ROW_WORDS{rec_head.word.data}};
+
+    cand_valid[CAND_SCRUB] = scrub_valid;
+    cand_ctrl[CAND_SCRUB] = '0;
+    cand_ctrl[CAND_SCRUB].kind = OP_SCRUB;
+    cand_ctrl[CAND_SCRUB].row_addr = scrub_row_addr;
+    cand_ctrl[CAND_SCRUB].touches_row = 1'b1;
+    cand_ctrl[CAND_SCRUB].needs_read = 1'b1;
+    cand_ctrl[CAND_SCRUB].overdue = scrub_overdue;
+    cand_data[CAND_SCRUB] = '0;
+  end
+
+  // ROW PIPELINE
+  logic   access_valid;
+  event_t access_event;
+  logic   patrol_valid;
+  event_t patrol_event;
+
+  cv_sram_row_pipe u_row_pipe (
+      .clk               (clk),
+      .rst_ni            (rst_ni),
+      .enable_i          (enable),
+      .cand_valid_i      (cand_valid),
+      .cand_ctrl_i       (cand_ctrl),
+      .cand_data_i       (cand_data),
+      .cand_take_o       (cand_take),
+      .read_req_o        (row_req),
+      .read_row_addr_o   (row_addr),
+      .read_scrub_o      (row_scrub),
+      .read_overdue_o    (row_overdue),
+      .read_grant_i      (row_grant),
+      .bank_data_i       (bank_data),
+      .write_o           (row_write),
+      .write_row_addr_o  (row_write_addr),
+      .write_data_o      (row_write_data),
+      .handoff_ready_i   (handoff.ready),
+      .handoff_valid_o   (handoff.valid),
+      .handoff_row_addr_o(handoff.row_addr),
+      .handoff_row_o     (handoff.row),
+      .b_valid_o         (lane.b_valid),
+      .b_ready_i         (lane.b_ready),
+      .b_o               (lane.b),
+      .b_tag_o           (lane.b_tag),
+      .rsp_valid_o       (word.rsp_valid),
+      .rsp_rdata_o       (word.rsp_rdata),
+      .rsp_error_o       (word.rsp_error),
+      .access_valid_o    (access_valid),
+      .access_event_o    (access_event),
+      .patrol_valid_o    (patrol_valid),
+      .patrol_event_o    (patrol_event),
+      .tmr_corrected_o   (corrected[7])
+  );
+
+  // BANK ARBITRATION
+  cv_sram_arb u_arb (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .row_req_i      (row_req),
+      .row_bank_i     (row_addr[SRAM_BANK_W-1:0]),
+      .row_scrub_i    (row_scrub),
+      .row_overdue_i  (row_overdue),
+      .row_grant_o    (row_grant),
+      .read_req_i     (read_req),
+      .read_bank_i    (read_addr[SRAM_BANK_W-1:0]),
+      .read_grant_o   (read_grant),
+      .write_i        (row_write),
+      .write_bank_i   (row_write_addr[SRAM_BANK_W-1:0]),
+      .tmr_corrected_o(corrected[8])
+  );
+
+  // BANKS
+  for (genvar bank = 0; bank < SRAM_BANKS; bank++) begin : g_bank
+    logic row_read;
+    logic lane_read;
+    logic bank_write;
+    logic [ROW_W-1:0] read_row;
+
+    assign row_read = row_grant && (row_addr[SRAM_BANK_W-1:0] == SRAM_BANK_W'(bank));
+    assign lane_read = read_grant && (read_addr[SRAM_BANK_W-1:0] == SRAM_BANK_W'(bank));
+    assign bank_write = row_write && (row_write_addr[SRAM_BANK_W-1:0] == SRAM_BANK_W'(bank));
+    assign read_row = row_read ? ROW_W'(row_addr[SRAM_ROW_ADDR_W-1:SRAM_BANK_W]) :
+        ROW_W'(read_addr[SRAM_ROW_ADDR_W-1:SRAM_BANK_W]);
+
+    cv_sram_bank #(
+        .ROWS(ROWS)
+    ) u_bank (
+        .clk         (clk),
+        .fill_i      (fill),
+        .fill_row_i  (fill_row),
+        .write_i     (bank_write),
+        .write_row_i (ROW_W'(row_write_addr[SRAM_ROW_ADDR_W-1:SRAM_BANK_W])),
+        .write_data_i(row_write_data),
+        .read_i      (row_read || lane_read),
+        .read_row_i  (read_row),
+        .read_data_o (bank_data[bank])
+    );
+  end
+
+  // EVENTS
+  // Row-pipeline access events go first. Read-pipeline events wait in their queue, which the
+  // read pipeline keeps from overflowing.
+  logic   [1:0] event_valid_q;
+  logic   [1:0] event_valid_d;
+  event_t [1:0] event_rec_q;
+
+  assign read_event_take = read_event_valid && !access_valid;
+  assign event_valid_d   = {patrol_valid, access_valid || read_event_valid};
+
+  cv_tmr_reg #(
+      .WIDTH(2)
+  ) u_event_valid (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (event_valid_d),
+      .q_o        (event_valid_q),
+      .corrected_o(corrected[9])
+  );
+
+  always_ff @(posedge clk) begin
+    event_rec_q[0] <= access_valid ? access_event : read_event;
+    event_rec_q[1] <= patrol_event;
+  end
+
+  assign events.valid = event_valid_q;
+  assign events.event_rec = event_rec_q;
+
+  assign tmr_corrected_o = |corrected;
+
+endmodule

@@ -1,0 +1,512 @@
+// Shared row pipeline: every row read-modify-write, write-back, patrol row and replay row.
+module cv_sram_row_pipe
+  import cv_pkg::*;
+  import cv_row_pkg::*;
+(
+    input logic clk,
+    input logic rst_ni,
+    input logic enable_i,
+
+    // Requesters
+    input  logic     [CANDS-1:0] cand_valid_i,
+    input  op_ctrl_t [CANDS-1:0] cand_ctrl_i,
+    input  op_data_t [CANDS-1:0] cand_data_i,
+    output logic     [CANDS-1:0] cand_take_o,
+
+    // Bank read and write
+    output logic                       read_req_o,
+    output row_addr_t                  read_row_addr_o,
+    output logic                       read_scrub_o,
+    output logic                       read_overdue_o,
+    input  logic                       read_grant_i,
+    input  sram_row_t [SRAM_BANKS-1:0] bank_data_i,
+    output logic                       write_o,
+    output row_addr_t                  write_row_addr_o,
+    output sram_row_t                  write_data_o,
+
+    // Undo-log hand-off
+    input  logic      handoff_ready_i,
+    output logic      handoff_valid_o,
+    output row_addr_t handoff_row_addr_o,
+    output sram_row_t handoff_row_o,
+
+    // Lane write responses
+    output logic                     b_valid_o,
+    input  logic                     b_ready_i,
+    output rsp_b_t                   b_o,
+    output logic   [ORDER_IDX_W-1:0] b_tag_o,
+
+    // Word port responses
+    output logic                    rsp_valid_o,
+    output logic [STATE_DATA_W-1:0] rsp_rdata_o,
+    output logic                    rsp_error_o,
+
+    // Events
+    output logic   access_valid_o,
+    output event_t access_event_o,
+    output logic   patrol_valid_o,
+    output event_t patrol_event_o,
+
+    output logic tmr_corrected_o
+);
+
+  localparam int unsigned B_DEPTH = 8;
+  localparam int unsigned B_COUNT_W = $clog2(B_DEPTH + 1);
+  localparam int unsigned HOLD_W = 2;
+  localparam int unsigned PICK_W = $clog2(CANDS);
+
+  typedef struct packed {
+    logic                   valid;
+    row_op_e                kind;
+    row_addr_t              row_addr;
+    logic                   write;
+    logic                   handoff;
+    logic                   b_push;
+    logic                   rsp;
+    logic                   error;
+    logic [AXI_ID_W-1:0]    id;
+    logic [ORDER_IDX_W-1:0] tag;
+  } done_t;
+
+  typedef struct packed {
+    logic [HOLD_W-1:0] hold;
+    logic              burst_error;
+  } misc_t;
+
+  typedef struct packed {
+    rsp_b_t                 b;
+    logic [ORDER_IDX_W-1:0] tag;
+  } b_entry_t;
+
+  logic [2:0] corrected;
+
+  row_stage_t s1_q;
+  row_stage_t s2_q;
+  row_stage_t s3_q;
+  row_stage_t s1_d;
+  row_stage_t s2_d;
+  row_stage_t s3_d;
+  logic [ROW_WORDS-1:0] pending_q;
+  logic [ROW_WORDS-1:0] pending_d;
+  logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] syndrome_q;
+  logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] syndrome_d;
+  logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] syndrome_next;
+  done_t s4_q;
+  done_t s4_d;
+  misc_t misc_q;
+  misc_t misc_d;
+
+  op_data_t s1_data_q;
+  op_data_t s2_data_q;
+  op_data_t s3_data_q;
+  sram_row_t s2_raw_q;
+  sram_row_t s3_raw_q;
+  logic [ROW_WORDS-1:0][ECC_CHECK_W-1:0] encoded_q;
+  sram_row_t s4_new_q;
+  sram_row_t s4_old_q;
+  logic [STATE_DATA_W-1:0] s4_rdata_q;
+
+  logic s3_last;
+  logic s3_advance;
+
+  // REQUESTER SELECT
+  logic [PICK_W-1:0] pick;
+  logic pick_valid;
+  op_ctrl_t next_op;
+
+  always_comb begin
+    pick = PICK_W'(CAND_SCRUB);
+    if (cand_valid_i[CAND_REPLAY]) begin
+      pick = PICK_W'(CAND_REPLAY);
+    end else if (cand_valid_i[CAND_SCRUB] && cand_ctrl_i[CAND_SCRUB].overdue) begin
+      pick = PICK_W'(CAND_SCRUB);
+    end else if (cand_valid_i[CAND_FIX]) begin
+      pick = PICK_W'(CAND_FIX);
+    end else if (cand_valid_i[CAND_WORD]) begin
+      pick = PICK_W'(CAND_WORD);
+    end else if (cand_valid_i[CAND_REC]) begin
+      pick = PICK_W'(CAND_REC);
+    end else if (cand_valid_i[CAND_LANE]) begin
+      pick = PICK_W'(CAND_LANE);
+    end
+  end
+
+  assign pick_valid = enable_i && (cand_valid_i != '0);
+  assign next_op = cand_ctrl_i[pick];
+
+  // SAME-ROW ORDER
+  // A row in stage 1 or 2, or in stage 3 before its last cycle, holds a younger request back.
+  // In its last stage-3 cycle the row is taken from stage 4 one cycle later instead of the macro.
+  logic hit1;
+  logic hit2;
+  logic hit3;
+  logic blocked;
+  logic forward;
+
+  assign hit1 = s1_q.valid && s1_q.ctrl.touches_row && (s1_q.ctrl.row_addr == next_op.row_addr);
+  assign hit2 = s2_q.valid && s2_q.ctrl.touches_row && (s2_q.ctrl.row_addr == next_op.row_addr);
+  assign hit3 = s3_q.valid && s3_q.ctrl.touches_row && (s3_q.ctrl.row_addr == next_op.row_addr);
+  assign blocked = next_op.touches_row && (hit1 || hit2 || (hit3 && !s3_last));
+  assign forward = next_op.touches_row && hit3 && s3_last;
+
+  // ISSUE
+  logic b_needed;
+  logic b_credit;
+  logic [B_COUNT_W-1:0] b_count;
+  logic [2:0] b_inflight;
+  logic issue_ok;
+  logic needs_bank;
+  logic issue;
+  logic [2:0] encode_count;
+
+  assign b_needed = (next_op.kind == OP_LANE_WRITE) && next_op.last;
+  assign b_inflight = 3'(s1_q.valid && (s1_q.ctrl.kind == OP_LANE_WRITE) && s1_q.ctrl.last) +
+      3'(s2_q.valid && (s2_q.ctrl.kind == OP_LANE_WRITE) && s2_q.ctrl.last) +
+      3'(s3_q.valid && (s3_q.ctrl.kind == OP_LANE_WRITE) && s3_q.ctrl.last) +
+      3'(s4_q.valid && s4_q.b_push);
+  assign b_credit = !b_needed || (32'(b_count) + 32'(b_inflight) < B_DEPTH);
+
+  // The undo log sees ready when the logged write starts and must then take its hand-off.
+  assign issue_ok = pick_valid && (misc_q.hold == '0) && !blocked && b_credit &&
+      (!next_op.logged || handoff_ready_i);
+  assign needs_bank = next_op.needs_read && !forward;
+  assign issue = issue_ok && (!needs_bank || read_grant_i);
+
+  assign read_req_o = issue_ok && needs_bank;
+  assign read_row_addr_o = next_op.row_addr;
+  assign read_scrub_o = (pick == PICK_W'(CAND_SCRUB)) && !next_op.overdue;
+  assign read_overdue_o = (pick == PICK_W'(CAND_SCRUB)) && next_op.overdue;
+
+  always_comb begin
+    cand_take_o = '0;
+    cand_take_o[pick] = issue;
+  end
+
+  always_comb begin
+    encode_count = '0;
+    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
+      encode_count = encode_count + 3'(next_op.encode[word]);
+    end
+  end
+
+  // STAGE 1, MACRO READ IN FLIGHT
+  assign s1_d = '{valid: issue, forward: forward, ctrl: next_op};
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      s1_data_q <= cand_data_i[pick];
+    end
+  end
+
+  // STAGE 2, SYNDROMES
+  assign s2_d = s1_q;
+
+  always_ff @(posedge clk) begin
+    s2_data_q <= s1_data_q;
+    s2_raw_q  <= s1_q.forward ? s4_new_q : bank_data_i[s1_q.ctrl.row_addr[SRAM_BANK_W-1:0]];
+  end
+
+  row_words_t s2_words;
+
+  assign s2_words = row_split(s2_raw_q);
+
+  for (genvar word = 0; word < ROW_WORDS; word++) begin : g_syndrome
+    cv_sram_syndrome u_syndrome (
+        .word_i    (s2_words[word]),
+        .syndrome_o(syndrome_d[word])
+    );
+  end
+
+  // STAGE 3, CORRECT, MERGE AND ENCODE
+  // A row with n partly written codewords stays here n cycles, one encode per cycle.
+  row_words_t raw_words;
+  row_words_t fixed_words;
+  row_words_t new_words;
+  row_words_t old_words;
+  logic [ROW_WORDS-1:0] single_error;
+  logic [ROW_WORDS-1:0] double_error;
+  logic [ROW_WORDS-1:0] whole;
+  logic [ROW_WORDS-1:0] kept;
+  logic [ROW_WORDS-1:0][ECC_DATA_W-1:0] merged;
+  logic [WORD_SEL_W-1:0] current;
+  logic [ECC_DATA_W-1:0] encode_data;
+  ecc_check_t encode_check;
+
+  assign raw_words = row_split(s3_raw_q);
+
+  for (genvar word = 0; word < ROW_WORDS; word++) begin : g_correct
+    cv_sram_correct u_correct (
+        .word_i         (raw_words[word]),
+        .syndrome_i     (syndrome_q[word]),
+        .word_o         (fixed_words[word]),
+        .corrected_o    (single_error[word]),
+        .uncorrectable_o(double_error[word])
+    );
+
+    assign whole[word] = (s3_data_q.strb[word*WORD_BYTES+:WORD_BYTES] == '1);
+
+    for (genvar lane_byte = 0; lane_byte < WORD_BYTES; lane_byte++) begin : g_byte
+      assign merged[word][lane_byte*8+:8] = s3_data_q.strb[word*WORD_BYTES+lane_byte] ?
+          s3_data_q.data[word][lane_byte*8+:8] : fixed_words[word].data[lane_byte*8+:8];
+    end
+  end
+
+  always_comb begin
+    current = '0;
+    for (int word = ROW_WORDS - 1; word >= 0; word--) begin
+      if (pending_q[word]) begin
+        current = WORD_SEL_W'(word);
+      end
+    end
+  end
+
+  assign s3_last = ((pending_q & (pending_q - 1'b1)) == '0);
+  assign s3_advance = !s3_q.valid || s3_last;
+  assign encode_data = merged[current];
+
+  cv_secded_enc u_encode (
+      .data_i (encode_data),
+      .check_o(encode_check)
+  );
+
+  always_ff @(posedge clk) begin
+    if (s3_q.valid && (pending_q != '0)) begin
+      encoded_q[current] <= encode_check;
+    end
+  end
+
+  // ROW RESULT
+  logic fix_kind;
+  logic write_kind;
+  logic row_bad;
+  logic [ROW_WORDS-1:0] written;
+  logic row_write;
+  logic op_error;
+  logic [ECC_DATA_W-1:0] read_data;
+
+  assign fix_kind = (s3_q.ctrl.kind == OP_FIX) || (s3_q.ctrl.kind == OP_SCRUB) ||
+      (s3_q.ctrl.kind == OP_WORD_READ);
+  assign write_kind = !fix_kind;
+  assign row_bad = (double_error != '0);
+  // A partly written codeword over an uncorrectable one keeps its old bits. A codeword whose
+  // every byte is written does not depend on its old bits and is always replaced.
+  assign kept = s3_q.ctrl.encode & ~whole & double_error;
+  assign written = s3_q.ctrl.full | (s3_q.ctrl.encode & ~kept);
+
+  // Nothing is corrected in a row that holds an uncorrectable codeword, because a SECDED
+  // correction next to it may be false.
+  always_comb begin
+    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
+      old_words[word] = double_error[word] ? raw_words[word] : fixed_words[word];
+      if (s3_q.ctrl.full[word]) begin
+        new_words[word] = '{check: s3_data_q.check[word], data: s3_data_q.data[word]};
+      end else if (s3_q.ctrl.encode[word]) begin
+        if (kept[word]) begin
+          new_words[word] = raw_words[word];
+        end else begin
+          new_words[word] = '{
+              check:
+              (
+              pending_q[word] && (current == WORD_SEL_W'(word))
+              ) ?
+              encode_check
+              :
+              encoded_q[word],
+              data: merged[word]
+          };
+        end
+      end else if (fix_kind && !row_bad) begin
+        new_words[word] = fixed_words[word];
+      end else begin
+        new_words[word] = raw_words[word];
+      end
+    end
+  end
+
+  assign row_write = s3_q.ctrl.touches_row &&
+      ((write_kind && (written != '0)) || (fix_kind && (single_error != '0) && !row_bad));
+
+  assign read_data = double_error[s3_q.ctrl.word_sel] ? raw_words[s3_q.ctrl.word_sel].data :
+      fixed_words[s3_q.ctrl.word_sel].data;
+
+  always_comb begin
+    unique case (s3_q.ctrl.kind)
+      OP_LANE_WRITE: op_error = s3_q.ctrl.refused || (kept != '0);
+      OP_WORD_WRITE: op_error = kept[s3_q.ctrl.word_sel];
+      OP_WORD_READ: op_error = double_error[s3_q.ctrl.word_sel];
+      default: op_error = 1'b0;
+    endcase
+  end
+
+  // PIPELINE ADVANCE
+  always_comb begin
+    s3_d = s3_q;
+    pending_d = pending_q;
+    if (s3_advance) begin
+      s3_d = s2_q;
+      pending_d = s2_q.ctrl.encode;
+    end else begin
+      pending_d[current] = 1'b0;
+    end
+  end
+
+  assign syndrome_next = s3_advance ? syndrome_d : syndrome_q;
+
+  always_ff @(posedge clk) begin
+    if (s3_advance) begin
+      s3_data_q <= s2_data_q;
+      s3_raw_q  <= s2_raw_q;
+    end
+  end
+
+  assign s4_d = '{
+          valid: s3_q.valid && s3_last,
+          kind: s3_q.ctrl.kind,
+          row_addr: s3_q.ctrl.row_addr,
+          write: row_write,
+          handoff: s3_q.ctrl.logged && row_write,
+          b_push: (s3_q.ctrl.kind == OP_LANE_WRITE) && s3_q.ctrl.last,
+          rsp: (s3_q.ctrl.kind == OP_WORD_WRITE) || (s3_q.ctrl.kind == OP_WORD_READ),
+          error: op_error,
+          id: s3_q.ctrl.id,
+          tag: s3_q.ctrl.tag
+      };
+
+  always_ff @(posedge clk) begin
+    if (s3_q.valid && s3_last) begin
+      s4_new_q   <= row_join(new_words);
+      s4_old_q   <= row_join(old_words);
+      s4_rdata_q <= s3_q.ctrl.half_sel ? read_data[ECC_DATA_W-1:HALF_W] : read_data[HALF_W-1:0];
+    end
+  end
+
+  // BURST ERROR AND ISSUE SPACING
+  always_comb begin
+    misc_d = misc_q;
+    if (issue) begin
+      misc_d.hold = (encode_count > 3'd1) ? HOLD_W'(encode_count - 3'd1) : '0;
+    end else if (misc_q.hold != '0) begin
+      misc_d.hold = misc_q.hold - 1'b1;
+    end
+    if (s4_q.valid && (s4_q.kind == OP_LANE_WRITE)) begin
+      misc_d.burst_error = s4_q.b_push ? 1'b0 : (misc_q.burst_error || s4_q.error);
+    end
+  end
+
+  cv_tmr_reg #(
+      .WIDTH($bits(row_stage_t) * 3 + ROW_WORDS + ROW_WORDS * ECC_SYND_W)
+  ) u_stages (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        ({s1_d, s2_d, s3_d, pending_d, syndrome_next}),
+      .q_o        ({s1_q, s2_q, s3_q, pending_q, syndrome_q}),
+      .corrected_o(corrected[0])
+  );
+
+  cv_tmr_reg #(
+      .WIDTH($bits(done_t) + $bits(misc_t))
+  ) u_done (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        ({s4_d, misc_d}),
+      .q_o        ({s4_q, misc_q}),
+      .corrected_o(corrected[1])
+  );
+
+  // STAGE 4, ROW WRITE AND HAND-OFF
+  assign write_o = s4_q.valid && s4_q.write;
+  assign write_row_addr_o = s4_q.row_addr;
+  assign write_data_o = s4_new_q;
+
+  assign handoff_valid_o = s4_q.valid && s4_q.handoff;
+  assign handoff_row_addr_o = s4_q.row_addr;
+  assign handoff_row_o = s4_old_q;
+
+  assign rsp_valid_o = s4_q.valid && s4_q.rsp;
+  assign rsp_rdata_o = s4_rdata_q;
+  assign rsp_error_o = s4_q.error;
+
+  // WRITE RESPONSES
+  b_entry_t b_push;
+  b_entry_t b_head;
+  logic b_empty;
+
+  assign b_push = '{
+          b: '{id: s4_q.id, resp: (misc_q.burst_error || s4_q.error) ? RESP_SLVERR : RESP_OKAY},
+          tag: s4_q.tag
+      };
+
+  logic unused_b_queue_full;
+
+  cv_sram_queue #(
+      .WIDTH($bits(b_entry_t)),
+      .DEPTH(B_DEPTH)
+  ) u_b_queue (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .push_i         (s4_q.valid && s4_q.b_push),
+      .push_data_i    (b_push),
+      .pop_i          (b_valid_o && b_ready_i),
+      .head_o         (b_head),
+      .empty_o        (b_empty),
+      .full_o         (unused_b_queue_full),
+      .count_o        (b_count),
+      .tmr_corrected_o(corrected[2])
+  );
+
+  assign b_valid_o = !b_empty;
+  assign b_o = b_head.b;
+  assign b_tag_o = b_head.tag;
+
+  // ACCESS EVENTS
+  logic [WORD_SEL_W-1:0] access_word;
+  logic access_active;
+
+  assign access_word = (s3_q.ctrl.kind == OP_WORD_READ) ? s3_q.ctrl.word_sel : current;
+  assign access_active = s3_q.valid && ((s3_q.ctrl.kind == OP_WORD_READ) ||
+      ((pending_q != '0) && !whole[current] && ((s3_q.ctrl.kind == OP_LANE_WRITE) ||
+      (s3_q.ctrl.kind == OP_WORD_WRITE))));
+  assign access_valid_o = access_active && (single_error[access_word] || double_error[access_word]);
+  assign access_event_o = '{
+          kind: double_error[access_word] ? EVT_SRAM_UE : EVT_SRAM_CE,
+          lane: '0,
+          addr: AXI_ADDR_W'(codeword_offset(s3_q.ctrl.row_addr, access_word)),
+          syndrome: syndrome_q[access_word]
+      };
+
+  // PATROL EVENTS
+  logic [ROW_WORDS-1:0] patrol_errors;
+  logic [WORD_SEL_W-1:0] patrol_word;
+  logic patrol_multi;
+
+  assign patrol_errors = single_error | double_error;
+  assign patrol_multi  = ((patrol_errors & (patrol_errors - 1'b1)) != '0);
+
+  always_comb begin
+    patrol_word = '0;
+    for (int word = ROW_WORDS - 1; word >= 0; word--) begin
+      if (patrol_errors[word]) begin
+        patrol_word = WORD_SEL_W'(word);
+      end
+    end
+  end
+
+  assign patrol_valid_o = s3_q.valid && (s3_q.ctrl.kind == OP_SCRUB) && (patrol_errors != '0);
+  assign patrol_event_o = '{
+          kind:
+          patrol_multi
+          ?
+          EVT_MBU
+          : (
+          double_error[patrol_word] ? EVT_PATROL_UE : EVT_PATROL_CE
+          ),
+          lane: '0,
+          addr: AXI_ADDR_W'(codeword_offset(s3_q.ctrl.row_addr, patrol_word)),
+          syndrome: syndrome_q[patrol_word]
+      };
+
+  assign tmr_corrected_o = |corrected;
+
+endmodule
