@@ -47,6 +47,7 @@ module cv_sram_ctrl_sva
     input logic       handoff_ready,
     input logic       handoff_valid,
     input row_addr_t  handoff_row_addr,
+    input sram_row_t  handoff_row,
     input row_stage_t s1,
     input row_stage_t s2,
     input row_stage_t s3,
@@ -64,7 +65,9 @@ module cv_sram_ctrl_sva
     input logic                   row_overdue,
     input logic                   read_req,
     input logic                   read_grant,
-    input logic [SRAM_BANK_W-1:0] read_bank
+    input logic [SRAM_BANK_W-1:0] read_bank,
+    input logic                   keep_read,
+    input logic [SRAM_BANK_W-1:0] keep_bank
 );
 
   default clocking cb @(posedge clk);
@@ -75,7 +78,7 @@ module cv_sram_ctrl_sva
   assert property (disable iff (!rst_por_ni)
       !sram_ready |-> !(ar_ready || aw_ready || w_ready || word_ready || rec_ready ||
       replay_ready));
-  assert property (disable iff (!rst_por_ni) !rst_ni |-> !sram_ready);
+  assert property (disable iff (!rst_por_ni) !rst_ni |=> !sram_ready);
 
   // INPUT QUEUE HANDSHAKES
   assert property (disable iff (!rst_ni) sram_ready && !aw_ready |-> aw_full);
@@ -104,7 +107,14 @@ module cv_sram_ctrl_sva
   // ONE LOGGED RMW START PER CYCLE, HAND-OFF WITH ITS ROW WRITE
   assert property (disable iff (!rst_ni) issue && issue_logged |-> handoff_ready);
   assert property (disable iff (!rst_ni)
-      handoff_valid |-> row_write && (handoff_row_addr == row_write_addr));
+      handoff_valid && handoff_ready |-> row_write && (handoff_row_addr == row_write_addr));
+  assert property (disable iff (!rst_ni) handoff_valid && !handoff_ready |-> !row_write);
+  assert property (disable iff (!rst_ni)
+      handoff_valid && !handoff_ready |=> handoff_valid && $stable(
+      handoff_row_addr
+  ) && $stable(
+      handoff_row
+  ));
 
   // SAME-ROW ORDER
   // A row being written is never held by a younger operation that read it before the write,
@@ -129,6 +139,10 @@ module cv_sram_ctrl_sva
       row_write && row_grant |-> row_write_addr[SRAM_BANK_W-1:0] != row_bank);
   assert property (disable iff (!rst_ni)
       row_write && read_grant |-> row_write_addr[SRAM_BANK_W-1:0] != read_bank);
+
+  // A stalled row read keeps its bank output until the stall ends.
+  assert property (disable iff (!rst_ni) keep_read |-> !row_grant);
+  assert property (disable iff (!rst_ni) keep_read && read_grant |-> read_bank != keep_bank);
 
   // A patrol read takes only a free bank cycle until overdue.
   assert property (disable iff (!rst_ni)
@@ -173,6 +187,7 @@ bind cv_sram_ctrl cv_sram_ctrl_sva u_sram_ctrl_sva (
     .handoff_ready   (handoff.ready),
     .handoff_valid   (handoff.valid),
     .handoff_row_addr(handoff.row_addr),
+    .handoff_row     (handoff.row),
     .s1              (u_row_pipe.s1_q),
     .s2              (u_row_pipe.s2_q),
     .s3              (u_row_pipe.s3_q),
@@ -188,5 +203,7 @@ bind cv_sram_ctrl cv_sram_ctrl_sva u_sram_ctrl_sva (
     .row_overdue     (row_overdue),
     .read_req        (read_req),
     .read_grant      (read_grant),
-    .read_bank       (read_addr[SRAM_BANK_W-1:0])
+    .read_bank       (read_addr[SRAM_BANK_W-1:0]),
+    .keep_read       (keep_read),
+    .keep_bank       (keep_bank)
 );

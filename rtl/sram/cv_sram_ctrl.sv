@@ -79,6 +79,8 @@ module cv_sram_ctrl
   logic row_write;
   row_addr_t row_write_addr;
   sram_row_t row_write_data;
+  logic keep_read;
+  logic [SRAM_BANK_W-1:0] keep_bank;
 
   // LANE READS
   logic read_event_valid;
@@ -86,6 +88,8 @@ module cv_sram_ctrl
   logic read_event_take;
   logic fix_valid;
   row_addr_t fix_row_addr;
+  logic [WORD_SEL_W-1:0] fix_word;
+  logic [ECC_SYND_W-1:0] fix_syndrome;
   logic [CANDS-1:0] cand_valid;
   op_ctrl_t [CANDS-1:0] cand_ctrl;
   op_data_t [CANDS-1:0] cand_data;
@@ -111,6 +115,8 @@ module cv_sram_ctrl
       .r_tag_o        (lane.r_tag),
       .fix_valid_o    (fix_valid),
       .fix_row_addr_o (fix_row_addr),
+      .fix_word_o     (fix_word),
+      .fix_syndrome_o (fix_syndrome),
       .fix_take_i     (cand_take[CAND_FIX]),
       .event_valid_o  (read_event_valid),
       .event_o        (read_event),
@@ -257,7 +263,9 @@ module cv_sram_ctrl
     cand_ctrl[CAND_FIX].row_addr = fix_row_addr;
     cand_ctrl[CAND_FIX].touches_row = 1'b1;
     cand_ctrl[CAND_FIX].needs_read = 1'b1;
+    cand_ctrl[CAND_FIX].word_sel = fix_word;
     cand_data[CAND_FIX] = '0;
+    cand_data[CAND_FIX].check[fix_word] = fix_syndrome;
 
     cand_valid[CAND_WORD] = !word_empty;
     cand_ctrl[CAND_WORD] = '0;
@@ -315,6 +323,8 @@ module cv_sram_ctrl
       .read_overdue_o    (row_overdue),
       .read_grant_i      (row_grant),
       .bank_data_i       (bank_data),
+      .keep_read_o       (keep_read),
+      .keep_bank_o       (keep_bank),
       .write_o           (row_write),
       .write_row_addr_o  (row_write_addr),
       .write_data_o      (row_write_data),
@@ -350,6 +360,8 @@ module cv_sram_ctrl
       .read_grant_o   (read_grant),
       .write_i        (row_write),
       .write_bank_i   (row_write_addr[SRAM_BANK_W-1:0]),
+      .keep_i         (keep_read),
+      .keep_bank_i    (keep_bank),
       .tmr_corrected_o(corrected[8])
   );
 

@@ -28,9 +28,11 @@ module cv_sram_read_pipe
     output logic   [ORDER_IDX_W-1:0] r_tag_o,
 
     // Correction write-back requests
-    output logic      fix_valid_o,
-    output row_addr_t fix_row_addr_o,
-    input  logic      fix_take_i,
+    output logic                         fix_valid_o,
+    output row_addr_t                    fix_row_addr_o,
+    output logic      [WORD_SEL_W-1:0]   fix_word_o,
+    output logic      [ECC_SYND_W-1:0]   fix_syndrome_o,
+    input  logic                         fix_take_i,
 
     // Access events
     output logic   event_valid_o,
@@ -84,9 +86,10 @@ module cv_sram_read_pipe
   } event_entry_t;
 
   typedef struct packed {
-    logic      valid;
-    row_addr_t row_addr;
-  } last_fix_t;
+    row_addr_t             row_addr;
+    logic [WORD_SEL_W-1:0] word_sel;
+    logic [ECC_SYND_W-1:0] syndrome;
+  } fix_entry_t;
 
   localparam int unsigned R_COUNT_W = $clog2(R_DEPTH + 1);
   localparam int unsigned FIX_COUNT_W = $clog2(FIX_DEPTH + 1);
@@ -94,7 +97,7 @@ module cv_sram_read_pipe
 
   logic [1:0] inflight;
 
-  logic [6:0] corrected;
+  logic [5:0] corrected;
 
   // READ ADDRESS QUEUE
   ar_entry_t ar_head;
@@ -307,56 +310,43 @@ module cv_sram_read_pipe
   assign r_tag_o = r_head.tag;
 
   // CORRECTION WRITE-BACK REQUESTS
-  // A second request for the row already waiting at the tail is dropped, because the queued one
-  // reads the row again and corrects it whole.
-  last_fix_t last_fix_q;
-  last_fix_t last_fix_d;
+  // Every corrected beat asks for its own codeword to be fixed. A request that finds its error
+  // already gone writes nothing.
+  fix_entry_t fix_push_data;
+  fix_entry_t fix_head;
   logic fix_push;
   logic fix_empty;
   logic [FIX_COUNT_W-1:0] fix_count;
 
-  assign fix_push = stage_q[3].valid && single_error &&
-      !(last_fix_q.valid && (last_fix_q.row_addr == stage_q[3].row_addr));
-
-  always_comb begin
-    last_fix_d = last_fix_q;
-    if (fix_push) begin
-      last_fix_d = '{valid: 1'b1, row_addr: stage_q[3].row_addr};
-    end else if (fix_take_i && (fix_count == FIX_COUNT_W'(1))) begin
-      last_fix_d.valid = 1'b0;
-    end
-  end
-
-  cv_tmr_reg #(
-      .WIDTH($bits(last_fix_t))
-  ) u_last_fix (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (1'b1),
-      .d_i        (last_fix_d),
-      .q_o        (last_fix_q),
-      .corrected_o(corrected[4])
-  );
+  assign fix_push = stage_q[3].valid && single_error;
+  assign fix_push_data = '{
+          row_addr: stage_q[3].row_addr,
+          word_sel: stage_q[3].word_sel,
+          syndrome: syndrome_q
+      };
 
   logic unused_fix_queue_full;
 
   cv_sram_queue #(
-      .WIDTH($bits(row_addr_t)),
+      .WIDTH($bits(fix_entry_t)),
       .DEPTH(FIX_DEPTH)
   ) u_fix_queue (
       .clk            (clk),
       .rst_ni         (rst_ni),
       .push_i         (fix_push),
-      .push_data_i    (stage_q[3].row_addr),
+      .push_data_i    (fix_push_data),
       .pop_i          (fix_take_i),
-      .head_o         (fix_row_addr_o),
+      .head_o         (fix_head),
       .empty_o        (fix_empty),
       .full_o         (unused_fix_queue_full),
       .count_o        (fix_count),
-      .tmr_corrected_o(corrected[5])
+      .tmr_corrected_o(corrected[4])
   );
 
   assign fix_valid_o = !fix_empty;
+  assign fix_row_addr_o = fix_head.row_addr;
+  assign fix_word_o = fix_head.word_sel;
+  assign fix_syndrome_o = fix_head.syndrome;
 
   // ACCESS EVENTS
   event_entry_t event_push;
@@ -385,7 +375,7 @@ module cv_sram_read_pipe
       .empty_o        (event_empty),
       .full_o         (unused_event_queue_full),
       .count_o        (event_count),
-      .tmr_corrected_o(corrected[6])
+      .tmr_corrected_o(corrected[5])
   );
 
   assign event_valid_o = !event_empty;

@@ -20,6 +20,8 @@ module cv_sram_row_pipe
     output logic                       read_overdue_o,
     input  logic                       read_grant_i,
     input  sram_row_t [SRAM_BANKS-1:0] bank_data_i,
+    output logic                       keep_read_o,
+    output logic      [SRAM_BANK_W-1:0] keep_bank_o,
     output logic                       write_o,
     output row_addr_t                  write_row_addr_o,
     output sram_row_t                  write_data_o,
@@ -109,6 +111,18 @@ module cv_sram_row_pipe
   logic s3_last;
   logic s3_advance;
 
+  // HAND-OFF STALL
+  // A logged row write waits in stage 4 until the undo log is ready, and every stage behind it
+  // holds. The macro read of a held stage 1 stays on the bank output, because its bank is kept
+  // idle until the stall ends.
+  logic stall;
+  logic s4_done;
+
+  assign stall = s4_q.valid && s4_q.handoff && !handoff_ready_i;
+  assign s4_done = s4_q.valid && !stall;
+  assign keep_read_o = stall && s1_q.valid && s1_q.ctrl.needs_read && !s1_q.forward;
+  assign keep_bank_o = s1_q.ctrl.row_addr[SRAM_BANK_W-1:0];
+
   // REQUESTER SELECT
   logic [PICK_W-1:0] pick;
   logic pick_valid;
@@ -166,8 +180,8 @@ module cv_sram_row_pipe
       3'(s4_q.valid && s4_q.b_push);
   assign b_credit = !b_needed || (32'(b_count) + 32'(b_inflight) < B_DEPTH);
 
-  // The undo log sees ready when the logged write starts and must then take its hand-off.
-  assign issue_ok = pick_valid && (misc_q.hold == '0) && !blocked && b_credit &&
+  // A logged operation starts only while the undo log is ready.
+  assign issue_ok = pick_valid && !stall && (misc_q.hold == '0) && !blocked && b_credit &&
       (!next_op.logged || handoff_ready_i);
   assign needs_bank = next_op.needs_read && !forward;
   assign issue = issue_ok && (!needs_bank || read_grant_i);
@@ -190,7 +204,7 @@ module cv_sram_row_pipe
   end
 
   // STAGE 1, MACRO READ IN FLIGHT
-  assign s1_d = '{valid: issue, forward: forward, ctrl: next_op};
+  assign s1_d = stall ? s1_q : '{valid: issue, forward: forward, ctrl: next_op};
 
   always_ff @(posedge clk) begin
     if (issue) begin
@@ -199,11 +213,13 @@ module cv_sram_row_pipe
   end
 
   // STAGE 2, SYNDROMES
-  assign s2_d = s1_q;
+  assign s2_d = stall ? s2_q : s1_q;
 
   always_ff @(posedge clk) begin
-    s2_data_q <= s1_data_q;
-    s2_raw_q  <= s1_q.forward ? s4_new_q : bank_data_i[s1_q.ctrl.row_addr[SRAM_BANK_W-1:0]];
+    if (!stall) begin
+      s2_data_q <= s1_data_q;
+      s2_raw_q  <= s1_q.forward ? s4_new_q : bank_data_i[s1_q.ctrl.row_addr[SRAM_BANK_W-1:0]];
+    end
   end
 
   row_words_t s2_words;
@@ -270,31 +286,49 @@ module cv_sram_row_pipe
   );
 
   always_ff @(posedge clk) begin
-    if (s3_q.valid && (pending_q != '0)) begin
+    if (!stall && s3_q.valid && (pending_q != '0)) begin
       encoded_q[current] <= encode_check;
     end
   end
 
   // ROW RESULT
-  logic fix_kind;
-  logic write_kind;
   logic row_bad;
+  logic [ROW_WORDS-1:0] selected;
+  logic [ROW_WORDS-1:0] reported;
+  logic [ROW_WORDS-1:0] fixes;
   logic [ROW_WORDS-1:0] written;
   logic row_write;
   logic op_error;
   logic [ECC_DATA_W-1:0] read_data;
 
-  assign fix_kind = (s3_q.ctrl.kind == OP_FIX) || (s3_q.ctrl.kind == OP_SCRUB) ||
-      (s3_q.ctrl.kind == OP_WORD_READ);
-  assign write_kind = !fix_kind;
   assign row_bad = (double_error != '0);
   // A partly written codeword over an uncorrectable one keeps its old bits. A codeword whose
   // every byte is written does not depend on its old bits and is always replaced.
   assign kept = s3_q.ctrl.encode & ~whole & double_error;
   assign written = s3_q.ctrl.full | (s3_q.ctrl.encode & ~kept);
 
-  // Nothing is corrected in a row that holds an uncorrectable codeword, because a SECDED
-  // correction next to it may be false.
+  // CORRECTED CODEWORDS
+  // A correction is written back only with an event. The patrol reports its row and a word read
+  // its own codeword. A fix after a lane read carries the reported syndrome in the check bits of
+  // its codeword and repairs only that error, so a newer error waits for its own report. Nothing
+  // is corrected in a row that holds an uncorrectable codeword, because a SECDED correction next
+  // to it may be false.
+  always_comb begin
+    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
+      selected[word] = (s3_q.ctrl.word_sel == WORD_SEL_W'(word));
+      reported[word] = (syndrome_q[word] == s3_data_q.check[word]);
+    end
+    unique case (s3_q.ctrl.kind)
+      OP_SCRUB: fixes = single_error;
+      OP_WORD_READ: fixes = single_error & selected;
+      OP_FIX: fixes = single_error & selected & reported;
+      default: fixes = '0;
+    endcase
+    if (row_bad) begin
+      fixes = '0;
+    end
+  end
+
   always_comb begin
     for (int unsigned word = 0; word < ROW_WORDS; word++) begin
       old_words[word] = double_error[word] ? raw_words[word] : fixed_words[word];
@@ -315,7 +349,7 @@ module cv_sram_row_pipe
               data: merged[word]
           };
         end
-      end else if (fix_kind && !row_bad) begin
+      end else if (fixes[word]) begin
         new_words[word] = fixed_words[word];
       end else begin
         new_words[word] = raw_words[word];
@@ -323,8 +357,7 @@ module cv_sram_row_pipe
     end
   end
 
-  assign row_write = s3_q.ctrl.touches_row &&
-      ((write_kind && (written != '0)) || (fix_kind && (single_error != '0) && !row_bad));
+  assign row_write = s3_q.ctrl.touches_row && ((written | fixes) != '0);
 
   assign read_data = double_error[s3_q.ctrl.word_sel] ? raw_words[s3_q.ctrl.word_sel].data :
       fixed_words[s3_q.ctrl.word_sel].data;
@@ -342,24 +375,24 @@ module cv_sram_row_pipe
   always_comb begin
     s3_d = s3_q;
     pending_d = pending_q;
-    if (s3_advance) begin
+    if (!stall && s3_advance) begin
       s3_d = s2_q;
       pending_d = s2_q.ctrl.encode;
-    end else begin
+    end else if (!stall) begin
       pending_d[current] = 1'b0;
     end
   end
 
-  assign syndrome_next = s3_advance ? syndrome_d : syndrome_q;
+  assign syndrome_next = (!stall && s3_advance) ? syndrome_d : syndrome_q;
 
   always_ff @(posedge clk) begin
-    if (s3_advance) begin
+    if (!stall && s3_advance) begin
       s3_data_q <= s2_data_q;
       s3_raw_q  <= s2_raw_q;
     end
   end
 
-  assign s4_d = '{
+  assign s4_d = stall ? s4_q : '{
           valid: s3_q.valid && s3_last,
           kind: s3_q.ctrl.kind,
           row_addr: s3_q.ctrl.row_addr,
@@ -373,7 +406,7 @@ module cv_sram_row_pipe
       };
 
   always_ff @(posedge clk) begin
-    if (s3_q.valid && s3_last) begin
+    if (!stall && s3_q.valid && s3_last) begin
       s4_new_q   <= row_join(new_words);
       s4_old_q   <= row_join(old_words);
       s4_rdata_q <= s3_q.ctrl.half_sel ? read_data[ECC_DATA_W-1:HALF_W] : read_data[HALF_W-1:0];
@@ -385,10 +418,10 @@ module cv_sram_row_pipe
     misc_d = misc_q;
     if (issue) begin
       misc_d.hold = (encode_count > 3'd1) ? HOLD_W'(encode_count - 3'd1) : '0;
-    end else if (misc_q.hold != '0) begin
+    end else if (!stall && (misc_q.hold != '0)) begin
       misc_d.hold = misc_q.hold - 1'b1;
     end
-    if (s4_q.valid && (s4_q.kind == OP_LANE_WRITE)) begin
+    if (s4_done && (s4_q.kind == OP_LANE_WRITE)) begin
       misc_d.burst_error = s4_q.b_push ? 1'b0 : (misc_q.burst_error || s4_q.error);
     end
   end
@@ -416,7 +449,7 @@ module cv_sram_row_pipe
   );
 
   // STAGE 4, ROW WRITE AND HAND-OFF
-  assign write_o = s4_q.valid && s4_q.write;
+  assign write_o = s4_done && s4_q.write;
   assign write_row_addr_o = s4_q.row_addr;
   assign write_data_o = s4_new_q;
 
@@ -424,7 +457,7 @@ module cv_sram_row_pipe
   assign handoff_row_addr_o = s4_q.row_addr;
   assign handoff_row_o = s4_old_q;
 
-  assign rsp_valid_o = s4_q.valid && s4_q.rsp;
+  assign rsp_valid_o = s4_done && s4_q.rsp;
   assign rsp_rdata_o = s4_rdata_q;
   assign rsp_error_o = s4_q.error;
 
@@ -446,7 +479,7 @@ module cv_sram_row_pipe
   ) u_b_queue (
       .clk            (clk),
       .rst_ni         (rst_ni),
-      .push_i         (s4_q.valid && s4_q.b_push),
+      .push_i         (s4_done && s4_q.b_push),
       .push_data_i    (b_push),
       .pop_i          (b_valid_o && b_ready_i),
       .head_o         (b_head),
@@ -468,7 +501,8 @@ module cv_sram_row_pipe
   assign access_active = s3_q.valid && ((s3_q.ctrl.kind == OP_WORD_READ) ||
       ((pending_q != '0) && !whole[current] && ((s3_q.ctrl.kind == OP_LANE_WRITE) ||
       (s3_q.ctrl.kind == OP_WORD_WRITE))));
-  assign access_valid_o = access_active && (single_error[access_word] || double_error[access_word]);
+  assign access_valid_o = !stall && access_active &&
+      (single_error[access_word] || double_error[access_word]);
   assign access_event_o = '{
           kind: double_error[access_word] ? EVT_SRAM_UE : EVT_SRAM_CE,
           lane: '0,
@@ -493,7 +527,8 @@ module cv_sram_row_pipe
     end
   end
 
-  assign patrol_valid_o = s3_q.valid && (s3_q.ctrl.kind == OP_SCRUB) && (patrol_errors != '0);
+  assign patrol_valid_o = !stall && s3_q.valid && (s3_q.ctrl.kind == OP_SCRUB) &&
+      (patrol_errors != '0);
   assign patrol_event_o = '{
           kind:
           patrol_multi
