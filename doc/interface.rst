@@ -325,8 +325,8 @@ corrected there, so a single-bit upset on the way does not reach a lane.
 
 An R beat or B accepted on the egress port in cycle a reaches the lanes at lane-relative a + 2 at
 the earliest. It is later when an older transaction of its ID is still open, or when an SRAM R
-beat takes the same issue cycle. When both sources have a beat ready, the source that lost the
-previous contest wins. ``m_rready_o`` and ``m_bready_o`` are low only while their two-entry
+beat takes the same issue cycle. When both sources have an R beat ready, the source that lost the
+previous contest wins. When several B responses may go in one cycle, the oldest write goes first. ``m_rready_o`` and ``m_bready_o`` are low only while their two-entry
 buffer is full, and during reset.
 
 Interrupts
@@ -405,10 +405,15 @@ synchronized ``sup_reset_req_i`` high for 4 consecutive cycles) resets the same 
 exceptions, because the interconnect is not reset with it:
 
 - ``RESET_CAUSE`` and the SRAM contents are kept;
-- the egress port's presented beats stay presented, unchanged, until accepted;
+- every beat already voted into the egress port is kept: a presented beat stays presented,
+  unchanged, until accepted, and the one beat per channel waiting behind it is still presented
+  after it. Both count as owed. A W beat can leave ahead of its AW when the AW channel stalls,
+  so dropping that AW would leave the interconnect with data and no address;
 - the egress port's counts of owed W beats and open transactions are kept. After the reset it
   finishes a cut burst with null strobes and the right ``WLAST``, accepts and drops every owed
-  response (``RSP_DROPPED``), and issues nothing new until all are back.
+  response, and issues nothing from the lanes until all are back. Each dropped R beat and each
+  dropped B posts one ``RSP_DROPPED`` event, and each response with nothing open posts one
+  ``STRAY_RSP`` event.
 
 The supervisor reset lasts while the synchronized request stays high. The reset synchronizers and
 the filter are held in three copies, and their majority is the reset, so one upset flop resets
@@ -421,7 +426,9 @@ the first cycle after a reset ends is served normally.
 After either reset ``lane_reset_o`` stays high for 16 more cycles and falls at one lane-relative
 cycle in every lane, with ``lane_halt_o`` still high. The sequencer waits until the SRAM is ready
 and every lane in the vote mask reports halted, loads the offsets and the vote mask, and drops
-``lane_halt_o`` at one lane-relative cycle R in every lane. The boot checkpoint is not built yet.
+``lane_halt_o`` at one lane-relative cycle R in every lane. Lane-relative R is counted with the
+newly loaded offsets, so lane i sees ``lane_halt_o`` fall in absolute cycle R + O_i. The boot
+checkpoint is not built yet.
 
 Lane enable
 ~~~~~~~~~~~
@@ -536,7 +543,7 @@ ignored. Byte strobes are honored.
      - 0
      - [4:0] event type, [9:8] lane, [24:16] syndrome
 
-Counters (RC) saturate at 2^32 - 1 and are cleared by a write of any value. Events posted in one
+Counters (RC) saturate at 2^32 - 1 and are cleared by any write access, whatever its strobes. Events posted in one
 cycle by several units all count. When several events arrive in one cycle, ``LAST_EVENT_*`` keeps
 the one from the lowest-numbered source in this order: voter, SRAM, egress, merge, replicator.
 
