@@ -1,0 +1,2445 @@
+#include "cv_ref.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "cv_secded.h"
+
+#define SLOT_RING 16
+#define ERROR_RING 256
+#define ERROR_TEXT 640
+#define IRQ_QUEUE 8
+#define HALTED_EDGES 8
+#define HASH_BUCKETS 4096
+#define SYS_IRQ_DELAY 4
+#define ERROR_IRQ_DELAY 2
+#define RESET_QUIET 3      /* cycles of rst_ni low before the ports must be quiet */
+#define EVENT_SLACK 6      /* event to counter update */
+#define APB_SLACK 3        /* counter update to read data */
+#define FAULT_LATENCY 32   /* HOLD to full-reset request on the rails */
+#define SUP_SUSPECT_HIGH 3 /* raw cycles of request high before egress timing is excused */
+#define SUP_SETTLE 12      /* cycles after the request falls before suspicion ends */
+
+/* STRUCTURES */
+
+enum counter_index {
+  CNT_ODD0 = 0,
+  CNT_ODD1,
+  CNT_ODD2,
+  CNT_NO_MAJORITY,
+  CNT_LANE_RSP,
+  IRQ_BIT_ODD,
+  IRQ_BIT_NO_MAJORITY,
+  IRQ_BIT_LANE_RSP,
+  COUNTERS
+};
+
+typedef struct {
+  int64_t lo; /* earliest cycle the event can count */
+  int64_t hi; /* latest cycle the event counts */
+} event_t;
+
+typedef struct {
+  event_t *event;
+  size_t count;
+  size_t cap;
+  int64_t clear; /* cycle of the latest clearing write */
+} counter_t;
+
+typedef struct wlog wlog_t;
+
+typedef struct {
+  cv_r_t r;
+  int64_t accept;
+} egress_r_t;
+
+typedef struct txn {
+  int write;
+  int device;
+  uint8_t id;
+  cv_ax_t ax;
+  int64_t t;    /* lane-relative handshake */
+  int64_t vote; /* earliest vote cycle */
+  unsigned skew;
+  unsigned beats;
+  int sys_area;
+  int dropped;       /* responses owed to the egress port only */
+  unsigned w_voted;  /* W beats voted into this burst */
+  int eg_presented;  /* address beat seen on the egress port */
+  int eg_accepted;
+  unsigned eg_w_accepted;
+  unsigned eg_rsp; /* egress R beats or B received */
+  egress_r_t *eg_r;
+  uint8_t eg_bresp;
+  int64_t eg_b_accept;
+  unsigned delivered; /* R beats or B delivered to the lanes */
+  int64_t last_delivery;
+  uint8_t bresp_expect;
+  int bresp_any;
+  wlog_t *log;
+} txn_t;
+
+typedef struct {
+  uint64_t addr;
+  uint8_t data[CV_STRB_BYTES];
+  uint16_t strb;
+} wlog_beat_t;
+
+struct wlog {
+  int64_t vote;
+  int64_t b_at;
+  wlog_beat_t *beat;
+  unsigned count;
+  unsigned cap;
+  txn_t *txn;
+};
+
+typedef struct {
+  int channel;
+  int64_t t;
+  unsigned skew;
+  cv_ax_t ax;
+  uint8_t egress_id;
+  cv_w_t w;
+  txn_t *txn;
+  int excuse;
+  int optional;   /* may never leave, after an uncertain HOLD */
+  int maybe_null; /* voted data or null strobes */
+  int null_beat;
+  int after_reset; /* voted while the egress drain is open */
+  int late_reported;
+  int event_counter;
+  long event;
+  int64_t vote;
+} ebeat_t;
+
+typedef struct {
+  ebeat_t **item;
+  size_t count;
+  size_t cap;
+} equeue_t;
+
+typedef struct {
+  equeue_t queue;
+  int64_t accept; /* A, cycle of the previous device beat accepted */
+  int presenting;
+  cv_egress_req_t shown;
+  int sram_full;
+  int sram_incomplete;
+} egress_chan_t;
+
+typedef struct {
+  txn_t **item;
+  size_t count;
+  size_t cap;
+} tlist_t;
+
+typedef struct {
+  int64_t t;
+  uint8_t seen;
+  cv_lane_req_t lane[CV_LANES];
+} slot_t;
+
+typedef struct {
+  int64_t cycle;
+  int optional;
+} irq_due_t;
+
+typedef struct {
+  irq_due_t due[IRQ_QUEUE];
+  int count;
+  irq_due_t halted[HALTED_EDGES];
+  int halted_count;
+} irq_line_t;
+
+typedef struct {
+  uint8_t present;
+  uint64_t mask[3]; /* error pattern over 137 bits */
+  int64_t first;
+  int64_t last;
+} flip_t;
+
+typedef struct hash_entry {
+  uint64_t addr;
+  uint64_t voted;
+  uint64_t accepted;
+  struct hash_entry *next;
+} hash_entry_t;
+
+typedef struct {
+  int64_t t_allowed;
+  unsigned beats;
+} w_allow_t;
+
+struct cv_ref {
+  cv_ref_config_t config;
+  int64_t cycle;
+
+  /* REGISTERS */
+  uint32_t ctrl;
+  uint32_t lane_offset;
+  uint32_t sram_base;
+  uint32_t scrub;
+  uint32_t irq_enable;
+  uint32_t reset_cause;
+  int64_t irq_enable_at;
+  counter_t counter[COUNTERS];
+
+  /* LANE TIME */
+  unsigned offsets; /* active, two bits per lane */
+  unsigned skew;
+  unsigned mask;
+  int running;
+  int64_t restart;
+  int64_t mask_changed;
+  int64_t skew_changed;
+
+  /* RESETS */
+  int por_active;
+  int por_seen;
+  int64_t por_low;
+  int64_t por_release;
+  int sup_high;
+  int sup_suspect;
+  int64_t sup_suspect_until;
+  int64_t sup_fall;
+  int64_t lane_quiet_from;
+  int64_t lane_quiet_until;
+  int drain;
+
+  /* REQUEST SIDE */
+  slot_t slot[SLOT_RING];
+  int64_t aligned;
+  int hold;
+  int64_t hold_at; /* certain HOLD cycle, or CV_NEVER */
+  int64_t hold_t;
+  int hold_fault_reported;
+  int hold_grant_reported;
+  w_allow_t *allow;
+  size_t allow_count;
+  size_t allow_cap;
+  uint64_t w_allowed;
+  uint64_t w_released;
+
+  /* EGRESS */
+  egress_chan_t chan[CV_CHANNELS];
+  uint64_t stray;
+  uint64_t dropped_rsp;
+  cv_latency_t latency;
+
+  /* RESPONSES */
+  tlist_t reads;
+  tlist_t writes;
+  int sram_won_r;
+  int sram_won_b;
+  cv_lane_rsp_t rsp[CV_LANES];
+  uint8_t rsp_seen;
+
+  /* INTERRUPTS */
+  uint16_t sys_prev;
+  int error_prev;
+  irq_line_t irq[CV_IRQ_LINES];
+
+  /* SRAM IMAGE */
+  uint8_t *mem;
+  uint8_t *unknown;
+  flip_t **flip;
+  wlog_t **wlog;
+  size_t wlog_count;
+  size_t wlog_cap;
+
+  /* SINGLE RELEASE */
+  hash_entry_t *hash[HASH_BUCKETS];
+
+  /* RESULTS */
+  char error[ERROR_RING][ERROR_TEXT];
+  unsigned error_head;
+  unsigned error_tail;
+  uint64_t errors;
+  uint64_t checks;
+};
+
+/* ERRORS */
+
+/* Lane-relative and common cycles are named next to the absolute cycle of detection. */
+static void fail(cv_ref_t *ref, int64_t cycle, const char *what, const char *expected, const char *seen) {
+  char *text = ref->error[ref->error_tail % ERROR_RING];
+
+  ref->errors++;
+  if (ref->error_tail - ref->error_head >= ERROR_RING) {
+    return;
+  }
+  if (cycle == ref->cycle) {
+    snprintf(text, ERROR_TEXT, "cycle=%lld %s expected=%s seen=%s", (long long)ref->cycle, what, expected, seen);
+  } else {
+    snprintf(text, ERROR_TEXT, "cycle=%lld %s (lane-relative %lld) expected=%s seen=%s", (long long)ref->cycle, what,
+             (long long)cycle, expected, seen);
+  }
+  ref->error_tail++;
+}
+
+static const char *fmt(char *buffer, size_t size, const char *format, ...) {
+  va_list args;
+  va_start(args, format);
+  vsnprintf(buffer, size, format, args);
+  va_end(args);
+  return buffer;
+}
+
+#define TEXT 200
+
+static int check(cv_ref_t *ref, int ok) {
+  ref->checks++;
+  return ok;
+}
+
+/* PURE RULES */
+
+static unsigned popcount3(unsigned mask) { return (mask & 1u) + ((mask >> 1) & 1u) + ((mask >> 2) & 1u); }
+
+static int copies_agree(const uint8_t present[CV_LANES], const uint8_t *payload, unsigned size, int a, int b) {
+  if (!present[a] && !present[b]) {
+    return 1;
+  }
+  if (present[a] != present[b]) {
+    return 0;
+  }
+  return memcmp(payload + (size_t)a * size, payload + (size_t)b * size, size) == 0;
+}
+
+cv_vote_t cv_vote(unsigned mask, const uint8_t present[CV_LANES], const void *payload, unsigned size) {
+  cv_vote_t vote = {CV_VOTE_EMPTY, 0, -1, -1};
+  const uint8_t *bytes = (const uint8_t *)payload;
+  int lane[CV_LANES];
+  int lanes = 0;
+  int any = 0;
+
+  for (int i = 0; i < CV_LANES; i++) {
+    if (mask & (1u << i)) {
+      lane[lanes++] = i;
+      any |= present[i];
+    }
+  }
+  if (!any || lanes == 0) {
+    return vote;
+  }
+
+  if (lanes == 1) {
+    vote.outcome = CV_VOTE_AGREE;
+    vote.winner = lane[0];
+    vote.release = 1;
+    return vote;
+  }
+
+  if (lanes == 2) {
+    if (copies_agree(present, bytes, size, lane[0], lane[1])) {
+      vote.outcome = CV_VOTE_AGREE;
+      vote.winner = lane[0];
+      vote.release = present[lane[0]];
+    } else {
+      vote.outcome = CV_VOTE_DMR_MISMATCH;
+    }
+    return vote;
+  }
+
+  int ab = copies_agree(present, bytes, size, 0, 1);
+  int ac = copies_agree(present, bytes, size, 0, 2);
+  int bc = copies_agree(present, bytes, size, 1, 2);
+
+  if (ab && ac) {
+    vote.outcome = CV_VOTE_AGREE;
+    vote.winner = 0;
+  } else if (ab) {
+    vote.outcome = CV_VOTE_MAJORITY;
+    vote.winner = 0;
+    vote.odd_lane = 2;
+  } else if (ac) {
+    vote.outcome = CV_VOTE_MAJORITY;
+    vote.winner = 0;
+    vote.odd_lane = 1;
+  } else if (bc) {
+    vote.outcome = CV_VOTE_MAJORITY;
+    vote.winner = 1;
+    vote.odd_lane = 0;
+  } else {
+    vote.outcome = CV_VOTE_NO_MAJORITY;
+    return vote;
+  }
+  vote.release = present[vote.winner];
+  return vote;
+}
+
+int64_t cv_presentation_cycle(int64_t t, unsigned skew, int64_t previous_accept) {
+  int64_t nominal = t + (int64_t)skew + 3;
+  if (previous_accept != INT64_MIN && previous_accept + 1 > nominal) {
+    return previous_accept + 1;
+  }
+  return nominal;
+}
+
+int cv_wrap_len_ok(unsigned len) { return len == 1 || len == 3 || len == 7 || len == 15; }
+
+uint64_t cv_beat_addr(uint64_t addr, unsigned len, unsigned size, unsigned burst, unsigned beat) {
+  uint64_t bytes = (uint64_t)1 << size;
+  uint64_t aligned = addr & ~(bytes - 1);
+
+  if (beat == 0 || burst == CV_FIXED) {
+    return addr;
+  }
+  if (burst == CV_WRAP) {
+    uint64_t span = bytes * (uint64_t)(len + 1);
+    uint64_t lower = addr & ~(span - 1);
+    return lower + ((aligned - lower + (uint64_t)beat * bytes) % span);
+  }
+  return aligned + (uint64_t)beat * bytes;
+}
+
+uint16_t cv_beat_lanes(uint64_t addr, unsigned len, unsigned size, unsigned burst, unsigned beat) {
+  uint64_t bytes = (uint64_t)1 << size;
+  uint64_t beat_addr = cv_beat_addr(addr, len, size, burst, beat);
+  uint64_t upper = (beat_addr & ~(bytes - 1)) + bytes;
+  uint16_t lanes = 0;
+
+  for (uint64_t a = beat_addr; a < upper; a++) {
+    lanes |= (uint16_t)(1u << (a & (CV_STRB_BYTES - 1)));
+  }
+  return lanes;
+}
+
+unsigned cv_skew(unsigned offsets, unsigned mask) {
+  unsigned skew = 0;
+  for (int i = 0; i < CV_LANES; i++) {
+    unsigned offset = (offsets >> (2 * i)) & 3u;
+    if ((mask & (1u << i)) && offset > skew) {
+      skew = offset;
+    }
+  }
+  return skew;
+}
+
+/* CONTAINERS */
+
+static void tlist_push(tlist_t *list, txn_t *txn) {
+  if (list->count == list->cap) {
+    list->cap = list->cap ? list->cap * 2 : 64;
+    list->item = (txn_t **)realloc(list->item, list->cap * sizeof(*list->item));
+  }
+  list->item[list->count++] = txn;
+}
+
+static void tlist_remove(tlist_t *list, size_t index) {
+  memmove(&list->item[index], &list->item[index + 1], (list->count - index - 1) * sizeof(*list->item));
+  list->count--;
+}
+
+static void equeue_push(equeue_t *queue, ebeat_t *beat) {
+  if (queue->count == queue->cap) {
+    queue->cap = queue->cap ? queue->cap * 2 : 64;
+    queue->item = (ebeat_t **)realloc(queue->item, queue->cap * sizeof(*queue->item));
+  }
+  queue->item[queue->count++] = beat;
+}
+
+static void equeue_remove(equeue_t *queue, size_t index) {
+  free(queue->item[index]);
+  memmove(&queue->item[index], &queue->item[index + 1], (queue->count - index - 1) * sizeof(*queue->item));
+  queue->count--;
+}
+
+static void counter_add(cv_ref_t *ref, int index, int64_t lo, int64_t hi, long *handle) {
+  counter_t *counter = &ref->counter[index];
+  if (counter->count == counter->cap) {
+    counter->cap = counter->cap ? counter->cap * 2 : 64;
+    counter->event = (event_t *)realloc(counter->event, counter->cap * sizeof(*counter->event));
+  }
+  counter->event[counter->count].lo = lo;
+  counter->event[counter->count].hi = hi;
+  if (handle) {
+    *handle = (long)counter->count;
+  }
+  counter->count++;
+}
+
+static void counter_clear(cv_ref_t *ref, int index, int64_t cycle) {
+  counter_t *counter = &ref->counter[index];
+  size_t keep = 0;
+
+  counter->clear = cycle;
+  for (size_t i = 0; i < counter->count; i++) {
+    if (counter->event[i].hi == CV_NEVER || counter->event[i].hi + APB_SLACK > cycle) {
+      counter->event[keep++] = counter->event[i];
+    }
+  }
+  counter->count = keep;
+}
+
+/* Bounds on a counter read at cycle r */
+static void counter_bounds(const cv_ref_t *ref, int index, int64_t r, uint64_t *lo, uint64_t *hi) {
+  const counter_t *counter = &ref->counter[index];
+  *lo = 0;
+  *hi = 0;
+  for (size_t i = 0; i < counter->count; i++) {
+    const event_t *event = &counter->event[i];
+    int possibly_cleared = event->lo < counter->clear;
+    int surely_cleared = event->hi != CV_NEVER && event->hi + APB_SLACK <= counter->clear;
+    int surely_counted = event->hi != CV_NEVER && event->hi + APB_SLACK <= r;
+    int possibly_counted = event->lo <= r;
+    if (!possibly_cleared && surely_counted) {
+      (*lo)++;
+    }
+    if (!surely_cleared && possibly_counted) {
+      (*hi)++;
+    }
+  }
+}
+
+static void counter_reset(cv_ref_t *ref) {
+  for (int i = 0; i < COUNTERS; i++) {
+    ref->counter[i].count = 0;
+    ref->counter[i].clear = INT64_MIN / 2;
+  }
+}
+
+/* SINGLE RELEASE ACCOUNTING */
+
+static hash_entry_t *release_entry(cv_ref_t *ref, uint64_t addr) {
+  unsigned bucket = (unsigned)((addr >> 4) ^ (addr >> 16)) % HASH_BUCKETS;
+  for (hash_entry_t *entry = ref->hash[bucket]; entry; entry = entry->next) {
+    if (entry->addr == addr) {
+      return entry;
+    }
+  }
+  hash_entry_t *entry = (hash_entry_t *)calloc(1, sizeof(*entry));
+  entry->addr = addr;
+  entry->next = ref->hash[bucket];
+  ref->hash[bucket] = entry;
+  return entry;
+}
+
+uint64_t cv_ref_device_writes(const cv_ref_t *ref, uint64_t addr) {
+  unsigned bucket = (unsigned)((addr >> 4) ^ (addr >> 16)) % HASH_BUCKETS;
+  for (hash_entry_t *entry = ref->hash[bucket]; entry; entry = entry->next) {
+    if (entry->addr == addr) {
+      return entry->accepted;
+    }
+  }
+  return 0;
+}
+
+/* SRAM IMAGE */
+
+static uint64_t sram_window(const cv_ref_t *ref) { return (uint64_t)(ref->sram_base & 0x0fffffffu) << 20; }
+
+static int sram_hit(const cv_ref_t *ref, uint64_t addr) {
+  uint64_t base = sram_window(ref);
+  return addr >= base && addr - base < ref->config.sram_bytes;
+}
+
+static uint64_t sram_offset(const cv_ref_t *ref, uint64_t addr) {
+  return (addr - sram_window(ref)) % ref->config.sram_bytes;
+}
+
+static int unknown_byte(const cv_ref_t *ref, uint64_t offset) { return (ref->unknown[offset >> 3] >> (offset & 7)) & 1; }
+
+static void set_unknown(cv_ref_t *ref, uint64_t offset, int value) {
+  if (value) {
+    ref->unknown[offset >> 3] |= (uint8_t)(1u << (offset & 7));
+  } else {
+    ref->unknown[offset >> 3] &= (uint8_t)~(1u << (offset & 7));
+  }
+}
+
+enum { CW_CLEAN = 0, CW_CE = 1, CW_UE = 2, CW_AMBIGUOUS = 3 };
+
+/* Classify a codeword from its error pattern alone, which a linear code allows. */
+static int codeword_state(const cv_ref_t *ref, uint64_t offset, uint64_t residual[2], int64_t since) {
+  const flip_t *flip = ref->flip[offset >> 4];
+  cv_codeword_t word;
+  uint16_t syndrome;
+  int result;
+
+  residual[0] = 0;
+  residual[1] = 0;
+  if (!flip || !flip->present) {
+    return CW_CLEAN;
+  }
+  if (flip->first != flip->last || flip->last >= since) {
+    return CW_AMBIGUOUS;
+  }
+  word.data[0] = flip->mask[0];
+  word.data[1] = flip->mask[1];
+  word.check = (uint16_t)(flip->mask[2] & 0x1ffu);
+  result = cv_secded_decode(&word, &syndrome);
+  if (result == CV_SECDED_UNCORRECTABLE) {
+    return CW_UE;
+  }
+  residual[0] = word.data[0];
+  residual[1] = word.data[1];
+  return result == CV_SECDED_CLEAN ? CW_CLEAN : CW_CE;
+}
+
+static void flip_clear(cv_ref_t *ref, uint64_t offset) {
+  flip_t *flip = ref->flip[offset >> 4];
+  if (flip) {
+    memset(flip, 0, sizeof(*flip));
+  }
+}
+
+void cv_ref_sram_flip(cv_ref_t *ref, int64_t cycle, uint64_t offset, unsigned phys_bit) {
+  uint64_t phys[9] = {0};
+  cv_codeword_t word[4];
+  uint64_t row = (offset % ref->config.sram_bytes) & ~(uint64_t)63;
+
+  if (phys_bit >= 548) {
+    return;
+  }
+  phys[phys_bit >> 6] = (uint64_t)1 << (phys_bit & 63);
+  cv_row_deinterleave(phys, word);
+  for (int k = 0; k < 4; k++) {
+    if (!word[k].data[0] && !word[k].data[1] && !word[k].check) {
+      continue;
+    }
+    uint64_t index = (row >> 4) + (uint64_t)k;
+    if (!ref->flip[index]) {
+      ref->flip[index] = (flip_t *)calloc(1, sizeof(flip_t));
+    }
+    flip_t *flip = ref->flip[index];
+    if (!flip->present) {
+      flip->present = 1;
+      flip->first = cycle;
+    }
+    flip->last = cycle;
+    flip->mask[0] ^= word[k].data[0];
+    flip->mask[1] ^= word[k].data[1];
+    flip->mask[2] ^= word[k].check;
+    if (!flip->mask[0] && !flip->mask[1] && !flip->mask[2]) {
+      flip->present = 0;
+    }
+  }
+}
+
+static void wlog_free(wlog_t *log) {
+  if (log->txn) {
+    log->txn->log = NULL;
+  }
+  free(log->beat);
+  free(log);
+}
+
+static void wlog_apply(cv_ref_t *ref, const wlog_t *log) {
+  for (unsigned i = 0; i < log->count; i++) {
+    for (unsigned byte = 0; byte < CV_STRB_BYTES; byte++) {
+      if (log->beat[i].strb & (1u << byte)) {
+        uint64_t offset = (log->beat[i].addr & ~(uint64_t)15) + byte;
+        ref->mem[offset] = log->beat[i].data[byte];
+        set_unknown(ref, offset, 0);
+      }
+    }
+  }
+}
+
+/* Fold every write that no open read can still miss into the image. */
+static void wlog_fold(cv_ref_t *ref) {
+  int64_t oldest_read = CV_NEVER;
+  long last = -1;
+
+  for (size_t i = 0; i < ref->reads.count; i++) {
+    txn_t *txn = ref->reads.item[i];
+    if (!txn->device && !txn->dropped && txn->t < oldest_read) {
+      oldest_read = txn->t;
+    }
+  }
+  for (size_t i = 0; i < ref->wlog_count; i++) {
+    if (ref->wlog[i]->b_at != CV_NEVER && ref->wlog[i]->b_at < oldest_read) {
+      last = (long)i;
+    }
+  }
+  if (last < 0) {
+    return;
+  }
+  for (long i = 0; i <= last; i++) {
+    wlog_apply(ref, ref->wlog[i]);
+    wlog_free(ref->wlog[i]);
+  }
+  memmove(ref->wlog, ref->wlog + last + 1, (ref->wlog_count - (size_t)last - 1) * sizeof(*ref->wlog));
+  ref->wlog_count -= (size_t)last + 1;
+}
+
+/* A read byte may show the image after every write surely before its AR, or any later write. */
+static int sram_byte_ok(const cv_ref_t *ref, const txn_t *read, uint64_t offset, uint8_t seen, int64_t c,
+                        uint8_t *expected) {
+  long surely = -1;
+  uint8_t base = ref->mem[offset];
+
+  if (unknown_byte(ref, offset)) {
+    *expected = seen;
+    return 1;
+  }
+  for (size_t i = 0; i < ref->wlog_count; i++) {
+    if (ref->wlog[i]->b_at != CV_NEVER && ref->wlog[i]->b_at < read->t) {
+      surely = (long)i;
+    }
+  }
+  for (long i = 0; i <= surely; i++) {
+    const wlog_t *log = ref->wlog[i];
+    for (unsigned k = 0; k < log->count; k++) {
+      if ((log->beat[k].addr & ~(uint64_t)15) == (offset & ~(uint64_t)15) &&
+          (log->beat[k].strb & (1u << (offset & 15)))) {
+        base = log->beat[k].data[offset & 15];
+      }
+    }
+  }
+  *expected = base;
+  if (seen == base) {
+    return 1;
+  }
+  for (size_t i = (size_t)(surely + 1); i < ref->wlog_count; i++) {
+    const wlog_t *log = ref->wlog[i];
+    if (log->vote > c) {
+      continue;
+    }
+    for (unsigned k = 0; k < log->count; k++) {
+      if ((log->beat[k].addr & ~(uint64_t)15) == (offset & ~(uint64_t)15) &&
+          (log->beat[k].strb & (1u << (offset & 15))) && log->beat[k].data[offset & 15] == seen) {
+        return 1;
+      }
+    }
+  }
+  return 0;
+}
+
+/* TRANSACTIONS */
+
+static txn_t *txn_new(cv_ref_t *ref, int write, const cv_ax_t *ax, int64_t t) {
+  txn_t *txn = (txn_t *)calloc(1, sizeof(*txn));
+  txn->write = write;
+  txn->id = ax->id & 0xfu;
+  txn->ax = *ax;
+  txn->t = t;
+  txn->skew = ref->skew;
+  txn->vote = t + (int64_t)ref->skew + 1;
+  txn->beats = (unsigned)ax->len + 1u;
+  txn->device = !sram_hit(ref, ax->addr);
+  txn->eg_b_accept = CV_NEVER;
+  txn->last_delivery = INT64_MIN / 2;
+  if (!txn->device) {
+    txn->sys_area = sram_offset(ref, ax->addr) >= ref->config.sram_bytes - CV_SYS_AREA_BYTES;
+  }
+  if (!write && txn->device) {
+    txn->eg_r = (egress_r_t *)calloc(txn->beats, sizeof(egress_r_t));
+  }
+  return txn;
+}
+
+static void txn_free(txn_t *txn) {
+  if (txn->log) {
+    txn->log->txn = NULL;
+  }
+  free(txn->eg_r);
+  free(txn);
+}
+
+static int txn_lane_done(const txn_t *txn) { return txn->dropped || txn->delivered == (txn->write ? 1u : txn->beats); }
+
+static int txn_egress_done(const txn_t *txn) {
+  if (!txn->device) {
+    return 1;
+  }
+  if (!txn->eg_presented && !txn->eg_accepted) {
+    return txn->dropped;
+  }
+  return txn->eg_rsp == (txn->write ? 1u : txn->beats);
+}
+
+static int txn_referenced(const cv_ref_t *ref, const txn_t *txn) {
+  for (int ch = 0; ch < CV_CHANNELS; ch++) {
+    const equeue_t *queue = &ref->chan[ch].queue;
+    for (size_t i = 0; i < queue->count; i++) {
+      if (queue->item[i]->txn == txn) {
+        return 1;
+      }
+    }
+  }
+  return 0;
+}
+
+static void txn_retire(cv_ref_t *ref, tlist_t *list) {
+  size_t i = 0;
+  while (i < list->count) {
+    txn_t *txn = list->item[i];
+    if (txn_lane_done(txn) && txn_egress_done(txn) && !txn_referenced(ref, txn)) {
+      tlist_remove(list, i);
+      txn_free(txn);
+    } else {
+      i++;
+    }
+  }
+}
+
+static int drain_owed(const cv_ref_t *ref) {
+  for (size_t i = 0; i < ref->reads.count; i++) {
+    if (ref->reads.item[i]->dropped && !txn_egress_done(ref->reads.item[i])) {
+      return 1;
+    }
+  }
+  for (size_t i = 0; i < ref->writes.count; i++) {
+    if (ref->writes.item[i]->dropped && !txn_egress_done(ref->writes.item[i])) {
+      return 1;
+    }
+  }
+  for (size_t i = 0; i < ref->chan[CV_W].queue.count; i++) {
+    if (ref->chan[CV_W].queue.item[i]->null_beat && !ref->chan[CV_W].queue.item[i]->maybe_null) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
+/* LIFECYCLE */
+
+static void clear_requests(cv_ref_t *ref) {
+  memset(ref->slot, 0, sizeof(ref->slot));
+  for (int i = 0; i < SLOT_RING; i++) {
+    ref->slot[i].t = INT64_MIN;
+  }
+  ref->aligned = INT64_MIN;
+  ref->allow_count = 0;
+  ref->w_allowed = 0;
+  ref->w_released = 0;
+  ref->hold = 0;
+  ref->hold_at = CV_NEVER;
+  ref->hold_t = CV_NEVER;
+  ref->hold_fault_reported = 0;
+  ref->hold_grant_reported = 0;
+}
+
+static void reset_registers(cv_ref_t *ref, int64_t cycle) {
+  ref->ctrl = CV_CTRL_RESET;
+  ref->lane_offset = CV_LANE_OFFSET_RESET;
+  ref->sram_base = CV_SRAM_BASE_RESET;
+  ref->scrub = CV_SCRUB_INTERVAL_RESET;
+  ref->irq_enable = 0;
+  ref->irq_enable_at = cycle;
+  counter_reset(ref);
+  ref->offsets = CV_LANE_OFFSET_RESET;
+  ref->mask = 0x7u;
+  ref->skew = cv_skew(ref->offsets, ref->mask);
+  ref->running = 0;
+  ref->restart = CV_NEVER;
+  ref->mask_changed = cycle;
+  ref->skew_changed = cycle;
+  memset(ref->irq, 0, sizeof(ref->irq));
+  ref->sram_won_r = 0;
+  ref->sram_won_b = 0;
+}
+
+static void drop_all_transactions(cv_ref_t *ref) {
+  for (size_t i = 0; i < ref->reads.count; i++) {
+    txn_free(ref->reads.item[i]);
+  }
+  for (size_t i = 0; i < ref->writes.count; i++) {
+    txn_free(ref->writes.item[i]);
+  }
+  ref->reads.count = 0;
+  ref->writes.count = 0;
+  for (int ch = 0; ch < CV_CHANNELS; ch++) {
+    while (ref->chan[ch].queue.count) {
+      equeue_remove(&ref->chan[ch].queue, ref->chan[ch].queue.count - 1);
+    }
+    ref->chan[ch].accept = INT64_MIN;
+    ref->chan[ch].presenting = 0;
+    ref->chan[ch].sram_full = 0;
+    ref->chan[ch].sram_incomplete = 0;
+  }
+  for (size_t i = 0; i < ref->wlog_count; i++) {
+    wlog_free(ref->wlog[i]);
+  }
+  ref->wlog_count = 0;
+}
+
+cv_ref_t *cv_ref_new(const cv_ref_config_t *config) {
+  cv_ref_t *ref = (cv_ref_t *)calloc(1, sizeof(*ref));
+  ref->config = *config;
+  if (!ref->config.sram_bytes) {
+    ref->config.sram_bytes = 1u << 20;
+  }
+  ref->mem = (uint8_t *)calloc(ref->config.sram_bytes, 1);
+  ref->unknown = (uint8_t *)calloc(ref->config.sram_bytes / 8 + 1, 1);
+  ref->flip = (flip_t **)calloc(ref->config.sram_bytes / 16, sizeof(flip_t *));
+  ref->lane_quiet_from = INT64_MIN;
+  ref->lane_quiet_until = INT64_MIN;
+  ref->sup_suspect_until = CV_NEVER;
+  ref->sup_fall = INT64_MIN / 2;
+  ref->por_release = INT64_MIN / 2;
+  ref->latency.dev_max = INT64_MIN;
+  ref->latency.dev_min = INT64_MAX;
+  ref->latency.idle_max = INT64_MIN;
+  ref->latency.idle_min = INT64_MAX;
+  ref->reset_cause = 0x1u;
+  reset_registers(ref, 0);
+  clear_requests(ref);
+  drop_all_transactions(ref);
+  return ref;
+}
+
+void cv_ref_free(cv_ref_t *ref) {
+  if (!ref) {
+    return;
+  }
+  drop_all_transactions(ref);
+  for (int i = 0; i < HASH_BUCKETS; i++) {
+    while (ref->hash[i]) {
+      hash_entry_t *next = ref->hash[i]->next;
+      free(ref->hash[i]);
+      ref->hash[i] = next;
+    }
+  }
+  for (uint64_t i = 0; i < ref->config.sram_bytes / 16; i++) {
+    free(ref->flip[i]);
+  }
+  for (int ch = 0; ch < CV_CHANNELS; ch++) {
+    free(ref->chan[ch].queue.item);
+  }
+  for (int i = 0; i < COUNTERS; i++) {
+    free(ref->counter[i].event);
+  }
+  free(ref->reads.item);
+  free(ref->writes.item);
+  free(ref->wlog);
+  free(ref->allow);
+  free(ref->flip);
+  free(ref->unknown);
+  free(ref->mem);
+  free(ref);
+}
+
+void cv_ref_cycle(cv_ref_t *ref, int64_t cycle) {
+  ref->cycle = cycle;
+  if (ref->sup_suspect && cycle > ref->sup_suspect_until) {
+    ref->sup_suspect = 0;
+  }
+  if (ref->drain && !drain_owed(ref)) {
+    ref->drain = 0;
+  }
+}
+
+void cv_ref_por(cv_ref_t *ref, int64_t cycle, int active) {
+  if (active) {
+    if (!ref->por_active) {
+      ref->por_low = cycle;
+    }
+    ref->por_active = 1;
+    ref->por_seen = 1;
+    drop_all_transactions(ref);
+    clear_requests(ref);
+    reset_registers(ref, cycle);
+    ref->reset_cause = 0x1u;
+    ref->drain = 0;
+    ref->sup_suspect = 0;
+    memset(ref->mem, 0, ref->config.sram_bytes);
+    memset(ref->unknown, 0, ref->config.sram_bytes / 8 + 1);
+    for (uint64_t i = 0; i < ref->config.sram_bytes / 16; i++) {
+      if (ref->flip[i]) {
+        memset(ref->flip[i], 0, sizeof(flip_t));
+      }
+    }
+    ref->lane_quiet_from = cycle - CV_MAX_OFFSET - 1;
+    ref->lane_quiet_until = CV_NEVER;
+    return;
+  }
+  if (ref->por_active) {
+    ref->por_active = 0;
+    ref->por_release = cycle;
+    ref->lane_quiet_until = cycle + CV_LANE_RESET_CYCLES + 8;
+  }
+}
+
+int cv_ref_running(const cv_ref_t *ref) { return ref->running; }
+
+static int por_quiet(const cv_ref_t *ref, int64_t cycle) {
+  return ref->por_active && cycle - ref->por_low >= RESET_QUIET;
+}
+
+void cv_ref_sup_request(cv_ref_t *ref, int64_t cycle, int level) {
+  if (ref->por_active) {
+    ref->sup_high = 0;
+    return;
+  }
+  if (level) {
+    ref->sup_high++;
+    if (ref->sup_high >= SUP_SUSPECT_HIGH) {
+      ref->sup_suspect = 1;
+      ref->sup_suspect_until = CV_NEVER;
+    }
+  } else {
+    if (ref->sup_high >= SUP_SUSPECT_HIGH) {
+      ref->sup_suspect_until = cycle + SUP_SETTLE;
+      ref->sup_fall = cycle;
+    }
+    ref->sup_high = 0;
+  }
+}
+
+/* A supervisor reset keeps what the interconnect still owns and drops the rest. */
+void cv_ref_lane_reset_rise(cv_ref_t *ref, int64_t cycle) {
+  if (ref->por_active) {
+    return;
+  }
+  ref->sup_suspect = 1;
+  if (ref->sup_high == 0 && ref->sup_suspect_until == CV_NEVER) {
+    ref->sup_suspect_until = cycle + SUP_SETTLE;
+  }
+
+  /* egress beats that stay */
+  for (int ch = 0; ch < CV_CHANNELS; ch++) {
+    egress_chan_t *chan = &ref->chan[ch];
+    size_t keep = chan->presenting && chan->queue.count ? 1 : 0;
+    while (chan->queue.count > keep) {
+      equeue_remove(&chan->queue, chan->queue.count - 1);
+    }
+    if (keep) {
+      chan->queue.item[0]->excuse = 1;
+      chan->queue.item[0]->maybe_null = 0;
+      chan->queue.item[0]->optional = 0;
+    }
+    chan->sram_full = 0;
+    chan->sram_incomplete = 0;
+  }
+
+  /* cut bursts and owed responses */
+  for (size_t i = 0; i < ref->writes.count; i++) {
+    txn_t *txn = ref->writes.item[i];
+    txn->dropped = 1;
+    if (!txn->device || !(txn->eg_presented || txn->eg_accepted)) {
+      continue;
+    }
+    unsigned sent = txn->eg_w_accepted;
+    egress_chan_t *wchan = &ref->chan[CV_W];
+    if (wchan->presenting && wchan->queue.count && wchan->queue.item[0]->txn == txn) {
+      sent++;
+    }
+    for (unsigned k = sent; k < txn->beats; k++) {
+      ebeat_t *beat = (ebeat_t *)calloc(1, sizeof(*beat));
+      beat->channel = CV_W;
+      beat->txn = txn;
+      beat->null_beat = 1;
+      beat->excuse = 1;
+      beat->w.last = (uint8_t)(k + 1 == txn->beats);
+      beat->event = -1;
+      equeue_push(&wchan->queue, beat);
+    }
+  }
+  for (size_t i = 0; i < ref->reads.count; i++) {
+    ref->reads.item[i]->dropped = 1;
+  }
+  txn_retire(ref, &ref->reads);
+  txn_retire(ref, &ref->writes);
+
+  /* SRAM writes in flight may or may not have landed */
+  {
+    long last = -1;
+    for (size_t i = 0; i < ref->wlog_count; i++) {
+      if (ref->wlog[i]->b_at != CV_NEVER) {
+        last = (long)i;
+      }
+    }
+    for (size_t i = 0; i < ref->wlog_count; i++) {
+      wlog_t *log = ref->wlog[i];
+      if ((long)i <= last) {
+        wlog_apply(ref, log);
+      } else {
+        for (unsigned k = 0; k < log->count; k++) {
+          for (unsigned byte = 0; byte < CV_STRB_BYTES; byte++) {
+            if (log->beat[k].strb & (1u << byte)) {
+              set_unknown(ref, (log->beat[k].addr & ~(uint64_t)15) + byte, 1);
+            }
+          }
+        }
+      }
+      wlog_free(log);
+    }
+    ref->wlog_count = 0;
+  }
+
+  clear_requests(ref);
+  reset_registers(ref, cycle);
+  ref->reset_cause |= 0x2u;
+  ref->drain = drain_owed(ref);
+  ref->lane_quiet_from = cycle - CV_MAX_OFFSET - 1;
+  ref->lane_quiet_until = cycle + 4;
+}
+
+/* RESTART */
+
+unsigned cv_ref_active_offset(const cv_ref_t *ref, int lane) { return (ref->offsets >> (2 * lane)) & 3u; }
+unsigned cv_ref_pending_offset(const cv_ref_t *ref, int lane) { return (ref->lane_offset >> (2 * lane)) & 3u; }
+unsigned cv_ref_skew(const cv_ref_t *ref) { return ref->skew; }
+unsigned cv_ref_vote_mask(const cv_ref_t *ref) { return ref->mask; }
+
+static void irq_schedule(cv_ref_t *ref, int line, int64_t cycle, int64_t due, int optional);
+
+int64_t cv_ref_halt_fall(cv_ref_t *ref, int lane, int64_t cycle) {
+  char expected[TEXT];
+  char seen[TEXT];
+
+  if (ref->por_active || !(ref->ctrl & (1u << lane))) {
+    return -1;
+  }
+  if (ref->running) {
+    int64_t r = cycle - (int64_t)cv_ref_active_offset(ref, lane);
+    if (!check(ref, r == ref->restart)) {
+      fail(ref, cycle, "lane_halt_o falls at different lane-relative cycles", fmt(expected, TEXT, "R=%lld", (long long)ref->restart),
+           fmt(seen, TEXT, "lane%d R=%lld", lane, (long long)r));
+    }
+    return -1;
+  }
+
+  ref->offsets = ref->lane_offset & 0x3fu;
+  ref->mask = ref->ctrl & 0x7u;
+  ref->skew = cv_skew(ref->offsets, ref->mask);
+  ref->running = 1;
+  ref->restart = cycle - (int64_t)cv_ref_active_offset(ref, lane);
+  ref->mask_changed = ref->restart;
+  ref->skew_changed = ref->restart;
+  ref->aligned = ref->restart - 1;
+  ref->lane_quiet_until = ref->lane_quiet_until < ref->restart ? ref->lane_quiet_until : ref->restart - 1;
+
+  /* pending edges go out at R + 1, later ones at their own time */
+  for (int line = 0; line < CV_IRQ_LINES; line++) {
+    irq_line_t *irq = &ref->irq[line];
+    int held = 0;
+    int optional = 1;
+    int64_t delay = line == CV_IRQ_ERROR_LINE ? ERROR_IRQ_DELAY : SYS_IRQ_DELAY;
+    for (int i = 0; i < irq->halted_count; i++) {
+      if (irq->halted[i].cycle < ref->restart) {
+        held = 1;
+        optional &= irq->halted[i].optional;
+      }
+    }
+    if (held) {
+      irq_schedule(ref, line, ref->restart, ref->restart + 1, optional);
+    }
+    for (int i = 0; i < irq->halted_count; i++) {
+      if (irq->halted[i].cycle >= ref->restart) {
+        irq_schedule(ref, line, irq->halted[i].cycle, irq->halted[i].cycle + delay, irq->halted[i].optional);
+      }
+    }
+    irq->halted_count = 0;
+  }
+  return ref->restart;
+}
+
+/* INTERRUPTS */
+
+static void irq_schedule(cv_ref_t *ref, int line, int64_t cycle, int64_t due, int optional) {
+  irq_line_t *irq = &ref->irq[line];
+  if (irq->count && cycle < irq->due[irq->count - 1].cycle) {
+    irq->due[irq->count - 1].optional &= optional;
+    return;
+  }
+  if (irq->count < IRQ_QUEUE) {
+    irq->due[irq->count].cycle = due;
+    irq->due[irq->count].optional = optional;
+    irq->count++;
+  }
+}
+
+static int irq_edge_optional(const cv_ref_t *ref, int64_t cycle) {
+  return ref->sup_suspect || cycle - ref->por_release < 8 || cycle - ref->sup_fall < 8;
+}
+
+static void irq_edge(cv_ref_t *ref, int line, int64_t cycle, int64_t delay) {
+  int optional = irq_edge_optional(ref, cycle);
+  if (ref->por_active) {
+    return;
+  }
+  if (ref->running) {
+    irq_schedule(ref, line, cycle, cycle + delay, optional);
+    return;
+  }
+  irq_line_t *irq = &ref->irq[line];
+  if (irq->halted_count < HALTED_EDGES) {
+    irq->halted[irq->halted_count].cycle = cycle;
+    irq->halted[irq->halted_count].optional = optional;
+    irq->halted_count++;
+  }
+}
+
+void cv_ref_sys_irq(cv_ref_t *ref, int64_t cycle, uint16_t lines) {
+  uint16_t rising = (uint16_t)(lines & ~ref->sys_prev);
+  if (ref->por_active) {
+    rising = 0;
+  }
+  for (int line = 0; line < CV_SYS_IRQ_LINES; line++) {
+    if (rising & (1u << line)) {
+      irq_edge(ref, line, cycle, SYS_IRQ_DELAY);
+    }
+  }
+  ref->sys_prev = lines;
+}
+
+void cv_ref_irq_error(cv_ref_t *ref, int64_t cycle, int level) {
+  char seen[TEXT];
+
+  if (level && !ref->error_prev && !ref->por_active) {
+    irq_edge(ref, CV_IRQ_ERROR_LINE, cycle, ERROR_IRQ_DELAY);
+  }
+  ref->error_prev = level;
+
+  /* level follows IRQ_STATUS and IRQ_ENABLE */
+  if (!ref->por_active && ref->por_seen && cycle - ref->irq_enable_at > 4 && cycle - ref->por_release > 4 &&
+      !ref->sup_suspect) {
+    if (ref->irq_enable == 0) {
+      if (!check(ref, !level)) {
+        fail(ref, cycle, "irq_error_o high with IRQ_ENABLE zero", "0", fmt(seen, TEXT, "%d", level));
+      }
+    } else {
+      static const int tracked[3][2] = {{0, IRQ_BIT_ODD}, {1, IRQ_BIT_NO_MAJORITY}, {5, IRQ_BIT_LANE_RSP}};
+      for (int i = 0; i < 3; i++) {
+        uint64_t lo;
+        uint64_t hi;
+        if (!(ref->irq_enable & (1u << tracked[i][0]))) {
+          continue;
+        }
+        counter_bounds(ref, tracked[i][1], cycle, &lo, &hi);
+        if (lo > 0 && !check(ref, level)) {
+          fail(ref, cycle, "irq_error_o low with an enabled IRQ_STATUS bit set",
+               "1", fmt(seen, TEXT, "%d bit=%d", level, tracked[i][0]));
+          break;
+        }
+      }
+    }
+  }
+}
+
+/* FAULT RAILS */
+
+void cv_ref_fault(cv_ref_t *ref, int64_t cycle, unsigned rails) {
+  char expected[TEXT];
+  char seen[TEXT];
+
+  if (!ref->por_seen || ref->por_active || cycle - ref->por_release < 8) {
+    return;
+  }
+  if (!check(ref, rails == 1u || rails == 2u)) {
+    fail(ref, cycle, "sup_fault_o not two-rail", "01 or 10", fmt(seen, TEXT, "%u", rails));
+    return;
+  }
+  if (rails == 2u && !check(ref, ref->hold || ref->sup_suspect)) {
+    fail(ref, cycle, "full-reset request without HOLD", "01", "10");
+  }
+  if (ref->hold_at != CV_NEVER && cycle > ref->hold_at + FAULT_LATENCY && !ref->hold_fault_reported &&
+      !check(ref, rails == 2u)) {
+    ref->hold_fault_reported = 1;
+    fail(ref, cycle, "HOLD without full-reset request", fmt(expected, TEXT, "10 by %lld", (long long)(ref->hold_at + FAULT_LATENCY)),
+         "01");
+  }
+}
+
+/* REGISTERS */
+
+static int reg_mapped(unsigned addr) {
+  if (addr <= CV_REG_RESET_CAUSE || addr == CV_REG_IRQ_STATUS || addr == CV_REG_IRQ_ENABLE) {
+    return 1;
+  }
+  if (addr >= CV_REG_CNT_ODD_LANE0 && addr <= CV_REG_CNT_TMR_CORRECTED) {
+    return 1;
+  }
+  if (addr >= CV_REG_CNT_SRAM_CE && addr <= CV_REG_CNT_MBU) {
+    return 1;
+  }
+  return addr >= CV_REG_LAST_EVENT_ADDR_LO && addr <= CV_REG_LAST_EVENT_INFO;
+}
+
+static uint32_t merge_strobes(uint32_t old, uint32_t data, unsigned strb) {
+  uint32_t mask = 0;
+  for (int i = 0; i < 4; i++) {
+    if (strb & (1u << i)) {
+      mask |= 0xffu << (8 * i);
+    }
+  }
+  return (old & ~mask) | (data & mask);
+}
+
+static int counter_of(unsigned addr) {
+  switch (addr) {
+    case CV_REG_CNT_ODD_LANE0:
+      return CNT_ODD0;
+    case CV_REG_CNT_ODD_LANE0 + 4:
+      return CNT_ODD1;
+    case CV_REG_CNT_ODD_LANE0 + 8:
+      return CNT_ODD2;
+    case CV_REG_CNT_NO_MAJORITY:
+      return CNT_NO_MAJORITY;
+    case CV_REG_CNT_LANE_RSP:
+      return CNT_LANE_RSP;
+    default:
+      return -1;
+  }
+}
+
+static void apb_write(cv_ref_t *ref, int64_t cycle, unsigned addr, uint32_t wdata, unsigned strb, int slverr) {
+  char expected[TEXT];
+  char seen[TEXT];
+  int refuse = !reg_mapped(addr);
+
+  switch (addr) {
+    case CV_REG_CTRL: {
+      uint32_t next = merge_strobes(ref->ctrl, wdata, strb) & 0x7u;
+      if (popcount3(next) < 2) {
+        refuse = 1;
+        break;
+      }
+      ref->ctrl = next;
+      if (ref->mask & ~next) {
+        ref->mask &= next;
+        ref->mask_changed = cycle;
+      }
+      break;
+    }
+    case CV_REG_LANE_OFFSET:
+      ref->lane_offset = merge_strobes(ref->lane_offset, wdata, strb) & 0x3fu;
+      break;
+    case CV_REG_SRAM_BASE:
+      ref->sram_base = merge_strobes(ref->sram_base, wdata, strb) & 0x0fffffffu;
+      break;
+    case CV_REG_SCRUB_INTERVAL:
+      ref->scrub = merge_strobes(ref->scrub, wdata, strb) & 0xffffu;
+      break;
+    case CV_REG_RESET_CAUSE:
+      ref->reset_cause &= ~merge_strobes(0, wdata, strb);
+      break;
+    case CV_REG_IRQ_STATUS: {
+      uint32_t clear = merge_strobes(0, wdata, strb);
+      if (clear & 1u) {
+        counter_clear(ref, IRQ_BIT_ODD, cycle);
+      }
+      if (clear & 2u) {
+        counter_clear(ref, IRQ_BIT_NO_MAJORITY, cycle);
+      }
+      if (clear & 0x20u) {
+        counter_clear(ref, IRQ_BIT_LANE_RSP, cycle);
+      }
+      break;
+    }
+    case CV_REG_IRQ_ENABLE:
+      ref->irq_enable = merge_strobes(ref->irq_enable, wdata, strb) & 0x1ffu;
+      ref->irq_enable_at = cycle;
+      break;
+    default: {
+      int index = counter_of(addr);
+      if (index >= 0) {
+        counter_clear(ref, index, cycle);
+      }
+      break;
+    }
+  }
+  if (!check(ref, slverr == refuse)) {
+    fail(ref, cycle, "PSLVERR on APB write", fmt(expected, TEXT, "%d addr=0x%03x", refuse, addr),
+         fmt(seen, TEXT, "%d", slverr));
+  }
+}
+
+static void apb_read(cv_ref_t *ref, int64_t cycle, unsigned addr, uint32_t rdata, int slverr) {
+  char expected[TEXT];
+  char seen[TEXT];
+  int mapped = reg_mapped(addr);
+  int exact = 1;
+  uint32_t value = 0;
+  int index = counter_of(addr);
+
+  if (!check(ref, slverr == !mapped)) {
+    fail(ref, cycle, "PSLVERR on APB read", fmt(expected, TEXT, "%d addr=0x%03x", !mapped, addr),
+         fmt(seen, TEXT, "%d", slverr));
+  }
+  if (index >= 0) {
+    uint64_t lo;
+    uint64_t hi;
+    counter_bounds(ref, index, cycle, &lo, &hi);
+    if (!check(ref, rdata >= lo && rdata <= hi)) {
+      fail(ref, cycle, "event counter read", fmt(expected, TEXT, "%llu..%llu addr=0x%03x", (unsigned long long)lo,
+                                                 (unsigned long long)hi, addr),
+           fmt(seen, TEXT, "%u", rdata));
+    }
+    return;
+  }
+
+  switch (addr) {
+    case CV_REG_ID:
+      value = CV_ID_VALUE;
+      break;
+    case CV_REG_CTRL:
+      value = ref->ctrl;
+      break;
+    case CV_REG_LANE_OFFSET:
+      value = ref->lane_offset;
+      break;
+    case CV_REG_SRAM_BASE:
+      value = ref->sram_base;
+      break;
+    case CV_REG_SCRUB_INTERVAL:
+      value = ref->scrub < CV_SCRUB_INTERVAL_MIN ? CV_SCRUB_INTERVAL_MIN : ref->scrub;
+      break;
+    case CV_REG_RESET_CAUSE:
+      value = ref->reset_cause;
+      break;
+    case CV_REG_IRQ_ENABLE:
+      value = ref->irq_enable;
+      break;
+    case CV_REG_STATUS: {
+      /* vote mask, skew and DMR once they have settled */
+      exact = 0;
+      if (cycle - ref->mask_changed > 8 && cycle - ref->skew_changed > 8 && !ref->sup_suspect) {
+        uint32_t want = ref->mask | (ref->skew << 4) | ((popcount3(ref->mask) == 2u) << 12);
+        uint32_t fields = 0x7u | 0x30u | 0x1000u;
+        if (!check(ref, (rdata & fields) == want)) {
+          fail(ref, cycle, "STATUS vote mask, skew or DMR", fmt(expected, TEXT, "0x%x", want),
+               fmt(seen, TEXT, "0x%x", rdata & fields));
+        }
+      }
+      if (!ref->hold && !ref->sup_suspect && !check(ref, !(rdata & 0x100u))) {
+        fail(ref, cycle, "STATUS HOLD without a failed vote", "0", "1");
+      }
+      break;
+    }
+    case CV_REG_IRQ_STATUS: {
+      static const int tracked[3][2] = {{0, IRQ_BIT_ODD}, {1, IRQ_BIT_NO_MAJORITY}, {5, IRQ_BIT_LANE_RSP}};
+      exact = 0;
+      for (int i = 0; i < 3; i++) {
+        uint64_t lo;
+        uint64_t hi;
+        int bit = (int)((rdata >> tracked[i][0]) & 1u);
+        counter_bounds(ref, tracked[i][1], cycle, &lo, &hi);
+        if (!check(ref, !(lo > 0 && !bit) && !(hi == 0 && bit))) {
+          fail(ref, cycle, "IRQ_STATUS bit", fmt(expected, TEXT, "bit%d %s", tracked[i][0], lo > 0 ? "1" : "0"),
+               fmt(seen, TEXT, "%d", bit));
+        }
+      }
+      break;
+    }
+    default:
+      exact = !mapped;
+      value = 0;
+      break;
+  }
+  if (exact && !check(ref, rdata == value)) {
+    fail(ref, cycle, "APB read data", fmt(expected, TEXT, "0x%08x addr=0x%03x", value, addr), fmt(seen, TEXT, "0x%08x", rdata));
+  }
+}
+
+void cv_ref_apb(cv_ref_t *ref, int64_t cycle, int write, unsigned addr, uint32_t wdata, unsigned strb, uint32_t rdata,
+                int slverr) {
+  addr &= 0xffcu;
+  if (por_quiet(ref, cycle)) {
+    fail(ref, cycle, "APB transfer completed in reset", "PREADY low", "PREADY high");
+    return;
+  }
+  if (write) {
+    apb_write(ref, cycle, addr, wdata, strb, slverr);
+  } else {
+    apb_read(ref, cycle, addr, rdata, slverr);
+  }
+}
+
+/* REQUEST SIDE */
+
+void cv_ref_lane_req(cv_ref_t *ref, int lane, int64_t t, const cv_lane_req_t *req) {
+  char seen[TEXT];
+
+  if (por_quiet(ref, ref->cycle)) {
+    if (!check(ref, !req->ready[CV_AW] && !req->ready[CV_W] && !req->ready[CV_AR])) {
+      fail(ref, ref->cycle, "lane READY in reset", "0", fmt(seen, TEXT, "lane%d", lane));
+    }
+    return;
+  }
+  if (ref->por_active) {
+    return;
+  }
+  for (int ch = 0; ch < CV_CHANNELS; ch++) {
+    if (req->ready[ch] && req->halt && !check(ref, 0)) {
+      fail(ref, t, "grant while lane_halt_o is high", "READY low", fmt(seen, TEXT, "lane%d ch%d READY high", lane, ch));
+    }
+  }
+  slot_t *slot = &ref->slot[t & (SLOT_RING - 1)];
+  if (slot->t != t) {
+    memset(slot, 0, sizeof(*slot));
+    slot->t = t;
+  }
+  slot->lane[lane] = *req;
+  slot->seen |= (uint8_t)(1u << lane);
+}
+
+static void pack_ax(const cv_ax_t *ax, uint8_t out[16]) {
+  memset(out, 0, 16);
+  out[0] = ax->id;
+  for (int i = 0; i < 6; i++) {
+    out[1 + i] = (uint8_t)(ax->addr >> (8 * i));
+  }
+  out[7] = ax->len;
+  out[8] = ax->size;
+  out[9] = ax->burst;
+  out[10] = ax->lock;
+  out[11] = ax->cache;
+  out[12] = ax->prot;
+  out[13] = ax->qos;
+}
+
+static void pack_w(const cv_w_t *w, uint8_t out[20]) {
+  memset(out, 0, 20);
+  memcpy(out, w->data, 16);
+  out[16] = (uint8_t)w->strb;
+  out[17] = (uint8_t)(w->strb >> 8);
+  out[18] = w->last;
+}
+
+static int channel_backlog(const cv_ref_t *ref, int ch) {
+  return ref->chan[ch].queue.count > 0 || ref->chan[ch].sram_incomplete >= CV_SRAM_QUEUE_DEPTH;
+}
+
+static void post_vote_event(cv_ref_t *ref, int index, int irq_bit, int64_t t, int certain, long *handle) {
+  int64_t lo = t + (int64_t)ref->skew + 1;
+  int64_t hi = certain ? lo + EVENT_SLACK : CV_NEVER;
+  counter_add(ref, index, lo, hi, handle);
+  counter_add(ref, irq_bit, lo, hi, NULL);
+}
+
+static ebeat_t *ebeat_new(cv_ref_t *ref, int ch, int64_t t, txn_t *txn) {
+  ebeat_t *beat = (ebeat_t *)calloc(1, sizeof(*beat));
+  beat->channel = ch;
+  beat->t = t;
+  beat->skew = ref->skew;
+  beat->txn = txn;
+  beat->event = -1;
+  beat->event_counter = -1;
+  beat->vote = t + (int64_t)ref->skew + 1;
+  beat->after_reset = ref->drain;
+  return beat;
+}
+
+static void sram_queue_vote(cv_ref_t *ref, int ch) {
+  egress_chan_t *chan = &ref->chan[ch];
+  chan->sram_incomplete++;
+  if (chan->sram_incomplete > CV_SRAM_QUEUE_DEPTH) {
+    chan->sram_full = 1;
+  }
+}
+
+static void device_excuse(cv_ref_t *ref, int ch, ebeat_t *beat) {
+  egress_chan_t *chan = &ref->chan[ch];
+  beat->excuse = chan->sram_full || ref->drain;
+  chan->sram_full = chan->sram_incomplete > CV_SRAM_QUEUE_DEPTH;
+}
+
+static void release_ax(cv_ref_t *ref, int ch, int64_t t, const cv_ax_t *ax, int odd_counter, long odd_event) {
+  txn_t *txn = txn_new(ref, ch == CV_AW, ax, t);
+
+  if (ch == CV_AW) {
+    tlist_push(&ref->writes, txn);
+    if (ref->allow_count == ref->allow_cap) {
+      ref->allow_cap = ref->allow_cap ? ref->allow_cap * 2 : 64;
+      ref->allow = (w_allow_t *)realloc(ref->allow, ref->allow_cap * sizeof(*ref->allow));
+    }
+    ref->allow[ref->allow_count].t_allowed = t + (int64_t)ref->skew + 2;
+    ref->allow[ref->allow_count].beats = txn->beats;
+    ref->allow_count++;
+    if (!txn->device) {
+      txn->bresp_expect = txn->sys_area ? CV_SLVERR : CV_OKAY;
+      wlog_t *log = (wlog_t *)calloc(1, sizeof(*log));
+      log->vote = txn->vote;
+      log->b_at = CV_NEVER;
+      log->cap = txn->beats;
+      log->beat = (wlog_beat_t *)calloc(log->cap, sizeof(*log->beat));
+      log->txn = txn;
+      txn->log = log;
+      if (ref->wlog_count == ref->wlog_cap) {
+        ref->wlog_cap = ref->wlog_cap ? ref->wlog_cap * 2 : 64;
+        ref->wlog = (wlog_t **)realloc(ref->wlog, ref->wlog_cap * sizeof(*ref->wlog));
+      }
+      ref->wlog[ref->wlog_count++] = log;
+    }
+  } else {
+    tlist_push(&ref->reads, txn);
+  }
+
+  if (!txn->device) {
+    sram_queue_vote(ref, ch);
+    return;
+  }
+  ebeat_t *beat = ebeat_new(ref, ch, t, txn);
+  beat->ax = *ax;
+  beat->egress_id = ax->id & 0xfu;
+  beat->event_counter = odd_counter;
+  beat->event = odd_event;
+  device_excuse(ref, ch, beat);
+  equeue_push(&ref->chan[ch].queue, beat);
+  if (ch == CV_AW) {
+    release_entry(ref, ax->addr)->voted++;
+  }
+}
+
+static void release_w(cv_ref_t *ref, int64_t t, const cv_w_t *w, int odd_counter, long odd_event) {
+  char expected[TEXT];
+  txn_t *txn = NULL;
+
+  ref->w_released++;
+  for (size_t i = 0; i < ref->writes.count; i++) {
+    if (!ref->writes.item[i]->dropped && ref->writes.item[i]->w_voted < ref->writes.item[i]->beats) {
+      txn = ref->writes.item[i];
+      break;
+    }
+  }
+  if (!check(ref, txn != NULL)) {
+    fail(ref, t, "W beat voted with no voted AW owing data", "an open burst", "none");
+    return;
+  }
+  unsigned index = txn->w_voted++;
+  if (!check(ref, w->last == (index + 1 == txn->beats))) {
+    fail(ref, t, "voted WLAST", fmt(expected, TEXT, "%d beat=%u len=%u", index + 1 == txn->beats, index, txn->ax.len),
+         w->last ? "1" : "0");
+  }
+
+  if (txn->device) {
+    ebeat_t *beat = ebeat_new(ref, CV_W, t, txn);
+    beat->w = *w;
+    beat->event_counter = odd_counter;
+    beat->event = odd_event;
+    device_excuse(ref, CV_W, beat);
+    equeue_push(&ref->chan[CV_W].queue, beat);
+    return;
+  }
+
+  /* SRAM data into the write log */
+  sram_queue_vote(ref, CV_W);
+  if (txn->sys_area || !txn->log) {
+    return;
+  }
+  uint64_t addr = cv_beat_addr(txn->ax.addr, txn->ax.len, txn->ax.size, txn->ax.burst, index);
+  uint64_t offset = sram_offset(ref, addr) & ~(uint64_t)15;
+  wlog_beat_t *beat = &txn->log->beat[txn->log->count++];
+  uint64_t residual[2];
+  int state = codeword_state(ref, offset, residual, CV_NEVER);
+
+  beat->addr = offset;
+  beat->strb = w->strb;
+  memcpy(beat->data, w->data, 16);
+  if (w->strb == 0xffffu) {
+    flip_clear(ref, offset);
+  } else if (state == CW_UE) {
+    beat->strb = 0;
+    txn->bresp_expect = CV_SLVERR;
+  } else if (state == CW_AMBIGUOUS) {
+    txn->bresp_any = 1;
+    for (unsigned byte = 0; byte < CV_STRB_BYTES; byte++) {
+      set_unknown(ref, offset + byte, 1);
+    }
+    beat->strb = 0;
+  } else if (state == CW_CE) {
+    flip_clear(ref, offset);
+  }
+}
+
+static void enter_hold(cv_ref_t *ref, int64_t t, int certain) {
+  ref->hold = 1;
+  ref->hold_t = t;
+  ref->hold_at = certain ? t + (int64_t)ref->skew + 1 : CV_NEVER;
+
+  /* uncertain HOLD: queued beats may never have been voted */
+  for (int ch = 0; ch < CV_CHANNELS; ch++) {
+    equeue_t *queue = &ref->chan[ch].queue;
+    for (size_t i = 0; i < queue->count; i++) {
+      ebeat_t *beat = queue->item[i];
+      beat->excuse = 1;
+      if (!certain || beat->t >= t) {
+        if (ch == CV_W) {
+          beat->maybe_null = 1;
+        } else {
+          beat->optional = 1;
+        }
+      }
+    }
+  }
+
+  /* cut bursts finish with null strobes */
+  for (size_t i = 0; i < ref->writes.count; i++) {
+    txn_t *txn = ref->writes.item[i];
+    if (!txn->device) {
+      continue;
+    }
+    for (unsigned k = txn->w_voted; k < txn->beats; k++) {
+      ebeat_t *beat = ebeat_new(ref, CV_W, t, txn);
+      beat->null_beat = 1;
+      beat->excuse = 1;
+      beat->w.last = (uint8_t)(k + 1 == txn->beats);
+      equeue_push(&ref->chan[CV_W].queue, beat);
+    }
+    txn->w_voted = txn->beats;
+  }
+}
+
+static void align_one(cv_ref_t *ref, int64_t t) {
+  char expected[TEXT];
+  char seen[TEXT];
+  slot_t *slot = &ref->slot[t & (SLOT_RING - 1)];
+  unsigned mask = ref->mask;
+  int first = -1;
+  uint8_t grant[CV_CHANNELS] = {0};
+
+  if (slot->t != t) {
+    return;
+  }
+
+  /* common READY */
+  for (int i = 0; i < CV_LANES; i++) {
+    if (!(mask & (1u << i)) || !(slot->seen & (1u << i))) {
+      continue;
+    }
+    if (first < 0) {
+      first = i;
+      for (int ch = 0; ch < CV_CHANNELS; ch++) {
+        grant[ch] = slot->lane[i].ready[ch];
+      }
+      continue;
+    }
+    for (int ch = 0; ch < CV_CHANNELS; ch++) {
+      if (!check(ref, slot->lane[i].ready[ch] == grant[ch])) {
+        fail(ref, t, "READY differs across lanes at one lane-relative cycle",
+             fmt(expected, TEXT, "lane%d ch%d=%d", first, ch, grant[ch]), fmt(seen, TEXT, "lane%d ch%d=%d", i, ch,
+                                                                               slot->lane[i].ready[ch]));
+      }
+    }
+  }
+  if (first < 0) {
+    return;
+  }
+
+  /* grant rules */
+  while (ref->allow_count && ref->allow[0].t_allowed <= t) {
+    ref->w_allowed += ref->allow[0].beats;
+    memmove(ref->allow, ref->allow + 1, (ref->allow_count - 1) * sizeof(*ref->allow));
+    ref->allow_count--;
+  }
+  for (int ch = 0; ch < CV_CHANNELS; ch++) {
+    if (!grant[ch]) {
+      continue;
+    }
+    if (ref->hold_at != CV_NEVER && !check(ref, t < ref->hold_at + 2) && !ref->hold_grant_reported) {
+      ref->hold_grant_reported = 1;
+      fail(ref, t, "grant in HOLD", "READY low", fmt(seen, TEXT, "ch%d READY high", ch));
+    }
+  }
+  if (grant[CV_W] && !ref->hold && !check(ref, ref->w_allowed > ref->w_released)) {
+    fail(ref, t, "W grant with no voted AW owing data",
+         fmt(expected, TEXT, "owed=%lld", (long long)(ref->w_allowed - ref->w_released)), "WREADY high");
+  }
+
+  if (ref->hold) {
+    return;
+  }
+
+  /* vote AW, AR and W in parallel */
+  static const int order[CV_CHANNELS] = {CV_AW, CV_AR, CV_W};
+  int failed = 0;
+  int certain_fail = 1;
+  for (int k = 0; k < CV_CHANNELS; k++) {
+    int ch = order[k];
+    uint8_t present[CV_LANES] = {0};
+    uint8_t payload[CV_LANES][20];
+    memset(payload, 0, sizeof(payload));
+    for (int i = 0; i < CV_LANES; i++) {
+      present[i] = (uint8_t)((slot->seen & (1u << i)) && slot->lane[i].beat[ch]);
+      if (ch == CV_W) {
+        pack_w(&slot->lane[i].w, payload[i]);
+      } else {
+        pack_ax(ch == CV_AW ? &slot->lane[i].aw : &slot->lane[i].ar, payload[i]);
+      }
+    }
+    cv_vote_t vote = cv_vote(mask, present, payload, 20);
+    if (vote.outcome == CV_VOTE_EMPTY) {
+      continue;
+    }
+    int certain = !channel_backlog(ref, ch);
+    int odd_counter = -1;
+    long odd_event = -1;
+    if (vote.outcome == CV_VOTE_MAJORITY) {
+      odd_counter = CNT_ODD0 + vote.odd_lane;
+      post_vote_event(ref, odd_counter, IRQ_BIT_ODD, t, certain, &odd_event);
+      if (ref->config.verbose) {
+        fprintf(stderr, "cv_ref: ODD_LANE t=%lld lane=%d channel=%d\n", (long long)t, vote.odd_lane, ch);
+      }
+    }
+    if (vote.outcome == CV_VOTE_NO_MAJORITY || vote.outcome == CV_VOTE_DMR_MISMATCH) {
+      post_vote_event(ref, CNT_NO_MAJORITY, IRQ_BIT_NO_MAJORITY, t, certain, NULL);
+      failed = 1;
+      certain_fail &= certain;
+      continue;
+    }
+    if (!vote.release) {
+      continue;
+    }
+    const cv_lane_req_t *winner = &slot->lane[vote.winner];
+    if (ch == CV_W) {
+      release_w(ref, t, &winner->w, odd_counter, odd_event);
+    } else {
+      release_ax(ref, ch, t, ch == CV_AW ? &winner->aw : &winner->ar, odd_counter, odd_event);
+    }
+  }
+  if (failed) {
+    enter_hold(ref, t, certain_fail);
+  }
+}
+
+void cv_ref_align(cv_ref_t *ref, int64_t t) {
+  if (ref->por_active || !ref->running) {
+    return;
+  }
+  if (ref->aligned == INT64_MIN || t <= ref->aligned) {
+    if (ref->aligned == INT64_MIN) {
+      ref->aligned = t;
+      align_one(ref, t);
+    }
+    return;
+  }
+  for (int64_t step = ref->aligned + 1; step <= t; step++) {
+    align_one(ref, step);
+  }
+  ref->aligned = t;
+}
+
+/* EGRESS */
+
+static int excused(const cv_ref_t *ref, const ebeat_t *beat) {
+  return beat->excuse || beat->null_beat || beat->maybe_null || beat->optional || ref->hold || ref->sup_suspect ||
+         ref->drain || beat->after_reset;
+}
+
+static int egress_match(const ebeat_t *beat, int ch, const cv_egress_req_t *req) {
+  if (ch == CV_W) {
+    cv_w_t null_w = {{0, 0}, 0, beat->w.last};
+    int voted = memcmp(beat->w.data, req->w.data, sizeof(req->w.data)) == 0 && beat->w.strb == req->w.strb &&
+                beat->w.last == req->w.last;
+    int null_ok = req->w.strb == 0 && req->w.data[0] == 0 && req->w.data[1] == 0 && req->w.last == null_w.last;
+    if (beat->null_beat) {
+      return null_ok;
+    }
+    return voted || (beat->maybe_null && null_ok);
+  }
+  uint8_t a[16];
+  uint8_t b[16];
+  pack_ax(&beat->ax, a);
+  pack_ax(&req->ax, b);
+  a[0] &= 0xfu;
+  b[0] &= 0xfu;
+  return memcmp(a, b, 16) == 0 && req->id == beat->egress_id;
+}
+
+static void describe(char *buffer, int ch, const cv_egress_req_t *req) {
+  if (ch == CV_W) {
+    snprintf(buffer, TEXT, "W data=%016llx%016llx strb=%04x last=%d", (unsigned long long)req->w.data[1],
+             (unsigned long long)req->w.data[0], req->w.strb, req->w.last);
+  } else {
+    snprintf(buffer, TEXT, "%s id=%u addr=0x%llx len=%u size=%u burst=%u", ch == CV_AW ? "AW" : "AR", req->id,
+             (unsigned long long)req->ax.addr, req->ax.len, req->ax.size, req->ax.burst);
+  }
+}
+
+static void describe_beat(char *buffer, const ebeat_t *beat) {
+  cv_egress_req_t req;
+  memset(&req, 0, sizeof(req));
+  req.id = beat->egress_id;
+  req.ax = beat->ax;
+  req.w = beat->w;
+  describe(buffer, beat->channel, &req);
+}
+
+static void record_latency(cv_ref_t *ref, const ebeat_t *beat, int64_t cycle, int64_t rule, int idle) {
+  cv_latency_t *latency = &ref->latency;
+  int64_t deviation = cycle - rule;
+  latency->beats++;
+  if (deviation > latency->dev_max) {
+    latency->dev_max = deviation;
+  }
+  if (deviation < latency->dev_min) {
+    latency->dev_min = deviation;
+  }
+  if (idle) {
+    int64_t over = cycle - (beat->t + (int64_t)beat->skew + 3);
+    latency->idle_beats++;
+    if (over > latency->idle_max) {
+      latency->idle_max = over;
+    }
+    if (over < latency->idle_min) {
+      latency->idle_min = over;
+    }
+  }
+}
+
+static void egress_accept(cv_ref_t *ref, int ch, ebeat_t *beat, int64_t cycle) {
+  txn_t *txn = beat->txn;
+  char seen[TEXT];
+
+  if (!txn) {
+    return;
+  }
+  if (ch == CV_W) {
+    txn->eg_w_accepted++;
+    return;
+  }
+  txn->eg_accepted = 1;
+  if (ch == CV_AW) {
+    hash_entry_t *entry = release_entry(ref, beat->ax.addr);
+    entry->accepted++;
+    if (!check(ref, entry->accepted <= entry->voted)) {
+      char expected[TEXT];
+      fail(ref, cycle, "device write released more often than voted",
+           fmt(expected, TEXT, "%llu", (unsigned long long)entry->voted),
+           fmt(seen, TEXT, "%llu addr=0x%llx", (unsigned long long)entry->accepted, (unsigned long long)beat->ax.addr));
+    }
+  }
+}
+
+void cv_ref_egress_req(cv_ref_t *ref, int64_t cycle, int ch, const cv_egress_req_t *req) {
+  egress_chan_t *chan = &ref->chan[ch];
+  char expected[TEXT];
+  char seen[TEXT];
+
+  if (ref->por_active) {
+    chan->presenting = 0;
+    return;
+  }
+
+  if (req->valid) {
+    if (!chan->presenting) {
+      /* skip beats an uncertain HOLD may have stopped */
+      while (chan->queue.count > 1 && chan->queue.item[0]->optional && !egress_match(chan->queue.item[0], ch, req)) {
+        equeue_remove(&chan->queue, 0);
+      }
+      ebeat_t *head = chan->queue.count ? chan->queue.item[0] : NULL;
+      describe(seen, ch, req);
+      if (!check(ref, head != NULL)) {
+        fail(ref, cycle, "egress beat without a voted majority", "no beat", seen);
+      } else {
+        if (!check(ref, egress_match(head, ch, req))) {
+          describe_beat(expected, head);
+          fail(ref, cycle, "egress payload", expected, seen);
+        }
+        if (head->after_reset && ref->drain && !check(ref, 0)) {
+          fail(ref, cycle, "new egress beat during the supervisor-reset drain", "nothing new", seen);
+        }
+        int64_t rule = cv_presentation_cycle(head->t, head->skew, chan->accept);
+        if (!excused(ref, head)) {
+          int idle = chan->accept == INT64_MIN || chan->accept + 1 <= head->t + (int64_t)head->skew + 3;
+          record_latency(ref, head, cycle, rule, idle);
+          if (!check(ref, cycle == rule) && !head->late_reported) {
+            fail(ref, cycle, "egress presentation cycle",
+                 fmt(expected, TEXT, "P=%lld t=%lld S=%u A=%lld", (long long)rule, (long long)head->t, head->skew,
+                     (long long)(chan->accept == INT64_MIN ? -1 : chan->accept)),
+                 fmt(seen, TEXT, "%lld", (long long)cycle));
+          }
+        } else {
+          ref->latency.excused++;
+          if (!head->null_beat && !check(ref, cycle >= head->t + (int64_t)head->skew + 3)) {
+            fail(ref, cycle, "egress beat earlier than t+S+3",
+                 fmt(expected, TEXT, ">=%lld", (long long)(head->t + head->skew + 3)), fmt(seen, TEXT, "%lld", (long long)cycle));
+          }
+        }
+        if (head->event >= 0 && head->event_counter >= 0) {
+          event_t *event = &ref->counter[head->event_counter].event[head->event];
+          if (event->hi == CV_NEVER) {
+            event->hi = cycle + EVENT_SLACK;
+          }
+        }
+        if (head->txn && ch != CV_W) {
+          head->txn->eg_presented = 1;
+        }
+      }
+      chan->presenting = 1;
+      chan->shown = *req;
+    } else if (!check(ref, memcmp(&chan->shown.ax, &req->ax, sizeof(req->ax)) == 0 && chan->shown.id == req->id &&
+                               memcmp(&chan->shown.w, &req->w, sizeof(req->w)) == 0)) {
+      describe(expected, ch, &chan->shown);
+      describe(seen, ch, req);
+      fail(ref, cycle, "egress payload changed while VALID without READY", expected, seen);
+      chan->shown = *req;
+    }
+    if (req->ready) {
+      chan->accept = cycle;
+      chan->presenting = 0;
+      if (chan->queue.count) {
+        egress_accept(ref, ch, chan->queue.item[0], cycle);
+        equeue_remove(&chan->queue, 0);
+      }
+    }
+    return;
+  }
+
+  if (chan->presenting) {
+    check(ref, 0);
+    fail(ref, cycle, "egress VALID withdrawn before READY", "VALID high", "VALID low");
+    chan->presenting = 0;
+  }
+  if (chan->queue.count) {
+    ebeat_t *head = chan->queue.item[0];
+    int64_t rule = cv_presentation_cycle(head->t, head->skew, chan->accept);
+    if (!excused(ref, head) && !head->late_reported && cycle >= rule) {
+      head->late_reported = 1;
+      check(ref, 0);
+      describe_beat(expected, head);
+      fail(ref, cycle, "voted egress beat not presented at P", fmt(seen, TEXT, "P=%lld %s", (long long)rule, expected), "VALID low");
+    }
+  }
+}
+
+static txn_t *egress_owner(cv_ref_t *ref, int write, uint8_t id) {
+  tlist_t *list = write ? &ref->writes : &ref->reads;
+  for (size_t i = 0; i < list->count; i++) {
+    txn_t *txn = list->item[i];
+    if (txn->device && txn->id == id && txn->eg_accepted && txn->eg_rsp < (write ? 1u : txn->beats)) {
+      return txn;
+    }
+  }
+  return NULL;
+}
+
+void cv_ref_egress_r(cv_ref_t *ref, int64_t cycle, int handshake, uint8_t id, const cv_r_t *r) {
+  if (!handshake || ref->por_active) {
+    return;
+  }
+  txn_t *txn = (id & 0x10u) ? NULL : egress_owner(ref, 0, id & 0xfu);
+  if (!txn) {
+    ref->stray++;
+    return;
+  }
+  txn->eg_r[txn->eg_rsp].r = *r;
+  txn->eg_r[txn->eg_rsp].r.id = id & 0xfu;
+  txn->eg_r[txn->eg_rsp].accept = cycle;
+  txn->eg_rsp++;
+  if (txn->dropped) {
+    ref->dropped_rsp++;
+    txn_retire(ref, &ref->reads);
+  }
+}
+
+void cv_ref_egress_b(cv_ref_t *ref, int64_t cycle, int handshake, uint8_t id, uint8_t resp) {
+  if (!handshake || ref->por_active) {
+    return;
+  }
+  txn_t *txn = (id & 0x10u) ? NULL : egress_owner(ref, 1, id & 0xfu);
+  if (!txn) {
+    ref->stray++;
+    return;
+  }
+  txn->eg_bresp = resp;
+  txn->eg_b_accept = cycle;
+  txn->eg_rsp = 1;
+  if (txn->dropped) {
+    ref->dropped_rsp++;
+    txn_retire(ref, &ref->writes);
+  }
+}
+
+void cv_ref_egress_ready(cv_ref_t *ref, int64_t cycle, int rready, int bready) {
+  char seen[TEXT];
+
+  if (por_quiet(ref, cycle)) {
+    if (!check(ref, !rready && !bready)) {
+      fail(ref, cycle, "egress RREADY or BREADY high in reset", "0", fmt(seen, TEXT, "r=%d b=%d", rready, bready));
+    }
+    return;
+  }
+  if (ref->por_active || ref->sup_suspect || cycle - ref->por_release < 8) {
+    return;
+  }
+  unsigned buffered_r = 0;
+  unsigned buffered_b = 0;
+  for (size_t i = 0; i < ref->reads.count; i++) {
+    txn_t *txn = ref->reads.item[i];
+    if (txn->device && !txn->dropped) {
+      buffered_r += txn->eg_rsp - txn->delivered;
+    }
+  }
+  for (size_t i = 0; i < ref->writes.count; i++) {
+    txn_t *txn = ref->writes.item[i];
+    if (txn->device && !txn->dropped) {
+      buffered_b += txn->eg_rsp - txn->delivered;
+    }
+  }
+  if (!rready && !check(ref, buffered_r >= 2)) {
+    fail(ref, cycle, "m_rready_o low with the R buffer not full", ">=2 beats held", fmt(seen, TEXT, "%u", buffered_r));
+  }
+  if (!bready && !check(ref, buffered_b >= 2)) {
+    fail(ref, cycle, "m_bready_o low with the B buffer not full", ">=2 held", fmt(seen, TEXT, "%u", buffered_b));
+  }
+}
+
+/* RESPONSE SIDE */
+
+void cv_ref_lane_rsp(cv_ref_t *ref, int lane, int64_t c, const cv_lane_rsp_t *rsp) {
+  (void)c;
+  ref->rsp[lane] = *rsp;
+  ref->rsp_seen |= (uint8_t)(1u << lane);
+}
+
+static int lane_quiet(const cv_ref_t *ref, int64_t c) {
+  return ref->por_active || (c >= ref->lane_quiet_from && c <= ref->lane_quiet_until);
+}
+
+/* Oldest transaction of an ID that still owes the lanes something */
+static txn_t *lane_owner(cv_ref_t *ref, int write, uint8_t id) {
+  tlist_t *list = write ? &ref->writes : &ref->reads;
+  for (size_t i = 0; i < list->count; i++) {
+    txn_t *txn = list->item[i];
+    if (txn->id == id && !txn->dropped && !txn_lane_done(txn)) {
+      return txn;
+    }
+  }
+  return NULL;
+}
+
+static int device_eligible(cv_ref_t *ref, int write, int64_t c) {
+  for (uint8_t id = 0; id < CV_IDS; id++) {
+    txn_t *txn = lane_owner(ref, write, id);
+    if (!txn || !txn->device || txn->eg_rsp <= txn->delivered) {
+      continue;
+    }
+    int64_t accept = write ? txn->eg_b_accept : txn->eg_r[txn->delivered].accept;
+    if (accept <= c - 2) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
+static void lane_r(cv_ref_t *ref, int64_t c, const cv_r_t *r, int *from_sram) {
+  char expected[TEXT];
+  char seen[TEXT];
+  txn_t *txn = lane_owner(ref, 0, r->id);
+
+  *from_sram = 0;
+  if (!check(ref, txn != NULL)) {
+    fail(ref, c, "lane R beat with no open read of its ID", "no R", fmt(seen, TEXT, "id=%u", r->id));
+    return;
+  }
+  unsigned k = txn->delivered;
+  if (txn->device) {
+    if (!check(ref, k < txn->eg_rsp)) {
+      fail(ref, c, "lane R beat before the egress returned it (per-ID order)",
+           fmt(expected, TEXT, "id=%u addr=0x%llx beat %u pending", txn->id, (unsigned long long)txn->ax.addr, k),
+           fmt(seen, TEXT, "id=%u", r->id));
+      return;
+    }
+    const egress_r_t *source = &txn->eg_r[k];
+    if (!check(ref, memcmp(source->r.data, r->data, sizeof(r->data)) == 0 && source->r.resp == r->resp &&
+                        source->r.last == r->last)) {
+      fail(ref, c, "lane R beat differs from the egress R beat",
+           fmt(expected, TEXT, "data=%016llx%016llx resp=%u last=%u", (unsigned long long)source->r.data[1],
+               (unsigned long long)source->r.data[0], source->r.resp, source->r.last),
+           fmt(seen, TEXT, "data=%016llx%016llx resp=%u last=%u", (unsigned long long)r->data[1],
+               (unsigned long long)r->data[0], r->resp, r->last));
+    }
+    if (!check(ref, c >= source->accept + 2)) {
+      fail(ref, c, "lane R earlier than a+2", fmt(expected, TEXT, ">=%lld", (long long)(source->accept + 2)),
+           fmt(seen, TEXT, "%lld", (long long)c));
+    }
+  } else {
+    *from_sram = 1;
+    uint64_t addr = cv_beat_addr(txn->ax.addr, txn->ax.len, txn->ax.size, txn->ax.burst, k);
+    uint16_t lanes = cv_beat_lanes(txn->ax.addr, txn->ax.len, txn->ax.size, txn->ax.burst, k);
+    uint64_t offset = sram_offset(ref, addr) & ~(uint64_t)15;
+    uint64_t residual[2];
+    int state = codeword_state(ref, offset, residual, txn->t);
+    int last = k + 1 == txn->beats;
+
+    if (!check(ref, c > txn->vote)) {
+      fail(ref, c, "SRAM R beat before its AR was voted", fmt(expected, TEXT, ">%lld", (long long)txn->vote),
+           fmt(seen, TEXT, "%lld", (long long)c));
+    }
+    if (!check(ref, r->last == last)) {
+      fail(ref, c, "SRAM RLAST", fmt(expected, TEXT, "%d beat=%u", last, k), fmt(seen, TEXT, "%d", r->last));
+    }
+    if (state == CW_UE) {
+      if (!check(ref, r->resp == CV_SLVERR)) {
+        fail(ref, c, "SRAM read of an uncorrectable codeword", "SLVERR", fmt(seen, TEXT, "resp=%u", r->resp));
+      }
+    } else if (state != CW_AMBIGUOUS) {
+      if (!check(ref, r->resp == CV_OKAY)) {
+        fail(ref, c, "SRAM read response", fmt(expected, TEXT, "OKAY addr=0x%llx", (unsigned long long)addr),
+             fmt(seen, TEXT, "resp=%u", r->resp));
+      }
+      for (unsigned byte = 0; byte < CV_STRB_BYTES; byte++) {
+        if (!(lanes & (1u << byte))) {
+          continue;
+        }
+        uint8_t got = (uint8_t)(r->data[byte >> 3] >> (8 * (byte & 7)));
+        uint8_t flip = (uint8_t)(residual[byte >> 3] >> (8 * (byte & 7)));
+        uint8_t want;
+        if (!check(ref, sram_byte_ok(ref, txn, offset + byte, (uint8_t)(got ^ flip), c, &want))) {
+          fail(ref, c, "SRAM read data",
+               fmt(expected, TEXT, "byte 0x%llx=%02x", (unsigned long long)(addr & ~(uint64_t)15) + byte, want ^ flip),
+               fmt(seen, TEXT, "%02x", got));
+          break;
+        }
+      }
+      if (state == CW_CE) {
+        flip_clear(ref, offset);
+      }
+    }
+  }
+  txn->delivered++;
+  txn->last_delivery = c;
+  if (!txn->device && k == 0 && ref->chan[CV_AR].sram_incomplete > 0) {
+    ref->chan[CV_AR].sram_incomplete--;
+  }
+  if (txn_lane_done(txn)) {
+    txn_retire(ref, &ref->reads);
+    wlog_fold(ref);
+  }
+}
+
+static void lane_b(cv_ref_t *ref, int64_t c, const cv_b_t *b, int *from_sram) {
+  char expected[TEXT];
+  char seen[TEXT];
+  txn_t *txn = lane_owner(ref, 1, b->id);
+
+  *from_sram = 0;
+  if (!check(ref, txn != NULL)) {
+    fail(ref, c, "lane B with no open write of its ID", "no B", fmt(seen, TEXT, "id=%u", b->id));
+    return;
+  }
+  if (txn->device) {
+    if (!check(ref, txn->eg_rsp == 1)) {
+      fail(ref, c, "lane B before the egress returned it (per-ID order)",
+           fmt(expected, TEXT, "id=%u addr=0x%llx pending", txn->id, (unsigned long long)txn->ax.addr),
+           fmt(seen, TEXT, "id=%u", b->id));
+      return;
+    }
+    if (!check(ref, txn->eg_bresp == b->resp)) {
+      fail(ref, c, "lane B differs from the egress B", fmt(expected, TEXT, "resp=%u", txn->eg_bresp),
+           fmt(seen, TEXT, "resp=%u", b->resp));
+    }
+    if (!check(ref, c >= txn->eg_b_accept + 2)) {
+      fail(ref, c, "lane B earlier than a+2", fmt(expected, TEXT, ">=%lld", (long long)(txn->eg_b_accept + 2)),
+           fmt(seen, TEXT, "%lld", (long long)c));
+    }
+  } else {
+    *from_sram = 1;
+    if (!check(ref, txn->w_voted == txn->beats)) {
+      fail(ref, c, "SRAM B before its last W beat was voted", fmt(expected, TEXT, "%u beats", txn->beats),
+           fmt(seen, TEXT, "%u voted", txn->w_voted));
+    }
+    if (!txn->bresp_any && !check(ref, b->resp == txn->bresp_expect)) {
+      fail(ref, c, "SRAM B response",
+           fmt(expected, TEXT, "resp=%u addr=0x%llx", txn->bresp_expect, (unsigned long long)txn->ax.addr),
+           fmt(seen, TEXT, "resp=%u", b->resp));
+    }
+    if (txn->log) {
+      txn->log->b_at = c;
+    }
+    if (ref->chan[CV_AW].sram_incomplete > 0) {
+      ref->chan[CV_AW].sram_incomplete--;
+    }
+    ref->chan[CV_W].sram_incomplete -= (int)txn->w_voted;
+    if (ref->chan[CV_W].sram_incomplete < 0) {
+      ref->chan[CV_W].sram_incomplete = 0;
+    }
+  }
+  txn->delivered = 1;
+  txn->last_delivery = c;
+  txn_retire(ref, &ref->writes);
+  wlog_fold(ref);
+}
+
+static void lane_irq(cv_ref_t *ref, int64_t c, uint16_t seen_bits) {
+  char expected[TEXT];
+  char seen[TEXT];
+
+  for (int line = 0; line < CV_IRQ_LINES; line++) {
+    irq_line_t *irq = &ref->irq[line];
+    int required = 0;
+    int allowed = 0;
+    int pulse = (seen_bits >> line) & 1;
+
+    while (irq->count && irq->due[0].cycle <= c) {
+      if (irq->due[0].cycle == c) {
+        allowed = 1;
+        required |= !irq->due[0].optional;
+      } else if (!irq->due[0].optional && !lane_quiet(ref, irq->due[0].cycle)) {
+        check(ref, 0);
+        fail(ref, irq->due[0].cycle, "interrupt pulse missing", fmt(expected, TEXT, "line %d", line), "none");
+      }
+      memmove(irq->due, irq->due + 1, (size_t)(irq->count - 1) * sizeof(irq->due[0]));
+      irq->count--;
+    }
+    if (pulse && !check(ref, allowed)) {
+      fail(ref, c, "unexpected interrupt pulse", "none", fmt(seen, TEXT, "line %d", line));
+    }
+    if (required && !pulse && !check(ref, ref->sup_suspect)) {
+      fail(ref, c, "interrupt pulse missing", fmt(expected, TEXT, "line %d", line), "none");
+    }
+  }
+}
+
+void cv_ref_common_end(cv_ref_t *ref, int64_t c) {
+  char expected[TEXT];
+  char seen[TEXT];
+  unsigned mask = ref->mask;
+  int first = -1;
+  uint8_t seen_lanes = ref->rsp_seen;
+
+  ref->rsp_seen = 0;
+  if (lane_quiet(ref, c)) {
+    for (int line = 0; line < CV_IRQ_LINES; line++) {
+      while (ref->irq[line].count && ref->irq[line].due[0].cycle <= c) {
+        memmove(ref->irq[line].due, ref->irq[line].due + 1, (size_t)(ref->irq[line].count - 1) * sizeof(irq_due_t));
+        ref->irq[line].count--;
+      }
+    }
+    return;
+  }
+
+  /* identical in every lane */
+  for (int i = 0; i < CV_LANES; i++) {
+    if (!(mask & (1u << i)) || !(seen_lanes & (1u << i))) {
+      continue;
+    }
+    if (first < 0) {
+      first = i;
+      continue;
+    }
+    const cv_lane_rsp_t *a = &ref->rsp[first];
+    const cv_lane_rsp_t *b = &ref->rsp[i];
+    int same_r = a->rvalid == b->rvalid &&
+                 (!a->rvalid || (a->r.id == b->r.id && memcmp(a->r.data, b->r.data, sizeof(a->r.data)) == 0 &&
+                                 a->r.resp == b->r.resp && a->r.last == b->r.last));
+    int same_b = a->bvalid == b->bvalid && (!a->bvalid || (a->b.id == b->b.id && a->b.resp == b->b.resp));
+    if (!check(ref, same_r)) {
+      fail(ref, c, "lane R differs across lanes", fmt(expected, TEXT, "lane%d valid=%d id=%u", first, a->rvalid, a->r.id),
+           fmt(seen, TEXT, "lane%d valid=%d id=%u", i, b->rvalid, b->r.id));
+    }
+    if (!check(ref, same_b)) {
+      fail(ref, c, "lane B differs across lanes", fmt(expected, TEXT, "lane%d valid=%d id=%u", first, a->bvalid, a->b.id),
+           fmt(seen, TEXT, "lane%d valid=%d id=%u", i, b->bvalid, b->b.id));
+    }
+    if (!check(ref, a->irq == b->irq)) {
+      fail(ref, c, "lane_irq_o differs across lanes", fmt(expected, TEXT, "lane%d 0x%04x", first, a->irq),
+           fmt(seen, TEXT, "lane%d 0x%04x", i, b->irq));
+    }
+    if (!check(ref, a->halt == b->halt && a->reset == b->reset)) {
+      fail(ref, c, "lane halt or reset differs across lanes",
+           fmt(expected, TEXT, "lane%d halt=%d reset=%d", first, a->halt, a->reset),
+           fmt(seen, TEXT, "lane%d halt=%d reset=%d", i, b->halt, b->reset));
+    }
+  }
+  if (first < 0) {
+    return;
+  }
+  const cv_lane_rsp_t *rsp = &ref->rsp[first];
+
+  /* responses */
+  int r_eligible = device_eligible(ref, 0, c);
+  int b_eligible = device_eligible(ref, 1, c);
+  int r_sram = 0;
+  int b_sram = 0;
+  if (rsp->rvalid) {
+    lane_r(ref, c, &rsp->r, &r_sram);
+  }
+  if (rsp->bvalid) {
+    lane_b(ref, c, &rsp->b, &b_sram);
+  }
+  if (!ref->sup_suspect) {
+    if (r_eligible && !check(ref, rsp->rvalid)) {
+      fail(ref, c, "device R beat held back at the replicator", "R beat issued", "none");
+    }
+    if (b_eligible && !check(ref, rsp->bvalid)) {
+      fail(ref, c, "device B held back at the replicator", "B issued", "none");
+    }
+    if (r_eligible && r_sram) {
+      if (!check(ref, !ref->sram_won_r)) {
+        fail(ref, c, "SRAM R won two contests in a row", "device R beat", "SRAM R beat");
+      }
+      ref->sram_won_r = 1;
+    } else if (r_eligible) {
+      ref->sram_won_r = 0;
+    }
+    if (b_eligible && b_sram) {
+      if (!check(ref, !ref->sram_won_b)) {
+        fail(ref, c, "SRAM B won two contests in a row", "device B", "SRAM B");
+      }
+      ref->sram_won_b = 1;
+    } else if (b_eligible) {
+      ref->sram_won_b = 0;
+    }
+  }
+
+  /* LANE_RSP_LOW events */
+  for (int i = 0; i < CV_LANES; i++) {
+    if (!(mask & (1u << i))) {
+      continue;
+    }
+    int low = (ref->rsp[i].rvalid && !ref->rsp[i].rready) || (ref->rsp[i].bvalid && !ref->rsp[i].bready);
+    if (low) {
+      counter_add(ref, CNT_LANE_RSP, c, c + EVENT_SLACK, NULL);
+      counter_add(ref, IRQ_BIT_LANE_RSP, c, c + EVENT_SLACK, NULL);
+      if (ref->rsp[i].rvalid && !ref->rsp[i].rready && ref->rsp[i].bvalid && !ref->rsp[i].bready) {
+        counter_add(ref, CNT_LANE_RSP, c, CV_NEVER, NULL);
+      }
+    }
+  }
+
+  lane_irq(ref, c, rsp->irq);
+}
+
+/* RESULTS */
+
+void cv_ref_finish(cv_ref_t *ref, int64_t cycle) {
+  char expected[TEXT];
+
+  if (ref->por_active) {
+    return;
+  }
+  for (int ch = 0; ch < CV_CHANNELS; ch++) {
+    equeue_t *queue = &ref->chan[ch].queue;
+    for (size_t i = 0; i < queue->count; i++) {
+      if (queue->item[i]->optional) {
+        continue;
+      }
+      check(ref, 0);
+      describe_beat(expected, queue->item[i]);
+      fail(ref, cycle, "voted egress beat never left", expected, "none");
+      break;
+    }
+  }
+  for (size_t i = 0; i < ref->reads.count; i++) {
+    txn_t *txn = ref->reads.item[i];
+    if (!txn->dropped && txn->delivered < txn->eg_rsp) {
+      check(ref, 0);
+      fail(ref, cycle, "device R beat never reached the lanes",
+           fmt(expected, TEXT, "id=%u addr=0x%llx", txn->id, (unsigned long long)txn->ax.addr), "none");
+    }
+  }
+  for (size_t i = 0; i < ref->writes.count; i++) {
+    txn_t *txn = ref->writes.item[i];
+    if (!txn->dropped && txn->device && txn->eg_rsp && !txn->delivered) {
+      check(ref, 0);
+      fail(ref, cycle, "device B never reached the lanes",
+           fmt(expected, TEXT, "id=%u addr=0x%llx", txn->id, (unsigned long long)txn->ax.addr), "none");
+    }
+  }
+}
+
+const char *cv_ref_next_error(cv_ref_t *ref) {
+  if (ref->error_head == ref->error_tail) {
+    return NULL;
+  }
+  return ref->error[ref->error_head++ % ERROR_RING];
+}
+
+uint64_t cv_ref_errors(const cv_ref_t *ref) { return ref->errors; }
+uint64_t cv_ref_checks(const cv_ref_t *ref) { return ref->checks; }
+cv_latency_t cv_ref_latency(const cv_ref_t *ref) { return ref->latency; }
+
+uint64_t cv_ref_count(const cv_ref_t *ref, unsigned reg) {
+  int index = counter_of(reg & 0xffcu);
+  return index < 0 ? 0 : ref->counter[index].count;
+}

@@ -1,0 +1,213 @@
+#ifndef CV_REF_H
+#define CV_REF_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* GEOMETRY */
+#define CV_LANES 3
+#define CV_IDS 16
+#define CV_IRQ_LINES 16
+#define CV_SYS_IRQ_LINES 15
+#define CV_IRQ_ERROR_LINE 15
+#define CV_STRB_BYTES 16
+#define CV_MAX_OFFSET 3
+#define CV_SRAM_QUEUE_DEPTH 16
+#define CV_SYS_AREA_BYTES (16u * 1024u)
+#define CV_LANE_RESET_CYCLES 16
+#define CV_NEVER INT64_MAX
+
+enum cv_channel { CV_AW = 0, CV_W = 1, CV_AR = 2, CV_CHANNELS = 3 };
+enum cv_burst { CV_FIXED = 0, CV_INCR = 1, CV_WRAP = 2 };
+enum cv_resp { CV_OKAY = 0, CV_EXOKAY = 1, CV_SLVERR = 2, CV_DECERR = 3 };
+
+/* REGISTER OFFSETS */
+#define CV_REG_ID 0x000u
+#define CV_REG_CTRL 0x004u
+#define CV_REG_LANE_OFFSET 0x008u
+#define CV_REG_SRAM_BASE 0x00cu
+#define CV_REG_SCRUB_INTERVAL 0x010u
+#define CV_REG_STATUS 0x014u
+#define CV_REG_RESET_CAUSE 0x018u
+#define CV_REG_IRQ_STATUS 0x020u
+#define CV_REG_IRQ_ENABLE 0x024u
+#define CV_REG_CNT_ODD_LANE0 0x040u
+#define CV_REG_CNT_NO_MAJORITY 0x04cu
+#define CV_REG_CNT_LANE_RSP 0x050u
+#define CV_REG_CNT_RSP_DROPPED 0x054u
+#define CV_REG_CNT_TMR_CORRECTED 0x058u
+#define CV_REG_CNT_SRAM_CE 0x060u
+#define CV_REG_CNT_MBU 0x070u
+#define CV_REG_LAST_EVENT_ADDR_LO 0x080u
+#define CV_REG_LAST_EVENT_INFO 0x088u
+
+#define CV_ID_VALUE 0x43560100u
+#define CV_CTRL_RESET 0x7u
+#define CV_LANE_OFFSET_RESET 0x24u
+#define CV_SRAM_BASE_RESET 0x800u
+#define CV_SCRUB_INTERVAL_RESET 1024u
+#define CV_SCRUB_INTERVAL_MIN 64u
+
+/* PAYLOADS */
+typedef struct {
+  uint8_t id;
+  uint64_t addr;
+  uint8_t len;
+  uint8_t size;
+  uint8_t burst;
+  uint8_t lock;
+  uint8_t cache;
+  uint8_t prot;
+  uint8_t qos;
+} cv_ax_t;
+
+typedef struct {
+  uint64_t data[2];
+  uint16_t strb;
+  uint8_t last;
+} cv_w_t;
+
+typedef struct {
+  uint8_t id;
+  uint64_t data[2];
+  uint8_t resp;
+  uint8_t last;
+} cv_r_t;
+
+typedef struct {
+  uint8_t id;
+  uint8_t resp;
+} cv_b_t;
+
+/* One lane's request-side view of one lane-relative cycle */
+typedef struct {
+  uint8_t beat[CV_CHANNELS];  /* handshake on AW, W, AR */
+  uint8_t ready[CV_CHANNELS]; /* READY as seen by the lane */
+  uint8_t halt;
+  cv_ax_t aw;
+  cv_w_t w;
+  cv_ax_t ar;
+} cv_lane_req_t;
+
+/* One lane's response-side view of one lane-relative cycle */
+typedef struct {
+  uint8_t rvalid;
+  uint8_t rready;
+  cv_r_t r;
+  uint8_t bvalid;
+  uint8_t bready;
+  cv_b_t b;
+  uint16_t irq;
+  uint8_t halt;
+  uint8_t reset;
+} cv_lane_rsp_t;
+
+/* Egress beat as observed on one channel in one cycle */
+typedef struct {
+  uint8_t valid;
+  uint8_t ready;
+  uint8_t id; /* five-bit egress ID */
+  cv_ax_t ax;
+  cv_w_t w;
+} cv_egress_req_t;
+
+/* PURE RULES */
+typedef enum {
+  CV_VOTE_EMPTY = 0,     /* no lane in the mask has a beat */
+  CV_VOTE_AGREE = 1,     /* every lane in the mask agrees */
+  CV_VOTE_MAJORITY = 2,  /* two of three agree */
+  CV_VOTE_NO_MAJORITY = 3,
+  CV_VOTE_DMR_MISMATCH = 4
+} cv_vote_outcome_t;
+
+typedef struct {
+  cv_vote_outcome_t outcome;
+  int release;  /* a beat leaves */
+  int winner;   /* lane whose copy leaves, or -1 */
+  int odd_lane; /* lane outvoted, or -1 */
+} cv_vote_t;
+
+/* present: lane has a beat; payload: CV_LANES blobs of size bytes */
+cv_vote_t cv_vote(unsigned mask, const uint8_t present[CV_LANES], const void *payload, unsigned size);
+
+int64_t cv_presentation_cycle(int64_t t, unsigned skew, int64_t previous_accept);
+uint64_t cv_beat_addr(uint64_t addr, unsigned len, unsigned size, unsigned burst, unsigned beat);
+/* active byte lanes of one beat on a 16-byte bus */
+uint16_t cv_beat_lanes(uint64_t addr, unsigned len, unsigned size, unsigned burst, unsigned beat);
+unsigned cv_skew(unsigned offsets, unsigned mask);
+int cv_wrap_len_ok(unsigned len);
+
+/* MODEL */
+typedef struct cv_ref cv_ref_t;
+
+typedef struct {
+  uint64_t sram_bytes;
+  int verbose;
+} cv_ref_config_t;
+
+cv_ref_t *cv_ref_new(const cv_ref_config_t *config);
+void cv_ref_free(cv_ref_t *ref);
+
+/* Absolute-cycle events, every cycle in this order */
+void cv_ref_cycle(cv_ref_t *ref, int64_t cycle);
+void cv_ref_por(cv_ref_t *ref, int64_t cycle, int active);
+void cv_ref_sup_request(cv_ref_t *ref, int64_t cycle, int level);
+void cv_ref_lane_reset_rise(cv_ref_t *ref, int64_t cycle);
+void cv_ref_apb(cv_ref_t *ref, int64_t cycle, int write, unsigned addr, uint32_t wdata, unsigned strb,
+                uint32_t rdata, int slverr);
+void cv_ref_sys_irq(cv_ref_t *ref, int64_t cycle, uint16_t lines);
+void cv_ref_irq_error(cv_ref_t *ref, int64_t cycle, int level);
+void cv_ref_fault(cv_ref_t *ref, int64_t cycle, unsigned rails);
+int64_t cv_ref_halt_fall(cv_ref_t *ref, int lane, int64_t cycle);
+
+/* Lane-relative request side, then alignment of cycle t */
+void cv_ref_lane_req(cv_ref_t *ref, int lane, int64_t t, const cv_lane_req_t *req);
+void cv_ref_align(cv_ref_t *ref, int64_t t);
+
+/* Egress port, absolute cycle */
+void cv_ref_egress_req(cv_ref_t *ref, int64_t cycle, int channel, const cv_egress_req_t *req);
+void cv_ref_egress_r(cv_ref_t *ref, int64_t cycle, int handshake, uint8_t id, const cv_r_t *r);
+void cv_ref_egress_b(cv_ref_t *ref, int64_t cycle, int handshake, uint8_t id, uint8_t resp);
+void cv_ref_egress_ready(cv_ref_t *ref, int64_t cycle, int rready, int bready);
+
+/* Lane-relative response side, common cycle c */
+void cv_ref_lane_rsp(cv_ref_t *ref, int lane, int64_t c, const cv_lane_rsp_t *rsp);
+void cv_ref_common_end(cv_ref_t *ref, int64_t c);
+
+/* SRAM upsets injected by the testbench (offset into the window, physical bit of the row) */
+void cv_ref_sram_flip(cv_ref_t *ref, int64_t cycle, uint64_t offset, unsigned phys_bit);
+
+/* Lane time as the model sees it */
+unsigned cv_ref_active_offset(const cv_ref_t *ref, int lane);
+unsigned cv_ref_pending_offset(const cv_ref_t *ref, int lane);
+unsigned cv_ref_skew(const cv_ref_t *ref);
+unsigned cv_ref_vote_mask(const cv_ref_t *ref);
+int cv_ref_running(const cv_ref_t *ref);
+
+/* Results */
+typedef struct {
+  uint64_t beats;    /* device beats measured against the presentation rule */
+  int64_t dev_max;
+  int64_t dev_min;
+  uint64_t excused;  /* beats under a stated exception */
+  uint64_t idle_beats;
+  int64_t idle_max;  /* latency minus S + 3 on an idle channel */
+  int64_t idle_min;
+} cv_latency_t;
+
+void cv_ref_finish(cv_ref_t *ref, int64_t cycle);
+const char *cv_ref_next_error(cv_ref_t *ref);
+uint64_t cv_ref_errors(const cv_ref_t *ref);
+uint64_t cv_ref_checks(const cv_ref_t *ref);
+cv_latency_t cv_ref_latency(const cv_ref_t *ref);
+uint64_t cv_ref_device_writes(const cv_ref_t *ref, uint64_t addr);
+uint64_t cv_ref_count(const cv_ref_t *ref, unsigned reg);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,428 @@
+#include <stdio.h>
+#include <string.h>
+
+#include "cv_ref.h"
+#include "cv_secded.h"
+
+static int passed;
+static int failed;
+
+static void expect(int ok, const char *name) {
+  if (ok) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL %s\n", name);
+  }
+}
+
+/* PURE RULES */
+
+static void test_vote(void) {
+  uint8_t payload[CV_LANES][4] = {{1, 2, 3, 4}, {1, 2, 3, 4}, {1, 2, 3, 4}};
+  uint8_t present[CV_LANES] = {1, 1, 1};
+  cv_vote_t vote = cv_vote(7, present, payload, 4);
+  expect(vote.outcome == CV_VOTE_AGREE && vote.release && vote.odd_lane < 0, "vote all agree");
+
+  payload[1][2] = 9;
+  vote = cv_vote(7, present, payload, 4);
+  expect(vote.outcome == CV_VOTE_MAJORITY && vote.release && vote.odd_lane == 1, "vote lane 1 odd");
+
+  payload[2][0] = 7;
+  vote = cv_vote(7, present, payload, 4);
+  expect(vote.outcome == CV_VOTE_NO_MAJORITY && !vote.release, "vote three different");
+
+  memset(payload, 0, sizeof(payload));
+  present[0] = 0;
+  present[1] = 0;
+  vote = cv_vote(7, present, payload, 4);
+  expect(vote.outcome == CV_VOTE_MAJORITY && !vote.release && vote.odd_lane == 2, "vote no-beat majority");
+
+  present[0] = 1;
+  present[1] = 1;
+  payload[2][3] = 1;
+  vote = cv_vote(5, present, payload, 4);
+  expect(vote.outcome == CV_VOTE_DMR_MISMATCH && !vote.release, "DMR mismatch holds");
+
+  vote = cv_vote(3, present, payload, 4);
+  expect(vote.outcome == CV_VOTE_AGREE && vote.release, "DMR agree ignores the retired lane");
+
+  present[0] = 0;
+  present[1] = 0;
+  present[2] = 0;
+  vote = cv_vote(7, present, payload, 4);
+  expect(vote.outcome == CV_VOTE_EMPTY, "no lane has a beat");
+}
+
+static void test_presentation(void) {
+  expect(cv_presentation_cycle(10, 2, INT64_MIN) == 15, "idle channel P = t+S+3");
+  expect(cv_presentation_cycle(10, 2, 20) == 21, "behind a stalled beat P = A+1");
+  expect(cv_presentation_cycle(10, 2, 12) == 15, "old acceptance does not delay");
+  expect(cv_presentation_cycle(0, 0, INT64_MIN) == 3, "S = 0 latency 3");
+  expect(cv_presentation_cycle(100, 2, 16) == 105, "idle again after a stall");
+  expect(cv_skew(0x24, 7) == 2, "reset offsets give S = 2");
+  expect(cv_skew(0x24, 3) == 1, "masked lane leaves the skew");
+  expect(cv_skew(0x3f, 7) == 3, "all offsets 3");
+}
+
+static void test_bursts(void) {
+  static const uint64_t wrap16[4] = {0x1030, 0x1000, 0x1010, 0x1020};
+  static const uint64_t wrap4[4] = {0x0c, 0x00, 0x04, 0x08};
+  int ok = 1;
+
+  for (unsigned i = 0; i < 4; i++) {
+    ok &= cv_beat_addr(0x1030, 3, 4, CV_WRAP, i) == wrap16[i];
+  }
+  expect(ok, "WRAP 4 x 16 bytes from 0x1030");
+  ok = 1;
+  for (unsigned i = 0; i < 4; i++) {
+    ok &= cv_beat_addr(0x0c, 3, 2, CV_WRAP, i) == wrap4[i];
+  }
+  expect(ok, "narrow WRAP 4 x 4 bytes from 0x0c");
+  expect(cv_beat_addr(0x1003, 3, 2, CV_INCR, 1) == 0x1004 && cv_beat_lanes(0x1003, 3, 2, CV_INCR, 0) == 0x0008 &&
+             cv_beat_lanes(0x1003, 3, 2, CV_INCR, 1) == 0x00f0,
+         "unaligned narrow INCR");
+  expect(cv_beat_addr(0x2000, 7, 4, CV_FIXED, 5) == 0x2000, "FIXED repeats the address");
+  expect(cv_wrap_len_ok(1) && cv_wrap_len_ok(15) && !cv_wrap_len_ok(2) && !cv_wrap_len_ok(0), "WRAP lengths");
+}
+
+static void test_secded(void) {
+  uint64_t data[2] = {1, 0};
+  uint64_t phys[9] = {0};
+  cv_codeword_t word[4];
+
+  /* data bit 0 sits at position 3, so c0, c1 and c8 */
+  expect(cv_secded_check(data) == 0x103, "check bits of data bit 0");
+
+  phys[0] = (uint64_t)1 << (4 * 2 + 1);
+  cv_row_deinterleave(phys, word);
+  expect(word[1].data[0] == 4 && !word[0].data[0] && !word[2].data[0] && !word[3].data[0], "physical bit 4b+k");
+}
+
+/* MODEL SCENARIOS */
+
+typedef struct {
+  cv_ref_t *ref;
+  int64_t cycle;
+} bench_t;
+
+static void bench_start(bench_t *bench) {
+  cv_ref_config_t config = {1u << 20, 0};
+  bench->ref = cv_ref_new(&config);
+  bench->cycle = 0;
+  for (int i = 0; i < 4; i++) {
+    cv_ref_cycle(bench->ref, ++bench->cycle);
+    cv_ref_por(bench->ref, bench->cycle, 1);
+  }
+  cv_ref_cycle(bench->ref, ++bench->cycle);
+  cv_ref_por(bench->ref, bench->cycle, 0);
+}
+
+/* Restart with the reset offsets 0, 1, 2 at common cycle R */
+static void bench_restart(bench_t *bench, int64_t restart) {
+  for (int lane = 0; lane < CV_LANES; lane++) {
+    cv_ref_halt_fall(bench->ref, lane, restart + lane);
+  }
+}
+
+static void lane_idle(cv_lane_req_t *req) {
+  memset(req, 0, sizeof(*req));
+  req->ready[CV_AW] = 1;
+  req->ready[CV_AR] = 1;
+}
+
+/* Same request in every lane at lane-relative t, then aligned */
+static void bench_lanes(bench_t *bench, int64_t t, const cv_lane_req_t req[CV_LANES]) {
+  for (int lane = 0; lane < CV_LANES; lane++) {
+    cv_ref_lane_req(bench->ref, lane, t, &req[lane]);
+  }
+  cv_ref_align(bench->ref, t);
+}
+
+static void bench_egress_idle(bench_t *bench, int64_t cycle) {
+  cv_egress_req_t idle;
+  memset(&idle, 0, sizeof(idle));
+  for (int ch = 0; ch < CV_CHANNELS; ch++) {
+    cv_ref_egress_req(bench->ref, cycle, ch, &idle);
+  }
+}
+
+static void bench_common(bench_t *bench, int64_t c, const cv_lane_rsp_t *rsp) {
+  for (int lane = 0; lane < CV_LANES; lane++) {
+    cv_ref_lane_rsp(bench->ref, lane, c, rsp);
+  }
+  cv_ref_common_end(bench->ref, c);
+}
+
+static uint64_t drain_errors(cv_ref_t *ref, int show) {
+  const char *text;
+  while ((text = cv_ref_next_error(ref)) != NULL) {
+    if (show) {
+      printf("  model: %s\n", text);
+    }
+  }
+  return cv_ref_errors(ref);
+}
+
+/* Device AR at t = 30, S = 2: presented at 35, R accepted at 40, lanes at 42 */
+static uint64_t scenario_device_read(int64_t present_at, int64_t lane_r_at, int show) {
+  bench_t bench;
+  cv_lane_req_t req[CV_LANES];
+  cv_egress_req_t egress;
+  cv_lane_rsp_t rsp;
+  cv_r_t r;
+  uint64_t errors;
+
+  bench_start(&bench);
+  bench_restart(&bench, 20);
+  for (int lane = 0; lane < CV_LANES; lane++) {
+    lane_idle(&req[lane]);
+    req[lane].beat[CV_AR] = 1;
+    req[lane].ar.id = 3;
+    req[lane].ar.addr = 0x40001000;
+    req[lane].ar.size = 4;
+    req[lane].ar.burst = CV_INCR;
+  }
+  for (int64_t n = 20; n <= 50; n++) {
+    cv_ref_cycle(bench.ref, n);
+    if (n == 32) {
+      bench_lanes(&bench, 30, req);
+    }
+    memset(&egress, 0, sizeof(egress));
+    if (n == present_at) {
+      egress.valid = 1;
+      egress.ready = 1;
+      egress.id = 3;
+      egress.ax = req[0].ar;
+    }
+    cv_ref_egress_req(bench.ref, n, CV_AR, &egress);
+    memset(&r, 0, sizeof(r));
+    r.data[0] = 0x1122334455667788ull;
+    r.last = 1;
+    r.id = 3;
+    cv_ref_egress_r(bench.ref, n, n == 40, 3, &r);
+    memset(&rsp, 0, sizeof(rsp));
+    rsp.rready = 1;
+    rsp.bready = 1;
+    if (n - 3 == lane_r_at) {
+      rsp.rvalid = 1;
+      rsp.r = r;
+    }
+    bench_common(&bench, n - 3, &rsp);
+  }
+  cv_ref_finish(bench.ref, 51);
+  errors = drain_errors(bench.ref, show);
+  cv_ref_free(bench.ref);
+  return errors;
+}
+
+/* SRAM write then read of the same word */
+static uint64_t scenario_sram(uint64_t read_value, int show) {
+  bench_t bench;
+  cv_lane_req_t req[CV_LANES];
+  cv_lane_rsp_t rsp;
+  uint64_t errors;
+
+  bench_start(&bench);
+  bench_restart(&bench, 20);
+  for (int64_t n = 20; n <= 90; n++) {
+    cv_ref_cycle(bench.ref, n);
+    for (int lane = 0; lane < CV_LANES; lane++) {
+      lane_idle(&req[lane]);
+      if (n == 30) {
+        req[lane].beat[CV_AW] = 1;
+        req[lane].aw.id = 1;
+        req[lane].aw.addr = 0x80000040;
+        req[lane].aw.size = 4;
+        req[lane].aw.burst = CV_INCR;
+      }
+      if (n == 40) {
+        req[lane].ready[CV_W] = 1;
+        req[lane].beat[CV_W] = 1;
+        req[lane].w.data[0] = 0xa5a5a5a5deadbeefull;
+        req[lane].w.strb = 0x00ff;
+        req[lane].w.last = 1;
+      }
+      if (n == 60) {
+        req[lane].beat[CV_AR] = 1;
+        req[lane].ar.id = 1;
+        req[lane].ar.addr = 0x80000040;
+        req[lane].ar.size = 4;
+        req[lane].ar.burst = CV_INCR;
+      }
+    }
+    bench_lanes(&bench, n, req);
+    bench_egress_idle(&bench, n);
+    memset(&rsp, 0, sizeof(rsp));
+    rsp.rready = 1;
+    rsp.bready = 1;
+    if (n == 50) {
+      rsp.bvalid = 1;
+      rsp.b.id = 1;
+      rsp.b.resp = CV_OKAY;
+    }
+    if (n == 70) {
+      rsp.rvalid = 1;
+      rsp.r.id = 1;
+      rsp.r.last = 1;
+      rsp.r.data[0] = read_value;
+    }
+    bench_common(&bench, n, &rsp);
+  }
+  errors = drain_errors(bench.ref, show);
+  cv_ref_free(bench.ref);
+  return errors;
+}
+
+/* sys_irq edge at 100 with lanes running, pulse expected at 104 */
+static uint64_t scenario_irq(int64_t edge_at, int64_t pulse_at, int64_t restart, int show) {
+  bench_t bench;
+  cv_lane_rsp_t rsp;
+  uint64_t errors;
+  int restarted = 0;
+
+  bench_start(&bench);
+  for (int64_t n = 10; n <= 140; n++) {
+    cv_ref_cycle(bench.ref, n);
+    if (n == restart) {
+      bench_restart(&bench, restart);
+      restarted = 1;
+    }
+    cv_ref_sys_irq(bench.ref, n, n == edge_at || n == edge_at + 1 ? 0x4 : 0);
+    memset(&rsp, 0, sizeof(rsp));
+    rsp.rready = 1;
+    rsp.bready = 1;
+    rsp.halt = !restarted;
+    if (n - 3 == pulse_at) {
+      rsp.irq = 0x4;
+    }
+    if (n - 3 > 40) {
+      bench_common(&bench, n - 3, &rsp);
+    }
+  }
+  errors = drain_errors(bench.ref, show);
+  cv_ref_free(bench.ref);
+  return errors;
+}
+
+static uint64_t scenario_registers(unsigned addr, uint32_t rdata, int slverr, int show) {
+  bench_t bench;
+  uint64_t errors;
+
+  bench_start(&bench);
+  cv_ref_cycle(bench.ref, 20);
+  cv_ref_apb(bench.ref, 20, 0, addr, 0, 0, rdata, slverr);
+  errors = drain_errors(bench.ref, show);
+  cv_ref_free(bench.ref);
+  return errors;
+}
+
+/* Lane 2 hands over a different AR, the majority leaves, CNT_ODD_LANE2 reads 1 */
+static uint64_t scenario_odd_lane(uint32_t count_read, int show) {
+  bench_t bench;
+  cv_lane_req_t req[CV_LANES];
+  cv_egress_req_t egress;
+  uint64_t errors;
+
+  bench_start(&bench);
+  bench_restart(&bench, 20);
+  for (int64_t n = 20; n <= 60; n++) {
+    cv_ref_cycle(bench.ref, n);
+    for (int lane = 0; lane < CV_LANES; lane++) {
+      lane_idle(&req[lane]);
+      if (n == 30) {
+        req[lane].beat[CV_AR] = 1;
+        req[lane].ar.id = 2;
+        req[lane].ar.addr = lane == 2 ? 0x40000100 : 0x40000000;
+        req[lane].ar.size = 4;
+        req[lane].ar.burst = CV_INCR;
+      }
+    }
+    bench_lanes(&bench, n, req);
+    memset(&egress, 0, sizeof(egress));
+    if (n == 35) {
+      egress.valid = 1;
+      egress.ready = 1;
+      egress.id = 2;
+      egress.ax = req[0].ar;
+      egress.ax.addr = 0x40000000;
+      egress.ax.id = 2;
+      egress.ax.size = 4;
+      egress.ax.burst = CV_INCR;
+    }
+    cv_ref_egress_req(bench.ref, n, CV_AR, &egress);
+  }
+  cv_ref_apb(bench.ref, 60, 0, CV_REG_CNT_ODD_LANE0 + 8, 0, 0, count_read, 0);
+  errors = drain_errors(bench.ref, show);
+  cv_ref_free(bench.ref);
+  return errors;
+}
+
+/* Three different lanes: nothing may leave */
+static uint64_t scenario_no_majority(int leak, int show) {
+  bench_t bench;
+  cv_lane_req_t req[CV_LANES];
+  cv_egress_req_t egress;
+  uint64_t errors;
+
+  bench_start(&bench);
+  bench_restart(&bench, 20);
+  for (int64_t n = 20; n <= 60; n++) {
+    cv_ref_cycle(bench.ref, n);
+    for (int lane = 0; lane < CV_LANES; lane++) {
+      lane_idle(&req[lane]);
+      if (n > 34) {
+        req[lane].ready[CV_AW] = 0;
+        req[lane].ready[CV_AR] = 0;
+      }
+      if (n == 30) {
+        req[lane].beat[CV_AR] = 1;
+        req[lane].ar.addr = 0x40000000 + 0x100 * (uint64_t)lane;
+        req[lane].ar.size = 4;
+      }
+    }
+    bench_lanes(&bench, n, req);
+    memset(&egress, 0, sizeof(egress));
+    if (leak && n == 35) {
+      egress.valid = 1;
+      egress.ready = 1;
+      egress.ax = req[0].ar;
+    }
+    cv_ref_egress_req(bench.ref, n, CV_AR, &egress);
+  }
+  errors = drain_errors(bench.ref, show);
+  cv_ref_free(bench.ref);
+  return errors;
+}
+
+int main(int argc, char **argv) {
+  int show = argc > 1 && strcmp(argv[1], "-v") == 0;
+
+  test_vote();
+  test_presentation();
+  test_bursts();
+  test_secded();
+
+  expect(scenario_device_read(35, 42, show) == 0, "device AR at t+S+3 and R at a+2");
+  expect(scenario_device_read(36, 42, show) > 0, "late AR presentation is caught");
+  expect(scenario_device_read(35, 41, show) > 0, "R before a+2 is caught");
+  expect(scenario_device_read(35, 44, show) > 0, "R held past a+2 is caught");
+  expect(scenario_sram(0xa5a5a5a5deadbeefull, show) == 0, "SRAM read returns the written bytes");
+  expect(scenario_sram(0xa5a5a5a5deadbeeeull, show) > 0, "wrong SRAM read data is caught");
+  expect(scenario_irq(100, 104, 30, show) == 0, "interrupt at c+4");
+  expect(scenario_irq(100, 103, 30, show) > 0, "early interrupt is caught");
+  expect(scenario_irq(50, 61, 60, show) == 0, "edge while halted at R+1");
+  expect(scenario_irq(50, 54, 60, show) > 0, "edge while halted is not delivered at c+4");
+  expect(scenario_registers(CV_REG_ID, CV_ID_VALUE, 0, show) == 0, "ID reset value");
+  expect(scenario_registers(CV_REG_LANE_OFFSET, CV_LANE_OFFSET_RESET, 0, show) == 0, "LANE_OFFSET reset value");
+  expect(scenario_registers(CV_REG_SRAM_BASE, CV_SRAM_BASE_RESET, 0, show) == 0, "SRAM_BASE reset value");
+  expect(scenario_registers(CV_REG_CTRL, 0x3, 0, show) > 0, "wrong CTRL reset value is caught");
+  expect(scenario_registers(0x01c, 0, 1, show) == 0, "unmapped offset reads zero with PSLVERR");
+  expect(scenario_odd_lane(1, show) == 0, "odd lane outvoted and counted");
+  expect(scenario_odd_lane(0, show) > 0, "missing odd-lane count is caught");
+  expect(scenario_no_majority(0, show) == 0, "three different lanes release nothing");
+  expect(scenario_no_majority(1, show) > 0, "a beat without majority is caught");
+
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

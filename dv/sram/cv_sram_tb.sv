@@ -1,0 +1,1437 @@
+// Unit testbench of the shared SRAM controller against its own memory image and SECDED codec.
+module cv_sram_tb;
+  import cv_pkg::*;
+  import cv_sram_tb_pkg::*;
+  import cv_sram_txn_pkg::*;
+
+  parameter int unsigned SRAM_BYTES = 65536;
+
+  localparam int ROWS = SRAM_BYTES / ROW_BYTES;
+  localparam int ROWS_PER_BANK = ROWS / SRAM_BANKS;
+  localparam int CODEWORDS = SRAM_BYTES / AXI_STRB_W;
+  localparam longint SYS_BASE = SRAM_BYTES - SYS_AREA_BYTES;
+  localparam longint SLOT1_BASE = SYS_BASE + CKPT_SLOT_BYTES;
+  localparam longint RING_BASE = SYS_BASE + 2 * CKPT_SLOT_BYTES;
+  localparam longint WINDOW_BASE = 48'h0000_8000_0000;  // SRAM_BASE reset value
+  localparam int CODEWORD_BYTES = ECC_DATA_W / 8;
+  localparam real CLOCK_MHZ = 450.0;
+  localparam int DISCOVERY_PATTERNS = 10;  // 2**10 > ROW_BITS
+
+  // CLOCK AND RESETS
+  logic clk = 1'b0;
+  logic rst_por_n = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // UNIT UNDER TEST
+  cv_cfg_if cfg ();
+  cv_status_if status ();
+  cv_sram_if lane ();
+  cv_sram_word_if word ();
+  cv_sram_rec_if rec ();
+  cv_sram_row_if replay ();
+  cv_sram_row_if handoff ();
+  cv_event_if #(.SLOTS(2)) events ();
+  logic tmr_corrected;
+
+  cv_sram_ctrl #(
+      .SRAM_BYTES(SRAM_BYTES)
+  ) dut (
+      .clk            (clk),
+      .rst_por_ni     (rst_por_n),
+      .rst_ni         (rst_n),
+      .cfg            (cfg),
+      .lane           (lane),
+      .word           (word),
+      .rec            (rec),
+      .replay         (replay),
+      .handoff        (handoff),
+      .events         (events),
+      .status         (status),
+      .tmr_corrected_o(tmr_corrected)
+  );
+
+  bind cv_ram_sp cv_sram_ram_probe #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_probe (
+      .clk (clk),
+      .en_i(en_i),
+      .we_i(we_i)
+  );
+
+  // TEST CONTROL
+  string test_name;
+  int seed;
+  longint watchdog_cycles;
+  int checks = 0;
+  int errors = 0;
+  string first_error = "";
+  bit finished = 0;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors <= 20) $display("ERROR cycle=%0d %s", cycle, what);
+      if (errors == 1) first_error = $sformatf("cycle=%0d %s", cycle, what);
+    end
+  endfunction
+
+  task automatic finish_test(string reason = "");
+    if (finished) return;
+    finished = 1;
+    if (reason != "") begin
+      $display("TEST %s seed=%0d FAIL %s", test_name, seed, reason);
+    end else if (errors != 0) begin
+      $display("TEST %s seed=%0d FAIL %0d errors, first %s", test_name, seed, errors, first_error);
+    end else if (checks == 0) begin
+      $display("TEST %s seed=%0d FAIL no checks performed", test_name, seed);
+    end else begin
+      $display("TEST %s seed=%0d PASS (%0d checks)", test_name, seed, checks);
+    end
+    $finish;
+  endtask
+
+  // WATCHDOG
+  longint progress_cycle = 0;
+
+  always @(posedge clk) begin
+    if (cycle >= watchdog_cycles) begin
+      finish_test($sformatf("WATCHDOG at cycle %0d (limit)", cycle));
+    end
+    if ((r_expect.size() != 0 || b_expect.size() != 0) && cycle - progress_cycle > 50000) begin
+      finish_test($sformatf("WATCHDOG at cycle %0d, no response for 50000 cycles", cycle));
+    end
+  end
+
+  // REFERENCE IMAGE
+  logic [7:0] image[SRAM_BYTES];
+  bit known[SRAM_BYTES];
+  int pending_rows[ROWS];
+
+  // Planted upsets by codeword index, as flipped code bits.
+  logic [ECC_CODE_W-1:0] planted[int];
+  bit retired[int];
+  int ce_events[int];
+  int ue_events[int];
+  int mbu_events[int];
+  longint patrol_first[int];
+  bit ignore_row[int];
+  int access_ce_total = 0;
+  int patrol_ce_total = 0;
+
+  function automatic logic [ECC_DATA_W-1:0] image_codeword(longint addr);
+    logic [ECC_DATA_W-1:0] data;
+    longint base = addr & ~longint'(CODEWORD_BYTES - 1);
+    for (int i = 0; i < CODEWORD_BYTES; i++) data[8*i+:8] = image[base+i];
+    return data;
+  endfunction
+
+  function automatic sram_row_t image_row(int row);
+    ecc_word_t [ROW_WORDS-1:0] words;
+    for (int k = 0; k < ROW_WORDS; k++) words[k] = encode(image_codeword(row * ROW_BYTES + k * CODEWORD_BYTES));
+    return interleave(words);
+  endfunction
+
+  function automatic int flip_count(logic [ECC_CODE_W-1:0] flips);
+    return $countones(flips);
+  endfunction
+
+  function automatic bit codeword_uncorrectable(int index);
+    return planted.exists(index) && flip_count(planted[index]) >= 2;
+  endfunction
+
+  // LANE TRANSACTION QUEUES
+  sram_write aw_queue[$];
+  sram_write b_expect[$];
+  sram_read ar_queue[$];
+  sram_read r_expect[$];
+  axi_w_t w_queue[$];
+  int aw_gap_pct = 20;
+  int w_gap_pct = 20;
+  int ar_gap_pct = 20;
+  int r_ready_pct = 70;
+  int b_ready_pct = 100;
+  int handoff_ready_pct = 100;
+  bit handoff_hold = 0;
+  logic [ORDER_IDX_W-1:0] next_aw_tag = '0;
+  logic [ORDER_IDX_W-1:0] next_ar_tag = '0;
+
+  typedef struct {
+    int row;
+    logic [ROW_DATA_W-1:0] data;
+    logic [ROW_WORDS-1:0] care;
+    logic [ROW_BYTES-1:0] known_bytes;
+  } handoff_expect_t;
+
+  handoff_expect_t handoff_expect[$];
+  int handoffs_seen = 0;
+
+  function automatic void expect_handoff(int row);
+    handoff_expect_t entry;
+    entry.row = row;
+    for (int k = 0; k < ROW_WORDS; k++) begin
+      entry.data[k*ECC_DATA_W+:ECC_DATA_W] = image_codeword(row * ROW_BYTES + k * CODEWORD_BYTES);
+      entry.care[k] = !codeword_uncorrectable(row * ROW_WORDS + k);
+    end
+    for (int i = 0; i < ROW_BYTES; i++) entry.known_bytes[i] = known[row*ROW_BYTES+i];
+    handoff_expect.push_back(entry);
+  endfunction
+
+  // A row whose beats were all refused may or may not be rewritten and handed off.
+  bit handoff_lenient[int];
+
+  function automatic void refuse_handoff(int row);
+    for (int i = handoff_expect.size() - 1; i >= 0; i--) begin
+      if (handoff_expect[i].row == row) begin
+        handoff_expect.delete(i);
+        break;
+      end
+    end
+    handoff_lenient[row] = 1;
+  endfunction
+
+  // Builds a write burst, applies it to the image in arrival order and queues it.
+  function automatic sram_write make_write(longint offset, int len, int size, axi_burst_e burst,
+                                           int full_pct, logic [ECC_DATA_W-1:0] fixed_data = '0,
+                                           bit use_fixed = 0);
+    sram_write write = new();
+    bit system_area = offset >= SYS_BASE;
+    int group_row = -1;
+    bit group_applied = 0;
+    write.ax = '0;
+    write.ax.id = AXI_ID_W'($urandom);
+    write.ax.addr = WINDOW_BASE | AXI_ADDR_W'(offset);
+    write.ax.len = AXI_LEN_W'(len);
+    write.ax.size = AXI_SIZE_W'(size);
+    write.ax.burst = burst;
+    write.ax.lock = ($urandom_range(15) == 0);
+    write.ax.cache = AXI_CACHE_W'($urandom);
+    write.tag = next_aw_tag;
+    next_aw_tag++;
+    write.resp = system_area ? RESP_SLVERR : RESP_OKAY;
+
+    for (int beat = 0; beat <= len; beat++) begin
+      axi_w_t w;
+      longint addr = beat_address(offset, len, size, burst, beat);
+      logic [AXI_STRB_W-1:0] lanes = beat_lanes(addr, size);
+      longint base = addr & ~longint'(CODEWORD_BYTES - 1);
+      int index = int'(base / CODEWORD_BYTES);
+      int row = int'(addr / ROW_BYTES);
+      w.data = use_fixed ? fixed_data : {$urandom, $urandom, $urandom, $urandom};
+      w.check = encode(w.data).check;
+      w.strb = ($urandom_range(99) < full_pct) ? lanes : lanes & AXI_STRB_W'($urandom);
+      w.last = (beat == len);
+      write.beats.push_back(w);
+      if (system_area) continue;
+
+      if (row != group_row) begin
+        if (group_row >= 0 && !group_applied) refuse_handoff(group_row);
+        expect_handoff(row);
+        write.rows.push_back(row);
+        group_row = row;
+        group_applied = 0;
+      end
+
+      // A partial write onto an uncorrectable codeword keeps the old bits.
+      if (codeword_uncorrectable(index) && w.strb != '1) begin
+        if (w.strb != '0) write.resp = RESP_SLVERR;
+        continue;
+      end
+      if (w.strb != '0) group_applied = 1;
+      if (planted.exists(index) && w.strb != '0) begin
+        retired[index] = 1;
+        planted.delete(index);
+      end
+      for (int i = 0; i < AXI_STRB_W; i++) begin
+        if (w.strb[i]) begin
+          image[base+i] = w.data[8*i+:8];
+          known[base+i] = 1;
+          write.bytes[base+i] = w.data[8*i+:8];
+        end
+      end
+    end
+
+    if (group_row >= 0 && !group_applied) refuse_handoff(group_row);
+    foreach (write.rows[i]) pending_rows[write.rows[i]]++;
+    foreach (r_expect[i]) begin
+      foreach (r_expect[i].beat_addr[j]) begin
+        if (overlaps_codeword(write, r_expect[i].beat_addr[j])) begin
+          r_expect[i].later.push_back(write);
+          break;
+        end
+      end
+    end
+    aw_queue.push_back(write);
+    b_expect.push_back(write);
+    return write;
+  endfunction
+
+  function automatic bit overlaps_codeword(sram_write write, longint addr);
+    longint base = addr & ~longint'(CODEWORD_BYTES - 1);
+    for (int i = 0; i < CODEWORD_BYTES; i++) if (write.bytes.exists(base + i)) return 1;
+    return 0;
+  endfunction
+
+  // A read may not start while a write to one of its rows waits for B.
+  function automatic bit read_blocked(longint offset, int len, int size, axi_burst_e burst);
+    for (int beat = 0; beat <= len; beat++) begin
+      longint addr = beat_address(offset, len, size, burst, beat);
+      if (pending_rows[addr/ROW_BYTES] != 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic sram_read make_read(longint offset, int len, int size, axi_burst_e burst);
+    sram_read read = new();
+    read.ax = '0;
+    read.ax.id = AXI_ID_W'($urandom);
+    read.ax.addr = WINDOW_BASE | AXI_ADDR_W'(offset);
+    read.ax.len = AXI_LEN_W'(len);
+    read.ax.size = AXI_SIZE_W'(size);
+    read.ax.burst = burst;
+    read.ax.lock = ($urandom_range(15) == 0);
+    read.tag = next_ar_tag;
+    next_ar_tag++;
+    for (int beat = 0; beat <= len; beat++) begin
+      longint addr = beat_address(offset, len, size, burst, beat);
+      longint base = addr & ~longint'(CODEWORD_BYTES - 1);
+      logic [AXI_STRB_W-1:0] known_lanes;
+      for (int i = 0; i < CODEWORD_BYTES; i++) known_lanes[i] = known[base+i];
+      read.beat_addr.push_back(addr);
+      read.data.push_back(image_codeword(addr));
+      read.known.push_back(known_lanes);
+      read.resp.push_back(codeword_uncorrectable(int'(base / CODEWORD_BYTES)) ? RESP_SLVERR :
+                          RESP_OKAY);
+    end
+    ar_queue.push_back(read);
+    r_expect.push_back(read);
+    return read;
+  endfunction
+
+  // LANE DRIVERS
+  initial begin : aw_driver
+    lane.aw_valid = 1'b0;
+    lane.aw = '0;
+    lane.aw_tag = '0;
+    forever begin
+      @(posedge clk);
+      if (lane.aw_valid && lane.aw_ready) begin
+        automatic sram_write write = aw_queue.pop_front();
+        write.accepted = 1;
+        foreach (write.beats[i]) w_queue.push_back(write.beats[i]);
+        progress_cycle = cycle;
+      end
+      if (!rst_n || aw_queue.size() == 0) begin
+        lane.aw_valid <= 1'b0;
+      end else if (lane.aw_valid || $urandom_range(99) >= aw_gap_pct) begin
+        lane.aw_valid <= 1'b1;
+        lane.aw <= aw_queue[0].ax;
+        lane.aw_tag <= aw_queue[0].tag;
+      end else begin
+        lane.aw_valid <= 1'b0;
+      end
+    end
+  end
+
+  // W beats follow only after their AW was taken, as the router steers them.
+  initial begin : w_driver
+    lane.w_valid = 1'b0;
+    lane.w = '0;
+    forever begin
+      @(posedge clk);
+      if (lane.w_valid && lane.w_ready) begin
+        void'(w_queue.pop_front());
+        progress_cycle = cycle;
+      end
+      if (!rst_n || w_queue.size() == 0) begin
+        lane.w_valid <= 1'b0;
+      end else if (lane.w_valid || $urandom_range(99) >= w_gap_pct) begin
+        lane.w_valid <= 1'b1;
+        lane.w <= w_queue[0];
+      end else begin
+        lane.w_valid <= 1'b0;
+      end
+    end
+  end
+
+  initial begin : ar_driver
+    lane.ar_valid = 1'b0;
+    lane.ar = '0;
+    lane.ar_tag = '0;
+    forever begin
+      @(posedge clk);
+      if (lane.ar_valid && lane.ar_ready) begin
+        void'(ar_queue.pop_front());
+        progress_cycle = cycle;
+      end
+      if (!rst_n || ar_queue.size() == 0) begin
+        lane.ar_valid <= 1'b0;
+      end else if (lane.ar_valid || $urandom_range(99) >= ar_gap_pct) begin
+        lane.ar_valid <= 1'b1;
+        lane.ar <= ar_queue[0].ax;
+        lane.ar_tag <= ar_queue[0].tag;
+      end else begin
+        lane.ar_valid <= 1'b0;
+      end
+    end
+  end
+
+  // READ DATA CHECK
+  task automatic check_r_beat();
+    sram_read read;
+    int beat;
+    bit [ECC_CODE_W-1:0] fixed;
+    int syndrome;
+    int result;
+    if (r_expect.size() == 0) begin
+      check(0, $sformatf("R beat tag %0d with no read outstanding", lane.r_tag));
+      return;
+    end
+    read = r_expect[0];
+    beat = read.beat;
+    check(lane.r_tag == read.tag, $sformatf("R tag %0d, expected %0d", lane.r_tag, read.tag));
+    check(lane.r.id == read.ax.id, $sformatf("R id %0d, expected %0d", lane.r.id, read.ax.id));
+    check(lane.r.last == (beat == int'(read.ax.len)), $sformatf(
+          "R last %0b on beat %0d of %0d", lane.r.last, beat, read.ax.len + 1));
+    check(lane.r.resp == read.resp[beat], $sformatf(
+          "R resp %s at 0x%0h, expected %s", lane.r.resp.name(), read.beat_addr[beat],
+          read.resp[beat].name()));
+    if (read.resp[beat] == RESP_OKAY && lane.r.resp == RESP_OKAY) begin
+      result = cv_dpi_decode(lane.r.word, fixed, syndrome);
+      check(result != DECODE_UNCORRECTABLE, $sformatf(
+            "R word at 0x%0h with OKAY does not decode (syndrome 0x%0h)", read.beat_addr[beat],
+            syndrome));
+      for (int i = 0; i < CODEWORD_BYTES; i++) begin
+        logic [7:0] got = fixed[8*i+:8];
+        longint addr = (read.beat_addr[beat] & ~longint'(CODEWORD_BYTES - 1)) + i;
+        bit ok = !read.known[beat][i] || got == read.data[beat][8*i+:8];
+        foreach (read.later[j]) if (read.later[j].bytes.exists(addr) && read.later[j].bytes[addr] == got) ok = 1;
+        if (!ok) begin
+          check(0, $sformatf("R data at 0x%0h: 0x%02h, expected 0x%02h", addr, got,
+                             read.data[beat][8*i+:8]));
+          break;
+        end
+      end
+      checks++;
+    end
+    read.beat++;
+    if (beat == int'(read.ax.len)) void'(r_expect.pop_front());
+  endtask
+
+  initial begin : r_monitor
+    lane.r_ready = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (lane.r_valid && lane.r_ready) begin
+        check_r_beat();
+        progress_cycle = cycle;
+      end
+      lane.r_ready <= rst_n && ($urandom_range(99) < r_ready_pct);
+    end
+  end
+
+  initial begin : b_monitor
+    lane.b_ready = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (lane.b_valid && lane.b_ready) begin
+        progress_cycle = cycle;
+        if (b_expect.size() == 0) begin
+          check(0, $sformatf("B tag %0d with no write outstanding", lane.b_tag));
+        end else begin
+          automatic sram_write write = b_expect.pop_front();
+          check(lane.b_tag == write.tag, $sformatf("B tag %0d, expected %0d", lane.b_tag, write.tag));
+          check(lane.b.id == write.ax.id, $sformatf("B id %0d, expected %0d", lane.b.id, write.ax.id));
+          check(lane.b.resp == write.resp, $sformatf(
+                "B resp %s for write at 0x%0h, expected %s", lane.b.resp.name(), write.ax.addr,
+                write.resp.name()));
+          foreach (write.rows[i]) pending_rows[write.rows[i]]--;
+          write.done_cycle = cycle;
+        end
+      end
+      lane.b_ready <= rst_n && ($urandom_range(99) < b_ready_pct);
+    end
+  end
+
+  // TMR copies are never upset here
+  always @(posedge clk) begin
+    if (rst_n && !finished) check(!tmr_corrected, "tmr_corrected_o without an upset copy");
+  end
+
+  // PORTS IN RESET
+  int reset_cycles = 0;
+
+  always @(posedge clk) begin
+    reset_cycles <= rst_n ? 0 : reset_cycles + 1;
+    if (reset_cycles >= 1 && !rst_n && !finished) begin
+      check(!lane.aw_ready && !lane.w_ready && !lane.ar_ready, "lane port ready during reset");
+      check(!word.req_ready && !rec.req_ready && !replay.ready, "internal port ready during reset");
+    end
+  end
+
+  // PORT TRACE
+  bit trace = 0;
+
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (word.req_valid && word.req_ready) $display("TRACE cycle=%0d word %s 0x%0h 0x%016h", cycle,
+                                                     word.req_write ? "write" : "read", word.req_addr, word.req_wdata);
+      if (word.rsp_valid) $display("TRACE cycle=%0d word rsp 0x%016h err %0b", cycle, word.rsp_rdata, word.rsp_error);
+      if (rec.req_valid && rec.req_ready) $display("TRACE cycle=%0d rec 0x%0h", cycle, rec.req_addr);
+      if (replay.valid && replay.ready) $display("TRACE cycle=%0d replay row 0x%0h", cycle, replay.row_addr);
+      if (handoff.valid) $display("TRACE cycle=%0d hand-off row 0x%0h ready %0b", cycle, handoff.row_addr,
+                                  handoff.ready);
+      if (lane.aw_valid && lane.aw_ready) $display("TRACE cycle=%0d AW 0x%0h len %0d size %0d %s", cycle,
+                                                   lane.aw.addr, lane.aw.len, lane.aw.size, lane.aw.burst.name());
+      if (lane.ar_valid && lane.ar_ready) $display("TRACE cycle=%0d AR 0x%0h len %0d size %0d %s", cycle,
+                                                   lane.ar.addr, lane.ar.len, lane.ar.size, lane.ar.burst.name());
+    end
+  end
+
+  // HAND-OFF CHECK
+  longint handoff_time = -1;
+  int handoff_bank = 0;
+
+  initial begin : handoff_monitor
+    handoff.ready = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (handoff.valid && handoff.ready) begin
+        automatic int row = int'(handoff.row_addr);
+        automatic int found = -1;
+        handoffs_seen++;
+        foreach (handoff_expect[i]) begin
+          if (handoff_expect[i].row == row) begin
+            found = i;
+            break;
+          end
+        end
+        check(row < ROWS, $sformatf("hand-off row address 0x%0h beyond the SRAM", row));
+        check(found >= 0 || handoff_lenient.exists(row), $sformatf(
+              "hand-off of row 0x%0h with no logged RMW expected", row));
+        if (found >= 0) begin
+          automatic ecc_word_t [ROW_WORDS-1:0] words;
+          automatic handoff_expect_t entry = handoff_expect[found];
+          handoff_expect.delete(found);
+          deinterleave(handoff.row, words);
+          for (int k = 0; k < ROW_WORDS; k++) begin
+            automatic bit [ECC_CODE_W-1:0] fixed;
+            automatic int syndrome;
+            automatic int result = cv_dpi_decode(words[k], fixed, syndrome);
+            if (entry.care[k]) begin
+              automatic logic [ECC_DATA_W-1:0] mask;
+              for (int i = 0; i < CODEWORD_BYTES; i++) mask[8*i+:8] = {8{entry.known_bytes[k*CODEWORD_BYTES+i]}};
+              check(result != DECODE_UNCORRECTABLE && (fixed[ECC_DATA_W-1:0] & mask) ==
+                    (entry.data[k*ECC_DATA_W+:ECC_DATA_W] & mask), $sformatf(
+                    "hand-off row 0x%0h codeword %0d: 0x%032h, expected 0x%032h", row, k,
+                    fixed[ECC_DATA_W-1:0], entry.data[k*ECC_DATA_W+:ECC_DATA_W]));
+            end
+          end
+        end
+        handoff_time = $time;
+        handoff_bank = row % SRAM_BANKS;
+      end
+      handoff.ready <= !handoff_hold && ($urandom_range(99) < handoff_ready_pct);
+    end
+  end
+
+  // The old row leaves in the cycle its row write issues.
+  always @(negedge clk) begin
+    if (handoff_time >= 0 && mapped) begin
+      automatic bit written = 0;
+      foreach (bank_probes[handoff_bank][i]) begin
+        if (probe_write_time[bank_probes[handoff_bank][i]] == handoff_time) written = 1;
+      end
+      check(written, $sformatf("hand-off of bank %0d without a row write in its cycle", handoff_bank));
+      handoff_time = -1;
+    end
+  end
+
+  // EVENT CHECK
+  typedef struct {
+    longint cycle;
+    int slot;
+    event_t rec;
+  } event_seen_t;
+
+  event_seen_t event_log[$];
+
+  function automatic void check_event(int slot, event_t rec);
+    int index = int'(rec.addr / CODEWORD_BYTES);
+    int row = int'(rec.addr / ROW_BYTES);
+    event_seen_t seen;
+    seen.cycle = cycle;
+    seen.slot = slot;
+    seen.rec = rec;
+    event_log.push_back(seen);
+    if (ignore_row.exists(row)) return;
+    check(rec.lane == '0, "event with a non-zero lane");
+    check(rec.addr < SRAM_BYTES, $sformatf("event address 0x%0h beyond the SRAM", rec.addr));
+    if (slot == 0) begin
+      check(rec.kind inside {EVT_SRAM_CE, EVT_SRAM_UE}, $sformatf(
+            "access slot carries %s", rec.kind.name()));
+    end else begin
+      check(rec.kind inside {EVT_PATROL_CE, EVT_PATROL_UE, EVT_MBU}, $sformatf(
+            "patrol slot carries %s", rec.kind.name()));
+    end
+
+    if (rec.kind == EVT_MBU) begin
+      int dirty = 0;
+      for (int k = 0; k < ROW_WORDS; k++) begin
+        if (planted.exists(row * ROW_WORDS + k) || retired.exists(row * ROW_WORDS + k)) dirty++;
+      end
+      check(dirty >= 2, $sformatf("MBU on row 0x%0h, which holds %0d planted codewords", row, dirty));
+      mbu_events[row] = mbu_events.exists(row) ? mbu_events[row] + 1 : 1;
+      return;
+    end
+
+    check(rec.addr % CODEWORD_BYTES == 0, $sformatf(
+          "%s address 0x%0h not codeword aligned", rec.kind.name(), rec.addr));
+    if (!planted.exists(index) && !retired.exists(index)) begin
+      check(0, $sformatf("%s on clean codeword 0x%0h", rec.kind.name(), rec.addr));
+      return;
+    end
+    if (planted.exists(index)) begin
+      bit correctable = flip_count(planted[index]) == 1;
+      check(rec.syndrome == flip_syndrome(planted[index]), $sformatf(
+            "%s at 0x%0h syndrome 0x%0h, expected 0x%0h", rec.kind.name(), rec.addr, rec.syndrome,
+            flip_syndrome(planted[index])));
+      check(correctable == (rec.kind inside {EVT_SRAM_CE, EVT_PATROL_CE}), $sformatf(
+            "%s at 0x%0h with %0d planted flips", rec.kind.name(), rec.addr, flip_count(
+            planted[index])));
+    end
+    if (rec.kind inside {EVT_SRAM_CE, EVT_PATROL_CE}) begin
+      ce_events[index] = ce_events.exists(index) ? ce_events[index] + 1 : 1;
+    end else begin
+      ue_events[index] = ue_events.exists(index) ? ue_events[index] + 1 : 1;
+    end
+    if (rec.kind == EVT_SRAM_CE) access_ce_total++;
+    if (rec.kind == EVT_PATROL_CE) patrol_ce_total++;
+    if (slot == 1 && !patrol_first.exists(row)) patrol_first[row] = cycle;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (events.valid[slot]) check_event(slot, events.event_rec[slot]);
+      end
+    end
+  end
+
+  // RAM ACCESS
+  int bank_probes[SRAM_BANKS][$];
+  int map_probe[SRAM_BANKS][ROW_BITS];
+  int map_bit[SRAM_BANKS][ROW_BITS];
+  bit mapped = 0;
+
+  task automatic probe_request(probe_op_e op, int target, int addr, int bit_index = 0);
+    probe_target = target;
+    probe_addr = addr;
+    probe_bit = bit_index;
+    probe_op = op;
+    wait (probe_op == PROBE_IDLE);
+  endtask
+
+  task automatic peek_row(int row, output sram_row_t value);
+    int bank = row % SRAM_BANKS;
+    int addr = row / SRAM_BANKS;
+    bit [PROBE_DATA_W-1:0] words[MAX_PROBES];
+    foreach (bank_probes[bank][i]) begin
+      probe_request(PROBE_PEEK, bank_probes[bank][i], addr);
+      words[bank_probes[bank][i]] = probe_data;
+    end
+    for (int b = 0; b < ROW_BITS; b++) value[b] = words[map_probe[bank][b]][map_bit[bank][b]];
+  endtask
+
+  task automatic flip_row_bit(int row, int row_bit);
+    int bank = row % SRAM_BANKS;
+    probe_request(PROBE_FLIP, map_probe[bank][row_bit], row / SRAM_BANKS, map_bit[bank][row_bit]);
+  endtask
+
+  // Flips a code bit of one codeword in the RAM and records it.
+  task automatic plant(int index, int code_bit);
+    int row = index / ROW_WORDS;
+    int k = index % ROW_WORDS;
+    logic [ECC_CODE_W-1:0] flips = planted.exists(index) ? planted[index] : '0;
+    flips[code_bit] = ~flips[code_bit];
+    planted[index] = flips;
+    if (flips == '0) planted.delete(index);
+    flip_row_bit(row, ROW_WORDS * code_bit + k);
+  endtask
+
+  // Four adjacent physical bits of a row, one in each codeword.
+  task automatic plant_burst(int row, int first_bit);
+    for (int b = first_bit; b < first_bit + ROW_WORDS; b++) plant(row * ROW_WORDS + b % ROW_WORDS, b / ROW_WORDS);
+  endtask
+
+  // Codewords of a row as decoded by the reference.
+  task automatic row_state(int row, output int result[ROW_WORDS]);
+    sram_row_t value;
+    ecc_word_t [ROW_WORDS-1:0] words;
+    peek_row(row, value);
+    deinterleave(value, words);
+    for (int k = 0; k < ROW_WORDS; k++) begin
+      bit [ECC_CODE_W-1:0] fixed;
+      int syndrome;
+      result[k] = cv_dpi_decode(words[k], fixed, syndrome);
+    end
+  endtask
+
+  // INTERNAL PORT DRIVERS
+  logic [STATE_DATA_W-1:0] word_rsp_data[$];
+  bit word_rsp_error[$];
+
+  always @(posedge clk) begin
+    if (rst_n && word.rsp_valid) begin
+      word_rsp_data.push_back(word.rsp_rdata);
+      word_rsp_error.push_back(word.rsp_error);
+    end
+  end
+
+  task automatic word_request(bit write, longint offset, logic [STATE_DATA_W-1:0] data);
+    word.req_valid <= 1'b1;
+    word.req_write <= write;
+    word.req_addr <= SRAM_OFFSET_W'(offset);
+    word.req_wdata <= data;
+    do @(posedge clk); while (!word.req_ready);
+    word.req_valid <= 1'b0;
+    progress_cycle = cycle;
+  endtask
+
+  task automatic rec_request(longint offset, ecc_word_t value);
+    rec.req_valid <= 1'b1;
+    rec.req_addr <= SRAM_OFFSET_W'(offset);
+    rec.req_word <= value;
+    do @(posedge clk); while (!rec.req_ready);
+    rec.req_valid <= 1'b0;
+  endtask
+
+  task automatic replay_request(int row, sram_row_t value);
+    replay.valid <= 1'b1;
+    replay.row_addr <= SRAM_ROW_ADDR_W'(row);
+    replay.row <= value;
+    do @(posedge clk); while (!replay.ready);
+    replay.valid <= 1'b0;
+  endtask
+
+  // Applies a whole row to the image, as replay writes it.
+  function automatic void image_replay(int row, sram_row_t value);
+    ecc_word_t [ROW_WORDS-1:0] words;
+    deinterleave(value, words);
+    for (int k = 0; k < ROW_WORDS; k++) begin
+      for (int i = 0; i < CODEWORD_BYTES; i++) begin
+        image[row*ROW_BYTES+k*CODEWORD_BYTES+i] = words[k].data[8*i+:8];
+        known[row*ROW_BYTES+k*CODEWORD_BYTES+i] = 1;
+      end
+      planted.delete(row * ROW_WORDS + k);
+    end
+  endfunction
+
+  // SEQUENCING HELPERS
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    while (aw_queue.size() != 0 || ar_queue.size() != 0 || w_queue.size() != 0 || r_expect.size() != 0
+           || b_expect.size() != 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(16);
+  endtask
+
+  task automatic wait_outstanding(int reads, int writes);
+    while (r_expect.size() > reads || b_expect.size() > writes) @(posedge clk);
+  endtask
+
+  task automatic power_on();
+    int nonzero = 0;
+    longint start;
+    rst_por_n = 1'b0;
+    rst_n = 1'b0;
+    wait_cycles(8);
+    for (int p = 0; p < probe_count; p++) begin
+      probe_request(PROBE_COUNT_NONZERO, p, ROWS_PER_BANK);
+      nonzero += probe_result;
+    end
+    if (probe_count == 0) finish_test("no cv_ram_sp found under the controller");
+    if (nonzero == 0) finish_test("RAM starts all zero, run with +verilator+rand+reset+2");
+    @(posedge clk);
+    rst_por_n <= 1'b1;
+    rst_n <= 1'b1;
+    start = cycle;
+    while (!status.sram_ready) begin
+      @(posedge clk);
+      if (cycle - start > 4 * ROWS_PER_BANK + 1000) finish_test("WATCHDOG sram_ready never rose");
+    end
+    $display("INFO fill took %0d cycles for %0d rows per bank", cycle - start, ROWS_PER_BANK);
+    check(cycle - start >= ROWS_PER_BANK, $sformatf("sram_ready after %0d cycles, faster than a fill",
+                                                    cycle - start));
+    nonzero = 0;
+    for (int p = 0; p < probe_count; p++) begin
+      probe_request(PROBE_COUNT_NONZERO, p, ROWS_PER_BANK);
+      nonzero += probe_result;
+    end
+    check(nonzero == 0, $sformatf("%0d RAM words not zero when sram_ready rose", nonzero));
+    for (int a = 0; a < SRAM_BYTES; a++) begin
+      image[a] = '0;
+      known[a] = 1;
+    end
+  endtask
+
+  // Finds each row bit in the RAMs by replaying rows that spell the bit index.
+  task automatic discover_map();
+    bit [PROBE_DATA_W-1:0] codes[MAX_PROBES][DISCOVERY_PATTERNS];
+    int found[SRAM_BANKS];
+    for (int bank = 0; bank < SRAM_BANKS; bank++) begin
+      int row = (ROWS_PER_BANK - 1) * SRAM_BANKS + bank;
+      ignore_row[row] = 1;
+      for (int pattern = 0; pattern < DISCOVERY_PATTERNS; pattern++) begin
+        sram_row_t value;
+        for (int b = 0; b < ROW_BITS; b++) value[b] = ((b + 1) >> pattern) & 1;
+        replay_request(row, value);
+        wait_cycles(24);
+        for (int p = 0; p < probe_count; p++) begin
+          probe_request(PROBE_PEEK, p, ROWS_PER_BANK - 1);
+          codes[p][pattern] = probe_data;
+        end
+      end
+      found[bank] = 0;
+      for (int p = 0; p < probe_count; p++) begin
+        bit used = 0;
+        for (int b = 0; b < probe_width[p]; b++) begin
+          int code = 0;
+          for (int pattern = 0; pattern < DISCOVERY_PATTERNS; pattern++) code |= int'(codes[p][pattern][b]) << pattern;
+          if (code != 0 && code <= ROW_BITS) begin
+            map_probe[bank][code-1] = p;
+            map_bit[bank][code-1] = b;
+            found[bank]++;
+            used = 1;
+          end
+        end
+        if (used) bank_probes[bank].push_back(p);
+      end
+      replay_request(row, '0);
+      wait_cycles(24);
+      ignore_row.delete(row);
+    end
+    for (int bank = 0; bank < SRAM_BANKS; bank++) begin
+      if (found[bank] != ROW_BITS) finish_test($sformatf("RAM map of bank %0d found %0d of %0d bits",
+                                                         bank, found[bank], ROW_BITS));
+    end
+    mapped = 1;
+    check(1, "RAM map");
+  endtask
+
+  // Reads the whole lane-visible SRAM back and compares it with the image.
+  task automatic read_back_all();
+    for (longint offset = 0; offset < SRAM_BYTES; offset += 4096) begin
+      wait_outstanding(15, 16);
+      void'(make_read(offset, 255, 4, BURST_INCR));
+    end
+    drain();
+  endtask
+
+  // RANDOM TRAFFIC
+  int hot_rows[$];
+  longint lane_limit = SYS_BASE;
+
+  function automatic longint random_offset(bit allow_system, int size, int len, axi_burst_e burst);
+    longint offset;
+    longint bytes = longint'(1) << size;
+    longint span = burst == BURST_FIXED ? bytes : bytes * (len + 1);
+    if (hot_rows.size() != 0 && $urandom_range(99) < 40
+        && longint'(hot_rows[0]) * ROW_BYTES < lane_limit) begin
+      offset = longint'(hot_rows[$urandom_range(hot_rows.size() - 1)]) * ROW_BYTES + $urandom_range(ROW_BYTES - 1);
+    end else begin
+      offset = longint'($urandom_range(allow_system ? SRAM_BYTES - 1 : lane_limit - 1));
+    end
+    if (burst == BURST_WRAP) begin
+      offset &= ~(bytes - 1);
+    end else if (burst == BURST_INCR) begin
+      // stay inside one 4 KiB page
+      if ((offset % 4096) + span > 4096) offset = (offset & ~longint'(4095)) + 4096 - span;
+      if ($urandom_range(3) == 0) offset &= ~(bytes - 1);
+    end else begin
+      offset &= ~(bytes - 1);
+    end
+    if (!allow_system && offset + span > lane_limit) offset = lane_limit - 4096;
+    return offset;
+  endfunction
+
+  task automatic random_burst(output int len, output int size, output axi_burst_e burst);
+    int pick = $urandom_range(99);
+    size = $urandom_range(99) < 60 ? 4 : $urandom_range(3);
+    if (pick < 15) begin
+      burst = BURST_WRAP;
+      len = (2 << $urandom_range(3)) - 1;
+    end else if (pick < 25) begin
+      burst = BURST_FIXED;
+      len = $urandom_range(7);
+    end else begin
+      burst = BURST_INCR;
+      len = $urandom_range(99) < 50 ? $urandom_range(3) : $urandom_range(99) < 90 ? $urandom_range(15) :
+          $urandom_range(255);
+    end
+    if ($urandom_range(99) < 3) len = 255;
+  endtask
+
+  // An upset planted under an RMW in flight is overwritten, so planting waits for quiet rows.
+  function automatic bit row_busy(int row);
+    if (pending_rows[row] != 0) return 1;
+    foreach (r_expect[i]) begin
+      foreach (r_expect[i].beat_addr[j]) if (r_expect[i].beat_addr[j] / ROW_BYTES == row) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic random_traffic(int count, int upset_pct, bit allow_system);
+    for (int n = 0; n < count; n++) begin
+      int len;
+      int size;
+      axi_burst_e burst;
+      longint offset;
+      random_burst(len, size, burst);
+      offset = random_offset(allow_system, size, len, burst);
+      if ($urandom_range(99) < 50) begin
+        wait_outstanding(16, 15);
+        void'(make_write(offset, len, size, burst, 60));
+      end else begin
+        int tries = 0;
+        while (read_blocked(offset, len, size, burst) && tries < 200) begin
+          @(posedge clk);
+          tries++;
+        end
+        if (read_blocked(offset, len, size, burst)) continue;
+        wait_outstanding(15, 16);
+        void'(make_read(offset, len, size, burst));
+      end
+      if (upset_pct != 0 && $urandom_range(99) < upset_pct) begin
+        int index = $urandom_range(SYS_BASE / CODEWORD_BYTES - 1);
+        if (row_busy(index / ROW_WORDS)) begin
+        end else if ($urandom_range(3) == 0) begin
+          int row = index / ROW_WORDS;
+          if (!planted.exists(row * ROW_WORDS) && !planted.exists(row * ROW_WORDS + 1)
+              && !planted.exists(row * ROW_WORDS + 2) && !planted.exists(row * ROW_WORDS + 3)) begin
+            plant_burst(row, $urandom_range(ROW_BITS - ROW_WORDS));
+          end
+        end else if (!planted.exists(index)) begin
+          plant(index, $urandom_range(ECC_CODE_W - 1));
+        end
+      end
+      if ($urandom_range(3) == 0) wait_cycles($urandom_range(8));
+    end
+    drain();
+  endtask
+
+  // Every planted single error must be reported and, once read, gone from the RAM.
+  task automatic sweep_planted();
+    int indices[$];
+    foreach (planted[index]) indices.push_back(index);
+    foreach (indices[i]) begin
+      wait_outstanding(15, 16);
+      void'(make_read(longint'(indices[i]) * CODEWORD_BYTES, 0, 4, BURST_INCR));
+    end
+    drain();
+    wait_cycles(64);
+    foreach (indices[i]) begin
+      int state[ROW_WORDS];
+      int index = indices[i];
+      check(ce_events.exists(index) || ue_events.exists(index) || mbu_events.exists(index / ROW_WORDS), $sformatf(
+            "planted codeword 0x%0h never reported", index * CODEWORD_BYTES));
+      row_state(index / ROW_WORDS, state);
+      if (flip_count(planted[index]) == 1) begin
+        check(state[index%ROW_WORDS] == DECODE_CLEAN, $sformatf(
+              "codeword 0x%0h still holds its error after a corrected read", index * CODEWORD_BYTES));
+      end
+    end
+    foreach (indices[i]) if (flip_count(planted[indices[i]]) == 1) planted.delete(indices[i]);
+  endtask
+
+  function automatic void check_handoffs_done();
+    check(handoff_expect.size() == 0, $sformatf(
+          "%0d logged RMWs never handed off, first row 0x%0h", handoff_expect.size(),
+          handoff_expect.size() ? handoff_expect[0].row : 0));
+  endfunction
+
+  // DIRECTED TESTS
+  task automatic test_fill_reset();
+    sram_row_t old_row;
+    sram_row_t during;
+    longint start;
+    random_traffic(200, 0, 0);
+
+    // supervisor reset keeps contents, a planted error included
+    plant(37 * ROW_WORDS + 2, 5);
+    peek_row(37, old_row);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_cycles(2 * ROWS_PER_BANK);
+    peek_row(37, during);
+    check(during == old_row, "row changed during a supervisor reset");
+    rst_n <= 1'b1;
+    start = cycle;
+
+    // an access in the first cycle after reset
+    void'(make_read(37 * ROW_BYTES, 3, 4, BURST_INCR));
+    @(posedge clk);
+    while (!status.sram_ready && cycle - start < 64) @(posedge clk);
+    check(status.sram_ready, $sformatf("sram_ready not back %0d cycles after a supervisor reset",
+                                      cycle - start));
+    drain();
+    check(ce_events.exists(37 * ROW_WORDS + 2), "error planted before the supervisor reset not reported");
+    planted.delete(37 * ROW_WORDS + 2);
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
+  task automatic test_supervisor_mid_traffic();
+    fork
+      random_traffic(150, 0, 0);
+    join_none
+    wait_cycles(300 + $urandom_range(200));
+    disable fork;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_cycles(6);
+    // Writes without a B may land in part. Their bytes become unknown.
+    foreach (b_expect[i]) begin
+      longint addr;
+      if (b_expect[i].bytes.first(addr)) begin
+        do known[addr] = 0; while (b_expect[i].bytes.next(addr));
+      end
+      foreach (b_expect[i].rows[j]) pending_rows[b_expect[i].rows[j]]--;
+    end
+    aw_queue.delete();
+    w_queue.delete();
+    ar_queue.delete();
+    r_expect.delete();
+    b_expect.delete();
+    handoff_expect.delete();
+    handoff_ready_pct = 100;
+    wait_cycles(4);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    void'(make_write(64, 3, 4, BURST_INCR, 100));
+    void'(make_read(4096, 3, 4, BURST_INCR));
+    drain();
+    random_traffic(100, 0, 0);
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
+  task automatic test_system_area();
+    for (int n = 0; n < 40; n++) begin
+      int len;
+      int size;
+      axi_burst_e burst;
+      random_burst(len, size, burst);
+      wait_outstanding(16, 15);
+      void'(make_write(SYS_BASE + longint'($urandom_range(SYS_AREA_BYTES / 4096 - 1)) * 4096, len, size,
+                       burst == BURST_WRAP ? BURST_INCR : burst, 100));
+    end
+    drain();
+    check(handoffs_seen == 0, "hand-off for a refused system-area write");
+    read_back_all();
+    random_traffic(200, 0, 1);
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
+  task automatic test_word_row();
+    logic [STATE_DATA_W-1:0] values[8];
+    int responses;
+    longint base = SYS_BASE + 5 * ROW_BYTES;
+    word.req_valid = 1'b0;
+    for (int round = 0; round < 4; round++) begin
+      longint row_base = (round < 2 ? base : SLOT1_BASE + 9 * ROW_BYTES) + round * ROW_BYTES;
+      word_rsp_data.delete();
+      for (int i = 0; i < 8; i++) begin
+        values[i] = {$urandom, $urandom};
+        word_request(1, row_base + 8 * i, values[i]);
+        for (int b = 0; b < 8; b++) image[row_base+8*i+b] = values[i][8*b+:8];
+      end
+      word.req_valid <= 1'b0;
+      wait_cycles(32);
+      responses = word_rsp_data.size();
+      check(responses == 0 || responses == 8, $sformatf(
+            "%0d word responses for 8 writes", responses));
+      word_rsp_data.delete();
+      word_rsp_error.delete();
+      void'(make_read(row_base, 3, 4, BURST_INCR));
+      drain();
+      for (int i = 0; i < 8; i++) begin
+        word_request(0, row_base + 8 * i, '0);
+        word.req_valid <= 1'b0;
+        while (word_rsp_data.size() == 0) @(posedge clk);
+        check(word_rsp_data[0] == values[i] && !word_rsp_error[0], $sformatf(
+              "word read 0x%0h: 0x%016h err %0b, expected 0x%016h", row_base + 8 * i,
+              word_rsp_data[0], word_rsp_error[0], values[i]));
+        void'(word_rsp_data.pop_front());
+        void'(word_rsp_error.pop_front());
+      end
+    end
+    check_handoffs_done();
+  endtask
+
+  task automatic test_rec_row();
+    rec.req_valid = 1'b0;
+    for (int round = 0; round < 4; round++) begin
+      longint row_base = RING_BASE + (round * 7 + 3) * ROW_BYTES;
+      for (int i = 0; i < 4; i++) begin
+        ecc_word_t value = encode({$urandom, $urandom, $urandom, $urandom});
+        rec_request(row_base + 16 * i, value);
+        for (int b = 0; b < CODEWORD_BYTES; b++) image[row_base+16*i+b] = value.data[8*b+:8];
+      end
+      rec.req_valid <= 1'b0;
+      wait_cycles(32);
+      void'(make_read(row_base, 3, 4, BURST_INCR));
+      drain();
+    end
+    check_handoffs_done();
+  endtask
+
+  // A lane keeps writing a row whose latent error the patrol keeps correcting.
+  task automatic test_scrub_race();
+    int row = 3 * SRAM_BANKS + 2;
+    int index = row * ROW_WORDS;
+    int patrol_hits = 0;
+    int state[ROW_WORDS];
+    cfg.scrub_interval = SCRUB_INTERVAL_W'(SCRUB_INTERVAL_MIN);
+    plant(index, 17);
+    for (int n = 0; n < 3000 && patrol_hits < 12; n++) begin
+      wait_outstanding(16, 3);
+      void'(make_write(row * ROW_BYTES + CODEWORD_BYTES * (1 + $urandom_range(2)) + $urandom_range(7) * 2,
+                       0, 1, BURST_INCR, 100));
+      wait_cycles($urandom_range(4));
+      if (patrol_first.exists(row)) begin
+        patrol_hits++;
+        patrol_first.delete(row);
+        drain();
+        wait_cycles(16);
+        row_state(row, state);
+        if (state[0] == DECODE_CLEAN) begin
+          planted.delete(index);
+          plant(index, $urandom_range(ECC_CODE_W - 1));
+        end
+      end
+    end
+    drain();
+    $display("INFO patrol corrected the raced row %0d times", patrol_hits);
+    check(patrol_hits > 0, "patrol never reached the raced row");
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
+  // A corrected read of a row is followed, after a varied gap, by a write to it.
+  task automatic test_correction_race();
+    for (int gap = 0; gap < 16; gap++) begin
+      for (int variant = 0; variant < 2; variant++) begin
+        int row = (gap * 2 + variant) * SRAM_BANKS + gap % SRAM_BANKS;
+        int index = row * ROW_WORDS + 1;
+        plant(index, $urandom_range(ECC_CODE_W - 1));
+        void'(make_read(longint'(index) * CODEWORD_BYTES, 0, 4, BURST_INCR));
+        wait_cycles(gap);
+        if (variant == 0) begin
+          void'(make_write(longint'(index) * CODEWORD_BYTES + 4, 0, 2, BURST_INCR, 100));
+        end else begin
+          void'(make_write(longint'(row) * ROW_BYTES + 3 * CODEWORD_BYTES, 0, 4, BURST_INCR, 100));
+        end
+        drain();
+        void'(make_read(longint'(row) * ROW_BYTES, 3, 4, BURST_INCR));
+        drain();
+        if (variant == 1) check(ce_events.exists(index), $sformatf(
+              "no SRAM_CE for the raced read at 0x%0h", index * CODEWORD_BYTES));
+      end
+    end
+    check_handoffs_done();
+  endtask
+
+  // Single-beat writes to two banks become ready together while the hand-off is held.
+  task automatic test_handoff_pair();
+    for (int round = 0; round < 40; round++) begin
+      int bank = $urandom_range(SRAM_BANKS - 2);
+      int row_a = $urandom_range(SYS_BASE / ROW_BYTES / SRAM_BANKS - 1) * SRAM_BANKS + bank;
+      int seen_before = handoffs_seen;
+      handoff_hold = (round % 2 == 0);
+      void'(make_read(longint'(row_a) * ROW_BYTES, 3, 4, BURST_INCR));
+      void'(make_read(longint'(row_a + 1) * ROW_BYTES, 3, 4, BURST_INCR));
+      void'(make_write(longint'(row_a) * ROW_BYTES + $urandom_range(3) * 16, 0, 4, BURST_INCR, 50));
+      void'(make_write(longint'(row_a + 1) * ROW_BYTES + $urandom_range(3) * 16, 0, 4, BURST_INCR, 50));
+      wait_cycles(20 + $urandom_range(20));
+      handoff_hold = 0;
+      drain();
+      check(handoffs_seen - seen_before == 2, $sformatf(
+            "%0d hand-offs for two logged single-beat writes", handoffs_seen - seen_before));
+    end
+    handoff_ready_pct = 50;
+    random_traffic(300, 0, 0);
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
+  // Four adjacent physical bits in a row, read and patrolled.
+  task automatic test_interleave();
+    for (int n = 0; n < 12; n++) begin
+      int row = $urandom_range(SYS_BASE / ROW_BYTES - 1);
+      int first = $urandom_range(ROW_BITS - ROW_WORDS);
+      int state[ROW_WORDS];
+      plant_burst(row, first);
+      void'(make_read(longint'(row) * ROW_BYTES, 3, 4, BURST_INCR));
+      drain();
+      for (int k = 0; k < ROW_WORDS; k++) begin
+        check(ce_events.exists(row * ROW_WORDS + k), $sformatf(
+              "no CE for codeword %0d of row 0x%0h after a four-bit burst at bit %0d", k, row, first));
+      end
+      wait_cycles(32);
+      row_state(row, state);
+      for (int k = 0; k < ROW_WORDS; k++) begin
+        check(state[k] == DECODE_CLEAN, $sformatf("row 0x%0h codeword %0d not written back", row, k));
+        planted.delete(row * ROW_WORDS + k);
+      end
+    end
+
+    // a burst left to the patrol gives MBU and is corrected
+    cfg.scrub_interval = SCRUB_INTERVAL_W'(SCRUB_INTERVAL_MIN);
+    for (int n = 0; n < 3; n++) begin
+      int row = $urandom_range(ROWS - 1);
+      int state[ROW_WORDS];
+      longint start = cycle;
+      plant_burst(row, $urandom_range(ROW_BITS - ROW_WORDS));
+      while (!mbu_events.exists(row) && cycle - start < 3 * SCRUB_INTERVAL_MIN * ROWS_PER_BANK) @(posedge clk);
+      check(mbu_events.exists(row), $sformatf("no MBU for a four-bit burst in row 0x%0h", row));
+      wait_cycles(32);
+      row_state(row, state);
+      for (int k = 0; k < ROW_WORDS; k++) begin
+        check(state[k] == DECODE_CLEAN, $sformatf("patrol left codeword %0d of row 0x%0h", k, row));
+        planted.delete(row * ROW_WORDS + k);
+      end
+    end
+    read_back_all();
+  endtask
+
+  // Two bits in one codeword: SLVERR, an event and no write-back.
+  task automatic test_double_bit();
+    cfg.scrub_interval = SCRUB_INTERVAL_W'(SCRUB_INTERVAL_MIN);
+    for (int n = 0; n < 8; n++) begin
+      int row = $urandom_range(SYS_BASE / ROW_BYTES - 1);
+      int index = row * ROW_WORDS + $urandom_range(ROW_WORDS - 1);
+      int first = $urandom_range(ECC_CODE_W - 1);
+      int second = (first + 1 + $urandom_range(ECC_CODE_W - 2)) % ECC_CODE_W;
+      sram_row_t old_row;
+      sram_row_t new_row;
+      longint start = cycle;
+      plant(index, first);
+      plant(index, second);
+      peek_row(row, old_row);
+      void'(make_read(longint'(row) * ROW_BYTES, 3, 4, BURST_INCR));
+      drain();
+      check(ue_events.exists(index), $sformatf("no SRAM_UE at 0x%0h", index * CODEWORD_BYTES));
+      while (!patrol_first.exists(row) && cycle - start < 3 * SCRUB_INTERVAL_MIN * ROWS_PER_BANK) @(posedge clk);
+      check(patrol_first.exists(row), $sformatf("patrol never reported row 0x%0h", row));
+      wait_cycles(32);
+      peek_row(row, new_row);
+      check(new_row == old_row, $sformatf("row 0x%0h with an uncorrectable codeword was written back", row));
+      void'(make_write(longint'(index) * CODEWORD_BYTES, 0, 4, BURST_INCR, 100));
+      drain();
+      planted.delete(index);
+    end
+    read_back_all();
+  endtask
+
+  // A partial write onto an uncorrectable codeword keeps returning SLVERR.
+  task automatic test_partial_on_ue();
+    for (int n = 0; n < 8; n++) begin
+      int row = $urandom_range(SYS_BASE / ROW_BYTES - 1);
+      int index = row * ROW_WORDS + $urandom_range(ROW_WORDS - 1);
+      sram_row_t old_row;
+      sram_row_t new_row;
+      sram_write write;
+      int ue_before;
+      plant(index, 2 + n);
+      plant(index, 60 + n);
+      peek_row(row, old_row);
+      ue_before = ue_events.exists(index) ? ue_events[index] : 0;
+      write = make_write(longint'(index) * CODEWORD_BYTES, 0, 3, BURST_INCR, 100);
+      check(write.resp == RESP_SLVERR, "reference expects SLVERR for a partial write onto a UE");
+      drain();
+      check(ue_events.exists(index) && ue_events[index] > ue_before, $sformatf(
+            "no SRAM_UE for the partial write at 0x%0h", index * CODEWORD_BYTES));
+      peek_row(row, new_row);
+      for (int b = 0; b < ROW_BITS; b++) begin
+        if (b % ROW_WORDS == index % ROW_WORDS && new_row[b] != old_row[b]) begin
+          check(0, $sformatf("raw bits of uncorrectable codeword 0x%0h changed", index * CODEWORD_BYTES));
+          break;
+        end
+      end
+      for (int r = 0; r < 3; r++) begin
+        void'(make_read(longint'(index) * CODEWORD_BYTES, 0, 4, BURST_INCR));
+        drain();
+      end
+      void'(make_write(longint'(index) * CODEWORD_BYTES, 0, 4, BURST_INCR, 100));
+      drain();
+      void'(make_read(longint'(index) * CODEWORD_BYTES, 0, 4, BURST_INCR));
+      drain();
+    end
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
+  task automatic test_replay();
+    replay.valid = 1'b0;
+    lane_limit = SYS_BASE - 4096;
+    foreach (hot_rows[i]) hot_rows[i] = hot_rows[i] % int'(lane_limit / ROW_BYTES);
+    fork
+      random_traffic(300, 0, 0);
+      begin
+        for (int n = 0; n < 40; n++) begin
+          int row = SYS_BASE / ROW_BYTES - 1 - $urandom_range(15);
+          sram_row_t value;
+          ecc_word_t [ROW_WORDS-1:0] words;
+          if (n % 2 == 0) row = SYS_BASE / ROW_BYTES + $urandom_range(SYS_AREA_BYTES / ROW_BYTES - 1);
+          for (int k = 0; k < ROW_WORDS; k++) words[k] = encode({$urandom, $urandom, $urandom, $urandom});
+          value = interleave(words);
+          replay_request(row, value);
+          image_replay(row, value);
+          wait_cycles($urandom_range(30));
+        end
+      end
+    join
+    drain();
+    check(1, "replay");
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
+  // PATROL TARGETS
+  task automatic test_patrol_pass();
+    longint start;
+    longint last = 0;
+    real ms;
+    cfg.scrub_interval = SCRUB_INTERVAL_W'(SCRUB_INTERVAL_RESET);
+    for (int bank = 0; bank < SRAM_BANKS; bank++) begin
+      probe_request(PROBE_FLIP_EVERY_ADDR, map_probe[bank][0], 0, map_bit[bank][0]);
+    end
+    for (int row = 0; row < ROWS; row++) planted[row*ROW_WORDS] = ECC_CODE_W'(1);
+    start = cycle;
+    patrol_first.delete();
+    while (patrol_first.size() < ROWS && cycle - start < 3 * 4_500_000) @(posedge clk);
+    foreach (patrol_first[row]) if (patrol_first[row] > last) last = patrol_first[row];
+    check(patrol_first.size() == ROWS, $sformatf("patrol reported %0d of %0d rows", patrol_first.size(),
+                                                 ROWS));
+    ms = real'(last - start) / (CLOCK_MHZ * 1000.0);
+    $display("PATROL-PASS cycles=%0d ms=%0.3f target_ms=10", last - start, ms);
+    check(ms <= 10.0, $sformatf("patrol pass took %0.3f ms", ms));
+    check(patrol_ce_total >= ROWS, "fewer PATROL_CE events than rows");
+  endtask
+
+  task automatic measure_share(int interval, int window, output real share);
+    longint enables_before[SRAM_BANKS];
+    longint total = 0;
+    cfg.scrub_interval = SCRUB_INTERVAL_W'(interval);
+    wait_cycles(4 * interval);
+    for (int bank = 0; bank < SRAM_BANKS; bank++) enables_before[bank] = probe_enables[bank_probes[bank][0]];
+    wait_cycles(window);
+    for (int bank = 0; bank < SRAM_BANKS; bank++) total += probe_enables[bank_probes[bank][0]] - enables_before[bank];
+    share = real'(total) / real'(window * SRAM_BANKS);
+  endtask
+
+  task automatic test_patrol_share();
+    real share;
+    measure_share(SCRUB_INTERVAL_RESET, 64 * SCRUB_INTERVAL_RESET, share);
+    $display("PATROL-SHARE %0.6f target=0.015625 interval=%0d", share, SCRUB_INTERVAL_RESET);
+    check(share <= 1.0 / 64.0, "patrol share above 1/64 at the reset interval");
+    check(share > 0.0, "no patrol reads seen at the reset interval");
+    measure_share(SCRUB_INTERVAL_MIN, 64 * 1024, share);
+    $display("PATROL-SHARE %0.6f target=0.015625 interval=%0d", share, SCRUB_INTERVAL_MIN);
+    check(share <= 1.0 / 64.0, "patrol share above 1/64 at the minimum interval");
+    // Values below the minimum act as the minimum.
+    measure_share(8, 64 * 1024, share);
+    $display("PATROL-SHARE %0.6f target=0.015625 interval=8", share);
+    check(share <= 1.0 / 64.0, "patrol share above 1/64 with an interval below the minimum");
+  endtask
+
+  // MAIN
+  initial begin
+    string reason;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random_traffic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 2_000_000;
+    trace = $test$plusargs("TRACE");
+    void'($urandom(seed));
+    if ($test$plusargs("SRAM_BYTES=")) begin
+      int wanted;
+      void'($value$plusargs("SRAM_BYTES=%d", wanted));
+      if (wanted != SRAM_BYTES) finish_test($sformatf("needs a build with SRAM_BYTES=%0d, this one has %0d",
+                                                      wanted, SRAM_BYTES));
+    end
+
+    cfg.lane_enable = '1;
+    cfg.lane_offset = '0;
+    cfg.sram_base = '0;
+    cfg.scrub_interval = SCRUB_INTERVAL_W'(SCRUB_INTERVAL_RESET);
+    word.req_valid = 1'b0;
+    word.req_write = 1'b0;
+    word.req_addr = '0;
+    word.req_wdata = '0;
+    rec.req_valid = 1'b0;
+    rec.req_addr = '0;
+    rec.req_word = '0;
+    replay.valid = 1'b0;
+    replay.row_addr = '0;
+    replay.row = '0;
+    foreach (pending_rows[i]) pending_rows[i] = 0;
+    for (int i = 0; i < 8; i++) hot_rows.push_back($urandom_range(SYS_BASE / ROW_BYTES - 1));
+
+    power_on();
+    discover_map();
+
+    case (test_name)
+      "random_traffic": begin
+        random_traffic(3000, 0, 0);
+        read_back_all();
+        check_handoffs_done();
+      end
+      "random_backpressure": begin
+        r_ready_pct = 25;
+        b_ready_pct = 60;
+        handoff_ready_pct = 60;
+        aw_gap_pct = 5;
+        ar_gap_pct = 5;
+        w_gap_pct = 5;
+        random_traffic(3000, 0, 1);
+        read_back_all();
+        check_handoffs_done();
+      end
+      "random_upsets": begin
+        random_traffic(3000, 10, 0);
+        sweep_planted();
+        read_back_all();
+        check_handoffs_done();
+      end
+      "fill_reset": test_fill_reset();
+      "supervisor_mid_traffic": test_supervisor_mid_traffic();
+      "system_area": test_system_area();
+      "word_row": test_word_row();
+      "rec_row": test_rec_row();
+      "scrub_race": test_scrub_race();
+      "correction_race": test_correction_race();
+      "handoff_pair": test_handoff_pair();
+      "interleave": test_interleave();
+      "double_bit": test_double_bit();
+      "partial_on_ue": test_partial_on_ue();
+      "replay": test_replay();
+      "patrol_pass": test_patrol_pass();
+      "patrol_share": test_patrol_share();
+      default: finish_test($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,6 @@
+dv/sram/cv_sram_tb_pkg.sv
+dv/sram/cv_sram_txn.sv
+dv/sram/cv_sram_ram_probe.sv
+dv/sram/cv_sram_tb.sv
+dv/sram/cv_sram_dpi.c
+dv/model/cv_secded.c

@@ -1,0 +1,20 @@
+dv/tb/cv_ref_pkg.sv
+dv/checkers/cv_axi_sva.sv
+dv/checkers/cv_apb_sva.sv
+dv/checkers/cv_lanetime_sva.sv
+dv/checkers/cv_lane_ingress_sva.sv
+dv/checkers/cv_voter_sva.sv
+dv/checkers/cv_router_sva.sv
+dv/checkers/cv_egress_sva.sv
+dv/checkers/cv_resp_merge_sva.sv
+dv/checkers/cv_replicator_sva.sv
+dv/checkers/cv_sequencer_sva.sv
+dv/checkers/cv_regfile_sva.sv
+dv/checkers/cv_sram_ctrl_sva.sv
+dv/checkers/cv_scrubber_sva.sv
+dv/tb/cv_scoreboard.sv
+dv/tb/cv_lane_core.sv
+dv/tb/cv_axi_fabric.sv
+dv/tb/cv_apb_master.sv
+dv/tb/cv_upset.sv
+dv/tb/cv_tb_top.sv

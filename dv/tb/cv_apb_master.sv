@@ -1,0 +1,81 @@
+module cv_apb_master
+  import cv_pkg::*;
+(
+    input logic clk,
+    output logic psel_o,
+    output logic penable_o,
+    output logic pwrite_o,
+    output logic [APB_ADDR_W-1:0] paddr_o,
+    output logic [APB_DATA_W-1:0] pwdata_o,
+    output logic [APB_DATA_W/8-1:0] pstrb_o,
+    output logic [2:0] pprot_o,
+    input logic pready_i,
+    input logic [APB_DATA_W-1:0] prdata_i,
+    input logic pslverr_i
+);
+
+  localparam int unsigned WAIT_LIMIT = 64;
+
+  int unsigned transfers;
+  int unsigned timeouts;
+
+  initial begin
+    psel_o = 1'b0;
+    penable_o = 1'b0;
+    pwrite_o = 1'b0;
+    paddr_o = '0;
+    pwdata_o = '0;
+    pstrb_o = '0;
+    pprot_o = '0;
+    transfers = 0;
+    timeouts = 0;
+  end
+
+  // Drives one transfer from the falling edge, so the setup phase is seen at the next rising edge.
+  task automatic transfer(input logic write, input logic [APB_ADDR_W-1:0] addr,
+                          input logic [APB_DATA_W-1:0] wdata,
+                          input logic [APB_DATA_W/8-1:0] strb,
+                          output logic [APB_DATA_W-1:0] rdata, output logic slverr);
+    int unsigned waited;
+
+    // Setup phase
+    @(negedge clk);
+    psel_o = 1'b1;
+    penable_o = 1'b0;
+    pwrite_o = write;
+    paddr_o = addr;
+    pwdata_o = write ? wdata : '0;
+    pstrb_o = write ? strb : '0;
+
+    // Access phase
+    @(negedge clk);
+    penable_o = 1'b1;
+    waited = 0;
+    forever begin
+      @(posedge clk);
+      if (pready_i || waited >= WAIT_LIMIT) break;
+      waited++;
+    end
+    if (!pready_i) timeouts++;
+    rdata  = prdata_i;
+    slverr = pslverr_i;
+    transfers++;
+
+    @(negedge clk);
+    psel_o = 1'b0;
+    penable_o = 1'b0;
+    pwrite_o = 1'b0;
+  endtask
+
+  task automatic write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
+                       output logic slverr);
+    logic [APB_DATA_W-1:0] unused;
+    transfer(1'b1, addr, data, '1, unused, slverr);
+  endtask
+
+  task automatic read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data,
+                      output logic slverr);
+    transfer(1'b0, addr, '0, '0, data, slverr);
+  endtask
+
+endmodule

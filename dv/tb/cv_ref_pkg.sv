@@ -1,0 +1,77 @@
+package cv_ref_pkg;
+
+  // MODEL LIFETIME
+  import "DPI-C" function chandle cv_ref_dpi_new(longint unsigned sram_bytes, int verbose);
+  import "DPI-C" function void cv_ref_dpi_free(chandle handle);
+
+  // ABSOLUTE-CYCLE EVENTS
+  import "DPI-C" function void cv_ref_dpi_cycle(chandle handle, longint cycle);
+  import "DPI-C" function void cv_ref_dpi_por(chandle handle, longint cycle, int active);
+  import "DPI-C" function void cv_ref_dpi_sup_request(chandle handle, longint cycle, int level);
+  import "DPI-C" function void cv_ref_dpi_lane_reset_rise(chandle handle, longint cycle);
+  import "DPI-C" function void cv_ref_dpi_apb(chandle handle, longint cycle, int write, int unsigned addr,
+                                              int unsigned wdata, int unsigned strb, int unsigned rdata,
+                                              int slverr);
+  import "DPI-C" function void cv_ref_dpi_sys_irq(chandle handle, longint cycle, int unsigned lines);
+  import "DPI-C" function void cv_ref_dpi_irq_error(chandle handle, longint cycle, int level);
+  import "DPI-C" function void cv_ref_dpi_fault(chandle handle, longint cycle, int unsigned rails);
+  import "DPI-C" function longint cv_ref_dpi_halt_fall(chandle handle, int lane, longint cycle);
+
+  // REQUEST SIDE, LANE-RELATIVE
+  import "DPI-C" function void cv_ref_dpi_lane_req(
+    chandle handle, int lane, longint t, int unsigned beats, int unsigned ready, int halt,
+    int unsigned aw_id, longint unsigned aw_addr, int unsigned aw_fields, longint unsigned w_lo,
+    longint unsigned w_hi, int unsigned w_strb, int w_last, int unsigned ar_id,
+    longint unsigned ar_addr, int unsigned ar_fields);
+  import "DPI-C" function void cv_ref_dpi_align(chandle handle, longint t);
+
+  // EGRESS PORT
+  import "DPI-C" function void cv_ref_dpi_egress_req(
+    chandle handle, longint cycle, int channel, int valid, int ready, int unsigned id,
+    longint unsigned addr, int unsigned fields, longint unsigned w_lo, longint unsigned w_hi,
+    int unsigned w_strb, int w_last);
+  import "DPI-C" function void cv_ref_dpi_egress_r(chandle handle, longint cycle, int handshake,
+                                                   int unsigned id, longint unsigned lo,
+                                                   longint unsigned hi, int unsigned resp, int last);
+  import "DPI-C" function void cv_ref_dpi_egress_b(chandle handle, longint cycle, int handshake,
+                                                   int unsigned id, int unsigned resp);
+  import "DPI-C" function void cv_ref_dpi_egress_ready(chandle handle, longint cycle, int rready,
+                                                       int bready);
+
+  // RESPONSE SIDE, COMMON CYCLE
+  import "DPI-C" function void cv_ref_dpi_lane_rsp(
+    chandle handle, int lane, longint c, int rvalid, int rready, int unsigned rid,
+    longint unsigned r_lo, longint unsigned r_hi, int unsigned rresp, int rlast, int bvalid,
+    int bready, int unsigned bid, int unsigned bresp, int unsigned irq, int halt, int reset);
+  import "DPI-C" function void cv_ref_dpi_common_end(chandle handle, longint c);
+
+  // INJECTION AND QUERIES
+  import "DPI-C" function void cv_ref_dpi_sram_flip(chandle handle, longint cycle,
+                                                    longint unsigned offset,
+                                                    int unsigned phys_bit);
+  import "DPI-C" function int unsigned cv_ref_dpi_active_offset(chandle handle, int lane);
+  import "DPI-C" function int unsigned cv_ref_dpi_skew(chandle handle);
+  import "DPI-C" function int unsigned cv_ref_dpi_vote_mask(chandle handle);
+
+  // RESULTS
+  import "DPI-C" function void cv_ref_dpi_finish(chandle handle, longint cycle);
+  import "DPI-C" function string cv_ref_dpi_next_error(chandle handle);
+  import "DPI-C" function longint unsigned cv_ref_dpi_errors(chandle handle);
+  import "DPI-C" function longint unsigned cv_ref_dpi_checks(chandle handle);
+  import "DPI-C" function void cv_ref_dpi_latency(chandle handle, output longint beats,
+                                                  output longint dev_max, output longint dev_min,
+                                                  output longint excused,
+                                                  output longint idle_beats,
+                                                  output longint idle_max,
+                                                  output longint idle_min);
+  import "DPI-C" function longint unsigned cv_ref_dpi_device_writes(chandle handle,
+                                                                    longint unsigned addr);
+
+  // AX fields as {qos, prot, cache, lock, burst, size, len}
+  function automatic int unsigned pack_ax(logic [7:0] len, logic [2:0] size, logic [1:0] burst,
+                                          logic lock, logic [3:0] cache, logic [2:0] prot,
+                                          logic [3:0] qos);
+    return int'({qos, prot, cache, lock, burst, size, len});
+  endfunction
+
+endpackage

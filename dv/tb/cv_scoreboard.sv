@@ -1,0 +1,391 @@
+// Scoreboard that checks every port of cv_top against the C reference model.
+module cv_scoreboard
+  import cv_pkg::*;
+  import cv_ref_pkg::*;
+#(
+    parameter int unsigned SRAM_BYTES = 1 << 20
+) (
+    input logic clk,
+    input logic rst_ni,
+    input logic [LANES-1:0] lane_awvalid_i,
+    input logic [LANES-1:0] lane_awready_o,
+    input logic [LANES-1:0][AXI_ID_W-1:0] lane_awid_i,
+    input logic [LANES-1:0][AXI_ADDR_W-1:0] lane_awaddr_i,
+    input logic [LANES-1:0][AXI_LEN_W-1:0] lane_awlen_i,
+    input logic [LANES-1:0][AXI_SIZE_W-1:0] lane_awsize_i,
+    input logic [LANES-1:0][AXI_BURST_W-1:0] lane_awburst_i,
+    input logic [LANES-1:0] lane_awlock_i,
+    input logic [LANES-1:0][AXI_CACHE_W-1:0] lane_awcache_i,
+    input logic [LANES-1:0][AXI_PROT_W-1:0] lane_awprot_i,
+    input logic [LANES-1:0][AXI_QOS_W-1:0] lane_awqos_i,
+    input logic [LANES-1:0] lane_wvalid_i,
+    input logic [LANES-1:0] lane_wready_o,
+    input logic [LANES-1:0][AXI_DATA_W-1:0] lane_wdata_i,
+    input logic [LANES-1:0][AXI_STRB_W-1:0] lane_wstrb_i,
+    input logic [LANES-1:0] lane_wlast_i,
+    input logic [LANES-1:0] lane_bvalid_o,
+    input logic [LANES-1:0] lane_bready_i,
+    input logic [LANES-1:0][AXI_ID_W-1:0] lane_bid_o,
+    input logic [LANES-1:0][AXI_RESP_W-1:0] lane_bresp_o,
+    input logic [LANES-1:0] lane_arvalid_i,
+    input logic [LANES-1:0] lane_arready_o,
+    input logic [LANES-1:0][AXI_ID_W-1:0] lane_arid_i,
+    input logic [LANES-1:0][AXI_ADDR_W-1:0] lane_araddr_i,
+    input logic [LANES-1:0][AXI_LEN_W-1:0] lane_arlen_i,
+    input logic [LANES-1:0][AXI_SIZE_W-1:0] lane_arsize_i,
+    input logic [LANES-1:0][AXI_BURST_W-1:0] lane_arburst_i,
+    input logic [LANES-1:0] lane_arlock_i,
+    input logic [LANES-1:0][AXI_CACHE_W-1:0] lane_arcache_i,
+    input logic [LANES-1:0][AXI_PROT_W-1:0] lane_arprot_i,
+    input logic [LANES-1:0][AXI_QOS_W-1:0] lane_arqos_i,
+    input logic [LANES-1:0] lane_rvalid_o,
+    input logic [LANES-1:0] lane_rready_i,
+    input logic [LANES-1:0][AXI_ID_W-1:0] lane_rid_o,
+    input logic [LANES-1:0][AXI_DATA_W-1:0] lane_rdata_o,
+    input logic [LANES-1:0][AXI_RESP_W-1:0] lane_rresp_o,
+    input logic [LANES-1:0] lane_rlast_o,
+    input logic [LANES-1:0][HEARTBEAT_W-1:0] lane_heartbeat_i,
+    input logic [LANES-1:0] lane_state_req_valid_o,
+    input logic [LANES-1:0][1:0] lane_state_req_op_o,
+    input logic [LANES-1:0][STATE_INDEX_W-1:0] lane_state_req_index_o,
+    input logic [LANES-1:0][STATE_DATA_W-1:0] lane_state_req_wdata_o,
+    input logic [LANES-1:0] lane_state_rsp_valid_i,
+    input logic [LANES-1:0][STATE_DATA_W-1:0] lane_state_rsp_rdata_i,
+    input logic [LANES-1:0] lane_halted_i,
+    input logic [LANES-1:0][IRQ_W-1:0] lane_irq_o,
+    input logic [LANES-1:0] lane_halt_o,
+    input logic [LANES-1:0] lane_reset_o,
+    input logic m_awvalid_o,
+    input logic m_awready_i,
+    input logic [EGRESS_ID_W-1:0] m_awid_o,
+    input logic [AXI_ADDR_W-1:0] m_awaddr_o,
+    input logic [AXI_LEN_W-1:0] m_awlen_o,
+    input logic [AXI_SIZE_W-1:0] m_awsize_o,
+    input logic [AXI_BURST_W-1:0] m_awburst_o,
+    input logic m_awlock_o,
+    input logic [AXI_CACHE_W-1:0] m_awcache_o,
+    input logic [AXI_PROT_W-1:0] m_awprot_o,
+    input logic [AXI_QOS_W-1:0] m_awqos_o,
+    input logic m_wvalid_o,
+    input logic m_wready_i,
+    input logic [AXI_DATA_W-1:0] m_wdata_o,
+    input logic [AXI_STRB_W-1:0] m_wstrb_o,
+    input logic m_wlast_o,
+    input logic m_bvalid_i,
+    input logic m_bready_o,
+    input logic [EGRESS_ID_W-1:0] m_bid_i,
+    input logic [AXI_RESP_W-1:0] m_bresp_i,
+    input logic m_arvalid_o,
+    input logic m_arready_i,
+    input logic [EGRESS_ID_W-1:0] m_arid_o,
+    input logic [AXI_ADDR_W-1:0] m_araddr_o,
+    input logic [AXI_LEN_W-1:0] m_arlen_o,
+    input logic [AXI_SIZE_W-1:0] m_arsize_o,
+    input logic [AXI_BURST_W-1:0] m_arburst_o,
+    input logic m_arlock_o,
+    input logic [AXI_CACHE_W-1:0] m_arcache_o,
+    input logic [AXI_PROT_W-1:0] m_arprot_o,
+    input logic [AXI_QOS_W-1:0] m_arqos_o,
+    input logic m_rvalid_i,
+    input logic m_rready_o,
+    input logic [EGRESS_ID_W-1:0] m_rid_i,
+    input logic [AXI_DATA_W-1:0] m_rdata_i,
+    input logic [AXI_RESP_W-1:0] m_rresp_i,
+    input logic m_rlast_i,
+    input logic psel_i,
+    input logic penable_i,
+    input logic pwrite_i,
+    input logic [APB_ADDR_W-1:0] paddr_i,
+    input logic [APB_DATA_W-1:0] pwdata_i,
+    input logic [APB_DATA_W/8-1:0] pstrb_i,
+    input logic [2:0] pprot_i,
+    input logic pready_o,
+    input logic [APB_DATA_W-1:0] prdata_o,
+    input logic pslverr_o,
+    input logic [SYS_IRQ_W-1:0] sys_irq_i,
+    input logic irq_error_o,
+    input logic sup_reset_req_i,
+    input logic [1:0] sup_fault_o,
+    output logic [31:0] errors_o,
+    output logic [31:0] checks_o
+);
+
+  // Heartbeats, halted flags, state-port data and PPROT carry nothing the model checks yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{lane_heartbeat_i, lane_state_req_op_o, lane_state_req_index_o,
+                           lane_state_req_wdata_o, lane_state_rsp_valid_i, lane_state_rsp_rdata_i,
+                           lane_halted_i, pprot_i};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // LANE HISTORY
+  localparam int unsigned HISTORY = 16;
+  localparam int unsigned LOOKBACK = MAX_OFFSET;
+
+  typedef struct packed {
+    logic                   rvalid;
+    logic                   rready;
+    logic [AXI_ID_W-1:0]    rid;
+    logic [AXI_DATA_W-1:0]  rdata;
+    logic [AXI_RESP_W-1:0]  rresp;
+    logic                   rlast;
+    logic                   bvalid;
+    logic                   bready;
+    logic [AXI_ID_W-1:0]    bid;
+    logic [AXI_RESP_W-1:0]  bresp;
+    logic [IRQ_W-1:0]       irq;
+    logic                   halt;
+    logic                   reset;
+  } lane_out_t;
+
+  lane_out_t history[LANES][HISTORY];
+
+  // MODEL STATE MIRRORED FOR THE CHECKERS
+  chandle model;
+  longint cycle;
+  logic [LANES-1:0][OFFSET_W-1:0] active_offset;  // offsets of lane-relative cycles from switch_cycle on
+  logic [LANES-1:0][OFFSET_W-1:0] previous_offset;
+  logic [LANES-1:0] vote_mask;
+  longint switch_cycle = 0;
+  int unsigned skew = 2;
+  logic [LANES-1:0] halt_q;
+  logic [LANES-1:0] reset_q;
+  logic sup_reset_seen = 1'b0;
+  longint unsigned error_count = 0;
+  longint unsigned check_count = 0;
+  longint unsigned local_errors = 0;
+  longint unsigned local_checks = 0;
+  bit reported = 1'b0;
+
+  assign errors_o = error_count[31:0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] unused_error_high;
+  assign unused_error_high = error_count[63:32];
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign checks_o = check_count[31:0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] unused_check_high;
+  assign unused_check_high = check_count[63:32];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  initial begin
+    model = cv_ref_dpi_new(64'(SRAM_BYTES), 0);
+    cycle = 0;
+  end
+
+  function automatic void sync_offsets(longint from);
+    logic [LANES-1:0][OFFSET_W-1:0] next;
+    for (int lane = 0; lane < LANES; lane++) begin
+      next[lane] = OFFSET_W'(cv_ref_dpi_active_offset(model, lane));
+    end
+    if (next != active_offset) begin
+      previous_offset = active_offset;
+      active_offset = next;
+      switch_cycle = from;
+    end
+    skew = cv_ref_dpi_skew(model);
+    vote_mask = LANES'(cv_ref_dpi_vote_mask(model));
+  endfunction
+
+  function automatic void print_errors();
+    string text;
+    forever begin
+      text = cv_ref_dpi_next_error(model);
+      if (text.len() == 0) break;
+      $display("SB-ERROR %s", text);
+    end
+    error_count = cv_ref_dpi_errors(model) + local_errors;
+    check_count = cv_ref_dpi_checks(model) + local_checks;
+  endfunction
+
+  // RESET AND SYSTEM EVENTS
+  task automatic sample_system();
+    cv_ref_dpi_cycle(model, cycle);
+    cv_ref_dpi_por(model, cycle, int'(!rst_ni));
+    cv_ref_dpi_sup_request(model, cycle, int'(sup_reset_req_i));
+    cv_ref_dpi_fault(model, cycle, int'(sup_fault_o));
+    if (rst_ni && psel_i && penable_i && pready_o) begin
+      cv_ref_dpi_apb(model, cycle, int'(pwrite_i), int'(paddr_i), pwdata_i, int'(pstrb_i), prdata_o,
+                     int'(pslverr_o));
+    end
+    cv_ref_dpi_sys_irq(model, cycle, int'(sys_irq_i));
+    cv_ref_dpi_irq_error(model, cycle, int'(irq_error_o));
+
+    // a supervisor reset shows first as a lane reset rising in the vote mask
+    if (rst_ni && !sup_reset_seen && |(lane_reset_o & ~reset_q & vote_mask)) begin
+      cv_ref_dpi_lane_reset_rise(model, cycle);
+      sup_reset_seen = 1'b1;
+    end
+    if (!rst_ni || !(|(lane_reset_o & vote_mask))) sup_reset_seen = 1'b0;
+    sync_offsets(cycle - longint'(LOOKBACK));
+
+    // restart
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (rst_ni && halt_q[lane] && !lane_halt_o[lane]) begin
+        longint restart;
+        restart = cv_ref_dpi_halt_fall(model, lane, cycle);
+        if (restart >= 0) sync_offsets(restart);
+      end
+    end
+    halt_q = lane_halt_o;
+    reset_q = lane_reset_o;
+  endtask
+
+  // LANE REQUESTS AT LANE-RELATIVE t
+  task automatic sample_lane_requests();
+    for (int lane = 0; lane < LANES; lane++) begin
+      int unsigned beats;
+      int unsigned ready;
+      beats = 32'({
+        lane_arvalid_i[lane] & lane_arready_o[lane],
+        lane_wvalid_i[lane] & lane_wready_o[lane],
+        lane_awvalid_i[lane] & lane_awready_o[lane]
+      });
+      ready = 32'({lane_arready_o[lane], lane_wready_o[lane], lane_awready_o[lane]});
+      cv_ref_dpi_lane_req(
+          model, lane, cycle - longint'(active_offset[lane]), beats, ready, int'(lane_halt_o[lane]),
+          int'(lane_awid_i[lane]), 64'(lane_awaddr_i[lane]),
+          pack_ax(lane_awlen_i[lane], lane_awsize_i[lane], lane_awburst_i[lane], lane_awlock_i[lane],
+                  lane_awcache_i[lane], lane_awprot_i[lane], lane_awqos_i[lane]),
+          lane_wdata_i[lane][63:0], lane_wdata_i[lane][127:64], int'(lane_wstrb_i[lane]),
+          int'(lane_wlast_i[lane]), int'(lane_arid_i[lane]), 64'(lane_araddr_i[lane]),
+          pack_ax(lane_arlen_i[lane], lane_arsize_i[lane], lane_arburst_i[lane], lane_arlock_i[lane],
+                  lane_arcache_i[lane], lane_arprot_i[lane], lane_arqos_i[lane]));
+    end
+    cv_ref_dpi_align(model, cycle - longint'(skew));
+  endtask
+
+  // EGRESS PORT
+  task automatic sample_egress();
+    cv_ref_dpi_egress_req(model, cycle, 0, int'(m_awvalid_o), int'(m_awready_i), int'(m_awid_o),
+                          64'(m_awaddr_o),
+                          pack_ax(m_awlen_o, m_awsize_o, m_awburst_o, m_awlock_o, m_awcache_o,
+                                  m_awprot_o, m_awqos_o), 64'd0, 64'd0, 0, 0);
+    cv_ref_dpi_egress_req(model, cycle, 1, int'(m_wvalid_o), int'(m_wready_i), 0, 64'd0, 0,
+                          m_wdata_o[63:0], m_wdata_o[127:64], int'(m_wstrb_o), int'(m_wlast_o));
+    cv_ref_dpi_egress_req(model, cycle, 2, int'(m_arvalid_o), int'(m_arready_i), int'(m_arid_o),
+                          64'(m_araddr_o),
+                          pack_ax(m_arlen_o, m_arsize_o, m_arburst_o, m_arlock_o, m_arcache_o,
+                                  m_arprot_o, m_arqos_o), 64'd0, 64'd0, 0, 0);
+    cv_ref_dpi_egress_r(model, cycle, int'(32'(m_rvalid_i & m_rready_o)), int'(m_rid_i), m_rdata_i[63:0],
+                        m_rdata_i[127:64], int'(m_rresp_i), int'(m_rlast_i));
+    cv_ref_dpi_egress_b(model, cycle, int'(32'(m_bvalid_i & m_bready_o)), int'(m_bid_i), int'(m_bresp_i));
+    cv_ref_dpi_egress_ready(model, cycle, int'(m_rready_o), int'(m_bready_o));
+  endtask
+
+  // LANE OUTPUTS AT COMMON CYCLE c
+  task automatic sample_lane_outputs();
+    longint common;
+    common = cycle - longint'(LOOKBACK);
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_out_t sample;
+      sample.rvalid = lane_rvalid_o[lane];
+      sample.rready = lane_rready_i[lane];
+      sample.rid = lane_rid_o[lane];
+      sample.rdata = lane_rdata_o[lane];
+      sample.rresp = lane_rresp_o[lane];
+      sample.rlast = lane_rlast_o[lane];
+      sample.bvalid = lane_bvalid_o[lane];
+      sample.bready = lane_bready_i[lane];
+      sample.bid = lane_bid_o[lane];
+      sample.bresp = lane_bresp_o[lane];
+      sample.irq = lane_irq_o[lane];
+      sample.halt = lane_halt_o[lane];
+      sample.reset = lane_reset_o[lane];
+      history[lane][4'(cycle)] = sample;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      longint seen_at;
+      lane_out_t sample;
+      seen_at = common + longint'(64'(common >= switch_cycle ? active_offset[lane] : previous_offset[lane]));
+      if (seen_at > cycle || seen_at <= cycle - longint'(HISTORY)) continue;
+      sample = history[lane][4'(seen_at)];
+      cv_ref_dpi_lane_rsp(model, lane, common, int'(sample.rvalid), int'(sample.rready),
+                          int'(sample.rid), sample.rdata[63:0], sample.rdata[127:64],
+                          int'(sample.rresp), int'(sample.rlast), int'(sample.bvalid),
+                          int'(sample.bready), int'(sample.bid), int'(sample.bresp),
+                          int'(sample.irq), int'(sample.halt), int'(sample.reset));
+    end
+    cv_ref_dpi_common_end(model, common);
+  endtask
+
+  // STATE PORT
+  // Checkpoint and resync are not built, so the state port must stay idle.
+  task automatic check_state_port();
+    if (!rst_ni) return;
+    local_checks++;
+    if (lane_state_req_valid_o != '0) begin
+      local_errors++;
+      $display("SB-ERROR cycle=%0d state-port request while checkpoint is not built expected=0 seen=%b",
+               cycle, lane_state_req_valid_o);
+    end
+  endtask
+
+  // EVERY CYCLE
+  // The monitor uses blocking assignments on purpose, so the model sees events in sampling order.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    cycle = cycle + 1;
+    if (cycle == 1) begin
+      halt_q = lane_halt_o;
+      reset_q = lane_reset_o;
+      for (int lane = 0; lane < LANES; lane++) begin
+        active_offset[lane] = OFFSET_W'(cv_ref_dpi_active_offset(model, lane));
+      end
+      previous_offset = active_offset;
+      sync_offsets(0);
+    end
+    sample_system();
+    sample_lane_requests();
+    sample_egress();
+    sample_lane_outputs();
+    check_state_port();
+    print_errors();
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // UPSET BOOKKEEPING FOR THE TESTBENCH
+  function automatic void sram_upset(longint unsigned offset, int unsigned phys_bit);
+    cv_ref_dpi_sram_flip(model, cycle, offset, phys_bit);
+  endfunction
+
+  function automatic longint unsigned device_writes(longint unsigned addr);
+    return cv_ref_dpi_device_writes(model, addr);
+  endfunction
+
+  // END OF TEST
+  function automatic void report();
+    longint beats;
+    longint dev_max;
+    longint dev_min;
+    longint excused;
+    longint idle_beats;
+    longint idle_max;
+    longint idle_min;
+    if (reported) return;
+    reported = 1'b1;
+    cv_ref_dpi_finish(model, cycle);
+    print_errors();
+    cv_ref_dpi_latency(model, beats, dev_max, dev_min, excused, idle_beats, idle_max, idle_min);
+
+    // no measured beat prints no number, so a parser of the figure fails
+    if (beats == 0) begin
+      $display("EGRESS-LATENCY beats=0 deviation_max=none deviation_min=none");
+    end else begin
+      $display("EGRESS-LATENCY beats=%0d deviation_max=%0d deviation_min=%0d", beats, dev_max,
+               dev_min);
+    end
+    if (idle_beats == 0) begin
+      $display("EGRESS-IDLE-LATENCY beats=0 over_s3_max=none over_s3_min=none excused=%0d", excused);
+    end else begin
+      $display("EGRESS-IDLE-LATENCY beats=%0d over_s3_max=%0d over_s3_min=%0d excused=%0d",
+               idle_beats, idle_max, idle_min, excused);
+    end
+    $display("SB-SUMMARY errors=%0d checks=%0d", error_count, check_count);
+  endfunction
+
+  final begin
+    report();
+  end
+
+endmodule

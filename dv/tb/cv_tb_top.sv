@@ -1,0 +1,1594 @@
+module cv_tb_top
+  import cv_pkg::*;
+#(
+    parameter int unsigned SRAM_BYTES = SRAM_BYTES_FULL,
+    parameter int unsigned L1_BYTES = 4096
+);
+
+  localparam logic [AXI_ADDR_W-1:0] SRAM_BASE = 48'h0000_8000_0000;
+  localparam logic [AXI_ADDR_W-1:0] MEM_BASE = 48'h0000_4000_0000;
+  localparam logic [AXI_ADDR_W-1:0] DEV_BASE = 48'h0000_1000_0000;
+  localparam int unsigned SRAM_WINDOW = (SRAM_BYTES >= 256 * 1024) ? 64 * 1024 : SRAM_BYTES / 4;
+
+  localparam logic [3:0] PROFILE_MIXED = 4'd0;
+  localparam logic [3:0] PROFILE_DEVICE = 4'd1;
+  localparam logic [3:0] PROFILE_SRAM = 4'd2;
+  localparam logic [3:0] PROFILE_ALU = 4'd3;
+  localparam logic [3:0] PROFILE_SCRIPT = 4'd4;
+
+  localparam int unsigned UPSET_FLIP = 1;
+  localparam int unsigned UPSET_DROP = 2;
+  localparam int unsigned UPSET_READY = 3;
+  localparam int unsigned UPSET_STUCK = 4;
+
+  // CLOCK AND CYCLE COUNT
+  logic clk;
+  int unsigned cycle;
+  int unsigned cycle_limit;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT PORTS
+  logic rst_ni;
+  logic [LANES-1:0] lane_awvalid_i;
+  logic [LANES-1:0] lane_awready_o;
+  logic [LANES-1:0][AXI_ID_W-1:0] lane_awid_i;
+  logic [LANES-1:0][AXI_ADDR_W-1:0] lane_awaddr_i;
+  logic [LANES-1:0][AXI_LEN_W-1:0] lane_awlen_i;
+  logic [LANES-1:0][AXI_SIZE_W-1:0] lane_awsize_i;
+  logic [LANES-1:0][AXI_BURST_W-1:0] lane_awburst_i;
+  logic [LANES-1:0] lane_awlock_i;
+  logic [LANES-1:0][AXI_CACHE_W-1:0] lane_awcache_i;
+  logic [LANES-1:0][AXI_PROT_W-1:0] lane_awprot_i;
+  logic [LANES-1:0][AXI_QOS_W-1:0] lane_awqos_i;
+  logic [LANES-1:0] lane_wvalid_i;
+  logic [LANES-1:0] lane_wready_o;
+  logic [LANES-1:0][AXI_DATA_W-1:0] lane_wdata_i;
+  logic [LANES-1:0][AXI_STRB_W-1:0] lane_wstrb_i;
+  logic [LANES-1:0] lane_wlast_i;
+  logic [LANES-1:0] lane_bvalid_o;
+  logic [LANES-1:0] lane_bready_i;
+  logic [LANES-1:0][AXI_ID_W-1:0] lane_bid_o;
+  logic [LANES-1:0][AXI_RESP_W-1:0] lane_bresp_o;
+  logic [LANES-1:0] lane_arvalid_i;
+  logic [LANES-1:0] lane_arready_o;
+  logic [LANES-1:0][AXI_ID_W-1:0] lane_arid_i;
+  logic [LANES-1:0][AXI_ADDR_W-1:0] lane_araddr_i;
+  logic [LANES-1:0][AXI_LEN_W-1:0] lane_arlen_i;
+  logic [LANES-1:0][AXI_SIZE_W-1:0] lane_arsize_i;
+  logic [LANES-1:0][AXI_BURST_W-1:0] lane_arburst_i;
+  logic [LANES-1:0] lane_arlock_i;
+  logic [LANES-1:0][AXI_CACHE_W-1:0] lane_arcache_i;
+  logic [LANES-1:0][AXI_PROT_W-1:0] lane_arprot_i;
+  logic [LANES-1:0][AXI_QOS_W-1:0] lane_arqos_i;
+  logic [LANES-1:0] lane_rvalid_o;
+  logic [LANES-1:0] lane_rready_i;
+  logic [LANES-1:0][AXI_ID_W-1:0] lane_rid_o;
+  logic [LANES-1:0][AXI_DATA_W-1:0] lane_rdata_o;
+  logic [LANES-1:0][AXI_RESP_W-1:0] lane_rresp_o;
+  logic [LANES-1:0] lane_rlast_o;
+  logic [LANES-1:0][HEARTBEAT_W-1:0] lane_heartbeat_i;
+  logic [LANES-1:0] lane_state_req_valid_o;
+  logic [LANES-1:0][1:0] lane_state_req_op_o;
+  logic [LANES-1:0][STATE_INDEX_W-1:0] lane_state_req_index_o;
+  logic [LANES-1:0][STATE_DATA_W-1:0] lane_state_req_wdata_o;
+  logic [LANES-1:0] lane_state_rsp_valid_i;
+  logic [LANES-1:0][STATE_DATA_W-1:0] lane_state_rsp_rdata_i;
+  logic [LANES-1:0] lane_halted_i;
+  logic [LANES-1:0][IRQ_W-1:0] lane_irq_o;
+  logic [LANES-1:0] lane_halt_o;
+  logic [LANES-1:0] lane_reset_o;
+  logic m_awvalid_o;
+  logic m_awready_i;
+  logic [EGRESS_ID_W-1:0] m_awid_o;
+  logic [AXI_ADDR_W-1:0] m_awaddr_o;
+  logic [AXI_LEN_W-1:0] m_awlen_o;
+  logic [AXI_SIZE_W-1:0] m_awsize_o;
+  logic [AXI_BURST_W-1:0] m_awburst_o;
+  logic m_awlock_o;
+  logic [AXI_CACHE_W-1:0] m_awcache_o;
+  logic [AXI_PROT_W-1:0] m_awprot_o;
+  logic [AXI_QOS_W-1:0] m_awqos_o;
+  logic m_wvalid_o;
+  logic m_wready_i;
+  logic [AXI_DATA_W-1:0] m_wdata_o;
+  logic [AXI_STRB_W-1:0] m_wstrb_o;
+  logic m_wlast_o;
+  logic m_bvalid_i;
+  logic m_bready_o;
+  logic [EGRESS_ID_W-1:0] m_bid_i;
+  logic [AXI_RESP_W-1:0] m_bresp_i;
+  logic m_arvalid_o;
+  logic m_arready_i;
+  logic [EGRESS_ID_W-1:0] m_arid_o;
+  logic [AXI_ADDR_W-1:0] m_araddr_o;
+  logic [AXI_LEN_W-1:0] m_arlen_o;
+  logic [AXI_SIZE_W-1:0] m_arsize_o;
+  logic [AXI_BURST_W-1:0] m_arburst_o;
+  logic m_arlock_o;
+  logic [AXI_CACHE_W-1:0] m_arcache_o;
+  logic [AXI_PROT_W-1:0] m_arprot_o;
+  logic [AXI_QOS_W-1:0] m_arqos_o;
+  logic m_rvalid_i;
+  logic m_rready_o;
+  logic [EGRESS_ID_W-1:0] m_rid_i;
+  logic [AXI_DATA_W-1:0] m_rdata_i;
+  logic [AXI_RESP_W-1:0] m_rresp_i;
+  logic m_rlast_i;
+  logic psel_i;
+  logic penable_i;
+  logic pwrite_i;
+  logic [APB_ADDR_W-1:0] paddr_i;
+  logic [APB_DATA_W-1:0] pwdata_i;
+  logic [APB_DATA_W/8-1:0] pstrb_i;
+  logic [2:0] pprot_i;
+  logic pready_o;
+  logic [APB_DATA_W-1:0] prdata_o;
+  logic pslverr_o;
+  logic [SYS_IRQ_W-1:0] sys_irq_i;
+  logic irq_error_o;
+  logic sup_reset_req_i;
+  logic [1:0] sup_fault_o;
+
+  // TEST KNOBS
+  string test_name;
+  int unsigned seed;
+  logic [63:0] lane_seed;
+  logic [3:0] profile;
+  logic w_before_aw;
+  logic [7:0] gap_percent;
+  logic [31:0] insn_limit;
+  logic [15:0] fabric_latency;
+  logic [15:0] fabric_jitter;
+  logic [15:0] device_latency;
+  logic [7:0] stall_percent;
+  logic [7:0] slverr_percent;
+  logic [5:0] lane_offset;
+  logic [LANES-1:0] checked_lanes;  // lanes whose own checks count
+
+  // DUT
+  cv_top #(
+      .SRAM_BYTES(SRAM_BYTES)
+  ) u_dut (
+      .clk                   (clk),
+      .rst_ni                (rst_ni),
+      .lane_awvalid_i        (lane_awvalid_i),
+      .lane_awready_o        (lane_awready_o),
+      .lane_awid_i           (lane_awid_i),
+      .lane_awaddr_i         (lane_awaddr_i),
+      .lane_awlen_i          (lane_awlen_i),
+      .lane_awsize_i         (lane_awsize_i),
+      .lane_awburst_i        (lane_awburst_i),
+      .lane_awlock_i         (lane_awlock_i),
+      .lane_awcache_i        (lane_awcache_i),
+      .lane_awprot_i         (lane_awprot_i),
+      .lane_awqos_i          (lane_awqos_i),
+      .lane_wvalid_i         (lane_wvalid_i),
+      .lane_wready_o         (lane_wready_o),
+      .lane_wdata_i          (lane_wdata_i),
+      .lane_wstrb_i          (lane_wstrb_i),
+      .lane_wlast_i          (lane_wlast_i),
+      .lane_bvalid_o         (lane_bvalid_o),
+      .lane_bready_i         (lane_bready_i),
+      .lane_bid_o            (lane_bid_o),
+      .lane_bresp_o          (lane_bresp_o),
+      .lane_arvalid_i        (lane_arvalid_i),
+      .lane_arready_o        (lane_arready_o),
+      .lane_arid_i           (lane_arid_i),
+      .lane_araddr_i         (lane_araddr_i),
+      .lane_arlen_i          (lane_arlen_i),
+      .lane_arsize_i         (lane_arsize_i),
+      .lane_arburst_i        (lane_arburst_i),
+      .lane_arlock_i         (lane_arlock_i),
+      .lane_arcache_i        (lane_arcache_i),
+      .lane_arprot_i         (lane_arprot_i),
+      .lane_arqos_i          (lane_arqos_i),
+      .lane_rvalid_o         (lane_rvalid_o),
+      .lane_rready_i         (lane_rready_i),
+      .lane_rid_o            (lane_rid_o),
+      .lane_rdata_o          (lane_rdata_o),
+      .lane_rresp_o          (lane_rresp_o),
+      .lane_rlast_o          (lane_rlast_o),
+      .lane_heartbeat_i      (lane_heartbeat_i),
+      .lane_state_req_valid_o(lane_state_req_valid_o),
+      .lane_state_req_op_o   (lane_state_req_op_o),
+      .lane_state_req_index_o(lane_state_req_index_o),
+      .lane_state_req_wdata_o(lane_state_req_wdata_o),
+      .lane_state_rsp_valid_i(lane_state_rsp_valid_i),
+      .lane_state_rsp_rdata_i(lane_state_rsp_rdata_i),
+      .lane_halted_i         (lane_halted_i),
+      .lane_irq_o            (lane_irq_o),
+      .lane_halt_o           (lane_halt_o),
+      .lane_reset_o          (lane_reset_o),
+      .m_awvalid_o           (m_awvalid_o),
+      .m_awready_i           (m_awready_i),
+      .m_awid_o              (m_awid_o),
+      .m_awaddr_o            (m_awaddr_o),
+      .m_awlen_o             (m_awlen_o),
+      .m_awsize_o            (m_awsize_o),
+      .m_awburst_o           (m_awburst_o),
+      .m_awlock_o            (m_awlock_o),
+      .m_awcache_o           (m_awcache_o),
+      .m_awprot_o            (m_awprot_o),
+      .m_awqos_o             (m_awqos_o),
+      .m_wvalid_o            (m_wvalid_o),
+      .m_wready_i            (m_wready_i),
+      .m_wdata_o             (m_wdata_o),
+      .m_wstrb_o             (m_wstrb_o),
+      .m_wlast_o             (m_wlast_o),
+      .m_bvalid_i            (m_bvalid_i),
+      .m_bready_o            (m_bready_o),
+      .m_bid_i               (m_bid_i),
+      .m_bresp_i             (m_bresp_i),
+      .m_arvalid_o           (m_arvalid_o),
+      .m_arready_i           (m_arready_i),
+      .m_arid_o              (m_arid_o),
+      .m_araddr_o            (m_araddr_o),
+      .m_arlen_o             (m_arlen_o),
+      .m_arsize_o            (m_arsize_o),
+      .m_arburst_o           (m_arburst_o),
+      .m_arlock_o            (m_arlock_o),
+      .m_arcache_o           (m_arcache_o),
+      .m_arprot_o            (m_arprot_o),
+      .m_arqos_o             (m_arqos_o),
+      .m_rvalid_i            (m_rvalid_i),
+      .m_rready_o            (m_rready_o),
+      .m_rid_i               (m_rid_i),
+      .m_rdata_i             (m_rdata_i),
+      .m_rresp_i             (m_rresp_i),
+      .m_rlast_i             (m_rlast_i),
+      .psel_i                (psel_i),
+      .penable_i             (penable_i),
+      .pwrite_i              (pwrite_i),
+      .paddr_i               (paddr_i),
+      .pwdata_i              (pwdata_i),
+      .pstrb_i               (pstrb_i),
+      .pprot_i               (pprot_i),
+      .pready_o              (pready_o),
+      .prdata_o              (prdata_o),
+      .pslverr_o             (pslverr_o),
+      .sys_irq_i             (sys_irq_i),
+      .irq_error_o           (irq_error_o),
+      .sup_reset_req_i       (sup_reset_req_i),
+      .sup_fault_o           (sup_fault_o)
+  );
+
+  // LANES
+  logic [LANES-1:0] lane_done;
+  logic lanes_enabled;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic core_awvalid;
+    logic [AXI_ID_W-1:0] core_awid;
+    logic [AXI_ADDR_W-1:0] core_awaddr;
+    logic [AXI_LEN_W-1:0] core_awlen;
+    logic core_wvalid;
+    logic [AXI_DATA_W-1:0] core_wdata;
+    logic [AXI_STRB_W-1:0] core_wstrb;
+    logic core_wlast;
+    logic core_arvalid;
+    logic [AXI_ID_W-1:0] core_arid;
+    logic [AXI_ADDR_W-1:0] core_araddr;
+    logic [AXI_LEN_W-1:0] core_arlen;
+    logic core_awready;
+    logic core_wready;
+    logic core_arready;
+
+    cv_lane_core #(
+        .L1_BYTES   (L1_BYTES),
+        .SRAM_BASE  (SRAM_BASE),
+        .SRAM_WINDOW(SRAM_WINDOW),
+        .MEM_BASE   (MEM_BASE),
+        .DEV_BASE   (DEV_BASE)
+    ) u_core (
+        .clk              (clk),
+        .seed_i           (lane_seed),
+        .profile_i        (profile),
+        .w_before_aw_i    (w_before_aw),
+        .gap_percent_i    (gap_percent),
+        .insn_limit_i     (insn_limit),
+        .awvalid_o        (core_awvalid),
+        .awready_i        (core_awready),
+        .awid_o           (core_awid),
+        .awaddr_o         (core_awaddr),
+        .awlen_o          (core_awlen),
+        .awsize_o         (lane_awsize_i[lane]),
+        .awburst_o        (lane_awburst_i[lane]),
+        .awlock_o         (lane_awlock_i[lane]),
+        .awcache_o        (lane_awcache_i[lane]),
+        .awprot_o         (lane_awprot_i[lane]),
+        .awqos_o          (lane_awqos_i[lane]),
+        .wvalid_o         (core_wvalid),
+        .wready_i         (core_wready),
+        .wdata_o          (core_wdata),
+        .wstrb_o          (core_wstrb),
+        .wlast_o          (core_wlast),
+        .bvalid_i         (lane_bvalid_o[lane]),
+        .bready_o         (lane_bready_i[lane]),
+        .bid_i            (lane_bid_o[lane]),
+        .bresp_i          (lane_bresp_o[lane]),
+        .arvalid_o        (core_arvalid),
+        .arready_i        (core_arready),
+        .arid_o           (core_arid),
+        .araddr_o         (core_araddr),
+        .arlen_o          (core_arlen),
+        .arsize_o         (lane_arsize_i[lane]),
+        .arburst_o        (lane_arburst_i[lane]),
+        .arlock_o         (lane_arlock_i[lane]),
+        .arcache_o        (lane_arcache_i[lane]),
+        .arprot_o         (lane_arprot_i[lane]),
+        .arqos_o          (lane_arqos_i[lane]),
+        .rvalid_i         (lane_rvalid_o[lane]),
+        .rready_o         (lane_rready_i[lane]),
+        .rid_i            (lane_rid_o[lane]),
+        .rdata_i          (lane_rdata_o[lane]),
+        .rresp_i          (lane_rresp_o[lane]),
+        .rlast_i          (lane_rlast_o[lane]),
+        .heartbeat_o      (lane_heartbeat_i[lane]),
+        .state_req_valid_i(lane_state_req_valid_o[lane]),
+        .state_req_op_i   (lane_state_req_op_o[lane]),
+        .state_req_index_i(lane_state_req_index_o[lane]),
+        .state_req_wdata_i(lane_state_req_wdata_o[lane]),
+        .state_rsp_valid_o(lane_state_rsp_valid_i[lane]),
+        .state_rsp_rdata_o(lane_state_rsp_rdata_i[lane]),
+        .halted_o         (lane_halted_i[lane]),
+        .irq_i            (lane_irq_o[lane]),
+        .halt_i           (lane_halt_o[lane]),
+        .reset_i          (lane_reset_o[lane]),
+        .enable_i         (lanes_enabled),
+        .done_o           (lane_done[lane])
+    );
+
+    cv_upset u_upset (
+        .clk           (clk),
+        .lane_cycle_i  (u_core.lane_cycle),
+        .core_awvalid_i(core_awvalid),
+        .core_awid_i   (core_awid),
+        .core_awaddr_i (core_awaddr),
+        .core_awlen_i  (core_awlen),
+        .core_wvalid_i (core_wvalid),
+        .core_wdata_i  (core_wdata),
+        .core_wstrb_i  (core_wstrb),
+        .core_wlast_i  (core_wlast),
+        .core_arvalid_i(core_arvalid),
+        .core_arid_i   (core_arid),
+        .core_araddr_i (core_araddr),
+        .core_arlen_i  (core_arlen),
+        .top_awready_i (lane_awready_o[lane]),
+        .top_wready_i  (lane_wready_o[lane]),
+        .top_arready_i (lane_arready_o[lane]),
+        .awvalid_o     (lane_awvalid_i[lane]),
+        .awid_o        (lane_awid_i[lane]),
+        .awaddr_o      (lane_awaddr_i[lane]),
+        .awlen_o       (lane_awlen_i[lane]),
+        .wvalid_o      (lane_wvalid_i[lane]),
+        .wdata_o       (lane_wdata_i[lane]),
+        .wstrb_o       (lane_wstrb_i[lane]),
+        .wlast_o       (lane_wlast_i[lane]),
+        .arvalid_o     (lane_arvalid_i[lane]),
+        .arid_o        (lane_arid_i[lane]),
+        .araddr_o      (lane_araddr_i[lane]),
+        .arlen_o       (lane_arlen_i[lane]),
+        .core_awready_o(core_awready),
+        .core_wready_o (core_wready),
+        .core_arready_o(core_arready)
+    );
+  end
+
+  // INTERCONNECT
+  logic [31:0] fabric_checks;
+  logic [31:0] fabric_errors;
+  logic [2:0] fabric_freeze;  // READY low on AW, W, AR while set
+
+  cv_axi_fabric #(
+      .SRAM_BASE(SRAM_BASE),
+      .DEV_BASE (DEV_BASE)
+  ) u_fabric (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .seed_i          (lane_seed ^ 64'h1234_5678),
+      .latency_i       (fabric_latency),
+      .jitter_i        (fabric_jitter),
+      .device_latency_i(device_latency),
+      .stall_percent_i (stall_percent),
+      .slverr_percent_i(slverr_percent),
+      .freeze_i        (fabric_freeze),
+      .m_awvalid_o     (m_awvalid_o),
+      .m_awready_i     (m_awready_i),
+      .m_awid_o        (m_awid_o),
+      .m_awaddr_o      (m_awaddr_o),
+      .m_awlen_o       (m_awlen_o),
+      .m_awsize_o      (m_awsize_o),
+      .m_awburst_o     (m_awburst_o),
+      .m_wvalid_o      (m_wvalid_o),
+      .m_wready_i      (m_wready_i),
+      .m_wdata_o       (m_wdata_o),
+      .m_wstrb_o       (m_wstrb_o),
+      .m_wlast_o       (m_wlast_o),
+      .m_bvalid_i      (m_bvalid_i),
+      .m_bready_o      (m_bready_o),
+      .m_bid_i         (m_bid_i),
+      .m_bresp_i       (m_bresp_i),
+      .m_arvalid_o     (m_arvalid_o),
+      .m_arready_i     (m_arready_i),
+      .m_arid_o        (m_arid_o),
+      .m_araddr_o      (m_araddr_o),
+      .m_arlen_o       (m_arlen_o),
+      .m_arsize_o      (m_arsize_o),
+      .m_arburst_o     (m_arburst_o),
+      .m_rvalid_i      (m_rvalid_i),
+      .m_rready_o      (m_rready_o),
+      .m_rid_i         (m_rid_i),
+      .m_rdata_i       (m_rdata_i),
+      .m_rresp_i       (m_rresp_i),
+      .m_rlast_i       (m_rlast_i),
+      .checks_o        (fabric_checks),
+      .errors_o        (fabric_errors)
+  );
+
+  // APB
+  cv_apb_master u_apb (
+      .clk      (clk),
+      .psel_o   (psel_i),
+      .penable_o(penable_i),
+      .pwrite_o (pwrite_i),
+      .paddr_o  (paddr_i),
+      .pwdata_o (pwdata_i),
+      .pstrb_o  (pstrb_i),
+      .pprot_o  (pprot_i),
+      .pready_i (pready_o),
+      .prdata_i (prdata_o),
+      .pslverr_i(pslverr_o)
+  );
+
+  // REFERENCE MODEL
+  logic [31:0] model_errors;
+  logic [31:0] model_checks;
+
+  cv_scoreboard #(
+      .SRAM_BYTES(SRAM_BYTES)
+  ) u_scoreboard (
+      .clk                   (clk),
+      .rst_ni                (rst_ni),
+      .lane_awvalid_i        (lane_awvalid_i),
+      .lane_awready_o        (lane_awready_o),
+      .lane_awid_i           (lane_awid_i),
+      .lane_awaddr_i         (lane_awaddr_i),
+      .lane_awlen_i          (lane_awlen_i),
+      .lane_awsize_i         (lane_awsize_i),
+      .lane_awburst_i        (lane_awburst_i),
+      .lane_awlock_i         (lane_awlock_i),
+      .lane_awcache_i        (lane_awcache_i),
+      .lane_awprot_i         (lane_awprot_i),
+      .lane_awqos_i          (lane_awqos_i),
+      .lane_wvalid_i         (lane_wvalid_i),
+      .lane_wready_o         (lane_wready_o),
+      .lane_wdata_i          (lane_wdata_i),
+      .lane_wstrb_i          (lane_wstrb_i),
+      .lane_wlast_i          (lane_wlast_i),
+      .lane_bvalid_o         (lane_bvalid_o),
+      .lane_bready_i         (lane_bready_i),
+      .lane_bid_o            (lane_bid_o),
+      .lane_bresp_o          (lane_bresp_o),
+      .lane_arvalid_i        (lane_arvalid_i),
+      .lane_arready_o        (lane_arready_o),
+      .lane_arid_i           (lane_arid_i),
+      .lane_araddr_i         (lane_araddr_i),
+      .lane_arlen_i          (lane_arlen_i),
+      .lane_arsize_i         (lane_arsize_i),
+      .lane_arburst_i        (lane_arburst_i),
+      .lane_arlock_i         (lane_arlock_i),
+      .lane_arcache_i        (lane_arcache_i),
+      .lane_arprot_i         (lane_arprot_i),
+      .lane_arqos_i          (lane_arqos_i),
+      .lane_rvalid_o         (lane_rvalid_o),
+      .lane_rready_i         (lane_rready_i),
+      .lane_rid_o            (lane_rid_o),
+      .lane_rdata_o          (lane_rdata_o),
+      .lane_rresp_o          (lane_rresp_o),
+      .lane_rlast_o          (lane_rlast_o),
+      .lane_heartbeat_i      (lane_heartbeat_i),
+      .lane_state_req_valid_o(lane_state_req_valid_o),
+      .lane_state_req_op_o   (lane_state_req_op_o),
+      .lane_state_req_index_o(lane_state_req_index_o),
+      .lane_state_req_wdata_o(lane_state_req_wdata_o),
+      .lane_state_rsp_valid_i(lane_state_rsp_valid_i),
+      .lane_state_rsp_rdata_i(lane_state_rsp_rdata_i),
+      .lane_halted_i         (lane_halted_i),
+      .lane_irq_o            (lane_irq_o),
+      .lane_halt_o           (lane_halt_o),
+      .lane_reset_o          (lane_reset_o),
+      .m_awvalid_o           (m_awvalid_o),
+      .m_awready_i           (m_awready_i),
+      .m_awid_o              (m_awid_o),
+      .m_awaddr_o            (m_awaddr_o),
+      .m_awlen_o             (m_awlen_o),
+      .m_awsize_o            (m_awsize_o),
+      .m_awburst_o           (m_awburst_o),
+      .m_awlock_o            (m_awlock_o),
+      .m_awcache_o           (m_awcache_o),
+      .m_awprot_o            (m_awprot_o),
+      .m_awqos_o             (m_awqos_o),
+      .m_wvalid_o            (m_wvalid_o),
+      .m_wready_i            (m_wready_i),
+      .m_wdata_o             (m_wdata_o),
+      .m_wstrb_o             (m_wstrb_o),
+      .m_wlast_o             (m_wlast_o),
+      .m_bvalid_i            (m_bvalid_i),
+      .m_bready_o            (m_bready_o),
+      .m_bid_i               (m_bid_i),
+      .m_bresp_i             (m_bresp_i),
+      .m_arvalid_o           (m_arvalid_o),
+      .m_arready_i           (m_arready_i),
+      .m_arid_o              (m_arid_o),
+      .m_araddr_o            (m_araddr_o),
+      .m_arlen_o             (m_arlen_o),
+      .m_arsize_o            (m_arsize_o),
+      .m_arburst_o           (m_arburst_o),
+      .m_arlock_o            (m_arlock_o),
+      .m_arcache_o           (m_arcache_o),
+      .m_arprot_o            (m_arprot_o),
+      .m_arqos_o             (m_arqos_o),
+      .m_rvalid_i            (m_rvalid_i),
+      .m_rready_o            (m_rready_o),
+      .m_rid_i               (m_rid_i),
+      .m_rdata_i             (m_rdata_i),
+      .m_rresp_i             (m_rresp_i),
+      .m_rlast_i             (m_rlast_i),
+      .psel_i                (psel_i),
+      .penable_i             (penable_i),
+      .pwrite_i              (pwrite_i),
+      .paddr_i               (paddr_i),
+      .pwdata_i              (pwdata_i),
+      .pstrb_i               (pstrb_i),
+      .pprot_i               (pprot_i),
+      .pready_o              (pready_o),
+      .prdata_o              (prdata_o),
+      .pslverr_o             (pslverr_o),
+      .sys_irq_i             (sys_irq_i),
+      .irq_error_o           (irq_error_o),
+      .sup_reset_req_i       (sup_reset_req_i),
+      .sup_fault_o           (sup_fault_o),
+      .errors_o              (model_errors),
+      .checks_o              (model_checks)
+  );
+
+  // PROTOCOL CHECKERS
+  logic [LANES-1:0] lane_unchecked;  // program diverged after an upset, so stray responses are due
+  logic [LANES-1:0] vote_mask;
+  logic [LANES-1:0][1:0] active_offsets;
+  logic lanetime_enable;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_sva
+    cv_axi_sva #(
+        .ID_W(AXI_ID_W)
+    ) u_axi_sva (
+        .clk    (clk),
+        .rst_ni (rst_ni),
+        .clear_i(lane_reset_o[lane] || lane_unchecked[lane]),
+        .awvalid(lane_awvalid_i[lane]),
+        .awready(lane_awready_o[lane]),
+        .awid   (lane_awid_i[lane]),
+        .awaddr (lane_awaddr_i[lane]),
+        .awlen  (lane_awlen_i[lane]),
+        .awsize (lane_awsize_i[lane]),
+        .awburst(lane_awburst_i[lane]),
+        .awlock (lane_awlock_i[lane]),
+        .awcache(lane_awcache_i[lane]),
+        .awprot (lane_awprot_i[lane]),
+        .awqos  (lane_awqos_i[lane]),
+        .wvalid (lane_wvalid_i[lane]),
+        .wready (lane_wready_o[lane]),
+        .wdata  (lane_wdata_i[lane]),
+        .wstrb  (lane_wstrb_i[lane]),
+        .wlast  (lane_wlast_i[lane]),
+        .bvalid (lane_bvalid_o[lane]),
+        .bready (lane_bready_i[lane]),
+        .bid    (lane_bid_o[lane]),
+        .bresp  (lane_bresp_o[lane]),
+        .arvalid(lane_arvalid_i[lane]),
+        .arready(lane_arready_o[lane]),
+        .arid   (lane_arid_i[lane]),
+        .araddr (lane_araddr_i[lane]),
+        .arlen  (lane_arlen_i[lane]),
+        .arsize (lane_arsize_i[lane]),
+        .arburst(lane_arburst_i[lane]),
+        .arlock (lane_arlock_i[lane]),
+        .arcache(lane_arcache_i[lane]),
+        .arprot (lane_arprot_i[lane]),
+        .arqos  (lane_arqos_i[lane]),
+        .rvalid (lane_rvalid_o[lane]),
+        .rready (lane_rready_i[lane]),
+        .rid    (lane_rid_o[lane]),
+        .rdata  (lane_rdata_o[lane]),
+        .rresp  (lane_rresp_o[lane]),
+        .rlast  (lane_rlast_o[lane])
+    );
+  end
+
+  cv_axi_sva #(
+      .ID_W(EGRESS_ID_W)
+  ) u_egress_sva (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .awvalid(m_awvalid_o),
+      .awready(m_awready_i),
+      .awid   (m_awid_o),
+      .awaddr (m_awaddr_o),
+      .awlen  (m_awlen_o),
+      .awsize (m_awsize_o),
+      .awburst(m_awburst_o),
+      .awlock (m_awlock_o),
+      .awcache(m_awcache_o),
+      .awprot (m_awprot_o),
+      .awqos  (m_awqos_o),
+      .wvalid (m_wvalid_o),
+      .wready (m_wready_i),
+      .wdata  (m_wdata_o),
+      .wstrb  (m_wstrb_o),
+      .wlast  (m_wlast_o),
+      .bvalid (m_bvalid_i),
+      .bready (m_bready_o),
+      .bid    (m_bid_i),
+      .bresp  (m_bresp_i),
+      .arvalid(m_arvalid_o),
+      .arready(m_arready_i),
+      .arid   (m_arid_o),
+      .araddr (m_araddr_o),
+      .arlen  (m_arlen_o),
+      .arsize (m_arsize_o),
+      .arburst(m_arburst_o),
+      .arlock (m_arlock_o),
+      .arcache(m_arcache_o),
+      .arprot (m_arprot_o),
+      .arqos  (m_arqos_o),
+      .rvalid (m_rvalid_i),
+      .rready (m_rready_o),
+      .rid    (m_rid_i),
+      .rdata  (m_rdata_i),
+      .rresp  (m_rresp_i),
+      .rlast  (m_rlast_i)
+  );
+
+  cv_apb_sva u_apb_sva (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .psel   (psel_i),
+      .penable(penable_i),
+      .pwrite (pwrite_i),
+      .paddr  (paddr_i),
+      .pwdata (pwdata_i),
+      .pstrb  (pstrb_i),
+      .pprot  (pprot_i),
+      .pready (pready_o),
+      .prdata (prdata_o),
+      .pslverr(pslverr_o)
+  );
+
+  cv_lanetime_sva #(
+      .LANES     (LANES),
+      .IRQ_W     (IRQ_W),
+      .MAX_OFFSET(MAX_OFFSET)
+  ) u_lanetime_sva (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .enable_i      (lanetime_enable),
+      .offset_i      (active_offsets),
+      .mask_i        (vote_mask),
+      .lane_awready_o(lane_awready_o),
+      .lane_wready_o (lane_wready_o),
+      .lane_arready_o(lane_arready_o),
+      .lane_rvalid_o (lane_rvalid_o),
+      .lane_bvalid_o (lane_bvalid_o),
+      .lane_irq_o    (lane_irq_o),
+      .lane_halt_o   (lane_halt_o),
+      .lane_reset_o  (lane_reset_o)
+  );
+
+  // Offsets become active at the restart, when the lanes first see halt low after a reset.
+  logic [LANES-1:0] halt_last;
+  logic restart_checked;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      active_offsets <= {2'd2, 2'd1, 2'd0};
+    end else if (halt_last == '1 && lane_halt_o != '1 && lane_reset_o == '0) begin
+      for (int lane = 0; lane < LANES; lane++) active_offsets[lane] <= lane_offset[lane*2+:2];
+    end
+    halt_last <= lane_halt_o;
+  end
+
+  // OWN CHECKS
+  int unsigned checks;
+  int unsigned errors;
+
+  function automatic void expect_equal(input string what, input logic [63:0] seen,
+                                       input logic [63:0] expected);
+    checks++;
+    if (seen !== expected) begin
+      errors++;
+      $display("CHECK %s cycle=%0d expected=%0h seen=%0h", what, cycle, expected, seen);
+    end
+  endfunction
+
+  function automatic void expect_true(input string what, input logic condition);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("CHECK %s cycle=%0d failed", what, cycle);
+    end
+  endfunction
+
+  // Egress beats stay stable until accepted, through every reset except rst_ni
+  typedef struct packed {
+    logic [EGRESS_ID_W-1:0] id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0] len;
+  } egress_ax_t;
+
+  logic aw_waiting;
+  logic w_waiting;
+  logic ar_waiting;
+  egress_ax_t aw_held;
+  egress_ax_t ar_held;
+  logic [AXI_DATA_W+AXI_STRB_W:0] w_held;
+  int unsigned egress_aw_count;
+  int unsigned egress_ar_count;
+  int unsigned egress_w_count;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      aw_waiting <= 1'b0;
+      w_waiting  <= 1'b0;
+      ar_waiting <= 1'b0;
+    end else begin
+      if (aw_waiting) expect_true("egress AW stable until AWREADY",
+                                  m_awvalid_o && aw_held == {m_awid_o, m_awaddr_o, m_awlen_o});
+      if (w_waiting) expect_true("egress W stable until WREADY",
+                                 m_wvalid_o && w_held == {m_wdata_o, m_wstrb_o, m_wlast_o});
+      if (ar_waiting) expect_true("egress AR stable until ARREADY",
+                                  m_arvalid_o && ar_held == {m_arid_o, m_araddr_o, m_arlen_o});
+      aw_waiting <= m_awvalid_o && !m_awready_i;
+      w_waiting <= m_wvalid_o && !m_wready_i;
+      ar_waiting <= m_arvalid_o && !m_arready_i;
+      aw_held <= {m_awid_o, m_awaddr_o, m_awlen_o};
+      ar_held <= {m_arid_o, m_araddr_o, m_arlen_o};
+      w_held <= {m_wdata_o, m_wstrb_o, m_wlast_o};
+      if (m_awvalid_o && m_awready_i) egress_aw_count <= egress_aw_count + 1;
+      if (m_arvalid_o && m_arready_i) egress_ar_count <= egress_ar_count + 1;
+      if (m_wvalid_o && m_wready_i) egress_w_count <= egress_w_count + 1;
+    end
+  end
+
+  // INTERRUPT TIMING
+  // An edge driven high in cycle c is due at lane i in absolute cycle c + 4 + O_i.
+  int unsigned irq_due[LANES][$];
+  int unsigned irq_pulses_seen[LANES];
+  logic [1:0] offset_of[LANES];
+  logic irq_timing_on;
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (irq_timing_on && lane_irq_o[lane][SYS_IRQ_W-1:0] != '0) begin
+        irq_pulses_seen[lane]++;
+        if (irq_due[lane].size() == 0) begin
+          expect_true($sformatf("lane %0d interrupt pulse with no edge due", lane), 1'b0);
+        end else begin
+          expect_equal($sformatf("lane %0d interrupt pulse cycle", lane), 64'(cycle),
+                       64'(irq_due[lane][0]));
+          void'(irq_due[lane].pop_front());
+        end
+      end
+    end
+  end
+
+  // PROBE TIMING
+  // Lane 0 hands the probe AR over at lane-relative t, which is absolute t + O_0.
+  localparam logic [AXI_ADDR_W-1:0] PROBE_ADDR = DEV_BASE + 48'h800;
+
+  logic probe_on;
+  int unsigned probe_handshake;
+  int unsigned probe_presented;
+
+  always @(posedge clk) begin
+    if (probe_on && probe_handshake == 0 && g_lane[0].core_arvalid && lane_arready_o[0] &&
+        g_lane[0].core_araddr == PROBE_ADDR)
+      probe_handshake <= cycle;
+    if (probe_on && probe_presented == 0 && m_arvalid_o && m_araddr_o == PROBE_ADDR)
+      probe_presented <= cycle;
+  end
+
+  // RESTART ALIGNMENT
+  // Halt falls at one lane-relative cycle R in every lane, so absolute fall minus offset agrees.
+  int unsigned halt_fall[LANES];
+  logic [LANES-1:0] halt_fell;
+
+  always @(posedge clk) begin
+    if (!rst_ni || lane_reset_o != '0) begin
+      halt_fell <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (vote_mask[lane] && !halt_fell[lane] && halt_last[lane] && !lane_halt_o[lane]) begin
+          halt_fell[lane] <= 1'b1;
+          halt_fall[lane] <= cycle - lane_offset[lane*2+:2];
+        end
+      end
+      if (halt_fell == vote_mask && vote_mask != '0 && !restart_checked) begin
+        for (int lane = 1; lane < LANES; lane++)
+          if (vote_mask[lane] && vote_mask[0])
+            expect_equal($sformatf("lane %0d restart cycle against lane 0 (lane-relative)", lane),
+                         64'(halt_fall[lane]), 64'(halt_fall[0]));
+        restart_checked <= 1'b1;
+      end
+    end
+    if (lane_reset_o != '0) restart_checked <= 1'b0;
+  end
+
+  // TEST HELPERS
+  logic apb_error;
+  logic [APB_DATA_W-1:0] apb_data;
+
+  task automatic reg_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
+                           input logic slverr_expected = 1'b0);
+    u_apb.write(addr, data, apb_error);
+    expect_equal($sformatf("PSLVERR on write of %03h", addr), 64'(apb_error),
+                 64'(slverr_expected));
+  endtask
+
+  task automatic reg_read(input logic [APB_ADDR_W-1:0] addr,
+                          output logic [APB_DATA_W-1:0] data);
+    u_apb.read(addr, data, apb_error);
+    expect_equal($sformatf("PSLVERR on read of %03h", addr), 64'(apb_error), 64'(0));
+  endtask
+
+  task automatic reg_expect(input string what, input logic [APB_ADDR_W-1:0] addr,
+                            input logic [APB_DATA_W-1:0] expected);
+    logic [APB_DATA_W-1:0] data;
+    reg_read(addr, data);
+    expect_equal(what, 64'(data), 64'(expected));
+  endtask
+
+  function automatic int unsigned skew_of(input logic [5:0] offsets, input logic [2:0] mask);
+    int unsigned skew;
+    skew = 0;
+    for (int lane = 0; lane < LANES; lane++)
+      if (mask[lane] && offsets[lane*2+:2] > skew) skew = offsets[lane*2+:2];
+    return skew;
+  endfunction
+
+  task automatic power_on_reset(input int unsigned cycles);
+    @(negedge clk);
+    rst_ni = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_ni = 1'b1;
+  endtask
+
+  // Offsets are taken at the restart that follows a reset, so they are written before the
+  // SRAM fill ends.
+  task automatic configure_after_reset();
+    int unsigned waited;
+    repeat (8) @(negedge clk);
+    reg_expect("ID register", REG_ID, ID_VALUE);
+    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
+    for (int lane = 0; lane < LANES; lane++) offset_of[lane] = lane_offset[lane*2+:2];
+  endtask
+
+  task automatic wait_running(input logic [2:0] mask);
+    logic [APB_DATA_W-1:0] status;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      repeat (64) @(negedge clk);
+      reg_read(REG_STATUS, status);
+      polls++;
+    end while (!status[STATUS_RUNNING_BIT] && polls < 2000);
+    expect_true("lanes running after reset", status[STATUS_RUNNING_BIT]);
+    expect_true("SRAM ready after reset", status[STATUS_SRAM_READY_BIT]);
+    expect_equal("STATUS vote mask", 64'(status[STATUS_ACTIVE_LSB+:3]), 64'(mask));
+    expect_equal("STATUS skew", 64'(status[STATUS_SKEW_LSB+:2]), 64'(skew_of(lane_offset, mask)));
+    expect_equal("two-rail fault indication healthy", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  task automatic wait_done(input logic [2:0] mask, input int unsigned drain);
+    wait ((lane_done & mask) == mask);
+    repeat (drain) @(negedge clk);
+  endtask
+
+  // No voting fault, no upset named, no hold and a healthy fault indication.
+  task automatic expect_clean_counters();
+    reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
+    reg_expect("CNT_ODD_LANE1", REG_CNT_ODD_LANE1, 0);
+    reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
+    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
+    reg_expect("CNT_LANE_RSP", REG_CNT_LANE_RSP, 0);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  // Every device write acknowledged to a checked lane arrived exactly once.
+  task automatic expect_single_release();
+    int reference;
+    int unsigned missing;
+    int unsigned acked;
+    reference = -1;
+    for (int lane = LANES - 1; lane >= 0; lane--) if (checked_lanes[lane]) reference = lane;
+    missing = 0;
+    case (reference)
+      0: begin
+        acked = g_lane[0].u_core.acked_serial.num();
+        foreach (g_lane[0].u_core.acked_serial[serial])
+          if (!u_fabric.serial_seen.exists(serial)) missing++;
+      end
+      1: begin
+        acked = g_lane[1].u_core.acked_serial.num();
+        foreach (g_lane[1].u_core.acked_serial[serial])
+          if (!u_fabric.serial_seen.exists(serial)) missing++;
+      end
+      default: begin
+        acked = g_lane[2].u_core.acked_serial.num();
+        foreach (g_lane[2].u_core.acked_serial[serial])
+          if (!u_fabric.serial_seen.exists(serial)) missing++;
+      end
+    endcase
+    expect_equal("device writes acknowledged but lost", 64'(missing), 0);
+    expect_true("device writes were acknowledged", profile == PROFILE_SCRIPT || acked != 0);
+  endtask
+
+  // LANE BOOKKEEPING
+  function automatic int unsigned lane_errors(input int lane);
+    case (lane)
+      0: return g_lane[0].u_core.errors;
+      1: return g_lane[1].u_core.errors;
+      default: return g_lane[2].u_core.errors;
+    endcase
+  endfunction
+
+  function automatic int unsigned lane_checks(input int lane);
+    case (lane)
+      0: return g_lane[0].u_core.checks;
+      1: return g_lane[1].u_core.checks;
+      default: return g_lane[2].u_core.checks;
+    endcase
+  endfunction
+
+  function automatic int unsigned lane_strays(input int lane);
+    case (lane)
+      0: return g_lane[0].u_core.stray_responses;
+      1: return g_lane[1].u_core.stray_responses;
+      default: return g_lane[2].u_core.stray_responses;
+    endcase
+  endfunction
+
+  function automatic int unsigned lane_slverrs(input int lane);
+    case (lane)
+      0: return g_lane[0].u_core.slverr_reads + g_lane[0].u_core.slverr_writes;
+      1: return g_lane[1].u_core.slverr_reads + g_lane[1].u_core.slverr_writes;
+      default: return g_lane[2].u_core.slverr_reads + g_lane[2].u_core.slverr_writes;
+    endcase
+  endfunction
+
+  // Lanes that run the same program must agree on what they saw.
+  task automatic expect_lanes_agree();
+    for (int lane = 1; lane < LANES; lane++) begin
+      if (checked_lanes[0] && checked_lanes[lane]) begin
+        expect_equal($sformatf("lane %0d retired count against lane 0", lane),
+                     64'(lane_heartbeat_i[lane]), 64'(lane_heartbeat_i[0]));
+      end
+    end
+  endtask
+
+  // BEAT UPSETS IN ONE LANE
+  task automatic upset_beat(input int lane, input int unsigned kind, input channel_e channel,
+                            input int unsigned start, input logic [AXI_DATA_W-1:0] mask);
+    case (lane)
+      0: g_lane[0].u_upset.beat_upset(kind, channel, start, mask);
+      1: g_lane[1].u_upset.beat_upset(kind, channel, start, mask);
+      default: g_lane[2].u_upset.beat_upset(kind, channel, start, mask);
+    endcase
+  endtask
+
+  function automatic int unsigned upsets_fired(input int lane);
+    case (lane)
+      0: return g_lane[0].u_upset.fired;
+      1: return g_lane[1].u_upset.fired;
+      default: return g_lane[2].u_upset.fired;
+    endcase
+  endfunction
+
+  function automatic logic [APB_ADDR_W-1:0] odd_counter(input int lane);
+    return REG_CNT_ODD_LANE0 + APB_ADDR_W'(lane * 4);
+  endfunction
+
+  // A single upset in one lane is outvoted and named, and the other lanes finish their program.
+  task automatic expect_masked(input int lane, input logic exactly_one);
+    logic [APB_DATA_W-1:0] count;
+    logic [APB_DATA_W-1:0] info;
+    expect_equal("upset applied", 64'(upsets_fired(lane)), 1);
+    reg_read(odd_counter(lane), count);
+    if (exactly_one) expect_equal($sformatf("CNT_ODD_LANE%0d", lane), 64'(count), 1);
+    else expect_true($sformatf("CNT_ODD_LANE%0d counts the upset lane", lane), count != 0);
+    for (int other = 0; other < LANES; other++)
+      if (other != lane) reg_expect($sformatf("CNT_ODD_LANE%0d", other), odd_counter(other), 0);
+    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
+    reg_read(REG_IRQ_STATUS, info);
+    expect_true("IRQ_STATUS ODD_LANE set", info[IRQ_ODD_LANE]);
+    if (exactly_one) begin
+      reg_read(REG_LAST_EVENT_INFO, info);
+      expect_equal("LAST_EVENT_INFO type", 64'(info[4:0]), 64'(EVT_ODD_LANE));
+      expect_equal("LAST_EVENT_INFO lane", 64'(info[9:8]), 64'(lane));
+    end
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  // SRAM MODEL BITS
+  // The SRAM model's array path is not known to the testbench yet, so an SRAM upset cannot be
+  // placed. The test fails rather than pass without the upset.
+  task automatic sram_upset(input logic [AXI_ADDR_W-1:0] addr, input int unsigned bits);
+    expect_true($sformatf("SRAM model bit upset at %h (%0d bits): no SRAM array path", addr, bits),
+                1'b0);
+  endtask
+
+  // TESTS
+  task automatic start_system(input logic [2:0] mask);
+    power_on_reset(10);
+    configure_after_reset();
+    wait_running(mask);
+  endtask
+
+  task automatic finish_traffic(input logic [2:0] mask);
+    wait_done(mask, 200);
+    expect_single_release();
+    expect_lanes_agree();
+  endtask
+
+  task automatic test_traffic();
+    start_system(3'b111);
+    finish_traffic(3'b111);
+    expect_clean_counters();
+    if (profile != PROFILE_SCRIPT) begin
+      expect_true("egress saw device reads", egress_ar_count != 0);
+      expect_true("egress saw device writes", egress_aw_count != 0);
+    end
+  endtask
+
+  task automatic test_beat_upset(input int lane, input int unsigned kind,
+                                 input channel_e channel);
+    logic [AXI_DATA_W-1:0] mask;
+    start_system(3'b111);
+    checked_lanes[lane] = 1'b0;
+
+    // A dropped or repeated beat breaks AXI at the upset lane's own port, which is the upset
+    // itself and not a fault of the subsystem, so that port's protocol checker is cleared.
+    if (kind == UPSET_DROP || kind == UPSET_READY) lane_unchecked[lane] = 1'b1;
+    mask = (channel == CHAN_W) ? {32'h0, 32'h0100_0000, 64'h0} : AXI_DATA_W'(48'h40);
+    upset_beat(lane, kind, channel, 300, mask);
+    finish_traffic(3'b111 & ~(3'b001 << lane));
+    expect_masked(lane, kind != UPSET_READY);
+  endtask
+
+  task automatic test_state_upset(input int lane, input int unsigned what);
+    start_system(3'b111);
+    checked_lanes[lane] = 1'b0;
+    lane_unchecked[lane] = 1'b1;
+    repeat (400) @(negedge clk);
+    case (what)
+      0: g_lane[1].u_upset.flip_pc(3);
+      1: g_lane[2].u_upset.flip_register(seed % 16, 2);
+      default: g_lane[0].u_upset.flip_l1(0, 200, 2000);
+    endcase
+    finish_traffic(3'b111 & ~(3'b001 << lane));
+    expect_masked(lane, 1'b0);
+  endtask
+
+  // Different address upsets in every lane on the same beat: no majority.
+  task automatic test_three_differ();
+    int unsigned hold_cycle;
+    start_system(3'b111);
+    checked_lanes = '0;
+    fork
+      g_lane[0].u_upset.beat_upset(UPSET_FLIP, CHAN_AR, 300, AXI_DATA_W'(48'h40));
+      g_lane[1].u_upset.beat_upset(UPSET_FLIP, CHAN_AR, 300, AXI_DATA_W'(48'h80));
+      g_lane[2].u_upset.beat_upset(UPSET_FLIP, CHAN_AR, 300, AXI_DATA_W'(48'h100));
+    join
+    wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 2000);
+    expect_equal("two-rail fault after no majority", 64'(sup_fault_o), 64'(RAIL_FAULT));
+    hold_cycle = cycle;
+
+    // Nothing new leaves once the hold is in place
+    repeat (20) @(negedge clk);
+    begin
+      int unsigned ar_before;
+      int unsigned aw_before;
+      ar_before = egress_ar_count;
+      aw_before = egress_aw_count;
+      repeat (1000) begin
+        @(negedge clk);
+        expect_true("no AR presented in HOLD", !m_arvalid_o || ar_waiting);
+        expect_true("no AW presented in HOLD", !m_awvalid_o || aw_waiting);
+        expect_true("only null strobes in HOLD", !m_wvalid_o || m_wstrb_o == '0 || w_waiting);
+      end
+      expect_true("AR count frozen in HOLD", egress_ar_count <= ar_before + 1);
+      expect_true("AW count frozen in HOLD", egress_aw_count <= aw_before + 1);
+    end
+    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 1);
+    begin
+      logic [APB_DATA_W-1:0] status;
+      reg_read(REG_STATUS, status);
+      expect_true("STATUS HOLD", status[STATUS_HOLD_BIT]);
+      expect_true("STATUS full-reset request", status[STATUS_FULL_RESET_BIT]);
+      reg_read(REG_IRQ_STATUS, status);
+      expect_true("IRQ_STATUS NO_MAJORITY", status[IRQ_NO_MAJORITY]);
+    end
+    reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
+    reg_expect("CNT_ODD_LANE1", REG_CNT_ODD_LANE1, 0);
+    reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
+    $display("INFO hold seen at cycle %0d", hold_cycle);
+  endtask
+
+  // Rising edges on sys_irq_i while the lanes run; each is due c + 4 + O_i.
+  task automatic drive_edge(input int unsigned line);
+    @(negedge clk);
+    sys_irq_i[line] = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) irq_due[lane].push_back(cycle + 4 + offset_of[lane]);
+    @(negedge clk);
+    sys_irq_i[line] = 1'b0;
+  endtask
+
+  task automatic test_irq(input int unsigned variant);
+    int unsigned edges;
+    start_system(3'b111);
+    irq_timing_on = 1'b1;
+    edges = 0;
+    for (int round = 0; round < 40; round++) begin
+      repeat (10 + (seed + round * 7) % 37) @(negedge clk);
+      if (variant == 0) begin
+        drive_edge(round % SYS_IRQ_W);
+        edges++;
+      end else begin
+        // Edges of several lines one cycle apart land inside the skew window
+        fork
+          drive_edge(round % SYS_IRQ_W);
+          begin
+            @(negedge clk);
+            drive_edge((round + 1) % SYS_IRQ_W);
+          end
+          begin
+            repeat (2) @(negedge clk);
+            drive_edge((round + 2) % SYS_IRQ_W);
+          end
+        join
+        edges += 3;
+      end
+    end
+    finish_traffic(3'b111);
+    for (int lane = 0; lane < LANES; lane++) begin
+      expect_equal($sformatf("lane %0d interrupt pulses", lane), 64'(irq_pulses_seen[lane]),
+                   64'(edges));
+      expect_equal($sformatf("lane %0d interrupts not delivered", lane), 64'(irq_due[lane].size()),
+                   0);
+    end
+    expect_clean_counters();
+  endtask
+
+  // Edges while the lanes are halted wait for the restart R and arrive at lane-relative R + 1.
+  task automatic test_irq_halted();
+    int unsigned restart[LANES];
+    logic [SYS_IRQ_W-1:0] seen[LANES];
+    power_on_reset(10);
+    configure_after_reset();
+    repeat (20) @(negedge clk);
+    sys_irq_i = 15'h0005;
+    repeat (3) @(negedge clk);
+    sys_irq_i = 15'h0000;
+    repeat (3) @(negedge clk);
+    sys_irq_i = 15'h0104;
+    repeat (3) @(negedge clk);
+    sys_irq_i = 15'h0000;
+    for (int lane = 0; lane < LANES; lane++) begin
+      restart[lane] = 0;
+      seen[lane] = '0;
+    end
+    fork
+      begin
+        wait_running(3'b111);
+      end
+      for (int unsigned spin = 0; spin < 200_000; spin++) begin
+        @(posedge clk);
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (restart[lane] == 0 && !lane_reset_o[lane] && !lane_halt_o[lane])
+            restart[lane] = cycle;
+          if (lane_irq_o[lane][SYS_IRQ_W-1:0] != '0) begin
+            expect_equal($sformatf("lane %0d pending interrupts at restart + 1", lane), 64'(cycle),
+                         64'(restart[lane] + 1));
+            seen[lane] |= lane_irq_o[lane][SYS_IRQ_W-1:0];
+          end
+        end
+        if (seen[0] != '0 && seen[1] != '0 && seen[2] != '0) break;
+      end
+    join
+    for (int lane = 0; lane < LANES; lane++)
+      expect_equal($sformatf("lane %0d lines delivered after halt", lane), 64'(seen[lane]),
+                   64'(15'h0105));
+    finish_traffic(3'b111);
+    expect_clean_counters();
+  endtask
+
+  // Power-on reset in mid-traffic, then an APB access right after it and a full second run.
+  task automatic test_por_mid_traffic();
+    int unsigned waited;
+    start_system(3'b111);
+    repeat (1500) @(negedge clk);
+    @(negedge clk);
+    rst_ni = 1'b0;
+    repeat (6) @(negedge clk);
+    for (int lane = 0; lane < LANES; lane++) irq_due[lane].delete();
+    rst_ni = 1'b1;
+    g_lane[0].u_core.forget_sram();
+    g_lane[1].u_core.forget_sram();
+    g_lane[2].u_core.forget_sram();
+    u_apb.read(REG_RESET_CAUSE, apb_data, apb_error);
+    expect_equal("RESET_CAUSE after power-on reset", 64'(apb_data), 64'(1 << CAUSE_POWER_ON_BIT));
+    expect_equal("no PSLVERR on first access", 64'(apb_error), 0);
+    expect_true("APB served within the reset synchronizer delay", u_apb.timeouts == 0);
+    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
+    wait_running(3'b111);
+    finish_traffic(3'b111);
+    expect_clean_counters();
+  endtask
+
+  // Supervisor request held long enough to be honored.
+  task automatic supervisor_reset(input int unsigned cycles);
+    @(negedge clk);
+    sup_reset_req_i = 1'b1;
+    repeat (cycles) @(negedge clk);
+    sup_reset_req_i = 1'b0;
+  endtask
+
+  task automatic test_supervisor_mid_traffic(input int unsigned variant);
+    logic [APB_DATA_W-1:0] value;
+    start_system(3'b111);
+    case (variant)
+      0: repeat (1500) @(negedge clk);
+      1: begin
+        // Mid-burst: an egress write has its AW accepted and two W beats out
+        int unsigned w_seen;
+        wait (m_awvalid_o && m_awready_i && m_awlen_o >= 3);
+        w_seen = egress_w_count;
+        wait (egress_w_count >= w_seen + 2);
+      end
+      2: begin
+        // Mid-read with a slow device: reads are open at the egress port
+        wait (egress_ar_count >= 20);
+      end
+      default: begin
+        // AWVALID presented with AWREADY low
+        fabric_freeze = 3'b001;
+        wait (m_awvalid_o);
+        repeat (3) @(negedge clk);
+      end
+    endcase
+    lanetime_enable = 1'b0;
+    supervisor_reset(12);
+    repeat (40) @(negedge clk);
+    lanetime_enable = 1'b1;
+    restart_checked = 1'b0;
+    fabric_freeze = '0;
+    reg_read(REG_RESET_CAUSE, value);
+    expect_true("RESET_CAUSE supervisor bit", value[CAUSE_SUPERVISOR_BIT]);
+    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
+    wait_running(3'b111);
+    finish_traffic(3'b111);
+    for (int lane = 0; lane < LANES; lane++)
+      expect_equal($sformatf("lane %0d stray responses after supervisor reset", lane),
+                   64'(lane_strays(lane)), 0);
+    reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
+    reg_expect("CNT_ODD_LANE1", REG_CNT_ODD_LANE1, 0);
+    reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
+    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  // Lane 2 leaves the vote mask while W bursts are in flight.
+  task automatic test_retire_lane();
+    logic [APB_DATA_W-1:0] status;
+    start_system(3'b111);
+    wait (m_wvalid_o && !m_wlast_o);
+    reg_write(REG_CTRL, 32'b011);
+    checked_lanes = 3'b011;
+    vote_mask = 3'b011;
+    reg_read(REG_STATUS, status);
+    expect_equal("vote mask after retiring lane 2", 64'(status[STATUS_ACTIVE_LSB+:3]), 64'(3'b011));
+    expect_true("DMR after retiring lane 2", status[STATUS_DMR_BIT]);
+    expect_equal("skew kept until the next restart", 64'(status[STATUS_SKEW_LSB+:2]),
+                 64'(skew_of(lane_offset, 3'b111)));
+    repeat (4) @(negedge clk);
+    expect_true("retired lane held in reset", lane_reset_o[2]);
+    reg_write(REG_CTRL, 32'b001, 1'b1);
+    reg_expect("CTRL after a write leaving one lane", REG_CTRL, 32'b011);
+    finish_traffic(3'b011);
+    expect_true("retired lane still in reset", lane_reset_o[2]);
+    reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
+    reg_expect("CNT_ODD_LANE1", REG_CNT_ODD_LANE1, 0);
+    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
+  endtask
+
+  // A device AR after a long stall and a long idle gap is presented at exactly S + 3.
+  task automatic test_latency_after_stall();
+    int unsigned skew;
+    start_system(3'b111);
+    skew = skew_of(lane_offset, 3'b111);
+    probe_on = 1'b1;
+    wait (probe_presented != 0);
+    expect_equal("probe AR presented at lane-relative handshake + S + 3", 64'(probe_presented),
+                 64'(probe_handshake - offset_of[0] + skew + 3));
+    finish_traffic(3'b111);
+    expect_clean_counters();
+  endtask
+
+  task automatic test_sram_placeholder(input int unsigned bits);
+    start_system(3'b111);
+    sram_upset(SRAM_BASE + 48'h100, bits);
+    finish_traffic(3'b111);
+  endtask
+
+  // SCRIPTS
+  task automatic script_op(input int unsigned index, input logic [3:0] kind,
+                           input logic [AXI_ID_W-1:0] id, input logic [AXI_ADDR_W-1:0] addr,
+                           input logic [AXI_LEN_W-1:0] len, input logic [AXI_SIZE_W-1:0] size,
+                           input logic [15:0] imm);
+    for (int lane = 0; lane < LANES; lane++) begin
+      case (lane)
+        0: begin
+          g_lane[0].u_core.script[index] = {kind, id, addr, len, size, BURST_INCR, 12'h0, imm};
+          g_lane[0].u_core.script_length = index + 1;
+        end
+        1: begin
+          g_lane[1].u_core.script[index] = g_lane[0].u_core.script[index];
+          g_lane[1].u_core.script_length = index + 1;
+        end
+        default: begin
+          g_lane[2].u_core.script[index] = g_lane[0].u_core.script[index];
+          g_lane[2].u_core.script_length = index + 1;
+        end
+      endcase
+    end
+  endtask
+
+  localparam logic [3:0] OP_DEV_LOAD = 4'd4;
+  localparam logic [3:0] OP_DEV_STORE = 4'd5;
+  localparam logic [3:0] OP_DEV_BURST_RD = 4'd6;
+  localparam logic [3:0] OP_DEV_BURST_WR = 4'd7;
+  localparam logic [3:0] OP_NC_LOAD = 4'd8;
+  localparam logic [3:0] OP_NC_STORE = 4'd9;
+  localparam logic [3:0] OP_FENCE = 4'd10;
+  localparam logic [3:0] OP_DELAY = 4'd11;
+
+  task automatic load_script(input string name);
+    logic [AXI_ADDR_W-1:0] row;
+    row = SRAM_BASE + 48'h1_0000 + 48'h240;
+    case (name)
+      "deadlock": begin
+        script_op(0, OP_NC_STORE, 4'd3, row, 8'd3, 3'd4, 0);
+        script_op(1, OP_FENCE, 0, 0, 0, 0, 0);
+        script_op(2, OP_DEV_LOAD, 4'd1, DEV_BASE + 48'h40, 0, 3'd3, 0);
+        script_op(3, OP_NC_LOAD, 4'd1, row, 8'd0, 3'd4, 0);
+        script_op(4, OP_NC_LOAD, 4'd2, row + 48'h10, 8'd0, 3'd4, 0);
+        script_op(5, OP_DEV_LOAD, 4'd2, DEV_BASE + 48'h80, 0, 3'd3, 0);
+        script_op(6, OP_FENCE, 0, 0, 0, 0, 0);
+        script_op(7, OP_DEV_LOAD, 4'd1, DEV_BASE + 48'hc0, 0, 3'd3, 0);
+        script_op(8, OP_NC_LOAD, 4'd1, row + 48'h20, 8'd1, 3'd4, 0);
+        script_op(9, OP_NC_LOAD, 4'd2, row, 8'd3, 3'd4, 0);
+        script_op(10, OP_DEV_BURST_RD, 4'd2, DEV_BASE + 48'h1100, 8'd3, 3'd4, 0);
+        script_op(11, OP_FENCE, 0, 0, 0, 0, 0);
+      end
+      "stall": begin
+        for (int unsigned op = 0; op < 5; op++)
+          script_op(op, OP_DEV_LOAD, 4'(op), DEV_BASE + 48'(op * 8), 0, 3'd3, 0);
+        script_op(5, OP_DELAY, 0, 0, 0, 0, 16'd300);
+        script_op(6, OP_DEV_LOAD, 4'd7, PROBE_ADDR, 0, 3'd3, 0);
+        script_op(7, OP_FENCE, 0, 0, 0, 0, 0);
+      end
+      default: ;
+    endcase
+  endtask
+
+  // STIMULUS DEFAULTS AND TEST TABLE
+  task automatic run_test();
+    lane_offset = 6'h24;
+    case (test_name)
+      "traffic_s0": begin
+        lane_offset = 6'h00;
+        test_traffic();
+      end
+      "traffic_s1": begin
+        lane_offset = 6'h14;
+        test_traffic();
+      end
+      "traffic_s2": test_traffic();
+      "traffic_s3": begin
+        lane_offset = 6'h1b;
+        w_before_aw = 1'b1;
+        test_traffic();
+      end
+      "sram_traffic": begin
+        profile = PROFILE_SRAM;
+        test_traffic();
+      end
+      "upset_aw_l0": test_beat_upset(0, UPSET_FLIP, CHAN_AW);
+      "upset_aw_l1": test_beat_upset(1, UPSET_FLIP, CHAN_AW);
+      "upset_aw_l2": test_beat_upset(2, UPSET_FLIP, CHAN_AW);
+      "upset_w_l0": test_beat_upset(0, UPSET_FLIP, CHAN_W);
+      "upset_w_l1": test_beat_upset(1, UPSET_FLIP, CHAN_W);
+      "upset_w_l2": test_beat_upset(2, UPSET_FLIP, CHAN_W);
+      "upset_ar_l0": test_beat_upset(0, UPSET_FLIP, CHAN_AR);
+      "upset_ar_l1": test_beat_upset(1, UPSET_FLIP, CHAN_AR);
+      "upset_ar_l2": test_beat_upset(2, UPSET_FLIP, CHAN_AR);
+      "upset_drop_w_l1": test_beat_upset(1, UPSET_DROP, CHAN_W);
+      "upset_drop_ar_l2": test_beat_upset(2, UPSET_DROP, CHAN_AR);
+      "upset_ready_aw_l0": test_beat_upset(0, UPSET_READY, CHAN_AW);
+      "upset_pc_l1": test_state_upset(1, 0);
+      "upset_reg_l2": test_state_upset(2, 1);
+      "upset_l1_l0": test_state_upset(0, 2);
+      "three_differ": test_three_differ();
+      "irq_same_cycle": test_irq(0);
+      "irq_skew_window": test_irq(1);
+      "irq_halted": test_irq_halted();
+      "reset_por_mid": test_por_mid_traffic();
+      "reset_sup_mid": test_supervisor_mid_traffic(0);
+      "reset_sup_burst": begin
+        profile = PROFILE_DEVICE;
+        device_latency = 60;
+        test_supervisor_mid_traffic(1);
+      end
+      "reset_sup_read": begin
+        profile = PROFILE_DEVICE;
+        device_latency = 200;
+        test_supervisor_mid_traffic(2);
+      end
+      "reset_sup_awstall": begin
+        profile = PROFILE_DEVICE;
+        test_supervisor_mid_traffic(3);
+      end
+      "retire_lane": begin
+        profile = PROFILE_DEVICE;
+        test_retire_lane();
+      end
+      "egress_latency": begin
+        profile = PROFILE_DEVICE;
+        w_before_aw = 1'b1;
+        insn_limit = 150_000;
+        cycle_limit = 4_000_000;
+        test_traffic();
+        expect_true("100,000 egress transactions",
+                    egress_ar_count + egress_aw_count >= 100_000);
+      end
+      "latency_after_stall": begin
+        profile = PROFILE_SCRIPT;
+        load_script("stall");
+        gap_percent = 0;
+        stall_percent = 0;
+        fork
+          test_latency_after_stall();
+          begin
+            // The first five ARs wait behind a frozen ARREADY
+            fabric_freeze = 3'b100;
+            wait (egress_ar_count == 0 && m_arvalid_o);
+            repeat (40) @(negedge clk);
+            fabric_freeze = '0;
+          end
+        join
+      end
+      "deadlock_merge": begin
+        profile = PROFILE_SCRIPT;
+        load_script("deadlock");
+        device_latency = 150;
+        test_traffic();
+      end
+      "sram_correct_on_read": test_sram_placeholder(1);
+      "sram_uncorrectable": test_sram_placeholder(2);
+      "sram_partial_on_ue": test_sram_placeholder(2);
+      default: expect_true($sformatf("unknown test %s", test_name), 1'b0);
+    endcase
+  endtask
+
+  // VERDICT
+  logic reported;
+
+  function automatic int unsigned assertion_failures();
+    return $c32("Verilated::threadContextp()->errorCount()");
+  endfunction
+
+  task automatic report(input string reason);
+    if (reported) return;
+    reported = 1'b1;
+    if (reason == "") $display("TEST %s seed=%0d PASS", test_name, seed);
+    else $display("TEST %s seed=%0d FAIL %s", test_name, seed, reason);
+    $finish;
+  endtask
+
+  function automatic string verdict();
+    int unsigned own_errors;
+    int unsigned own_checks;
+    own_errors = errors;
+    own_checks = checks;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (checked_lanes[lane]) begin
+        own_errors += lane_errors(lane) + lane_strays(lane);
+        own_checks += lane_checks(lane);
+      end
+    end
+    own_errors += fabric_errors;
+    own_checks += fabric_checks;
+    if (assertion_failures() != 0) return $sformatf("%0d assertion(s) fired", assertion_failures());
+    if (model_errors != 0) return $sformatf("reference model errors=%0d", model_errors);
+    if (own_errors != 0) return $sformatf("testbench errors=%0d", own_errors);
+    if (model_checks == 0) return "reference model made no checks";
+    if (own_checks == 0) return "testbench made no checks";
+    return "";
+  endfunction
+
+  // Assertion failures are counted and reported here instead of stopping the run. Assertions
+  // start once rst_ni has been low long enough to pass the reset synchronizers, because the
+  // random initial state means nothing before that.
+  initial begin
+    $c("Verilated::threadContextp()->errorLimit(1000000);");
+    $assertoff;
+    lanes_enabled = 1'b0;
+    repeat (6) @(posedge clk);
+    $asserton;
+    lanes_enabled = 1'b1;
+  end
+
+  initial begin
+    reported = 1'b0;
+    checks = 0;
+    errors = 0;
+    cycle = 0;
+    rst_ni = 1'b0;
+    sup_reset_req_i = 1'b0;
+    sys_irq_i = '0;
+    fabric_freeze = '0;
+    irq_timing_on = 1'b0;
+    probe_on = 1'b0;
+    probe_handshake = 0;
+    probe_presented = 0;
+    egress_aw_count = 0;
+    egress_ar_count = 0;
+    egress_w_count = 0;
+    for (int lane = 0; lane < LANES; lane++) irq_pulses_seen[lane] = 0;
+    checked_lanes = '1;
+    lane_unchecked = '0;
+    vote_mask = '1;
+    lanetime_enable = 1'b1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "traffic_s2";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 400_000;
+    lane_seed = {32'h6c61_6e65, seed};
+    profile = PROFILE_MIXED;
+    w_before_aw = 1'b0;
+    gap_percent = 20;
+    insn_limit = 6000;
+    fabric_latency = 12;
+    fabric_jitter = 20;
+    device_latency = 0;
+    stall_percent = 30;
+    slverr_percent = 0;
+    if ($test$plusargs("w_before_aw")) w_before_aw = 1'b1;
+    if (!$value$plusargs("insns=%d", insn_limit)) insn_limit = insn_limit;
+    if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = stall_percent;
+    run_test();
+    $display("INFO cycles=%0d egress AR=%0d AW=%0d W=%0d lane0 retired=%0d checks=%0d device writes=%0d fabric checks=%0d model checks=%0d own checks=%0d",
+             cycle, egress_ar_count, egress_aw_count, egress_w_count, lane_heartbeat_i[0],
+             lane_checks(0), g_lane[0].u_core.device_writes, fabric_checks, model_checks, checks);
+    report(verdict());
+  end
+
+  // WATCHDOG
+  always @(posedge clk) if (cycle >= cycle_limit) report($sformatf("WATCHDOG at cycle %0d", cycle));
+
+  final if (!reported) $display("TEST %s seed=%0d FAIL ended without a verdict", test_name, seed);
+
+endmodule
