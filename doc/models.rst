@@ -1,0 +1,310 @@
+Protocol models
+===============
+
+Recovery and the SRAM bank pipeline are model-checked with rumur before
+their RTL is written. There are two Murphi models in ``model/``. The first,
+``recovery.m``, covers the messages that pass between the lanes, the
+sequencer, the watchdog, the voter, the undo log, the DMR hold buffer and one
+device. The second, ``bank_pipeline.m``, steps the RMW pipeline of the SRAM
+banks one clock at a time. ``make model`` runs ``model/run.sh``, which
+checks both models and then checks each planted fault described below. It is
+not part of CI.
+
+Recovery model
+--------------
+
+Three lanes run a fixed program of eight steps in lockstep. Even steps write
+a memory row (two rows) and odd steps write the device. Each lane holds its
+program counter, a fault (none, diverged or hung) and its watchdog state
+(episode, recovery window, rung). The sequencer talks to each lane over the
+state port (HALT, FLUSH, READ, WRITE) and resets a lane through its reset
+wire. A response that the current phase does not expect, a second response
+for one step and a command sent into a busy port are errors.
+
+The voter compares the active lanes on every step. With one diverged lane in
+TMR mode it releases the majority and strikes the odd lane. With no majority,
+or any mismatch in DMR mode, it enters HOLD and requests a rollback. Memory
+writes are logged in a two-entry undo log, and a checkpoint is requested
+once it holds more than one entry. Device writes go straight to the
+interconnect in TMR mode and into a two-entry hold buffer in DMR mode. The
+interconnect holds two writes and keeps order only among writes of one
+egress ID, so a held write and a voted write can pass each other.
+
+The model covers checkpoint and resync, lane reset inside a recovery, retire
+and re-enable by software, retire by the ladder, rollback with replay, the
+rollback window, log overflow, output commit, commit marking of held writes,
+early release from a full hold buffer, the return to TMR mode, the
+full-reset request and the supervisor reset. Lane upsets (diverged or hung)
+can strike any active lane in any phase, including during the state vote,
+the write-back of state and replay. An undo-log entry can take an
+uncorrectable error during replay.
+
+The following are checked:
+
+- After replay, memory equals its image at the last commit.
+- The device receives writes in program order, with none repeated or
+  skipped, and no write from after a supervisor reset ahead of a write owed
+  from before it.
+- Every released or committed device write is either in the hold buffer or
+  in the interconnect until the device takes it.
+- At every restart each active lane is halted, has state, holds the
+  checkpoint state and has an idle state port, and all lanes start in one
+  step.
+- Running lanes are in lockstep.
+- A new episode opens only after a new upset on that lane, so the ladder
+  climbs at most one rung per upset.
+- From every reachable state the lanes can run again (rumur liveness), and
+  no state is a deadlock.
+
+Bank pipeline model
+-------------------
+
+Bank 0 holds rows 0 and 1 and bank 1 holds row 2. Each bank has a request
+register in front of arbitration and five stages behind it: bank read issue,
+macro data, syndrome, correct and merge, and bank write issue. One rule is
+one clock. A row is modelled as the set of lane writes whose bytes it
+contains, with flags for a correctable error, an uncorrectable error and
+corrupt contents.
+
+The stalls and bypasses are those of the plan and no others.
+
+- A bank write issue takes the macro port, so a read issue in that bank
+  stalls for the cycle together with the request register behind it.
+- At most one logged RMW issues its read per cycle across both banks.
+- The row written by the write stage is forwarded to every younger access
+  to that row in the same bank.
+- A correction or patrol write-back is dropped if a write to its row lands
+  after its read.
+- A partial write to an uncorrectable row writes nothing, is not logged and
+  answers SLVERR.
+- Replay writes pass through the pipeline as whole-row writes.
+
+Requests are two lane writes, one lane read and two patrol reads to any row,
+with one correctable and one uncorrectable upset anywhere. A patrol read
+whose bank is overdue goes ahead of a waiting lane request. After traffic
+ends the log is replayed newest first.
+
+The following are checked: a lane write lands only after every older write to
+its row and on the current row, no write-back carries a stale row, a lane read
+returns exactly the writes that arrived before it, no corrupt row is returned
+with OKAY, at most one undo-log hand-off happens per cycle, and after replay
+memory equals its image. A state in which the pipeline holds work and stops
+moving is reported as a deadlock.
+
+Results
+-------
+
+Figures are from one run of ``model/run.sh``, the script behind ``make
+model``, on an 8-thread host that other jobs were also using, so run times
+vary. The whole script took 5.8 minutes. A planted fault stops at the first
+error that any thread finds, so its state count and its failing check can
+change from run to run. Without forwarding, for example, a run can fail on a
+stale row under a lane write or on a read that returned the wrong row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Expected
+     - Result
+     - States
+     - Time
+   * - recovery
+     - no error
+     - no error
+     - 5,247,306
+     - 131 s
+   * - bank
+     - no error
+     - no error
+     - 12,062,908
+     - 103 s
+   * - recovery, no drain before a TMR restart
+     - error
+     - device write out of order
+     - 18,038
+     - under 1 s
+   * - recovery, rollback restart skips the drain
+     - error
+     - new write overtook a write owed from before reset
+     - 189,376
+     - 3 s
+   * - recovery, held write passes voted write
+     - error
+     - device write out of order
+     - 5,650
+     - under 1 s
+   * - recovery, supervisor reset clears held writes
+     - error
+     - B for a write not held
+     - 3,806
+     - under 1 s
+   * - bank, no forwarding
+     - error
+     - stale row under a lane write
+     - 69,261
+     - under 1 s
+   * - bank, no limit on logged RMW starts
+     - error
+     - two undo-log hand-offs in one cycle
+     - 22,036
+     - under 1 s
+   * - bank, partial write to an uncorrectable row
+     - error
+     - corrupt row returned with OKAY
+     - 25,390
+     - under 1 s
+
+Each planted fault is applied by ``sed`` to a copy in the build folder. The
+script fails if the fault changes nothing, if its run finds no error, or if
+any run times out after 300 s.
+
+What the models found
+---------------------
+
+- **Held writes overtook voted writes after a retire.** In TMR mode a device
+  write is released and its B is still owed. Software retires a lane, the
+  next device writes are held, the buffer fills and its oldest write is
+  released early under the held-write ID. It reaches the device first. Found
+  by the recovery model and fixed by the rule that a held write leaves the
+  buffer only when no voted device write is waiting for its B.
+- **The drain at a return to TMR mode is needed at every TMR restart.**
+  The drain rule for a checkpoint that re-enables a lane also has to hold at
+  the restart that ends a rollback. In the trace a supervisor reset leaves a
+  committed held write in flight, the boot checkpoint's state vote finds two
+  diverged lanes and rolls back, and the rollback restarts in TMR mode. Its
+  first voted write overtakes the held one. Found by the recovery model.
+- **The return from DMR to TMR mode.** Without the drain, a voted write at the
+  restart overtakes a committed held write. This was a known case, and the
+  model shows it.
+- **A supervisor reset lost committed held writes.** The plan resets all
+  logic on a supervisor reset. That clears held writes already committed,
+  and a B can return for a write that is no longer there. Found while
+  writing the model and confirmed by the planted fault.
+- **Early release left the new write nowhere.** The plan releases the oldest
+  held write when the buffer is full but does not say where the new write
+  goes. The first version of the model dropped it. The new write now waits
+  for a free slot.
+- **The write-back drop rule never acts in this pipeline.** Forwarding from
+  the write stage reaches every younger access to the row, patrol reads
+  included, and a forwarded row has no error to correct. Any write-back whose
+  row was written after its read is therefore cancelled already. Removing the
+  drop rule alone changes no state count and is not caught, so it is not kept
+  as a planted fault. The rule stays in the plan as a guard.
+- **DR-1 and DR-5 reproduce.** Without forwarding, two writes to one row one
+  cycle apart lose the first. Without the limit, single-beat writes to two
+  banks in one cycle give two hand-offs in one cycle.
+- **A partial write to an uncorrectable row** re-encodes corrupt data and a
+  later read returns it with OKAY, unless the write is refused.
+
+Rules for the specification
+---------------------------
+
+Writing the models required the following decisions. Each is phrased as a
+rule for the specification.
+
+- Every restart into TMR mode, whether after a commit, a rollback or the boot
+  checkpoint, waits until every committed held write has been sent and its B
+  received.
+- A held write leaves the hold buffer, at drain or early, only when no voted
+  device write is waiting for its B.
+- A lane reports halted only after the B of every voted device write it
+  issued.
+- When the hold buffer is full of uncommitted writes, the oldest is released
+  early and the new write waits for its slot. The lanes get the posted OKAY
+  only when the write is placed in the buffer.
+- A supervisor reset discards uncommitted held writes only. Committed held
+  writes and their drain are reset only by ``rst_ni``.
+- In DMR mode any strike raises the full-reset request and halts the lanes.
+- A lane reset asked for by the ladder during a recovery is applied at once,
+  and the lane is left out of the flush and the state vote. The voted state
+  is written into it.
+- A state vote with fewer than two voting lanes raises the full-reset
+  request.
+- A state vote that fails turns the checkpoint into a rollback without a
+  second halt, and the rollback checks apply as usual.
+- At most one logged RMW per cycle is counted when its bank read issues, not
+  at arbitration. The pipeline does not stall after the read issue, so
+  hand-offs stay one per cycle.
+- A bank write issue has the macro port. A read issue to that bank waits for
+  the next cycle.
+- A row forwarded from the write stage into the merge stage is used in the
+  same cycle, ahead of the merge.
+- A forwarded row carries no error and cancels a pending correction
+  write-back.
+- Replay writes use the pipeline like lane writes but take no forwarded row,
+  because they write whole old rows.
+- A partial write to an uncorrectable codeword leaves the row unwritten,
+  makes no log entry and returns SLVERR.
+- A patrol read whose row is overdue goes ahead of a waiting lane request.
+
+What the models leave out
+-------------------------
+
+The recovery model was cut down to finish inside five minutes.
+
+- At most two lane upsets happen between supervisor resets. Rung 3 of the
+  ladder needs three upsets on one lane, so retirement by the ladder is not
+  reached. Retirement by software is.
+- FLUSH produces no write-back traffic. Log overflow is reached through lane
+  writes past the high-water mark instead.
+- There is no checkpoint timer. Checkpoints start at the high-water mark and
+  on strikes.
+- A lane's answer reaches the sequencer in the same step it takes the
+  command, and every lane that can answer does so in that step.
+- The supervisor reset is applied only when requested. A second one before
+  the writes owed from the first have drained is not modelled.
+- Interrupts, the egress drain timeout, heartbeat compare apart from the
+  vote, TMR register upsets, SRAM errors, correctable log errors and DMR
+  device reads are not modelled.
+
+The bank model has one codeword per row, two banks with their own stages
+(the codecs are not shared), and no beat merging, event records or checkpoint
+slot writes. Replay starts only after lane traffic ends. Each lane write sets
+its own bytes, so the model checks order through the arrival record rather
+than through overwritten data.
+
+Test cases
+----------
+
+Each counterexample is a test case for the RTL test plan. The models were
+not compared with any RTL. Each case stands in the known-issues list until
+its test is written and runs in CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Sequence
+   * - ``held_write_after_retire``
+     - TMR mode. One device write is released and its B is held off. Software
+       retires lane 0. The lanes issue device writes until the hold buffer
+       is full, then one more. The early release must wait for the first B,
+       and the device must see the writes in program order.
+   * - ``dmr_to_tmr_drain``
+     - Software retires lane 0 and the lanes write the device in DMR mode.
+       Software re-enables lane 0, a checkpoint commits the held writes, and
+       the device stalls the B responses. The lanes must stay halted until
+       the last B, and the first voted write must reach the device after
+       the held writes.
+   * - ``rollback_restart_drain``
+     - DMR mode with a committed held write whose B is held off. A hung lane
+       raises the full-reset request and the supervisor resets. During the
+       boot checkpoint two lanes diverge, so the state vote fails and a
+       rollback follows. The restart must wait for the B, and the next
+       voted write must follow the held write.
+   * - ``supervisor_reset_keeps_held``
+     - DMR mode. A held write is released early and a second is committed,
+       both with B held off. A supervisor reset follows. Both writes must
+       reach the device once, and their B responses must be taken without a
+       stray-response event.
+   * - ``same_row_back_to_back``
+     - Two single-beat lane writes to one row on consecutive cycles. The
+       row must contain both writes, and the log must hold both old rows.
+   * - ``two_bank_log_start``
+     - Single-beat lane writes to bank 0 and bank 1 arrive in the same
+       cycle. The log must receive one row per cycle and two entries.
+   * - ``partial_write_uncorrectable``
+     - A lane write to row 0 is queued, a two-bit upset hits row 0 before the
+       write's bank read, and a lane read of row 0 follows. The write and
+       the read must both return SLVERR, and the row must keep its raw bits.
