@@ -694,30 +694,49 @@ module cv_sram_tb;
     end
   end
 
+  // Request drivers leave VALID high after a handshake and a falling-edge process drops it,
+  // because back-to-back calls that cleared and set VALID with two non-blocking assignments in
+  // one time step lost the second request under Verilator.
+  bit word_drop;
+  bit rec_drop;
+  bit replay_drop;
+
+  always @(negedge clk) begin
+    if (word_drop) word.req_valid <= 1'b0;
+    if (rec_drop) rec.req_valid <= 1'b0;
+    if (replay_drop) replay.valid <= 1'b0;
+    word_drop = 0;
+    rec_drop = 0;
+    replay_drop = 0;
+  end
+
   task automatic word_request(bit write, longint offset, logic [STATE_DATA_W-1:0] data);
+    word_drop = 0;
     word.req_valid <= 1'b1;
     word.req_write <= write;
     word.req_addr <= SRAM_OFFSET_W'(offset);
     word.req_wdata <= data;
     do @(posedge clk); while (!word.req_ready);
-    word.req_valid <= 1'b0;
+    word_drop = 1;
     progress_cycle = cycle;
   endtask
 
   task automatic rec_request(longint offset, ecc_word_t value);
+    rec_drop = 0;
     rec.req_valid <= 1'b1;
     rec.req_addr <= SRAM_OFFSET_W'(offset);
     rec.req_word <= value;
     do @(posedge clk); while (!rec.req_ready);
-    rec.req_valid <= 1'b0;
+    rec_drop = 1;
   endtask
 
   task automatic replay_request(int row, sram_row_t value);
+    replay_drop = 0;
     replay.valid <= 1'b1;
     replay.row_addr <= SRAM_ROW_ADDR_W'(row);
     replay.row <= value;
     do @(posedge clk); while (!replay.ready);
-    replay.valid <= 1'b0;
+    replay_drop = 1;
   endtask
 
   // Applies a whole row to the image, as replay writes it.

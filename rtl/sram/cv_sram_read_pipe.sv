@@ -28,11 +28,11 @@ module cv_sram_read_pipe
     output logic   [ORDER_IDX_W-1:0] r_tag_o,
 
     // Correction write-back requests
-    output logic                         fix_valid_o,
-    output row_addr_t                    fix_row_addr_o,
-    output logic      [WORD_SEL_W-1:0]   fix_word_o,
-    output logic      [ECC_SYND_W-1:0]   fix_syndrome_o,
-    input  logic                         fix_take_i,
+    output logic                       fix_valid_o,
+    output row_addr_t                  fix_row_addr_o,
+    output logic      [WORD_SEL_W-1:0] fix_word_o,
+    output logic      [ECC_SYND_W-1:0] fix_syndrome_o,
+    input  logic                       fix_take_i,
 
     // Access events
     output logic   event_valid_o,

@@ -14,17 +14,17 @@ module cv_sram_row_pipe
     output logic     [CANDS-1:0] cand_take_o,
 
     // Bank read and write
-    output logic                       read_req_o,
-    output row_addr_t                  read_row_addr_o,
-    output logic                       read_scrub_o,
-    output logic                       read_overdue_o,
-    input  logic                       read_grant_i,
-    input  sram_row_t [SRAM_BANKS-1:0] bank_data_i,
-    output logic                       keep_read_o,
+    output logic                        read_req_o,
+    output row_addr_t                   read_row_addr_o,
+    output logic                        read_scrub_o,
+    output logic                        read_overdue_o,
+    input  logic                        read_grant_i,
+    input  sram_row_t [ SRAM_BANKS-1:0] bank_data_i,
+    output logic                        keep_read_o,
     output logic      [SRAM_BANK_W-1:0] keep_bank_o,
-    output logic                       write_o,
-    output row_addr_t                  write_row_addr_o,
-    output sram_row_t                  write_data_o,
+    output logic                        write_o,
+    output row_addr_t                   write_row_addr_o,
+    output sram_row_t                   write_data_o,
 
     // Undo-log hand-off
     input  logic      handoff_ready_i,
