@@ -589,3 +589,24 @@ known-issues list of the README.
      - events are counted in registers and not written to the ring
    * - error injection registers
      - not mapped
+
+Rules fixed for the recovery units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The recovery protocol was model-checked before its RTL (see the protocol models note). The
+following rules came out of it and bind the units still to be built.
+
+- Every restart into TMR mode, after a commit, a rollback or the boot checkpoint, waits until
+  every committed held write has been sent and its B received.
+- A held write leaves the hold buffer, at drain or early, only when no voted device write is
+  waiting for its B.
+- A lane reports halted only after the B of every device write it issued.
+- When the hold buffer is full of uncommitted writes, the oldest is released early and the new
+  write waits for its slot. The lanes get the posted OKAY when the write is placed.
+- A supervisor reset discards uncommitted held writes only. Committed held writes and their drain
+  are reset only by ``rst_ni``.
+- In DMR mode any strike raises the full-reset request and halts the lanes.
+- A lane reset asked for by the ladder during a recovery is applied at once. The lane is left out
+  of the flush and the state vote, and the voted state is written into it.
+- A state vote with fewer than two voting lanes raises the full-reset request. A failed state vote
+  turns into a rollback without a second halt.
