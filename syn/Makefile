@@ -1,6 +1,6 @@
 # Runs the OpenROAD flow on cv_top from config.mk.
 
-FLOW_HOME  ?= /opt/orfs/flow
+FLOW_HOME  ?= $(error FLOW_HOME must name the OpenROAD flow scripts folder)
 BUILD      ?= $(CURDIR)/../build/syn
 SRAM_BYTES ?= 65536
 NPROC      ?= $(shell nproc)
@@ -12,7 +12,6 @@ ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk SRAM_B
 
 synth:
 	$(ORFS) synth
-	$(ORFS) do-2_1_floorplan
 	python3 report.py $(BUILD) synth
 
 pnr:
