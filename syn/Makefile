@@ -11,7 +11,7 @@ ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk SRAM_B
 .PHONY: synth pnr
 
 synth:
-	$(ORFS) synth
+	$(ORFS) synth-report
 	python3 report.py $(BUILD) synth
 
 pnr:

@@ -2,12 +2,12 @@
 module cv_axi_sva #(
     parameter int unsigned ID_W = 4,
     parameter int unsigned ADDR_W = 48,
-    parameter int unsigned DATA_W = 128,
-    parameter bit CHECK_RSP_OPEN = 1'b1     // clear for a test that sends stray responses
+    parameter int unsigned DATA_W = 128
 ) (
     input logic clk,
     input logic rst_ni,
     input logic clear_i,  // drop all bookkeeping, e.g. while the lane behind the port is reset
+    input logic stray_b_i,  // the B on the port is a deliberate stray
     input logic awvalid,
     input logic awready,
     input logic [ID_W-1:0] awid,
@@ -166,23 +166,19 @@ module cv_axi_sva #(
         assert (w_beats <= 256)
         else $error("AXI: W burst longer than 256 beats");
       end
-      if (bvalid && bready) begin
-        if (CHECK_RSP_OPEN) begin
-          a_b_open :
-          assert (writes_open[bid] > 0)
-          else $error("AXI: B for ID %0d with no open write", bid);
-        end
+      if (bvalid && bready && !stray_b_i) begin
+        a_b_open :
+        assert (writes_open[bid] > 0)
+        else $error("AXI: B for ID %0d with no open write", bid);
         if (writes_open[bid] > 0) writes_open[bid]--;
       end
       if (arvalid && arready) begin
         ar_len_q[arid].push_back(arlen);
       end
       if (rvalid && rready) begin
-        if (CHECK_RSP_OPEN) begin
-          a_r_open :
-          assert (ar_len_q[rid].size() > 0)
-          else $error("AXI: R for ID %0d with no open read", rid);
-        end
+        a_r_open :
+        assert (ar_len_q[rid].size() > 0)
+        else $error("AXI: R for ID %0d with no open read", rid);
         if (ar_len_q[rid].size() > 0) begin
           r_beats[rid]++;
           a_rlast :

@@ -19,7 +19,11 @@ module cv_egress_sva
     input logic                                r_full,
     input logic                                b_full,
     input logic                                aw_release_valid,
+    input logic                                w_release_valid,
     input logic                                ar_release_valid,
+    input logic    [            2:0]           stage_load,        // AR, W, AW
+    input logic                                event_valid,
+    input event_e                              event_kind,
     input logic    [      LANES-1:0][AX_W-1:0] aw_output_copy,
     input logic    [      LANES-1:0][ W_W-1:0] w_output_copy,
     input logic    [      LANES-1:0][AX_W-1:0] ar_output_copy,
@@ -98,6 +102,14 @@ module cv_egress_sva
   logic aw_take;
   logic w_take;
   logic ar_take;
+  logic discard;
+  logic owed_any;
+  int unsigned stray_new;
+  int unsigned dropped_new;
+  int unsigned stray_owed;
+  int unsigned dropped_owed;
+  int unsigned stray_sum;
+  logic [2:0][1:0] stage_beats;  // AR, W, AW
 
   assign aw_take = m_awvalid_o && m_awready_i;
   assign w_take = m_wvalid_o && m_wready_i;
@@ -109,6 +121,16 @@ module cv_egress_sva
   always_comb model_len_known = (burst_len_q.size() != 0);
   always_comb model_last = model_len_known && (burst_beat == burst_len_q[0]);
   assign model_w_owed = (model_owed_w != 0);
+  assign discard = drain || !rst_ni;
+  assign owed_any = m_awvalid_o || m_wvalid_o || m_arvalid_o || aw_release_valid
+      || w_release_valid || ar_release_valid || (model_owed_w != 0) || (burst_len_q.size() != 0)
+      || (model_open_reads != 0) || (model_open_writes != 0);
+  assign stray_new = ((r_take && r_expected_stray) ? 1 : 0)
+      + ((b_take && b_expected_stray) ? 1 : 0);
+  assign dropped_new = ((r_take && !r_expected_stray && discard) ? 1 : 0)
+      + ((b_take && !b_expected_stray && discard) ? 1 : 0);
+  assign stray_sum = stray_owed + stray_new
+      - ((event_valid && event_kind == EVT_STRAY_RSP) ? 1 : 0);
 
   always_ff @(posedge clk) begin
     if (!rst_por_ni) begin
@@ -136,6 +158,22 @@ module cv_egress_sva
           - ((r_take && m_rlast_i && !r_expected_stray) ? 1 : 0);
       model_open_writes <= model_open_writes + (aw_take ? 1 : 0)
           - ((b_take && !b_expected_stray) ? 1 : 0);
+    end
+  end
+
+  // Pending strays are allowed to saturate at 31, dropped responses never.
+  always_ff @(posedge clk) begin
+    if (!rst_por_ni) begin
+      stray_owed   <= 0;
+      dropped_owed <= 0;
+      stage_beats  <= '0;
+    end else begin
+      stray_owed <= (stray_sum > 31) ? 31 : stray_sum;
+      dropped_owed <= dropped_owed + dropped_new
+          - ((event_valid && event_kind == EVT_RSP_DROPPED) ? 1 : 0);
+      stage_beats[0] <= stage_beats[0] + 2'(stage_load[0]) - 2'(aw_take);
+      stage_beats[1] <= stage_beats[1] + 2'(stage_load[1]) - 2'(w_take);
+      stage_beats[2] <= stage_beats[2] + 2'(stage_load[2]) - 2'(ar_take);
     end
   end
 
@@ -212,14 +250,51 @@ module cv_egress_sva
 
   a_r_forwarded :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
-      r_take && !r_expected_stray && !drain |-> r_push);
+      r_take && !r_expected_stray && !discard |-> r_push);
 
   a_b_forwarded :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
-      b_take && !b_expected_stray && !drain |-> b_push);
+      b_take && !b_expected_stray && !discard |-> b_push);
 
   a_drain_drops :
-  assert property (@(posedge clk) disable iff (!rst_por_ni) drain |-> !r_push && !b_push);
+  assert property (@(posedge clk) disable iff (!rst_por_ni) discard |-> !r_push && !b_push);
+
+  // EVENTS
+  a_event_kind :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      event_valid |-> event_kind inside {EVT_STRAY_RSP, EVT_RSP_DROPPED});
+
+  a_no_event_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) !rst_ni |-> !event_valid);
+
+  a_stray_event_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      event_valid && event_kind == EVT_STRAY_RSP |-> stray_owed != 0);
+
+  a_dropped_event_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      event_valid && event_kind == EVT_RSP_DROPPED |-> dropped_owed != 0);
+
+  a_events_posted :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      rst_ni && (stray_owed != 0 || dropped_owed != 0) |-> event_valid);
+
+  // KEPT BEATS AND DRAIN
+  // The release and output stages lose a beat only to a port handshake, whatever the resets do.
+  a_stage_beats_kept :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      stage_beats[0] == 2'(aw_release_valid) + 2'(m_awvalid_o)
+      && stage_beats[1] == 2'(w_release_valid) + 2'(m_wvalid_o)
+      && stage_beats[2] == 2'(ar_release_valid) + 2'(m_arvalid_o));
+
+  a_drain_starts :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) !rst_ni && owed_any |=> drain);
+
+  a_drain_holds :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) drain && owed_any |=> drain);
+
+  a_no_drain_without_reset :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) !drain && rst_ni |=> !drain);
 
   // RELEASES
   a_no_release_in_reset_or_drain :
@@ -289,7 +364,11 @@ bind cv_egress cv_egress_sva u_egress_sva (
     .r_full          (u_rsp.r_full),
     .b_full          (u_rsp.b_full),
     .aw_release_valid(aw_release_valid),
+    .w_release_valid (w_release_valid),
     .ar_release_valid(ar_release_valid),
+    .stage_load      ({u_ar_stage.release_load, u_w_stage.release_load, u_aw_stage.release_load}),
+    .event_valid     (events.valid[0]),
+    .event_kind      (events.event_rec[0].kind),
     .aw_output_copy  (u_aw_stage.output_copy),
     .w_output_copy   (u_w_stage.output_copy),
     .ar_output_copy  (u_ar_stage.output_copy),

@@ -52,7 +52,10 @@ module cv_lane_ingress_sva
   assert property (@(posedge clk) disable iff (!rst_ni) arrive == expected_arrive);
 
   ready_low_in_reset :
-  assert property (@(posedge clk) !rst_ni && $past(!rst_ni) |-> ready == '0);
+  assert property (@(posedge clk) !rst_ni |-> ready == '0);
+
+  no_handshake_in_reset :
+  assert property (@(posedge clk) !rst_ni |-> handshake == '0);
 
   // CHANNEL FIFOS
   no_push_when_full :

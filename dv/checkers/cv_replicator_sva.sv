@@ -164,9 +164,7 @@ module cv_replicator_sva
           lane_state_req_index_o[lane] == expected.state_index &&
           lane_state_req_wdata_o[lane] == expected.state_wdata)));
     a_held_in_reset :
-    assert property (@(posedge clk) !rst_ni && $past(
-        !rst_ni
-    ) |-> lane_halt_o[lane] && lane_reset_o[lane]);
+    assert property (@(posedge clk) !rst_ni |-> lane_halt_o[lane] && lane_reset_o[lane]);
     a_rsp_low :
     assert property (@(posedge clk) disable iff (!rst_ni || !settled)
       event_valid[lane] == expected_low_q);

@@ -37,6 +37,7 @@ module cv_resp_merge_sva
     input logic                                 egress_r_valid,
     input logic                                 egress_r_ready,
     input logic [   AXI_ID_W-1:0]               egress_r_id,
+    input logic                                 dev_r_offer,
     input logic                                 sram_r_take,
     input logic                                 dev_r_take,
     input logic                                 resp_r_valid,
@@ -164,6 +165,34 @@ module cv_resp_merge_sva
       sram_r_take || dev_r_take
   ));
 
+  // R CONTESTS
+  // The checker tracks the winner on its own and does not read the merge's preference flag.
+  logic contest;
+  logic contested_q;  // a contest has been seen since reset
+  logic sram_won_q;
+
+  assign contest = dev_r_offer && sram_r_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      contested_q <= 1'b0;
+      sram_won_q  <= 1'b0;
+    end else if (contest) begin
+      contested_q <= 1'b1;
+      sram_won_q  <= sram_r_take;
+    end
+  end
+
+  a_contest_winner :
+  assert property (@(posedge clk) disable iff (!rst_ni) contest |-> sram_r_take || dev_r_take);
+  a_contest_alternates :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    contest && contested_q |-> (sram_won_q ? dev_r_take : sram_r_take));
+  a_dev_r_uncontested :
+  assert property (@(posedge clk) disable iff (!rst_ni) dev_r_offer && !sram_r_valid |-> dev_r_take);
+  a_sram_r_uncontested :
+  assert property (@(posedge clk) disable iff (!rst_ni) sram_r_valid && !dev_r_offer |-> sram_r_take);
+
   // B RESPONSES
   a_sram_b_entry :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -213,6 +242,7 @@ bind cv_resp_merge cv_resp_merge_sva u_resp_merge_sva (
     .egress_r_valid     (egress.r_valid),
     .egress_r_ready     (egress.r_ready),
     .egress_r_id        (egress.r.id),
+    .dev_r_offer        (dev_r_offer),
     .sram_r_take        (sram_r_take),
     .dev_r_take         (dev_r_take),
     .resp_r_valid       (resp.r_valid),

@@ -21,6 +21,9 @@
 #define FAULT_LATENCY 32   /* HOLD to full-reset request on the rails */
 #define SUP_SUSPECT_HIGH 3 /* raw cycles of request high before egress timing is excused */
 #define SUP_SETTLE 12      /* cycles after the request falls before suspicion ends */
+#define SUP_KEPT_BEATS 2   /* presented beat and the one voted behind it, per channel */
+#define SUP_VOTE_WINDOW 2  /* votes this close to the first lane reset may or may not be kept */
+#define KEEP_SLACK 8       /* cycles a kept beat of uncertain vote may trail its turn */
 
 /* STRUCTURES */
 
@@ -30,9 +33,11 @@ enum counter_index {
   CNT_ODD2,
   CNT_NO_MAJORITY,
   CNT_LANE_RSP,
+  CNT_RSP_DROPPED,
   IRQ_BIT_ODD,
   IRQ_BIT_NO_MAJORITY,
   IRQ_BIT_LANE_RSP,
+  IRQ_BIT_RSP_DROPPED,
   COUNTERS
 };
 
@@ -109,6 +114,7 @@ typedef struct {
   int maybe_null; /* voted data or null strobes */
   int null_beat;
   int after_reset; /* voted while the egress drain is open */
+  int kept;        /* voted before a supervisor reset and kept through it */
   int late_reported;
   int event_counter;
   long event;
@@ -207,6 +213,7 @@ struct cv_ref {
   int64_t sup_fall;
   int64_t lane_quiet_from;
   int64_t lane_quiet_until;
+  int64_t grant_stop; /* lane-relative cycle from which grants need the lanes running */
   int drain;
 
   /* REQUEST SIDE */
@@ -227,13 +234,13 @@ struct cv_ref {
   egress_chan_t chan[CV_CHANNELS];
   uint64_t stray;
   uint64_t dropped_rsp;
+  unsigned late_responses;
   cv_latency_t latency;
 
   /* RESPONSES */
   tlist_t reads;
   tlist_t writes;
   int sram_won_r;
-  int sram_won_b;
   cv_lane_rsp_t rsp[CV_LANES];
   uint8_t rsp_seen;
 
@@ -789,12 +796,37 @@ static int drain_owed(const cv_ref_t *ref) {
       return 1;
     }
   }
-  for (size_t i = 0; i < ref->chan[CV_W].queue.count; i++) {
-    if (ref->chan[CV_W].queue.item[i]->null_beat && !ref->chan[CV_W].queue.item[i]->maybe_null) {
-      return 1;
+  for (int ch = 0; ch < CV_CHANNELS; ch++) {
+    const equeue_t *queue = &ref->chan[ch].queue;
+    for (size_t i = 0; i < queue->count; i++) {
+      const ebeat_t *beat = queue->item[i];
+      if (beat->optional) {
+        continue;
+      }
+      if (beat->kept || (beat->null_beat && !beat->maybe_null)) {
+        return 1;
+      }
     }
   }
   return 0;
+}
+
+/* Address beat of a write kept in the AW queue through a supervisor reset */
+static const ebeat_t *kept_address_beat(const cv_ref_t *ref, const txn_t *txn) {
+  const equeue_t *queue = &ref->chan[CV_AW].queue;
+  for (size_t i = 0; i < queue->count; i++) {
+    if (queue->item[i]->txn == txn && queue->item[i]->kept) {
+      return queue->item[i];
+    }
+  }
+  return NULL;
+}
+
+static int kept_address(const cv_ref_t *ref, const txn_t *txn) { return kept_address_beat(ref, txn) != NULL; }
+
+static int kept_address_uncertain(const cv_ref_t *ref, const txn_t *txn) {
+  const ebeat_t *beat = kept_address_beat(ref, txn);
+  return beat && beat->optional;
 }
 
 /* LIFECYCLE */
@@ -832,7 +864,6 @@ static void reset_registers(cv_ref_t *ref, int64_t cycle) {
   ref->skew_changed = cycle;
   memset(ref->irq, 0, sizeof(ref->irq));
   ref->sram_won_r = 0;
-  ref->sram_won_b = 0;
 }
 
 static void drop_all_transactions(cv_ref_t *ref) {
@@ -870,6 +901,7 @@ cv_ref_t *cv_ref_new(const cv_ref_config_t *config) {
   ref->flip = (flip_t **)calloc(ref->config.sram_bytes / 16, sizeof(flip_t *));
   ref->lane_quiet_from = INT64_MIN;
   ref->lane_quiet_until = INT64_MIN;
+  ref->grant_stop = INT64_MIN / 2;
   ref->sup_suspect_until = CV_NEVER;
   ref->sup_fall = INT64_MIN / 2;
   ref->por_release = INT64_MIN / 2;
@@ -947,6 +979,7 @@ void cv_ref_por(cv_ref_t *ref, int64_t cycle, int active) {
     }
     ref->lane_quiet_from = cycle - CV_MAX_OFFSET - 1;
     ref->lane_quiet_until = CV_NEVER;
+    ref->grant_stop = INT64_MIN / 2;
     return;
   }
   if (ref->por_active) {
@@ -995,30 +1028,60 @@ void cv_ref_lane_reset_rise(cv_ref_t *ref, int64_t cycle) {
   /* egress beats that stay */
   for (int ch = 0; ch < CV_CHANNELS; ch++) {
     egress_chan_t *chan = &ref->chan[ch];
-    size_t keep = chan->presenting && chan->queue.count ? 1 : 0;
+    size_t keep = 0;
+    int uncertain = 0;
+    while (keep < chan->queue.count && keep < SUP_KEPT_BEATS) {
+      ebeat_t *beat = chan->queue.item[keep];
+      int presented = keep == 0 && chan->presenting;
+      if (beat->null_beat && !presented) {
+        break;
+      }
+      if (!presented && (beat->vote > cycle || (beat->excuse && beat->vote >= cycle - SUP_VOTE_WINDOW))) {
+        break;
+      }
+      if (!presented && beat->vote >= cycle - SUP_VOTE_WINDOW) {
+        uncertain = 1;
+      }
+      if (ch == CV_W && beat->txn && !beat->txn->eg_presented && !beat->txn->eg_accepted &&
+          !kept_address(ref, beat->txn)) {
+        break;
+      }
+      beat->kept = 1;
+      beat->excuse = 1;
+      beat->after_reset = 0;
+      beat->optional = 0;
+      beat->maybe_null = 0;
+      if (uncertain || (ch == CV_W && beat->txn && kept_address_uncertain(ref, beat->txn))) {
+        /* a W beat of uncertain vote is replaced by a null beat, an address beat is left out */
+        if (ch == CV_W) {
+          beat->maybe_null = 1;
+          beat->optional = kept_address_uncertain(ref, beat->txn);
+        } else {
+          beat->optional = 1;
+        }
+      }
+      keep++;
+    }
     while (chan->queue.count > keep) {
       equeue_remove(&chan->queue, chan->queue.count - 1);
-    }
-    if (keep) {
-      chan->queue.item[0]->excuse = 1;
-      chan->queue.item[0]->maybe_null = 0;
-      chan->queue.item[0]->optional = 0;
     }
     chan->sram_full = 0;
     chan->sram_incomplete = 0;
   }
 
-  /* cut bursts and owed responses */
+  /* cut bursts finish with null strobes */
   for (size_t i = 0; i < ref->writes.count; i++) {
     txn_t *txn = ref->writes.item[i];
     txn->dropped = 1;
-    if (!txn->device || !(txn->eg_presented || txn->eg_accepted)) {
+    if (!txn->device || !(txn->eg_presented || txn->eg_accepted || kept_address(ref, txn))) {
       continue;
     }
     unsigned sent = txn->eg_w_accepted;
     egress_chan_t *wchan = &ref->chan[CV_W];
-    if (wchan->presenting && wchan->queue.count && wchan->queue.item[0]->txn == txn) {
-      sent++;
+    for (size_t k = 0; k < wchan->queue.count; k++) {
+      if (wchan->queue.item[k]->txn == txn) {
+        sent++;
+      }
     }
     for (unsigned k = sent; k < txn->beats; k++) {
       ebeat_t *beat = (ebeat_t *)calloc(1, sizeof(*beat));
@@ -1026,10 +1089,28 @@ void cv_ref_lane_reset_rise(cv_ref_t *ref, int64_t cycle) {
       beat->txn = txn;
       beat->null_beat = 1;
       beat->excuse = 1;
+      beat->optional = kept_address_uncertain(ref, txn);
       beat->w.last = (uint8_t)(k + 1 == txn->beats);
       beat->event = -1;
+      beat->event_counter = -1;
       equeue_push(&wchan->queue, beat);
     }
+  }
+
+  /* responses taken near the reset may be counted as dropped */
+  {
+    unsigned late = 0;
+    for (size_t i = 0; i < ref->reads.count; i++) {
+      txn_t *txn = ref->reads.item[i];
+      for (unsigned k = txn->delivered; txn->device && k < txn->eg_rsp; k++) {
+        late += txn->eg_r[k].accept >= cycle - SUP_VOTE_WINDOW;
+      }
+    }
+    for (size_t i = 0; i < ref->writes.count; i++) {
+      txn_t *txn = ref->writes.item[i];
+      late += txn->device && txn->eg_rsp && !txn->delivered && txn->eg_b_accept >= cycle - SUP_VOTE_WINDOW;
+    }
+    ref->late_responses = late;
   }
   for (size_t i = 0; i < ref->reads.count; i++) {
     ref->reads.item[i]->dropped = 1;
@@ -1064,7 +1145,20 @@ void cv_ref_lane_reset_rise(cv_ref_t *ref, int64_t cycle) {
   }
 
   clear_requests(ref);
+  {
+    unsigned first = CV_MAX_OFFSET;
+    for (int lane = 0; lane < CV_LANES; lane++) {
+      if ((ref->mask & (1u << lane)) && cv_ref_active_offset(ref, lane) < first) {
+        first = cv_ref_active_offset(ref, lane);
+      }
+    }
+    ref->grant_stop = cycle - (int64_t)first;
+  }
   reset_registers(ref, cycle);
+  for (unsigned i = 0; i < ref->late_responses; i++) {
+    counter_add(ref, CNT_RSP_DROPPED, cycle, CV_NEVER, NULL);
+    counter_add(ref, IRQ_BIT_RSP_DROPPED, cycle, CV_NEVER, NULL);
+  }
   ref->reset_cause |= 0x2u;
   ref->drain = drain_owed(ref);
   ref->lane_quiet_from = cycle - CV_MAX_OFFSET - 1;
@@ -1133,6 +1227,11 @@ int64_t cv_ref_halt_fall(cv_ref_t *ref, int lane, int64_t cycle) {
 
 /* INTERRUPTS */
 
+/* IRQ_STATUS bits whose events the model counts */
+#define TRACKED_IRQ_BITS 4
+static const int tracked[TRACKED_IRQ_BITS][2] = {
+    {0, IRQ_BIT_ODD}, {1, IRQ_BIT_NO_MAJORITY}, {5, IRQ_BIT_LANE_RSP}, {6, IRQ_BIT_RSP_DROPPED}};
+
 static void irq_schedule(cv_ref_t *ref, int line, int64_t cycle, int64_t due, int optional) {
   irq_line_t *irq = &ref->irq[line];
   if (irq->count && cycle < irq->due[irq->count - 1].cycle) {
@@ -1196,8 +1295,7 @@ void cv_ref_irq_error(cv_ref_t *ref, int64_t cycle, int level) {
         fail(ref, cycle, "irq_error_o high with IRQ_ENABLE zero", "0", fmt(seen, TEXT, "%d", level));
       }
     } else {
-      static const int tracked[3][2] = {{0, IRQ_BIT_ODD}, {1, IRQ_BIT_NO_MAJORITY}, {5, IRQ_BIT_LANE_RSP}};
-      for (int i = 0; i < 3; i++) {
+      for (int i = 0; i < TRACKED_IRQ_BITS; i++) {
         uint64_t lo;
         uint64_t hi;
         if (!(ref->irq_enable & (1u << tracked[i][0]))) {
@@ -1275,6 +1373,8 @@ static int counter_of(unsigned addr) {
       return CNT_NO_MAJORITY;
     case CV_REG_CNT_LANE_RSP:
       return CNT_LANE_RSP;
+    case CV_REG_CNT_RSP_DROPPED:
+      return CNT_RSP_DROPPED;
     default:
       return -1;
   }
@@ -1321,6 +1421,9 @@ static void apb_write(cv_ref_t *ref, int64_t cycle, unsigned addr, uint32_t wdat
       }
       if (clear & 0x20u) {
         counter_clear(ref, IRQ_BIT_LANE_RSP, cycle);
+      }
+      if (clear & 0x40u) {
+        counter_clear(ref, IRQ_BIT_RSP_DROPPED, cycle);
       }
       break;
     }
@@ -1405,9 +1508,8 @@ static void apb_read(cv_ref_t *ref, int64_t cycle, unsigned addr, uint32_t rdata
       break;
     }
     case CV_REG_IRQ_STATUS: {
-      static const int tracked[3][2] = {{0, IRQ_BIT_ODD}, {1, IRQ_BIT_NO_MAJORITY}, {5, IRQ_BIT_LANE_RSP}};
       exact = 0;
-      for (int i = 0; i < 3; i++) {
+      for (int i = 0; i < TRACKED_IRQ_BITS; i++) {
         uint64_t lo;
         uint64_t hi;
         int bit = (int)((rdata >> tracked[i][0]) & 1u);
@@ -1458,8 +1560,14 @@ void cv_ref_lane_req(cv_ref_t *ref, int lane, int64_t t, const cv_lane_req_t *re
     return;
   }
   for (int ch = 0; ch < CV_CHANNELS; ch++) {
-    if (req->ready[ch] && req->halt && !check(ref, 0)) {
-      fail(ref, t, "grant while lane_halt_o is high", "READY low", fmt(seen, TEXT, "lane%d ch%d READY high", lane, ch));
+    if (!req->ready[ch]) {
+      continue;
+    }
+    if (req->reset && (ref->mask & (1u << lane)) && !check(ref, 0)) {
+      fail(ref, t, "lane READY while lane_reset_o is high", "READY low", fmt(seen, TEXT, "lane%d ch%d READY high", lane, ch));
+    } else if (!ref->running && t >= ref->grant_stop && !check(ref, 0)) {
+      fail(ref, t, "grant while the lanes are not running", "READY low",
+           fmt(seen, TEXT, "lane%d ch%d READY high", lane, ch));
     }
   }
   slot_t *slot = &ref->slot[t & (SLOT_RING - 1)];
@@ -1979,6 +2087,16 @@ void cv_ref_egress_req(cv_ref_t *ref, int64_t cycle, int ch, const cv_egress_req
     fail(ref, cycle, "egress VALID withdrawn before READY", "VALID high", "VALID low");
     chan->presenting = 0;
   }
+
+  /* a kept beat of uncertain vote that misses its turn was not kept */
+  while (chan->queue.count && chan->queue.item[0]->kept && chan->queue.item[0]->optional) {
+    ebeat_t *head = chan->queue.item[0];
+    int64_t turn = cv_presentation_cycle(head->t, head->skew, chan->accept);
+    if (cycle <= turn + KEEP_SLACK) {
+      break;
+    }
+    equeue_remove(&chan->queue, 0);
+  }
   if (chan->queue.count) {
     ebeat_t *head = chan->queue.item[0];
     int64_t rule = cv_presentation_cycle(head->t, head->skew, chan->accept);
@@ -1989,6 +2107,12 @@ void cv_ref_egress_req(cv_ref_t *ref, int64_t cycle, int ch, const cv_egress_req
       fail(ref, cycle, "voted egress beat not presented at P", fmt(seen, TEXT, "P=%lld %s", (long long)rule, expected), "VALID low");
     }
   }
+}
+
+/* RSP_DROPPED or STRAY_RSP, one per response */
+static void post_response_event(cv_ref_t *ref, int64_t cycle) {
+  counter_add(ref, CNT_RSP_DROPPED, cycle, cycle + EVENT_SLACK, NULL);
+  counter_add(ref, IRQ_BIT_RSP_DROPPED, cycle, cycle + EVENT_SLACK, NULL);
 }
 
 static txn_t *egress_owner(cv_ref_t *ref, int write, uint8_t id) {
@@ -2009,6 +2133,7 @@ void cv_ref_egress_r(cv_ref_t *ref, int64_t cycle, int handshake, uint8_t id, co
   txn_t *txn = (id & 0x10u) ? NULL : egress_owner(ref, 0, id & 0xfu);
   if (!txn) {
     ref->stray++;
+    post_response_event(ref, cycle);
     return;
   }
   txn->eg_r[txn->eg_rsp].r = *r;
@@ -2017,6 +2142,7 @@ void cv_ref_egress_r(cv_ref_t *ref, int64_t cycle, int handshake, uint8_t id, co
   txn->eg_rsp++;
   if (txn->dropped) {
     ref->dropped_rsp++;
+    post_response_event(ref, cycle);
     txn_retire(ref, &ref->reads);
   }
 }
@@ -2028,6 +2154,7 @@ void cv_ref_egress_b(cv_ref_t *ref, int64_t cycle, int handshake, uint8_t id, ui
   txn_t *txn = (id & 0x10u) ? NULL : egress_owner(ref, 1, id & 0xfu);
   if (!txn) {
     ref->stray++;
+    post_response_event(ref, cycle);
     return;
   }
   txn->eg_bresp = resp;
@@ -2035,6 +2162,7 @@ void cv_ref_egress_b(cv_ref_t *ref, int64_t cycle, int handshake, uint8_t id, ui
   txn->eg_rsp = 1;
   if (txn->dropped) {
     ref->dropped_rsp++;
+    post_response_event(ref, cycle);
     txn_retire(ref, &ref->writes);
   }
 }
@@ -2197,15 +2325,36 @@ static void lane_r(cv_ref_t *ref, int64_t c, const cv_r_t *r, int *from_sram) {
   }
 }
 
-static void lane_b(cv_ref_t *ref, int64_t c, const cv_b_t *b, int *from_sram) {
+/* Oldest write whose device B could go in common cycle c ahead of txn */
+static const txn_t *older_b_waiting(cv_ref_t *ref, const txn_t *txn, int64_t c) {
+  for (size_t i = 0; i < ref->writes.count && ref->writes.item[i] != txn; i++) {
+    txn_t *older = ref->writes.item[i];
+    if (older->dropped || older->delivered || !older->device || older->eg_rsp == 0 || older->eg_b_accept > c - 2) {
+      continue;
+    }
+    if (lane_owner(ref, 1, older->id) == older) {
+      return older;
+    }
+  }
+  return NULL;
+}
+
+static void lane_b(cv_ref_t *ref, int64_t c, const cv_b_t *b) {
   char expected[TEXT];
   char seen[TEXT];
   txn_t *txn = lane_owner(ref, 1, b->id);
 
-  *from_sram = 0;
   if (!check(ref, txn != NULL)) {
     fail(ref, c, "lane B with no open write of its ID", "no B", fmt(seen, TEXT, "id=%u", b->id));
     return;
+  }
+  {
+    const txn_t *older = older_b_waiting(ref, txn, c);
+    if (!check(ref, older == NULL)) {
+      fail(ref, c, "B of a younger write issued first",
+           fmt(expected, TEXT, "id=%u addr=0x%llx", older->id, (unsigned long long)older->ax.addr),
+           fmt(seen, TEXT, "id=%u addr=0x%llx", txn->id, (unsigned long long)txn->ax.addr));
+    }
   }
   if (txn->device) {
     if (!check(ref, txn->eg_rsp == 1)) {
@@ -2223,7 +2372,6 @@ static void lane_b(cv_ref_t *ref, int64_t c, const cv_b_t *b, int *from_sram) {
            fmt(seen, TEXT, "%lld", (long long)c));
     }
   } else {
-    *from_sram = 1;
     if (!check(ref, txn->w_voted == txn->beats)) {
       fail(ref, c, "SRAM B before its last W beat was voted", fmt(expected, TEXT, "%u beats", txn->beats),
            fmt(seen, TEXT, "%u voted", txn->w_voted));
@@ -2340,12 +2488,11 @@ void cv_ref_common_end(cv_ref_t *ref, int64_t c) {
   int r_eligible = device_eligible(ref, 0, c);
   int b_eligible = device_eligible(ref, 1, c);
   int r_sram = 0;
-  int b_sram = 0;
   if (rsp->rvalid) {
     lane_r(ref, c, &rsp->r, &r_sram);
   }
   if (rsp->bvalid) {
-    lane_b(ref, c, &rsp->b, &b_sram);
+    lane_b(ref, c, &rsp->b);
   }
   if (!ref->sup_suspect) {
     if (r_eligible && !check(ref, rsp->rvalid)) {
@@ -2361,14 +2508,6 @@ void cv_ref_common_end(cv_ref_t *ref, int64_t c) {
       ref->sram_won_r = 1;
     } else if (r_eligible) {
       ref->sram_won_r = 0;
-    }
-    if (b_eligible && b_sram) {
-      if (!check(ref, !ref->sram_won_b)) {
-        fail(ref, c, "SRAM B won two contests in a row", "device B", "SRAM B");
-      }
-      ref->sram_won_b = 1;
-    } else if (b_eligible) {
-      ref->sram_won_b = 0;
     }
   }
 

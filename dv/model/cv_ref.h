@@ -87,6 +87,7 @@ typedef struct {
   uint8_t beat[CV_CHANNELS];  /* handshake on AW, W, AR */
   uint8_t ready[CV_CHANNELS]; /* READY as seen by the lane */
   uint8_t halt;
+  uint8_t reset;
   cv_ax_t aw;
   cv_w_t w;
   cv_ax_t ar;

@@ -55,7 +55,8 @@ void cv_ref_dpi_fault(void *handle, int64_t cycle, unsigned rails) { cv_ref_faul
 
 int64_t cv_ref_dpi_halt_fall(void *handle, int lane, int64_t cycle) { return cv_ref_halt_fall(model(handle), lane, cycle); }
 
-void cv_ref_dpi_lane_req(void *handle, int lane, int64_t t, unsigned beats, unsigned ready, int halt, unsigned aw_id,
+void cv_ref_dpi_lane_req(void *handle, int lane, int64_t t, unsigned beats, unsigned ready, int halt, int reset,
+                         unsigned aw_id,
                          uint64_t aw_addr, unsigned aw_fields, uint64_t w_lo, uint64_t w_hi, unsigned w_strb, int w_last,
                          unsigned ar_id, uint64_t ar_addr, unsigned ar_fields) {
   cv_lane_req_t req;
@@ -65,6 +66,7 @@ void cv_ref_dpi_lane_req(void *handle, int lane, int64_t t, unsigned beats, unsi
     req.ready[ch] = (uint8_t)((ready >> ch) & 1u);
   }
   req.halt = (uint8_t)halt;
+  req.reset = (uint8_t)reset;
   unpack_ax(&req.aw, aw_id, aw_addr, aw_fields);
   unpack_ax(&req.ar, ar_id, ar_addr, ar_fields);
   req.w.data[0] = w_lo;

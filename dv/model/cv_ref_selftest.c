@@ -395,6 +395,180 @@ static uint64_t scenario_no_majority(int leak, int show) {
   return errors;
 }
 
+static void ax_device(cv_ax_t *ax, uint8_t id, uint64_t addr) {
+  memset(ax, 0, sizeof(*ax));
+  ax->id = id;
+  ax->addr = addr;
+  ax->size = 4;
+  ax->burst = CV_INCR;
+}
+
+static void egress_ax(cv_egress_req_t *req, const cv_ax_t *ax, int ready) {
+  memset(req, 0, sizeof(*req));
+  req->valid = 1;
+  req->ready = (uint8_t)ready;
+  req->id = ax->id;
+  req->ax = *ax;
+}
+
+/*
+ * S = 2. Device AWs handed over at t = 30, 31 and 32 are voted at 33, 34 and 35. The first is
+ * presented at 35 and stalls, the second waits behind it and the third is still at the voter.
+ * The first lane sees lane_reset_o at 40. AW1 is accepted at 45 and AW2 at 46, then the two cut
+ * bursts get one null W beat each and both B come back and are dropped, so CNT_RSP_DROPPED reads 2.
+ */
+enum { KEEP_EXACT, KEEP_LOSE_SECOND, KEEP_LEAK_THIRD, KEEP_WITHDRAW, KEEP_COUNT_ONE, KEEP_STRAY, KEEP_READY };
+
+static uint64_t scenario_sup_keep(int variant, int show) {
+  bench_t bench;
+  cv_lane_req_t req[CV_LANES];
+  cv_egress_req_t egress;
+  cv_ax_t aw[3];
+  uint64_t errors;
+  unsigned dropped_read = variant == KEEP_COUNT_ONE ? 1 : variant == KEEP_STRAY ? 3 : 2;
+
+  bench_start(&bench);
+  bench_restart(&bench, 20);
+  for (int i = 0; i < 3; i++) {
+    ax_device(&aw[i], (uint8_t)(i + 1), 0x40000100u + 0x100u * (uint64_t)i);
+  }
+  for (int64_t n = 20; n <= 80; n++) {
+    cv_ref_cycle(bench.ref, n);
+    cv_ref_sup_request(bench.ref, n, n >= 33 && n < 45);
+    if (n == 40) {
+      cv_ref_lane_reset_rise(bench.ref, n);
+    }
+    for (int lane = 0; lane < CV_LANES; lane++) {
+      lane_idle(&req[lane]);
+      if (n >= 30 && n <= 32) {
+        req[lane].beat[CV_AW] = 1;
+        req[lane].aw = aw[n - 30];
+      }
+      if (n >= 40) {
+        req[lane].ready[CV_AW] = variant == KEEP_READY && n == 42;
+        req[lane].ready[CV_AR] = 0;
+        req[lane].reset = 1;
+      }
+    }
+    bench_lanes(&bench, n, req);
+
+    memset(&egress, 0, sizeof(egress));
+    if (n >= 35 && n <= 45 && !(variant == KEEP_WITHDRAW && n == 41)) {
+      egress_ax(&egress, &aw[0], n == 45);
+    }
+    if (n == 46 && variant != KEEP_LOSE_SECOND) {
+      egress_ax(&egress, &aw[1], 1);
+    }
+    if (n == 47 && variant == KEEP_LEAK_THIRD) {
+      egress_ax(&egress, &aw[2], 1);
+    }
+    cv_ref_egress_req(bench.ref, n, CV_AW, &egress);
+    memset(&egress, 0, sizeof(egress));
+    if (n == 47 || n == 48) {
+      egress.valid = 1;
+      egress.ready = 1;
+      egress.w.last = 1;
+    }
+    cv_ref_egress_req(bench.ref, n, CV_W, &egress);
+    memset(&egress, 0, sizeof(egress));
+    cv_ref_egress_req(bench.ref, n, CV_AR, &egress);
+    cv_ref_egress_b(bench.ref, n, n == 55 || n == 56, (uint8_t)(n - 54), CV_OKAY);
+    cv_ref_egress_b(bench.ref, n, variant == KEEP_STRAY && n == 60, 9, CV_OKAY);
+  }
+  cv_ref_apb(bench.ref, 80, 0, CV_REG_CNT_RSP_DROPPED, 0, 0, dropped_read, 0);
+  cv_ref_finish(bench.ref, 81);
+  errors = drain_errors(bench.ref, show);
+  cv_ref_free(bench.ref);
+  return errors;
+}
+
+/*
+ * Writes A (ID 1, SRAM), B (ID 1, device) and C (ID 2, device) are voted in that order. The
+ * egress returns B's response at 45 and C's at 54. A's B reaches the lanes at 55, so from 56 on
+ * both device B may go, and B goes first because its write is older.
+ */
+static uint64_t scenario_b_order(int younger_first, int show) {
+  bench_t bench;
+  cv_lane_req_t req[CV_LANES];
+  cv_egress_req_t egress;
+  cv_lane_rsp_t rsp;
+  cv_ax_t aw[3];
+  uint64_t errors;
+
+  bench_start(&bench);
+  bench_restart(&bench, 20);
+  ax_device(&aw[0], 1, 0x80000040u);
+  ax_device(&aw[1], 1, 0x40000100u);
+  ax_device(&aw[2], 2, 0x40000200u);
+  for (int64_t n = 20; n <= 70; n++) {
+    cv_ref_cycle(bench.ref, n);
+    for (int lane = 0; lane < CV_LANES; lane++) {
+      lane_idle(&req[lane]);
+      req[lane].ready[CV_W] = n >= 34 && n <= 36;
+      if (n >= 30 && n <= 32) {
+        req[lane].beat[CV_AW] = 1;
+        req[lane].aw = aw[n - 30];
+      }
+      if (n >= 34 && n <= 36) {
+        req[lane].beat[CV_W] = 1;
+        req[lane].w.data[0] = 0x1000u + (uint64_t)n;
+        req[lane].w.strb = 0xffff;
+        req[lane].w.last = 1;
+      }
+    }
+    bench_lanes(&bench, n, req);
+
+    memset(&egress, 0, sizeof(egress));
+    if (n == 36 || n == 37) {
+      egress_ax(&egress, &aw[n - 35], 1);
+    }
+    cv_ref_egress_req(bench.ref, n, CV_AW, &egress);
+    memset(&egress, 0, sizeof(egress));
+    if (n == 40 || n == 41) {
+      egress.valid = 1;
+      egress.ready = 1;
+      egress.w.data[0] = 0x1000u + (uint64_t)(n - 5);
+      egress.w.strb = 0xffff;
+      egress.w.last = 1;
+    }
+    cv_ref_egress_req(bench.ref, n, CV_W, &egress);
+    memset(&egress, 0, sizeof(egress));
+    cv_ref_egress_req(bench.ref, n, CV_AR, &egress);
+    cv_ref_egress_b(bench.ref, n, n == 45 || n == 54, n == 45 ? 1 : 2, CV_OKAY);
+
+    memset(&rsp, 0, sizeof(rsp));
+    rsp.rready = 1;
+    rsp.bready = 1;
+    if (n == 55 || n == 56 || n == 57) {
+      rsp.bvalid = 1;
+      rsp.b.id = n == 55 ? 1 : (uint8_t)((n == 56) == !younger_first ? 1 : 2);
+    }
+    bench_common(&bench, n, &rsp);
+  }
+  cv_ref_finish(bench.ref, 71);
+  errors = drain_errors(bench.ref, show);
+  cv_ref_free(bench.ref);
+  return errors;
+}
+
+/* LANE_OFFSET 0 is written before the restart at R = 20, so every lane sees halt fall at 20 */
+static uint64_t scenario_restart_offsets(int old_offsets, int show) {
+  bench_t bench;
+  uint64_t errors;
+
+  bench_start(&bench);
+  cv_ref_cycle(bench.ref, 10);
+  cv_ref_apb(bench.ref, 10, 1, CV_REG_LANE_OFFSET, 0, 0xf, 0, 0);
+  for (int lane = 0; lane < CV_LANES; lane++) {
+    cv_ref_cycle(bench.ref, 20 + (old_offsets ? lane : 0));
+    cv_ref_halt_fall(bench.ref, lane, 20 + (old_offsets ? lane : 0));
+  }
+  expect(cv_ref_skew(bench.ref) == 0, "skew from the newly loaded offsets");
+  errors = drain_errors(bench.ref, show);
+  cv_ref_free(bench.ref);
+  return errors;
+}
+
 int main(int argc, char **argv) {
   int show = argc > 1 && strcmp(argv[1], "-v") == 0;
 
@@ -422,6 +596,17 @@ int main(int argc, char **argv) {
   expect(scenario_odd_lane(0, show) > 0, "missing odd-lane count is caught");
   expect(scenario_no_majority(0, show) == 0, "three different lanes release nothing");
   expect(scenario_no_majority(1, show) > 0, "a beat without majority is caught");
+  expect(scenario_sup_keep(KEEP_EXACT, show) == 0, "presented AW and the AW behind it survive a supervisor reset");
+  expect(scenario_sup_keep(KEEP_LOSE_SECOND, show) > 0, "losing the AW voted behind the presented one is caught");
+  expect(scenario_sup_keep(KEEP_LEAK_THIRD, show) > 0, "an AW still at the voter leaving after the reset is caught");
+  expect(scenario_sup_keep(KEEP_WITHDRAW, show) > 0, "withdrawing the presented AW in the reset is caught");
+  expect(scenario_sup_keep(KEEP_COUNT_ONE, show) > 0, "a dropped B not counted is caught");
+  expect(scenario_sup_keep(KEEP_STRAY, show) == 0, "a stray B counts once more");
+  expect(scenario_sup_keep(KEEP_READY, show) > 0, "lane READY with lane_reset_o high is caught");
+  expect(scenario_b_order(0, show) == 0, "oldest write's B goes first");
+  expect(scenario_b_order(1, show) > 0, "a younger write's B first is caught");
+  expect(scenario_restart_offsets(0, show) == 0, "halt falls at R + O_i with the new offsets");
+  expect(scenario_restart_offsets(1, show) > 0, "halt falling at the old offsets is caught");
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

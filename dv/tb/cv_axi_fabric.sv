@@ -14,6 +14,9 @@ module cv_axi_fabric
     input logic [7:0] stall_percent_i,
     input logic [7:0] slverr_percent_i,
     input logic [2:0] freeze_i,  // READY low on AW, W, AR
+    input logic b_hold_i,  // no new B from a write while set
+    input logic stray_b_i,  // present one B with nothing open, ID 5'h1f, at the next free cycle
+    output logic stray_b_o,  // the B on the port is the stray one
 
     input logic m_awvalid_o,
     output logic m_awready_i,
@@ -101,7 +104,9 @@ module cv_axi_fabric
   int unsigned writes_accepted;
   int unsigned device_beats;
   int unsigned null_beats;
+  int unsigned strays_sent;
   int unsigned cycle;
+  logic b_stray;
 
   initial begin
     checks = 0;
@@ -110,6 +115,7 @@ module cv_axi_fabric
     writes_accepted = 0;
     device_beats = 0;
     null_beats = 0;
+    strays_sent = 0;
   end
 
   // TRANSACTION QUEUES
@@ -223,6 +229,7 @@ module cv_axi_fabric
       b_jobs.delete();
       r_jobs.delete();
       b_valid = 1'b0;
+      b_stray = 1'b0;
       r_valid = 1'b0;
       aw_ready = 1'b0;
       w_ready = 1'b0;
@@ -270,7 +277,10 @@ module cv_axi_fabric
         r_jobs.push_back(job);
         reads_accepted++;
       end
-      if (b_valid && m_bready_o) b_valid = 1'b0;
+      if (b_valid && m_bready_o) begin
+        b_valid = 1'b0;
+        b_stray = 1'b0;
+      end
       if (r_valid && m_rready_o) r_valid = 1'b0;
 
       // W beats complete the oldest write in order; they may arrive before their AW
@@ -288,7 +298,14 @@ module cv_axi_fabric
       end
 
       // B channel
-      if (!b_valid) begin
+      if (!b_valid && stray_b_i) begin
+        b_valid = 1'b1;
+        b_stray = 1'b1;
+        b_id = 5'h1f;
+        b_resp = RESP_OKAY;
+        strays_sent++;
+      end
+      if (!b_valid && !b_hold_i) begin
         int index;
         index = pick(b_jobs);
         if (index >= 0) begin
@@ -336,6 +353,7 @@ module cv_axi_fabric
     m_wready_i <= w_ready;
     m_arready_i <= ar_ready;
     m_bvalid_i <= b_valid;
+    stray_b_o <= b_stray;
     m_bid_i <= b_id;
     m_bresp_i <= b_resp;
     m_rvalid_i <= r_valid;

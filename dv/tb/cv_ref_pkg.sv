@@ -20,7 +20,7 @@ package cv_ref_pkg;
   // REQUEST SIDE, LANE-RELATIVE
   import "DPI-C" function void cv_ref_dpi_lane_req(
     chandle handle, int lane, longint t, int unsigned beats, int unsigned ready, int halt,
-    int unsigned aw_id, longint unsigned aw_addr, int unsigned aw_fields, longint unsigned w_lo,
+    int reset, int unsigned aw_id, longint unsigned aw_addr, int unsigned aw_fields, longint unsigned w_lo,
     longint unsigned w_hi, int unsigned w_strb, int w_last, int unsigned ar_id,
     longint unsigned ar_addr, int unsigned ar_fields);
   import "DPI-C" function void cv_ref_dpi_align(chandle handle, longint t);

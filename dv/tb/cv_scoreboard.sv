@@ -244,7 +244,7 @@ module cv_scoreboard
       ready = 32'({lane_arready_o[lane], lane_wready_o[lane], lane_awready_o[lane]});
       cv_ref_dpi_lane_req(
           model, lane, cycle - longint'(active_offset[lane]), beats, ready, int'(lane_halt_o[lane]),
-          int'(lane_awid_i[lane]), 64'(lane_awaddr_i[lane]),
+          int'(lane_reset_o[lane]), int'(lane_awid_i[lane]), 64'(lane_awaddr_i[lane]),
           pack_ax(lane_awlen_i[lane], lane_awsize_i[lane], lane_awburst_i[lane], lane_awlock_i[lane],
                   lane_awcache_i[lane], lane_awprot_i[lane], lane_awqos_i[lane]),
           lane_wdata_i[lane][63:0], lane_wdata_i[lane][127:64], int'(lane_wstrb_i[lane]),
@@ -299,6 +299,9 @@ module cv_scoreboard
       lane_out_t sample;
       seen_at = common + longint'(64'(common >= switch_cycle ? active_offset[lane] : previous_offset[lane]));
       if (seen_at > cycle || seen_at <= cycle - longint'(HISTORY)) continue;
+
+      // A lane whose offset shrank at the restart already shows the new lane time here
+      if (common < switch_cycle && seen_at >= switch_cycle + longint'(active_offset[lane])) continue;
       sample = history[lane][4'(seen_at)];
       cv_ref_dpi_lane_rsp(model, lane, common, int'(sample.rvalid), int'(sample.rready),
                           int'(sample.rid), sample.rdata[63:0], sample.rdata[127:64],

@@ -828,6 +828,25 @@ module cv_tb_top
     if (lane_reset_o != '0) restart_checked <= 1'b0;
   end
 
+  // CYCLE TRACE
+  int unsigned trace_from;
+  int unsigned trace_to;
+
+  initial begin
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 1;
+    if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = 0;
+  end
+
+  always @(posedge clk) begin
+    if (cycle >= trace_from && cycle <= trace_to) begin
+      $display("TRACE %0d rst=%b sup=%b halt=%b reset=%b awr=%b wr=%b arr=%b | AW %b%b %h %h | W %b%b %h %b | AR %b%b %h %h | B %b%b %h | R %b%b %h",
+               cycle, rst_ni, sup_reset_req_i, lane_halt_o, lane_reset_o, lane_awready_o,
+               lane_wready_o, lane_arready_o, m_awvalid_o, m_awready_i, m_awid_o, m_awaddr_o,
+               m_wvalid_o, m_wready_i, m_wstrb_o, m_wlast_o, m_arvalid_o, m_arready_i, m_arid_o,
+               m_araddr_o, m_bvalid_i, m_bready_o, m_bid_i, m_rvalid_i, m_rready_o, m_rid_i);
+    end
+  end
+
   // TEST HELPERS
   logic apb_error;
   logic [APB_DATA_W-1:0] apb_data;

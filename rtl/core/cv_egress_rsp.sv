@@ -27,14 +27,18 @@ module cv_egress_rsp
     output logic                                     corrected_o
 );
 
-  localparam int unsigned PENDING_W = 5;
-  localparam logic [PENDING_W-1:0] PENDING_MAX = '1;
+  // Every owed R beat and B can be dropped while the register file is in reset, so the dropped
+  // count holds all of them. Strays have no bound and saturate in a short count.
+  localparam int unsigned STRAY_W = 5;
+  localparam int unsigned DROPPED_W = $clog2(MAX_OUTSTANDING * ((1 << AXI_LEN_W) + 1) + 1);
+  localparam logic [STRAY_W-1:0] STRAY_MAX = '1;
+  localparam logic [DROPPED_W-1:0] DROPPED_MAX = '1;
 
   typedef struct packed {
     logic [OPEN_W-1:0]    open_reads;
     logic [OPEN_W-1:0]    open_writes;
-    logic [PENDING_W-1:0] stray_pending;
-    logic [PENDING_W-1:0] dropped_pending;
+    logic [STRAY_W-1:0]   stray_pending;
+    logic [DROPPED_W-1:0] dropped_pending;
   } rsp_state_t;
 
   rsp_state_t state_q;
@@ -45,6 +49,7 @@ module cv_egress_rsp
   logic b_full;
   logic r_corrected;
   logic b_corrected;
+  logic discard;
   logic r_take;
   logic r_stray;
   logic r_drop;
@@ -65,15 +70,19 @@ module cv_egress_rsp
   assign m_rready_o = rst_por_ni && !r_full;
   assign m_bready_o = rst_por_ni && !b_full;
 
+  // The drain flag is set one cycle into a supervisor reset. A response taken in that first cycle
+  // would land in a buffer that is being cleared, so it is dropped and counted here as well.
+  assign discard = drain_i || !rst_ni;
+
   assign r_take = m_rvalid_i && m_rready_o;
   assign r_stray = r_take && (m_rid_i[EGRESS_ID_W-1] || (state_q.open_reads == '0));
-  assign r_drop = r_take && !r_stray && drain_i;
-  assign r_push = r_take && !r_stray && !drain_i;
+  assign r_drop = r_take && !r_stray && discard;
+  assign r_push = r_take && !r_stray && !discard;
 
   assign b_take = m_bvalid_i && m_bready_o;
   assign b_stray = b_take && (m_bid_i[EGRESS_ID_W-1] || (state_q.open_writes == '0));
-  assign b_drop = b_take && !b_stray && drain_i;
-  assign b_push = b_take && !b_stray && !drain_i;
+  assign b_drop = b_take && !b_stray && discard;
+  assign b_push = b_take && !b_stray && !discard;
 
   // READ DATA BUFFER
   assign r_entry.id = m_rid_i[AXI_ID_W-1:0];
@@ -119,28 +128,27 @@ module cv_egress_rsp
   );
 
   // OPEN COUNTS AND PENDING EVENTS
-  // Events wait while the register file is in reset and are posted one a cycle afterwards. A
-  // pending count saturates, so a flood of strays can lose events but never wraps.
+  // Events wait while the register file is in reset and are posted one a cycle afterwards.
   assign emit = rst_ni && ((state_q.stray_pending != '0) || (state_q.dropped_pending != '0));
   assign emit_stray = emit && (state_q.stray_pending != '0);
   assign stray_new = 2'(r_stray) + 2'(b_stray);
   assign dropped_new = 2'(r_drop) + 2'(b_drop);
 
   always_comb begin
-    logic [PENDING_W:0] stray_sum;
-    logic [PENDING_W:0] dropped_sum;
+    logic [  STRAY_W:0] stray_sum;
+    logic [DROPPED_W:0] dropped_sum;
 
     state_d = state_q;
     state_d.open_reads = state_q.open_reads + OPEN_W'(ar_accept_i)
         - OPEN_W'((r_drop || r_push) && m_rlast_i);
     state_d.open_writes = state_q.open_writes + OPEN_W'(aw_accept_i) - OPEN_W'(b_drop || b_push);
 
-    stray_sum = {1'b0, state_q.stray_pending} + (PENDING_W + 1)'(stray_new)
-        - (PENDING_W + 1)'(emit_stray);
-    dropped_sum = {1'b0, state_q.dropped_pending} + (PENDING_W + 1)'(dropped_new)
-        - (PENDING_W + 1)'(emit && !emit_stray);
-    state_d.stray_pending = stray_sum[PENDING_W] ? PENDING_MAX : stray_sum[PENDING_W-1:0];
-    state_d.dropped_pending = dropped_sum[PENDING_W] ? PENDING_MAX : dropped_sum[PENDING_W-1:0];
+    stray_sum = {1'b0, state_q.stray_pending} + (STRAY_W + 1)'(stray_new)
+        - (STRAY_W + 1)'(emit_stray);
+    dropped_sum = {1'b0, state_q.dropped_pending} + (DROPPED_W + 1)'(dropped_new)
+        - (DROPPED_W + 1)'(emit && !emit_stray);
+    state_d.stray_pending = stray_sum[STRAY_W] ? STRAY_MAX : stray_sum[STRAY_W-1:0];
+    state_d.dropped_pending = dropped_sum[DROPPED_W] ? DROPPED_MAX : dropped_sum[DROPPED_W-1:0];
   end
 
   cv_tmr_reg #(

@@ -51,6 +51,7 @@ module cv_lane_ingress
 
   logic [OFFSET_W-1:0] own_offset;
   logic [OFFSET_W-1:0] align_delay;  // skew minus own offset
+  logic [CHANNELS-1:0] ready_delayed;  // AR, W, AW
 
   logic aw_handshake;
   logic w_handshake;
@@ -80,8 +81,12 @@ module cv_lane_ingress
       .rst_ni (rst_ni),
       .delay_i(own_offset),
       .d_i    ({req.grant_ar, req.grant_w, req.grant_aw}),
-      .q_o    ({arready_o, wready_o, awready_o})
+      .q_o    (ready_delayed)
   );
+
+  // The delay taps and the voter grants keep their old values in the first cycle of a reset, so
+  // READY is gated with the reset itself to refuse every beat in that cycle.
+  assign {arready_o, wready_o, awready_o} = rst_ni ? ready_delayed : '0;
 
   assign aw_handshake = awvalid_i && awready_o;
   assign w_handshake = wvalid_i && wready_o;
