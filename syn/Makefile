@@ -11,7 +11,8 @@ ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk SRAM_B
 .PHONY: synth pnr
 
 synth:
-	$(ORFS) synth-report
+	$(ORFS) synth
+	$(ORFS) do-2_1_floorplan
 	python3 report.py $(BUILD) synth
 
 pnr:

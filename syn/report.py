@@ -26,7 +26,7 @@ def main():
     cells = number(stat, r"^\s+(\d+)\s+\S+\s+cv_top$", "cell count of cv_top")
     area = number(stat, r"Chip area for top module '\\cv_top':\s+([\d.]+)", "chip area")
     print(f"cells={int(cells)} area_um2={area:.0f}")
-    report = "1_Post_synthesis.rpt" if stage == "synth" else "6_finish.rpt"
+    report = "2_floorplan_final.rpt" if stage == "synth" else "6_finish.rpt"
     timing = open(find(root, report)).read()
     worst = number(timing, r"worst slack max\s+(-?[\d.]+)", "setup worst slack")
     tns = number(timing, r"tns max\s+(-?[\d.]+)", "setup total negative slack")

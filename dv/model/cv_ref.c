@@ -21,6 +21,8 @@
 #define FAULT_LATENCY 32   /* HOLD to full-reset request on the rails */
 #define SUP_SUSPECT_HIGH 3 /* raw cycles of request high before egress timing is excused */
 #define SUP_SETTLE 12      /* cycles after the request falls before suspicion ends */
+#define SUP_HONORED_HIGH 4 /* request cycles that the filter honors */
+#define CAUSE_SETTLE 24    /* cycles after that in which RESET_CAUSE may still read either way */
 #define SUP_KEPT_BEATS 2   /* presented beat and the one voted behind it, per channel */
 #define SUP_VOTE_WINDOW 2  /* votes this close to the first lane reset may or may not be kept */
 #define KEEP_SLACK 8       /* cycles a kept beat of uncertain vote may trail its turn */
@@ -51,6 +53,7 @@ typedef struct {
   size_t count;
   size_t cap;
   int64_t clear; /* cycle of the latest clearing write */
+  int64_t open_from; /* any count from here on, after an upset the model cannot time */
 } counter_t;
 
 typedef struct wlog wlog_t;
@@ -190,6 +193,7 @@ struct cv_ref {
   uint32_t scrub;
   uint32_t irq_enable;
   uint32_t reset_cause;
+  int64_t cause_settle_until;
   int64_t irq_enable_at;
   counter_t counter[COUNTERS];
 
@@ -486,7 +490,7 @@ static void counter_clear(cv_ref_t *ref, int index, int64_t cycle) {
 static void counter_bounds(const cv_ref_t *ref, int index, int64_t r, uint64_t *lo, uint64_t *hi) {
   const counter_t *counter = &ref->counter[index];
   *lo = 0;
-  *hi = 0;
+  *hi = counter->open_from <= r ? UINT32_MAX : 0;
   for (size_t i = 0; i < counter->count; i++) {
     const event_t *event = &counter->event[i];
     int possibly_cleared = event->lo < counter->clear;
@@ -496,7 +500,7 @@ static void counter_bounds(const cv_ref_t *ref, int index, int64_t r, uint64_t *
     if (!possibly_cleared && surely_counted) {
       (*lo)++;
     }
-    if (!surely_cleared && possibly_counted) {
+    if (!surely_cleared && possibly_counted && *hi < UINT32_MAX) {
       (*hi)++;
     }
   }
@@ -506,6 +510,7 @@ static void counter_reset(cv_ref_t *ref) {
   for (int i = 0; i < COUNTERS; i++) {
     ref->counter[i].count = 0;
     ref->counter[i].clear = INT64_MIN / 2;
+    ref->counter[i].open_from = CV_NEVER;
   }
 }
 
@@ -1002,6 +1007,10 @@ void cv_ref_sup_request(cv_ref_t *ref, int64_t cycle, int level) {
   }
   if (level) {
     ref->sup_high++;
+    if (ref->sup_high == SUP_HONORED_HIGH) {
+      ref->reset_cause |= 0x2u;
+      ref->cause_settle_until = cycle + CAUSE_SETTLE;
+    }
     if (ref->sup_high >= SUP_SUSPECT_HIGH) {
       ref->sup_suspect = 1;
       ref->sup_suspect_until = CV_NEVER;
@@ -1487,6 +1496,9 @@ static void apb_read(cv_ref_t *ref, int64_t cycle, unsigned addr, uint32_t rdata
       break;
     case CV_REG_RESET_CAUSE:
       value = ref->reset_cause;
+      if (cycle <= ref->cause_settle_until) {
+        value = (value & ~0x2u) | (rdata & 0x2u);
+      }
       break;
     case CV_REG_IRQ_ENABLE:
       value = ref->irq_enable;
@@ -2577,6 +2589,11 @@ const char *cv_ref_next_error(cv_ref_t *ref) {
 uint64_t cv_ref_errors(const cv_ref_t *ref) { return ref->errors; }
 uint64_t cv_ref_checks(const cv_ref_t *ref) { return ref->checks; }
 cv_latency_t cv_ref_latency(const cv_ref_t *ref) { return ref->latency; }
+
+void cv_ref_lane_upset(cv_ref_t *ref, int64_t cycle, int lane) {
+  ref->counter[CNT_ODD0 + lane].open_from = cycle;
+  ref->counter[IRQ_BIT_ODD].open_from = cycle;
+}
 
 uint64_t cv_ref_count(const cv_ref_t *ref, unsigned reg) {
   int index = counter_of(reg & 0xffcu);

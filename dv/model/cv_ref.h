@@ -181,6 +181,9 @@ void cv_ref_common_end(cv_ref_t *ref, int64_t c);
 /* SRAM upsets injected by the testbench (offset into the window, physical bit of the row) */
 void cv_ref_sram_flip(cv_ref_t *ref, int64_t cycle, uint64_t offset, unsigned phys_bit);
 
+/* Upset inside one lane's own logic: its odd-lane votes can no longer be predicted */
+void cv_ref_lane_upset(cv_ref_t *ref, int64_t cycle, int lane);
+
 /* Lane time as the model sees it */
 unsigned cv_ref_active_offset(const cv_ref_t *ref, int lane);
 unsigned cv_ref_pending_offset(const cv_ref_t *ref, int lane);

@@ -143,6 +143,8 @@ void cv_ref_dpi_sram_flip(void *handle, int64_t cycle, uint64_t offset, unsigned
   cv_ref_sram_flip(model(handle), cycle, offset, phys_bit);
 }
 
+void cv_ref_dpi_lane_upset(void *handle, int64_t cycle, int lane) { cv_ref_lane_upset(model(handle), cycle, lane); }
+
 unsigned cv_ref_dpi_active_offset(void *handle, int lane) { return cv_ref_active_offset(model(handle), lane); }
 unsigned cv_ref_dpi_skew(void *handle) { return cv_ref_skew(model(handle)); }
 unsigned cv_ref_dpi_vote_mask(void *handle) { return cv_ref_vote_mask(model(handle)); }

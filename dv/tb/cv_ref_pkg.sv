@@ -49,6 +49,7 @@ package cv_ref_pkg;
   import "DPI-C" function void cv_ref_dpi_sram_flip(chandle handle, longint cycle,
                                                     longint unsigned offset,
                                                     int unsigned phys_bit);
+  import "DPI-C" function void cv_ref_dpi_lane_upset(chandle handle, longint cycle, int lane);
   import "DPI-C" function int unsigned cv_ref_dpi_active_offset(chandle handle, int lane);
   import "DPI-C" function int unsigned cv_ref_dpi_skew(chandle handle);
   import "DPI-C" function int unsigned cv_ref_dpi_vote_mask(chandle handle);

@@ -352,6 +352,10 @@ module cv_scoreboard
     cv_ref_dpi_sram_flip(model, cycle, offset, phys_bit);
   endfunction
 
+  function automatic void lane_upset(int lane);
+    cv_ref_dpi_lane_upset(model, cycle, lane);
+  endfunction
+
   function automatic longint unsigned device_writes(longint unsigned addr);
     return cv_ref_dpi_device_writes(model, addr);
   endfunction

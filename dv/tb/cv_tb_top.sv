@@ -382,6 +382,9 @@ module cv_tb_top
   logic [31:0] fabric_checks;
   logic [31:0] fabric_errors;
   logic [2:0] fabric_freeze;  // READY low on AW, W, AR while set
+  logic fabric_b_hold;
+  logic fabric_stray_b;
+  logic stray_b_shown;
 
   cv_axi_fabric #(
       .SRAM_BASE(SRAM_BASE),
@@ -396,6 +399,9 @@ module cv_tb_top
       .stall_percent_i (stall_percent),
       .slverr_percent_i(slverr_percent),
       .freeze_i        (fabric_freeze),
+      .b_hold_i        (fabric_b_hold),
+      .stray_b_i       (fabric_stray_b),
+      .stray_b_o       (stray_b_shown),
       .m_awvalid_o     (m_awvalid_o),
       .m_awready_i     (m_awready_i),
       .m_awid_o        (m_awid_o),
@@ -569,6 +575,7 @@ module cv_tb_top
         .clk    (clk),
         .rst_ni (rst_ni),
         .clear_i(lane_reset_o[lane] || lane_unchecked[lane]),
+        .stray_b_i(1'b0),
         .awvalid(lane_awvalid_i[lane]),
         .awready(lane_awready_o[lane]),
         .awid   (lane_awid_i[lane]),
@@ -615,6 +622,7 @@ module cv_tb_top
       .clk    (clk),
       .rst_ni (rst_ni),
       .clear_i(1'b0),
+      .stray_b_i(stray_b_shown),
       .awvalid(m_awvalid_o),
       .awready(m_awready_i),
       .awid   (m_awid_o),
@@ -1042,15 +1050,98 @@ module cv_tb_top
     expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
-  // SRAM MODEL BITS
-  // The SRAM model's array path is not known to the testbench yet, so an SRAM upset cannot be
-  // placed. The test fails rather than pass without the upset.
-  task automatic sram_upset(input logic [AXI_ADDR_W-1:0] addr, input int unsigned bits);
-    expect_true($sformatf("SRAM model bit upset at %h (%0d bits): no SRAM array path", addr, bits),
-                1'b0);
+  // SRAM ROW UPSETS
+  // Physical bit 4b + k of a row is bit b of codeword k, so one flip lands in one codeword.
+  // The row is changed in place and the scoreboard is told, so the model knows the error
+  // pattern of every codeword.
+  function automatic int unsigned sram_phys_bit(input logic [AXI_ADDR_W-1:0] addr,
+                                                input int unsigned code_bit);
+    logic [AXI_ADDR_W-1:0] offset;
+    offset = addr - SRAM_BASE;
+    return code_bit * ROW_WORDS + int'(offset[5:4]);
+  endfunction
+
+  function automatic logic sram_bit(input logic [AXI_ADDR_W-1:0] addr,
+                                    input int unsigned code_bit);
+    logic [AXI_ADDR_W-1:0] offset;
+    int unsigned row;
+    int unsigned phys;
+    offset = addr - SRAM_BASE;
+    row = int'(offset >> ROW_SEL_LSB);
+    phys = sram_phys_bit(addr, code_bit);
+    case (offset[ROW_SEL_LSB-1:BANK_SEL_LSB])
+      3'd0: return u_dut.u_sram_ctrl.g_bank[0].u_bank.u_ram.mem[row][phys];
+      3'd1: return u_dut.u_sram_ctrl.g_bank[1].u_bank.u_ram.mem[row][phys];
+      3'd2: return u_dut.u_sram_ctrl.g_bank[2].u_bank.u_ram.mem[row][phys];
+      3'd3: return u_dut.u_sram_ctrl.g_bank[3].u_bank.u_ram.mem[row][phys];
+      3'd4: return u_dut.u_sram_ctrl.g_bank[4].u_bank.u_ram.mem[row][phys];
+      3'd5: return u_dut.u_sram_ctrl.g_bank[5].u_bank.u_ram.mem[row][phys];
+      3'd6: return u_dut.u_sram_ctrl.g_bank[6].u_bank.u_ram.mem[row][phys];
+      default: return u_dut.u_sram_ctrl.g_bank[7].u_bank.u_ram.mem[row][phys];
+    endcase
+  endfunction
+
+  task automatic sram_flip(input logic [AXI_ADDR_W-1:0] addr, input int unsigned code_bit);
+    logic [AXI_ADDR_W-1:0] offset;
+    int unsigned row;
+    int unsigned phys;
+    logic flipped;
+    offset = addr - SRAM_BASE;
+    row = int'(offset >> ROW_SEL_LSB);
+    phys = sram_phys_bit(addr, code_bit);
+    flipped = !sram_bit(addr, code_bit);
+    case (offset[ROW_SEL_LSB-1:BANK_SEL_LSB])
+      3'd0: u_dut.u_sram_ctrl.g_bank[0].u_bank.u_ram.mem[row][phys] = flipped;
+      3'd1: u_dut.u_sram_ctrl.g_bank[1].u_bank.u_ram.mem[row][phys] = flipped;
+      3'd2: u_dut.u_sram_ctrl.g_bank[2].u_bank.u_ram.mem[row][phys] = flipped;
+      3'd3: u_dut.u_sram_ctrl.g_bank[3].u_bank.u_ram.mem[row][phys] = flipped;
+      3'd4: u_dut.u_sram_ctrl.g_bank[4].u_bank.u_ram.mem[row][phys] = flipped;
+      3'd5: u_dut.u_sram_ctrl.g_bank[5].u_bank.u_ram.mem[row][phys] = flipped;
+      3'd6: u_dut.u_sram_ctrl.g_bank[6].u_bank.u_ram.mem[row][phys] = flipped;
+      default: u_dut.u_sram_ctrl.g_bank[7].u_bank.u_ram.mem[row][phys] = flipped;
+    endcase
+    expect_equal($sformatf("SRAM bit %0d of codeword at %h flipped", code_bit, addr),
+                 64'(sram_bit(addr, code_bit)), 64'(flipped));
+    u_scoreboard.sram_upset(64'(offset), phys);
   endtask
 
-  // TESTS
+  // Hamming position of data bit j: the j-th position from 3 on that is not a power of two
+  function automatic int unsigned data_position(input int unsigned data_bit);
+    int unsigned position;
+    int unsigned count;
+    position = 2;
+    count = 0;
+    forever begin
+      position++;
+      if ((position & (position - 1)) != 0) begin
+        if (count == data_bit) return position;
+        count++;
+      end
+    end
+  endfunction
+
+  // SELF-PROTECTION UPSETS
+  // The output stage of one rst_ni synchronizer copy is found by watching which stage rises
+  // last after rst_ni, so no assumption is made about the stage order.
+  logic [3:0] sync_stages_q;
+  int sync_output_bit;
+  int unsigned lane_reset_rises;
+  logic [LANES-1:0] reset_last;
+
+  initial sync_output_bit = -1;
+
+  always @(posedge clk) begin
+    logic [3:0] stages;
+    stages = u_dut.u_reset_ctrl.g_copy[1].u_sync.stage_q;
+    if (rst_ni && stages != sync_stages_q && $countones(stages ^ sync_stages_q) == 1)
+      for (int stage = 0; stage < 4; stage++)
+        if (stages[stage] != sync_stages_q[stage]) sync_output_bit <= stage;
+    sync_stages_q <= stages;
+    if (rst_ni && (lane_reset_o & ~reset_last) != '0) lane_reset_rises <= lane_reset_rises + 1;
+    reset_last <= lane_reset_o;
+  end
+
+    // TESTS
   task automatic start_system(input logic [2:0] mask);
     power_on_reset(10);
     configure_after_reset();
@@ -1303,6 +1394,10 @@ module cv_tb_top
     for (int lane = 0; lane < LANES; lane++)
       expect_equal($sformatf("lane %0d stray responses after supervisor reset", lane),
                    64'(lane_strays(lane)), 0);
+
+    // The model bounds both reads by the responses it saw dropped
+    reg_read(REG_CNT_RSP_DROPPED, value);
+    reg_read(REG_IRQ_STATUS, value);
     reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
     reg_expect("CNT_ODD_LANE1", REG_CNT_ODD_LANE1, 0);
     reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
@@ -1347,10 +1442,253 @@ module cv_tb_top
     expect_clean_counters();
   endtask
 
-  task automatic test_sram_placeholder(input int unsigned bits);
+  // A line is stored, upset in the SRAM while the lanes wait, and read back.
+  localparam logic [AXI_ADDR_W-1:0] SRAM_UPSET_ADDR = SRAM_BASE + 48'h1_0480;
+
+  task automatic wait_script_step(input int unsigned retired);
+    wait (g_lane[0].u_core.retired >= retired && g_lane[1].u_core.retired >= retired &&
+          g_lane[2].u_core.retired >= retired);
+    @(negedge clk);
+  endtask
+
+  function automatic int unsigned sram_slverrs();
+    return g_lane[0].u_core.slverr_reads + g_lane[0].u_core.slverr_writes;
+  endfunction
+
+  task automatic read_sram_counters(output logic [APB_DATA_W-1:0] access_ce,
+                                    output logic [APB_DATA_W-1:0] access_ue,
+                                    output logic [APB_DATA_W-1:0] patrol_ce,
+                                    output logic [APB_DATA_W-1:0] patrol_ue);
+    reg_read(REG_CNT_SRAM_CE, access_ce);
+    reg_read(REG_CNT_SRAM_UE, access_ue);
+    reg_read(REG_CNT_PATROL_CE, patrol_ce);
+    reg_read(REG_CNT_PATROL_UE, patrol_ue);
+  endtask
+
+  task automatic test_sram_correct_on_read();
+    logic [APB_DATA_W-1:0] access_ce;
+    logic [APB_DATA_W-1:0] access_ue;
+    logic [APB_DATA_W-1:0] patrol_ce;
+    logic [APB_DATA_W-1:0] patrol_ue;
+    logic [APB_DATA_W-1:0] info;
+    logic original;
     start_system(3'b111);
-    sram_upset(SRAM_BASE + 48'h100, bits);
+    wait_script_step(2);
+    original = sram_bit(SRAM_UPSET_ADDR, 10);
+    sram_flip(SRAM_UPSET_ADDR, 10);
     finish_traffic(3'b111);
+    expect_equal("SLVERR seen by the lanes", 64'(sram_slverrs()), 0);
+    expect_equal("upset bit written back corrected", 64'(sram_bit(SRAM_UPSET_ADDR, 10)),
+                 64'(original));
+    read_sram_counters(access_ce, access_ue, patrol_ce, patrol_ue);
+    expect_true("one correction counted", access_ce + patrol_ce >= 1 && access_ce + patrol_ce <= 2);
+    expect_equal("no uncorrectable error counted", 64'(access_ue + patrol_ue), 0);
+    reg_read(REG_IRQ_STATUS, info);
+    expect_true("IRQ_STATUS SRAM_CE", info[IRQ_SRAM_CE]);
+    reg_read(REG_LAST_EVENT_INFO, info);
+    expect_true("LAST_EVENT_INFO type SRAM_CE or PATROL_CE",
+                info[4:0] == EVT_SRAM_CE || info[4:0] == EVT_PATROL_CE);
+    expect_equal("LAST_EVENT_INFO syndrome {p, position}", 64'(info[24:16]),
+                 64'({1'b1, 8'(data_position(10))}));
+    expect_clean_counters();
+  endtask
+
+  task automatic test_sram_uncorrectable();
+    logic [APB_DATA_W-1:0] access_ce;
+    logic [APB_DATA_W-1:0] access_ue;
+    logic [APB_DATA_W-1:0] patrol_ce;
+    logic [APB_DATA_W-1:0] patrol_ue;
+    logic [APB_DATA_W-1:0] info;
+    logic first;
+    logic second;
+    start_system(3'b111);
+    wait_script_step(2);
+    sram_flip(SRAM_UPSET_ADDR, 10);
+    sram_flip(SRAM_UPSET_ADDR, 77);
+    first  = sram_bit(SRAM_UPSET_ADDR, 10);
+    second = sram_bit(SRAM_UPSET_ADDR, 77);
+    finish_traffic(3'b111);
+    expect_true("SLVERR seen by the lanes", sram_slverrs() != 0);
+    expect_true("uncorrectable codeword left as it was",
+                sram_bit(SRAM_UPSET_ADDR, 10) == first && sram_bit(SRAM_UPSET_ADDR, 77) == second);
+    read_sram_counters(access_ce, access_ue, patrol_ce, patrol_ue);
+    expect_true("uncorrectable error counted", access_ue + patrol_ue >= 1);
+    expect_equal("no correction counted", 64'(access_ce + patrol_ce), 0);
+    reg_read(REG_IRQ_STATUS, info);
+    expect_true("IRQ_STATUS SRAM_UE", info[IRQ_SRAM_UE]);
+    expect_clean_counters();
+  endtask
+
+  // Two bits flipped in bytes 8 to 15, then bytes 0 to 7 are written: the write is refused
+  // and the codeword keeps its raw bits. A full write afterwards replaces it.
+  task automatic test_sram_partial_on_ue();
+    logic [APB_DATA_W-1:0] access_ce;
+    logic [APB_DATA_W-1:0] access_ue;
+    logic [APB_DATA_W-1:0] patrol_ce;
+    logic [APB_DATA_W-1:0] patrol_ue;
+    logic [ECC_CODE_W-1:0] raw_before;
+    logic [ECC_CODE_W-1:0] raw_after;
+    start_system(3'b111);
+    wait_script_step(2);
+    sram_flip(SRAM_UPSET_ADDR, 70);
+    sram_flip(SRAM_UPSET_ADDR, 101);
+    for (int b = 0; b < ECC_CODE_W; b++) raw_before[b] = sram_bit(SRAM_UPSET_ADDR, b);
+    wait_script_step(5);
+    for (int b = 0; b < ECC_CODE_W; b++) raw_after[b] = sram_bit(SRAM_UPSET_ADDR, b);
+    expect_equal("codeword raw bits after the refused partial write", 64'(raw_after ^ raw_before),
+                 0);
+    expect_equal("refused partial write seen by the lanes", 64'(g_lane[0].u_core.slverr_writes),
+                 1);
+    finish_traffic(3'b111);
+    expect_equal("read of the uncorrectable codeword refused", 64'(g_lane[0].u_core.slverr_reads),
+                 1);
+    read_sram_counters(access_ce, access_ue, patrol_ce, patrol_ue);
+    expect_true("partial write and read counted as SRAM_UE", access_ue >= 2);
+    expect_clean_counters();
+  endtask
+
+  // One copy of the rst_ni synchronizer drops for one cycle in mid-traffic.
+  task automatic test_reset_sync_upset();
+    int unsigned rises;
+    start_system(3'b111);
+    reg_write(REG_SCRUB_INTERVAL, 32'd777);
+    repeat (600) @(negedge clk);
+    expect_true("synchronizer output stage found", sync_output_bit >= 0);
+    rises = lane_reset_rises;
+
+    // The flop is deposited low, so it reloads from the stage before it at the next edge.
+    u_dut.u_reset_ctrl.g_copy[1].u_sync.stage_q[sync_output_bit] = 1'b0;
+    finish_traffic(3'b111);
+    expect_equal("lane resets after the synchronizer upset", 64'(lane_reset_rises - rises), 0);
+    reg_expect("SCRUB_INTERVAL kept", REG_SCRUB_INTERVAL, 32'd777);
+    reg_expect("RESET_CAUSE", REG_RESET_CAUSE, 32'(1 << CAUSE_POWER_ON_BIT));
+    expect_clean_counters();
+  endtask
+
+  // One copy of a voter and an egress TMR register are flipped in mid-traffic.
+  task automatic test_tmr_copy_upset();
+    logic [APB_DATA_W-1:0] value;
+    start_system(3'b111);
+    repeat (500) @(negedge clk);
+    reg_expect("CNT_TMR_CORRECTED before the upsets", REG_CNT_TMR_CORRECTED, 0);
+    u_dut.u_voter.u_aw.u_history.g_copy[1].u_copy.copy_q[0] =
+        !u_dut.u_voter.u_aw.u_history.g_copy[1].u_copy.copy_q[0];
+    repeat (300) @(negedge clk);
+    u_dut.u_egress.u_aw_stage.u_valid.g_copy[2].u_copy.copy_q[0] =
+        !u_dut.u_egress.u_aw_stage.u_valid.g_copy[2].u_copy.copy_q[0];
+    finish_traffic(3'b111);
+    reg_read(REG_CNT_TMR_CORRECTED, value);
+    expect_true("CNT_TMR_CORRECTED counts the upsets", value != 0);
+    reg_read(REG_IRQ_STATUS, value);
+    expect_true("IRQ_STATUS TMR copy corrected", value[IRQ_TMR]);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+    expect_clean_counters();
+  endtask
+
+  // Lane 1's AR FIFO write pointer is flipped: lanes 0 and 2 carry on and lane 1 is named.
+  task automatic test_fifo_pointer_upset();
+    logic [APB_DATA_W-1:0] value;
+    int unsigned reads_before;
+    start_system(3'b111);
+    checked_lanes[1] = 1'b0;
+    repeat (500) @(negedge clk);
+    u_scoreboard.lane_upset(1);
+    reads_before = egress_ar_count;
+    u_dut.g_ingress[1].u_ingress.u_ar_fifo.write_ptr_q[0] =
+        !u_dut.g_ingress[1].u_ingress.u_ar_fifo.write_ptr_q[0];
+    finish_traffic(3'b101);
+    expect_true("device reads left after the upset", egress_ar_count > reads_before);
+    reg_read(REG_CNT_ODD_LANE1, value);
+    expect_true("CNT_ODD_LANE1 names the upset lane", value != 0);
+    reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
+    reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
+    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
+    reg_read(REG_STATUS, value);
+    expect_true("no HOLD", !value[STATUS_HOLD_BIT]);
+    reg_read(REG_LAST_EVENT_INFO, value);
+    expect_equal("LAST_EVENT_INFO lane", 64'(value[9:8]), 1);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  // The supervisor request rises in the first cycle after rst_ni ends.
+  task automatic test_sup_after_por();
+    power_on_reset_with_request(10, 12);
+    configure_after_reset();
+    wait_running(3'b111);
+    reg_expect("RESET_CAUSE power-on and supervisor", REG_RESET_CAUSE,
+               32'((1 << CAUSE_POWER_ON_BIT) | (1 << CAUSE_SUPERVISOR_BIT)));
+    finish_traffic(3'b111);
+    expect_clean_counters();
+  endtask
+
+  task automatic power_on_reset_with_request(input int unsigned cycles, input int unsigned held);
+    @(negedge clk);
+    rst_ni = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_ni = 1'b1;
+    sup_reset_req_i = 1'b1;
+    repeat (held) @(negedge clk);
+    sup_reset_req_i = 1'b0;
+  endtask
+
+  // Cycles from the request falling to the first cycle after the supervisor reset, taken from
+  // lane 0's reset, which falls 16 cycles after the reset ends.
+  task automatic supervisor_reset_timed(output int unsigned settle);
+    int unsigned fall;
+    supervisor_reset(12);
+    fall = cycle;
+    wait (lane_reset_o[0]);
+    wait (!lane_reset_o[0]);
+    @(negedge clk);
+    settle = cycle - 1 - LANE_RESET_CYCLES - fall;
+  endtask
+
+  // A B with nothing open arrives in the first cycle after a supervisor reset ends.
+  task automatic test_sup_stray();
+    logic [APB_DATA_W-1:0] value;
+    int unsigned settle;
+    int unsigned fall;
+    int unsigned strays;
+    start_system(3'b111);
+    repeat (800) @(negedge clk);
+    lanetime_enable = 1'b0;
+    supervisor_reset_timed(settle);
+    $display("INFO supervisor reset ends %0d cycles after the request falls", settle);
+    lanetime_enable = 1'b1;
+    restart_checked = 1'b0;
+    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
+    wait_running(3'b111);
+    repeat (800) @(negedge clk);
+
+    // Real B responses are held back so the stray goes out in the chosen cycle.
+    lanetime_enable = 1'b0;
+    fabric_b_hold = 1'b1;
+    strays = u_fabric.strays_sent;
+    supervisor_reset(12);
+    fall = cycle;
+    while (cycle < fall + settle - 1) @(negedge clk);
+    fabric_stray_b = 1'b1;
+    @(negedge clk);
+    fabric_stray_b = 1'b0;
+    expect_true("stray B shown in the first cycle after the reset", m_bvalid_i && stray_b_shown);
+    expect_true("stray B accepted in the first cycle after the reset", m_bready_o);
+    @(negedge clk);
+    fabric_b_hold = 1'b0;
+    expect_equal("strays sent", 64'(u_fabric.strays_sent - strays), 1);
+    repeat (40) @(negedge clk);
+    lanetime_enable = 1'b1;
+    restart_checked = 1'b0;
+    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
+    wait_running(3'b111);
+    finish_traffic(3'b111);
+    for (int lane = 0; lane < LANES; lane++)
+      expect_equal($sformatf("lane %0d stray responses", lane), 64'(lane_strays(lane)), 0);
+    reg_read(REG_CNT_RSP_DROPPED, value);
+    expect_true("CNT_RSP_DROPPED counts the stray", value != 0);
+    reg_read(REG_IRQ_STATUS, value);
+    expect_true("IRQ_STATUS RSP_DROPPED or STRAY_RSP", value[IRQ_RSP_DROPPED]);
+    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
   // SCRIPTS
@@ -1402,6 +1740,26 @@ module cv_tb_top
         script_op(9, OP_NC_LOAD, 4'd2, row, 8'd3, 3'd4, 0);
         script_op(10, OP_DEV_BURST_RD, 4'd2, DEV_BASE + 48'h1100, 8'd3, 3'd4, 0);
         script_op(11, OP_FENCE, 0, 0, 0, 0, 0);
+      end
+      "sram_read": begin
+        script_op(0, OP_NC_STORE, 4'd2, SRAM_UPSET_ADDR, 8'd3, 3'd4, 0);
+        script_op(1, OP_FENCE, 0, 0, 0, 0, 0);
+        script_op(2, OP_DELAY, 0, 0, 0, 0, 16'd400);
+        script_op(3, OP_NC_LOAD, 4'd2, SRAM_UPSET_ADDR, 8'd3, 3'd4, 0);
+        script_op(4, OP_FENCE, 0, 0, 0, 0, 0);
+      end
+      "sram_partial": begin
+        script_op(0, OP_NC_STORE, 4'd2, SRAM_UPSET_ADDR, 8'd0, 3'd4, 0);
+        script_op(1, OP_FENCE, 0, 0, 0, 0, 0);
+        script_op(2, OP_DELAY, 0, 0, 0, 0, 16'd400);
+        script_op(3, OP_NC_STORE, 4'd3, SRAM_UPSET_ADDR, 8'd0, 3'd3, 0);
+        script_op(4, OP_FENCE, 0, 0, 0, 0, 0);
+        script_op(5, OP_NC_LOAD, 4'd3, SRAM_UPSET_ADDR, 8'd0, 3'd4, 0);
+        script_op(6, OP_FENCE, 0, 0, 0, 0, 0);
+        script_op(7, OP_NC_STORE, 4'd4, SRAM_UPSET_ADDR, 8'd0, 3'd4, 0);
+        script_op(8, OP_FENCE, 0, 0, 0, 0, 0);
+        script_op(9, OP_NC_LOAD, 4'd4, SRAM_UPSET_ADDR, 8'd0, 3'd4, 0);
+        script_op(10, OP_FENCE, 0, 0, 0, 0, 0);
       end
       "stall": begin
         for (int unsigned op = 0; op < 5; op++)
@@ -1506,9 +1864,29 @@ module cv_tb_top
         device_latency = 150;
         test_traffic();
       end
-      "sram_correct_on_read": test_sram_placeholder(1);
-      "sram_uncorrectable": test_sram_placeholder(2);
-      "sram_partial_on_ue": test_sram_placeholder(2);
+      "sram_correct_on_read": begin
+        profile = PROFILE_SCRIPT;
+        load_script("sram_read");
+        test_sram_correct_on_read();
+      end
+      "sram_uncorrectable": begin
+        profile = PROFILE_SCRIPT;
+        load_script("sram_read");
+        test_sram_uncorrectable();
+      end
+      "sram_partial_on_ue": begin
+        profile = PROFILE_SCRIPT;
+        load_script("sram_partial");
+        test_sram_partial_on_ue();
+      end
+      "reset_sync_upset": test_reset_sync_upset();
+      "tmr_copy_upset": test_tmr_copy_upset();
+      "fifo_pointer_upset": test_fifo_pointer_upset();
+      "reset_sup_after_por": test_sup_after_por();
+      "reset_sup_stray": begin
+        profile = PROFILE_DEVICE;
+        test_sup_stray();
+      end
       default: expect_true($sformatf("unknown test %s", test_name), 1'b0);
     endcase
   endtask
@@ -1570,6 +1948,9 @@ module cv_tb_top
     sup_reset_req_i = 1'b0;
     sys_irq_i = '0;
     fabric_freeze = '0;
+    fabric_b_hold = 1'b0;
+    fabric_stray_b = 1'b0;
+    lane_reset_rises = 0;
     irq_timing_on = 1'b0;
     probe_on = 1'b0;
     probe_handshake = 0;
