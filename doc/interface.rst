@@ -314,7 +314,10 @@ Responses for one ID reach the lanes in the order their requests were voted, whi
 destination served each. Responses of different IDs may interleave, and R beats of different IDs
 may interleave. Device R beats and B responses wait inside the subsystem while an older
 transaction of their ID is still open at the SRAM, and an SRAM read waits to start while an older
-read of its ID is still open at the egress port. No wait of one ID blocks another ID.
+read of its ID is still open at the egress port. B responses of other IDs never wait for such a
+B. A waiting device R beat stays in the two-beat egress R buffer, and the other buffered beat may
+pass it when its own ID allows. Once both buffered beats wait, ``m_rready_o`` is low until the
+older SRAM read completes, which never depends on the egress port, so the wait is bounded.
 
 Response and interrupt path
 ---------------------------
@@ -423,8 +426,10 @@ While the logic behind a port is in reset, the port takes no transfer: every lan
 ``pready_o`` is low, and after ``rst_ni`` ``m_rready_o`` and ``m_bready_o`` are low. An access in
 the first cycle after a reset ends is served normally.
 
-After either reset ``lane_reset_o`` stays high for 16 more cycles and falls at one lane-relative
-cycle in every lane, with ``lane_halt_o`` still high. The sequencer waits until the SRAM is ready
+On entry to either reset ``lane_reset_o`` and ``lane_halt_o`` rise in every lane in the same
+absolute cycle, because the logic behind the lane ports is already in reset. After the reset
+``lane_reset_o`` stays high for 16 more cycles and falls at one lane-relative cycle in every lane,
+with ``lane_halt_o`` still high. The sequencer waits until the SRAM is ready
 and every lane in the vote mask reports halted, loads the offsets and the vote mask, and drops
 ``lane_halt_o`` at one lane-relative cycle R in every lane. Lane-relative R is counted with the
 newly loaded offsets, so lane i sees ``lane_halt_o`` fall in absolute cycle R + O_i. The boot
