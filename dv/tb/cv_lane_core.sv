@@ -259,6 +259,7 @@ module cv_lane_core
   bit unknown_beat[logic [AXI_ADDR_W-5:0]];
   bit acked_serial[int unsigned];
   int unsigned serial_next;
+  localparam int unsigned SERIAL_EPOCH_W = 22;  // serial bits below the reset count
   int unsigned lane_cycle;
   int unsigned checks;
   int unsigned errors;
@@ -872,6 +873,10 @@ module cv_lane_core
     rsp_data = '0;
     program_done = 1'b0;
     lane_cycle = 0;
+
+    // Serials restart from a base set by the reset count, because a reset can reach the lanes
+    // at different points of their program and a running count would then differ per lane.
+    serial_next = (resets_seen << SERIAL_EPOCH_W) + 1;
   endtask
 
   // STATE WORDS

@@ -1687,6 +1687,9 @@ module cv_tb_top
     expect_true("CNT_RSP_DROPPED counts the stray", value != 0);
     reg_read(REG_IRQ_STATUS, value);
     expect_true("IRQ_STATUS RSP_DROPPED or STRAY_RSP", value[IRQ_RSP_DROPPED]);
+    reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
+    reg_expect("CNT_ODD_LANE1", REG_CNT_ODD_LANE1, 0);
+    reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
     reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
     expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
