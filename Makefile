@@ -9,6 +9,8 @@ TB_F         := dv/tb.f
 SRAM_TB_F    := dv/sram/sram.f
 VERILATOR    ?= verilator
 export TMPDIR := /tmp
+export OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 
 TB_BIN       := $(BUILD)/tb/Vcv_tb_top
 SRAM_TB_BIN  := $(BUILD)/sram_tb/Vcv_sram_tb

@@ -1,0 +1,206 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into dv/mutants.tsv, or apply each to a copy and run its test."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+# Fixed operator list, tried in this order on a drawn line.
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"\+ 1'b1", "- 1'b1"),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+    (r" < ", " <= "),
+    (r" > ", " >= "),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|grant|hold|pop|push|count|state|ptr|pointer|full|empty|last|"
+    r"restart|running|owed|drain|pending|enable|start|done|busy|due|stall|\bif\b")
+
+
+def unit_files(file_list):
+    with open(os.path.join(ROOT, file_list)) as handle:
+        names = [line.strip() for line in handle if line.strip() and not line.startswith(("+", "-", "//"))]
+    return [n for n in names if n.startswith(("rtl/core/", "rtl/sram/"))]
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            return code[:match.start()] + replacement + code[match.end():] + text[len(code):]
+    return None
+
+
+def candidates(files):
+    rows = []
+    for name in files:
+        with open(os.path.join(ROOT, name)) as handle:
+            for number, text in enumerate(handle, start=1):
+                stripped = text.strip()
+                if not stripped or stripped.startswith(("//", "import", "module", "localparam", "parameter")):
+                    continue
+                if stripped.startswith(("input", "output", "logic", "typedef", "assert", "cover")):
+                    continue
+                new = mutate(text.rstrip("\n"))
+                if new is None:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(stripped) else "data"
+                rows.append((name, number, kind, text.rstrip("\n"), new))
+    return rows
+
+
+def shuffled(rows):
+    lines = "\n".join(str(index) for index in range(len(rows))) + "\n"
+    result = subprocess.run(["shuf"], input=lines, capture_output=True, text=True, check=True)
+    return [rows[int(index)] for index in result.stdout.split()]
+
+
+def draw(args):
+    existing = read_table(args.table) if os.path.exists(args.table) else []
+    taken = {(row["file"], int(row["line"])) for row in existing}
+    pool = [row for row in candidates(unit_files(args.file_list)) if (row[0], row[1]) not in taken]
+    control = [row for row in shuffled(pool) if row[2] == "control"][: args.count // 2]
+    data = [row for row in shuffled(pool) if row[2] == "data"][: args.count - len(control)]
+    tests = dict(line.split() for line in open(os.path.join(ROOT, args.unit_tests)) if line.strip())
+    next_id = len(existing) + 1
+    for name, number, kind, old, new in control + data:
+        unit = os.path.basename(name).split(".")[0]
+        test = next((tests[key] for key in sorted(tests, key=len, reverse=True) if unit.startswith(key)), "")
+        existing.append({"id": f"M{next_id:02d}", "unit": unit, "file": name, "line": number,
+                         "kind": kind, "old": old.strip(), "new": new.strip(), "test": test})
+        next_id += 1
+    with open(args.table, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer.writeheader()
+        writer.writerows(existing)
+    print(f"{len(existing)} rows in {args.table}")
+
+
+def read_table(path):
+    with open(path, newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def copy_tree(name, args):
+    work = os.path.join(args.build, name)
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    return work
+
+
+def build_env(args):
+    # Every copy compiles the same C++ but for the mutated module, so a shared compiler cache with
+    # paths taken relative to the mutant folder turns each rebuild into a few compiles.
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(args.build, "ccache"),
+                   CCACHE_BASEDIR=os.path.abspath(args.build), CCACHE_NOHASHDIR="1")
+    return env
+
+
+def target_of(row):
+    return "build/sram_tb/Vcv_sram_tb" if row["test"].startswith("sram:") else "build/tb/Vcv_tb_top"
+
+
+def run_one(row, args):
+    work = copy_tree(row["id"], args)
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line-gone", ""
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    _, test, seed = row["test"].split(":")
+    target = target_of(row)
+    build = subprocess.run(["make", "-C", work, target, "JOBS=2"], capture_output=True, text=True,
+                           env=build_env(args))
+    if build.returncode != 0:
+        return row, "no-build", build.stdout[-400:] + build.stderr[-400:]
+    try:
+        sim = subprocess.run([os.path.join(work, target), f"+test={test}", f"+seed={seed}",
+                              "+verilator+rand+reset+2"], capture_output=True, text=True,
+                             timeout=args.timeout, cwd=work)
+    except subprocess.TimeoutExpired:
+        return row, "timeout", ""
+    verdict = [line for line in sim.stdout.splitlines() if line.startswith("TEST ")]
+    if not verdict:
+        return row, "killed" if sim.returncode != 0 else "no-verdict", sim.stdout[-300:]
+    return row, "survived" if " PASS" in verdict[-1] else "killed", verdict[-1]
+
+
+def run(args):
+    rows = [row for row in read_table(args.table) if not args.only or row["id"] in args.only]
+    base = copy_tree("base", args)
+    for target in sorted({target_of(row) for row in rows}):
+        warm = subprocess.run(["make", "-C", base, target, f"JOBS={args.jobs}"], capture_output=True,
+                              text=True, env=build_env(args))
+        if warm.returncode != 0:
+            print(f"mutants: unmutated build of {target} failed")
+            print("0 passed, 1 failed")
+            return 1
+    for suite_test in sorted({row["test"] for row in rows}):
+        _, test, seed = suite_test.split(":")
+        row = next(r for r in rows if r["test"] == suite_test)
+        sim = subprocess.run([os.path.join(base, target_of(row)), f"+test={test}", f"+seed={seed}",
+                              "+verilator+rand+reset+2"], capture_output=True, text=True,
+                             timeout=args.timeout, cwd=base)
+        if not any(line.startswith("TEST ") and " PASS" in line for line in sim.stdout.splitlines()):
+            print(f"mutants: {suite_test} fails on the unmutated design, so it cannot judge a mutant")
+            print("0 passed, 1 failed")
+            return 1
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        for row, status, detail in pool.map(lambda row: run_one(row, args), rows):
+            results.append(status)
+            print(f"MUTANT {row['id']} {row['unit']}:{row['line']} {status} {detail.strip()[:160]}")
+    waived = set(args.waive or [])
+    bad = [s for r, s in zip(rows, results) if s not in ("killed",) and r["id"] not in waived]
+    killed = results.count("killed")
+    print(f"mutants: {killed} killed, {len(results) - killed} not killed, {len(waived)} waived")
+    print(f"{killed} passed, {len(bad)} failed")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--table", default=os.path.join(ROOT, "dv/mutants.tsv"))
+    draw_parser.add_argument("--file-list", default="rtl/cv_top.f")
+    draw_parser.add_argument("--unit-tests", default="dv/mutant_tests.txt")
+    draw_parser.add_argument("--count", type=int, default=30)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--table", default=os.path.join(ROOT, "dv/mutants.tsv"))
+    run_parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants"))
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--timeout", type=int, default=600)
+    run_parser.add_argument("--only", nargs="*")
+    run_parser.add_argument("--waive", nargs="*")
+    args = parser.parse_args()
+    sys.exit(draw(args) if args.command == "draw" else run(args))
+
+
+if __name__ == "__main__":
+    main()
