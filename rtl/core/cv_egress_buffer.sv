@@ -8,6 +8,9 @@ module cv_egress_buffer #(
     input  logic [WIDTH-1:0] push_data_i,
     input  logic             pop_i,
     output logic [WIDTH-1:0] head_o,
+    input  logic             pop_next_i,
+    output logic [WIDTH-1:0] next_o,
+    output logic             next_valid_o,
     output logic             valid_o,
     output logic             full_o,
     output logic             corrected_o
@@ -25,18 +28,20 @@ module cv_egress_buffer #(
   logic [ENTRIES-1:0][WIDTH-1:0] entry_q;
   logic push_ok;
   logic pop_ok;
+  logic pop_next_ok;
   logic write_index;
 
   assign valid_o = (state_q.count != 2'd0);
   assign full_o = (state_q.count == 2'(ENTRIES));
   assign push_ok = push_i && !full_o;
   assign pop_ok = pop_i && valid_o;
+  assign pop_next_ok = pop_next_i && full_o && !pop_i;
   assign write_index = state_q.head ^ state_q.count[0];
 
   // POINTERS
   always_comb begin
     state_d = state_q;
-    state_d.count = state_q.count + 2'(push_ok) - 2'(pop_ok);
+    state_d.count = state_q.count + 2'(push_ok) - 2'(pop_ok) - 2'(pop_next_ok);
     if (pop_ok) begin
       state_d.head = !state_q.head;
     end
@@ -61,5 +66,7 @@ module cv_egress_buffer #(
   end
 
   assign head_o = entry_q[state_q.head];
+  assign next_o = entry_q[!state_q.head];
+  assign next_valid_o = full_o;
 
 endmodule

@@ -98,33 +98,45 @@ module cv_egress_rsp
   cv_egress_buffer #(
       .WIDTH($bits(rsp_r_t))
   ) u_r_buffer (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .push_i     (r_push),
-      .push_data_i(r_entry),
-      .pop_i      (rsp.r_ready),
-      .head_o     (rsp.r),
-      .valid_o    (rsp.r_valid),
-      .full_o     (r_full),
-      .corrected_o(r_corrected)
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .push_i      (r_push),
+      .push_data_i (r_entry),
+      .pop_i       (rsp.r_ready),
+      .head_o      (rsp.r),
+      .pop_next_i  (rsp.r_next_ready),
+      .next_o      (rsp.r_next),
+      .next_valid_o(rsp.r_next_valid),
+      .valid_o     (rsp.r_valid),
+      .full_o      (r_full),
+      .corrected_o (r_corrected)
   );
 
   // WRITE RESPONSE BUFFER
+  // The merge takes every B from the head.
+  /* verilator lint_off UNUSEDSIGNAL */
+  rsp_b_t unused_b_next;
+  logic   unused_b_next_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign b_entry.id   = m_bid_i[AXI_ID_W-1:0];
   assign b_entry.resp = axi_resp_e'(m_bresp_i);
 
   cv_egress_buffer #(
       .WIDTH($bits(rsp_b_t))
   ) u_b_buffer (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .push_i     (b_push),
-      .push_data_i(b_entry),
-      .pop_i      (rsp.b_ready),
-      .head_o     (rsp.b),
-      .valid_o    (rsp.b_valid),
-      .full_o     (b_full),
-      .corrected_o(b_corrected)
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .push_i      (b_push),
+      .push_data_i (b_entry),
+      .pop_i       (rsp.b_ready),
+      .head_o      (rsp.b),
+      .pop_next_i  (1'b0),
+      .next_o      (unused_b_next),
+      .next_valid_o(unused_b_next_valid),
+      .valid_o     (rsp.b_valid),
+      .full_o      (b_full),
+      .corrected_o (b_corrected)
   );
 
   // OPEN COUNTS AND PENDING EVENTS

@@ -86,8 +86,7 @@ module cv_lane_outbound
       .q_o    (traffic_out)
   );
 
-  // Halt and reset taps come out of reset high. A tap still shows its old value in the first reset
-  // cycle, so the lane outputs are also forced high by the reset itself.
+  // Halt and reset taps reset high, so every lane is held from the second reset cycle on.
   cv_lane_delay #(
       .WIDTH      ($bits(control_t)),
       .RESET_VALUE('1)
@@ -121,8 +120,8 @@ module cv_lane_outbound
   assign bid_o             = traffic_out.b.id;
   assign bresp_o           = traffic_out.b.resp;
   assign irq_o             = traffic_out.irq;
-  assign halt_o            = control_out.halt || !rst_ni;
-  assign reset_o           = control_out.reset || !rst_ni;
+  assign halt_o            = control_out.halt;
+  assign reset_o           = control_out.reset;
   assign state_req_valid_o = traffic_out.state_valid;
   assign state_req_op_o    = traffic_out.state_op;
   assign state_req_index_o = traffic_out.state_index;

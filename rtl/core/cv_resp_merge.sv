@@ -99,27 +99,36 @@ module cv_resp_merge
   // DEVICE R ORDER CHECK
   logic [ENTRIES-1:0] dev_r_match;
   logic [ENTRIES-1:0] dev_r_head;
+  logic [ENTRIES-1:0] next_r_match;
+  logic [ENTRIES-1:0] next_r_head;
   logic dev_r_known;
   logic dev_r_allowed;
+  logic next_r_allowed;
   logic dev_r_stray;
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      dev_r_match[entry] = rd_valid[entry] && (rd_id[entry] == egress.r.id);
+      dev_r_match[entry]  = rd_valid[entry] && (rd_id[entry] == egress.r.id);
+      next_r_match[entry] = rd_valid[entry] && (rd_id[entry] == egress.r_next.id);
     end
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      dev_r_head[entry] = dev_r_match[entry];
+      dev_r_head[entry]  = dev_r_match[entry];
+      next_r_head[entry] = next_r_match[entry];
       for (int other = 0; other < ENTRIES; other++) begin
         if (dev_r_match[other] && rd_older[other][entry]) begin
           dev_r_head[entry] = 1'b0;
+        end
+        if (next_r_match[other] && rd_older[other][entry]) begin
+          next_r_head[entry] = 1'b0;
         end
       end
     end
   end
 
-  assign dev_r_known   = |(dev_r_match & rd_device);
-  assign dev_r_allowed = |(dev_r_head & rd_device);
-  assign dev_r_stray   = egress.r_valid && !dev_r_known;
+  assign dev_r_known    = |(dev_r_match & rd_device);
+  assign dev_r_allowed  = |(dev_r_head & rd_device);
+  assign next_r_allowed = |(next_r_head & rd_device);
+  assign dev_r_stray    = egress.r_valid && !dev_r_known;
 
   // SRAM READ START
   logic [ENTRIES-1:0] start_ready;
@@ -167,7 +176,18 @@ module cv_resp_merge
   logic stray_r_drop;
   logic stray_b;
 
-  assign dev_r_offer = egress.r_valid && dev_r_allowed;
+  logic head_r_offer;
+  logic next_r_offer;
+  logic [ENTRIES-1:0] dev_r_free;
+  rsp_r_t dev_r;
+
+  // A waiting head beat lets a younger beat of another ID pass it.
+  assign head_r_offer = egress.r_valid && dev_r_allowed;
+  assign next_r_offer = egress.r_next_valid && next_r_allowed && !head_r_offer && !stray_r_drop &&
+      (egress.r_next.id != egress.r.id);
+  assign dev_r_offer = head_r_offer || next_r_offer;
+  assign dev_r = head_r_offer ? egress.r : egress.r_next;
+  assign dev_r_free = head_r_offer ? (dev_r_head & rd_device) : (next_r_head & rd_device);
   assign sram_r_take = sram.r_valid && !(dev_r_offer && prefer_device_q);
   assign dev_r_take = dev_r_offer && (!sram.r_valid || prefer_device_q);
   assign prefer_device_d = (dev_r_offer && sram.r_valid) ? !prefer_device_q : prefer_device_q;
@@ -176,7 +196,8 @@ module cv_resp_merge
   assign stray_r_drop = dev_r_stray && !stray_b;
 
   assign sram.r_ready = !(dev_r_offer && prefer_device_q);
-  assign egress.r_ready = dev_r_take || stray_r_drop;
+  assign egress.r_ready = (dev_r_take && head_r_offer) || stray_r_drop;
+  assign egress.r_next_ready = dev_r_take && !head_r_offer;
 
   cv_tmr_reg #(
       .WIDTH(1)
@@ -194,8 +215,8 @@ module cv_resp_merge
     if (sram_r_take && sram.r.last) begin
       rd_free[sram.r_tag] = 1'b1;
     end
-    if (dev_r_take && egress.r.last) begin
-      rd_free = rd_free | (dev_r_head & rd_device);
+    if (dev_r_take && dev_r.last) begin
+      rd_free = rd_free | dev_r_free;
     end
   end
 
@@ -285,9 +306,9 @@ module cv_resp_merge
 
   always_comb begin
     r_ctrl_d.valid = sram_r_take || dev_r_take;
-    r_ctrl_d.id    = dev_r_take ? egress.r.id : sram.r.id;
-    r_ctrl_d.resp  = dev_r_take ? egress.r.resp : sram.r.resp;
-    r_ctrl_d.last  = dev_r_take ? egress.r.last : sram.r.last;
+    r_ctrl_d.id    = dev_r_take ? dev_r.id : sram.r.id;
+    r_ctrl_d.resp  = dev_r_take ? dev_r.resp : sram.r.resp;
+    r_ctrl_d.last  = dev_r_take ? dev_r.last : sram.r.last;
   end
 
   always_comb begin
@@ -329,7 +350,7 @@ module cv_resp_merge
     if (!rst_ni) begin
       r_word_q <= '0;
     end else if (sram_r_take || dev_r_take) begin
-      r_word_q <= dev_r_take ? egress.r.word : sram.r.word;
+      r_word_q <= dev_r_take ? dev_r.word : sram.r.word;
     end
   end
 

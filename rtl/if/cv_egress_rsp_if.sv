@@ -5,11 +5,34 @@ interface cv_egress_rsp_if;
   logic   r_valid;
   logic   r_ready;
   rsp_r_t r;
+  logic   r_next_valid;
+  logic   r_next_ready;
+  rsp_r_t r_next;
   logic   b_valid;
   logic   b_ready;
   rsp_b_t b;
 
-  modport egress(output r_valid, input r_ready, output r, output b_valid, input b_ready, output b);
+  modport egress(
+      output r_valid,
+      input r_ready,
+      output r,
+      output r_next_valid,
+      input r_next_ready,
+      output r_next,
+      output b_valid,
+      input b_ready,
+      output b
+  );
 
-  modport merge(input r_valid, output r_ready, input r, input b_valid, output b_ready, input b);
+  modport merge(
+      input r_valid,
+      output r_ready,
+      input r,
+      input r_next_valid,
+      output r_next_ready,
+      input r_next,
+      input b_valid,
+      output b_ready,
+      input b
+  );
 endinterface
