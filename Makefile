@@ -39,16 +39,20 @@ lint:
 
 # SIMULATION
 $(TB_BIN): $(RTL_SRC) $(TB_SRC)
+	@mkdir -p $(dir $@)
 	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -o $(notdir $@)
 
 $(SRAM_TB_BIN): $(RTL_SRC) $(TB_SRC)
+	@mkdir -p $(dir $@)
 	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(SRAM_TB_F) --top-module cv_sram_tb -o $(notdir $@)
 
 $(SRAM_FULL_BIN): $(RTL_SRC) $(TB_SRC)
+	@mkdir -p $(dir $@)
 	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(SRAM_TB_F) --top-module cv_sram_tb \
 	  -GSRAM_BYTES=$(SRAM_FULL) -o $(notdir $@)
 
 $(VOTER_TB_BIN): $(RTL_SRC) $(TB_SRC)
+	@mkdir -p $(dir $@)
 	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) dv/checkers/cv_lane_ingress_sva.sv \
 	  dv/checkers/cv_voter_sva.sv dv/checkers/cv_sequencer_sva.sv dv/unit/cv_voter_tb.sv \
 	  --top-module cv_voter_tb -o $(notdir $@)
