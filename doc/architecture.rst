@@ -53,7 +53,8 @@ entries each, with an age matrix. A device R beat leaves only when the oldest op
 is a device read, and an SRAM read starts only when no older device read of its ID is open. B
 responses from both sources are always accepted and marked done, and a done write is answered
 once no older write of its ID is open. Device traffic therefore never waits at the request FIFOs
-for per-ID order, and no ID blocks another. The merge output register is the common issue point of
+for per-ID order. The merge sees both entries of the two-beat egress R buffer, so a beat of
+another ID can pass a head beat that waits for its ID. The merge output register is the common issue point of
 one R beat and one B per cycle.
 
 The replicator passes every response, interrupt pulse, halt, lane reset and state-port request
@@ -104,3 +105,6 @@ Known limits
   error injection are not built yet. HOLD lasts until a reset.
 - A device beat can wait behind an SRAM beat of the same channel when that beat's SRAM queue is
   full.
+- The voter votes one beat per channel and cycle. With a backlog on W, an SRAM-bound beat between
+  two device beats takes one vote cycle, and the second device beat is presented one cycle late.
+  A second vote per cycle, or a device queue as deep as the lane W FIFO, would remove this.

@@ -83,7 +83,7 @@ First review
      - high
      - Owed W beats and open transactions are counted by logic reset only by ``rst_ni``. The cut
        burst is finished with null strobes and owed responses are dropped.
-     - ``reset_sup_burst``, ``reset_sup_read``
+     - ``reset_sup_burst``, ``reset_sup_read`` (a known issue remains, see the README)
    * - DR-11
      - Rollback dropped committed DMR device writes that had not drained.
      - high
@@ -93,7 +93,7 @@ First review
      - Retiring a lane changed S in mid-traffic and skipped or doubled a slot.
      - high
      - Retiring masks the lane at once. S changes only at restart.
-     - ``retire_lane``
+     - ``retire_lane`` (a known issue remains, see the README)
    * - DR-13
      - A posted OKAY for a held DMR write is not the final destination's response, and a
        device read-back before commit returns older data.
@@ -125,21 +125,22 @@ Second review
      - high
      - Lanes queue only their beats. The re-aligned handshakes form a token voted when the last
        lane's beat is due, and a missing beat counts against its lane. Restart clears every FIFO.
-     - ``upset_drop_w_l1``, ``upset_drop_ar_l2``, ``upset_ready_aw_l0``
+     - ``upset_drop_w_l1``, ``upset_drop_ar_l2``, ``upset_ready_aw_l0``, ``fifo_pointer_upset``
    * - SR-2
      - One upset in the last flop of the single reset synchronizer reset every TMR copy and the
        egress owed-beat count together, and the interconnect hung on a cut burst.
      - high
      - The reset synchronizers and the supervisor filter are held in three copies, and the reset
        is their majority.
-     - ``reset_sync_upset``
+     - ``reset_sync_upset``, ``tmr_copy_upset``
    * - SR-3
      - After one long stall the empty slots of every granted cycle kept the channel above S + 3
        for good, and a device AR waiting for its ID's SRAM read started the same backlog.
      - high
      - Only beats are queued. SRAM requests queue after the vote, and same-ID order is kept in
        the response merge, so no internal wait delays a device beat.
-     - ``latency_after_stall``, ``egress_latency``, ``deadlock_merge``
+     - ``latency_after_stall``, ``egress_latency``, ``deadlock_merge``. An SRAM-bound W beat
+       between two device W beats still costs a vote cycle (known issue in the README)
    * - SR-4
      - On a return from DMR to TMR, new device writes overtook committed held writes still
        draining, and a device register kept the older value.
