@@ -151,6 +151,7 @@ def run_one(row, args):
 
 
 def run(args):
+    args.build = os.path.abspath(args.build)
     rows = [row for row in read_table(args.table) if not args.only or row["id"] in args.only]
     base = copy_tree("base", args)
     for target in sorted({target_of(row) for row in rows}):
