@@ -810,6 +810,93 @@ module cv_tb_top
       probe_presented <= cycle;
   end
 
+  // STREAM MONITOR
+  // Lane handshakes are counted in lane-relative cycles. Every egress beat of a stream is
+  // matched in order with lane 0's handshake and is due exactly S + 3 cycles after it.
+  localparam logic [AXI_ADDR_W-1:0] STREAM_READ_BASE = DEV_BASE + 48'h400;
+  localparam logic [AXI_ADDR_W-1:0] STREAM_WRITE_BASE = DEV_BASE + 48'h2000;
+  localparam int unsigned STREAM_READS = 96;
+  localparam int unsigned STREAM_BURSTS = 16;
+  localparam int unsigned STREAM_BURST_BEATS = 4;
+  localparam int unsigned CHANNELS = 3;
+
+  typedef struct {
+    int unsigned beats;
+    int unsigned first;
+    int unsigned last;
+    int unsigned ready_low;  // cycles with READY low between the first and the last beat
+  } stream_count_t;
+
+  logic stream_on;
+  int unsigned stream_skew;
+  int unsigned stream_limit[CHANNELS];
+  stream_count_t lane_stream[LANES][CHANNELS];
+  stream_count_t egress_stream[CHANNELS];
+  int unsigned stream_due[CHANNELS][$];
+  int unsigned stream_misplaced[CHANNELS];  // egress beats away from their due cycle
+  int unsigned stream_stalled[CHANNELS];  // egress beats presented with READY low
+
+  function automatic logic stream_read(input logic [AXI_ADDR_W-1:0] addr);
+    return addr >= STREAM_READ_BASE && addr < STREAM_READ_BASE + AXI_ADDR_W'(STREAM_READS * 8);
+  endfunction
+
+  function automatic logic stream_write(input logic [AXI_ADDR_W-1:0] addr);
+    return addr >= STREAM_WRITE_BASE &&
+        addr < STREAM_WRITE_BASE + AXI_ADDR_W'(STREAM_BURSTS * STREAM_BURST_BEATS * 16);
+  endfunction
+
+  function automatic void stream_lane_cycle(input int lane, input channel_e channel,
+                                            input logic valid, input logic ready,
+                                            input logic member);
+    int unsigned relative;
+    relative = cycle - offset_of[lane];
+    if (lane_stream[lane][channel].beats != 0 &&
+        lane_stream[lane][channel].beats < stream_limit[channel] && !ready)
+      lane_stream[lane][channel].ready_low++;
+    if (valid && ready && member && lane_stream[lane][channel].beats < stream_limit[channel]) begin
+      if (lane_stream[lane][channel].beats == 0) lane_stream[lane][channel].first = relative;
+      lane_stream[lane][channel].last = relative;
+      lane_stream[lane][channel].beats++;
+      if (lane == 0) stream_due[channel].push_back(relative + stream_skew + 3);
+    end
+  endfunction
+
+  function automatic void stream_egress_cycle(input channel_e channel, input logic valid,
+                                              input logic ready, input logic member);
+    int unsigned due;
+    if (!valid || !member) return;
+    if (!ready) begin
+      stream_stalled[channel]++;
+      return;
+    end
+    if (egress_stream[channel].beats == 0) egress_stream[channel].first = cycle;
+    egress_stream[channel].last = cycle;
+    egress_stream[channel].beats++;
+    due = (stream_due[channel].size() != 0) ? stream_due[channel].pop_front() : 0;
+    if (cycle != due) begin
+      stream_misplaced[channel]++;
+      if (stream_misplaced[channel] <= 4)
+        $display("STREAM %s beat %0d presented at cycle %0d, due at %0d", channel.name(),
+                 egress_stream[channel].beats, cycle, due);
+    end
+  endfunction
+
+  // Counting starts once every lane runs, because the egress port is undefined before rst_ni.
+  always @(posedge clk) begin
+    if (stream_on && rst_ni && lane_reset_o == '0 && lane_halt_o == '0) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        stream_lane_cycle(lane, CHAN_AR, lane_arvalid_i[lane], lane_arready_o[lane],
+                          stream_read(lane_araddr_i[lane]));
+        stream_lane_cycle(lane, CHAN_AW, lane_awvalid_i[lane], lane_awready_o[lane],
+                          stream_write(lane_awaddr_i[lane]));
+        stream_lane_cycle(lane, CHAN_W, lane_wvalid_i[lane], lane_wready_o[lane], 1'b1);
+      end
+      stream_egress_cycle(CHAN_AR, m_arvalid_o, m_arready_i, stream_read(m_araddr_o));
+      stream_egress_cycle(CHAN_AW, m_awvalid_o, m_awready_i, stream_write(m_awaddr_o));
+      stream_egress_cycle(CHAN_W, m_wvalid_o, m_wready_i, 1'b1);
+    end
+  end
+
   // RESTART ALIGNMENT
   // Halt falls at one lane-relative cycle R in every lane, so absolute fall minus offset agrees.
   int unsigned halt_fall[LANES];
@@ -1442,6 +1529,62 @@ module cv_tb_top
     expect_clean_counters();
   endtask
 
+  // Device reads and then device write bursts, with no backpressure and no lane gaps.
+  task automatic expect_stream(input channel_e channel, input int unsigned beats);
+    stream_count_t own;
+    for (int lane = 0; lane < LANES; lane++) begin
+      own = lane_stream[lane][channel];
+      expect_equal($sformatf("lane %0d %s stream beats", lane, channel.name()), 64'(own.beats),
+                   64'(beats));
+      expect_equal($sformatf("lane %0d %s stream cycles", lane, channel.name()),
+                   64'(own.last - own.first + 1), 64'(beats));
+      expect_equal($sformatf("lane %0d %s READY low inside the stream", lane, channel.name()),
+                   64'(own.ready_low), 0);
+      expect_equal($sformatf("lane %0d %s stream start against lane 0 (lane-relative)", lane,
+                             channel.name()), 64'(own.first), 64'(lane_stream[0][channel].first));
+      expect_equal($sformatf("lane %0d %s stream end against lane 0 (lane-relative)", lane,
+                             channel.name()), 64'(own.last), 64'(lane_stream[0][channel].last));
+    end
+
+    own = egress_stream[channel];
+    expect_equal($sformatf("egress %s stream beats", channel.name()), 64'(own.beats), 64'(beats));
+    expect_equal($sformatf("egress %s stream cycles, one beat per cycle", channel.name()),
+                 64'(own.last - own.first + 1), 64'(own.beats));
+    expect_equal($sformatf("egress %s beats away from t + S + 3", channel.name()),
+                 64'(stream_misplaced[channel]), 0);
+    expect_equal($sformatf("egress %s beats that met READY low", channel.name()),
+                 64'(stream_stalled[channel]), 0);
+    expect_equal($sformatf("lane %s handshakes never presented on egress", channel.name()),
+                 64'(stream_due[channel].size()), 0);
+  endtask
+
+  task automatic test_throughput();
+    int unsigned w_start;
+    stream_skew = skew_of(lane_offset, 3'b111);
+    stream_limit[CHAN_AR] = STREAM_READS;
+    stream_limit[CHAN_AW] = STREAM_BURSTS;
+    stream_limit[CHAN_W] = STREAM_BURSTS * STREAM_BURST_BEATS;
+    stream_on = 1'b1;
+    test_traffic();
+    stream_on = 1'b0;
+
+    expect_stream(CHAN_AR, STREAM_READS);
+    expect_stream(CHAN_AW, STREAM_BURSTS);
+    expect_stream(CHAN_W, STREAM_BURSTS * STREAM_BURST_BEATS);
+
+    // W grants open at lane-relative t + S + 2 after the first AW, never earlier
+    w_start = lane_stream[0][CHAN_W].first - lane_stream[0][CHAN_AW].first;
+    expect_true("first W grant no earlier than AW + S + 2", w_start >= stream_skew + 2);
+    $display("INFO first W grant %0d cycles after the first AW, S=%0d", w_start, stream_skew);
+    $display("THROUGHPUT ar_beats=%0d ar_cycles=%0d aw_beats=%0d aw_cycles=%0d w_beats=%0d w_cycles=%0d",
+             egress_stream[CHAN_AR].beats,
+             egress_stream[CHAN_AR].last - egress_stream[CHAN_AR].first + 1,
+             egress_stream[CHAN_AW].beats,
+             egress_stream[CHAN_AW].last - egress_stream[CHAN_AW].first + 1,
+             egress_stream[CHAN_W].beats,
+             egress_stream[CHAN_W].last - egress_stream[CHAN_W].first + 1);
+  endtask
+
   // A line is stored, upset in the SRAM while the lanes wait, and read back.
   localparam logic [AXI_ADDR_W-1:0] SRAM_UPSET_ADDR = SRAM_BASE + 48'h1_0480;
 
@@ -1771,6 +1914,16 @@ module cv_tb_top
         script_op(6, OP_DEV_LOAD, 4'd7, PROBE_ADDR, 0, 3'd3, 0);
         script_op(7, OP_FENCE, 0, 0, 0, 0, 0);
       end
+      "stream": begin
+        for (int unsigned op = 0; op < STREAM_READS; op++)
+          script_op(op, OP_DEV_LOAD, 4'(op % 4), STREAM_READ_BASE + 48'(op * 8), 0, 3'd3, 0);
+        script_op(STREAM_READS, OP_FENCE, 0, 0, 0, 0, 0);
+        for (int unsigned op = 0; op < STREAM_BURSTS; op++)
+          script_op(STREAM_READS + 1 + op, OP_DEV_BURST_WR, 4'(op % 4),
+                    STREAM_WRITE_BASE + 48'(op * STREAM_BURST_BEATS * 16),
+                    8'(STREAM_BURST_BEATS - 1), 3'd4, 0);
+        script_op(STREAM_READS + 1 + STREAM_BURSTS, OP_FENCE, 0, 0, 0, 0, 0);
+      end
       default: ;
     endcase
   endtask
@@ -1882,6 +2035,15 @@ module cv_tb_top
         load_script("sram_partial");
         test_sram_partial_on_ue();
       end
+      "throughput": begin
+        profile = PROFILE_SCRIPT;
+        load_script("stream");
+        gap_percent = 0;
+        stall_percent = 0;
+        fabric_latency = 0;
+        fabric_jitter = 0;
+        test_throughput();
+      end
       "reset_sync_upset": test_reset_sync_upset();
       "tmr_copy_upset": test_tmr_copy_upset();
       "fifo_pointer_upset": test_fifo_pointer_upset();
@@ -1962,6 +2124,15 @@ module cv_tb_top
     egress_ar_count = 0;
     egress_w_count = 0;
     for (int lane = 0; lane < LANES; lane++) irq_pulses_seen[lane] = 0;
+    stream_on = 1'b0;
+    stream_skew = 0;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      stream_limit[channel] = 0;
+      stream_misplaced[channel] = 0;
+      stream_stalled[channel] = 0;
+      egress_stream[channel] = '{0, 0, 0, 0};
+      for (int lane = 0; lane < LANES; lane++) lane_stream[lane][channel] = '{0, 0, 0, 0};
+    end
     checked_lanes = '1;
     lane_unchecked = '0;
     vote_mask = '1;
