@@ -10,7 +10,9 @@ SRAM_TB_F    := dv/sram/sram.f
 VERILATOR    ?= verilator
 export TMPDIR := /tmp
 export OBJCACHE ?= $(shell command -v ccache)
-export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
 
 TB_BIN       := $(BUILD)/tb/Vcv_tb_top
 SRAM_TB_BIN  := $(BUILD)/sram_tb/Vcv_sram_tb

@@ -1264,6 +1264,24 @@ module cv_sram_tb;
     read_back_all();
   endtask
 
+  // Three flipped check bits whose positions XOR past the last codeword bit are uncorrectable.
+  task automatic test_triple_bit();
+    for (int n = 0; n < 4; n++) begin
+      int row = $urandom_range(SYS_BASE / ROW_BYTES - 1);
+      int index = row * ROW_WORDS + $urandom_range(ROW_WORDS - 1);
+      plant(index, ECC_DATA_W + 0);
+      plant(index, ECC_DATA_W + 3);
+      plant(index, ECC_DATA_W + 7);
+      void'(make_read(longint'(index) * CODEWORD_BYTES, 0, 4, BURST_INCR));
+      drain();
+      check(ue_events.exists(index), $sformatf("no SRAM_UE at 0x%0h", index * CODEWORD_BYTES));
+      void'(make_write(longint'(index) * CODEWORD_BYTES, 0, 4, BURST_INCR, 100));
+      drain();
+      planted.delete(index);
+    end
+    read_back_all();
+  endtask
+
   // A partial write onto an uncorrectable codeword keeps returning SLVERR.
   task automatic test_partial_on_ue();
     for (int n = 0; n < 8; n++) begin
@@ -1444,6 +1462,7 @@ module cv_sram_tb;
       "handoff_pair": test_handoff_pair();
       "interleave": test_interleave();
       "double_bit": test_double_bit();
+      "triple_bit": test_triple_bit();
       "partial_on_ue": test_partial_on_ue();
       "replay": test_replay();
       "patrol_pass": test_patrol_pass();
