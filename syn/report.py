@@ -26,6 +26,14 @@ def main():
     cells = number(stat, r"^\s+(\d+)\s+\S+\s+cv_top$", "cell count of cv_top")
     area = number(stat, r"Chip area for top module '\\cv_top':\s+([\d.]+)", "chip area")
     print(f"cells={int(cells)} area_um2={area:.0f}")
+    # Every triplicated register must keep three copies, each with its own flops.
+    copies = re.findall(r"^=== (cv_tmr_copy\S*g_copy\[(\d)\]\.u_copy) ===\n(.*?)(?=^===|\Z)", stat,
+                        re.MULTILINE | re.DOTALL)
+    per_index = [sum(1 for _, index, _ in copies if index == str(k)) for k in range(3)]
+    empty = [name for name, _, body in copies if "DFF" not in body]
+    print(f"tmr_copies={per_index[0]}/{per_index[1]}/{per_index[2]} copies_without_flops={len(empty)}")
+    if not copies or len(set(per_index)) != 1 or empty:
+        sys.exit("report: a triplicated register lost a copy")
     report = "2_floorplan_final.rpt" if stage == "synth" else "6_finish.rpt"
     timing = open(find(root, report)).read()
     worst = number(timing, r"worst slack max\s+(-?[\d.]+)", "setup worst slack")
