@@ -180,8 +180,8 @@ lane i are valid at lane i's lane-relative cycles.
      - 1, 5, 128, 2, 1, 1
      - read data
 
-The egress ID is the lane ID with a fifth bit set to 0. The fifth bit is reserved for writes
-released from the DMR hold buffer, which is not built yet.
+The egress ID is the lane ID with a fifth bit. Bit 4 is 1 only on writes released from the DMR
+hold buffer, and their B responses never reach the lanes.
 
 .. list-table:: APB4, interrupts
    :header-rows: 1
@@ -277,8 +277,8 @@ The compared payload is AW or AR with all fields, or W data, check bits, strobes
 
 In HOLD every grant is low and nothing new is voted. A burst whose AW has been released is
 finished with W beats of null strobes (``WSTRB`` zero, data zero) and the right ``WLAST``, so
-neither destination sees a broken burst or a written byte. HOLD ends only with a reset, and it
-raises the full-reset request (``sup_fault_o`` = 10) because rollback is not built yet.
+neither destination sees a broken burst or a written byte. HOLD asks for a rollback and ends at
+the rollback's restart.
 
 Egress timing
 ~~~~~~~~~~~~~
@@ -399,6 +399,149 @@ Where requests meet
    * - software clears an ``IRQ_STATUS`` bit in the cycle its event arrives
      - the bit stays set
 
+Checkpoint, resync and rollback
+-------------------------------
+
+The sequencer repairs one lane forward (resync) or every lane backward (rollback). A checkpoint
+and a resync are the same sequence, so every resync also commits a new checkpoint. Two 4 KiB
+checkpoint slots in the system area hold the voted lane state. ``SEQ_STATUS.SLOT`` names the slot
+of the last commit, and the sequence writes the other one.
+
+Triggers
+~~~~~~~~
+
+A checkpoint starts, while the lanes run, on any of these:
+
+- the boot checkpoint after either reset, before the first restart;
+- ``CKPT_INTERVAL`` cycles since the last restart (0 turns the timer off);
+- a write of 1 to ``SEQ_CMD.CHECKPOINT``;
+- the undo log holding more than ``LOG_HIGH_WATER`` entries;
+- a resync request. In this build an ``ODD_LANE`` vote on any channel asks for a resync of the
+  odd lane. The watchdog and its escalation ladder are not built yet.
+
+A rollback starts on HOLD (``NO_MAJORITY`` or ``DMR_MISMATCH``), on a failed state vote, and on a
+write of 1 to ``SEQ_CMD.ROLLBACK``. A request that arrives during a sequence is taken after its
+restart, except that a failed state vote turns the running checkpoint into a rollback at once.
+
+Checkpoint sequence
+~~~~~~~~~~~~~~~~~~~
+
+Every request, halt and reset below is issued at one common cycle and reaches every lane at the
+same lane-relative cycle. The active lanes are the lanes in the vote mask. The reset set is empty
+unless a lane is reset within the sequence.
+
+1. Halt. ``lane_halt_o`` rises in every lane, and interrupts stop being delivered (they stay
+   pending). The sequencer waits until every active lane reports halted. A lane that does not
+   within 4,096 cycles has missed the step.
+2. Lane reset, only when a lane missed a step. That lane's ``lane_reset_o`` is high for 16 cycles,
+   and the lane leaves the vote mask until the restart. The lane must then report halted.
+3. Flush. FLUSH goes to every active lane outside the reset set, and the AXI grants stay open so
+   the write-back streams are voted like any other traffic. With a lane in the reset set the
+   remaining two are compared as in DMR. The step ends when every flushed lane has answered,
+   and a lane that does not within 32,768 cycles has missed the step.
+4. State. For each index k from 0 to 511 the sequencer sends READ k to every voting lane, votes
+   the answers, and then sends WRITE k with the voted word to every active lane, the reset lane
+   included, and writes it into the spare slot at byte offset 8k. Up to 8 requests are in flight
+   on the state port. READ k always precedes WRITE k, and otherwise the order of READ and WRITE
+   requests is free. A word on which one lane is outvoted posts a ``STATE_ODD`` event naming the
+   lane. A word with no majority, or a DMR mismatch, turns the sequence into a rollback without a
+   second halt. A lane that does not answer within 256 cycles of a request has missed the step.
+   Fewer than two voting lanes raise the full-reset request.
+5. Commit, in one cycle. The slot pointer flips, the undo log is emptied, every held write is
+   marked committed, the record of delivered interrupts is cleared, and both epoch flags are
+   cleared. A ``CHECKPOINT`` event is posted, or a ``RESYNC`` event naming the lane for a resync.
+6. Restart. When the new vote mask has three lanes, the restart waits until every committed held
+   write has been sent and its B received. The offsets, the skew and the vote mask are then loaded,
+   every request FIFO is cleared, and ``lane_halt_o`` falls at one lane-relative cycle R in every
+   lane. Pending interrupts are delivered at lane-relative R + 1.
+
+A lane that misses a step of the sequence is reset within the same sequence (step 2 is inserted)
+and left out of the flush and the state vote, once. A second missed step, or a missed step by two
+lanes, turns the sequence into a rollback.
+
+Rollback sequence
+~~~~~~~~~~~~~~~~~
+
+A rollback is performed only in an epoch that is neither unrecoverable nor output-committed.
+Otherwise the sequencer raises the full-reset request and leaves the lanes halted.
+
+1. Halt, as above. A lane that does not report halted within 4,096 cycles is not waited for.
+2. Drain. The sequencer waits until the egress port has nothing presented, owed or open, the
+   response merge has no open transaction, and the SRAM controller is idle. After 4,096 cycles
+   it raises the full-reset request instead.
+3. Reset. ``lane_reset_o`` is high for 16 cycles in every active lane, which drops their L1
+   contents.
+4. Replay. The undo log writes every entry back whole, newest first, so memory equals its image
+   at the last commit. A correctable error in an entry is corrected. An uncorrectable one posts
+   ``REPLAY_ERROR``, stops the replay and raises the full-reset request.
+5. Load. The 512 words of the committed slot are read and written into every active lane with
+   WRITE requests. An uncorrectable slot word raises the full-reset request.
+6. Discard. Uncommitted held writes are dropped, the epoch flags are cleared, and the interrupts
+   delivered since the last commit are set pending again.
+7. Restart, as in the checkpoint sequence. The recorded interrupts are delivered at
+   lane-relative R + 1. A ``ROLLBACK`` event is posted.
+
+The full-reset request drives ``sup_fault_o`` to 10, sets ``STATUS.FULL_RESET`` and keeps every
+lane halted until a reset. A ``FULL_RESET`` event is posted.
+
+Undo log
+~~~~~~~~
+
+Every lane write into the lane area of the SRAM logs the whole old row, corrected, before the row
+is written. The log holds 256 rows (16 KiB). A write into a row that is already logged in this
+epoch is logged again, so a row may take several entries. When the log is full, further writes
+are not logged and the epoch becomes unrecoverable (``LOG_OVERFLOW`` event). Lane writes are never
+stalled for log space. A flush of more dirty lines than the free log space therefore leaves the
+epoch unrecoverable until its commit. Writes of the sequencer into the checkpoint slots and
+records into the event ring are never logged.
+
+In TMR mode a device write is released as soon as it is voted. Its AW marks the epoch
+output-committed (``OUTPUT_COMMIT`` event, once per epoch).
+
+DMR hold buffer
+~~~~~~~~~~~~~~~
+
+With one lane retired, device writes (AW and W) go into the hold buffer, which holds 16 writes
+and 64 W beats. The lanes receive a posted OKAY B when the last W beat of the write is placed.
+Device reads are not held and are not ordered behind held writes, so a device read may return
+data older than a held write to the same address. The posted OKAY does not meet the AXI rule that
+the response to a non-bufferable write comes from its final destination. Both are the price of
+holding device writes.
+
+Commit marks every held write committed. Committed writes leave in order on the egress port, with
+egress ID bit 4 set, while the next epoch runs. Their B responses are taken by the hold buffer and
+never reach the lanes, and a B other than OKAY posts a ``HELD_B_ERROR`` event with the write's
+address. When the buffer is full of uncommitted writes, the oldest is released early, the epoch
+becomes output-committed, and the new write waits for the free slot. A held write leaves, at
+drain or early, only when no device write released in TMR mode is waiting for its B. A rollback
+discards uncommitted writes only.
+
+A supervisor reset discards uncommitted held writes. Committed held writes and their drain are
+reset only by ``rst_ni``.
+
+Where recovery meets traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - interrupt edge while halt is on its way to the lanes
+     - every lane takes it at the same lane-relative cycle, either before the halt or at R + 1
+   * - interrupt edge delivered, then a rollback
+     - delivered again at R + 1 of the rollback's restart
+   * - resync request during a sequence
+     - taken after the restart; a request for the lane being reset is dropped
+   * - rollback request during a checkpoint
+     - taken after the restart, except a failed state vote, which becomes the rollback at once
+   * - lane write to a row during replay
+     - cannot happen, because the lanes are halted and reset
+   * - two logged writes to one row in one epoch
+     - two entries; replay writes the older old row last
+   * - SRAM read of a device-held write's address
+     - not applicable, the hold buffer holds device writes only
+
 Resets
 ------
 
@@ -432,8 +575,9 @@ absolute cycle, because the logic behind the lane ports is already in reset. Aft
 with ``lane_halt_o`` still high. The sequencer waits until the SRAM is ready
 and every lane in the vote mask reports halted, loads the offsets and the vote mask, and drops
 ``lane_halt_o`` at one lane-relative cycle R in every lane. Lane-relative R is counted with the
-newly loaded offsets, so lane i sees ``lane_halt_o`` fall in absolute cycle R + O_i. The boot
-checkpoint is not built yet.
+newly loaded offsets, so lane i sees ``lane_halt_o`` fall in absolute cycle R + O_i. Before that
+first restart the sequencer takes the boot checkpoint (steps 3 to 6 of the checkpoint sequence),
+so the lanes start from voted state with empty caches.
 
 Lane enable
 ~~~~~~~~~~~
@@ -501,7 +645,8 @@ ignored. Byte strobes are honored.
      - 0
      - [0] ODD_LANE, [1] NO_MAJORITY or DMR_MISMATCH, [2] SRAM_CE or PATROL_CE, [3] SRAM_UE or
        PATROL_UE, [4] MBU, [5] LANE_RSP_LOW, [6] RSP_DROPPED or STRAY_RSP, [7] full-reset request,
-       [8] TMR copy corrected
+       [8] TMR copy corrected, [9] RESYNC, ROLLBACK, LANE_RESET or REPLAY_ERROR, [10] LOG_OVERFLOW
+       or HELD_B_ERROR
    * - 0x024
      - IRQ_ENABLE
      - RW
@@ -547,14 +692,51 @@ ignored. Byte strobes are honored.
      - RO
      - 0
      - [4:0] event type, [9:8] lane, [24:16] syndrome
+   * - 0x0A0
+     - CKPT_INTERVAL
+     - RW
+     - 0x100000
+     - [31:0] cycles from a restart to the next timed checkpoint; 0 turns the timer off
+   * - 0x0A4
+     - LOG_HIGH_WATER
+     - RW
+     - 192
+     - [8:0] undo-log entries above which a checkpoint starts; values above 256 read back and act
+       as 256
+   * - 0x0A8
+     - SEQ_CMD
+     - WO
+     - 0
+     - [0] CHECKPOINT, [1] ROLLBACK: write 1 to request; reads 0
+   * - 0x0AC
+     - SEQ_STATUS
+     - RO
+     - see fields
+     - [0] SLOT of the last commit, [1] epoch unrecoverable, [2] epoch output-committed, [3] a
+       sequence is under way, [7:4] phase, [16:8] undo-log entries, [24:20] held writes
+   * - 0x0B0 to 0x0C0
+     - CNT_CHECKPOINT, CNT_RESYNC, CNT_ROLLBACK, CNT_LANE_RESET, CNT_HELD_B_ERROR
+     - RC
+     - 0
+     - recovery events
+   * - 0x0C4
+     - LAST_RECOVERY
+     - RO
+     - 0
+     - cycles from the halt to the restart of the last completed sequence
 
 Counters (RC) saturate at 2^32 - 1 and are cleared by any write access, whatever its strobes. Events posted in one
 cycle by several units all count. When several events arrive in one cycle, ``LAST_EVENT_*`` keeps
 the one from the lowest-numbered source in this order: voter, SRAM, egress, merge, replicator.
 
 Event codes are those of the event record: 1 ODD_LANE, 2 NO_MAJORITY, 3 DMR_MISMATCH, 4 SRAM_CE,
-5 SRAM_UE, 6 PATROL_CE, 7 PATROL_UE, 8 MBU, 21 STRAY_RSP, 22 LANE_RSP_LOW, 23 RSP_DROPPED. The
-others belong to units not yet built.
+5 SRAM_UE, 6 PATROL_CE, 7 PATROL_UE, 8 MBU, 9 LOG_OVERFLOW, 10 OUTPUT_COMMIT, 11 REPLAY_ERROR,
+12 CHECKPOINT, 13 RESYNC, 14 ROLLBACK, 15 LANE_RESET, 17 FULL_RESET, 21 STRAY_RSP,
+22 LANE_RSP_LOW, 23 RSP_DROPPED, 24 HELD_B_ERROR, 25 STATE_ODD. The others belong to units not
+yet built.
+
+The phase field of ``SEQ_STATUS`` reads 0 boot, 1 run, 2 halt, 3 lane reset, 4 flush, 5 state,
+6 commit, 7 drain, 8 replay, 9 load, 10 restart, 11 stopped after a full-reset request.
 
 SECDED(137,128)
 ---------------
@@ -584,12 +766,9 @@ known-issues list of the README.
 
    * - item
      - held behavior
-   * - checkpoint, resync, rollback
-     - no state-port requests are issued; ``lane_state_req_valid_o`` stays low
-   * - undo log and DMR hold buffer
-     - device writes in DMR mode are released when voted; egress ID bit 4 is 0
    * - SEFI watchdog
-     - heartbeats are re-aligned and not checked
+     - heartbeats are re-aligned and not checked; an ``ODD_LANE`` vote asks for a resync and HOLD
+       for a rollback, with no escalation
    * - event log
      - events are counted in registers and not written to the ring
    * - error injection registers

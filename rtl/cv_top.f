@@ -16,6 +16,10 @@ rtl/if/cv_sram_rec_if.sv
 rtl/if/cv_sram_row_if.sv
 rtl/if/cv_sram_word_if.sv
 rtl/if/cv_status_if.sv
+rtl/if/cv_drain_if.sv
+rtl/if/cv_undo_ctl_if.sv
+rtl/if/cv_hold_ctl_if.sv
+rtl/if/cv_recover_if.sv
 rtl/prim/cv_fifo.sv
 rtl/prim/cv_lane_delay.sv
 rtl/prim/cv_ram_sp.sv
@@ -26,6 +30,7 @@ rtl/prim/cv_sync.sv
 rtl/prim/cv_tmr_copy.sv
 rtl/prim/cv_tmr_reg.sv
 rtl/prim/cv_vote3.sv
+rtl/core/cv_hold_buffer.sv
 rtl/core/cv_egress.sv
 rtl/core/cv_egress_buffer.sv
 rtl/core/cv_egress_burst.sv
@@ -41,6 +46,7 @@ rtl/core/cv_router.sv
 rtl/core/cv_router_ar_table.sv
 rtl/core/cv_router_steer.sv
 rtl/core/cv_sequencer.sv
+rtl/core/cv_undo_log.sv
 rtl/core/cv_voter.sv
 rtl/core/cv_voter_channel.sv
 rtl/core/cv_voter_queue.sv

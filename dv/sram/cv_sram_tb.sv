@@ -30,6 +30,7 @@ module cv_sram_tb;
   // UNIT UNDER TEST
   cv_cfg_if cfg ();
   cv_status_if status ();
+  cv_drain_if idle ();
   cv_sram_if lane ();
   cv_sram_word_if word ();
   cv_sram_rec_if rec ();
@@ -52,6 +53,7 @@ module cv_sram_tb;
       .handoff        (handoff),
       .events         (events),
       .status         (status),
+      .idle           (idle),
       .tmr_corrected_o(tmr_corrected)
   );
 

@@ -55,6 +55,11 @@ module cv_voter_tb;
   cv_seq_ctl_if seq_ctl ();
   cv_sram_word_if ckpt_word ();
   cv_event_if #(.SLOTS(LANES)) voter_events ();
+  cv_event_if #(.SLOTS(LANES)) sequencer_events ();
+  cv_undo_ctl_if undo_ctl ();
+  cv_hold_ctl_if hold_ctl ();
+  cv_drain_if drain ();
+  cv_recover_if recover ();
 
   logic hold;
   logic [1:0] sup_fault;
@@ -70,6 +75,29 @@ module cv_voter_tb;
   assign ckpt_word.rsp_error = 1'b0;
   assign cfg.sram_base = '0;
   assign cfg.scrub_interval = '0;
+  assign cfg.ckpt_interval = '0;
+  assign cfg.log_high_water = '0;
+  assign cfg.sw_checkpoint = 1'b0;
+  assign cfg.sw_rollback = 1'b0;
+
+  // Recovery units are not part of this bench and stay idle.
+  assign undo_ctl.replay_busy = 1'b0;
+  assign undo_ctl.replay_done = 1'b0;
+  assign undo_ctl.replay_error = 1'b0;
+  assign undo_ctl.high_water = 1'b0;
+  assign undo_ctl.unrecoverable = 1'b0;
+  assign undo_ctl.output_committed = 1'b0;
+  assign undo_ctl.count = '0;
+  assign hold_ctl.drained = 1'b1;
+  assign hold_ctl.empty = 1'b1;
+  assign drain.egress_idle = 1'b1;
+  assign drain.resp_idle = 1'b1;
+  assign drain.sram_idle = 1'b1;
+  assign recover.resync_req = '0;
+  assign recover.lane_reset_req = '0;
+  assign recover.retire_req = '0;
+  assign recover.rollback_req = 1'b0;
+  assign recover.full_reset_req = 1'b0;
 
   // LANE PORTS
   logic [LANES-1:0] awvalid;
@@ -158,6 +186,11 @@ module cv_voter_tb;
       .lane_mon       (lane_mon),
       .ckpt_word      (ckpt_word),
       .status         (status),
+      .undo           (undo_ctl),
+      .hold           (hold_ctl),
+      .drain          (drain),
+      .recover        (recover),
+      .events         (sequencer_events),
       .sram_ready_i   (sram_ready),
       .hold_i         (hold),
       .sup_fault_o    (sup_fault),

@@ -7,6 +7,7 @@ module cv_egress
     input  logic                                     rst_ni,
            cv_req_if.sink                            device,
            cv_egress_rsp_if.egress                   rsp,
+           cv_drain_if.egress                        idle,
            cv_event_if.source                        events,
     output logic                                     m_awvalid_o,
     input  logic                                     m_awready_i,
@@ -139,6 +140,11 @@ module cv_egress
   );
 
   assign m_awid_o    = {1'b0, aw_port.id};
+
+  // Placeholder until the hold buffer lands in the port.
+  assign rsp.b_held = 1'b0;
+  assign idle.egress_idle = 1'b0;
+
   assign m_awaddr_o  = aw_port.addr;
   assign m_awlen_o   = aw_port.len;
   assign m_awsize_o  = aw_port.size;

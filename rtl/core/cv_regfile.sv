@@ -25,6 +25,9 @@ module cv_regfile
            cv_event_if.sink                        egress_events,
            cv_event_if.sink                        merge_events,
            cv_event_if.sink                        replicator_events,
+           cv_event_if.sink                        sequencer_events,
+           cv_event_if.sink                        undo_events,
+           cv_event_if.sink                        hold_events,
     input  logic                [   FIX_UNITS-1:0] tmr_corrected_i,
     output logic                                   irq_error_o
 );
@@ -66,7 +69,13 @@ module cv_regfile
   localparam int unsigned EGRESS_FIRST = SRAM_FIRST + SRAM_SLOTS;
   localparam int unsigned MERGE_FIRST = EGRESS_FIRST + EGRESS_SLOTS;
   localparam int unsigned REPLICATOR_FIRST = MERGE_FIRST + MERGE_SLOTS;
-  localparam int unsigned EVENT_SLOTS = REPLICATOR_FIRST + REPLICATOR_SLOTS;
+  localparam int unsigned SEQUENCER_SLOTS = sequencer_events.SLOTS;
+  localparam int unsigned UNDO_SLOTS = undo_events.SLOTS;
+  localparam int unsigned HOLD_SLOTS = hold_events.SLOTS;
+  localparam int unsigned SEQUENCER_FIRST = REPLICATOR_FIRST + REPLICATOR_SLOTS;
+  localparam int unsigned UNDO_FIRST = SEQUENCER_FIRST + SEQUENCER_SLOTS;
+  localparam int unsigned HOLD_FIRST = UNDO_FIRST + UNDO_SLOTS;
+  localparam int unsigned EVENT_SLOTS = HOLD_FIRST + HOLD_SLOTS;
   localparam int unsigned AMOUNT_W = $clog2(EVENT_SLOTS + 1);
 
   function automatic logic [APB_ADDR_W-1:0] counter_offset(int unsigned counter);
@@ -141,6 +150,12 @@ module cv_regfile
   assign event_list[EGRESS_FIRST+:EGRESS_SLOTS] = egress_events.event_rec;
   assign event_list[MERGE_FIRST+:MERGE_SLOTS] = merge_events.event_rec;
   assign event_list[REPLICATOR_FIRST+:REPLICATOR_SLOTS] = replicator_events.event_rec;
+  assign event_valid[SEQUENCER_FIRST+:SEQUENCER_SLOTS] = sequencer_events.valid;
+  assign event_valid[UNDO_FIRST+:UNDO_SLOTS] = undo_events.valid;
+  assign event_valid[HOLD_FIRST+:HOLD_SLOTS] = hold_events.valid;
+  assign event_list[SEQUENCER_FIRST+:SEQUENCER_SLOTS] = sequencer_events.event_rec;
+  assign event_list[UNDO_FIRST+:UNDO_SLOTS] = undo_events.event_rec;
+  assign event_list[HOLD_FIRST+:HOLD_SLOTS] = hold_events.event_rec;
 
   // CONFIGURATION
   logic [LANE_ENABLE_W-1:0] lane_enable_q;
@@ -249,6 +264,12 @@ module cv_regfile
   assign cfg.lane_offset = lane_offset_q;
   assign cfg.sram_base = sram_base_q;
   assign cfg.scrub_interval = scrub_interval_q;
+
+  // Placeholders until the recovery registers are mapped.
+  assign cfg.ckpt_interval = CKPT_INTERVAL_RESET;
+  assign cfg.log_high_water = UNDO_COUNT_W'(LOG_HIGH_WATER_RESET);
+  assign cfg.sw_checkpoint = 1'b0;
+  assign cfg.sw_rollback = 1'b0;
 
   // RESET CAUSE
   logic [CAUSE_W-1:0] cause_q;

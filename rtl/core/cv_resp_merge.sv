@@ -8,6 +8,7 @@ module cv_resp_merge
            cv_sram_if.merge       sram,
            cv_egress_rsp_if.merge egress,
            cv_resp_if.merge       resp,
+           cv_drain_if.merge      idle,
            cv_event_if.source     events,
     output logic                  tmr_corrected_o
 );
@@ -382,5 +383,8 @@ module cv_resp_merge
 
   assign tmr_corrected_o = rd_corrected || wr_corrected || wr_resp_corrected || prefer_corrected ||
       r_ctrl_corrected || b_ctrl_corrected || stray_corrected;
+
+  // Placeholder until the idle flag is built.
+  assign idle.resp_idle = 1'b0;
 
 endmodule

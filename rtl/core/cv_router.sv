@@ -145,6 +145,7 @@ module cv_router
 
   assign device.aw_valid = voted.aw_valid && !aw_to_sram && order.wr_alloc_ready && !steer_full;
   assign device.aw_copy = voted.aw_copy;
+  assign device.aw_held = 1'b0;
 
   assign sram.aw_valid = voted.aw_valid && aw_to_sram && order.wr_alloc_ready && !steer_full;
   assign sram.aw = aw_voted;

@@ -10,6 +10,11 @@ module cv_sequencer
            cv_lane_mon_if.monitor         lane_mon       [LANES],
            cv_sram_word_if.host           ckpt_word,
            cv_status_if.sequencer         status,
+           cv_undo_ctl_if.sequencer       undo,
+           cv_hold_ctl_if.sequencer       hold,
+           cv_drain_if.sequencer          drain,
+           cv_recover_if.sequencer        recover,
+           cv_event_if.source             events,
     input  logic                          sram_ready_i,
     input  logic                          hold_i,
     output logic                    [1:0] sup_fault_o,
@@ -198,6 +203,31 @@ module cv_sequencer
   assign lanetime.vote_mask = control_q.vote_mask;
   assign lanetime.running = control_q.running;
   assign lanetime.restart = control_q.restart;
+  assign lanetime.grant_enable = control_q.running;
+  assign lanetime.dmr = ($countones(control_q.vote_mask) == 2);
+
+  // Placeholders until the recovery sequence is built.
+  assign seq_ctl.state_req_lanes = control_q.vote_mask;
+  assign seq_ctl.irq_commit = 1'b0;
+  assign seq_ctl.irq_replay = 1'b0;
+  assign undo.commit = 1'b0;
+  assign undo.replay_start = 1'b0;
+  assign hold.commit = 1'b0;
+  assign hold.discard = 1'b0;
+  assign recover.busy = !control_q.running;
+  assign recover.rollback_done = 1'b0;
+  assign recover.restart = control_q.restart;
+  assign recover.step_missed = '0;
+  assign recover.state_odd = '0;
+  assign events.valid = '0;
+  assign events.event_rec = '0;
+  assign status.seq_phase = control_q.running ? PHASE_RUN : PHASE_BOOT;
+  assign status.recovering = 1'b0;
+  assign status.ckpt_slot = 1'b0;
+  assign status.epoch_unrecoverable = undo.unrecoverable;
+  assign status.epoch_output_committed = undo.output_committed;
+  assign status.log_count = undo.count;
+  assign status.last_recovery_cycles = '0;
 
   // LANE CONTROL
   assign seq_ctl.halt = control_q.halt;

@@ -132,7 +132,7 @@ module cv_voter
       .vote_mask_i   (lanetime.vote_mask),
       .skew_i        (lanetime.skew),
       .hold_i        (hold_q),
-      .grant_allow_i (lanetime.running),
+      .grant_allow_i (lanetime.grant_enable),
       .grant_o       (grant_aw),
       .slot_granted_o(),
       .slot_beat_o   (),
@@ -188,7 +188,7 @@ module cv_voter
       .vote_mask_i   (lanetime.vote_mask),
       .skew_i        (lanetime.skew),
       .hold_i        (hold_q),
-      .grant_allow_i (lanetime.running),
+      .grant_allow_i (lanetime.grant_enable),
       .grant_o       (grant_ar),
       .slot_granted_o(),
       .slot_beat_o   (),
@@ -317,7 +317,7 @@ module cv_voter
     end
   end
 
-  assign w_allow = lanetime.running && (aw_accept || (owed_d != '0));
+  assign w_allow = lanetime.grant_enable && (aw_accept || (owed_d != '0));
 
   cv_tmr_reg #(
       .WIDTH(OWED_W)

@@ -1,4 +1,4 @@
-// Voted configuration from the register file.
+// Voted configuration and software requests from the register file.
 interface cv_cfg_if;
   import cv_pkg::*;
 
@@ -6,8 +6,30 @@ interface cv_cfg_if;
   logic [                       LANES-1:0][OFFSET_W-1:0] lane_offset;
   logic [AXI_ADDR_W-1:SRAM_WINDOW_ALIGN_W]               sram_base;
   logic [            SCRUB_INTERVAL_W-1:0]               scrub_interval;
+  logic [             CKPT_INTERVAL_W-1:0]               ckpt_interval;
+  logic [                UNDO_COUNT_W-1:0]               log_high_water;
+  logic                                                  sw_checkpoint;  // one-cycle request
+  logic                                                  sw_rollback;    // one-cycle request
 
-  modport regfile(output lane_enable, output lane_offset, output sram_base, output scrub_interval);
+  modport regfile(
+      output lane_enable,
+      output lane_offset,
+      output sram_base,
+      output scrub_interval,
+      output ckpt_interval,
+      output log_high_water,
+      output sw_checkpoint,
+      output sw_rollback
+  );
 
-  modport unit(input lane_enable, input lane_offset, input sram_base, input scrub_interval);
+  modport unit(
+      input lane_enable,
+      input lane_offset,
+      input sram_base,
+      input scrub_interval,
+      input ckpt_interval,
+      input log_high_water,
+      input sw_checkpoint,
+      input sw_rollback
+  );
 endinterface

@@ -11,6 +11,7 @@ interface cv_egress_rsp_if;
   logic   b_valid;
   logic   b_ready;
   rsp_b_t b;
+  logic   b_held;  // egress ID bit 4: the B of a write released from the hold buffer
 
   modport egress(
       output r_valid,
@@ -21,7 +22,8 @@ interface cv_egress_rsp_if;
       output r_next,
       output b_valid,
       input b_ready,
-      output b
+      output b,
+      output b_held
   );
 
   modport merge(
@@ -33,6 +35,7 @@ interface cv_egress_rsp_if;
       input r_next,
       input b_valid,
       output b_ready,
-      input b
+      input b,
+      input b_held
   );
 endinterface

@@ -5,6 +5,7 @@ interface cv_req_if;
   logic                aw_valid;
   logic                aw_ready;
   axi_ax_t [LANES-1:0] aw_copy;
+  logic                aw_held;  // released from the DMR hold buffer, egress ID bit 4
   logic                w_valid;
   logic                w_ready;
   axi_w_t  [LANES-1:0] w_copy;
@@ -16,6 +17,7 @@ interface cv_req_if;
       output aw_valid,
       input aw_ready,
       output aw_copy,
+      output aw_held,
       output w_valid,
       input w_ready,
       output w_copy,
@@ -28,6 +30,7 @@ interface cv_req_if;
       input aw_valid,
       output aw_ready,
       input aw_copy,
+      input aw_held,
       input w_valid,
       output w_ready,
       input w_copy,

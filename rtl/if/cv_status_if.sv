@@ -2,15 +2,46 @@
 interface cv_status_if;
   import cv_pkg::*;
 
-  logic hold;
-  logic sram_ready;
-  logic full_reset_req;
-  logic supervisor_reset;
+  logic                    hold;
+  logic                    sram_ready;
+  logic                    full_reset_req;
+  logic                    supervisor_reset;
+  seq_phase_e              seq_phase;
+  logic                    recovering;
+  logic                    ckpt_slot;
+  logic                    epoch_unrecoverable;
+  logic                    epoch_output_committed;
+  logic [UNDO_COUNT_W-1:0] log_count;
+  logic [HOLD_WRITE_IDX_W:0] held_writes;
+  logic [31:0]             last_recovery_cycles;
 
-  modport regfile(input hold, input sram_ready, input full_reset_req, input supervisor_reset);
+  modport regfile(
+      input hold,
+      input sram_ready,
+      input full_reset_req,
+      input supervisor_reset,
+      input seq_phase,
+      input recovering,
+      input ckpt_slot,
+      input epoch_unrecoverable,
+      input epoch_output_committed,
+      input log_count,
+      input held_writes,
+      input last_recovery_cycles
+  );
 
   modport voter(output hold);
   modport sram(output sram_ready);
-  modport sequencer(output full_reset_req);
+  modport sequencer(
+      output full_reset_req,
+      output seq_phase,
+      output recovering,
+      output ckpt_slot,
+      output epoch_unrecoverable,
+      output epoch_output_committed,
+      output log_count,
+      output last_recovery_cycles
+  );
+  modport hold_buffer(output held_writes);
   modport reset(output supervisor_reset);
 endinterface

@@ -148,6 +148,44 @@ package cv_pkg;
 
   typedef logic [ROW_BITS-1:0] sram_row_t;
 
+  // UNDO LOG
+  localparam int unsigned UNDO_ENTRIES = 256;
+  localparam int unsigned UNDO_IDX_W = $clog2(UNDO_ENTRIES);
+  localparam int unsigned UNDO_COUNT_W = UNDO_IDX_W + 1;
+  localparam int unsigned LOG_HIGH_WATER_RESET = 192;
+
+  // DMR HOLD BUFFER
+  localparam int unsigned HOLD_WRITES = 16;
+  localparam int unsigned HOLD_BEATS = 64;
+  localparam int unsigned HOLD_WRITE_IDX_W = $clog2(HOLD_WRITES);
+  localparam int unsigned HOLD_BEAT_IDX_W = $clog2(HOLD_BEATS);
+
+  // CHECKPOINT AND RECOVERY SEQUENCE
+  localparam int unsigned STATE_IN_FLIGHT = 8;
+  localparam int unsigned CKPT_INTERVAL_W = 32;
+  localparam logic [CKPT_INTERVAL_W-1:0] CKPT_INTERVAL_RESET = 32'h0010_0000;
+  localparam int unsigned HALT_TIMEOUT = 4096;
+  localparam int unsigned FLUSH_TIMEOUT = 32768;
+  localparam int unsigned STATE_RSP_TIMEOUT = 256;
+  localparam int unsigned DRAIN_TIMEOUT = 4096;
+  localparam int unsigned RESTART_DRAIN_TIMEOUT = 65536;
+  localparam int unsigned CKPT_SLOTS = 2;
+
+  typedef enum logic [3:0] {
+    PHASE_BOOT      = 4'd0,
+    PHASE_RUN       = 4'd1,
+    PHASE_HALT      = 4'd2,
+    PHASE_LANE_RESET = 4'd3,
+    PHASE_FLUSH     = 4'd4,
+    PHASE_STATE     = 4'd5,
+    PHASE_COMMIT    = 4'd6,
+    PHASE_DRAIN     = 4'd7,
+    PHASE_REPLAY    = 4'd8,
+    PHASE_LOAD      = 4'd9,
+    PHASE_RESTART   = 4'd10,
+    PHASE_STOPPED   = 4'd11
+  } seq_phase_e;
+
   // EVENTS
   typedef enum logic [4:0] {
     EVT_NONE          = 5'd0,
@@ -173,7 +211,9 @@ package cv_pkg;
     EVT_INJECTION     = 5'd20,
     EVT_STRAY_RSP     = 5'd21,
     EVT_LANE_RSP_LOW  = 5'd22,
-    EVT_RSP_DROPPED   = 5'd23
+    EVT_RSP_DROPPED   = 5'd23,
+    EVT_HELD_B_ERROR  = 5'd24,
+    EVT_STATE_ODD     = 5'd25
   } event_e;
 
   typedef struct packed {
@@ -212,6 +252,16 @@ package cv_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_LAST_EVENT_ADDR_LO = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_LAST_EVENT_ADDR_HI = 12'h084;
   localparam logic [APB_ADDR_W-1:0] REG_LAST_EVENT_INFO = 12'h088;
+  localparam logic [APB_ADDR_W-1:0] REG_CKPT_INTERVAL = 12'h0a0;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_HIGH_WATER = 12'h0a4;
+  localparam logic [APB_ADDR_W-1:0] REG_SEQ_CMD = 12'h0a8;
+  localparam logic [APB_ADDR_W-1:0] REG_SEQ_STATUS = 12'h0ac;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_CHECKPOINT = 12'h0b0;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_RESYNC = 12'h0b4;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_ROLLBACK = 12'h0b8;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_LANE_RESET = 12'h0bc;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_HELD_B_ERROR = 12'h0c0;
+  localparam logic [APB_ADDR_W-1:0] REG_LAST_RECOVERY = 12'h0c4;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4356_0100;
 
@@ -227,6 +277,19 @@ package cv_pkg;
   localparam int unsigned STATUS_FULL_RESET_BIT = 11;
   localparam int unsigned STATUS_DMR_BIT = 12;
 
+  // SEQ_CMD fields (write one to request)
+  localparam int unsigned SEQ_CMD_CHECKPOINT_BIT = 0;
+  localparam int unsigned SEQ_CMD_ROLLBACK_BIT = 1;
+
+  // SEQ_STATUS fields
+  localparam int unsigned SEQ_STATUS_SLOT_BIT = 0;
+  localparam int unsigned SEQ_STATUS_UNRECOVERABLE_BIT = 1;
+  localparam int unsigned SEQ_STATUS_OUTPUT_COMMITTED_BIT = 2;
+  localparam int unsigned SEQ_STATUS_BUSY_BIT = 3;
+  localparam int unsigned SEQ_STATUS_PHASE_LSB = 4;
+  localparam int unsigned SEQ_STATUS_LOG_COUNT_LSB = 8;
+  localparam int unsigned SEQ_STATUS_HELD_LSB = 20;
+
   // IRQ_STATUS and IRQ_ENABLE bits
   typedef enum int unsigned {
     IRQ_ODD_LANE    = 0,
@@ -237,9 +300,11 @@ package cv_pkg;
     IRQ_LANE_RSP    = 5,
     IRQ_RSP_DROPPED = 6,
     IRQ_FULL_RESET  = 7,
-    IRQ_TMR         = 8
+    IRQ_TMR         = 8,
+    IRQ_RECOVERY    = 9,
+    IRQ_LOG         = 10
   } irq_bit_e;
-  localparam int unsigned IRQ_BITS = 9;
+  localparam int unsigned IRQ_BITS = 11;
 
   // RESET CAUSE bits
   localparam int unsigned CAUSE_POWER_ON_BIT = 0;

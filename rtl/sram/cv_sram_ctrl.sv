@@ -16,6 +16,7 @@ module cv_sram_ctrl
            cv_sram_row_if.source handoff,
            cv_event_if.source    events,
            cv_status_if.sram     status,
+           cv_drain_if.sram      idle,
     output logic                 tmr_corrected_o
 );
 
@@ -65,6 +66,9 @@ module cv_sram_ctrl
   );
 
   assign status.sram_ready = enable;
+
+  // Placeholder until the idle flag is built.
+  assign idle.sram_idle = 1'b0;
 
   // BANK TRAFFIC
   sram_row_t [SRAM_BANKS-1:0] bank_data;

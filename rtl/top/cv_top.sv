@@ -116,6 +116,8 @@ module cv_top
     FIX_REPLICATOR,
     FIX_SEQUENCER,
     FIX_SRAM,
+    FIX_UNDO,
+    FIX_HOLD,
     FIX_RESET,
     FIX_UNITS
   } fix_source_e;
@@ -143,12 +145,18 @@ module cv_top
   cv_lane_req_if lane_req[LANES] ();
   cv_lane_mon_if lane_mon[LANES] ();
   cv_req_if voted ();
+  cv_req_if device_voted ();
   cv_req_if device ();
   cv_sram_if sram ();
   cv_order_if order ();
   cv_egress_rsp_if egress_rsp ();
+  cv_egress_rsp_if held_rsp ();
   cv_resp_if resp ();
   cv_seq_ctl_if seq_ctl ();
+  cv_undo_ctl_if undo_ctl ();
+  cv_hold_ctl_if hold_ctl ();
+  cv_drain_if drain ();
+  cv_recover_if recover ();
   cv_sram_word_if ckpt_word ();
   cv_sram_rec_if event_rec ();
   cv_sram_row_if undo_handoff ();
@@ -158,6 +166,9 @@ module cv_top
   cv_event_if #(.SLOTS(1)) egress_events ();
   cv_event_if #(.SLOTS(1)) merge_events ();
   cv_event_if #(.SLOTS(LANES)) replicator_events ();
+  cv_event_if #(.SLOTS(LANES)) sequencer_events ();
+  cv_event_if #(.SLOTS(1)) undo_events ();
+  cv_event_if #(.SLOTS(1)) hold_events ();
 
   logic hold;
 
@@ -230,10 +241,26 @@ module cv_top
       .rst_ni         (rst_sys_n),
       .cfg            (cfg),
       .voted          (voted),
-      .device         (device),
+      .device         (device_voted),
       .sram           (sram),
       .order          (order),
       .tmr_corrected_o(tmr_corrected[FIX_ROUTER])
+  );
+
+  // DMR HOLD BUFFER
+  cv_hold_buffer u_hold_buffer (
+      .clk            (clk),
+      .rst_por_ni     (rst_por_n),
+      .rst_ni         (rst_sys_n),
+      .lanetime       (lanetime),
+      .ctl            (hold_ctl),
+      .voted          (device_voted),
+      .device         (device),
+      .egress_rsp     (egress_rsp),
+      .merge_rsp      (held_rsp),
+      .status         (status),
+      .events         (hold_events),
+      .tmr_corrected_o(tmr_corrected[FIX_HOLD])
   );
 
   // EGRESS PORT
@@ -243,6 +270,7 @@ module cv_top
       .rst_ni         (rst_sys_n),
       .device         (device),
       .rsp            (egress_rsp),
+      .idle           (drain),
       .events         (egress_events),
       .m_awvalid_o    (m_awvalid_o),
       .m_awready_i    (m_awready_i),
@@ -290,8 +318,9 @@ module cv_top
       .rst_ni         (rst_sys_n),
       .order          (order),
       .sram           (sram),
-      .egress         (egress_rsp),
+      .egress         (held_rsp),
       .resp           (resp),
+      .idle           (drain),
       .events         (merge_events),
       .tmr_corrected_o(tmr_corrected[FIX_MERGE])
   );
@@ -335,6 +364,11 @@ module cv_top
       .lane_mon       (lane_mon),
       .ckpt_word      (ckpt_word),
       .status         (status),
+      .undo           (undo_ctl),
+      .hold           (hold_ctl),
+      .drain          (drain),
+      .recover        (recover),
+      .events         (sequencer_events),
       .hold_i         (hold),
       .sram_ready_i   (status.sram_ready),
       .sup_fault_o    (sup_fault_o),
@@ -356,19 +390,45 @@ module cv_top
       .handoff        (undo_handoff),
       .events         (sram_events),
       .status         (status),
+      .idle           (drain),
       .tmr_corrected_o(tmr_corrected[FIX_SRAM])
   );
 
-  // UNITS NOT YET BUILT
-  // The event log and the undo log come later. Their SRAM ports are held idle and the hand-off is
-  // always accepted, so the controller never stalls on them.
+  // UNDO LOG
+  cv_undo_log u_undo_log (
+      .clk            (clk),
+      .rst_ni         (rst_sys_n),
+      .cfg            (cfg),
+      .ctl            (undo_ctl),
+      .hold           (hold_ctl),
+      .handoff        (undo_handoff),
+      .replay         (undo_replay),
+      .events         (undo_events),
+      .tmr_corrected_o(tmr_corrected[FIX_UNDO])
+  );
+
+  // RECOVERY REQUESTS
+  // The watchdog is not built, so a strike is taken straight from the voter. An odd lane on any
+  // channel asks for a resync of that lane, and HOLD asks for a rollback.
+  always_comb begin
+    recover.resync_req = '0;
+    for (int unsigned slot = 0; slot < LANES; slot++) begin
+      if (voter_events.valid[slot] && (voter_events.event_rec[slot].kind == EVT_ODD_LANE)) begin
+        recover.resync_req[voter_events.event_rec[slot].lane] = 1'b1;
+      end
+    end
+  end
+
+  assign recover.lane_reset_req = '0;
+  assign recover.retire_req = '0;
+  assign recover.rollback_req = hold;
+  assign recover.full_reset_req = 1'b0;
+
+  // EVENT LOG NOT BUILT
+  // The ring is not written, so the record port stays idle.
   assign event_rec.req_valid = 1'b0;
   assign event_rec.req_addr = '0;
   assign event_rec.req_word = '0;
-  assign undo_replay.valid = 1'b0;
-  assign undo_replay.row_addr = '0;
-  assign undo_replay.row = '0;
-  assign undo_handoff.ready = 1'b1;
 
   // REGISTER FILE
   cv_regfile #(
@@ -395,6 +455,9 @@ module cv_top
       .egress_events    (egress_events),
       .merge_events     (merge_events),
       .replicator_events(replicator_events),
+      .sequencer_events (sequencer_events),
+      .undo_events      (undo_events),
+      .hold_events      (hold_events),
       .tmr_corrected_i  (tmr_corrected),
       .irq_error_o      (irq_error_o)
   );
