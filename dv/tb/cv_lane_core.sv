@@ -91,6 +91,7 @@ module cv_lane_core
   localparam logic [3:0] PROFILE_SRAM = 4'd2;
   localparam logic [3:0] PROFILE_ALU = 4'd3;
   localparam logic [3:0] PROFILE_SCRIPT = 4'd4;
+  localparam logic [3:0] PROFILE_DIRTY = 4'd5;
 
   typedef struct packed {
     op_kind_e kind;
@@ -139,6 +140,15 @@ module cv_lane_core
   endfunction
 
   // ARCHITECTURAL STATE
+  localparam int unsigned WORD_PC = 0;
+  localparam int unsigned WORD_REGS = 1;
+  localparam int unsigned WORD_RETIRED = 17;
+  localparam int unsigned WORD_DRIVER_RANDOM = 18;
+  localparam int unsigned WORD_SERIAL = 19;
+  localparam int unsigned WORD_GAPS = 20;
+  localparam int unsigned WORD_PROGRAM = 21;
+  localparam int unsigned WORD_SCRATCH = 22;
+
   logic [63:0] pc;
   logic [15:0][63:0] regs;
   logic [31:0] retired;
@@ -153,6 +163,10 @@ module cv_lane_core
   logic [L1_INDEX_W-1:0] fill_index;
   logic [LINE_BEATS-1:0][AXI_DATA_W-1:0] fill_buffer;
   logic fill_error;
+
+  // DIRTY PROFILE
+  int unsigned dirty_kib;
+  logic dirty_in_sram;
 
   // SCRIPT MODE
   op_t script[SCRIPT_DEPTH];
@@ -274,6 +288,22 @@ module cv_lane_core
   int unsigned beats_written;
   int unsigned resets_seen;
 
+  // RECOVERY BOOKKEEPING
+  // The SRAM part of the shadow is saved at each commit and put back at a rollback, because the
+  // undo log puts the SRAM back to its committed image. A restart counts as a rollback when the
+  // lane was reset and then loaded with exactly the words of the last commit, and read by none.
+  logic [AXI_DATA_W-1:0] committed_shadow[logic [AXI_ADDR_W-5:0]];
+  bit committed_unknown[logic [AXI_ADDR_W-5:0]];
+  logic [63:0] committed_words[STATE_WORDS];
+  logic committed_known;
+  logic [63:0] loaded_words[STATE_WORDS];
+  logic [STATE_WORDS-1:0] loaded;
+  logic sequence_reset;
+  logic sequence_read;
+  int unsigned commits_seen;
+  int unsigned rollbacks_seen;
+  int unsigned state_protocol_errors;
+
   initial begin
     serial_next = 1;
     checks = 0;
@@ -287,6 +317,17 @@ module cv_lane_core
     beats_written = 0;
     resets_seen = 0;
     script_length = 0;
+    dirty_kib = 32;
+    dirty_in_sram = 1'b0;
+    sequence_reset = 1'b0;
+    sequence_read = 1'b0;
+    loaded = '0;
+    for (int word = 0; word < STATE_WORDS; word++) loaded_words[word] = '0;
+    for (int key = 0; key < STATE_WORDS; key++) committed_words[key] = '0;
+    committed_known = 1'b0;
+    commits_seen = 0;
+    rollbacks_seen = 0;
+    state_protocol_errors = 0;
     for (int line = 0; line < IRQ_W; line++) begin
       irq_pulses[line] = 0;
       irq_last_cycle[line] = 0;
@@ -298,6 +339,9 @@ module cv_lane_core
     logic [AXI_ADDR_W-5:0] keys[$];
     foreach (shadow[key]) if ({key, 4'h0} >= SRAM_BASE && {key, 4'h0} < SRAM_BASE + 48'h10_0000) keys.push_back(key);
     foreach (keys[index]) shadow.delete(keys[index]);
+    committed_shadow.delete();
+    committed_unknown.delete();
+    committed_known = 1'b0;
   endfunction
 
   // ADDRESS HELPERS
@@ -510,6 +554,31 @@ module cv_lane_core
     return 1'b1;
   endfunction
 
+  // DIRTY PROFILE
+  // Call before the lanes start, with the same arguments in every lane.
+  function automatic void set_dirty(input int unsigned kib, input logic in_sram);
+    dirty_kib = kib;
+    dirty_in_sram = in_sram;
+  endfunction
+
+  function automatic int unsigned dirty_lines();
+    int unsigned window;
+    window = dirty_in_sram ? SRAM_WINDOW : MEM_WINDOW;
+    if (dirty_kib * 1024 > window) return window / LINE_BYTES;
+    return dirty_kib * 1024 / LINE_BYTES;
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] dirty_base();
+    return dirty_in_sram ? SRAM_BASE : MEM_BASE;
+  endfunction
+
+  function automatic int unsigned dirty_count();
+    int unsigned count;
+    count = 0;
+    for (int index = 0; index < L1_LINES; index++) if (l1_valid[index] && l1_dirty[index]) count++;
+    return count;
+  endfunction
+
   // DECODE
   function automatic op_t decode(input logic [63:0] at);
     op_t op;
@@ -528,6 +597,18 @@ module cv_lane_core
       return script[at[$clog2(SCRIPT_DEPTH)-1:0]];
     end
 
+    // The dirty profile first stores once into every line of its region, then runs on
+    // without touching cached memory, so the lines stay dirty.
+    if (profile_i == PROFILE_DIRTY && at < 64'(dirty_lines())) begin
+      op = '0;
+      op.kind = OP_STORE;
+      op.id = at[3:0];
+      op.rt = at[3:0];
+      op.size = 3'd3;
+      op.addr = dirty_base() + AXI_ADDR_W'(at * LINE_BYTES);
+      return op;
+    end
+
     insn = mix64(seed_i ^ (at * 64'h2545_f491_4f6c_dd1d));
     select = insn[7:0];
     op = '0;
@@ -542,6 +623,7 @@ module cv_lane_core
     case (profile_i)
       PROFILE_DEVICE: cut = '{8'd40, 8'd55, 8'd62, 8'd70, 8'd130, 8'd190, 8'd215, 8'd240, 8'd247, 8'd254};
       PROFILE_SRAM: cut = '{8'd50, 8'd70, 8'd120, 8'd175, 8'd180, 8'd185, 8'd188, 8'd191, 8'd222, 8'd254};
+      PROFILE_DIRTY: cut = '{8'd150, 8'd190, 8'd190, 8'd190, 8'd215, 8'd250, 8'd250, 8'd250, 8'd250, 8'd250};
       PROFILE_ALU: cut = '{8'd200, 8'd255, 8'd255, 8'd255, 8'd255, 8'd255, 8'd255, 8'd255, 8'd255, 8'd255};
       default: cut = '{8'd70, 8'd95, 8'd135, 8'd175, 8'd190, 8'd205, 8'd213, 8'd221, 8'd236, 8'd252};
     endcase
@@ -880,19 +962,86 @@ module cv_lane_core
   endtask
 
   // STATE WORDS
+  // The words hold everything the lane's future depends on, so a lane loaded with the voted
+  // words runs on exactly like the others. The L1 is not among them because FLUSH empties it.
   function automatic logic [63:0] state_read(input logic [STATE_INDEX_W-1:0] index);
-    if (index == 0) return pc;
-    if (index <= 16) return regs[index-1];
-    if (index == 17) return 64'(retired);
-    return scratch[index];
+    if (index == WORD_PC) return pc;
+    if (index < WORD_RETIRED) return regs[index-WORD_REGS];
+    case (index)
+      WORD_RETIRED: return 64'(retired);
+      WORD_DRIVER_RANDOM: return driver_random;
+      WORD_SERIAL: return 64'(serial_next);
+      WORD_GAPS: return {16'(aw_lead), 16'(w_gap), 16'(aw_gap), 16'(ar_gap)};
+      WORD_PROGRAM: return {program_done, 31'(delay_count), issue_sequence};
+      default: return scratch[index];
+    endcase
   endfunction
 
   function automatic void state_write(input logic [STATE_INDEX_W-1:0] index,
                                       input logic [63:0] value);
-    if (index == 0) pc = value;
-    else if (index <= 16) regs[index-1] = value;
-    else if (index == 17) retired = value[31:0];
-    else scratch[index] = value;
+    if (index == WORD_PC) pc = value;
+    else if (index < WORD_RETIRED) regs[index-WORD_REGS] = value;
+    else begin
+      case (index)
+        WORD_RETIRED: retired = value[31:0];
+        WORD_DRIVER_RANDOM: driver_random = value;
+        WORD_SERIAL: serial_next = value[31:0];
+        WORD_GAPS: begin
+          ar_gap  = int'(value[15:0]);
+          aw_gap  = int'(value[31:16]);
+          w_gap   = int'(value[47:32]);
+          aw_lead = int'(value[63:48]);
+        end
+        WORD_PROGRAM: begin
+          program_done = value[63];
+          delay_count = int'(value[62:32]);
+          issue_sequence = value[31:0];
+        end
+        default: scratch[index] = value;
+      endcase
+    end
+  endfunction
+
+  // COMMIT AND ROLLBACK OF THE SHADOW
+  function automatic logic sram_key(input logic [AXI_ADDR_W-5:0] key);
+    return {key, 4'h0} >= SRAM_BASE && {key, 4'h0} < SRAM_BASE + 48'h10_0000;
+  endfunction
+
+  function automatic void commit_shadow();
+    committed_shadow.delete();
+    committed_unknown.delete();
+    foreach (shadow[key]) if (sram_key(key)) committed_shadow[key] = shadow[key];
+    foreach (unknown_beat[key]) if (sram_key(key)) committed_unknown[key] = 1'b1;
+    for (int word = 0; word < STATE_WORDS; word++)
+      committed_words[word] = state_read(STATE_INDEX_W'(word));
+    committed_known = 1'b1;
+    commits_seen++;
+  endfunction
+
+  function automatic void rollback_shadow();
+    logic [AXI_ADDR_W-5:0] keys[$];
+    foreach (shadow[key]) if (sram_key(key)) keys.push_back(key);
+    foreach (unknown_beat[key]) if (sram_key(key)) keys.push_back(key);
+    foreach (keys[index]) begin
+      shadow.delete(keys[index]);
+      unknown_beat.delete(keys[index]);
+    end
+    foreach (committed_shadow[key]) shadow[key] = committed_shadow[key];
+    foreach (committed_unknown[key]) unknown_beat[key] = 1'b1;
+    rollbacks_seen++;
+  endfunction
+
+  // Called in the cycle in which the lane leaves halt.
+  function automatic void close_sequence();
+    logic same;
+    same = committed_known && loaded == '1;
+    for (int word = 0; word < STATE_WORDS && same; word++)
+      if (loaded_words[word] !== committed_words[word]) same = 1'b0;
+    if (sequence_reset && !sequence_read && same) rollback_shadow();
+    else if (sequence_read || loaded != '0) commit_shadow();
+    sequence_reset = 1'b0;
+    sequence_read = 1'b0;
+    loaded = '0;
   endfunction
 
   // Returns 1 when the head request has been answered.
@@ -902,10 +1051,13 @@ module cv_lane_core
     case (head.op)
       STATE_READ: begin
         rsp_data = state_read(head.index);
+        sequence_read = 1'b1;
         return 1'b1;
       end
       STATE_WRITE: begin
         state_write(head.index, head.wdata);
+        loaded_words[head.index] = head.wdata;
+        loaded[head.index] = 1'b1;
         rsp_data = '0;
         return 1'b1;
       end
@@ -939,6 +1091,9 @@ module cv_lane_core
       if (resets_seen == 0 || !in_reset) resets_seen++;
       in_reset = 1'b1;
       lane_reset();
+      sequence_reset = 1'b1;
+      sequence_read = 1'b0;
+      loaded = '0;
       mode = halt_i ? LANE_HALTED : LANE_RUN;
     end else if (resets_seen == 0) begin
       // Nothing is defined before the first lane reset
@@ -981,8 +1136,12 @@ module cv_lane_core
       end
 
       // Halt and resume
-      if (mode == LANE_HALTED && !halt_i) mode = LANE_RUN;
-      else if (mode == LANE_RUN && halt_i) mode = LANE_HALTING;
+      if (mode == LANE_HALTED && !halt_i) begin
+        mode = LANE_RUN;
+        close_sequence();
+      end else if (mode == LANE_RUN && halt_i) begin
+        mode = LANE_HALTING;
+      end
       if (mode == LANE_HALTING && outstanding_count() == 0 && !fill_pending) mode = LANE_HALTED;
 
       // Program
@@ -1001,9 +1160,22 @@ module cv_lane_core
 
       // State port
       rsp_valid = 1'b0;
-      if (state_req_valid_i)
+      if (state_req_valid_i) begin
+        if (mode != LANE_HALTED || state_req_op_i == 2'd3) begin
+          errors++;
+          state_protocol_errors++;
+          $display("LANE %m cycle=%0d state-port request op=%0d while %s", lane_cycle,
+                   state_req_op_i, mode.name());
+        end
         state_queue.push_back('{op: state_req_op_i, index: state_req_index_i,
                                 wdata: state_req_wdata_i});
+        if (state_queue.size() > STATE_IN_FLIGHT) begin
+          errors++;
+          state_protocol_errors++;
+          $display("LANE %m cycle=%0d %0d state-port requests in flight", lane_cycle,
+                   state_queue.size());
+        end
+      end
       if (state_queue.size() != 0 && mode == LANE_HALTED) begin
         if (serve_state()) begin
           rsp_valid = 1'b1;
@@ -1080,8 +1252,16 @@ module cv_lane_core
     done_o <= !in_reset && program_done && outstanding_count() == 0 && !fill_pending;
   end
 
-  // The lane drops halted in the cycle in which it sees halt low.
-  assign halted_o = (mode == LANE_HALTED) && !in_reset && halt_i;
+  // The lane drops halted in the cycle in which it sees halt low. The halted flag is registered
+  // like every other output, because mode changes inside the clocked block and a combinational
+  // copy of it would race with the subsystem's own sampling of lane_halted_i.
+  logic halted_q;
+
+  initial halted_q = 1'b0;
+
+  always @(posedge clk) halted_q <= (mode == LANE_HALTED) && !in_reset;
+
+  assign halted_o = halted_q && halt_i;
   assign rready_o = 1'b1;
   assign bready_o = 1'b1;
 
