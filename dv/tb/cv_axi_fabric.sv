@@ -108,6 +108,36 @@ module cv_axi_fabric
   int unsigned cycle;
   logic b_stray;
 
+  // TEST HOOKS
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] low;
+    logic [AXI_ADDR_W-1:0] high;
+    logic write;
+    logic [AXI_RESP_W-1:0] resp;
+  } error_range_t;
+
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] low;
+    logic [AXI_ADDR_W-1:0] high;
+  } hold_range_t;
+
+  int write_latency;  // B latency in place of latency_i when not negative
+  error_range_t error_ranges[$];
+  hold_range_t hold_ranges[$];
+
+  // WRITE LEDGER
+  typedef struct {
+    int unsigned cycle;
+    logic [EGRESS_ID_W-1:0] id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic [AXI_RESP_W-1:0] resp;
+    int unsigned serial;  // 0 outside the device region
+  } landed_t;
+
+  landed_t ledger[$];
+
   initial begin
     checks = 0;
     errors = 0;
@@ -116,7 +146,104 @@ module cv_axi_fabric
     device_beats = 0;
     null_beats = 0;
     strays_sent = 0;
+    write_latency = -1;
   end
+
+  function automatic void set_write_latency(input int cycles);
+    write_latency = cycles;
+  endfunction
+
+  // Reads or writes starting in [low, high] are answered with resp instead of OKAY.
+  function automatic void add_error_range(input logic [AXI_ADDR_W-1:0] low,
+                                          input logic [AXI_ADDR_W-1:0] high, input logic write,
+                                          input logic [AXI_RESP_W-1:0] resp);
+    error_ranges.push_back('{low: low, high: high, write: write, resp: resp});
+  endfunction
+
+  function automatic void clear_error_ranges();
+    error_ranges.delete();
+  endfunction
+
+  // The B of a write starting in [low, high] stays back until the ranges are cleared.
+  function automatic void add_b_hold_range(input logic [AXI_ADDR_W-1:0] low,
+                                           input logic [AXI_ADDR_W-1:0] high);
+    hold_ranges.push_back('{low: low, high: high});
+  endfunction
+
+  function automatic void clear_b_hold_ranges();
+    hold_ranges.delete();
+  endfunction
+
+  function automatic logic b_held(input logic [AXI_ADDR_W-1:0] addr);
+    foreach (hold_ranges[index])
+      if (addr >= hold_ranges[index].low && addr <= hold_ranges[index].high) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned held_b_count();
+    int unsigned count;
+    count = 0;
+    foreach (b_jobs[index]) if (b_held(b_jobs[index].addr)) count++;
+    return count;
+  endfunction
+
+  function automatic logic [AXI_RESP_W-1:0] chosen_resp(input logic [AXI_ADDR_W-1:0] addr,
+                                                        input logic write);
+    foreach (error_ranges[index])
+      if (error_ranges[index].write == write && addr >= error_ranges[index].low &&
+          addr <= error_ranges[index].high)
+        return error_ranges[index].resp;
+    return RESP_OKAY;
+  endfunction
+
+  // Device beats that landed more than once, by serial
+  function automatic int unsigned ledger_repeats();
+    int unsigned count;
+    count = 0;
+    foreach (serial_seen[serial]) if (serial_seen[serial] > 1) count++;
+    return count;
+  endfunction
+
+  // Serials acknowledged to a lane that never landed
+  function automatic int unsigned ledger_lost(input bit acked[int unsigned]);
+    int unsigned count;
+    count = 0;
+    foreach (acked[serial]) if (!serial_seen.exists(serial)) count++;
+    return count;
+  endfunction
+
+  // Writes from the hold buffer (egress ID bit 4) leave in the order the lanes issued them, so
+  // their serials rise in landing order. A rollback re-issues only writes that never landed.
+  function automatic int unsigned ledger_order_errors();
+    int unsigned count;
+    int unsigned last;
+    logic any;
+    count = 0;
+    any = 1'b0;
+    foreach (ledger[index]) begin
+      if (ledger[index].id[EGRESS_ID_W-1] && ledger[index].serial != 0) begin
+        if (any && ledger[index].serial <= last) count++;
+        last = ledger[index].serial;
+        any  = 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  // Voted device writes still owed a B by the interconnect
+  function automatic int unsigned voted_writes_open();
+    int unsigned count;
+    count = 0;
+    foreach (aw_jobs[index]) if (!aw_jobs[index].id[EGRESS_ID_W-1]) count++;
+    foreach (b_jobs[index]) if (!b_jobs[index].id[EGRESS_ID_W-1]) count++;
+    if (b_valid && !b_stray && !b_id[EGRESS_ID_W-1]) count++;
+    return count;
+  endfunction
+
+  // Number of landed device beats that carry serial
+  function automatic int unsigned ledger_landings(input int unsigned serial);
+    return serial_seen.exists(serial) ? serial_seen[serial] : 0;
+  endfunction
 
   // TRANSACTION QUEUES
   typedef struct {
@@ -127,7 +254,7 @@ module cv_axi_fabric
     logic [AXI_BURST_W-1:0] burst;
     int unsigned beat;
     int unsigned ready_at;
-    logic error;
+    logic [AXI_RESP_W-1:0] resp;
   } job_t;
 
   typedef struct {
@@ -153,14 +280,22 @@ module cv_axi_fabric
   logic w_ready;
   logic ar_ready;
 
-  function automatic int unsigned response_time(input logic [AXI_ADDR_W-1:0] addr);
+  function automatic int unsigned response_time(input logic [AXI_ADDR_W-1:0] addr,
+                                               input logic write);
     int unsigned extra;
+    int unsigned base;
     extra = (jitter_i != 0) ? int'(next_random() % (64'(jitter_i) + 1)) : 0;
-    return cycle + 32'(latency_i) + extra + (is_device(addr) ? 32'(device_latency_i) : 0);
+    base = (write && write_latency >= 0) ? 32'(write_latency) : 32'(latency_i);
+    return cycle + base + extra + (is_device(addr) ? 32'(device_latency_i) : 0);
   endfunction
 
-  function automatic logic draw_error();
-    return slverr_percent_i != 0 && next_random() % 100 < 64'(slverr_percent_i);
+  function automatic logic [AXI_RESP_W-1:0] draw_resp(input logic [AXI_ADDR_W-1:0] addr,
+                                                      input logic write);
+    logic [AXI_RESP_W-1:0] resp;
+    resp = chosen_resp(addr, write);
+    if (resp != RESP_OKAY) return resp;
+    return (slverr_percent_i != 0 && next_random() % 100 < 64'(slverr_percent_i)) ?
+        RESP_SLVERR : RESP_OKAY;
   endfunction
 
   // WRITE COMPLETION
@@ -182,7 +317,9 @@ module cv_axi_fabric
       null_beats++;
       return;
     end
-    if (job.error) return;
+    ledger.push_back('{cycle: cycle, id: job.id, addr: at, data: beat.data, strb: beat.strb,
+                       resp: job.resp, serial: 0});
+    if (job.resp != RESP_OKAY) return;
 
     word = memory.exists(key) ? memory[key] : memory_init({key, 4'h0});
     for (int b = 0; b < AXI_STRB_W; b++) if (beat.strb[b]) word[b*8+:8] = beat.data[b*8+:8];
@@ -196,6 +333,7 @@ module cv_axi_fabric
       first = 0;
       while (first < AXI_STRB_W && !beat.strb[first]) first++;
       serial = beat.data[first*8+:32];
+      ledger[$].serial = serial;
       serial_seen[serial] = serial_seen.exists(serial) ? serial_seen[serial] + 1 : 1;
       if (serial_seen[serial] > 1) begin
         errors++;
@@ -215,6 +353,22 @@ module cv_axi_fabric
       if (!seen[jobs[index].id]) begin
         seen[jobs[index].id] = 1'b1;
         if (jobs[index].ready_at <= cycle) candidates.push_back(index);
+      end
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[next_random()%candidates.size()];
+  endfunction
+
+  // As pick, but a held write is never chosen and keeps younger writes of its ID back.
+  function automatic int pick_b();
+    int candidates[$];
+    logic [AXI_IDS*2-1:0] seen;
+    seen = '0;
+    for (int index = 0; index < b_jobs.size(); index++) begin
+      if (!seen[b_jobs[index].id]) begin
+        seen[b_jobs[index].id] = 1'b1;
+        if (b_jobs[index].ready_at <= cycle && !b_held(b_jobs[index].addr))
+          candidates.push_back(index);
       end
     end
     if (candidates.size() == 0) return -1;
@@ -248,6 +402,14 @@ module cv_axi_fabric
       // Handshakes of the cycle that just ended
       if (m_awvalid_o && aw_ready) begin
         job_t job;
+        if (m_awid_o[EGRESS_ID_W-1]) begin
+          checks++;
+          if (voted_writes_open() != 0) begin
+            errors++;
+            $display("FABRIC cycle=%0d held write id=%0h addr=%h left while %0d voted writes wait for their B",
+                     cycle, m_awid_o, m_awaddr_o, voted_writes_open());
+          end
+        end
         job = '{
             id: m_awid_o,
             addr: m_awaddr_o,
@@ -256,7 +418,7 @@ module cv_axi_fabric
             burst: m_awburst_o,
             beat: 0,
             ready_at: 0,
-            error: draw_error()
+            resp: draw_resp(m_awaddr_o, 1'b1)
         };
         aw_jobs.push_back(job);
         writes_accepted++;
@@ -271,10 +433,16 @@ module cv_axi_fabric
             size: m_arsize_o,
             burst: m_arburst_o,
             beat: 0,
-            ready_at: response_time(m_araddr_o),
-            error: draw_error()
+            ready_at: response_time(m_araddr_o, 1'b0),
+            resp: draw_resp(m_araddr_o, 1'b0)
         };
         r_jobs.push_back(job);
+        checks++;
+        if (m_arid_o[EGRESS_ID_W-1]) begin
+          errors++;
+          $display("FABRIC cycle=%0d AR with egress ID bit 4 set id=%0h addr=%h", cycle, m_arid_o,
+                   m_araddr_o);
+        end
         reads_accepted++;
       end
       if (b_valid && m_bready_o) begin
@@ -292,7 +460,7 @@ module cv_axi_fabric
         if (aw_jobs[0].beat > int'(aw_jobs[0].len) || beat.last) begin
           job_t done;
           done = aw_jobs.pop_front();
-          done.ready_at = response_time(done.addr);
+          done.ready_at = response_time(done.addr, 1'b1);
           b_jobs.push_back(done);
         end
       end
@@ -307,11 +475,11 @@ module cv_axi_fabric
       end
       if (!b_valid && !b_hold_i) begin
         int index;
-        index = pick(b_jobs);
+        index = pick_b();
         if (index >= 0) begin
           b_valid = 1'b1;
           b_id = b_jobs[index].id;
-          b_resp = b_jobs[index].error ? RESP_SLVERR : RESP_OKAY;
+          b_resp = b_jobs[index].resp;
           b_jobs.delete(index);
         end
       end
@@ -329,7 +497,7 @@ module cv_axi_fabric
           key = at[AXI_ADDR_W-1:4];
           r_valid = 1'b1;
           r_id = job.id;
-          r_resp = job.error ? RESP_SLVERR : RESP_OKAY;
+          r_resp = job.resp;
           r_last = job.beat == int'(job.len);
           if (is_device(at))
             r_data = {
