@@ -264,6 +264,13 @@ struct cv_ref {
   /* SINGLE RELEASE */
   hash_entry_t *hash[HASH_BUCKETS];
 
+  /* RECOVERY */
+  int halting;           /* a halt rose after the last restart */
+  int output_committed;  /* a device AW was voted in this epoch */
+  uint8_t *image;        /* SRAM at the last commit */
+  uint8_t *image_unknown;
+  cv_undo_t *undo;
+
   /* RESULTS */
   char error[ERROR_RING][ERROR_TEXT];
   unsigned error_head;
@@ -429,6 +436,283 @@ unsigned cv_skew(unsigned offsets, unsigned mask) {
   }
   return skew;
 }
+
+/* STATE VOTE */
+
+cv_state_vote_t cv_state_vote(unsigned mask, const uint64_t word[CV_LANES]) {
+  cv_state_vote_t vote = {0, 0, -1, 0};
+  int lane[CV_LANES];
+  int count = 0;
+
+  for (int i = 0; i < CV_LANES; i++) {
+    if (mask & (1u << i)) {
+      lane[count++] = i;
+    }
+  }
+  if (count < 2) {
+    vote.too_few = 1;
+    return vote;
+  }
+  if (count == 2) {
+    vote.ok = word[lane[0]] == word[lane[1]];
+    vote.word = word[lane[0]];
+    return vote;
+  }
+  if (word[0] == word[1] || word[0] == word[2]) {
+    vote.ok = 1;
+    vote.word = word[0];
+    vote.odd_lane = word[0] != word[1] ? 1 : (word[0] != word[2] ? 2 : -1);
+  } else if (word[1] == word[2]) {
+    vote.ok = 1;
+    vote.word = word[1];
+    vote.odd_lane = 0;
+  }
+  return vote;
+}
+
+/* UNDO LOG */
+
+typedef struct {
+  uint64_t row;
+  uint8_t old[CV_ROW_BYTES];
+} undo_entry_t;
+
+struct cv_undo {
+  uint64_t bytes;
+  unsigned capacity;
+  uint8_t *shadow;
+  uint8_t *image;
+  undo_entry_t *entry;
+  unsigned count;
+  int unrecoverable;
+  int have_txn;
+  uint64_t txn;
+  uint64_t *rows; /* rows the current transaction has logged */
+  unsigned row_count;
+  unsigned row_cap;
+};
+
+cv_undo_t *cv_undo_new(uint64_t lane_bytes, unsigned entries) {
+  cv_undo_t *undo = (cv_undo_t *)calloc(1, sizeof(*undo));
+  undo->bytes = lane_bytes & ~(uint64_t)(CV_ROW_BYTES - 1);
+  undo->capacity = entries;
+  undo->shadow = (uint8_t *)calloc(undo->bytes + 1, 1);
+  undo->image = (uint8_t *)calloc(undo->bytes + 1, 1);
+  undo->entry = (undo_entry_t *)calloc(entries + 1, sizeof(undo_entry_t));
+  return undo;
+}
+
+void cv_undo_free(cv_undo_t *undo) {
+  if (!undo) {
+    return;
+  }
+  free(undo->shadow);
+  free(undo->image);
+  free(undo->entry);
+  free(undo->rows);
+  free(undo);
+}
+
+void cv_undo_beat(cv_undo_t *undo, uint64_t txn, uint64_t offset, const uint8_t data[CV_STRB_BYTES], uint16_t strb) {
+  uint64_t base = offset & ~(uint64_t)15;
+  uint64_t row = base / CV_ROW_BYTES;
+  int logged = 0;
+
+  if (base >= undo->bytes || !strb) {
+    return;
+  }
+  if (!undo->have_txn || undo->txn != txn) {
+    undo->have_txn = 1;
+    undo->txn = txn;
+    undo->row_count = 0;
+  }
+  for (unsigned i = 0; i < undo->row_count; i++) {
+    logged |= undo->rows[i] == row;
+  }
+  if (!logged) {
+    if (undo->row_count == undo->row_cap) {
+      undo->row_cap = undo->row_cap ? 2 * undo->row_cap : 8;
+      undo->rows = (uint64_t *)realloc(undo->rows, undo->row_cap * sizeof(uint64_t));
+    }
+    undo->rows[undo->row_count++] = row;
+    if (undo->count < undo->capacity) {
+      undo->entry[undo->count].row = row;
+      memcpy(undo->entry[undo->count].old, undo->shadow + row * CV_ROW_BYTES, CV_ROW_BYTES);
+      undo->count++;
+    } else {
+      undo->unrecoverable = 1;
+    }
+  }
+  for (unsigned byte = 0; byte < CV_STRB_BYTES; byte++) {
+    if (strb & (1u << byte)) {
+      undo->shadow[base + byte] = data[byte];
+    }
+  }
+}
+
+void cv_undo_commit(cv_undo_t *undo) {
+  memcpy(undo->image, undo->shadow, undo->bytes);
+  undo->count = 0;
+  undo->unrecoverable = 0;
+  undo->have_txn = 0;
+}
+
+long cv_undo_rollback(cv_undo_t *undo) {
+  long differ = 0;
+  int unrecoverable = undo->unrecoverable;
+
+  for (unsigned i = undo->count; i-- > 0;) {
+    memcpy(undo->shadow + undo->entry[i].row * CV_ROW_BYTES, undo->entry[i].old, CV_ROW_BYTES);
+  }
+  for (uint64_t i = 0; i < undo->bytes; i++) {
+    differ += undo->shadow[i] != undo->image[i];
+  }
+  memcpy(undo->shadow, undo->image, undo->bytes);
+  undo->count = 0;
+  undo->unrecoverable = 0;
+  undo->have_txn = 0;
+  return unrecoverable ? -1 : differ;
+}
+
+unsigned cv_undo_entries(const cv_undo_t *undo) { return undo->count; }
+int cv_undo_unrecoverable(const cv_undo_t *undo) { return undo->unrecoverable; }
+uint8_t cv_undo_shadow(const cv_undo_t *undo, uint64_t offset) { return offset < undo->bytes ? undo->shadow[offset] : 0; }
+uint8_t cv_undo_image(const cv_undo_t *undo, uint64_t offset) { return offset < undo->bytes ? undo->image[offset] : 0; }
+
+/* DMR HOLD BUFFER */
+
+typedef struct {
+  uint8_t id;
+  uint64_t addr;
+} hold_open_t;
+
+struct cv_hold {
+  unsigned max_writes;
+  unsigned max_beats;
+  cv_hold_write_t *held; /* oldest first */
+  unsigned count;
+  unsigned beats;
+  cv_hold_write_t *released;
+  unsigned released_count;
+  unsigned released_cap;
+  hold_open_t *open;
+  unsigned open_count;
+  unsigned open_cap;
+  int output_committed;
+};
+
+cv_hold_t *cv_hold_new(unsigned writes, unsigned beats) {
+  cv_hold_t *hold = (cv_hold_t *)calloc(1, sizeof(*hold));
+  hold->max_writes = writes;
+  hold->max_beats = beats;
+  hold->held = (cv_hold_write_t *)calloc(writes + 1, sizeof(cv_hold_write_t));
+  return hold;
+}
+
+void cv_hold_free(cv_hold_t *hold) {
+  if (!hold) {
+    return;
+  }
+  free(hold->held);
+  free(hold->released);
+  free(hold->open);
+  free(hold);
+}
+
+/* The head leaves the buffer for the egress port */
+static void hold_release_head(cv_hold_t *hold) {
+  cv_hold_write_t head = hold->held[0];
+  memmove(hold->held, hold->held + 1, (hold->count - 1) * sizeof(cv_hold_write_t));
+  hold->count--;
+  hold->beats -= head.beats;
+  if (hold->released_count == hold->released_cap) {
+    hold->released_cap = hold->released_cap ? 2 * hold->released_cap : 32;
+    hold->released = (cv_hold_write_t *)realloc(hold->released, hold->released_cap * sizeof(cv_hold_write_t));
+  }
+  hold->released[hold->released_count++] = head;
+  if (hold->open_count == hold->open_cap) {
+    hold->open_cap = hold->open_cap ? 2 * hold->open_cap : 32;
+    hold->open = (hold_open_t *)realloc(hold->open, hold->open_cap * sizeof(hold_open_t));
+  }
+  hold->open[hold->open_count].id = head.id;
+  hold->open[hold->open_count].addr = head.addr;
+  hold->open_count++;
+}
+
+unsigned cv_hold_place(cv_hold_t *hold, const cv_hold_write_t *write) {
+  unsigned early = 0;
+  unsigned beats = write->beats < hold->max_beats ? write->beats : hold->max_beats;
+
+  while (hold->count && (hold->count == hold->max_writes || hold->beats + beats > hold->max_beats)) {
+    if (!hold->held[0].committed) {
+      early++;
+      hold->output_committed = 1;
+    }
+    hold_release_head(hold);
+  }
+  hold->held[hold->count] = *write;
+  hold->held[hold->count].beats = beats;
+  hold->held[hold->count].committed = 0;
+  hold->count++;
+  hold->beats += beats;
+  return early;
+}
+
+void cv_hold_commit(cv_hold_t *hold) {
+  for (unsigned i = 0; i < hold->count; i++) {
+    hold->held[i].committed = 1;
+  }
+  hold->output_committed = 0;
+}
+
+unsigned cv_hold_rollback(cv_hold_t *hold) {
+  unsigned kept = 0;
+  unsigned dropped = 0;
+  hold->beats = 0;
+  for (unsigned i = 0; i < hold->count; i++) {
+    if (hold->held[i].committed) {
+      hold->held[kept++] = hold->held[i];
+      hold->beats += hold->held[i].beats;
+    } else {
+      dropped++;
+    }
+  }
+  hold->count = kept;
+  hold->output_committed = 0;
+  return dropped;
+}
+
+int cv_hold_drain_one(cv_hold_t *hold, cv_hold_write_t *out) {
+  if (!hold->count || !hold->held[0].committed) {
+    return 0;
+  }
+  if (out) {
+    *out = hold->held[0];
+  }
+  hold_release_head(hold);
+  return 1;
+}
+
+unsigned cv_hold_count(const cv_hold_t *hold) { return hold->count; }
+int cv_hold_output_committed(const cv_hold_t *hold) { return hold->output_committed; }
+unsigned cv_hold_released_count(const cv_hold_t *hold) { return hold->released_count; }
+
+const cv_hold_write_t *cv_hold_released(const cv_hold_t *hold, unsigned index) {
+  return index < hold->released_count ? &hold->released[index] : NULL;
+}
+
+int cv_hold_b(cv_hold_t *hold, uint8_t id, uint8_t resp) {
+  for (unsigned i = 0; i < hold->open_count; i++) {
+    if (hold->open[i].id == (id & 0xfu)) {
+      memmove(hold->open + i, hold->open + i + 1, (hold->open_count - i - 1) * sizeof(hold_open_t));
+      hold->open_count--;
+      return resp != CV_OKAY;
+    }
+  }
+  return 0;
+}
+
+unsigned cv_hold_open(const cv_hold_t *hold) { return hold->open_count; }
 
 /* CONTAINERS */
 
@@ -642,6 +926,7 @@ static void wlog_free(wlog_t *log) {
 
 static void wlog_apply(cv_ref_t *ref, const wlog_t *log) {
   for (unsigned i = 0; i < log->count; i++) {
+    cv_undo_beat(ref->undo, (uint64_t)(uintptr_t)log, log->beat[i].addr, log->beat[i].data, log->beat[i].strb);
     for (unsigned byte = 0; byte < CV_STRB_BYTES; byte++) {
       if (log->beat[i].strb & (1u << byte)) {
         uint64_t offset = (log->beat[i].addr & ~(uint64_t)15) + byte;
@@ -904,6 +1189,9 @@ cv_ref_t *cv_ref_new(const cv_ref_config_t *config) {
   ref->mem = (uint8_t *)calloc(ref->config.sram_bytes, 1);
   ref->unknown = (uint8_t *)calloc(ref->config.sram_bytes / 8 + 1, 1);
   ref->flip = (flip_t **)calloc(ref->config.sram_bytes / 16, sizeof(flip_t *));
+  ref->image = (uint8_t *)calloc(ref->config.sram_bytes, 1);
+  ref->image_unknown = (uint8_t *)calloc(ref->config.sram_bytes / 8 + 1, 1);
+  ref->undo = cv_undo_new(cv_ref_lane_area(ref), CV_UNDO_ENTRIES);
   ref->lane_quiet_from = INT64_MIN;
   ref->lane_quiet_until = INT64_MIN;
   ref->grant_stop = INT64_MIN / 2;
@@ -949,6 +1237,9 @@ void cv_ref_free(cv_ref_t *ref) {
   free(ref->flip);
   free(ref->unknown);
   free(ref->mem);
+  free(ref->image);
+  free(ref->image_unknown);
+  cv_undo_free(ref->undo);
   free(ref);
 }
 
@@ -977,6 +1268,12 @@ void cv_ref_por(cv_ref_t *ref, int64_t cycle, int active) {
     ref->sup_suspect = 0;
     memset(ref->mem, 0, ref->config.sram_bytes);
     memset(ref->unknown, 0, ref->config.sram_bytes / 8 + 1);
+    memset(ref->image, 0, ref->config.sram_bytes);
+    memset(ref->image_unknown, 0, ref->config.sram_bytes / 8 + 1);
+    cv_undo_free(ref->undo);
+    ref->undo = cv_undo_new(cv_ref_lane_area(ref), CV_UNDO_ENTRIES);
+    ref->halting = 0;
+    ref->output_committed = 0;
     for (uint64_t i = 0; i < ref->config.sram_bytes / 16; i++) {
       if (ref->flip[i]) {
         memset(ref->flip[i], 0, sizeof(flip_t));
@@ -1174,6 +1471,137 @@ void cv_ref_lane_reset_rise(cv_ref_t *ref, int64_t cycle) {
   ref->lane_quiet_until = cycle + 4;
 }
 
+/* RECOVERY */
+
+uint64_t cv_ref_lane_area(const cv_ref_t *ref) {
+  return ref->config.sram_bytes > CV_SYS_AREA_BYTES ? ref->config.sram_bytes - CV_SYS_AREA_BYTES : 0;
+}
+
+int cv_ref_sup_suspect(const cv_ref_t *ref) { return ref->sup_suspect; }
+
+/* Request FIFOs are cleared at a restart, and HOLD ends there. Slots from R on are kept, because
+   a lane with a small new offset may already have shown lane-relative R. */
+static void restart_requests(cv_ref_t *ref, int64_t r) {
+  for (int i = 0; i < SLOT_RING; i++) {
+    if (ref->slot[i].t < r) {
+      memset(&ref->slot[i], 0, sizeof(ref->slot[i]));
+      ref->slot[i].t = INT64_MIN;
+    }
+  }
+  ref->allow_count = 0;
+  ref->w_allowed = 0;
+  ref->w_released = 0;
+  ref->hold = 0;
+  ref->hold_at = CV_NEVER;
+  ref->hold_t = CV_NEVER;
+  ref->hold_fault_reported = 0;
+  ref->hold_grant_reported = 0;
+  ref->grant_stop = INT64_MIN / 2;
+}
+
+void cv_ref_halt_rise(cv_ref_t *ref, int64_t c) {
+  if (ref->por_active || !ref->running || ref->halting) {
+    return;
+  }
+  ref->halting = 1;
+
+  /* an edge due near the halt may be taken before it or at R + 1 */
+  for (int line = 0; line < CV_IRQ_LINES; line++) {
+    irq_line_t *irq = &ref->irq[line];
+    for (int i = 0; i < irq->count; i++) {
+      if (irq->due[i].cycle >= c - 1) {
+        irq->due[i].optional = 1;
+        if (irq->halted_count < HALTED_EDGES) {
+          irq->halted[irq->halted_count].cycle = c - 1;
+          irq->halted[irq->halted_count].optional = 1;
+          irq->halted_count++;
+        }
+      }
+    }
+  }
+}
+
+/* A lane reset inside a sequence takes the lane out of the vote until the restart. */
+void cv_ref_recovery_reset(cv_ref_t *ref, int lane, int64_t cycle) {
+  if (ref->por_active || lane < 0 || lane >= CV_LANES) {
+    return;
+  }
+  ref->mask &= ~(1u << lane);
+  ref->mask_changed = cycle;
+}
+
+/* Every voted SRAM write has landed once the lanes are halted with nothing outstanding. */
+static void fold_all(cv_ref_t *ref) {
+  size_t kept = 0;
+  for (size_t i = 0; i < ref->wlog_count; i++) {
+    if (ref->wlog[i]->b_at != CV_NEVER) {
+      wlog_apply(ref, ref->wlog[i]);
+      wlog_free(ref->wlog[i]);
+    } else {
+      ref->wlog[kept++] = ref->wlog[i];
+    }
+  }
+  ref->wlog_count = kept;
+}
+
+void cv_ref_commit(cv_ref_t *ref, int64_t cycle) {
+  uint64_t slots = cv_ref_lane_area(ref);
+  (void)cycle;
+  fold_all(ref);
+
+  /* the sequencer writes a checkpoint slot, which the model does not follow */
+  for (uint64_t offset = slots; offset < slots + 2 * 4096u && offset < ref->config.sram_bytes; offset++) {
+    set_unknown(ref, offset, 1);
+  }
+  memcpy(ref->image, ref->mem, ref->config.sram_bytes);
+  memcpy(ref->image_unknown, ref->unknown, ref->config.sram_bytes / 8 + 1);
+  cv_undo_commit(ref->undo);
+  ref->output_committed = 0;
+}
+
+void cv_ref_rollback(cv_ref_t *ref, int64_t cycle) {
+  char seen[TEXT];
+  uint64_t lane = cv_ref_lane_area(ref);
+  long differ;
+
+  if (!check(ref, !ref->output_committed)) {
+    fail(ref, cycle, "rollback in an output-committed epoch", "full-reset request", "rollback");
+  }
+  fold_all(ref);
+  differ = cv_undo_rollback(ref->undo);
+  if (differ > 0 && !check(ref, 0)) {
+    fail(ref, cycle, "undo-log replay misses the committed image", "0 bytes", fmt(seen, TEXT, "%ld bytes", differ));
+  }
+  memcpy(ref->mem, ref->image, lane);
+  for (uint64_t offset = 0; offset < lane; offset++) {
+    set_unknown(ref, offset, (ref->image_unknown[offset >> 3] >> (offset & 7)) & 1);
+  }
+  drop_all_transactions(ref);
+  ref->output_committed = 0;
+}
+
+uint16_t cv_ref_image_compare(const cv_ref_t *ref, uint64_t offset, const uint64_t data[2]) {
+  uint16_t differ = 0;
+  uint64_t base = offset & ~(uint64_t)15;
+  if (base + 16 > cv_ref_lane_area(ref)) {
+    return 0;
+  }
+  for (unsigned byte = 0; byte < 16; byte++) {
+    uint64_t at = base + byte;
+    uint8_t value = (uint8_t)(data[byte >> 3] >> (8 * (byte & 7)));
+    if ((ref->image_unknown[at >> 3] >> (at & 7)) & 1) {
+      continue;
+    }
+    if (ref->image[at] != value) {
+      differ |= (uint16_t)(1u << byte);
+    }
+  }
+  return differ;
+}
+
+unsigned cv_ref_undo_entries(const cv_ref_t *ref) { return cv_undo_entries(ref->undo); }
+int cv_ref_undo_unrecoverable(const cv_ref_t *ref) { return cv_undo_unrecoverable(ref->undo); }
+
 /* RESTART */
 
 unsigned cv_ref_active_offset(const cv_ref_t *ref, int lane) { return (ref->offsets >> (2 * lane)) & 3u; }
@@ -1190,7 +1618,7 @@ int64_t cv_ref_halt_fall(cv_ref_t *ref, int lane, int64_t cycle) {
   if (ref->por_active || !(ref->ctrl & (1u << lane))) {
     return -1;
   }
-  if (ref->running) {
+  if (ref->running && !ref->halting) {
     int64_t r = cycle - (int64_t)cv_ref_active_offset(ref, lane);
     if (!check(ref, r == ref->restart)) {
       fail(ref, cycle, "lane_halt_o falls at different lane-relative cycles", fmt(expected, TEXT, "R=%lld", (long long)ref->restart),
@@ -1202,8 +1630,12 @@ int64_t cv_ref_halt_fall(cv_ref_t *ref, int lane, int64_t cycle) {
   ref->offsets = ref->lane_offset & 0x3fu;
   ref->mask = ref->ctrl & 0x7u;
   ref->skew = cv_skew(ref->offsets, ref->mask);
-  ref->running = 1;
   ref->restart = cycle - (int64_t)cv_ref_active_offset(ref, lane);
+  if (ref->running && ref->halting) {
+    restart_requests(ref, ref->restart);
+  }
+  ref->running = 1;
+  ref->halting = 0;
   ref->mask_changed = ref->restart;
   ref->skew_changed = ref->restart;
   ref->aligned = ref->restart - 1;
@@ -1263,7 +1695,7 @@ static void irq_edge(cv_ref_t *ref, int line, int64_t cycle, int64_t delay) {
   if (ref->por_active) {
     return;
   }
-  if (ref->running) {
+  if (ref->running && !ref->halting) {
     irq_schedule(ref, line, cycle, cycle + delay, optional);
     return;
   }
@@ -1696,6 +2128,7 @@ static void release_ax(cv_ref_t *ref, int ch, int64_t t, const cv_ax_t *ax, int 
   equeue_push(&ref->chan[ch].queue, beat);
   if (ch == CV_AW) {
     release_entry(ref, ax->addr)->voted++;
+    ref->output_committed = 1;
   }
 }
 

@@ -141,6 +141,72 @@ uint16_t cv_beat_lanes(uint64_t addr, unsigned len, unsigned size, unsigned burs
 unsigned cv_skew(unsigned offsets, unsigned mask);
 int cv_wrap_len_ok(unsigned len);
 
+/* STATE VOTE */
+#define CV_STATE_WORDS 512
+
+typedef struct {
+  uint64_t word;   /* voted word, valid when ok */
+  int ok;          /* a majority of the voting lanes agree */
+  int odd_lane;    /* lane outvoted, or -1 */
+  int too_few;     /* fewer than two voting lanes */
+} cv_state_vote_t;
+
+cv_state_vote_t cv_state_vote(unsigned mask, const uint64_t word[CV_LANES]);
+
+/* UNDO LOG */
+#define CV_ROW_BYTES 64
+#define CV_UNDO_ENTRIES 256
+
+typedef struct cv_undo cv_undo_t;
+
+/* lane_bytes: size of the lane area, entries: capacity of the log */
+cv_undo_t *cv_undo_new(uint64_t lane_bytes, unsigned entries);
+void cv_undo_free(cv_undo_t *undo);
+/* One written beat of write transaction txn, in voted order. The first beat of txn in a row logs
+   the row's old contents, whatever earlier transactions logged. */
+void cv_undo_beat(cv_undo_t *undo, uint64_t txn, uint64_t offset, const uint8_t data[CV_STRB_BYTES], uint16_t strb);
+void cv_undo_commit(cv_undo_t *undo);
+/* Replays the log newest first. Returns the number of bytes that then differ from the image, or
+   -1 when the epoch is unrecoverable. The shadow equals the image afterwards in either case. */
+long cv_undo_rollback(cv_undo_t *undo);
+unsigned cv_undo_entries(const cv_undo_t *undo);
+int cv_undo_unrecoverable(const cv_undo_t *undo);
+uint8_t cv_undo_shadow(const cv_undo_t *undo, uint64_t offset);
+uint8_t cv_undo_image(const cv_undo_t *undo, uint64_t offset);
+
+/* DMR HOLD BUFFER */
+#define CV_HOLD_WRITES 16
+#define CV_HOLD_BEATS 64
+
+typedef struct cv_hold cv_hold_t;
+
+typedef struct {
+  uint64_t addr;
+  uint32_t serial; /* identifies the write, for example the serial in its first beat */
+  unsigned beats;
+  uint8_t id;      /* lane ID */
+  int committed;
+} cv_hold_write_t;
+
+cv_hold_t *cv_hold_new(unsigned writes, unsigned beats);
+void cv_hold_free(cv_hold_t *hold);
+/* A write with every W beat voted. It is placed, and the lanes get the posted OKAY, after the
+   early releases it forces. Returns the number of writes released early for it. */
+unsigned cv_hold_place(cv_hold_t *hold, const cv_hold_write_t *write);
+void cv_hold_commit(cv_hold_t *hold);
+/* Drops the uncommitted writes and returns how many. */
+unsigned cv_hold_rollback(cv_hold_t *hold);
+/* Committed writes leave in order while the next epoch runs; returns 0 when none is due. */
+int cv_hold_drain_one(cv_hold_t *hold, cv_hold_write_t *out);
+unsigned cv_hold_count(const cv_hold_t *hold);
+int cv_hold_output_committed(const cv_hold_t *hold);
+/* Device writes in the order they must reach the egress port */
+unsigned cv_hold_released_count(const cv_hold_t *hold);
+const cv_hold_write_t *cv_hold_released(const cv_hold_t *hold, unsigned index);
+/* B of a released write; returns 1 when it must post HELD_B_ERROR */
+int cv_hold_b(cv_hold_t *hold, uint8_t id, uint8_t resp);
+unsigned cv_hold_open(const cv_hold_t *hold);
+
 /* MODEL */
 typedef struct cv_ref cv_ref_t;
 
@@ -183,6 +249,19 @@ void cv_ref_sram_flip(cv_ref_t *ref, int64_t cycle, uint64_t offset, unsigned ph
 
 /* Upset inside one lane's own logic: its odd-lane votes can no longer be predicted */
 void cv_ref_lane_upset(cv_ref_t *ref, int64_t cycle, int lane);
+
+/* Recovery seen at the ports: a halt rising at common cycle c, and the end of a sequence */
+void cv_ref_halt_rise(cv_ref_t *ref, int64_t c);
+void cv_ref_recovery_reset(cv_ref_t *ref, int lane, int64_t cycle);
+void cv_ref_commit(cv_ref_t *ref, int64_t cycle);
+void cv_ref_rollback(cv_ref_t *ref, int64_t cycle);
+int cv_ref_sup_suspect(const cv_ref_t *ref);
+/* Committed image of the lane area against 16 bytes read from the SRAM at offset. Returns a
+   mask of the bytes that differ; bytes the model cannot know never differ. */
+uint16_t cv_ref_image_compare(const cv_ref_t *ref, uint64_t offset, const uint64_t data[2]);
+unsigned cv_ref_undo_entries(const cv_ref_t *ref);
+int cv_ref_undo_unrecoverable(const cv_ref_t *ref);
+uint64_t cv_ref_lane_area(const cv_ref_t *ref);
 
 /* Lane time as the model sees it */
 unsigned cv_ref_active_offset(const cv_ref_t *ref, int lane);

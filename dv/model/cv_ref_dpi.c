@@ -2,6 +2,7 @@
 #include <string.h>
 
 #include "cv_ref.h"
+#include "cv_secded.h"
 #include "svdpi.h"
 
 #ifdef __cplusplus
@@ -172,6 +173,109 @@ void cv_ref_dpi_latency(void *handle, int64_t *beats, int64_t *dev_max, int64_t 
 }
 
 uint64_t cv_ref_dpi_device_writes(void *handle, uint64_t addr) { return cv_ref_device_writes(model(handle), addr); }
+
+/* RECOVERY */
+
+void cv_ref_dpi_halt_rise(void *handle, int64_t c) { cv_ref_halt_rise(model(handle), c); }
+
+void cv_ref_dpi_recovery_reset(void *handle, int lane, int64_t cycle) { cv_ref_recovery_reset(model(handle), lane, cycle); }
+
+void cv_ref_dpi_commit(void *handle, int64_t cycle) { cv_ref_commit(model(handle), cycle); }
+
+void cv_ref_dpi_rollback(void *handle, int64_t cycle) { cv_ref_rollback(model(handle), cycle); }
+
+int cv_ref_dpi_sup_suspect(void *handle) { return cv_ref_sup_suspect(model(handle)); }
+
+unsigned cv_ref_dpi_undo_entries(void *handle) { return cv_ref_undo_entries(model(handle)); }
+
+int cv_ref_dpi_undo_unrecoverable(void *handle) { return cv_ref_undo_unrecoverable(model(handle)); }
+
+uint64_t cv_ref_dpi_lane_area(void *handle) { return cv_ref_lane_area(model(handle)); }
+
+/* One physical SRAM row at a 64-byte offset against the committed image. Returns the number of
+   differing bytes after correction; uncorrectable codewords are counted apart and not compared. */
+int cv_ref_dpi_image_row(void *handle, uint64_t offset, const uint64_t *phys, int *uncorrectable) {
+  cv_codeword_t word[4];
+  uint64_t row[9];
+  int differ = 0;
+
+  memcpy(row, phys, sizeof(row));
+  row[8] &= (1ull << 36) - 1;
+  cv_row_deinterleave(row, word);
+  *uncorrectable = 0;
+  for (int k = 0; k < 4; k++) {
+    uint16_t syndrome;
+    if (cv_secded_decode(&word[k], &syndrome) == CV_SECDED_UNCORRECTABLE) {
+      (*uncorrectable)++;
+      continue;
+    }
+    uint16_t mask = cv_ref_image_compare(model(handle), offset + 16u * (unsigned)k, word[k].data);
+    for (int byte = 0; byte < 16; byte++) {
+      differ += (mask >> byte) & 1;
+    }
+  }
+  return differ;
+}
+
+/* One physical SRAM row decoded into its four codewords' data, as eight 64-bit words */
+void cv_ref_dpi_decode_row(const uint64_t *phys, uint64_t *data, int *uncorrectable) {
+  cv_codeword_t word[4];
+  uint64_t row[9];
+
+  memcpy(row, phys, sizeof(row));
+  row[8] &= (1ull << 36) - 1;
+  cv_row_deinterleave(row, word);
+  *uncorrectable = 0;
+  for (int k = 0; k < 4; k++) {
+    uint16_t syndrome;
+    if (cv_secded_decode(&word[k], &syndrome) == CV_SECDED_UNCORRECTABLE) {
+      (*uncorrectable)++;
+    }
+    data[2 * k] = word[k].data[0];
+    data[2 * k + 1] = word[k].data[1];
+  }
+}
+
+void cv_ref_dpi_state_vote(unsigned mask, uint64_t w0, uint64_t w1, uint64_t w2, uint64_t *word, int *ok, int *odd_lane,
+                           int *too_few) {
+  uint64_t words[CV_LANES] = {w0, w1, w2};
+  cv_state_vote_t vote = cv_state_vote(mask, words);
+  *word = vote.word;
+  *ok = vote.ok;
+  *odd_lane = vote.odd_lane;
+  *too_few = vote.too_few;
+}
+
+void *cv_ref_dpi_hold_new(void) { return cv_hold_new(CV_HOLD_WRITES, CV_HOLD_BEATS); }
+
+void cv_ref_dpi_hold_free(void *hold) { cv_hold_free((cv_hold_t *)hold); }
+
+unsigned cv_ref_dpi_hold_place(void *hold, uint64_t addr, unsigned serial, unsigned beats, unsigned id) {
+  cv_hold_write_t write;
+  memset(&write, 0, sizeof(write));
+  write.addr = addr;
+  write.serial = serial;
+  write.beats = beats;
+  write.id = (uint8_t)(id & 0xfu);
+  return cv_hold_place((cv_hold_t *)hold, &write);
+}
+
+void cv_ref_dpi_hold_commit(void *hold) { cv_hold_commit((cv_hold_t *)hold); }
+
+unsigned cv_ref_dpi_hold_rollback(void *hold) { return cv_hold_rollback((cv_hold_t *)hold); }
+
+int cv_ref_dpi_hold_drain_one(void *hold) { return cv_hold_drain_one((cv_hold_t *)hold, NULL); }
+
+unsigned cv_ref_dpi_hold_released_count(void *hold) { return cv_hold_released_count((cv_hold_t *)hold); }
+
+unsigned cv_ref_dpi_hold_released_serial(void *hold, unsigned index) {
+  const cv_hold_write_t *write = cv_hold_released((cv_hold_t *)hold, index);
+  return write ? write->serial : 0;
+}
+
+int cv_ref_dpi_hold_b(void *hold, unsigned id, unsigned resp) {
+  return cv_hold_b((cv_hold_t *)hold, (uint8_t)id, (uint8_t)resp);
+}
 
 #ifdef __cplusplus
 }

@@ -569,6 +569,213 @@ static uint64_t scenario_restart_offsets(int old_offsets, int show) {
   return errors;
 }
 
+
+/* RECOVERY RULES */
+
+static void test_state_vote(void) {
+  uint64_t word[CV_LANES] = {5, 5, 5};
+  cv_state_vote_t vote = cv_state_vote(7, word);
+  expect(vote.ok && vote.word == 5 && vote.odd_lane < 0, "state vote all agree");
+
+  word[2] = 9;
+  vote = cv_state_vote(7, word);
+  expect(vote.ok && vote.word == 5 && vote.odd_lane == 2, "state vote lane 2 odd");
+
+  word[0] = 9;
+  word[2] = 5;
+  vote = cv_state_vote(7, word);
+  expect(vote.ok && vote.word == 5 && vote.odd_lane == 0, "state vote lane 0 odd");
+
+  word[1] = 7;
+  vote = cv_state_vote(7, word);
+  expect(!vote.ok && !vote.too_few, "state vote no majority");
+
+  vote = cv_state_vote(6, word);
+  expect(!vote.ok && vote.odd_lane < 0, "state vote DMR mismatch");
+
+  word[1] = 5;
+  vote = cv_state_vote(6, word);
+  expect(vote.ok && vote.word == 5 && vote.odd_lane < 0, "state vote DMR agree");
+
+  vote = cv_state_vote(4, word);
+  expect(vote.too_few && !vote.ok, "state vote with one lane asks for a full reset");
+}
+
+static void undo_write(cv_undo_t *undo, uint64_t txn, uint64_t offset, uint8_t value, unsigned beats) {
+  uint8_t data[CV_STRB_BYTES];
+  memset(data, value, sizeof(data));
+  for (unsigned beat = 0; beat < beats; beat++) {
+    cv_undo_beat(undo, txn, offset + 16u * beat, data, 0xffff);
+  }
+}
+
+static void test_undo(void) {
+  cv_undo_t *undo = cv_undo_new(4096, 4);
+
+  undo_write(undo, 1, 0, 0x11, 4);
+  undo_write(undo, 2, 64, 0x22, 1);
+  expect(cv_undo_entries(undo) == 2, "one entry per written row of a write");
+  cv_undo_commit(undo);
+  expect(cv_undo_entries(undo) == 0 && cv_undo_image(undo, 64) == 0x22, "commit empties the log and takes the image");
+
+  undo_write(undo, 3, 0, 0x33, 1);
+  undo_write(undo, 4, 0, 0x44, 1);
+  undo_write(undo, 5, 120, 0x55, 1);
+  expect(cv_undo_entries(undo) == 3, "a row written again is logged again");
+  expect(cv_undo_shadow(undo, 0) == 0x44 && cv_undo_shadow(undo, 112) == 0x55, "shadow follows the writes");
+  expect(cv_undo_rollback(undo) == 0, "newest-first replay gives the committed image");
+  expect(cv_undo_shadow(undo, 0) == 0x11 && cv_undo_shadow(undo, 16) == 0x11 && cv_undo_shadow(undo, 112) == 0,
+         "rolled-back rows hold their committed bytes");
+
+  undo_write(undo, 6, 128, 0x66, 8);
+  expect(cv_undo_entries(undo) == 2, "a burst over two rows takes two entries");
+  undo_write(undo, 7, 512, 0x77, 1);
+  undo_write(undo, 8, 576, 0x78, 1);
+  expect(cv_undo_entries(undo) == 4 && !cv_undo_unrecoverable(undo), "a full log is still recoverable");
+  undo_write(undo, 9, 640, 0x79, 1);
+  expect(cv_undo_unrecoverable(undo) && cv_undo_entries(undo) == 4, "a write past a full log is not logged");
+  expect(cv_undo_rollback(undo) < 0, "rollback of an overflowed epoch is refused");
+
+  undo_write(undo, 10, 4096, 0x99, 1);
+  expect(cv_undo_entries(undo) == 0, "writes past the lane area are not logged");
+  cv_undo_free(undo);
+}
+
+static cv_hold_write_t hold_write(uint32_t serial, unsigned beats) {
+  cv_hold_write_t write;
+  memset(&write, 0, sizeof(write));
+  write.addr = 0x10000000u + 64u * serial;
+  write.serial = serial;
+  write.beats = beats;
+  write.id = (uint8_t)(serial & 0xfu);
+  return write;
+}
+
+static void test_hold(void) {
+  cv_hold_t *hold = cv_hold_new(CV_HOLD_WRITES, CV_HOLD_BEATS);
+  cv_hold_write_t write;
+  int order_ok = 1;
+
+  for (uint32_t serial = 1; serial <= 3; serial++) {
+    write = hold_write(serial, 1);
+    expect(cv_hold_place(hold, &write) == 0, "a write with room is placed");
+  }
+  expect(cv_hold_drain_one(hold, NULL) == 0, "uncommitted writes do not leave");
+  cv_hold_commit(hold);
+  for (uint32_t serial = 4; serial <= 5; serial++) {
+    write = hold_write(serial, 1);
+    cv_hold_place(hold, &write);
+  }
+  while (cv_hold_drain_one(hold, NULL)) {
+  }
+  expect(cv_hold_released_count(hold) == 3 && cv_hold_count(hold) == 2, "only committed writes drain");
+  expect(cv_hold_rollback(hold) == 2 && cv_hold_count(hold) == 0, "rollback discards the uncommitted writes");
+  for (uint32_t serial = 4; serial <= 5; serial++) {
+    write = hold_write(serial, 1);
+    cv_hold_place(hold, &write);
+  }
+  cv_hold_commit(hold);
+  while (cv_hold_drain_one(hold, NULL)) {
+  }
+  for (unsigned i = 0; i < cv_hold_released_count(hold); i++) {
+    order_ok &= cv_hold_released(hold, i)->serial == i + 1;
+  }
+  expect(cv_hold_released_count(hold) == 5 && order_ok, "re-issued writes leave once, in order");
+
+  for (uint32_t serial = 10; serial < 10 + CV_HOLD_WRITES; serial++) {
+    write = hold_write(serial, 1);
+    cv_hold_place(hold, &write);
+  }
+  expect(!cv_hold_output_committed(hold), "a full buffer alone releases nothing");
+  write = hold_write(40, 1);
+  expect(cv_hold_place(hold, &write) == 1, "a write into a full buffer releases the oldest early");
+  expect(cv_hold_output_committed(hold) && cv_hold_released(hold, 5)->serial == 10, "early release is the oldest");
+  cv_hold_rollback(hold);
+
+  for (uint32_t serial = 50; serial < 54; serial++) {
+    write = hold_write(serial, 16);
+    cv_hold_place(hold, &write);
+  }
+  write = hold_write(54, 4);
+  expect(cv_hold_place(hold, &write) == 1 && cv_hold_count(hold) == 4, "64 held W beats make the buffer full");
+
+  expect(cv_hold_b(hold, 10, CV_OKAY) == 0, "held write B OKAY is absorbed");
+  expect(cv_hold_b(hold, 50 & 0xf, CV_SLVERR) == 1, "held write B SLVERR posts HELD_B_ERROR");
+  cv_hold_free(hold);
+}
+
+/* SRAM write, commit, second write, rollback: the image holds the first write */
+static uint64_t scenario_rollback(int variant, uint64_t compare_value, int show) {
+  bench_t bench;
+  cv_lane_req_t req[CV_LANES];
+  cv_lane_rsp_t rsp;
+  uint64_t errors;
+  uint64_t data[2];
+
+  bench_start(&bench);
+  bench_restart(&bench, 20);
+  for (int64_t n = 20; n <= 120; n++) {
+    cv_ref_cycle(bench.ref, n);
+    for (int lane = 0; lane < CV_LANES; lane++) {
+      lane_idle(&req[lane]);
+      if (n == 30 || n == 70) {
+        req[lane].beat[CV_AW] = 1;
+        req[lane].aw.id = 1;
+        req[lane].aw.addr = (variant == 2 && n == 70) ? 0x10000040 : 0x80000040;
+        req[lane].aw.size = 4;
+        req[lane].aw.burst = CV_INCR;
+      }
+      if (n == 40 || n == 80) {
+        req[lane].ready[CV_W] = 1;
+        req[lane].beat[CV_W] = 1;
+        req[lane].w.data[0] = n == 40 ? 0x1111111111111111ull : 0x2222222222222222ull;
+        req[lane].w.strb = 0xffff;
+        req[lane].w.last = 1;
+      }
+    }
+    bench_lanes(&bench, n, req);
+    bench_egress_idle(&bench, n);
+    memset(&rsp, 0, sizeof(rsp));
+    rsp.rready = 1;
+    rsp.bready = 1;
+    if (n == 50 || (n == 90 && variant != 2)) {
+      rsp.bvalid = 1;
+      rsp.b.id = 1;
+      rsp.b.resp = CV_OKAY;
+    }
+    bench_common(&bench, n, &rsp);
+    if (n == 60) {
+      cv_ref_commit(bench.ref, n);
+    }
+    if (n == 100) {
+      cv_ref_rollback(bench.ref, n);
+    }
+  }
+  data[0] = compare_value;
+  data[1] = 0;
+  if (variant == 2) {
+    /* only the rollback rule counts here, because the device write is never served */
+    const char *text;
+    errors = 0;
+    while ((text = cv_ref_next_error(bench.ref)) != NULL) {
+      if (show) {
+        printf("  model: %s\n", text);
+      }
+      errors += strstr(text, "output-committed") != NULL;
+    }
+  } else {
+    errors = drain_errors(bench.ref, show);
+  }
+  if (cv_ref_image_compare(bench.ref, 0x40, data) != 0) {
+    errors++;
+    if (show) {
+      printf("  committed image differs at 0x40\n");
+    }
+  }
+  cv_ref_free(bench.ref);
+  return errors;
+}
+
 int main(int argc, char **argv) {
   int show = argc > 1 && strcmp(argv[1], "-v") == 0;
 
@@ -607,6 +814,13 @@ int main(int argc, char **argv) {
   expect(scenario_b_order(1, show) > 0, "a younger write's B first is caught");
   expect(scenario_restart_offsets(0, show) == 0, "halt falls at R + O_i with the new offsets");
   expect(scenario_restart_offsets(1, show) > 0, "halt falling at the old offsets is caught");
+
+  test_state_vote();
+  test_undo();
+  test_hold();
+  expect(scenario_rollback(0, 0x1111111111111111ull, show) == 0, "rollback restores the committed SRAM word");
+  expect(scenario_rollback(0, 0x2222222222222222ull, show) > 0, "an SRAM word left from the rolled-back epoch is caught");
+  expect(scenario_rollback(2, 0x1111111111111111ull, show) > 0, "rollback after a device write is caught");
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
