@@ -68,6 +68,40 @@ package cv_ref_pkg;
   import "DPI-C" function longint unsigned cv_ref_dpi_device_writes(chandle handle,
                                                                     longint unsigned addr);
 
+  // RECOVERY
+  import "DPI-C" function void cv_ref_dpi_halt_rise(chandle handle, longint c);
+  import "DPI-C" function void cv_ref_dpi_recovery_reset(chandle handle, int lane, longint cycle);
+  import "DPI-C" function void cv_ref_dpi_commit(chandle handle, longint cycle);
+  import "DPI-C" function void cv_ref_dpi_rollback(chandle handle, longint cycle);
+  import "DPI-C" function int cv_ref_dpi_sup_suspect(chandle handle);
+  import "DPI-C" function int unsigned cv_ref_dpi_undo_entries(chandle handle);
+  import "DPI-C" function int cv_ref_dpi_undo_unrecoverable(chandle handle);
+  import "DPI-C" function longint unsigned cv_ref_dpi_lane_area(chandle handle);
+  import "DPI-C" function int cv_ref_dpi_image_row(chandle handle, longint unsigned offset,
+                                                   input longint unsigned phys[9],
+                                                   output int uncorrectable);
+  import "DPI-C" function void cv_ref_dpi_decode_row(input longint unsigned phys[9],
+                                                     output longint unsigned data[8],
+                                                     output int uncorrectable);
+  import "DPI-C" function void cv_ref_dpi_state_vote(int unsigned mask, longint unsigned w0,
+                                                     longint unsigned w1, longint unsigned w2,
+                                                     output longint unsigned word, output int ok,
+                                                     output int odd_lane, output int too_few);
+
+  // DMR HOLD BUFFER ORDER
+  import "DPI-C" function chandle cv_ref_dpi_hold_new();
+  import "DPI-C" function void cv_ref_dpi_hold_free(chandle hold);
+  import "DPI-C" function int unsigned cv_ref_dpi_hold_place(chandle hold, longint unsigned addr,
+                                                             int unsigned serial,
+                                                             int unsigned beats, int unsigned id);
+  import "DPI-C" function void cv_ref_dpi_hold_commit(chandle hold);
+  import "DPI-C" function int unsigned cv_ref_dpi_hold_rollback(chandle hold);
+  import "DPI-C" function int cv_ref_dpi_hold_drain_one(chandle hold);
+  import "DPI-C" function int unsigned cv_ref_dpi_hold_released_count(chandle hold);
+  import "DPI-C" function int unsigned cv_ref_dpi_hold_released_serial(chandle hold,
+                                                                       int unsigned index);
+  import "DPI-C" function int cv_ref_dpi_hold_b(chandle hold, int unsigned id, int unsigned resp);
+
   // AX fields as {qos, prot, cache, lock, burst, size, len}
   function automatic int unsigned pack_ax(logic [7:0] len, logic [2:0] size, logic [1:0] burst,
                                           logic lock, logic [3:0] cache, logic [2:0] prot,

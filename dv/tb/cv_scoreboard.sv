@@ -110,13 +110,24 @@ module cv_scoreboard
     output logic [31:0] checks_o
 );
 
-  // Heartbeats, halted flags, state-port data and PPROT carry nothing the model checks yet.
+  // Heartbeats and PPROT carry nothing the model checks yet.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{lane_heartbeat_i, lane_state_req_op_o, lane_state_req_index_o,
-                           lane_state_req_wdata_o, lane_state_rsp_valid_i, lane_state_rsp_rdata_i,
-                           lane_halted_i, pprot_i};
+  assign unused_inputs = ^{lane_heartbeat_i, pprot_i};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // STATE PORT AND RECOVERY
+  cv_recovery_check #(
+      .SRAM_BYTES(SRAM_BYTES)
+  ) u_recovery (
+      .lane_state_req_valid_o(lane_state_req_valid_o),
+      .lane_state_req_op_o   (lane_state_req_op_o),
+      .lane_state_req_index_o(lane_state_req_index_o),
+      .lane_state_req_wdata_o(lane_state_req_wdata_o),
+      .lane_state_rsp_valid_i(lane_state_rsp_valid_i),
+      .lane_state_rsp_rdata_i(lane_state_rsp_rdata_i),
+      .lane_halted_i         (lane_halted_i)
+  );
 
   // LANE HISTORY
   localparam int unsigned HISTORY = 16;
@@ -151,6 +162,7 @@ module cv_scoreboard
   logic [LANES-1:0] halt_q;
   logic [LANES-1:0] reset_q;
   logic sup_reset_seen = 1'b0;
+  logic [LANES-1:0] recovery_rise;
   longint unsigned error_count = 0;
   longint unsigned check_count = 0;
   longint unsigned local_errors = 0;
@@ -194,8 +206,8 @@ module cv_scoreboard
       if (text.len() == 0) break;
       $display("SB-ERROR %s", text);
     end
-    error_count = cv_ref_dpi_errors(model) + local_errors;
-    check_count = cv_ref_dpi_checks(model) + local_checks;
+    error_count = cv_ref_dpi_errors(model) + local_errors + u_recovery.errors;
+    check_count = cv_ref_dpi_checks(model) + local_checks + u_recovery.checks;
   endfunction
 
   // RESET AND SYSTEM EVENTS
@@ -211,18 +223,43 @@ module cv_scoreboard
     cv_ref_dpi_sys_irq(model, cycle, int'(sys_irq_i));
     cv_ref_dpi_irq_error(model, cycle, int'(irq_error_o));
 
-    // a supervisor reset shows first as a lane reset rising in the vote mask
-    if (rst_ni && !sup_reset_seen && |(lane_reset_o & ~reset_q & vote_mask)) begin
+    if (!rst_ni) begin
+      u_recovery.power_on();
+      u_recovery.power_reset(LANES'(cv_ref_dpi_vote_mask(model)));
+    end
+
+    // A lane reset that rises while the lane is halted and no supervisor request is pending
+    // belongs to a recovery sequence. Any other shows a supervisor reset.
+    recovery_rise = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (rst_ni && lane_reset_o[lane] && !reset_q[lane] && halt_q[lane] &&
+          cv_ref_dpi_sup_suspect(model) == 0) begin
+        recovery_rise[lane] = 1'b1;
+        cv_ref_dpi_recovery_reset(model, lane, cycle);
+        u_recovery.lane_reset(lane);
+      end
+    end
+    if (rst_ni && !sup_reset_seen && |(lane_reset_o & ~reset_q & vote_mask & ~recovery_rise)) begin
       cv_ref_dpi_lane_reset_rise(model, cycle);
+      u_recovery.power_reset(vote_mask);
       sup_reset_seen = 1'b1;
     end
-    if (!rst_ni || !(|(lane_reset_o & vote_mask))) sup_reset_seen = 1'b0;
+    if (!rst_ni || !(|(lane_reset_o & vote_mask & ~recovery_rise))) sup_reset_seen = 1'b0;
+
+    // halt rising at one common cycle opens a sequence
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (rst_ni && vote_mask[lane] && lane_halt_o[lane] && !halt_q[lane] && !lane_reset_o[lane]) begin
+        cv_ref_dpi_halt_rise(model, cycle - longint'(active_offset[lane]));
+        u_recovery.sequence_start(vote_mask);
+      end
+    end
     sync_offsets(cycle - longint'(LOOKBACK));
 
     // restart
     for (int lane = 0; lane < LANES; lane++) begin
       if (rst_ni && halt_q[lane] && !lane_halt_o[lane]) begin
         longint restart;
+        u_recovery.restart(model, cycle);
         restart = cv_ref_dpi_halt_fall(model, lane, cycle);
         if (restart >= 0) sync_offsets(restart);
       end
@@ -312,18 +349,6 @@ module cv_scoreboard
     cv_ref_dpi_common_end(model, common);
   endtask
 
-  // STATE PORT
-  // Checkpoint and resync are not built, so the state port must stay idle.
-  task automatic check_state_port();
-    if (!rst_ni) return;
-    local_checks++;
-    if (lane_state_req_valid_o != '0) begin
-      local_errors++;
-      $display("SB-ERROR cycle=%0d state-port request while checkpoint is not built expected=0 seen=%b",
-               cycle, lane_state_req_valid_o);
-    end
-  endtask
-
   // EVERY CYCLE
   // The monitor uses blocking assignments on purpose, so the model sees events in sampling order.
   /* verilator lint_off BLKSEQ */
@@ -342,7 +367,7 @@ module cv_scoreboard
     sample_lane_requests();
     sample_egress();
     sample_lane_outputs();
-    check_state_port();
+    u_recovery.sample(cycle, active_offset);
     print_errors();
   end
   /* verilator lint_on BLKSEQ */
@@ -358,6 +383,34 @@ module cv_scoreboard
 
   function automatic longint unsigned device_writes(longint unsigned addr);
     return cv_ref_dpi_device_writes(model, addr);
+  endfunction
+
+  // RECOVERY HOOKS FOR THE TESTBENCH
+  function automatic void check_rollback_image(output int unsigned mismatches,
+                                               output int unsigned uncorrectable);
+    u_recovery.check_image(model, cycle, mismatches, uncorrectable);
+    print_errors();
+  endfunction
+
+  function automatic void check_slot(input int slot, output int unsigned mismatches);
+    u_recovery.check_slot(cycle, slot, mismatches);
+    print_errors();
+  endfunction
+
+  function automatic int unsigned commits_seen();
+    return u_recovery.commits;
+  endfunction
+
+  function automatic int unsigned rollbacks_seen();
+    return u_recovery.rollbacks;
+  endfunction
+
+  function automatic int unsigned undo_entries();
+    return cv_ref_dpi_undo_entries(model);
+  endfunction
+
+  function automatic logic undo_unrecoverable();
+    return cv_ref_dpi_undo_unrecoverable(model) != 0;
   endfunction
 
   // END OF TEST
