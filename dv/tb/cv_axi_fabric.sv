@@ -284,7 +284,8 @@ module cv_axi_fabric
                                                input logic write);
     int unsigned extra;
     int unsigned base;
-    extra = (jitter_i != 0) ? int'(next_random() % (64'(jitter_i) + 1)) : 0;
+    extra = 0;
+    if (jitter_i != 0) extra = int'(next_random() % (64'(jitter_i) + 1));
     base = (write && write_latency >= 0) ? 32'(write_latency) : 32'(latency_i);
     return cycle + base + extra + (is_device(addr) ? 32'(device_latency_i) : 0);
   endfunction
@@ -294,8 +295,8 @@ module cv_axi_fabric
     logic [AXI_RESP_W-1:0] resp;
     resp = chosen_resp(addr, write);
     if (resp != RESP_OKAY) return resp;
-    return (slverr_percent_i != 0 && next_random() % 100 < 64'(slverr_percent_i)) ?
-        RESP_SLVERR : RESP_OKAY;
+    if (slverr_percent_i == 0) return RESP_OKAY;
+    return (next_random() % 100 < 64'(slverr_percent_i)) ? RESP_SLVERR : RESP_OKAY;
   endfunction
 
   // WRITE COMPLETION
@@ -512,9 +513,12 @@ module cv_axi_fabric
       end
 
       // Backpressure on every channel
-      aw_ready = next_random() % 100 >= 64'(stall_percent_i) && !freeze_i[0];
-      w_ready = next_random() % 100 >= 64'(stall_percent_i) && !freeze_i[1];
-      ar_ready = next_random() % 100 >= 64'(stall_percent_i) && !freeze_i[2];
+      aw_ready = next_random() % 100 >= 64'(stall_percent_i);
+      w_ready = next_random() % 100 >= 64'(stall_percent_i);
+      ar_ready = next_random() % 100 >= 64'(stall_percent_i);
+      aw_ready &= !freeze_i[0];
+      w_ready &= !freeze_i[1];
+      ar_ready &= !freeze_i[2];
     end
 
     m_awready_i <= aw_ready;

@@ -913,6 +913,17 @@ module cv_lane_core
     writes[slot] = '0;
   endfunction
 
+  // Each draw is its own statement, because a random call inside a conditional operator may be
+  // evaluated or skipped differently as the simulator optimizes the code around it.
+  function automatic int unsigned draw_gap(input int unsigned longest);
+    logic [63:0] pick;
+    logic [63:0] length;
+    pick = next_random(driver_random);
+    if (pick % 100 >= 64'(gap_percent_i)) return 0;
+    length = next_random(driver_random);
+    return 1 + int'(length % 64'(longest));
+  endfunction
+
   // RESET
   task automatic lane_reset();
     for (int slot = 0; slot < OUTSTANDING; slot++) begin
@@ -1107,19 +1118,16 @@ module cv_lane_core
       if (ar_valid && arready_i) begin
         reads[ar_item.entry].issued = 1'b1;
         ar_valid = 1'b0;
-        ar_gap = (next_random(driver_random) % 100 < 64'(gap_percent_i)) ?
-            1 + int'(next_random(driver_random) % 4) : 0;
+        ar_gap = draw_gap(4);
       end
       if (aw_valid && awready_i) begin
         writes[aw_item.entry].issued = 1'b1;
         aw_valid = 1'b0;
-        aw_gap = (next_random(driver_random) % 100 < 64'(gap_percent_i)) ?
-            1 + int'(next_random(driver_random) % 4) : 0;
+        aw_gap = draw_gap(4);
       end
       if (w_valid && wready_i) begin
         w_valid = 1'b0;
-        w_gap = (next_random(driver_random) % 100 < 64'(gap_percent_i)) ?
-            1 + int'(next_random(driver_random) % 3) : 0;
+        w_gap = draw_gap(3);
       end
       if (rvalid_i) take_r();
       if (bvalid_i) take_b();

@@ -163,6 +163,7 @@ module cv_scoreboard
   logic [LANES-1:0] reset_q;
   logic sup_reset_seen = 1'b0;
   logic [LANES-1:0] recovery_rise;
+  logic por_seen = 1'b0;  // the state port means nothing before the first rst_ni
   longint unsigned error_count = 0;
   longint unsigned check_count = 0;
   longint unsigned local_errors = 0;
@@ -367,7 +368,8 @@ module cv_scoreboard
     sample_lane_requests();
     sample_egress();
     sample_lane_outputs();
-    u_recovery.sample(cycle, active_offset);
+    if (!rst_ni) por_seen = 1'b1;
+    else if (por_seen) u_recovery.sample(cycle, active_offset);
     print_errors();
   end
   /* verilator lint_on BLKSEQ */
