@@ -61,7 +61,8 @@ module cv_recovery_check
     rollbacks = 0;
     errors = 0;
     checks = 0;
-    for (int slot = 0; slot < RING; slot++) issued[slot] = '{c: -1, op: '0, index: '0, wdata: '0};
+    for (int slot = 0; slot < RING; slot++)
+    issued[slot] = '{c: -1, op: '0, index: '0, wdata: '0};
     forget_words();
   end
 
@@ -126,15 +127,15 @@ module cv_recovery_check
 
     expect_true(cycle, $sformatf("lane %0d state-port request while not halted", lane),
                 lane_halted_i[lane]);
-    expect_true(cycle, $sformatf("lane %0d state-port op %0d is not READ, WRITE or FLUSH", lane, op),
-                op != 2'd3);
+    expect_true(cycle, $sformatf("lane %0d state-port op %0d is not READ, WRITE or FLUSH", lane, op
+                ), op != 2'd3);
     expect_true(cycle, $sformatf("lane %0d state-port request outside a sequence", lane), open);
 
     // one request per common cycle, the same in every lane that gets it
     slot = int'(common % RING);
     if (issued[slot].c == common)
-      expect_true(cycle, $sformatf("lane %0d state-port request differs at common cycle %0d", lane,
-                                   common),
+      expect_true(cycle, $sformatf(
+                  "lane %0d state-port request differs at common cycle %0d", lane, common),
                   issued[slot].op == op && issued[slot].index == index &&
                   (op != STATE_WRITE || issued[slot].wdata == wdata));
     else issued[slot] = '{c: common, op: op, index: index, wdata: wdata};
@@ -147,15 +148,16 @@ module cv_recovery_check
       STATE_READ: begin
         read_seen = 1'b1;
         foreach (pending[lane][entry])
-          expect_true(cycle, $sformatf("READ %0d to lane %0d before its FLUSH answered", index, lane),
-                      pending[lane][entry].op != STATE_FLUSH);
+        expect_true(cycle, $sformatf("READ %0d to lane %0d before its FLUSH answered", index, lane),
+                    pending[lane][entry].op != STATE_FLUSH);
       end
       STATE_WRITE: check_write(cycle, lane, index, wdata);
       default: ;
     endcase
     pending[lane].push_back('{op: op, index: index});
-    expect_true(cycle, $sformatf("lane %0d has more than %0d state-port requests in flight", lane,
-                                 STATE_IN_FLIGHT), pending[lane].size() <= STATE_IN_FLIGHT);
+    expect_true(cycle, $sformatf(
+                "lane %0d has more than %0d state-port requests in flight", lane, STATE_IN_FLIGHT),
+                pending[lane].size() <= STATE_IN_FLIGHT);
   endfunction
 
   function automatic void check_write(input longint cycle, input int lane,
@@ -167,20 +169,27 @@ module cv_recovery_check
     int too_few;
     if (load_mode) begin
       if (committed_known)
-        expect_true(cycle, $sformatf("rollback WRITE %0d to lane %0d expected=%h seen=%h", index, lane,
-                                     committed_word[index], wdata), wdata == committed_word[index]);
+        expect_true(cycle, $sformatf(
+                    "rollback WRITE %0d to lane %0d expected=%h seen=%h",
+                    index,
+                    lane,
+                    committed_word[index],
+                    wdata
+                    ), wdata == committed_word[index]);
     end else begin
       if (!reset_set[lane])
         expect_true(cycle, $sformatf("WRITE %0d to lane %0d before its READ answered", index, lane),
                     answered[index][lane]);
       cv_ref_dpi_state_vote(32'(answered[index]), answer[index][0], answer[index][1],
                             answer[index][2], voted, ok, odd_lane, too_few);
-      expect_true(cycle, $sformatf("WRITE %0d with fewer than two answers (mask %b)", index,
-                                   answered[index]), too_few == 0);
+      expect_true(cycle, $sformatf(
+                  "WRITE %0d with fewer than two answers (mask %b)", index, answered[index]),
+                  too_few == 0);
       expect_true(cycle, $sformatf("WRITE %0d after a failed state vote", index), ok != 0);
       if (ok != 0)
-        expect_true(cycle, $sformatf("WRITE %0d to lane %0d expected voted=%h seen=%h", index, lane,
-                                     voted, wdata), wdata == voted);
+        expect_true(cycle, $sformatf(
+                    "WRITE %0d to lane %0d expected voted=%h seen=%h", index, lane, voted, wdata),
+                    wdata == voted);
     end
     if (written[index] == '0) written_word[index] = wdata;
     written[index][lane] = 1'b1;
@@ -193,13 +202,14 @@ module cv_recovery_check
     if (pending[lane].size() == 0) return;
     head = pending[lane].pop_front();
     if (head.op == STATE_READ) begin
-      answer[head.index][lane] = lane_state_rsp_rdata_i[lane];
+      answer[head.index][lane]   = lane_state_rsp_rdata_i[lane];
       answered[head.index][lane] = 1'b1;
     end
   endfunction
 
   // Called every cycle with the offsets the lane time of the sequence runs on.
-  function automatic void sample(input longint cycle, input logic [LANES-1:0][OFFSET_W-1:0] offset);
+  function automatic void sample (input longint cycle,
+                                  input logic [LANES-1:0][OFFSET_W-1:0] offset);
     for (int lane = 0; lane < LANES; lane++) begin
       if (lane_state_rsp_valid_i[lane]) response(cycle, lane);
       if (lane_state_req_valid_o[lane]) request(cycle, lane, cycle - longint'(offset[lane]));
@@ -218,8 +228,9 @@ module cv_recovery_check
     if (!load_mode && !read_seen) return;
 
     for (int word = 0; word < STATE_WORDS; word++)
-      expect_true(cycle, $sformatf("state word %0d written to lanes %b of active %b", word,
-                                   written[word], active), (written[word] & active) == active);
+    expect_true(cycle, $sformatf(
+                "state word %0d written to lanes %b of active %b", word, written[word], active),
+                (written[word] & active) == active);
     if (load_mode) begin
       expect_true(cycle, "rollback loaded no state", any_write);
       cv_ref_dpi_rollback(model, cycle);
@@ -269,8 +280,9 @@ module cv_recovery_check
       mismatches += cv_ref_dpi_image_row(model, offset, phys, bad);
       uncorrectable += bad;
     end
-    expect_true(cycle, $sformatf("lane area equals the committed image (%0d bytes differ)",
-                                 mismatches), mismatches == 0);
+    expect_true(cycle, $sformatf(
+                "lane area equals the committed image (%0d bytes differ)", mismatches),
+                mismatches == 0);
     expect_true(cycle, $sformatf("lane area decodes (%0d uncorrectable codewords)", uncorrectable),
                 uncorrectable == 0);
   endfunction
@@ -291,8 +303,14 @@ module cv_recovery_check
         if (bad != 0 || data[k] != committed_word[word+k]) begin
           mismatches++;
           if (mismatches <= 4)
-            $display("SB-ERROR cycle=%0d slot %0d word %0d expected=%h seen=%h", cycle, slot,
-                     word + k, committed_word[word+k], data[k]);
+            $display(
+                "SB-ERROR cycle=%0d slot %0d word %0d expected=%h seen=%h",
+                cycle,
+                slot,
+                word + k,
+                committed_word[word+k],
+                data[k]
+            );
         end
       end
     end
