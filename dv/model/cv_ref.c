@@ -192,6 +192,8 @@ struct cv_ref {
   uint32_t sram_base;
   uint32_t scrub;
   uint32_t irq_enable;
+  uint32_t ckpt_interval;
+  uint32_t log_high_water;
   uint32_t reset_cause;
   int64_t cause_settle_until;
   int64_t irq_enable_at;
@@ -1144,6 +1146,8 @@ static void reset_registers(cv_ref_t *ref, int64_t cycle) {
   ref->scrub = CV_SCRUB_INTERVAL_RESET;
   ref->irq_enable = 0;
   ref->irq_enable_at = cycle;
+  ref->ckpt_interval = CV_CKPT_INTERVAL_RESET;
+  ref->log_high_water = CV_LOG_HIGH_WATER_RESET;
   counter_reset(ref);
   ref->offsets = CV_LANE_OFFSET_RESET;
   ref->mask = 0x7u;
@@ -1789,6 +1793,9 @@ static int reg_mapped(unsigned addr) {
   if (addr >= CV_REG_CNT_SRAM_CE && addr <= CV_REG_CNT_MBU) {
     return 1;
   }
+  if (addr >= CV_REG_CKPT_INTERVAL && addr <= CV_REG_LAST_RECOVERY) {
+    return 1;
+  }
   return addr >= CV_REG_LAST_EVENT_ADDR_LO && addr <= CV_REG_LAST_EVENT_INFO;
 }
 
@@ -1868,8 +1875,14 @@ static void apb_write(cv_ref_t *ref, int64_t cycle, unsigned addr, uint32_t wdat
       }
       break;
     }
+    case CV_REG_CKPT_INTERVAL:
+      ref->ckpt_interval = merge_strobes(ref->ckpt_interval, wdata, strb);
+      break;
+    case CV_REG_LOG_HIGH_WATER:
+      ref->log_high_water = merge_strobes(ref->log_high_water, wdata, strb) & 0x1ffu;
+      break;
     case CV_REG_IRQ_ENABLE:
-      ref->irq_enable = merge_strobes(ref->irq_enable, wdata, strb) & 0x1ffu;
+      ref->irq_enable = merge_strobes(ref->irq_enable, wdata, strb) & 0x7ffu;
       ref->irq_enable_at = cycle;
       break;
     default: {
@@ -1934,6 +1947,20 @@ static void apb_read(cv_ref_t *ref, int64_t cycle, unsigned addr, uint32_t rdata
       break;
     case CV_REG_IRQ_ENABLE:
       value = ref->irq_enable;
+      break;
+    case CV_REG_CKPT_INTERVAL:
+      value = ref->ckpt_interval;
+      break;
+    case CV_REG_LOG_HIGH_WATER:
+      value = ref->log_high_water > CV_UNDO_ENTRIES ? CV_UNDO_ENTRIES : ref->log_high_water;
+      break;
+    case CV_REG_SEQ_CMD:
+      value = 0;
+      break;
+    case CV_REG_SEQ_STATUS:
+    case CV_REG_LAST_RECOVERY:
+      /* sequence state and recovery counters are not predicted by the model */
+      exact = 0;
       break;
     case CV_REG_STATUS: {
       /* vote mask, skew and DMR once they have settled */

@@ -815,6 +815,11 @@ int main(int argc, char **argv) {
   expect(scenario_restart_offsets(0, show) == 0, "halt falls at R + O_i with the new offsets");
   expect(scenario_restart_offsets(1, show) > 0, "halt falling at the old offsets is caught");
 
+  expect(scenario_registers(CV_REG_CKPT_INTERVAL, CV_CKPT_INTERVAL_RESET, 0, show) == 0, "CKPT_INTERVAL reset value");
+  expect(scenario_registers(CV_REG_LOG_HIGH_WATER, CV_LOG_HIGH_WATER_RESET, 0, show) == 0, "LOG_HIGH_WATER reset value");
+  expect(scenario_registers(CV_REG_LOG_HIGH_WATER, 0, 0, show) > 0, "wrong LOG_HIGH_WATER reset value is caught");
+  expect(scenario_registers(CV_REG_SEQ_CMD, 0, 0, show) == 0, "SEQ_CMD reads zero");
+  expect(scenario_registers(CV_REG_SEQ_STATUS, 0x1234, 1, show) > 0, "PSLVERR on SEQ_STATUS is caught");
   test_state_vote();
   test_undo();
   test_hold();
