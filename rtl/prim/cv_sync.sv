@@ -1,4 +1,5 @@
 // Two-flop synchronizer for asynchronous level inputs.
+(* keep_hierarchy *)
 module cv_sync #(
     parameter int unsigned WIDTH  = 1,
     parameter int unsigned STAGES = 2
