@@ -15,12 +15,15 @@ module cv_replicator_sva
     input logic                                             halt,
     input logic      [        LANES-1:0]                    lane_reset,
     input logic                                             state_req_valid,
+    input logic      [        LANES-1:0]                    state_req_lanes,
     input state_op_e                                        state_req_op,
     input logic      [STATE_INDEX_W-1:0]                    state_req_index,
     input logic      [ STATE_DATA_W-1:0]                    state_req_wdata,
     input logic      [    SYS_IRQ_W-1:0]                    sys_irq_i,
     input logic                                             irq_error_i,
     input logic      [        IRQ_W-1:0]                    irq_issue,
+    input logic                                             irq_commit,
+    input logic                                             irq_replay,
     input logic      [        LANES-1:0]                    rready,
     input logic      [        LANES-1:0]                    bready,
     input logic      [        LANES-1:0]                    event_valid,
@@ -51,6 +54,7 @@ module cv_replicator_sva
     logic                     halt;
     logic [LANES-1:0]         lane_reset;
     logic                     state_valid;
+    logic [LANES-1:0]         state_lanes;
     state_op_e                state_op;
     logic [STATE_INDEX_W-1:0] state_index;
     logic [STATE_DATA_W-1:0]  state_wdata;
@@ -77,6 +81,7 @@ module cv_replicator_sva
     now.halt = halt || !rst_ni;
     now.lane_reset = lane_reset | {LANES{!rst_ni}};
     now.state_valid = state_req_valid;
+    now.state_lanes = state_req_lanes;
     now.state_op = state_req_op;
     now.state_index = state_req_index;
     now.state_wdata = state_req_wdata;
@@ -159,8 +164,8 @@ module cv_replicator_sva
       lane_halt_o[lane] == expected.halt && lane_reset_o[lane] == expected.lane_reset[lane]);
     a_state_req :
     assert property (@(posedge clk) disable iff (!rst_ni)
-      lane_state_req_valid_o[lane] == expected.state_valid &&
-          (!expected.state_valid || (lane_state_req_op_o[lane] == expected.state_op &&
+      lane_state_req_valid_o[lane] == (expected.state_valid && expected.state_lanes[lane]) &&
+          (!lane_state_req_valid_o[lane] || (lane_state_req_op_o[lane] == expected.state_op &&
           lane_state_req_index_o[lane] == expected.state_index &&
           lane_state_req_wdata_o[lane] == expected.state_wdata)));
     // In the first reset cycle a delayed lane still shows what was issued before the reset.
@@ -183,6 +188,36 @@ module cv_replicator_sva
     assert property (@(posedge clk) disable iff (!rst_ni || !settled)
       sys_irq_i[line] && !sys_irq_prev_q[line] ##3 running |=> irq_issue[line]);
   end
+
+  // INTERRUPT RECORD AND REPLAY
+  // The record is rebuilt here from the issued pulses. Every line delivered since the last commit
+  // is owed after a replay and must be issued in the first running cycle.
+  logic [IRQ_W-1:0] record_q;
+  logic [IRQ_W-1:0] owed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      record_q <= '0;
+      owed_q   <= '0;
+    end else begin
+      record_q <= (irq_commit ? '0 : record_q) | irq_issue;
+      if (irq_replay) begin
+        owed_q <= owed_q | record_q;
+      end else if (running) begin
+        owed_q <= '0;
+      end
+    end
+  end
+
+  a_replay_delivered :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    running && (owed_q != '0) |=> (irq_issue & $past(
+      owed_q
+  )) == $past(
+      owed_q
+  ));
+  a_replay_halted :
+  assert property (@(posedge clk) disable iff (!rst_ni) irq_replay |-> !running);
 
   a_irq_pulse :
   assert property (@(posedge clk) disable iff (!rst_ni) (irq_issue & $past(irq_issue)) == '0);
@@ -207,12 +242,15 @@ bind cv_replicator cv_replicator_sva u_replicator_sva (
     .halt                  (seq_ctl.halt),
     .lane_reset            (seq_ctl.lane_reset),
     .state_req_valid       (seq_ctl.state_req_valid),
+    .state_req_lanes       (seq_ctl.state_req_lanes),
     .state_req_op          (seq_ctl.state_req_op),
     .state_req_index       (seq_ctl.state_req_index),
     .state_req_wdata       (seq_ctl.state_req_wdata),
     .sys_irq_i             (sys_irq_i),
     .irq_error_i           (irq_error_i),
     .irq_issue             (irq_issue_q),
+    .irq_commit            (seq_ctl.irq_commit),
+    .irq_replay            (seq_ctl.irq_replay),
     .rready                ({lane_mon[2].rready, lane_mon[1].rready, lane_mon[0].rready}),
     .bready                ({lane_mon[2].bready, lane_mon[1].bready, lane_mon[0].bready}),
     .event_valid           (events.valid),

@@ -29,20 +29,38 @@ module cv_replicator
     output logic tmr_corrected_o
 );
 
-  // INTERRUPT EDGES
+  localparam int unsigned SYNC_COPIES = 3;
+
+  // INTERRUPT SYNCHRONIZERS
+  // Each copy samples the pins on its own, so an upset in one synchronizer flop is outvoted
+  // instead of reaching every lane alike.
+  logic [SYNC_COPIES-1:0][SYS_IRQ_W-1:0] sys_irq_copy;
   logic [SYS_IRQ_W-1:0] sys_irq_sync;
+
+  for (genvar copy = 0; copy < SYNC_COPIES; copy++) begin : g_irq_sync
+    cv_sync #(
+        .WIDTH(SYS_IRQ_W)
+    ) u_irq_sync (
+        .clk(clk),
+        .d_i(sys_irq_i),
+        .q_o(sys_irq_copy[copy])
+    );
+  end
+
+  cv_vote3 #(
+      .WIDTH(SYS_IRQ_W)
+  ) u_irq_vote (
+      .a_i(sys_irq_copy[0]),
+      .b_i(sys_irq_copy[1]),
+      .c_i(sys_irq_copy[2]),
+      .y_o(sys_irq_sync)
+  );
+
+  // INTERRUPT EDGES
   logic [IRQ_W-1:0] line_level;
   logic [IRQ_W-1:0] line_prev_q;
   logic [IRQ_W-1:0] line_edge;
   logic prev_corrected;
-
-  cv_sync #(
-      .WIDTH(SYS_IRQ_W)
-  ) u_irq_sync (
-      .clk(clk),
-      .d_i(sys_irq_i),
-      .q_o(sys_irq_sync)
-  );
 
   // The error line comes from the register file on this clock and skips the synchronizer.
   assign line_level = {irq_error_i, sys_irq_sync};
@@ -70,8 +88,12 @@ module cv_replicator
   logic pending_corrected;
   logic issue_corrected;
 
+  logic [IRQ_W-1:0] record_q;
+  logic [IRQ_W-1:0] replayed;
+
   assign issue = lanetime.running ? pending_q : '0;
-  assign pending_d = line_edge | (pending_q & ~issue);
+  assign replayed = seq_ctl.irq_replay ? record_q : '0;
+  assign pending_d = line_edge | replayed | (pending_q & ~issue);
 
   cv_tmr_reg #(
       .WIDTH(IRQ_W)
@@ -95,6 +117,25 @@ module cv_replicator
       .corrected_o(issue_corrected)
   );
 
+  // DELIVERED SINCE THE LAST COMMIT
+  // The record takes the issued lines, so a line issued in the commit cycle itself is kept for a
+  // later replay rather than lost.
+  logic [IRQ_W-1:0] record_d;
+  logic record_corrected;
+
+  assign record_d = (seq_ctl.irq_commit ? '0 : record_q) | irq_issue_q;
+
+  cv_tmr_reg #(
+      .WIDTH(IRQ_W)
+  ) u_record (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (record_d),
+      .q_o        (record_q),
+      .corrected_o(record_corrected)
+  );
+
   // HALT AND RESET DURING RESET
   logic halt_common;
   logic [LANES-1:0] reset_common;
@@ -104,6 +145,9 @@ module cv_replicator
 
   // PER-LANE OUTBOUND
   logic [LANES-1:0] rsp_low;
+  logic [LANES-1:0] state_req_valid;
+
+  assign state_req_valid = seq_ctl.state_req_valid ? seq_ctl.state_req_lanes : '0;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     cv_lane_outbound u_outbound (
@@ -119,7 +163,7 @@ module cv_replicator
         .irq_i            (irq_issue_q),
         .halt_i           (halt_common),
         .reset_i          (reset_common[lane]),
-        .state_req_valid_i(seq_ctl.state_req_valid),
+        .state_req_valid_i(state_req_valid[lane]),
         .state_req_op_i   (seq_ctl.state_req_op),
         .state_req_index_i(seq_ctl.state_req_index),
         .state_req_wdata_i(seq_ctl.state_req_wdata),
@@ -152,6 +196,9 @@ module cv_replicator
         };
   end
 
-  assign tmr_corrected_o = prev_corrected || pending_corrected || issue_corrected;
+  // The synchronizer copies are left out because they may resolve a pin edge one cycle apart,
+  // which is not an upset.
+  assign tmr_corrected_o = prev_corrected || pending_corrected || issue_corrected ||
+      record_corrected;
 
 endmodule
