@@ -2,34 +2,112 @@
 module cv_regfile_sva
   import cv_pkg::*;
 #(
-    parameter int unsigned COUNTERS = 12
+    parameter int unsigned COUNTERS = 17,
+    parameter int unsigned VOTER_SLOTS = 3,
+    parameter int unsigned SRAM_SLOTS = 2,
+    parameter int unsigned EGRESS_SLOTS = 1,
+    parameter int unsigned MERGE_SLOTS = 1,
+    parameter int unsigned REPLICATOR_SLOTS = 3,
+    parameter int unsigned SEQUENCER_SLOTS = 3,
+    parameter int unsigned UNDO_SLOTS = 1,
+    parameter int unsigned HOLD_SLOTS = 1
 ) (
-    input logic                                       clk,
-    input logic                                       rst_ni,
-    input logic                                       psel_i,
-    input logic                                       penable_i,
-    input logic                                       pwrite_i,
-    input logic [      APB_ADDR_W-1:0]                word_addr,
-    input logic [           LANES-1:0]                ctrl_wdata,
-    input logic                                       ctrl_strb,
-    input logic                                       pready_o,
-    input logic [      APB_DATA_W-1:0]                prdata_o,
-    input logic                                       pslverr_o,
-    input logic [           LANES-1:0]                lane_enable,
-    input logic [SCRUB_INTERVAL_W-1:0]                scrub_interval,
-    input logic [        IRQ_BITS-1:0]                irq_status,
-    input logic [        IRQ_BITS-1:0]                irq_enable,
-    input logic                                       irq_error_o,
-    input logic [        COUNTERS-1:0][COUNTER_W-1:0] counter
+    input logic                                             clk,
+    input logic                                             rst_ni,
+    input logic                                             psel_i,
+    input logic                                             penable_i,
+    input logic                                             pwrite_i,
+    input logic       [      APB_ADDR_W-1:0]                word_addr,
+    input logic       [      APB_DATA_W-1:0]                pwdata_i,
+    input logic       [    APB_DATA_W/8-1:0]                pstrb_i,
+    input logic                                             pready_o,
+    input logic       [      APB_DATA_W-1:0]                prdata_o,
+    input logic                                             pslverr_o,
+    input logic       [           LANES-1:0]                lane_enable,
+    input logic       [SCRUB_INTERVAL_W-1:0]                scrub_interval,
+    input logic       [ CKPT_INTERVAL_W-1:0]                ckpt_interval,
+    input logic       [    UNDO_COUNT_W-1:0]                log_high_water,
+    input logic                                             sw_checkpoint,
+    input logic                                             sw_rollback,
+    input logic                                             dmr,
+    input seq_phase_e                                       seq_phase,
+    input logic                                             recovering,
+    input logic                                             ckpt_slot,
+    input logic                                             epoch_unrecoverable,
+    input logic                                             epoch_output_committed,
+    input logic       [    UNDO_COUNT_W-1:0]                log_count,
+    input logic       [  HOLD_WRITE_IDX_W:0]                held_writes,
+    input logic       [                31:0]                last_recovery_cycles,
+    input logic       [        IRQ_BITS-1:0]                irq_status,
+    input logic       [        IRQ_BITS-1:0]                irq_enable,
+    input logic                                             irq_error_o,
+    input logic       [        COUNTERS-1:0][COUNTER_W-1:0] counter,
+    input logic       [     VOTER_SLOTS-1:0]                voter_valid,
+    input event_t     [     VOTER_SLOTS-1:0]                voter_list,
+    input logic       [      SRAM_SLOTS-1:0]                sram_valid,
+    input event_t     [      SRAM_SLOTS-1:0]                sram_list,
+    input logic       [    EGRESS_SLOTS-1:0]                egress_valid,
+    input event_t     [    EGRESS_SLOTS-1:0]                egress_list,
+    input logic       [     MERGE_SLOTS-1:0]                merge_valid,
+    input event_t     [     MERGE_SLOTS-1:0]                merge_list,
+    input logic       [REPLICATOR_SLOTS-1:0]                replicator_valid,
+    input event_t     [REPLICATOR_SLOTS-1:0]                replicator_list,
+    input logic       [ SEQUENCER_SLOTS-1:0]                sequencer_valid,
+    input event_t     [ SEQUENCER_SLOTS-1:0]                sequencer_list,
+    input logic       [      UNDO_SLOTS-1:0]                undo_valid,
+    input event_t     [      UNDO_SLOTS-1:0]                undo_list,
+    input logic       [      HOLD_SLOTS-1:0]                hold_valid,
+    input event_t     [      HOLD_SLOTS-1:0]                hold_list,
+    input event_t                                           last_event
 );
 
+  // Counter index of the corrected-copy counter, the only one not fed by event records.
+  localparam int unsigned TMR_COUNTER = 6;
+  localparam int unsigned EVENT_SLOTS = VOTER_SLOTS + SRAM_SLOTS + EGRESS_SLOTS + MERGE_SLOTS +
+      REPLICATOR_SLOTS + SEQUENCER_SLOTS + UNDO_SLOTS + HOLD_SLOTS;
+
   logic access;
+  logic read;
+  logic write;
   logic listed;
+  logic [APB_DATA_W-1:0] seq_status_word;
   logic [COUNTERS-1:0] counter_written;
+  logic [COUNTERS-1:0][COUNTER_W-1:0] counter_expected;
+  logic [COUNTER_W-1:0] counter_step;
+  logic [EVENT_SLOTS-1:0] event_valid;
+  event_t [EVENT_SLOTS-1:0] event_list;
+  logic [EVENT_SLOTS-1:0] recovery_event;
+  logic [EVENT_SLOTS-1:0] log_event;
+  event_t first_event;
+
+  // Event sources in last-event priority order
+  assign event_valid = {
+    hold_valid,
+    undo_valid,
+    sequencer_valid,
+    replicator_valid,
+    merge_valid,
+    egress_valid,
+    sram_valid,
+    voter_valid
+  };
+  assign event_list = {
+    hold_list,
+    undo_list,
+    sequencer_list,
+    replicator_list,
+    merge_list,
+    egress_list,
+    sram_list,
+    voter_list
+  };
 
   assign access = psel_i && penable_i;
+  assign read = access && !pwrite_i;
+  assign write = access && pwrite_i && rst_ni;
 
-  // The map is restated here from the register table instead of taken from the design.
+  // The map, field layout and event codes are restated here from the specification instead of
+  // taken from the design.
   always_comb begin
     listed = 1'b0;
     for (int offset = 'h000; offset <= 'h018; offset += 4) begin
@@ -47,13 +125,84 @@ module cv_regfile_sva
     for (int offset = 'h080; offset <= 'h088; offset += 4) begin
       if (word_addr == APB_ADDR_W'(offset)) listed = 1'b1;
     end
+    for (int offset = 'h0a0; offset <= 'h0c4; offset += 4) begin
+      if (word_addr == APB_ADDR_W'(offset)) listed = 1'b1;
+    end
   end
+
+  function automatic int unsigned counter_address(int unsigned index);
+    if (index < 7) return 'h040 + 4 * index;
+    if (index < 12) return 'h060 + 4 * (index - 7);
+    return 'h0b0 + 4 * (index - 12);
+  endfunction
+
+  function automatic logic counts(int unsigned index, event_t record);
+    logic [4:0] code;
+    code = record.kind;
+    case (index)
+      0, 1, 2: return (code == 5'd1) && (record.lane == LANE_W'(index));
+      3: return (code == 5'd2) || (code == 5'd3);
+      4: return code == 5'd22;
+      5: return (code == 5'd23) || (code == 5'd21);
+      7: return code == 5'd4;
+      8: return code == 5'd5;
+      9: return code == 5'd6;
+      10: return code == 5'd7;
+      11: return code == 5'd8;
+      12: return code == 5'd12;
+      13: return code == 5'd13;
+      14: return code == 5'd14;
+      15: return code == 5'd15;
+      16: return code == 5'd24;
+      default: return 1'b0;
+    endcase
+  endfunction
 
   always_comb begin
     for (int index = 0; index < COUNTERS; index++) begin
-      counter_written[index] = access && pwrite_i && rst_ni &&
-          (word_addr == APB_ADDR_W'((index < 7) ? ('h040 + 4 * index) : ('h060 + 4 * (index - 7))));
+      counter_written[index] = write && (word_addr == APB_ADDR_W'(counter_address(index)));
     end
+  end
+
+  // Expected counter values
+  always_comb begin
+    for (int index = 0; index < COUNTERS; index++) begin
+      logic [COUNTER_W:0] sum;
+      counter_step = '0;
+      for (int slot = 0; slot < EVENT_SLOTS; slot++) begin
+        counter_step += COUNTER_W'(event_valid[slot] && counts(index, event_list[slot]));
+      end
+      sum = (counter_written[index] ? '0 : {1'b0, counter[index]}) + {1'b0, counter_step};
+      counter_expected[index] = sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < EVENT_SLOTS; slot++) begin
+      logic [4:0] code;
+      code = event_list[slot].kind;
+      recovery_event[slot] = event_valid[slot] &&
+          ((code == 5'd13) || (code == 5'd14) || (code == 5'd15) || (code == 5'd11));
+      log_event[slot] = event_valid[slot] && ((code == 5'd9) || (code == 5'd24));
+    end
+  end
+
+  always_comb begin
+    first_event = last_event;
+    for (int slot = EVENT_SLOTS - 1; slot >= 0; slot--) begin
+      if (event_valid[slot]) first_event = event_list[slot];
+    end
+  end
+
+  always_comb begin
+    seq_status_word = '0;
+    seq_status_word[0] = ckpt_slot;
+    seq_status_word[1] = epoch_unrecoverable;
+    seq_status_word[2] = epoch_output_committed;
+    seq_status_word[3] = recovering;
+    seq_status_word[7:4] = seq_phase;
+    seq_status_word[16:8] = log_count;
+    seq_status_word[24:20] = held_writes;
   end
 
   // APB COMPLETION
@@ -66,33 +215,86 @@ module cv_regfile_sva
   a_unmapped :
   assert property (@(posedge clk) disable iff (!rst_ni) access && !listed |-> pslverr_o);
   a_unmapped_zero :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    access && !pwrite_i && !listed |-> prdata_o == '0);
+  assert property (@(posedge clk) disable iff (!rst_ni) read && !listed |-> prdata_o == '0);
   a_mapped_read :
-  assert property (@(posedge clk) disable iff (!rst_ni) access && !pwrite_i && listed |-> !pslverr_o);
+  assert property (@(posedge clk) disable iff (!rst_ni) read && listed |-> !pslverr_o);
   a_id_read :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    access && !pwrite_i && word_addr == 12'h000 |-> prdata_o == 32'h4356_0100);
+    read && word_addr == 12'h000 |-> prdata_o == 32'h4356_0100);
 
   // LANE ENABLE
   a_two_lanes :
   assert property (@(posedge clk) disable iff (!rst_ni) $countones(lane_enable) >= 2);
   a_ctrl_reject :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    access && pwrite_i && word_addr == 12'h004 && ctrl_strb &&
-        $countones(
-      ctrl_wdata
+    write && word_addr == 12'h004 && pstrb_i[0] && $countones(
+      pwdata_i[LANES-1:0]
   ) < 2 |-> pslverr_o ##1 $stable(
       lane_enable
   ));
 
-  // CONFIGURATION LIMITS
+  // CONFIGURATION LIMITS AND READ-BACK
   a_scrub_floor :
   assert property (@(posedge clk) disable iff (!rst_ni) scrub_interval >= 16'd64);
+  a_high_water_cap :
+  assert property (@(posedge clk) disable iff (!rst_ni) log_high_water <= 9'd256);
+  a_ckpt_interval_read :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    read && word_addr == 12'h0a0 |-> prdata_o == ckpt_interval);
+  a_high_water_read :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    read && word_addr == 12'h0a4 |-> prdata_o == 32'(log_high_water));
+  a_high_water_write :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    write && word_addr == 12'h0a4 && (pstrb_i[1:0] == 2'b11) |=>
+        log_high_water == (($past(
+      pwdata_i[8:0]
+  ) > 9'd256) ? 9'd256 : $past(
+      pwdata_i[8:0]
+  )));
+  a_ckpt_interval_write :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    write && word_addr == 12'h0a0 && (pstrb_i == '1) |=> ckpt_interval == $past(
+      pwdata_i
+  ));
+
+  // SEQUENCER COMMANDS AND STATUS
+  a_sw_checkpoint :
+  assert property (@(posedge clk) disable iff (!rst_ni) sw_checkpoint == $past(
+      write && word_addr == 12'h0a8 && pstrb_i[0] && pwdata_i[0]
+  ));
+  a_sw_rollback :
+  assert property (@(posedge clk) disable iff (!rst_ni) sw_rollback == $past(
+      write && word_addr == 12'h0a8 && pstrb_i[0] && pwdata_i[1]
+  ));
+  a_seq_cmd_read :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    read && word_addr == 12'h0a8 |-> prdata_o == '0);
+  a_seq_status_read :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    read && word_addr == 12'h0ac |-> prdata_o == seq_status_word);
+  a_last_recovery_read :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    read && word_addr == 12'h0c4 |-> prdata_o == last_recovery_cycles);
+  a_status_dmr :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    read && word_addr == 12'h014 |-> prdata_o[12] == dmr);
 
   // INTERRUPT
   a_irq_error :
   assert property (@(posedge clk) disable iff (!rst_ni) irq_error_o == |(irq_status & irq_enable));
+  a_irq_recovery :
+  assert property (@(posedge clk) disable iff (!rst_ni) recovery_event != '0 |=> irq_status[9]);
+  a_irq_log :
+  assert property (@(posedge clk) disable iff (!rst_ni) log_event != '0 |=> irq_status[10]);
+
+  // LAST EVENT
+  a_last_event :
+  assert property (@(posedge clk) disable iff (!rst_ni) event_valid != '0 |=> last_event == $past(
+      first_event
+  ));
+  a_last_event_kept :
+  assert property (@(posedge clk) disable iff (!rst_ni) event_valid == '0 |=> $stable(last_event));
 
   // COUNTERS
   for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
@@ -106,29 +308,73 @@ module cv_regfile_sva
       !counter_written[index] && counter[index] == '1 |=> counter[index] == '1);
     a_clear :
     assert property (@(posedge clk) disable iff (!rst_ni)
-      counter_written[index] |=> counter[index] <= COUNTER_W'(16));
+      counter_written[index] |=> counter[index] <= COUNTER_W'(EVENT_SLOTS + 1));
+    if (index != TMR_COUNTER) begin : g_event_count
+      a_count :
+      assert property (@(posedge clk) disable iff (!rst_ni) 1'b1 |=> counter[index] == $past(
+          counter_expected[index]
+      ));
+    end
   end
 
 endmodule
 
 bind cv_regfile cv_regfile_sva #(
-    .COUNTERS(COUNTERS)
+    .COUNTERS        (COUNTERS),
+    .VOTER_SLOTS     (VOTER_SLOTS),
+    .SRAM_SLOTS      (SRAM_SLOTS),
+    .EGRESS_SLOTS    (EGRESS_SLOTS),
+    .MERGE_SLOTS     (MERGE_SLOTS),
+    .REPLICATOR_SLOTS(REPLICATOR_SLOTS),
+    .SEQUENCER_SLOTS (SEQUENCER_SLOTS),
+    .UNDO_SLOTS      (UNDO_SLOTS),
+    .HOLD_SLOTS      (HOLD_SLOTS)
 ) u_regfile_sva (
-    .clk           (clk),
-    .rst_ni        (rst_ni),
-    .psel_i        (psel_i),
-    .penable_i     (penable_i),
-    .pwrite_i      (pwrite_i),
-    .word_addr     ({paddr_i[APB_ADDR_W-1:2], 2'b00}),
-    .ctrl_wdata    (pwdata_i[LANES-1:0]),
-    .ctrl_strb     (pstrb_i[0]),
-    .pready_o      (pready_o),
-    .prdata_o      (prdata_o),
-    .pslverr_o     (pslverr_o),
-    .lane_enable   (cfg.lane_enable),
-    .scrub_interval(cfg.scrub_interval),
-    .irq_status    (irq_status_q),
-    .irq_enable    (irq_enable_q),
-    .irq_error_o   (irq_error_o),
-    .counter       (counter_q)
+    .clk                   (clk),
+    .rst_ni                (rst_ni),
+    .psel_i                (psel_i),
+    .penable_i             (penable_i),
+    .pwrite_i              (pwrite_i),
+    .word_addr             ({paddr_i[APB_ADDR_W-1:2], 2'b00}),
+    .pwdata_i              (pwdata_i),
+    .pstrb_i               (pstrb_i),
+    .pready_o              (pready_o),
+    .prdata_o              (prdata_o),
+    .pslverr_o             (pslverr_o),
+    .lane_enable           (cfg.lane_enable),
+    .scrub_interval        (cfg.scrub_interval),
+    .ckpt_interval         (cfg.ckpt_interval),
+    .log_high_water        (cfg.log_high_water),
+    .sw_checkpoint         (cfg.sw_checkpoint),
+    .sw_rollback           (cfg.sw_rollback),
+    .dmr                   (lanetime.dmr),
+    .seq_phase             (status.seq_phase),
+    .recovering            (status.recovering),
+    .ckpt_slot             (status.ckpt_slot),
+    .epoch_unrecoverable   (status.epoch_unrecoverable),
+    .epoch_output_committed(status.epoch_output_committed),
+    .log_count             (status.log_count),
+    .held_writes           (status.held_writes),
+    .last_recovery_cycles  (status.last_recovery_cycles),
+    .irq_status            (irq_status_q),
+    .irq_enable            (irq_enable_q),
+    .irq_error_o           (irq_error_o),
+    .counter               (counter_q),
+    .voter_valid           (voter_events.valid),
+    .voter_list            (voter_events.event_rec),
+    .sram_valid            (sram_events.valid),
+    .sram_list             (sram_events.event_rec),
+    .egress_valid          (egress_events.valid),
+    .egress_list           (egress_events.event_rec),
+    .merge_valid           (merge_events.valid),
+    .merge_list            (merge_events.event_rec),
+    .replicator_valid      (replicator_events.valid),
+    .replicator_list       (replicator_events.event_rec),
+    .sequencer_valid       (sequencer_events.valid),
+    .sequencer_list        (sequencer_events.event_rec),
+    .undo_valid            (undo_events.valid),
+    .undo_list             (undo_events.event_rec),
+    .hold_valid            (hold_events.valid),
+    .hold_list             (hold_events.event_rec),
+    .last_event            (last_event_q)
 );

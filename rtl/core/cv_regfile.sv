@@ -46,6 +46,11 @@ module cv_regfile
     CNT_PATROL_CE,
     CNT_PATROL_UE,
     CNT_MBU,
+    CNT_CHECKPOINT,
+    CNT_RESYNC,
+    CNT_ROLLBACK,
+    CNT_LANE_RESET,
+    CNT_HELD_B_ERROR,
     COUNTERS
   } counter_e;
 
@@ -59,19 +64,25 @@ module cv_regfile
   localparam logic [SRAM_BASE_W-1:0] SRAM_BASE_RESET = 28'h800;
   localparam logic [CAUSE_W-1:0] CAUSE_RESET = 2'b01;
 
+  localparam int unsigned HIGH_WATER_W = UNDO_COUNT_W;
+  localparam logic [HIGH_WATER_W-1:0] HIGH_WATER_MAX = HIGH_WATER_W'(UNDO_ENTRIES);
+  localparam int unsigned SEQ_CMD_W = 2;
+  localparam int unsigned PHASE_W = $bits(seq_phase_e);
+  localparam int unsigned HELD_W = HOLD_WRITE_IDX_W + 1;
+
   localparam int unsigned VOTER_SLOTS = voter_events.SLOTS;
   localparam int unsigned SRAM_SLOTS = sram_events.SLOTS;
   localparam int unsigned EGRESS_SLOTS = egress_events.SLOTS;
   localparam int unsigned MERGE_SLOTS = merge_events.SLOTS;
   localparam int unsigned REPLICATOR_SLOTS = replicator_events.SLOTS;
+  localparam int unsigned SEQUENCER_SLOTS = sequencer_events.SLOTS;
+  localparam int unsigned UNDO_SLOTS = undo_events.SLOTS;
+  localparam int unsigned HOLD_SLOTS = hold_events.SLOTS;
   localparam int unsigned VOTER_FIRST = 0;
   localparam int unsigned SRAM_FIRST = VOTER_FIRST + VOTER_SLOTS;
   localparam int unsigned EGRESS_FIRST = SRAM_FIRST + SRAM_SLOTS;
   localparam int unsigned MERGE_FIRST = EGRESS_FIRST + EGRESS_SLOTS;
   localparam int unsigned REPLICATOR_FIRST = MERGE_FIRST + MERGE_SLOTS;
-  localparam int unsigned SEQUENCER_SLOTS = sequencer_events.SLOTS;
-  localparam int unsigned UNDO_SLOTS = undo_events.SLOTS;
-  localparam int unsigned HOLD_SLOTS = hold_events.SLOTS;
   localparam int unsigned SEQUENCER_FIRST = REPLICATOR_FIRST + REPLICATOR_SLOTS;
   localparam int unsigned UNDO_FIRST = SEQUENCER_FIRST + SEQUENCER_SLOTS;
   localparam int unsigned HOLD_FIRST = UNDO_FIRST + UNDO_SLOTS;
@@ -82,7 +93,10 @@ module cv_regfile
     if (counter < CNT_SRAM_CE) begin
       return REG_CNT_ODD_LANE0 + APB_ADDR_W'(4 * counter);
     end
-    return REG_CNT_SRAM_CE + APB_ADDR_W'(4 * (counter - CNT_SRAM_CE));
+    if (counter < CNT_CHECKPOINT) begin
+      return REG_CNT_SRAM_CE + APB_ADDR_W'(4 * (counter - CNT_SRAM_CE));
+    end
+    return REG_CNT_CHECKPOINT + APB_ADDR_W'(4 * (counter - CNT_CHECKPOINT));
   endfunction
 
   function automatic logic counts_event(int unsigned counter, event_e kind,
@@ -98,6 +112,11 @@ module cv_regfile
       CNT_PATROL_CE: return kind == EVT_PATROL_CE;
       CNT_PATROL_UE: return kind == EVT_PATROL_UE;
       CNT_MBU: return kind == EVT_MBU;
+      CNT_CHECKPOINT: return kind == EVT_CHECKPOINT;
+      CNT_RESYNC: return kind == EVT_RESYNC;
+      CNT_ROLLBACK: return kind == EVT_ROLLBACK;
+      CNT_LANE_RESET: return kind == EVT_LANE_RESET;
+      CNT_HELD_B_ERROR: return kind == EVT_HELD_B_ERROR;
       default: return 1'b0;
     endcase
   endfunction
@@ -115,7 +134,7 @@ module cv_regfile
   assign access = psel_i && penable_i && rst_ni;
   assign write = access && pwrite_i;
   assign reg_addr = {paddr_i[APB_ADDR_W-1:2], 2'b00};
-  assign unused_apb = ^{pprot_i, paddr_i[1:0], write_bits[APB_DATA_W-1:SRAM_BASE_W]};
+  assign unused_apb = ^{pprot_i, paddr_i[1:0]};
 
   for (genvar byte_index = 0; byte_index < APB_DATA_W / 8; byte_index++) begin : g_byte_mask
     assign byte_mask[byte_index*8+:8] = {8{pstrb_i[byte_index]}};
@@ -130,7 +149,9 @@ module cv_regfile
           REG_CNT_ODD_LANE2, REG_CNT_NO_MAJORITY, REG_CNT_LANE_RSP, REG_CNT_RSP_DROPPED,
           REG_CNT_TMR_CORRECTED, REG_CNT_SRAM_CE, REG_CNT_SRAM_UE, REG_CNT_PATROL_CE,
           REG_CNT_PATROL_UE, REG_CNT_MBU, REG_LAST_EVENT_ADDR_LO, REG_LAST_EVENT_ADDR_HI,
-          REG_LAST_EVENT_INFO:
+          REG_LAST_EVENT_INFO, REG_CKPT_INTERVAL, REG_LOG_HIGH_WATER, REG_SEQ_CMD, REG_SEQ_STATUS,
+          REG_CNT_CHECKPOINT, REG_CNT_RESYNC, REG_CNT_ROLLBACK, REG_CNT_LANE_RESET,
+          REG_CNT_HELD_B_ERROR, REG_LAST_RECOVERY:
       mapped = 1'b1;
       default: mapped = 1'b0;
     endcase
@@ -145,14 +166,15 @@ module cv_regfile
   assign event_valid[EGRESS_FIRST+:EGRESS_SLOTS] = egress_events.valid;
   assign event_valid[MERGE_FIRST+:MERGE_SLOTS] = merge_events.valid;
   assign event_valid[REPLICATOR_FIRST+:REPLICATOR_SLOTS] = replicator_events.valid;
+  assign event_valid[SEQUENCER_FIRST+:SEQUENCER_SLOTS] = sequencer_events.valid;
+  assign event_valid[UNDO_FIRST+:UNDO_SLOTS] = undo_events.valid;
+  assign event_valid[HOLD_FIRST+:HOLD_SLOTS] = hold_events.valid;
+
   assign event_list[VOTER_FIRST+:VOTER_SLOTS] = voter_events.event_rec;
   assign event_list[SRAM_FIRST+:SRAM_SLOTS] = sram_events.event_rec;
   assign event_list[EGRESS_FIRST+:EGRESS_SLOTS] = egress_events.event_rec;
   assign event_list[MERGE_FIRST+:MERGE_SLOTS] = merge_events.event_rec;
   assign event_list[REPLICATOR_FIRST+:REPLICATOR_SLOTS] = replicator_events.event_rec;
-  assign event_valid[SEQUENCER_FIRST+:SEQUENCER_SLOTS] = sequencer_events.valid;
-  assign event_valid[UNDO_FIRST+:UNDO_SLOTS] = undo_events.valid;
-  assign event_valid[HOLD_FIRST+:HOLD_SLOTS] = hold_events.valid;
   assign event_list[SEQUENCER_FIRST+:SEQUENCER_SLOTS] = sequencer_events.event_rec;
   assign event_list[UNDO_FIRST+:UNDO_SLOTS] = undo_events.event_rec;
   assign event_list[HOLD_FIRST+:HOLD_SLOTS] = hold_events.event_rec;
@@ -169,16 +191,25 @@ module cv_regfile
   logic [SRAM_BASE_W-1:0] sram_base_new;
   logic [SCRUB_INTERVAL_W-1:0] scrub_interval_merged;
   logic [IRQ_BITS-1:0] irq_enable_new;
+  logic [CKPT_INTERVAL_W-1:0] ckpt_interval_q;
+  logic [CKPT_INTERVAL_W-1:0] ckpt_interval_new;
+  logic [HIGH_WATER_W-1:0] high_water_q;
+  logic [HIGH_WATER_W-1:0] high_water_merged;
+  logic [HIGH_WATER_W-1:0] high_water_new;
   logic ctrl_write;
   logic offset_write;
   logic base_write;
   logic scrub_write;
   logic irq_enable_write;
+  logic ckpt_interval_write;
+  logic high_water_write;
   logic ctrl_corrected;
   logic offset_corrected;
   logic base_corrected;
   logic scrub_corrected;
   logic irq_enable_corrected;
+  logic ckpt_interval_corrected;
+  logic high_water_corrected;
 
   // BYTE MERGE
   assign lane_enable_new = (lane_enable_q & ~byte_mask[CTRL_LANE_ENABLE_LSB+:LANE_ENABLE_W]) |
@@ -189,6 +220,10 @@ module cv_regfile
   assign scrub_interval_merged = (scrub_interval_q & ~byte_mask[SCRUB_INTERVAL_W-1:0]) |
       write_bits[SCRUB_INTERVAL_W-1:0];
   assign irq_enable_new = (irq_enable_q & ~byte_mask[IRQ_BITS-1:0]) | write_bits[IRQ_BITS-1:0];
+  assign ckpt_interval_new = (ckpt_interval_q & ~byte_mask[CKPT_INTERVAL_W-1:0]) |
+      write_bits[CKPT_INTERVAL_W-1:0];
+  assign high_water_merged = (high_water_q & ~byte_mask[HIGH_WATER_W-1:0]) |
+      write_bits[HIGH_WATER_W-1:0];
 
   assign ctrl_rejected = (reg_addr == REG_CTRL) && ($countones(lane_enable_new) < 2);
   assign ctrl_write = write && (reg_addr == REG_CTRL) && !ctrl_rejected;
@@ -196,10 +231,13 @@ module cv_regfile
   assign base_write = write && (reg_addr == REG_SRAM_BASE);
   assign scrub_write = write && (reg_addr == REG_SCRUB_INTERVAL);
   assign irq_enable_write = write && (reg_addr == REG_IRQ_ENABLE);
+  assign ckpt_interval_write = write && (reg_addr == REG_CKPT_INTERVAL);
+  assign high_water_write = write && (reg_addr == REG_LOG_HIGH_WATER);
 
   // Short intervals are stored as the floor, so the register reads back what the scrubber uses.
   assign scrub_interval_new = (scrub_interval_merged < SCRUB_INTERVAL_W'(SCRUB_INTERVAL_MIN)) ?
       SCRUB_INTERVAL_W'(SCRUB_INTERVAL_MIN) : scrub_interval_merged;
+  assign high_water_new = (high_water_merged > HIGH_WATER_MAX) ? HIGH_WATER_MAX : high_water_merged;
 
   cv_tmr_reg #(
       .WIDTH      (LANE_ENABLE_W),
@@ -260,16 +298,58 @@ module cv_regfile
       .corrected_o(irq_enable_corrected)
   );
 
+  cv_tmr_reg #(
+      .WIDTH      (CKPT_INTERVAL_W),
+      .RESET_VALUE(CKPT_INTERVAL_RESET)
+  ) u_ckpt_interval (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (ckpt_interval_write),
+      .d_i        (ckpt_interval_new),
+      .q_o        (ckpt_interval_q),
+      .corrected_o(ckpt_interval_corrected)
+  );
+
+  cv_tmr_reg #(
+      .WIDTH      (HIGH_WATER_W),
+      .RESET_VALUE(HIGH_WATER_W'(LOG_HIGH_WATER_RESET))
+  ) u_high_water (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (high_water_write),
+      .d_i        (high_water_new),
+      .q_o        (high_water_q),
+      .corrected_o(high_water_corrected)
+  );
+
   assign cfg.lane_enable = lane_enable_q;
   assign cfg.lane_offset = lane_offset_q;
   assign cfg.sram_base = sram_base_q;
   assign cfg.scrub_interval = scrub_interval_q;
+  assign cfg.ckpt_interval = ckpt_interval_q;
+  assign cfg.log_high_water = high_water_q;
 
-  // Placeholders until the recovery registers are mapped.
-  assign cfg.ckpt_interval = CKPT_INTERVAL_RESET;
-  assign cfg.log_high_water = UNDO_COUNT_W'(LOG_HIGH_WATER_RESET);
-  assign cfg.sw_checkpoint = 1'b0;
-  assign cfg.sw_rollback = 1'b0;
+  // SEQUENCER COMMANDS
+  // A write is one access cycle long, so the registered requests are one-cycle pulses.
+  logic [SEQ_CMD_W-1:0] seq_cmd_q;
+  logic [SEQ_CMD_W-1:0] seq_cmd_d;
+  logic seq_cmd_corrected;
+
+  assign seq_cmd_d = (write && (reg_addr == REG_SEQ_CMD)) ? write_bits[SEQ_CMD_W-1:0] : '0;
+
+  cv_tmr_reg #(
+      .WIDTH(SEQ_CMD_W)
+  ) u_seq_cmd (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (seq_cmd_d),
+      .q_o        (seq_cmd_q),
+      .corrected_o(seq_cmd_corrected)
+  );
+
+  assign cfg.sw_checkpoint = seq_cmd_q[SEQ_CMD_CHECKPOINT_BIT];
+  assign cfg.sw_rollback   = seq_cmd_q[SEQ_CMD_ROLLBACK_BIT];
 
   // RESET CAUSE
   logic [CAUSE_W-1:0] cause_q;
@@ -325,6 +405,8 @@ module cv_regfile
           EVT_MBU: irq_set[IRQ_MBU] = 1'b1;
           EVT_LANE_RSP_LOW: irq_set[IRQ_LANE_RSP] = 1'b1;
           EVT_RSP_DROPPED, EVT_STRAY_RSP: irq_set[IRQ_RSP_DROPPED] = 1'b1;
+          EVT_RESYNC, EVT_ROLLBACK, EVT_LANE_RESET, EVT_REPLAY_ERROR: irq_set[IRQ_RECOVERY] = 1'b1;
+          EVT_LOG_OVERFLOW, EVT_HELD_B_ERROR: irq_set[IRQ_LOG] = 1'b1;
           default: ;
         endcase
       end
@@ -423,11 +505,13 @@ module cv_regfile
   );
 
   assign own_corrected = ctrl_corrected || offset_corrected || base_corrected ||
-      scrub_corrected || irq_enable_corrected || cause_corrected || irq_status_corrected ||
+      scrub_corrected || irq_enable_corrected || ckpt_interval_corrected ||
+      high_water_corrected || seq_cmd_corrected || cause_corrected || irq_status_corrected ||
       full_reset_prev_corrected || (|counter_corrected) || last_event_corrected;
 
   // READ DATA
   logic [APB_DATA_W-1:0] status_word;
+  logic [APB_DATA_W-1:0] seq_status_word;
   logic [APB_DATA_W-1:0] info_word;
   logic [APB_DATA_W-1:0] read_word;
 
@@ -439,7 +523,18 @@ module cv_regfile
     status_word[STATUS_RUNNING_BIT] = lanetime.running;
     status_word[STATUS_SRAM_READY_BIT] = status.sram_ready;
     status_word[STATUS_FULL_RESET_BIT] = status.full_reset_req;
-    status_word[STATUS_DMR_BIT] = ($countones(lanetime.vote_mask) == 2);
+    status_word[STATUS_DMR_BIT] = lanetime.dmr;
+  end
+
+  always_comb begin
+    seq_status_word = '0;
+    seq_status_word[SEQ_STATUS_SLOT_BIT] = status.ckpt_slot;
+    seq_status_word[SEQ_STATUS_UNRECOVERABLE_BIT] = status.epoch_unrecoverable;
+    seq_status_word[SEQ_STATUS_OUTPUT_COMMITTED_BIT] = status.epoch_output_committed;
+    seq_status_word[SEQ_STATUS_BUSY_BIT] = status.recovering;
+    seq_status_word[SEQ_STATUS_PHASE_LSB+:PHASE_W] = status.seq_phase;
+    seq_status_word[SEQ_STATUS_LOG_COUNT_LSB+:UNDO_COUNT_W] = status.log_count;
+    seq_status_word[SEQ_STATUS_HELD_LSB+:HELD_W] = status.held_writes;
   end
 
   always_comb begin
@@ -469,6 +564,10 @@ module cv_regfile
       REG_LAST_EVENT_ADDR_LO: read_word = last_event_q.addr[APB_DATA_W-1:0];
       REG_LAST_EVENT_ADDR_HI: read_word = APB_DATA_W'(last_event_q.addr[AXI_ADDR_W-1:APB_DATA_W]);
       REG_LAST_EVENT_INFO: read_word = info_word;
+      REG_CKPT_INTERVAL: read_word = APB_DATA_W'(ckpt_interval_q);
+      REG_LOG_HIGH_WATER: read_word = APB_DATA_W'(high_water_q);
+      REG_SEQ_STATUS: read_word = seq_status_word;
+      REG_LAST_RECOVERY: read_word = APB_DATA_W'(status.last_recovery_cycles);
       default: ;
     endcase
   end
