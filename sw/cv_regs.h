@@ -29,6 +29,16 @@
 #define CV_REG_LAST_EVENT_ADDR_LO  0x080u
 #define CV_REG_LAST_EVENT_ADDR_HI  0x084u
 #define CV_REG_LAST_EVENT_INFO     0x088u
+#define CV_REG_CKPT_INTERVAL       0x0A0u
+#define CV_REG_LOG_HIGH_WATER      0x0A4u
+#define CV_REG_SEQ_CMD             0x0A8u
+#define CV_REG_SEQ_STATUS          0x0ACu
+#define CV_REG_CNT_CHECKPOINT      0x0B0u
+#define CV_REG_CNT_RESYNC          0x0B4u
+#define CV_REG_CNT_ROLLBACK        0x0B8u
+#define CV_REG_CNT_LANE_RESET      0x0BCu
+#define CV_REG_CNT_HELD_B_ERROR    0x0C0u
+#define CV_REG_LAST_RECOVERY       0x0C4u
 
 /* Reset values */
 #define CV_ID_VALUE                0x43560100u
@@ -40,6 +50,10 @@
 #define CV_IRQ_STATUS_RESET        0x00000000u
 #define CV_IRQ_ENABLE_RESET        0x00000000u
 #define CV_COUNTER_RESET           0x00000000u
+#define CV_CKPT_INTERVAL_RESET     0x00100000u
+#define CV_LOG_HIGH_WATER_RESET    0x000000C0u
+#define CV_SEQ_CMD_RESET           0x00000000u
+#define CV_LAST_RECOVERY_RESET     0x00000000u
 
 /* CTRL */
 #define CV_CTRL_LANE_ENABLE_SHIFT  0u
@@ -87,7 +101,9 @@
 #define CV_IRQ_RSP_DROPPED         (1u << 6)
 #define CV_IRQ_FULL_RESET_REQ      (1u << 7)
 #define CV_IRQ_TMR_CORRECTED       (1u << 8)
-#define CV_IRQ_ALL                 0x000001FFu
+#define CV_IRQ_RECOVERY            (1u << 9)  /* RESYNC, ROLLBACK, LANE_RESET or REPLAY_ERROR */
+#define CV_IRQ_LOG                 (1u << 10) /* LOG_OVERFLOW or HELD_B_ERROR */
+#define CV_IRQ_ALL                 0x000007FFu
 
 /* Event counters saturate and clear on any write */
 #define CV_COUNTER_MAX             0xFFFFFFFFu
@@ -103,6 +119,45 @@
 #define CV_LAST_EVENT_SYND_SHIFT   16u
 #define CV_LAST_EVENT_SYND_MASK    0x01FF0000u
 
+/* CKPT_INTERVAL, cycles from a restart to the next timed checkpoint */
+#define CV_CKPT_INTERVAL_MASK      0xFFFFFFFFu
+#define CV_CKPT_INTERVAL_OFF       0u
+
+/* LOG_HIGH_WATER, undo-log entries; larger values act as the maximum */
+#define CV_LOG_HIGH_WATER_SHIFT    0u
+#define CV_LOG_HIGH_WATER_MASK     0x000001FFu
+#define CV_LOG_HIGH_WATER_MAX      256u
+
+/* SEQ_CMD, write one to request; reads zero */
+#define CV_SEQ_CMD_CHECKPOINT      (1u << 0)
+#define CV_SEQ_CMD_ROLLBACK        (1u << 1)
+
+/* SEQ_STATUS */
+#define CV_SEQ_STATUS_SLOT             (1u << 0)
+#define CV_SEQ_STATUS_UNRECOVERABLE    (1u << 1)
+#define CV_SEQ_STATUS_OUTPUT_COMMITTED (1u << 2)
+#define CV_SEQ_STATUS_BUSY             (1u << 3)
+#define CV_SEQ_STATUS_PHASE_SHIFT      4u
+#define CV_SEQ_STATUS_PHASE_MASK       0x000000F0u
+#define CV_SEQ_STATUS_LOG_COUNT_SHIFT  8u
+#define CV_SEQ_STATUS_LOG_COUNT_MASK   0x0001FF00u
+#define CV_SEQ_STATUS_HELD_SHIFT       20u
+#define CV_SEQ_STATUS_HELD_MASK        0x01F00000u
+
+/* SEQ_STATUS phase values */
+#define CV_SEQ_PHASE_BOOT          0u
+#define CV_SEQ_PHASE_RUN           1u
+#define CV_SEQ_PHASE_HALT          2u
+#define CV_SEQ_PHASE_LANE_RESET    3u
+#define CV_SEQ_PHASE_FLUSH         4u
+#define CV_SEQ_PHASE_STATE         5u
+#define CV_SEQ_PHASE_COMMIT        6u
+#define CV_SEQ_PHASE_DRAIN         7u
+#define CV_SEQ_PHASE_REPLAY        8u
+#define CV_SEQ_PHASE_LOAD          9u
+#define CV_SEQ_PHASE_RESTART       10u
+#define CV_SEQ_PHASE_STOPPED       11u
+
 /* Event codes */
 #define CV_EVT_ODD_LANE            1u
 #define CV_EVT_NO_MAJORITY         2u
@@ -112,8 +167,18 @@
 #define CV_EVT_PATROL_CE           6u
 #define CV_EVT_PATROL_UE           7u
 #define CV_EVT_MBU                 8u
+#define CV_EVT_LOG_OVERFLOW        9u
+#define CV_EVT_OUTPUT_COMMIT       10u
+#define CV_EVT_REPLAY_ERROR        11u
+#define CV_EVT_CHECKPOINT          12u
+#define CV_EVT_RESYNC              13u
+#define CV_EVT_ROLLBACK            14u
+#define CV_EVT_LANE_RESET          15u
+#define CV_EVT_FULL_RESET          17u
 #define CV_EVT_STRAY_RSP           21u
 #define CV_EVT_LANE_RSP_LOW        22u
 #define CV_EVT_RSP_DROPPED         23u
+#define CV_EVT_HELD_B_ERROR        24u
+#define CV_EVT_STATE_ODD           25u
 
 #endif
