@@ -340,7 +340,8 @@ one-cycle pulse on ``lane_irq_o[i][j]`` at lane-relative cycle c + 4 in every la
 are running. A rising edge of ``irq_error_o`` in cycle c is delivered on line 15 at lane-relative
 c + 2. Edges that arrive while the lanes are halted stay pending and are delivered together at
 lane-relative cycle R + 1, where R is the restart cycle. Several edges of one line before its
-delivery make one pulse.
+delivery make one pulse. ``sys_irq_i`` is synchronized in three copies and voted, so an upset in
+one synchronizer flop neither makes nor loses an edge.
 
 Halt, reset and state-port requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -727,7 +728,9 @@ ignored. Byte strobes are honored.
 
 Counters (RC) saturate at 2^32 - 1 and are cleared by any write access, whatever its strobes. Events posted in one
 cycle by several units all count. When several events arrive in one cycle, ``LAST_EVENT_*`` keeps
-the one from the lowest-numbered source in this order: voter, SRAM, egress, merge, replicator.
+the one from the first source in this order: voter, SRAM, egress, response merge, replicator,
+sequencer, undo log, hold buffer. Which of several events from one source in one cycle is kept is
+free.
 
 Event codes are those of the event record: 1 ODD_LANE, 2 NO_MAJORITY, 3 DMR_MISMATCH, 4 SRAM_CE,
 5 SRAM_UE, 6 PATROL_CE, 7 PATROL_UE, 8 MBU, 9 LOG_OVERFLOW, 10 OUTPUT_COMMIT, 11 REPLAY_ERROR,
