@@ -15,14 +15,16 @@ export SYNTH_ARGS          = -noabc
 export SYNTH_HIERARCHICAL  = 1
 export ADDER_MAP_FILE      :=
 
-# One-port macros: 2048x39 for the full SRAM, 256x256 for the 64 KiB layout build
+# One-port macros: 2048x39 for the full SRAM, 256x256 for the 64 KiB layout build, and the undo
+# log's 256x256 and 256x64 in both
 ifeq ($(SRAM_BYTES),1048576)
 SRAM_MACRO                 = fakeram7_2048x39
 else
 SRAM_MACRO                 = fakeram7_256x256
 endif
-export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/$(SRAM_MACRO).lef
-export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/$(SRAM_MACRO).lib
+MACROS                     = $(sort $(SRAM_MACRO) fakeram7_256x256 fakeram_256x64)
+export ADDITIONAL_LEFS     = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS     = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY     = fakeram.*
 
 export CORNERS             = WC BC

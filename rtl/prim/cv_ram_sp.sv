@@ -116,7 +116,8 @@ module cv_ram_sp #(
           .rd_out (tile_rdata)
       );
     end else if (SHAPE == SHAPE_256X128) begin : g_256x128
-      fakeram7_256x128 u_macro (
+      // The platform names its 256x128 and 256x64 macros without the 7.
+      fakeram_256x128 u_macro (
           .clk    (clk),
           .ce_in  (en_i),
           .we_in  (we_i),
@@ -125,7 +126,7 @@ module cv_ram_sp #(
           .rd_out (tile_rdata)
       );
     end else if (SHAPE == SHAPE_256X64) begin : g_256x64
-      fakeram7_256x64 u_macro (
+      fakeram_256x64 u_macro (
           .clk    (clk),
           .ce_in  (en_i),
           .we_in  (we_i),
