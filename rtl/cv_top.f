@@ -1,6 +1,7 @@
 rtl/pkg/cv_pkg.sv
 rtl/prim/cv_secded_pkg.sv
 rtl/sram/cv_row_pkg.sv
+rtl/core/cv_undo_pkg.sv
 rtl/if/cv_cfg_if.sv
 rtl/if/cv_egress_rsp_if.sv
 rtl/if/cv_event_if.sv
@@ -46,6 +47,9 @@ rtl/core/cv_router.sv
 rtl/core/cv_router_ar_table.sv
 rtl/core/cv_router_steer.sv
 rtl/core/cv_sequencer.sv
+rtl/core/cv_undo_addr_enc.sv
+rtl/core/cv_undo_addr_dec.sv
+rtl/core/cv_undo_replay.sv
 rtl/core/cv_undo_log.sv
 rtl/core/cv_voter.sv
 rtl/core/cv_voter_channel.sv
