@@ -12,6 +12,7 @@ dv/checkers/cv_sequencer_sva.sv
 dv/checkers/cv_regfile_sva.sv
 dv/checkers/cv_sram_ctrl_sva.sv
 dv/checkers/cv_scrubber_sva.sv
+dv/checkers/cv_undo_log_sva.sv
 dv/tb/cv_scoreboard.sv
 dv/tb/cv_lane_core.sv
 dv/tb/cv_axi_fabric.sv
