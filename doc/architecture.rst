@@ -90,6 +90,35 @@ forwarding as writes. A correction write-back re-reads its row in order with the
 repairs only the codeword that was reported, so it can never land over newer data. A logged row
 write waits in the last stage until the undo-log hand-off is taken.
 
+Undo log
+--------
+
+The log RAM has 256 entries of 568 bits behind two RAM wrappers. Bits 511:0 sit in two 256x256
+macros and bits 567:512 in one 256x64 macro, whose top 8 bits are unused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 547:0
+     - old row, four interleaved codewords with single-bit errors corrected
+   * - 561:548
+     - row address
+   * - 567:562
+     - check bits of the row address
+
+A hand-off is written at the entry count and the count goes up by one. The hand-off is always
+taken, because a low ready would stall the bank pipeline. The replay reads from the newest entry
+down. Each read passes a register after the macro, a syndrome stage (four SECDED(137,128)
+syndromes and the address syndrome) and a correction stage that drives the replay port. A busy
+replay port holds every stage and no read is issued, so the macro keeps its output. The stage
+that finds an uncorrectable entry clears the stages behind it, which hold older entries.
+
+The count, the epoch flags, the pending events, the replay pointer, the stage valid bits and the
+row address on the replay port sit in ``cv_tmr_reg``. Row data sits in plain flops, because its
+check bits travel with it into the SRAM. The single event slot is fed from pending bits.
+
 Self-protection
 ---------------
 
@@ -101,8 +130,9 @@ supervisor filter are triplicated, and the reset is their majority.
 Known limits
 ------------
 
-- Checkpoint, resync, rollback, the undo log, the DMR hold buffer, the watchdog, the event log and
-  error injection are not built yet. HOLD lasts until a reset.
+- Checkpoint, resync, rollback, the DMR hold buffer, the watchdog, the event log and error
+  injection are not built yet. HOLD lasts until a reset. Nothing commits or replays the undo log
+  yet, so it fills after 256 logged writes and the epoch stays unrecoverable.
 - A device beat can wait behind an SRAM beat of the same channel when that beat's SRAM queue is
   full.
 - The voter votes one beat per channel and cycle. With a backlog on W, an SRAM-bound beat between

@@ -495,6 +495,47 @@ stalled for log space. A flush of more dirty lines than the free log space there
 epoch unrecoverable until its commit. Writes of the sequencer into the checkpoint slots and
 records into the event ring are never logged.
 
+The log takes the old row in the cycle the row is written. An entry holds the row as the bank
+read it, with single-bit errors corrected, and the row address under six check bits of its own.
+The address code is built like SECDED(137,128): address bit j sits at the j-th position that is
+not a power of two, counting from 3, the five Hamming bits cover positions 1 to 19, and the sixth
+bit is the parity of the address and the five Hamming bits.
+
+A replay writes the entries back newest first, each row whole through the SRAM controller, which
+does not log them. A row leaves every cycle that the controller takes one. The controller's replay
+slot takes a row every other cycle, so a full log replays in at most 520 cycles from the replay
+request to its end. A single-bit error in any codeword of an entry, or in its address, is
+corrected on the way out. An entry with an uncorrectable codeword or address stops the replay.
+The rows of newer entries are then written, and no row of that entry or an older one is written.
+A finished replay leaves the log empty, and the epoch flags are cleared only by a commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - a row logged in the cycle of a commit
+     - the first entry of the new epoch
+   * - an output commit in the cycle of a commit
+     - the new epoch is output-committed and posts ``OUTPUT_COMMIT``
+   * - a row that finds 256 entries
+     - not logged, and the epoch becomes unrecoverable. The first such row of an epoch posts
+       ``LOG_OVERFLOW`` with the byte offset of the row as address
+   * - a row handed over while a replay runs
+     - treated as a row that finds the log full (the lanes are halted, so it cannot happen)
+   * - the first device write released in an epoch
+     - ``OUTPUT_COMMIT`` with address 0
+   * - an uncorrectable codeword in an entry
+     - ``REPLAY_ERROR`` with the byte offset of the first such codeword and its syndrome
+   * - an uncorrectable row address in an entry
+     - ``REPLAY_ERROR`` with the offset of codeword 0 at the address as stored, and the address
+       code's syndrome {p, position} in bits 5:0
+   * - an old row that already held an uncorrectable codeword
+     - logged as read, so its replay stops like an upset in the log
+
+Events raised in one cycle leave one per cycle, ``REPLAY_ERROR`` first, then ``LOG_OVERFLOW``,
+then ``OUTPUT_COMMIT``.
+
 In TMR mode a device write is released as soon as it is voted. Its AW marks the epoch
 output-committed (``OUTPUT_COMMIT`` event, once per epoch).
 
