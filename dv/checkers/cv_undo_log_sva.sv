@@ -123,7 +123,7 @@ module cv_undo_log_sva
         owed <= owed - 1'b1;
         expected_index <= expected_index - 1'b1;
       end
-      if (replay_read) begin
+      if (replay_read && (ram_index == expected_read)) begin
         expected_read <= expected_read - 1'b1;
       end
       if (replay_error) begin
@@ -132,7 +132,9 @@ module cv_undo_log_sva
     end
   end
 
-  assert property (disable iff (!rst_ni) replay_read |-> ram_index == expected_read);
+  // A stalled replay reads its last entry again.
+  assert property (disable iff (!rst_ni)
+      replay_read |-> (ram_index == expected_read) || (ram_index == expected_read + 1'b1));
   assert property (disable iff (!rst_ni) handshake |-> owed != '0);
   assert property (disable iff (!rst_ni) handshake |-> replay_row_addr == shadow[expected_index]);
   assert property (disable iff (!rst_ni) replay_done |-> owed == '0);

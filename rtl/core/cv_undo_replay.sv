@@ -43,19 +43,23 @@ module cv_undo_replay
   state_t state_d;
 
   // STALL AND STOP
-  // The port stall holds every stage, and no read is issued, so the macro keeps its output.
+  // A busy port holds every stage. The macro output is not kept while the macro is idle, so the
+  // entry on it is read again in every stalled cycle.
   logic   stall;
   logic   stop;
   logic   handshake;
   logic   issue;
+  logic   read_again;
 
   assign stop = state_q.s3.valid && state_q.s3_error;
   assign stall = state_q.s3.valid && !state_q.s3_error && !replay.ready;
   assign handshake = state_q.s3.valid && !state_q.s3_error && replay.ready;
   assign issue = state_q.reading && !stall && !stop;
 
-  assign read_o = issue;
-  assign read_index_o = state_q.read_index;
+  assign read_again = stall && state_q.s0.valid;
+
+  assign read_o = issue || read_again;
+  assign read_index_o = read_again ? state_q.read_index + 1'b1 : state_q.read_index;
 
   // STAGE 1, RAW ENTRY
   entry_t s1_entry_q;
