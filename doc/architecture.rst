@@ -112,8 +112,9 @@ A hand-off is written at the entry count and the count goes up by one. The hand-
 taken, because a low ready would stall the bank pipeline. The replay reads from the newest entry
 down. Each read passes a register after the macro, a syndrome stage (four SECDED(137,128)
 syndromes and the address syndrome) and a correction stage that drives the replay port. A busy
-replay port holds every stage and no read is issued, so the macro keeps its output. The stage
-that finds an uncorrectable entry clears the stages behind it, which hold older entries.
+replay port holds every stage. The macro output is not kept while the macro is idle, so the entry
+on it is read again in every stalled cycle. The stage that finds an uncorrectable entry clears
+the stages behind it, which hold older entries.
 
 The count, the epoch flags, the pending events, the replay pointer, the stage valid bits and the
 row address on the replay port sit in ``cv_tmr_reg``. Row data sits in plain flops, because its
