@@ -116,6 +116,13 @@ replay port holds every stage. The macro output is not kept while the macro is i
 on it is read again in every stalled cycle. The stage that finds an uncorrectable entry clears
 the stages behind it, which hold older entries.
 
+The sequencer sees the replay as follows. ``replay_busy`` is high from the cycle after
+``replay_start`` until ``replay_done`` or ``replay_error`` pulses, and it is low in that cycle.
+``replay_done`` pulses the cycle after the last row is taken, or the cycle after the start when
+the log is empty. A replay start or a commit while the replay is busy is not allowed, and the
+checker asserts it. The epoch flags are cleared only by ``commit``, so the discard step of a
+rollback pulses it.
+
 The count, the epoch flags, the pending events, the replay pointer, the stage valid bits and the
 row address on the replay port sit in ``cv_tmr_reg``. Row data sits in plain flops, because its
 check bits travel with it into the SRAM. The single event slot is fed from pending bits.
