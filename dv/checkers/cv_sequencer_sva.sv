@@ -1,31 +1,50 @@
-// Assertions on the boot sequencer: lane reset length, restart, retirement and the fault rails.
+// Assertions on the recovery sequencer: lane control, state port, slot writes and fault rails.
 module cv_sequencer_sva
   import cv_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_ni,
-    input logic [   LANES-1:0]               lane_enable,
-    input logic [   LANES-1:0][OFFSET_W-1:0] lane_offset,
-    input logic [   LANES-1:0][OFFSET_W-1:0] offset,
-    input logic [OFFSET_W-1:0]               skew,
-    input logic [   LANES-1:0]               vote_mask,
-    input logic                              running,
-    input logic                              restart,
-    input logic                              halt,
-    input logic [   LANES-1:0]               lane_reset,
-    input logic                              state_req_valid,
-    input logic                              slot_req_valid,
-    input logic [   LANES-1:0]               halted,
-    input logic                              sram_ready,
-    input logic                              hold,
-    input logic                              full_reset_req,
-    input logic [         1:0]               sup_fault
+    input logic                                 clk,
+    input logic                                 rst_ni,
+    input logic [      LANES-1:0]               lane_enable,
+    input logic [      LANES-1:0][OFFSET_W-1:0] lane_offset,
+    input logic [      LANES-1:0][OFFSET_W-1:0] offset,
+    input logic [   OFFSET_W-1:0]               skew,
+    input logic [      LANES-1:0]               vote_mask,
+    input logic                                 running,
+    input logic                                 restart,
+    input logic                                 grant_enable,
+    input logic                                 dmr,
+    input logic                                 halt,
+    input logic [      LANES-1:0]               lane_reset,
+    input logic                                 state_req_valid,
+    input logic [      LANES-1:0]               state_req_lanes,
+    input state_op_e                            state_req_op,
+    input logic [STATE_INDEX_W-1:0]             state_req_index,
+    input logic [      LANES-1:0]               state_rsp_valid,
+    input logic [      LANES-1:0]               halted,
+    input logic                                 engine_start,
+    input logic [                1:0]           engine_mode,
+    input logic                                 slot_req_valid,
+    input logic                                 slot_req_ready,
+    input logic                                 slot_req_write,
+    input logic                                 slot_rsp_valid,
+    input logic                                 commit,
+    input logic                                 replay_start,
+    input logic                                 full_reset_req,
+    input logic [      LANES-1:0]               step_missed,
+    input logic [                1:0]           sup_fault
 );
 
   localparam int unsigned AGE_W = 8;
+  localparam int unsigned OWED_W = 8;
+  localparam logic [1:0] MODE_CAPTURE = 2'd1;
 
   logic [AGE_W-1:0] age;  // cycles since reset, saturating
   logic [OFFSET_W-1:0] expected_skew;
+  logic [LANES-1:0][OWED_W-1:0] owed;
+  logic [STATE_WORDS-1:0] read_seen;
+  logic capture;
+  int unsigned slot_writes;
+  int unsigned slot_open;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
@@ -44,38 +63,52 @@ module cv_sequencer_sva
     end
   end
 
+  // STATE PORT BOOKKEEPING
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      owed <= '0;
+      read_seen <= '0;
+      capture <= 1'b0;
+      slot_writes <= 0;
+      slot_open <= 0;
+    end else begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (lane_reset[lane]) owed[lane] <= '0;
+        else
+          owed[lane] <= owed[lane] + OWED_W'(state_req_valid && state_req_lanes[lane]) -
+              OWED_W'(state_rsp_valid[lane] && owed[lane] != '0);
+      end
+      if (engine_start) begin
+        read_seen <= '0;
+        capture <= (engine_mode == MODE_CAPTURE);
+        if (engine_mode == MODE_CAPTURE) slot_writes <= 0;
+      end else if (state_req_valid && state_req_op == STATE_READ) begin
+        read_seen[state_req_index] <= 1'b1;
+      end
+      if (slot_req_valid && slot_req_ready && slot_req_write && !engine_start) begin
+        slot_writes <= slot_writes + 1;
+      end
+      slot_open <= slot_open + 32'(slot_req_valid && slot_req_ready) - 32'(slot_rsp_valid);
+    end
+  end
+
   // LANE RESET AFTER RESET
   lane_reset_held :
   assert property (@(posedge clk) disable iff (!rst_ni)
       32'(age) < LANE_RESET_CYCLES |-> lane_reset == '1 && halt && !running);
 
-  lane_reset_released :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      32'(age) == LANE_RESET_CYCLES |-> lane_reset == ~$past(
-      lane_enable
-  ));
-
   // RESTART
   restart_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_ni) restart |=> !restart);
 
-  restart_starts_lanes :
-  assert property (@(posedge clk) disable iff (!rst_ni) restart |-> running && !halt);
-
-  restart_needs_lanes :
-  assert property (@(posedge clk) disable iff (!rst_ni) restart |-> $past(
-      sram_ready
-  ) && ($past(
-      halted & lane_enable
-  ) == $past(
-      lane_enable
-  )));
+  restart_drops_halt :
+  assert property (@(posedge clk) disable iff (!rst_ni) restart |-> running && !halt && $past(
+      halt
+  ));
 
   restart_loads_lane_time :
   assert property (@(posedge clk) disable iff (!rst_ni) restart |-> offset == $past(
       lane_offset
-  ) && vote_mask == $past(
-      lane_enable
   ) && skew == expected_skew);
 
   lane_time_steady :
@@ -85,11 +118,16 @@ module cv_sequencer_sva
       skew
   ));
 
-  halted_until_restart :
-  assert property (@(posedge clk) disable iff (!rst_ni) !running |-> halt && !restart);
+  halted_unless_running :
+  assert property (@(posedge clk) disable iff (!rst_ni) halt == !running);
 
-  running_sticky :
-  assert property (@(posedge clk) disable iff (!rst_ni) running |=> running && !halt);
+  restart_lanes_halted :
+  assert property (@(posedge clk) disable iff (!rst_ni) restart |-> ($past(
+      halted
+  ) & vote_mask) == vote_mask);
+
+  grants_only_running_or_flushing :
+  assert property (@(posedge clk) disable iff (!rst_ni) running |-> grant_enable);
 
   // RETIREMENT
   retire_at_once :
@@ -102,31 +140,49 @@ module cv_sequencer_sva
   retired_lane_in_reset :
   assert property (@(posedge clk) disable iff (!rst_ni) running |-> lane_reset == ~vote_mask);
 
+  dmr_two_lanes :
+  assert property (@(posedge clk) disable iff (!rst_ni) running |-> dmr == ($countones(
+      vote_mask
+  ) == 2));
+
+  // STATE PORT
+  state_only_halted :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      state_req_valid |-> halt && state_req_lanes != '0 && (state_req_lanes & ~halted) == '0);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_owed
+    state_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_ni) owed[lane] <= OWED_W'(STATE_IN_FLIGHT));
+  end
+
+  read_before_write :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      capture && state_req_valid && state_req_op == STATE_WRITE |-> read_seen[state_req_index]);
+
+  commit_after_every_word :
+  assert property (@(posedge clk) disable iff (!rst_ni) commit |-> slot_writes == STATE_WORDS &&
+      slot_open == 0);
+
+  replay_only_halted :
+  assert property (@(posedge clk) disable iff (!rst_ni) replay_start |-> halt && !running);
+
+  missed_only_in_sequence :
+  assert property (@(posedge clk) disable iff (!rst_ni) step_missed != '0 |-> $past(halt));
+
   // FAULT RAILS
   rails_valid :
   assert property (@(posedge clk) disable iff (!rst_ni)
       sup_fault == RAIL_HEALTHY || sup_fault == RAIL_FAULT);
 
-  hold_raises_fault :
-  assert property (@(posedge clk) disable iff (!rst_ni) $past(
-      hold
-  ) && $past(
-      rst_ni
-  ) |-> sup_fault == RAIL_FAULT && full_reset_req);
+  rails_follow_request :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      full_reset_req == (sup_fault == RAIL_FAULT));
 
   fault_sticky :
   assert property (@(posedge clk) disable iff (!rst_ni) full_reset_req |=> full_reset_req);
 
-  fault_needs_cause :
-  assert property (@(posedge clk) disable iff (!rst_ni) full_reset_req && !$past(
-      full_reset_req
-  ) |-> $past(
-      hold
-  ));
-
-  // NOT BUILT
-  state_port_idle :
-  assert property (@(posedge clk) disable iff (!rst_ni) !state_req_valid && !slot_req_valid);
+  fault_keeps_lanes_halted :
+  assert property (@(posedge clk) disable iff (!rst_ni) full_reset_req |-> halt && !restart);
 
 endmodule
 
@@ -140,13 +196,25 @@ bind cv_sequencer cv_sequencer_sva u_cv_sequencer_sva (
     .vote_mask      (lanetime.vote_mask),
     .running        (lanetime.running),
     .restart        (lanetime.restart),
+    .grant_enable   (lanetime.grant_enable),
+    .dmr            (lanetime.dmr),
     .halt           (seq_ctl.halt),
     .lane_reset     (seq_ctl.lane_reset),
     .state_req_valid(seq_ctl.state_req_valid),
-    .slot_req_valid (ckpt_word.req_valid),
+    .state_req_lanes(seq_ctl.state_req_lanes),
+    .state_req_op   (seq_ctl.state_req_op),
+    .state_req_index(seq_ctl.state_req_index),
+    .state_rsp_valid(rsp_valid),
     .halted         (halted),
-    .sram_ready     (sram_ready_i),
-    .hold           (hold_i),
+    .engine_start   (engine_start),
+    .engine_mode    (engine_mode),
+    .slot_req_valid (ckpt_word.req_valid),
+    .slot_req_ready (ckpt_word.req_ready),
+    .slot_req_write (ckpt_word.req_write),
+    .slot_rsp_valid (ckpt_word.rsp_valid),
+    .commit         (hold.commit),
+    .replay_start   (undo.replay_start),
     .full_reset_req (status.full_reset_req),
+    .step_missed    (recover.step_missed),
     .sup_fault      (sup_fault_o)
 );

@@ -10,6 +10,7 @@ module cv_voter_sva
     input logic    [    LANES-1:0] vote_mask,
     input logic    [ OFFSET_W-1:0] skew,
     input logic                    running,
+    input logic                    grant_enable,
     input logic                    restart,
     input logic                    hold,
     input logic                    grant_aw,
@@ -85,9 +86,9 @@ module cv_voter_sva
   hold_drops_grants :
   assert property (@(posedge clk) disable iff (!rst_ni) hold |-> !(grant_aw || grant_w || grant_ar));
 
-  grant_only_running :
+  grant_only_enabled :
   assert property (@(posedge clk) disable iff (!rst_ni) (grant_aw || grant_w || grant_ar) |-> $past(
-      running
+      grant_enable
   ) && !restart);
 
   // Every slot granted in the last S + 1 cycles and this one must find room in the FIFOs.
@@ -258,6 +259,7 @@ bind cv_voter cv_voter_sva #(
     .vote_mask    (lanetime.vote_mask),
     .skew         (lanetime.skew),
     .running      (lanetime.running),
+    .grant_enable (lanetime.grant_enable),
     .restart      (lanetime.restart),
     .hold         (hold_q),
     .grant_aw     (grant_aw),

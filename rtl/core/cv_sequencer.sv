@@ -1,7 +1,9 @@
-// Boot sequencer: lane reset, first restart, lane retirement and the full-reset request.
+// Recovery sequencer: boot, checkpoint and resync, rollback, lane retirement and full reset.
 module cv_sequencer
   import cv_pkg::*;
-(
+#(
+    parameter int unsigned SRAM_BYTES = SRAM_BYTES_FULL
+) (
     input  logic                          clk,
     input  logic                          rst_ni,
            cv_cfg_if.unit                 cfg,
@@ -16,25 +18,72 @@ module cv_sequencer
            cv_recover_if.sequencer        recover,
            cv_event_if.source             events,
     input  logic                          sram_ready_i,
-    input  logic                          hold_i,
     output logic                    [1:0] sup_fault_o,
     output logic                          tmr_corrected_o
 );
 
-  // The drop of lane reset needs the outbound register and up to MAX_OFFSET cycles to reach a
-  // lane, and the lane's halted flag as long again to come back. Halted is trusted only after
-  // this many cycles, so a flag left over from before the reset is never taken.
-  localparam int unsigned SETTLE_CYCLES = 2 * (MAX_OFFSET + 1);
-  localparam int unsigned COUNT_W = $clog2(LANE_RESET_CYCLES + 1);
+  // A lane's halted flag comes back through the outbound and inbound delays, so after a change of
+  // halt or lane reset it is trusted only after this many cycles.
+  localparam int unsigned SETTLE_CYCLES = 2 * (MAX_OFFSET + 1) + 2;
+  localparam int unsigned COUNT_W = $clog2(RESTART_DRAIN_TIMEOUT + SETTLE_CYCLES + 1);
   localparam logic [LANES-1:0][OFFSET_W-1:0] OFFSET_RESET = {2'd2, 2'd1, 2'd0};
   localparam logic [OFFSET_W-1:0] SKEW_RESET = 2'd2;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [4:0] {
+    SEQ_BOOT_RESET,
+    SEQ_BOOT_WAIT,
+    SEQ_RUN,
+    SEQ_HALT,
     SEQ_LANE_RESET,
-    SEQ_SETTLE,
-    SEQ_WAIT,
-    SEQ_RUN
+    SEQ_RESET_WAIT,
+    SEQ_FLUSH,
+    SEQ_STATE,
+    SEQ_FILL,
+    SEQ_COMMIT,
+    SEQ_RB_HALT,
+    SEQ_RB_DRAIN,
+    SEQ_RB_RESET,
+    SEQ_RB_WAIT,
+    SEQ_REPLAY,
+    SEQ_LOAD,
+    SEQ_DISCARD,
+    SEQ_RESTART_WAIT,
+    SEQ_STOPPED
   } seq_state_e;
+
+  typedef enum logic [1:0] {
+    ENGINE_FLUSH   = 2'd0,
+    ENGINE_CAPTURE = 2'd1,
+    ENGINE_LOAD    = 2'd2
+  } engine_mode_e;
+
+  typedef struct packed {
+    seq_state_e       state;
+    logic [COUNT_W-1:0] count;
+    logic [LANES-1:0] members;    // lanes in the vote after the restart
+    logic [LANES-1:0] excluded;   // members out of the vote until the restart
+    logic [LANES-1:0] joining;    // members that join at the restart
+    logic [LANES-1:0] reset_due;  // lanes still to be reset in this sequence
+    logic [LANES-1:0] reset_done; // lanes reset in this sequence
+    logic [LANES-1:0] late;       // lanes reset after the state step
+    logic [LANES-1:0] resync;     // lanes named by the RESYNC event at the commit
+    logic             missed;     // a lane has missed a step in this sequence
+    logic             flushed;
+    logic             captured;
+    logic             rollback;
+    logic             boot;
+    logic             slot;       // slot of the last commit
+    logic             restart;
+    logic             rolled;
+  } control_t;
+
+  typedef struct packed {
+    logic [LANES-1:0] resync;
+    logic [LANES-1:0] lane_reset;
+    logic [LANES-1:0] retired;
+    logic             checkpoint;
+    logic             rollback;
+  } pending_t;
 
   typedef struct packed {
     logic [LANES-1:0][OFFSET_W-1:0] offset;
@@ -42,149 +91,515 @@ module cv_sequencer
   } lane_time_t;
 
   typedef struct packed {
-    logic             restart;
-    logic             running;
-    logic             halt;
-    logic [LANES-1:0] lane_reset;
-    logic [LANES-1:0] vote_mask;
-  } control_t;
+    logic [LANES-1:0]               valid;
+    logic [LANES-1:0][$bits(event_e)-1:0] kind;
+    logic [LANES-1:0]               step_missed;
+    logic [LANES-1:0]               state_odd;
+  } report_t;
 
   localparam control_t CONTROL_RESET = '{
+      state: SEQ_BOOT_RESET,
+      count: '0,
+      members: {LANES{1'b1}},
+      excluded: '0,
+      joining: '0,
+      reset_due: '0,
+      reset_done: '0,
+      late: '0,
+      resync: '0,
+      missed: 1'b0,
+      flushed: 1'b0,
+      captured: 1'b0,
+      rollback: 1'b0,
+      boot: 1'b1,
+      slot: 1'b1,
       restart: 1'b0,
-      running: 1'b0,
-      halt: 1'b1,
-      lane_reset: {LANES{1'b1}},
-      vote_mask: {LANES{1'b1}}
+      rolled: 1'b0
   };
 
-  seq_state_e state_q;
-  seq_state_e state_d;
-  logic [$bits(seq_state_e)-1:0] state_bits;
-  logic [COUNT_W-1:0] count_q;
-  logic [COUNT_W-1:0] count_d;
-  lane_time_t lane_time_q;
-  lane_time_t lane_time_d;
   control_t control_q;
   control_t control_d;
+  pending_t pending_q;
+  pending_t pending_d;
+  lane_time_t lane_time_q;
+  lane_time_t lane_time_d;
+  report_t report_q;
+  report_t report_d;
+  logic [31:0] last_recovery_q;
   logic healthy_rail_q;
   logic fault_rail_q;
-
-  logic [LANES-1:0] halted;
-  logic lanes_ready;
-  logic start;
-  logic [OFFSET_W-1:0] start_skew;
-
-  logic state_corrected;
-  logic count_corrected;
-  logic lane_time_corrected;
-  logic control_corrected;
-  logic healthy_corrected;
-  logic fault_corrected;
+  logic [8:0] corrected;
 
   // LANE STATUS
+  logic [LANES-1:0] halted;
+  logic [LANES-1:0] rsp_valid;
+  logic [LANES-1:0][STATE_DATA_W-1:0] rsp_rdata;
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assign halted[lane] = lane_mon[lane].halted;
+    assign rsp_valid[lane] = lane_mon[lane].state_rsp_valid;
+    assign rsp_rdata[lane] = lane_mon[lane].state_rsp_rdata;
   end
 
-  assign lanes_ready = ((halted & cfg.lane_enable) == cfg.lane_enable);
-  assign start = (state_q == SEQ_WAIT) && sram_ready_i && lanes_ready;
+  // STATE ENGINE
+  logic engine_start;
+  engine_mode_e engine_mode;
+  logic [LANES-1:0] engine_read_lanes;
+  logic [LANES-1:0] engine_write_lanes;
+  logic engine_slot;
+  logic engine_busy;
+  logic engine_done;
+  logic engine_vote_fail;
+  logic engine_slot_error;
+  logic [LANES-1:0] engine_missed;
+  logic [LANES-1:0] engine_odd;
+  logic engine_stop;
+
+  cv_seq_state_engine #(
+      .SRAM_BYTES(SRAM_BYTES)
+  ) u_engine (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .start_i        (engine_start),
+      .stop_i         (engine_stop),
+      .mode_i         (engine_mode),
+      .read_lanes_i   (engine_read_lanes),
+      .write_lanes_i  (engine_write_lanes),
+      .slot_i         (engine_slot),
+      .req_valid_o    (seq_ctl.state_req_valid),
+      .req_lanes_o    (seq_ctl.state_req_lanes),
+      .req_op_o       (seq_ctl.state_req_op),
+      .req_index_o    (seq_ctl.state_req_index),
+      .req_wdata_o    (seq_ctl.state_req_wdata),
+      .rsp_valid_i    (rsp_valid),
+      .rsp_rdata_i    (rsp_rdata),
+      .slot_port      (ckpt_word),
+      .busy_o         (engine_busy),
+      .done_o         (engine_done),
+      .vote_fail_o    (engine_vote_fail),
+      .slot_error_o   (engine_slot_error),
+      .missed_o       (engine_missed),
+      .odd_o          (engine_odd),
+      .tmr_corrected_o(corrected[0])
+  );
+
+  logic [LANES-1:0] voting;
+  logic first_cycle;
+
+  assign voting = control_q.members & ~control_q.excluded;
+  assign first_cycle = (control_q.count == '0);
 
   always_comb begin
-    start_skew = '0;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (cfg.lane_enable[lane] && (cfg.lane_offset[lane] > start_skew)) begin
-        start_skew = cfg.lane_offset[lane];
+    engine_start = 1'b0;
+    engine_mode = ENGINE_FLUSH;
+    engine_read_lanes = voting;
+    engine_write_lanes = control_q.members & ~control_q.reset_due;
+    engine_slot = control_q.slot;
+    unique case (control_q.state)
+      SEQ_FLUSH: engine_start = first_cycle;
+      SEQ_STATE: begin
+        engine_start = first_cycle && ($countones(voting) >= 2);
+        engine_mode  = ENGINE_CAPTURE;
+        engine_slot  = !control_q.slot;
       end
-    end
-  end
-
-  // BOOT STATE
-  always_comb begin
-    state_d = state_q;
-    count_d = count_q;
-    unique case (state_q)
-      SEQ_LANE_RESET: begin
-        count_d = count_q + 1'b1;
-        if (count_q == COUNT_W'(LANE_RESET_CYCLES - 1)) begin
-          state_d = SEQ_SETTLE;
-          count_d = '0;
-        end
+      SEQ_FILL: begin
+        engine_start = first_cycle;
+        engine_mode = ENGINE_LOAD;
+        engine_write_lanes = control_q.late;
+        engine_slot = !control_q.slot;
       end
-      SEQ_SETTLE: begin
-        count_d = count_q + 1'b1;
-        if (count_q == COUNT_W'(SETTLE_CYCLES - 1)) begin
-          state_d = SEQ_WAIT;
-          count_d = '0;
-        end
-      end
-      SEQ_WAIT: begin
-        if (start) begin
-          state_d = SEQ_RUN;
-        end
+      SEQ_LOAD: begin
+        engine_start = first_cycle;
+        engine_mode = ENGINE_LOAD;
+        engine_write_lanes = voting;
       end
       default: begin
       end
     endcase
   end
 
-  cv_tmr_reg #(
-      .WIDTH      ($bits(seq_state_e)),
-      .RESET_VALUE(SEQ_LANE_RESET)
-  ) u_state (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (1'b1),
-      .d_i        (state_d),
-      .q_o        (state_bits),
-      .corrected_o(state_corrected)
+  assign engine_stop = (control_q.state == SEQ_RB_DRAIN) || (control_q.state == SEQ_STOPPED);
+
+  // CHECKPOINT TIMER AND RECOVERY TIME
+  logic [31:0] since_restart;
+  logic [31:0] recovery_cycles;
+  logic running;
+  logic timer_due;
+
+  assign running = (control_q.state == SEQ_RUN);
+
+  cv_seq_counter u_timer (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .clear_i        (!running),
+      .count_i        (1'b1),
+      .value_o        (since_restart),
+      .tmr_corrected_o(corrected[1])
   );
 
-  assign state_q = seq_state_e'(state_bits);
-
-  cv_tmr_reg #(
-      .WIDTH(COUNT_W)
-  ) u_count (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (1'b1),
-      .d_i        (count_d),
-      .q_o        (count_q),
-      .corrected_o(count_corrected)
+  cv_seq_counter u_recovery (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .clear_i        (running && !control_q.restart),
+      .count_i        (!running),
+      .value_o        (recovery_cycles),
+      .tmr_corrected_o(corrected[2])
   );
 
-  // LANE TIME AND VOTE MASK
-  // A cleared enable retires its lane at once. A set enable waits for the next restart.
-  assign lane_time_d = '{offset: cfg.lane_offset, skew: start_skew};
+  assign timer_due = (cfg.ckpt_interval != '0) && (since_restart >= cfg.ckpt_interval);
 
+  cv_tmr_reg #(
+      .WIDTH(32)
+  ) u_last_recovery (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (control_q.restart),
+      .d_i        (recovery_cycles),
+      .q_o        (last_recovery_q),
+      .corrected_o(corrected[3])
+  );
+
+  // REQUESTS
+  logic in_rollback;
+  logic in_checkpoint;
+  logic [LANES-1:0] allowed;
+  logic dmr;
+
+  assign in_rollback = control_q.rollback && !running;
+  assign in_checkpoint = !control_q.rollback && !running && (control_q.state != SEQ_STOPPED) &&
+      (control_q.state != SEQ_COMMIT) && (control_q.state != SEQ_RESTART_WAIT);
+  assign allowed = cfg.lane_enable & ~pending_q.retired;
+  assign dmr = ($countones(control_q.members & ~control_q.joining) == 2);
+
+  // A rollback request seen in the restart cycle is the HOLD that this restart ends.
   always_comb begin
-    control_d = control_q;
-    control_d.restart = start;
-    if (state_d == SEQ_LANE_RESET) begin
-      control_d.lane_reset = {LANES{1'b1}};
-    end else if (state_q == SEQ_RUN) begin
-      control_d.vote_mask  = control_q.vote_mask & cfg.lane_enable;
-      control_d.lane_reset = ~control_d.vote_mask;
-    end else begin
-      control_d.lane_reset = ~cfg.lane_enable;
+    logic [LANES-1:0] being_reset;
+    pending_d = pending_q;
+    being_reset = in_rollback ? control_q.members : (control_q.reset_due | control_q.reset_done);
+    pending_d.retired = pending_q.retired | recover.retire_req;
+    if (control_q.state != SEQ_STOPPED) begin
+      pending_d.resync = pending_q.resync | (recover.resync_req & ~being_reset);
+      pending_d.lane_reset = pending_q.lane_reset | (recover.lane_reset_req & ~being_reset);
+      pending_d.checkpoint = pending_q.checkpoint || cfg.sw_checkpoint;
+      pending_d.rollback = pending_q.rollback || cfg.sw_rollback ||
+          (recover.rollback_req && !in_rollback && !control_q.restart);
     end
-    if (start) begin
-      control_d.running = 1'b1;
-      control_d.halt = 1'b0;
-      control_d.vote_mask = cfg.lane_enable;
+    if (in_checkpoint) begin
+      pending_d.lane_reset = '0;
+    end
+    if (running && (control_d.state != SEQ_RUN)) begin
+      pending_d.resync = '0;
+      pending_d.lane_reset = '0;
+      pending_d.checkpoint = 1'b0;
+      pending_d.rollback = 1'b0;
+    end
+    if (control_d.state == SEQ_RB_HALT || control_d.state == SEQ_RB_DRAIN) begin
+      pending_d.rollback = 1'b0;
     end
   end
 
   cv_tmr_reg #(
-      .WIDTH      ($bits(lane_time_t)),
-      .RESET_VALUE({OFFSET_RESET, SKEW_RESET})
-  ) u_lane_time (
+      .WIDTH($bits(pending_t))
+  ) u_pending (
       .clk        (clk),
       .rst_ni     (rst_ni),
-      .en_i       (start),
-      .d_i        (lane_time_d),
-      .q_o        (lane_time_q),
-      .corrected_o(lane_time_corrected)
+      .en_i       (1'b1),
+      .d_i        (pending_d),
+      .q_o        (pending_q),
+      .corrected_o(corrected[4])
   );
+
+  // SEQUENCE
+  logic [LANES-1:0] halt_expected;
+  logic halt_seen;
+  logic settled;
+  logic halt_timeout;
+  logic [LANES-1:0] ladder_reset;
+
+  assign halt_expected = voting & ~control_q.reset_due;
+  assign settled = (control_q.count >= COUNT_W'(SETTLE_CYCLES - 1));
+  assign halt_seen = settled && ((halted & halt_expected) == halt_expected);
+  assign halt_timeout = (control_q.count == COUNT_W'(SETTLE_CYCLES + HALT_TIMEOUT - 1));
+  assign ladder_reset = in_checkpoint ? (recover.lane_reset_req & voting) : '0;
+
+  always_comb begin
+    logic [LANES-1:0] miss;
+    logic miss_fatal;
+    logic [LANES-1:0] start_reset;
+    logic checkpoint_due;
+
+    control_d = control_q;
+    control_d.restart = 1'b0;
+    control_d.rolled = 1'b0;
+    miss = '0;
+    report_d = '0;
+
+    // Retirement takes effect in every state.
+    control_d.members = control_q.members & allowed;
+    control_d.joining = control_q.joining & allowed;
+
+    // Missed steps of a checkpoint: the first lane is reset once, anything more rolls back.
+    unique case (control_q.state)
+      SEQ_HALT: miss = halt_timeout && !halt_seen ? (halt_expected & ~halted) : '0;
+      SEQ_FLUSH, SEQ_STATE, SEQ_FILL: miss = engine_missed & control_q.members;
+      default: miss = '0;
+    endcase
+    miss_fatal = (miss != '0) && (control_q.missed || ($countones(miss) > 1) ||
+        ((miss & control_q.reset_done) != '0) || dmr);
+    if (miss != '0) begin
+      control_d.missed = 1'b1;
+      control_d.reset_due = control_q.reset_due | miss;
+      control_d.excluded = control_q.excluded | miss;
+    end
+    control_d.reset_due = control_d.reset_due | ladder_reset;
+    control_d.excluded = control_d.excluded | ladder_reset;
+
+    start_reset = '0;
+    checkpoint_due = pending_q.checkpoint || timer_due || undo.high_water ||
+        ((pending_q.resync | pending_q.lane_reset) & control_q.members) != '0;
+
+    unique case (control_q.state)
+      SEQ_BOOT_RESET: begin
+        control_d.members = allowed;
+        if (control_q.count == COUNT_W'(LANE_RESET_CYCLES - 1)) begin
+          control_d.state = SEQ_BOOT_WAIT;
+        end
+      end
+
+      SEQ_BOOT_WAIT: begin
+        control_d.members = allowed;
+        if (settled && sram_ready_i) begin
+          control_d.state = SEQ_HALT;
+        end
+      end
+
+      SEQ_RUN: begin
+        if (recover.full_reset_req) begin
+          control_d.state = SEQ_STOPPED;
+        end else if (dmr && (((recover.resync_req | recover.lane_reset_req | pending_q.resync |
+                                pending_q.lane_reset) & control_q.members) != '0)) begin
+          control_d.state = SEQ_STOPPED;
+        end else if (pending_q.rollback || (recover.rollback_req && !control_q.restart)) begin
+          control_d.state = SEQ_RB_HALT;
+          control_d.rollback = 1'b1;
+        end else if (checkpoint_due) begin
+          control_d.state = SEQ_HALT;
+          control_d.joining = allowed & ~control_q.members;
+          control_d.members = allowed;
+          control_d.resync = pending_q.resync & control_q.members;
+          control_d.reset_due = (pending_q.lane_reset & control_q.members) |
+              (allowed & ~control_q.members);
+          control_d.excluded = control_d.reset_due;
+        end
+      end
+
+      SEQ_HALT: begin
+        if (halt_seen || halt_timeout) begin
+          control_d.state = (control_d.reset_due != '0) ? SEQ_LANE_RESET : SEQ_FLUSH;
+        end
+      end
+
+      SEQ_LANE_RESET: begin
+        if (first_cycle) begin
+          start_reset = control_q.reset_due;
+        end
+        if (control_q.count == COUNT_W'(LANE_RESET_CYCLES - 1)) begin
+          control_d.state = SEQ_RESET_WAIT;
+        end
+      end
+
+      SEQ_RESET_WAIT: begin
+        if (settled && ((halted & control_q.reset_due) == control_q.reset_due)) begin
+          control_d.reset_done = control_q.reset_done | control_q.reset_due;
+          control_d.late = control_q.late | (control_q.captured ? control_q.reset_due : '0);
+          control_d.reset_due = control_d.reset_due & ~control_q.reset_due;
+          control_d.state = !control_q.flushed ? SEQ_FLUSH :
+              !control_q.captured ? SEQ_STATE : SEQ_FILL;
+        end else if (halt_timeout) begin
+          miss = control_q.reset_due & ~halted;
+          control_d.state = SEQ_RB_DRAIN;
+          control_d.rollback = 1'b1;
+        end
+      end
+
+      SEQ_FLUSH: begin
+        if (engine_done) begin
+          control_d.flushed = 1'b1;
+          control_d.state = (control_d.reset_due != '0) ? SEQ_LANE_RESET : SEQ_STATE;
+        end
+      end
+
+      SEQ_STATE: begin
+        if (first_cycle && ($countones(voting) < 2)) begin
+          control_d.state = SEQ_STOPPED;
+        end else if (engine_done) begin
+          control_d.captured = 1'b1;
+          if (engine_slot_error) begin
+            control_d.state = SEQ_STOPPED;
+          end else if (engine_vote_fail) begin
+            control_d.state = SEQ_RB_DRAIN;
+            control_d.rollback = 1'b1;
+          end else begin
+            control_d.state = (control_d.reset_due != '0) ? SEQ_LANE_RESET : SEQ_COMMIT;
+          end
+        end
+      end
+
+      SEQ_FILL: begin
+        if (engine_done) begin
+          if (engine_slot_error) begin
+            control_d.state = SEQ_STOPPED;
+          end else begin
+            control_d.state = (control_d.reset_due != '0) ? SEQ_LANE_RESET : SEQ_COMMIT;
+          end
+        end
+      end
+
+      SEQ_COMMIT: begin
+        control_d.slot = !control_q.slot;
+        control_d.state = SEQ_RESTART_WAIT;
+      end
+
+      SEQ_RB_HALT: begin
+        if (halt_seen || halt_timeout) begin
+          miss = halt_seen ? '0 : (halt_expected & ~halted);
+          control_d.state = SEQ_RB_DRAIN;
+        end
+      end
+
+      SEQ_RB_DRAIN: begin
+        if (!engine_busy && drain.egress_idle && drain.resp_idle && drain.sram_idle) begin
+          control_d.state = (control_q.boot || undo.unrecoverable || undo.output_committed) ?
+              SEQ_STOPPED : SEQ_RB_RESET;
+          control_d.excluded = '0;
+          control_d.reset_due = '0;
+        end else if (control_q.count == COUNT_W'(DRAIN_TIMEOUT - 1)) begin
+          control_d.state = SEQ_STOPPED;
+        end
+      end
+
+      SEQ_RB_RESET: begin
+        if (control_q.count == COUNT_W'(LANE_RESET_CYCLES - 1)) begin
+          control_d.state = SEQ_RB_WAIT;
+        end
+      end
+
+      // A lane that does not come back from its reset is left out of the restart.
+      SEQ_RB_WAIT: begin
+        if (halt_seen || halt_timeout) begin
+          miss = halt_seen ? '0 : (halt_expected & ~halted);
+          control_d.members = control_d.members & ~miss;
+          control_d.state = ($countones(control_d.members) < 2) ? SEQ_STOPPED : SEQ_REPLAY;
+        end
+      end
+
+      SEQ_REPLAY: begin
+        if (undo.replay_error) begin
+          control_d.state = SEQ_STOPPED;
+        end else if (undo.replay_done) begin
+          control_d.state = SEQ_LOAD;
+        end else if (control_q.count == COUNT_W'(DRAIN_TIMEOUT - 1)) begin
+          control_d.state = SEQ_STOPPED;
+        end
+      end
+
+      SEQ_LOAD: begin
+        miss = engine_missed & control_q.members;
+        control_d.members = control_d.members & ~miss;
+        if (engine_done) begin
+          control_d.state = (engine_slot_error || ($countones(control_d.members) < 2)) ?
+              SEQ_STOPPED : SEQ_DISCARD;
+        end
+      end
+
+      SEQ_DISCARD: begin
+        control_d.state = SEQ_RESTART_WAIT;
+      end
+
+      // Committed held writes must be out before the lanes run in TMR again.
+      SEQ_RESTART_WAIT: begin
+        if (($countones(control_q.members) < LANES || hold.drained) &&
+            (!control_q.rollback || drain.sram_idle)) begin
+          control_d.state = SEQ_RUN;
+          control_d.restart = 1'b1;
+          control_d.rolled = control_q.rollback;
+          control_d.excluded = '0;
+          control_d.joining = '0;
+          control_d.reset_due = '0;
+          control_d.reset_done = '0;
+          control_d.late = '0;
+          control_d.resync = '0;
+          control_d.missed = 1'b0;
+          control_d.flushed = 1'b0;
+          control_d.captured = 1'b0;
+          control_d.rollback = 1'b0;
+          control_d.boot = 1'b0;
+        end else if (control_q.count == COUNT_W'(RESTART_DRAIN_TIMEOUT - 1)) begin
+          control_d.state = SEQ_STOPPED;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+
+    // A second miss, two lanes at once or a miss in DMR turns the checkpoint into a rollback.
+    if (miss_fatal && in_checkpoint) begin
+      control_d.state = dmr ? SEQ_STOPPED : SEQ_RB_DRAIN;
+      control_d.rollback = 1'b1;
+    end
+
+    // HOLD cannot end while the grants are low, so it turns a checkpoint into a rollback at once.
+    if (in_checkpoint && recover.rollback_req && (control_q.state != SEQ_BOOT_RESET) &&
+        (control_q.state != SEQ_BOOT_WAIT) && (control_d.state != SEQ_STOPPED)) begin
+      control_d.state = (control_q.state == SEQ_HALT) ? SEQ_RB_HALT : SEQ_RB_DRAIN;
+      control_d.rollback = 1'b1;
+    end
+
+    if (recover.full_reset_req) begin
+      control_d.state = SEQ_STOPPED;
+    end
+
+    // Step counter
+    if (control_d.state != control_q.state) begin
+      control_d.count = '0;
+    end else if (control_q.state == SEQ_RUN || control_q.state == SEQ_STOPPED) begin
+      control_d.count = (control_q.state == SEQ_STOPPED) ? COUNT_W'(1) : '0;
+    end else begin
+      control_d.count = control_q.count + 1'b1;
+    end
+
+    // Reports
+    report_d.step_missed = miss;
+    report_d.state_odd = engine_odd;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      report_d.kind[lane] = EVT_NONE;
+      if (engine_odd[lane]) begin
+        report_d.valid[lane] = 1'b1;
+        report_d.kind[lane]  = EVT_STATE_ODD;
+      end
+      if (start_reset[lane]) begin
+        report_d.valid[lane] = 1'b1;
+        report_d.kind[lane]  = EVT_LANE_RESET;
+      end
+      if (control_q.state == SEQ_COMMIT && control_q.resync[lane]) begin
+        report_d.valid[lane] = 1'b1;
+        report_d.kind[lane]  = EVT_RESYNC;
+      end
+    end
+    if (control_q.state == SEQ_COMMIT && control_q.resync == '0) begin
+      report_d.valid[0] = 1'b1;
+      report_d.kind[0]  = EVT_CHECKPOINT;
+    end
+    if (control_q.restart && control_q.rolled) begin
+      report_d.valid[0] = 1'b1;
+      report_d.kind[0]  = EVT_ROLLBACK;
+    end
+    if (control_q.state == SEQ_STOPPED && first_cycle) begin
+      report_d.valid[0] = 1'b1;
+      report_d.kind[0]  = EVT_FULL_RESET;
+    end
+  end
 
   cv_tmr_reg #(
       .WIDTH      ($bits(control_t)),
@@ -195,69 +610,134 @@ module cv_sequencer
       .en_i       (1'b1),
       .d_i        (control_d),
       .q_o        (control_q),
-      .corrected_o(control_corrected)
+      .corrected_o(corrected[5])
+  );
+
+  cv_tmr_reg #(
+      .WIDTH($bits(report_t))
+  ) u_report (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (report_d),
+      .q_o        (report_q),
+      .corrected_o(corrected[6])
+  );
+
+  // LANE TIME
+  // Offsets and skew are loaded for the cycle that drops halt, from the members of the new vote.
+  always_comb begin
+    lane_time_d.offset = cfg.lane_offset;
+    lane_time_d.skew = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (control_d.members[lane] && (cfg.lane_offset[lane] > lane_time_d.skew)) begin
+        lane_time_d.skew = cfg.lane_offset[lane];
+      end
+    end
+  end
+
+  cv_tmr_reg #(
+      .WIDTH      ($bits(lane_time_t)),
+      .RESET_VALUE({OFFSET_RESET, SKEW_RESET})
+  ) u_lane_time (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (control_d.restart),
+      .d_i        (lane_time_d),
+      .q_o        (lane_time_q),
+      .corrected_o(corrected[7])
   );
 
   assign lanetime.offset = lane_time_q.offset;
   assign lanetime.skew = lane_time_q.skew;
-  assign lanetime.vote_mask = control_q.vote_mask;
-  assign lanetime.running = control_q.running;
+  assign lanetime.vote_mask = voting;
+  assign lanetime.running = running;
   assign lanetime.restart = control_q.restart;
-  assign lanetime.grant_enable = control_q.running;
-  assign lanetime.dmr = ($countones(control_q.vote_mask) == 2);
+  // Lanes finish the requests they have begun while they halt, and a lane fresh from its boot
+  // reset has nothing to finish or flush.
+  assign lanetime.grant_enable = running || (control_q.state == SEQ_RB_HALT) ||
+      (!control_q.boot && ((control_q.state == SEQ_HALT) || (control_q.state == SEQ_FLUSH)));
+  assign lanetime.dmr = dmr;
 
-  // Placeholders until the recovery sequence is built.
-  assign seq_ctl.state_req_lanes = control_q.vote_mask;
-  assign seq_ctl.irq_commit = 1'b0;
-  assign seq_ctl.irq_replay = 1'b0;
-  assign undo.commit = 1'b0;
-  assign undo.replay_start = 1'b0;
-  assign hold.commit = 1'b0;
-  assign hold.discard = 1'b0;
-  assign recover.busy = !control_q.running;
-  assign recover.rollback_done = 1'b0;
+  // LANE CONTROL
+  always_comb begin
+    seq_ctl.lane_reset = ~control_q.members | (control_q.reset_due & control_q.joining);
+    unique case (control_q.state)
+      SEQ_BOOT_RESET: seq_ctl.lane_reset = '1;
+      SEQ_LANE_RESET: seq_ctl.lane_reset = seq_ctl.lane_reset | control_q.reset_due;
+      SEQ_RB_RESET: seq_ctl.lane_reset = '1;
+      default: begin
+      end
+    endcase
+  end
+
+  assign seq_ctl.halt = !running;
+  assign seq_ctl.irq_commit = (control_q.state == SEQ_COMMIT);
+  assign seq_ctl.irq_replay = (control_q.state == SEQ_DISCARD);
+
+  // UNDO LOG AND HOLD BUFFER
+  assign undo.commit = (control_q.state == SEQ_COMMIT) || (control_q.state == SEQ_DISCARD);
+  assign undo.replay_start = (control_q.state == SEQ_REPLAY) && first_cycle;
+  assign hold.commit = (control_q.state == SEQ_COMMIT);
+  assign hold.discard = (control_q.state == SEQ_DISCARD);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_undo;
+  assign unused_undo = undo.replay_busy ^ hold.empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // RECOVERY REPORTS AND EVENTS
+  assign recover.busy = !running;
+  assign recover.rollback_done = control_q.restart && control_q.rolled;
   assign recover.restart = control_q.restart;
-  assign recover.step_missed = '0;
-  assign recover.state_odd = '0;
-  assign events.valid = '0;
-  assign events.event_rec = '0;
-  assign status.seq_phase = control_q.running ? PHASE_RUN : PHASE_BOOT;
-  assign status.recovering = 1'b0;
-  assign status.ckpt_slot = 1'b0;
+  assign recover.step_missed = report_q.step_missed;
+  assign recover.state_odd = report_q.state_odd;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_event
+    assign events.valid[lane] = report_q.valid[lane];
+    assign events.event_rec[lane] = '{
+            kind: event_e'(report_q.kind[lane]),
+            lane: LANE_W'(lane),
+            addr: '0,
+            syndrome: '0
+        };
+  end
+
+  // STATUS
+  seq_phase_e phase;
+
+  always_comb begin
+    unique case (control_q.state)
+      SEQ_BOOT_RESET, SEQ_BOOT_WAIT: phase = PHASE_BOOT;
+      SEQ_RUN: phase = PHASE_RUN;
+      SEQ_HALT, SEQ_RB_HALT: phase = PHASE_HALT;
+      SEQ_LANE_RESET, SEQ_RESET_WAIT, SEQ_RB_RESET, SEQ_RB_WAIT: phase = PHASE_LANE_RESET;
+      SEQ_FLUSH: phase = PHASE_FLUSH;
+      SEQ_STATE, SEQ_FILL: phase = PHASE_STATE;
+      SEQ_COMMIT, SEQ_DISCARD: phase = PHASE_COMMIT;
+      SEQ_RB_DRAIN: phase = PHASE_DRAIN;
+      SEQ_REPLAY: phase = PHASE_REPLAY;
+      SEQ_LOAD: phase = PHASE_LOAD;
+      SEQ_RESTART_WAIT: phase = PHASE_RESTART;
+      default: phase = PHASE_STOPPED;
+    endcase
+  end
+
+  assign status.seq_phase = phase;
+  assign status.recovering = !running;
+  assign status.ckpt_slot = control_q.slot;
   assign status.epoch_unrecoverable = undo.unrecoverable;
   assign status.epoch_output_committed = undo.output_committed;
   assign status.log_count = undo.count;
-  assign status.last_recovery_cycles = '0;
-
-  // LANE CONTROL
-  assign seq_ctl.halt = control_q.halt;
-  assign seq_ctl.lane_reset = control_q.lane_reset;
-
-  // Checkpoint and resync are not built, so the state port and the slot port stay idle.
-  assign seq_ctl.state_req_valid = 1'b0;
-  assign seq_ctl.state_req_op = STATE_READ;
-  assign seq_ctl.state_req_index = '0;
-  assign seq_ctl.state_req_wdata = '0;
-
-  assign ckpt_word.req_valid = 1'b0;
-  assign ckpt_word.req_write = 1'b0;
-  assign ckpt_word.req_addr = '0;
-  assign ckpt_word.req_wdata = '0;
-
-  // State responses and slot responses belong to the checkpoint, which is not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [LANES-1:0] unused_state_rsp;
-  logic unused_slot_rsp;
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_unused
-    assign unused_state_rsp[lane] = lane_mon[lane].state_rsp_valid ^ (^lane_mon[lane].state_rsp_rdata);
-  end
-  assign unused_slot_rsp = ckpt_word.req_ready ^ ckpt_word.rsp_valid ^ (^ckpt_word.rsp_rdata) ^
-      ckpt_word.rsp_error;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign status.last_recovery_cycles = last_recovery_q;
 
   // FULL-RESET REQUEST
   // The two rails come from separate triplicated flops, so a single fault cannot turn 01 into 10
   // or the reverse. Both 00 and 11 then point at the indication itself.
+  logic stopping;
+
+  assign stopping = (control_d.state == SEQ_STOPPED);
+
   cv_tmr_reg #(
       .WIDTH      (1),
       .RESET_VALUE(1'b1)
@@ -265,10 +745,12 @@ module cv_sequencer
       .clk        (clk),
       .rst_ni     (rst_ni),
       .en_i       (1'b1),
-      .d_i        (healthy_rail_q && !hold_i),
+      .d_i        (healthy_rail_q && !stopping),
       .q_o        (healthy_rail_q),
-      .corrected_o(healthy_corrected)
+      .corrected_o(corrected[8])
   );
+
+  logic fault_corrected;
 
   cv_tmr_reg #(
       .WIDTH(1)
@@ -276,7 +758,7 @@ module cv_sequencer
       .clk        (clk),
       .rst_ni     (rst_ni),
       .en_i       (1'b1),
-      .d_i        (fault_rail_q || hold_i),
+      .d_i        (fault_rail_q || stopping),
       .q_o        (fault_rail_q),
       .corrected_o(fault_corrected)
   );
@@ -284,7 +766,6 @@ module cv_sequencer
   assign sup_fault_o = {fault_rail_q, healthy_rail_q};
   assign status.full_reset_req = fault_rail_q;
 
-  assign tmr_corrected_o = state_corrected || count_corrected || lane_time_corrected ||
-      control_corrected || healthy_corrected || fault_corrected;
+  assign tmr_corrected_o = (|corrected) || fault_corrected;
 
 endmodule

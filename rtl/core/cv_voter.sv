@@ -226,7 +226,7 @@ module cv_voter
   assign w_accept = voted.w_valid && voted.w_ready;
 
   // HOLD
-  assign hold_d = hold_q || (|error);
+  assign hold_d = !lanetime.restart && (hold_q || (|error));
 
   cv_tmr_reg #(
       .WIDTH(1)

@@ -355,7 +355,9 @@ module cv_top
   );
 
   // SEQUENCER
-  cv_sequencer u_sequencer (
+  cv_sequencer #(
+      .SRAM_BYTES(SRAM_BYTES)
+  ) u_sequencer (
       .clk            (clk),
       .rst_ni         (rst_sys_n),
       .cfg            (cfg),
@@ -369,7 +371,6 @@ module cv_top
       .drain          (drain),
       .recover        (recover),
       .events         (sequencer_events),
-      .hold_i         (hold),
       .sram_ready_i   (status.sram_ready),
       .sup_fault_o    (sup_fault_o),
       .tmr_corrected_o(tmr_corrected[FIX_SEQUENCER])
