@@ -56,7 +56,7 @@ $(SRAM_FULL_BIN): $(RTL_SRC) $(TB_SRC)
 $(VOTER_TB_BIN): $(RTL_SRC) $(TB_SRC)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) dv/checkers/cv_lane_ingress_sva.sv \
-	  dv/checkers/cv_voter_sva.sv dv/checkers/cv_sequencer_sva.sv dv/unit/cv_voter_tb.sv \
+	  dv/checkers/cv_voter_sva.sv dv/unit/cv_voter_tb.sv \
 	  --top-module cv_voter_tb -o $(notdir $@)
 
 $(BUILD)/selftest/cv_secded_selftest: dv/model/cv_secded_selftest.c dv/model/cv_secded.c

@@ -247,8 +247,9 @@ Grants and READY
 
 Each of AW, W and AR has a common grant G(c), made at common cycle c. Lane i's READY in
 lane-relative cycle c equals G(c), so the three lanes see the same READY at the same
-lane-relative cycle. A grant is made only while the lanes are running, the voter is not in HOLD,
-and the channel's queues can take every beat already granted. With no backpressure from the
+lane-relative cycle. A grant is made only while the lanes are running or in the halt and flush
+steps of a checkpoint or rollback (not of the boot checkpoint), the voter is not in HOLD, and the
+channel's queues can take every beat already granted. With no backpressure from the
 destinations the AW and AR grants stay high, and one beat per cycle is taken on each channel.
 
 A W grant is made only for a burst whose AW has been voted. The AW taken at lane-relative t
@@ -457,7 +458,16 @@ unless a lane is reset within the sequence.
 
 A lane that misses a step of the sequence is reset within the same sequence (step 2 is inserted)
 and left out of the flush and the state vote, once. A second missed step, or a missed step by two
-lanes, turns the sequence into a rollback.
+lanes, turns the sequence into a rollback. In DMR mode a missed step raises the full-reset request.
+
+A lane that misses the state step is reset when the step ends, and the 512 voted words are then
+loaded into it from the spare slot with WRITE requests before the commit. HOLD before the commit
+turns the checkpoint into a rollback at once, because the flush cannot finish while the grants
+are low. A spare-slot write answered with an error raises the full-reset request.
+
+The boot checkpoint always writes slot 0. Because no checkpoint is committed before it, a failure
+that would roll back during boot raises the full-reset request instead. Halted flags are trusted
+only 10 cycles after halt rises or a lane reset falls, so a stale flag is never taken.
 
 Rollback sequence
 ~~~~~~~~~~~~~~~~~
@@ -481,8 +491,20 @@ Otherwise the sequencer raises the full-reset request and leaves the lanes halte
 7. Restart, as in the checkpoint sequence. The recorded interrupts are delivered at
    lane-relative R + 1. A ``ROLLBACK`` event is posted.
 
-The full-reset request drives ``sup_fault_o`` to 10, sets ``STATUS.FULL_RESET`` and keeps every
-lane halted until a reset. A ``FULL_RESET`` event is posted.
+A lane that does not report halted within 4,096 cycles of the reset in step 3, or does not answer
+a WRITE of step 5 within 256 cycles, is left out of the vote mask at the restart and joins at the
+next checkpoint through a lane reset. Fewer than two remaining lanes raise the full-reset request,
+and so does a replay that has not finished 4,096 cycles after it started. The restart of a
+rollback also waits until the SRAM controller is idle. Rollback, resync and lane-reset requests
+that arrive during a rollback are dropped, because the rollback repairs every lane.
+
+A restart that waits more than 65,536 cycles for the committed held writes raises the full-reset
+request. The full-reset request drives ``sup_fault_o`` to 10, sets ``STATUS.FULL_RESET`` and keeps
+every lane halted until a reset. A ``FULL_RESET`` event is posted.
+
+The sequencer posts lane events (``RESYNC``, ``LANE_RESET``, ``STATE_ODD``) in the slot of the lane
+they name, and ``CHECKPOINT``, ``ROLLBACK`` and ``FULL_RESET`` with lane 0. ``LAST_RECOVERY`` of the
+boot sequence counts from the end of the reset.
 
 Undo log
 ~~~~~~~~
@@ -534,7 +556,8 @@ Where recovery meets traffic
    * - resync request during a sequence
      - taken after the restart; a request for the lane being reset is dropped
    * - rollback request during a checkpoint
-     - taken after the restart, except a failed state vote, which becomes the rollback at once
+     - taken after the restart, except HOLD or a failed state vote before the commit, which
+       becomes the rollback at once
    * - lane write to a row during replay
      - cannot happen, because the lanes are halted and reset
    * - two logged writes to one row in one epoch

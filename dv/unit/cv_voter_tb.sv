@@ -1,4 +1,4 @@
-// Unit testbench of the request path: three lane ingresses, the voter and the boot sequencer.
+// Unit testbench of the request path: three lane ingresses and the voter.
 module cv_voter_tb;
   import cv_pkg::*;
 
@@ -48,56 +48,14 @@ module cv_voter_tb;
   // UNIT INTERFACES
   cv_lanetime_if lanetime ();
   cv_cfg_if cfg ();
-  cv_status_if status ();
   cv_lane_req_if lane_req[LANES] ();
   cv_lane_mon_if lane_mon[LANES] ();
   cv_req_if voted ();
   cv_seq_ctl_if seq_ctl ();
-  cv_sram_word_if ckpt_word ();
   cv_event_if #(.SLOTS(LANES)) voter_events ();
-  cv_event_if #(.SLOTS(LANES)) sequencer_events ();
-  cv_undo_ctl_if undo_ctl ();
-  cv_hold_ctl_if hold_ctl ();
-  cv_drain_if drain ();
-  cv_recover_if recover ();
 
   logic hold;
-  logic [1:0] sup_fault;
   logic voter_corrected;
-  logic sequencer_corrected;
-
-  assign status.hold = hold;
-  assign status.sram_ready = sram_ready;
-  assign status.supervisor_reset = 1'b0;
-  assign ckpt_word.req_ready = 1'b0;
-  assign ckpt_word.rsp_valid = 1'b0;
-  assign ckpt_word.rsp_rdata = '0;
-  assign ckpt_word.rsp_error = 1'b0;
-  assign cfg.sram_base = '0;
-  assign cfg.scrub_interval = '0;
-  assign cfg.ckpt_interval = '0;
-  assign cfg.log_high_water = '0;
-  assign cfg.sw_checkpoint = 1'b0;
-  assign cfg.sw_rollback = 1'b0;
-
-  // Recovery units are not part of this bench and stay idle.
-  assign undo_ctl.replay_busy = 1'b0;
-  assign undo_ctl.replay_done = 1'b0;
-  assign undo_ctl.replay_error = 1'b0;
-  assign undo_ctl.high_water = 1'b0;
-  assign undo_ctl.unrecoverable = 1'b0;
-  assign undo_ctl.output_committed = 1'b0;
-  assign undo_ctl.count = '0;
-  assign hold_ctl.drained = 1'b1;
-  assign hold_ctl.empty = 1'b1;
-  assign drain.egress_idle = 1'b1;
-  assign drain.resp_idle = 1'b1;
-  assign drain.sram_idle = 1'b1;
-  assign recover.resync_req = '0;
-  assign recover.lane_reset_req = '0;
-  assign recover.retire_req = '0;
-  assign recover.rollback_req = 1'b0;
-  assign recover.full_reset_req = 1'b0;
 
   // LANE PORTS
   logic [LANES-1:0] awvalid;
@@ -177,25 +135,58 @@ module cv_voter_tb;
       .tmr_corrected_o(voter_corrected)
   );
 
-  cv_sequencer u_sequencer (
-      .clk            (clk),
-      .rst_ni         (rst_n),
-      .cfg            (cfg),
-      .lanetime       (lanetime),
-      .seq_ctl        (seq_ctl),
-      .lane_mon       (lane_mon),
-      .ckpt_word      (ckpt_word),
-      .status         (status),
-      .undo           (undo_ctl),
-      .hold           (hold_ctl),
-      .drain          (drain),
-      .recover        (recover),
-      .events         (sequencer_events),
-      .sram_ready_i   (sram_ready),
-      .hold_i         (hold),
-      .sup_fault_o    (sup_fault),
-      .tmr_corrected_o(sequencer_corrected)
-  );
+  // LANE TIME
+  // The bench stands in for the sequencer's boot: lane reset, wait for halted lanes and the SRAM,
+  // one restart, and retirement at once when an enable bit clears.
+  localparam int unsigned BOOT_SETTLE = LANE_RESET_CYCLES + 2 * (MAX_OFFSET + 1);
+
+  int unsigned boot_count;
+  logic [OFFSET_W-1:0] start_skew;
+
+  always_comb begin
+    start_skew = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (cfg.lane_enable[lane] && cfg.lane_offset[lane] > start_skew) begin
+        start_skew = cfg.lane_offset[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      boot_count <= 0;
+      lanetime.offset <= {2'd2, 2'd1, 2'd0};
+      lanetime.skew <= 2'd2;
+      lanetime.vote_mask <= '1;
+      lanetime.running <= 1'b0;
+      lanetime.grant_enable <= 1'b0;
+      lanetime.restart <= 1'b0;
+      seq_ctl.halt <= 1'b1;
+      seq_ctl.lane_reset <= '1;
+    end else begin
+      lanetime.restart <= 1'b0;
+      if (!lanetime.running) begin
+        if (boot_count < BOOT_SETTLE) boot_count <= boot_count + 1;
+        seq_ctl.lane_reset <= (boot_count + 1 < LANE_RESET_CYCLES) ? '1 : ~cfg.lane_enable;
+        if (boot_count == BOOT_SETTLE && sram_ready &&
+            (halted & cfg.lane_enable) == cfg.lane_enable) begin
+          lanetime.offset <= cfg.lane_offset;
+          lanetime.skew <= start_skew;
+          lanetime.vote_mask <= cfg.lane_enable;
+          lanetime.running <= 1'b1;
+          lanetime.grant_enable <= 1'b1;
+          lanetime.restart <= 1'b1;
+          seq_ctl.halt <= 1'b0;
+          seq_ctl.lane_reset <= ~cfg.lane_enable;
+        end
+      end else begin
+        lanetime.vote_mask <= lanetime.vote_mask & cfg.lane_enable;
+        seq_ctl.lane_reset <= ~(lanetime.vote_mask & cfg.lane_enable);
+      end
+    end
+  end
+
+  assign lanetime.dmr = ($countones(lanetime.vote_mask) == 2);
 
   // REFERENCE CHECK BITS
   // Written from the code definition: data bit j sits at the j-th position that is not a power of
@@ -598,7 +589,7 @@ module cv_voter_tb;
     expect_value("error events", error_events, 1);
     expect_value("open bursts after HOLD", aw_lens.size(), 0);
     expect_value("W beats before HOLD", w_seen, 30);
-    expect_value("fault rails", 32'(sup_fault), 32'(RAIL_FAULT));
+    expect_value("HOLD kept until a restart", 32'(hold), 1);
     if (w_null_seen == 0 && aw_seen * MAX_BURST_BEATS > w_seen) begin
       $display("note: no null beats were needed");
     end
