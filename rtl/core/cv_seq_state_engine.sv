@@ -206,11 +206,14 @@ module cv_seq_state_engine
   logic [LANES-1:0] read_targets;
   logic [LANES-1:0] write_targets;
 
+  // The request in the output register is owed already, although its count is not yet updated.
   always_comb begin
+    logic [OWED_W-1:0] owed_now;
     owed_max = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (control_q.owed[lane] > owed_max) begin
-        owed_max = control_q.owed[lane];
+      owed_now = control_q.owed[lane] + OWED_W'(request_q.valid && request_q.lanes[lane]);
+      if (owed_now > owed_max) begin
+        owed_max = owed_now;
       end
     end
   end
