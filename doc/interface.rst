@@ -759,7 +759,9 @@ Event codes are those of the event record: 1 ODD_LANE, 2 NO_MAJORITY, 3 DMR_MISM
 yet built.
 
 The phase field of ``SEQ_STATUS`` reads 0 boot, 1 run, 2 halt, 3 lane reset, 4 flush, 5 state,
-6 commit, 7 drain, 8 replay, 9 load, 10 restart, 11 stopped after a full-reset request.
+6 commit, 7 drain, 8 replay, 9 load, 10 restart, 11 stopped after a full-reset request. The
+one-cycle discard of a rollback reads as commit, and the load of a lane reset after the state
+step reads as state.
 
 SECDED(137,128)
 ---------------

@@ -2,36 +2,36 @@
 module cv_sequencer_sva
   import cv_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_ni,
-    input logic [      LANES-1:0]               lane_enable,
-    input logic [      LANES-1:0][OFFSET_W-1:0] lane_offset,
-    input logic [      LANES-1:0][OFFSET_W-1:0] offset,
-    input logic [   OFFSET_W-1:0]               skew,
-    input logic [      LANES-1:0]               vote_mask,
-    input logic                                 running,
-    input logic                                 restart,
-    input logic                                 grant_enable,
-    input logic                                 dmr,
-    input logic                                 halt,
-    input logic [      LANES-1:0]               lane_reset,
-    input logic                                 state_req_valid,
-    input logic [      LANES-1:0]               state_req_lanes,
-    input state_op_e                            state_req_op,
-    input logic [STATE_INDEX_W-1:0]             state_req_index,
-    input logic [      LANES-1:0]               state_rsp_valid,
-    input logic [      LANES-1:0]               halted,
-    input logic                                 engine_start,
-    input logic [                1:0]           engine_mode,
-    input logic                                 slot_req_valid,
-    input logic                                 slot_req_ready,
-    input logic                                 slot_req_write,
-    input logic                                 slot_rsp_valid,
-    input logic                                 commit,
-    input logic                                 replay_start,
-    input logic                                 full_reset_req,
-    input logic [      LANES-1:0]               step_missed,
-    input logic [                1:0]           sup_fault
+    input logic                                        clk,
+    input logic                                        rst_ni,
+    input logic      [        LANES-1:0]               lane_enable,
+    input logic      [        LANES-1:0][OFFSET_W-1:0] lane_offset,
+    input logic      [        LANES-1:0][OFFSET_W-1:0] offset,
+    input logic      [     OFFSET_W-1:0]               skew,
+    input logic      [        LANES-1:0]               vote_mask,
+    input logic                                        running,
+    input logic                                        restart,
+    input logic                                        grant_enable,
+    input logic                                        dmr,
+    input logic                                        halt,
+    input logic      [        LANES-1:0]               lane_reset,
+    input logic                                        state_req_valid,
+    input logic      [        LANES-1:0]               state_req_lanes,
+    input state_op_e                                   state_req_op,
+    input logic      [STATE_INDEX_W-1:0]               state_req_index,
+    input logic      [        LANES-1:0]               state_rsp_valid,
+    input logic      [        LANES-1:0]               halted,
+    input logic                                        engine_start,
+    input logic      [              1:0]               engine_mode,
+    input logic                                        slot_req_valid,
+    input logic                                        slot_req_ready,
+    input logic                                        slot_req_write,
+    input logic                                        slot_rsp_valid,
+    input logic                                        commit,
+    input logic                                        replay_start,
+    input logic                                        full_reset_req,
+    input logic      [        LANES-1:0]               step_missed,
+    input logic      [              1:0]               sup_fault
 );
 
   localparam int unsigned AGE_W = 8;
@@ -80,7 +80,7 @@ module cv_sequencer_sva
       end
       if (engine_start) begin
         read_seen <= '0;
-        capture <= (engine_mode == MODE_CAPTURE);
+        capture   <= (engine_mode == MODE_CAPTURE);
         if (engine_mode == MODE_CAPTURE) slot_writes <= 0;
       end else if (state_req_valid && state_req_op == STATE_READ) begin
         read_seen[state_req_index] <= 1'b1;

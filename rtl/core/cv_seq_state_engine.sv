@@ -4,29 +4,29 @@ module cv_seq_state_engine
 #(
     parameter int unsigned SRAM_BYTES = SRAM_BYTES_FULL
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_ni,
-    input  logic                                      start_i,
-    input  logic                                      stop_i,
-    input  logic                   [             1:0] mode_i,
-    input  logic                   [       LANES-1:0] read_lanes_i,
-    input  logic                   [       LANES-1:0] write_lanes_i,
-    input  logic                                      slot_i,
-    output logic                                      req_valid_o,
-    output logic                   [       LANES-1:0] req_lanes_o,
-    output state_op_e                                 req_op_o,
-    output logic                   [STATE_INDEX_W-1:0] req_index_o,
-    output logic                   [ STATE_DATA_W-1:0] req_wdata_o,
-    input  logic                   [       LANES-1:0] rsp_valid_i,
-    input  logic [LANES-1:0][STATE_DATA_W-1:0]        rsp_rdata_i,
-           cv_sram_word_if.host                       slot_port,
-    output logic                                      busy_o,
-    output logic                                      done_o,
-    output logic                                      vote_fail_o,
-    output logic                                      slot_error_o,
-    output logic                   [       LANES-1:0] missed_o,
-    output logic                   [       LANES-1:0] odd_o,
-    output logic                                      tmr_corrected_o
+    input  logic                                                      clk,
+    input  logic                                                      rst_ni,
+    input  logic                                                      start_i,
+    input  logic                                                      stop_i,
+    input  logic                [              1:0]                   mode_i,
+    input  logic                [        LANES-1:0]                   read_lanes_i,
+    input  logic                [        LANES-1:0]                   write_lanes_i,
+    input  logic                                                      slot_i,
+    output logic                                                      req_valid_o,
+    output logic                [        LANES-1:0]                   req_lanes_o,
+    output state_op_e                                                 req_op_o,
+    output logic                [STATE_INDEX_W-1:0]                   req_index_o,
+    output logic                [ STATE_DATA_W-1:0]                   req_wdata_o,
+    input  logic                [        LANES-1:0]                   rsp_valid_i,
+    input  logic                [        LANES-1:0][STATE_DATA_W-1:0] rsp_rdata_i,
+           cv_sram_word_if.host                                       slot_port,
+    output logic                                                      busy_o,
+    output logic                                                      done_o,
+    output logic                                                      vote_fail_o,
+    output logic                                                      slot_error_o,
+    output logic                [        LANES-1:0]                   missed_o,
+    output logic                [        LANES-1:0]                   odd_o,
+    output logic                                                      tmr_corrected_o
 );
 
   localparam int unsigned TAGS = 2 * STATE_IN_FLIGHT;
@@ -68,35 +68,35 @@ module cv_seq_state_engine
   } word_t;
 
   typedef struct packed {
-    logic                           busy;
-    mode_e                          mode;
-    logic                           stop;
-    logic                           fail;
-    logic                           slot_error;
-    logic                           flush_sent;
-    logic                           slot;
-    logic [LANES-1:0]               read_lanes;
-    logic [LANES-1:0]               write_lanes;
-    logic [LANES-1:0]               ignore;
-    logic [WORD_COUNT_W-1:0]        issue_index;   // next READ, or next slot read
-    logic [WORD_COUNT_W-1:0]        vote_index;    // next word to vote, or next slot answer
-    logic [WORD_COUNT_W-1:0]        write_count;   // WRITE requests issued
+    logic                              busy;
+    mode_e                             mode;
+    logic                              stop;
+    logic                              fail;
+    logic                              slot_error;
+    logic                              flush_sent;
+    logic                              slot;
+    logic [LANES-1:0]                  read_lanes;
+    logic [LANES-1:0]                  write_lanes;
+    logic [LANES-1:0]                  ignore;
+    logic [WORD_COUNT_W-1:0]           issue_index;  // next READ, or next slot read
+    logic [WORD_COUNT_W-1:0]           vote_index;   // next word to vote, or next slot answer
+    logic [WORD_COUNT_W-1:0]           write_count;  // WRITE requests issued
     logic [TAGS-1:0][$bits(tag_t)-1:0] tags;
-    logic [TAG_PTR_W-1:0]           tag_head;
-    logic [TAG_PTR_W-1:0]           tag_tail;
-    logic [TAG_COUNT_W-1:0]         tag_count;
-    logic [SLOT_OUT_W-1:0]          slot_out;
-    logic [LANES-1:0][OWED_W-1:0]   owed;
-    logic [LANES-1:0][AGE_W-1:0]    age;
+    logic [TAG_PTR_W-1:0]              tag_head;
+    logic [TAG_PTR_W-1:0]              tag_tail;
+    logic [TAG_COUNT_W-1:0]            tag_count;
+    logic [SLOT_OUT_W-1:0]             slot_out;
+    logic [LANES-1:0][OWED_W-1:0]      owed;
+    logic [LANES-1:0][AGE_W-1:0]       age;
   } control_t;
 
   typedef struct packed {
-    logic                                  voted_valid;
-    word_t                                 voted;
+    logic                                      voted_valid;
+    word_t                                     voted;
     logic [STAGE_DEPTH-1:0][$bits(word_t)-1:0] stage;
-    logic [STAGE_PTR_W-1:0]                stage_head;
-    logic [STAGE_PTR_W-1:0]                stage_tail;
-    logic [STAGE_COUNT_W-1:0]              stage_count;
+    logic [STAGE_PTR_W-1:0]                    stage_head;
+    logic [STAGE_PTR_W-1:0]                    stage_tail;
+    logic [STAGE_COUNT_W-1:0]                  stage_count;
   } data_t;
 
   control_t control_q;
@@ -169,12 +169,12 @@ module cv_seq_state_engine
     logic agree_01;
     logic agree_02;
     logic agree_12;
-    agree_01 = (queue_head[0] == queue_head[1]);
-    agree_02 = (queue_head[0] == queue_head[2]);
-    agree_12 = (queue_head[1] == queue_head[2]);
+    agree_01  = (queue_head[0] == queue_head[1]);
+    agree_02  = (queue_head[0] == queue_head[2]);
+    agree_12  = (queue_head[1] == queue_head[2]);
     vote_word = queue_head[0];
-    vote_ok = 1'b0;
-    vote_odd = '0;
+    vote_ok   = 1'b0;
+    vote_odd  = '0;
     unique case (head_lanes)
       3'b111: begin
         if (agree_01 || agree_02) begin
@@ -187,10 +187,10 @@ module cv_seq_state_engine
           vote_odd[0] = 1'b1;
         end
       end
-      3'b011: vote_ok = agree_01;
-      3'b101: vote_ok = agree_02;
+      3'b011:  vote_ok = agree_01;
+      3'b101:  vote_ok = agree_02;
       3'b110: begin
-        vote_ok = agree_12;
+        vote_ok   = agree_12;
         vote_word = queue_head[1];
       end
       default: vote_ok = 1'b0;
@@ -226,16 +226,15 @@ module cv_seq_state_engine
   always_comb begin
     issue_flush = 1'b0;
     issue_write = 1'b0;
-    issue_read = 1'b0;
+    issue_read  = 1'b0;
     if (issue_room) begin
       unique case (control_q.mode)
         MODE_FLUSH: issue_flush = !control_q.flush_sent && (read_targets != '0);
         MODE_CAPTURE: begin
           issue_write = data_q.voted_valid && (write_targets != '0);
-          issue_read = !issue_write && (control_q.issue_index != LAST_WORD) &&
-              (read_targets != '0);
+          issue_read = !issue_write && (control_q.issue_index != LAST_WORD) && (read_targets != '0);
         end
-        MODE_LOAD: issue_write = !stage_empty && (write_targets != '0);
+        MODE_LOAD:  issue_write = !stage_empty && (write_targets != '0);
         default: begin
         end
       endcase
@@ -309,7 +308,7 @@ module cv_seq_state_engine
   logic vote_bad;
 
   assign vote_take = tag_retire && head_is_read && !control_q.stop;
-  assign vote_bad = vote_take && !vote_ok;
+  assign vote_bad  = vote_take && !vote_ok;
 
   // SLOT PORT
   logic slot_read;
@@ -437,8 +436,7 @@ module cv_seq_state_engine
       MODE_CAPTURE:
       finished = (control_q.issue_index == LAST_WORD) && (control_q.vote_index == LAST_WORD) &&
           !data_q.voted_valid && stage_empty;
-      MODE_LOAD:
-      finished = (control_q.write_count == LAST_WORD) || (write_targets == '0);
+      MODE_LOAD: finished = (control_q.write_count == LAST_WORD) || (write_targets == '0);
       default: finished = 1'b1;
     endcase
     done = control_q.busy && !start_i && (finished || control_q.stop) &&
@@ -458,8 +456,8 @@ module cv_seq_state_engine
 
   // DATA UPDATE
   always_comb begin
-    logic stage_push;
-    logic stage_pop;
+    logic  stage_push;
+    logic  stage_pop;
     word_t stage_new;
 
     data_d = data_q;
@@ -479,10 +477,9 @@ module cv_seq_state_engine
     if (control_q.busy && slot_port.rsp_valid && control_q.mode == MODE_LOAD &&
         !control_q.stop) begin
       stage_push = 1'b1;
-      stage_new = '{index: control_q.vote_index[STATE_INDEX_W-1:0], data: slot_port.rsp_rdata};
+      stage_new  = '{index: control_q.vote_index[STATE_INDEX_W-1:0], data: slot_port.rsp_rdata};
     end
-    stage_pop = (slot_write && slot_port.req_ready) ||
-        (issue_write && control_q.mode == MODE_LOAD);
+    stage_pop = (slot_write && slot_port.req_ready) || (issue_write && control_q.mode == MODE_LOAD);
 
     if (stage_push) begin
       data_d.stage[data_q.stage_tail] = stage_new;
@@ -496,8 +493,8 @@ module cv_seq_state_engine
 
     if (start_i || control_q.stop) begin
       data_d.voted_valid = 1'b0;
-      data_d.stage_head = '0;
-      data_d.stage_tail = '0;
+      data_d.stage_head  = '0;
+      data_d.stage_tail  = '0;
       data_d.stage_count = '0;
     end
   end

@@ -58,23 +58,23 @@ module cv_sequencer
   } engine_mode_e;
 
   typedef struct packed {
-    seq_state_e       state;
+    seq_state_e         state;
     logic [COUNT_W-1:0] count;
-    logic [LANES-1:0] members;    // lanes in the vote after the restart
-    logic [LANES-1:0] excluded;   // members out of the vote until the restart
-    logic [LANES-1:0] joining;    // members that join at the restart
-    logic [LANES-1:0] reset_due;  // lanes still to be reset in this sequence
-    logic [LANES-1:0] reset_done; // lanes reset in this sequence
-    logic [LANES-1:0] late;       // lanes reset after the state step
-    logic [LANES-1:0] resync;     // lanes named by the RESYNC event at the commit
-    logic             missed;     // a lane has missed a step in this sequence
-    logic             flushed;
-    logic             captured;
-    logic             rollback;
-    logic             boot;
-    logic             slot;       // slot of the last commit
-    logic             restart;
-    logic             rolled;
+    logic [LANES-1:0]   members;     // lanes in the vote after the restart
+    logic [LANES-1:0]   excluded;    // members out of the vote until the restart
+    logic [LANES-1:0]   joining;     // members that join at the restart
+    logic [LANES-1:0]   reset_due;   // lanes still to be reset in this sequence
+    logic [LANES-1:0]   reset_done;  // lanes reset in this sequence
+    logic [LANES-1:0]   late;        // lanes reset after the state step
+    logic [LANES-1:0]   resync;      // lanes named by the RESYNC event at the commit
+    logic               missed;      // a lane has missed a step in this sequence
+    logic               flushed;
+    logic               captured;
+    logic               rollback;
+    logic               boot;
+    logic               slot;        // slot of the last commit
+    logic               restart;
+    logic               rolled;
   } control_t;
 
   typedef struct packed {
@@ -91,10 +91,10 @@ module cv_sequencer
   } lane_time_t;
 
   typedef struct packed {
-    logic [LANES-1:0]               valid;
+    logic [LANES-1:0]                     valid;
     logic [LANES-1:0][$bits(event_e)-1:0] kind;
-    logic [LANES-1:0]               step_missed;
-    logic [LANES-1:0]               state_odd;
+    logic [LANES-1:0]                     step_missed;
+    logic [LANES-1:0]                     state_odd;
   } report_t;
 
   localparam control_t CONTROL_RESET = '{
@@ -345,7 +345,7 @@ module cv_sequencer
       default: miss = '0;
     endcase
     miss_fatal = (miss != '0) && (control_q.missed || ($countones(miss) > 1) ||
-        ((miss & control_q.reset_done) != '0) || dmr);
+                                  ((miss & control_q.reset_done) != '0) || dmr);
     if (miss != '0) begin
       control_d.missed = 1'b1;
       control_d.reset_due = control_q.reset_due | miss;
@@ -425,7 +425,7 @@ module cv_sequencer
       SEQ_FLUSH: begin
         if (engine_done) begin
           control_d.flushed = 1'b1;
-          control_d.state = (control_d.reset_due != '0) ? SEQ_LANE_RESET : SEQ_STATE;
+          control_d.state   = (control_d.reset_due != '0) ? SEQ_LANE_RESET : SEQ_STATE;
         end
       end
 
@@ -456,7 +456,7 @@ module cv_sequencer
       end
 
       SEQ_COMMIT: begin
-        control_d.slot = !control_q.slot;
+        control_d.slot  = !control_q.slot;
         control_d.state = SEQ_RESTART_WAIT;
       end
 
@@ -518,8 +518,9 @@ module cv_sequencer
 
       // Committed held writes must be out before the lanes run in TMR again.
       SEQ_RESTART_WAIT: begin
-        if (($countones(control_q.members) < LANES || hold.drained) &&
-            (!control_q.rollback || drain.sram_idle)) begin
+        if (($countones(
+                control_q.members
+            ) < LANES || hold.drained) && (!control_q.rollback || drain.sram_idle)) begin
           control_d.state = SEQ_RUN;
           control_d.restart = 1'b1;
           control_d.rolled = control_q.rollback;
@@ -571,7 +572,7 @@ module cv_sequencer
 
     // Reports
     report_d.step_missed = miss;
-    report_d.state_odd = engine_odd;
+    report_d.state_odd   = engine_odd;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       report_d.kind[lane] = EVT_NONE;
       if (engine_odd[lane]) begin
@@ -628,7 +629,7 @@ module cv_sequencer
   // Offsets and skew are loaded for the cycle that drops halt, from the members of the new vote.
   always_comb begin
     lane_time_d.offset = cfg.lane_offset;
-    lane_time_d.skew = '0;
+    lane_time_d.skew   = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (control_d.members[lane] && (cfg.lane_offset[lane] > lane_time_d.skew)) begin
         lane_time_d.skew = cfg.lane_offset[lane];
@@ -665,7 +666,7 @@ module cv_sequencer
     unique case (control_q.state)
       SEQ_BOOT_RESET: seq_ctl.lane_reset = '1;
       SEQ_LANE_RESET: seq_ctl.lane_reset = seq_ctl.lane_reset | control_q.reset_due;
-      SEQ_RB_RESET: seq_ctl.lane_reset = '1;
+      SEQ_RB_RESET:   seq_ctl.lane_reset = '1;
       default: begin
       end
     endcase
