@@ -8,6 +8,7 @@ module cv_seq_state_engine
     input  logic                                                      rst_ni,
     input  logic                                                      start_i,
     input  logic                                                      stop_i,
+    input  logic                [        LANES-1:0]                   drop_i,
     input  logic                [              1:0]                   mode_i,
     input  logic                [        LANES-1:0]                   read_lanes_i,
     input  logic                [        LANES-1:0]                   write_lanes_i,
@@ -415,6 +416,9 @@ module cv_seq_state_engine
     if (stop_i) begin
       control_d.stop = 1'b1;
     end
+
+    // A lane retired during the step is not waited for, and its silence is not a missed step.
+    control_d.ignore = control_d.ignore | drop_i;
 
     if (start_i) begin
       control_d = '0;

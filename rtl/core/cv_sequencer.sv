@@ -162,6 +162,7 @@ module cv_sequencer
       .rst_ni         (rst_ni),
       .start_i        (engine_start),
       .stop_i         (engine_stop),
+      .drop_i         (~control_q.members),
       .mode_i         (engine_mode),
       .read_lanes_i   (engine_read_lanes),
       .write_lanes_i  (engine_write_lanes),
@@ -662,11 +663,12 @@ module cv_sequencer
 
   // LANE CONTROL
   always_comb begin
-    seq_ctl.lane_reset = ~control_q.members | (control_q.reset_due & control_q.joining);
+    seq_ctl.lane_reset = ~control_q.members;
     unique case (control_q.state)
       SEQ_BOOT_RESET: seq_ctl.lane_reset = '1;
+      SEQ_HALT: seq_ctl.lane_reset = seq_ctl.lane_reset | (control_q.reset_due & control_q.joining);
       SEQ_LANE_RESET: seq_ctl.lane_reset = seq_ctl.lane_reset | control_q.reset_due;
-      SEQ_RB_RESET:   seq_ctl.lane_reset = '1;
+      SEQ_RB_RESET: seq_ctl.lane_reset = '1;
       default: begin
       end
     endcase
