@@ -404,7 +404,7 @@ module cv_sequencer
         if (first_cycle) begin
           start_reset = control_q.reset_due;
         end
-        if (control_q.count == COUNT_W'(LANE_RESET_CYCLES - 1)) begin
+        if (control_q.count == COUNT_W'(LANE_RESET_CYCLES)) begin
           control_d.state = SEQ_RESET_WAIT;
         end
       end
@@ -667,7 +667,10 @@ module cv_sequencer
     unique case (control_q.state)
       SEQ_BOOT_RESET: seq_ctl.lane_reset = '1;
       SEQ_HALT: seq_ctl.lane_reset = seq_ctl.lane_reset | (control_q.reset_due & control_q.joining);
-      SEQ_LANE_RESET: seq_ctl.lane_reset = seq_ctl.lane_reset | control_q.reset_due;
+      // The reset starts one cycle into the step, after the last grant of the halt step.
+      SEQ_LANE_RESET:
+      seq_ctl.lane_reset = seq_ctl.lane_reset |
+          (control_q.reset_due & (first_cycle ? control_q.joining : '1));
       SEQ_RB_RESET: seq_ctl.lane_reset = '1;
       default: begin
       end
