@@ -46,6 +46,7 @@ rtl/core/cv_router.sv
 rtl/core/cv_router_ar_table.sv
 rtl/core/cv_router_steer.sv
 rtl/core/cv_seq_counter.sv
+rtl/core/cv_seq_requests.sv
 rtl/core/cv_seq_state_engine.sv
 rtl/core/cv_sequencer.sv
 rtl/core/cv_undo_log.sv

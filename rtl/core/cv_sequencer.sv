@@ -120,7 +120,6 @@ module cv_sequencer
   control_t control_q;
   control_t control_d;
   pending_t pending_q;
-  pending_t pending_d;
   lane_time_t lane_time_q;
   lane_time_t lane_time_d;
   report_t report_q;
@@ -128,7 +127,7 @@ module cv_sequencer
   logic [31:0] last_recovery_q;
   logic healthy_rail_q;
   logic fault_rail_q;
-  logic [8:0] corrected;
+  logic [5:0] corrected;
 
   // LANE STATUS
   logic [LANES-1:0] halted;
@@ -221,93 +220,48 @@ module cv_sequencer
 
   assign engine_stop = (control_q.state == SEQ_RB_DRAIN) || (control_q.state == SEQ_STOPPED);
 
-  // CHECKPOINT TIMER AND RECOVERY TIME
-  logic [31:0] since_restart;
-  logic [31:0] recovery_cycles;
-  logic running;
-  logic timer_due;
-
-  assign running = (control_q.state == SEQ_RUN);
-
-  cv_seq_counter u_timer (
-      .clk            (clk),
-      .rst_ni         (rst_ni),
-      .clear_i        (!running),
-      .count_i        (1'b1),
-      .value_o        (since_restart),
-      .tmr_corrected_o(corrected[1])
-  );
-
-  cv_seq_counter u_recovery (
-      .clk            (clk),
-      .rst_ni         (rst_ni),
-      .clear_i        (running && !control_q.restart),
-      .count_i        (!running),
-      .value_o        (recovery_cycles),
-      .tmr_corrected_o(corrected[2])
-  );
-
-  assign timer_due = (cfg.ckpt_interval != '0) && (since_restart >= cfg.ckpt_interval);
-
-  cv_tmr_reg #(
-      .WIDTH(32)
-  ) u_last_recovery (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (control_q.restart),
-      .d_i        (recovery_cycles),
-      .q_o        (last_recovery_q),
-      .corrected_o(corrected[3])
-  );
-
   // REQUESTS
+  logic running;
   logic in_rollback;
   logic in_checkpoint;
   logic [LANES-1:0] allowed;
   logic dmr;
+  logic timer_due;
 
+  assign running = (control_q.state == SEQ_RUN);
   assign in_rollback = control_q.rollback && !running;
   assign in_checkpoint = !control_q.rollback && !running && (control_q.state != SEQ_STOPPED) &&
       (control_q.state != SEQ_COMMIT) && (control_q.state != SEQ_RESTART_WAIT);
   assign allowed = cfg.lane_enable & ~pending_q.retired;
   assign dmr = ($countones(control_q.members & ~control_q.joining) == 2);
 
-  // A rollback request seen in the restart cycle is the HOLD that this restart ends.
-  always_comb begin
-    logic [LANES-1:0] being_reset;
-    pending_d = pending_q;
-    being_reset = in_rollback ? control_q.members : (control_q.reset_due | control_q.reset_done);
-    pending_d.retired = pending_q.retired | recover.retire_req;
-    if (control_q.state != SEQ_STOPPED) begin
-      pending_d.resync = pending_q.resync | (recover.resync_req & ~being_reset);
-      pending_d.lane_reset = pending_q.lane_reset | (recover.lane_reset_req & ~being_reset);
-      pending_d.checkpoint = pending_q.checkpoint || cfg.sw_checkpoint;
-      pending_d.rollback = pending_q.rollback || cfg.sw_rollback ||
-          (recover.rollback_req && !in_rollback && !control_q.restart);
-    end
-    if (in_checkpoint) begin
-      pending_d.lane_reset = '0;
-    end
-    if (running && (control_d.state != SEQ_RUN)) begin
-      pending_d.resync = '0;
-      pending_d.lane_reset = '0;
-      pending_d.checkpoint = 1'b0;
-      pending_d.rollback = 1'b0;
-    end
-    if (control_d.state == SEQ_RB_HALT || control_d.state == SEQ_RB_DRAIN) begin
-      pending_d.rollback = 1'b0;
-    end
-  end
-
-  cv_tmr_reg #(
-      .WIDTH($bits(pending_t))
-  ) u_pending (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (1'b1),
-      .d_i        (pending_d),
-      .q_o        (pending_q),
-      .corrected_o(corrected[4])
+  cv_seq_requests u_requests (
+      .clk(clk),
+      .rst_ni(rst_ni),
+      .running_i(running),
+      .restart_i(control_q.restart),
+      .stopped_i(control_q.state == SEQ_STOPPED),
+      .in_rollback_i(in_rollback),
+      .in_checkpoint_i(in_checkpoint),
+      .sequence_start_i(running && (control_d.state != SEQ_RUN)),
+      .rollback_start_i((control_d.state == SEQ_RB_HALT) || (control_d.state == SEQ_RB_DRAIN)),
+      .being_reset_i   (in_rollback ? control_q.members :
+                        (control_q.reset_due | control_q.reset_done)),
+      .resync_req_i(recover.resync_req),
+      .lane_reset_req_i(recover.lane_reset_req),
+      .retire_req_i(recover.retire_req),
+      .rollback_req_i(recover.rollback_req),
+      .sw_checkpoint_i(cfg.sw_checkpoint),
+      .sw_rollback_i(cfg.sw_rollback),
+      .ckpt_interval_i(cfg.ckpt_interval),
+      .resync_o(pending_q.resync),
+      .lane_reset_o(pending_q.lane_reset),
+      .retired_o(pending_q.retired),
+      .checkpoint_o(pending_q.checkpoint),
+      .rollback_o(pending_q.rollback),
+      .timer_due_o(timer_due),
+      .last_recovery_o(last_recovery_q),
+      .tmr_corrected_o(corrected[1])
   );
 
   // SEQUENCE
@@ -612,7 +566,7 @@ module cv_sequencer
       .en_i       (1'b1),
       .d_i        (control_d),
       .q_o        (control_q),
-      .corrected_o(corrected[5])
+      .corrected_o(corrected[2])
   );
 
   cv_tmr_reg #(
@@ -623,7 +577,7 @@ module cv_sequencer
       .en_i       (1'b1),
       .d_i        (report_d),
       .q_o        (report_q),
-      .corrected_o(corrected[6])
+      .corrected_o(corrected[3])
   );
 
   // LANE TIME
@@ -647,7 +601,7 @@ module cv_sequencer
       .en_i       (control_d.restart),
       .d_i        (lane_time_d),
       .q_o        (lane_time_q),
-      .corrected_o(corrected[7])
+      .corrected_o(corrected[4])
   );
 
   assign lanetime.offset = lane_time_q.offset;
@@ -753,7 +707,7 @@ module cv_sequencer
       .en_i       (1'b1),
       .d_i        (healthy_rail_q && !stopping),
       .q_o        (healthy_rail_q),
-      .corrected_o(corrected[8])
+      .corrected_o(corrected[5])
   );
 
   logic fault_corrected;
