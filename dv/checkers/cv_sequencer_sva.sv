@@ -29,6 +29,7 @@ module cv_sequencer_sva
     input logic                                        slot_rsp_valid,
     input logic                                        commit,
     input logic                                        replay_start,
+    input logic                                        drained,
     input logic                                        full_reset_req,
     input logic      [        LANES-1:0]               step_missed,
     input logic      [              1:0]               sup_fault
@@ -126,8 +127,13 @@ module cv_sequencer_sva
       halted
   ) & vote_mask) == vote_mask);
 
-  grants_only_running_or_flushing :
+  grants_while_running :
   assert property (@(posedge clk) disable iff (!rst_ni) running |-> grant_enable);
+
+  tmr_restart_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_ni) restart && vote_mask == '1 |-> $past(
+      drained
+  ));
 
   // RETIREMENT
   retire_at_once :
@@ -214,6 +220,7 @@ bind cv_sequencer cv_sequencer_sva u_cv_sequencer_sva (
     .slot_rsp_valid (ckpt_word.rsp_valid),
     .commit         (hold.commit),
     .replay_start   (undo.replay_start),
+    .drained        (hold.drained),
     .full_reset_req (status.full_reset_req),
     .step_missed    (recover.step_missed),
     .sup_fault      (sup_fault_o)
