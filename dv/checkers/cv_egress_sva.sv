@@ -5,6 +5,7 @@ module cv_egress_sva
     localparam int unsigned OPEN_W = $clog2(MAX_OUTSTANDING + 1),
     localparam int unsigned OWED_W = $clog2(MAX_OUTSTANDING * (1 << AXI_LEN_W) + 1),
     localparam int unsigned AX_W   = $bits(axi_ax_t),
+    localparam int unsigned AW_W   = AX_W + 1,
     localparam int unsigned W_W    = AXI_DATA_W + AXI_STRB_W + 1
 ) (
     input logic                                clk,
@@ -14,6 +15,10 @@ module cv_egress_sva
     input logic    [     OWED_W-1:0]           owed_w,
     input logic    [     OPEN_W-1:0]           open_reads,
     input logic    [     OPEN_W-1:0]           open_writes,
+    input logic    [     OPEN_W-1:0]           open_held,
+    input logic                                held_b_valid,
+    input logic                                held_b_ready,
+    input logic                                burst_head_held,
     input logic                                r_push,
     input logic                                b_push,
     input logic                                r_full,
@@ -24,12 +29,13 @@ module cv_egress_sva
     input logic    [            2:0]           stage_load,        // AR, W, AW
     input logic                                event_valid,
     input event_e                              event_kind,
-    input logic    [      LANES-1:0][AX_W-1:0] aw_output_copy,
+    input logic    [      LANES-1:0][AW_W-1:0] aw_output_copy,
     input logic    [      LANES-1:0][ W_W-1:0] w_output_copy,
     input logic    [      LANES-1:0][AX_W-1:0] ar_output_copy,
     input logic                                device_aw_valid,
     input logic                                device_aw_ready,
     input axi_ax_t [      LANES-1:0]           device_aw_copy,
+    input logic                                device_aw_held,
     input logic                                device_w_valid,
     input logic                                device_w_ready,
     input logic                                device_ar_valid,
@@ -92,6 +98,8 @@ module cv_egress_sva
   int unsigned model_owed_w;
   int unsigned model_open_reads;
   int unsigned model_open_writes;
+  int unsigned model_open_held;
+  logic model_held_b;
   logic model_len_known;
   logic model_last;
   logic model_w_owed;
@@ -117,18 +125,20 @@ module cv_egress_sva
   assign r_take = m_rvalid_i && m_rready_o;
   assign b_take = m_bvalid_i && m_bready_o;
   assign r_expected_stray = m_rid_i[EGRESS_ID_W-1] || (model_open_reads == 0);
-  assign b_expected_stray = m_bid_i[EGRESS_ID_W-1] || (model_open_writes == 0);
+  assign b_expected_stray = m_bid_i[EGRESS_ID_W-1] ? (model_open_held == 0)
+      : (model_open_writes == 0);
   always_comb model_len_known = (burst_len_q.size() != 0);
   always_comb model_last = model_len_known && (burst_beat == burst_len_q[0]);
   assign model_w_owed = (model_owed_w != 0);
   assign discard = drain || !rst_ni;
   assign owed_any = m_awvalid_o || m_wvalid_o || m_arvalid_o || aw_release_valid
       || w_release_valid || ar_release_valid || (model_owed_w != 0) || (burst_len_q.size() != 0)
-      || (model_open_reads != 0) || (model_open_writes != 0);
+      || (model_open_reads != 0) || (model_open_writes != 0) || (model_open_held != 0)
+      || model_held_b;
   assign stray_new = ((r_take && r_expected_stray) ? 1 : 0)
       + ((b_take && b_expected_stray) ? 1 : 0);
   assign dropped_new = ((r_take && !r_expected_stray && discard) ? 1 : 0)
-      + ((b_take && !b_expected_stray && discard) ? 1 : 0);
+      + ((b_take && !b_expected_stray && !m_bid_i[EGRESS_ID_W-1] && discard) ? 1 : 0);
   assign stray_sum = stray_owed + stray_new
       - ((event_valid && event_kind == EVT_STRAY_RSP) ? 1 : 0);
 
@@ -139,6 +149,8 @@ module cv_egress_sva
       model_owed_w <= 0;
       model_open_reads <= 0;
       model_open_writes <= 0;
+      model_open_held <= 0;
+      model_held_b <= 1'b0;
     end else begin
       if (device_aw_valid && device_aw_ready) begin
         burst_len_q.push_back(int'(majority_len(device_aw_copy)));
@@ -156,8 +168,12 @@ module cv_egress_sva
       )) + 1 : 0) - ((w_take && model_w_owed) ? 1 : 0);
       model_open_reads <= model_open_reads + (ar_take ? 1 : 0)
           - ((r_take && m_rlast_i && !r_expected_stray) ? 1 : 0);
-      model_open_writes <= model_open_writes + (aw_take ? 1 : 0)
-          - ((b_take && !b_expected_stray) ? 1 : 0);
+      model_open_writes <= model_open_writes + ((aw_take && !m_awid_o[EGRESS_ID_W-1]) ? 1 : 0)
+          - ((b_take && !b_expected_stray && !m_bid_i[EGRESS_ID_W-1]) ? 1 : 0);
+      model_open_held <= model_open_held + ((aw_take && m_awid_o[EGRESS_ID_W-1]) ? 1 : 0)
+          - ((b_take && !b_expected_stray && m_bid_i[EGRESS_ID_W-1]) ? 1 : 0);
+      model_held_b <= (b_take && !b_expected_stray && m_bid_i[EGRESS_ID_W-1])
+          || (model_held_b && !held_b_ready);
     end
   end
 
@@ -199,9 +215,17 @@ module cv_egress_sva
           m_arprot_o, m_arqos_o}
   ));
 
+  // Only writes from the hold buffer carry ID bit 4, and the mark travels with its AW.
   a_egress_id :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
-      (m_awvalid_o -> !m_awid_o[EGRESS_ID_W-1]) && (m_arvalid_o -> !m_arid_o[EGRESS_ID_W-1]));
+      m_arvalid_o -> !m_arid_o[EGRESS_ID_W-1]);
+
+  a_aw_held_mark :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      device_aw_valid && device_aw_ready && !aw_release_valid && !m_awvalid_o
+      |-> ##2 m_awvalid_o && (m_awid_o[EGRESS_ID_W-1] == $past(
+      device_aw_held, 2
+  )));
 
   // W BURSTS AND OWED COUNTS
   a_w_release_has_burst :
@@ -232,6 +256,12 @@ module cv_egress_sva
   a_open_writes_bound :
   assert property (@(posedge clk) disable iff (!rst_por_ni) model_open_writes <= MAX_OUTSTANDING);
 
+  a_open_held_count :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) int'(open_held) == model_open_held);
+
+  a_open_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) model_open_held <= HOLD_WRITES);
+
   // RESPONSES
   a_ready_low_in_por :
   assert property (@(posedge clk) !rst_por_ni |-> !m_rready_o && !m_bready_o);
@@ -254,7 +284,22 @@ module cv_egress_sva
 
   a_b_forwarded :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
-      b_take && !b_expected_stray && !discard |-> b_push);
+      b_take && !b_expected_stray && !m_bid_i[EGRESS_ID_W-1] && !discard |-> b_push);
+
+  // A held B is never dropped, not even in a supervisor reset, and is taken when shown.
+  a_held_b_kept :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      b_take && !b_expected_stray && m_bid_i[EGRESS_ID_W-1] |=> held_b_valid);
+
+  a_held_b_not_pushed :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      b_take && m_bid_i[EGRESS_ID_W-1] |-> !b_push);
+
+  a_held_b_model :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) held_b_valid == model_held_b);
+
+  a_held_b_taken :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) held_b_valid |-> held_b_ready);
 
   a_drain_drops :
   assert property (@(posedge clk) disable iff (!rst_por_ni) discard |-> !r_push && !b_push);
@@ -297,15 +342,18 @@ module cv_egress_sva
   assert property (@(posedge clk) disable iff (!rst_por_ni) !drain && rst_ni |=> !drain);
 
   // RELEASES
+  // The W beats of a burst from the hold buffer still come from it during the drain.
   a_no_release_in_reset_or_drain :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
-      (!rst_ni || drain) |-> !device_aw_ready && !device_w_ready && !device_ar_ready);
+      (!rst_ni || drain) |-> !device_aw_ready && (!device_w_ready || burst_head_held)
+      && !device_ar_ready);
 
   a_drain_ends :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
       drain && rst_ni && !m_awvalid_o && !m_wvalid_o && !m_arvalid_o && !aw_release_valid
       && !ar_release_valid && model_owed_w == 0 && model_open_reads == 0
-      && model_open_writes == 0 && burst_len_q.size() == 0 |=> !drain);
+      && model_open_writes == 0 && model_open_held == 0 && !model_held_b
+      && burst_len_q.size() == 0 |=> !drain);
 
   // An idle channel presents a released beat two cycles after the release stage takes it.
   a_ar_latency :
@@ -359,6 +407,10 @@ bind cv_egress cv_egress_sva u_egress_sva (
     .owed_w          (owed_w),
     .open_reads      (open_reads),
     .open_writes     (open_writes),
+    .open_held       (open_held),
+    .held_b_valid    (u_rsp.held_q.valid),
+    .held_b_ready    (rsp.b_ready),
+    .burst_head_held (burst_head_held),
     .r_push          (u_rsp.r_push),
     .b_push          (u_rsp.b_push),
     .r_full          (u_rsp.r_full),
@@ -375,6 +427,7 @@ bind cv_egress cv_egress_sva u_egress_sva (
     .device_aw_valid (device.aw_valid),
     .device_aw_ready (device.aw_ready),
     .device_aw_copy  (device.aw_copy),
+    .device_aw_held  (device.aw_held),
     .device_w_valid  (device.w_valid),
     .device_w_ready  (device.w_ready),
     .device_ar_valid (device.ar_valid),

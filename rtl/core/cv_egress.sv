@@ -52,6 +52,12 @@ module cv_egress
   localparam int unsigned OPEN_W = $clog2(MAX_OUTSTANDING + 1);
   localparam int unsigned OWED_W = $clog2(MAX_OUTSTANDING * (1 << AXI_LEN_W) + 1);
 
+  // AW with the hold-buffer mark that becomes egress ID bit 4
+  typedef struct packed {
+    logic    held;
+    axi_ax_t ax;
+  } port_aw_t;
+
   // W beat as presented on the port; the lane check bits end at the router
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
@@ -63,16 +69,19 @@ module cv_egress
   logic drain_d;
   logic drain_corrected;
   logic owed_any;
+  logic port_busy;
 
   logic aw_allow;
   logic aw_in_valid;
   logic aw_in_ready;
   logic aw_release_valid;
   logic aw_corrected;
-  axi_ax_t aw_port;
+  port_aw_t [LANES-1:0] aw_in_copy;
+  port_aw_t aw_port;
   logic [AXI_LEN_W-1:0] aw_len_voted;
 
   logic w_allow;
+  logic w_from_device;
   logic w_in_valid;
   logic w_in_ready;
   logic w_release_valid;
@@ -93,11 +102,14 @@ module cv_egress
   logic burst_pending;
   logic burst_full;
   logic burst_last;
+  logic burst_head_held;
   logic burst_corrected;
   logic [OWED_W-1:0] owed_w;
 
   logic [OPEN_W-1:0] open_reads;
   logic [OPEN_W-1:0] open_writes;
+  logic [OPEN_W-1:0] open_held;
+  logic held_b_waiting;
   logic rsp_corrected;
 
   // DRAIN AFTER SUPERVISOR RESET
@@ -106,7 +118,9 @@ module cv_egress
   assign owed_any = aw_release_valid || m_awvalid_o || w_release_valid || m_wvalid_o
       || ar_release_valid || m_arvalid_o || burst_pending || (owed_w != '0)
       || (open_reads != '0) || (open_writes != '0);
-  assign drain_d = owed_any && (drain || !rst_ni);
+  assign port_busy = owed_any || (open_held != '0) || held_b_waiting;
+  assign drain_d = port_busy && (drain || !rst_ni);
+  assign idle.egress_idle = !port_busy;
 
   cv_tmr_reg #(
       .WIDTH(1)
@@ -124,14 +138,19 @@ module cv_egress
   assign aw_in_valid = device.aw_valid && aw_allow;
   assign device.aw_ready = aw_in_ready && aw_allow;
 
+  for (genvar copy = 0; copy < LANES; copy++) begin : g_aw_copy
+    assign aw_in_copy[copy].held = device.aw_held;
+    assign aw_in_copy[copy].ax   = device.aw_copy[copy];
+  end
+
   cv_egress_stage #(
-      .WIDTH($bits(axi_ax_t))
+      .WIDTH($bits(port_aw_t))
   ) u_aw_stage (
       .clk            (clk),
       .rst_por_ni     (rst_por_ni),
       .in_valid_i     (aw_in_valid),
       .in_ready_o     (aw_in_ready),
-      .in_copy_i      (device.aw_copy),
+      .in_copy_i      (aw_in_copy),
       .release_valid_o(aw_release_valid),
       .port_valid_o   (m_awvalid_o),
       .port_ready_i   (m_awready_i),
@@ -139,20 +158,15 @@ module cv_egress
       .corrected_o    (aw_corrected)
   );
 
-  assign m_awid_o    = {1'b0, aw_port.id};
-
-  // Placeholder until the hold buffer lands in the port.
-  assign rsp.b_held = 1'b0;
-  assign idle.egress_idle = 1'b0;
-
-  assign m_awaddr_o  = aw_port.addr;
-  assign m_awlen_o   = aw_port.len;
-  assign m_awsize_o  = aw_port.size;
-  assign m_awburst_o = aw_port.burst;
-  assign m_awlock_o  = aw_port.lock;
-  assign m_awcache_o = aw_port.cache;
-  assign m_awprot_o  = aw_port.prot;
-  assign m_awqos_o   = aw_port.qos;
+  assign m_awid_o    = {aw_port.held, aw_port.ax.id};
+  assign m_awaddr_o  = aw_port.ax.addr;
+  assign m_awlen_o   = aw_port.ax.len;
+  assign m_awsize_o  = aw_port.ax.size;
+  assign m_awburst_o = aw_port.ax.burst;
+  assign m_awlock_o  = aw_port.ax.lock;
+  assign m_awcache_o = aw_port.ax.cache;
+  assign m_awprot_o  = aw_port.ax.prot;
+  assign m_awqos_o   = aw_port.ax.qos;
 
   // OWED W BURSTS
   cv_vote3 #(
@@ -169,19 +183,23 @@ module cv_egress
       .rst_por_ni (rst_por_ni),
       .push_i     (aw_in_valid && aw_in_ready),
       .push_len_i (aw_len_voted),
+      .push_held_i(device.aw_held),
       .beat_i     (w_in_valid && w_in_ready),
       .accept_i   (m_wvalid_o && m_wready_i),
       .pending_o  (burst_pending),
       .full_o     (burst_full),
       .last_o     (burst_last),
+      .head_held_o(burst_head_held),
       .owed_o     (owed_w),
       .corrected_o(burst_corrected)
   );
 
   // WRITE DATA
-  // In the drain the W stage is fed null-strobe beats for every burst still owed.
+  // In the drain the W stage is fed null-strobe beats for every lane burst still owed. A burst
+  // from the hold buffer keeps its own beats, because committed held writes outlive the reset.
   assign w_allow = rst_ni && !drain;
-  assign device.w_ready = w_in_ready && w_allow;
+  assign w_from_device = w_allow || burst_head_held;
+  assign device.w_ready = w_in_ready && w_from_device;
 
   assign w_null.data = '0;
   assign w_null.strb = '0;
@@ -191,11 +209,11 @@ module cv_egress
     assign w_device_copy[copy].data = device.w_copy[copy].data;
     assign w_device_copy[copy].strb = device.w_copy[copy].strb;
     assign w_device_copy[copy].last = device.w_copy[copy].last;
-    assign w_in_copy[copy] = drain ? w_null : w_device_copy[copy];
+    assign w_in_copy[copy] = w_from_device ? w_device_copy[copy] : w_null;
     assign unused_w_check[copy] = ^device.w_copy[copy].check;
   end
 
-  assign w_in_valid = drain ? burst_pending : (device.w_valid && w_allow);
+  assign w_in_valid = w_from_device ? device.w_valid : (drain && burst_pending);
 
   cv_egress_stage #(
       .WIDTH($bits(port_w_t))
@@ -254,6 +272,7 @@ module cv_egress
       .drain_i      (drain),
       .ar_accept_i  (m_arvalid_o && m_arready_i),
       .aw_accept_i  (m_awvalid_o && m_awready_i),
+      .aw_held_i    (aw_port.held),
       .rsp          (rsp),
       .events       (events),
       .m_rvalid_i   (m_rvalid_i),
@@ -268,6 +287,8 @@ module cv_egress
       .m_bresp_i    (m_bresp_i),
       .open_reads_o (open_reads),
       .open_writes_o(open_writes),
+      .open_held_o  (open_held),
+      .held_b_o     (held_b_waiting),
       .corrected_o  (rsp_corrected)
   );
 

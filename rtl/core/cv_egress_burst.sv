@@ -11,17 +11,20 @@ module cv_egress_burst
     input  logic                 rst_por_ni,
     input  logic                 push_i,
     input  logic [AXI_LEN_W-1:0] push_len_i,
+    input  logic                 push_held_i,
     input  logic                 beat_i,
     input  logic                 accept_i,
     output logic                 pending_o,
     output logic                 full_o,
     output logic                 last_o,
+    output logic                 head_held_o,
     output logic [   OWED_W-1:0] owed_o,
     output logic                 corrected_o
 );
 
   typedef struct packed {
     logic [DEPTH-1:0][AXI_LEN_W-1:0] len;
+    logic [DEPTH-1:0]                held;
     logic [PTR_W-1:0]                read_ptr;
     logic [PTR_W-1:0]                write_ptr;
     logic [COUNT_W-1:0]              count;
@@ -41,6 +44,7 @@ module cv_egress_burst
   assign pending_o = (state_q.count != '0);
   assign full_o = (state_q.count == COUNT_W'(DEPTH));
   assign last_o = (state_q.beat == state_q.len[state_q.read_ptr]);
+  assign head_held_o = pending_o && state_q.held[state_q.read_ptr];
   assign pop = beat_i && pending_o && last_o;
   assign owed_o = state_q.owed;
 
@@ -49,6 +53,7 @@ module cv_egress_burst
     state_d = state_q;
     if (push_i) begin
       state_d.len[state_q.write_ptr] = push_len_i;
+      state_d.held[state_q.write_ptr] = push_held_i;
       state_d.write_ptr = state_q.write_ptr + 1'b1;
     end
     if (beat_i) begin

@@ -10,6 +10,7 @@ module cv_egress_rsp
     input  logic                                     drain_i,
     input  logic                                     ar_accept_i,
     input  logic                                     aw_accept_i,
+    input  logic                                     aw_held_i,
            cv_egress_rsp_if.egress                   rsp,
            cv_event_if.source                        events,
     input  logic                                     m_rvalid_i,
@@ -24,6 +25,8 @@ module cv_egress_rsp
     input  logic                   [ AXI_RESP_W-1:0] m_bresp_i,
     output logic                   [     OPEN_W-1:0] open_reads_o,
     output logic                   [     OPEN_W-1:0] open_writes_o,
+    output logic                   [     OPEN_W-1:0] open_held_o,
+    output logic                                     held_b_o,
     output logic                                     corrected_o
 );
 
@@ -37,13 +40,24 @@ module cv_egress_rsp
   typedef struct packed {
     logic [OPEN_W-1:0]    open_reads;
     logic [OPEN_W-1:0]    open_writes;
+    logic [OPEN_W-1:0]    open_held;
     logic [STRAY_W-1:0]   stray_pending;
     logic [DROPPED_W-1:0] dropped_pending;
   } rsp_state_t;
 
+  // B of a held write, kept through a supervisor reset like the write itself
+  typedef struct packed {
+    logic   valid;
+    rsp_b_t b;
+  } held_b_t;
+
   rsp_state_t state_q;
   rsp_state_t state_d;
   logic state_corrected;
+  held_b_t held_q;
+  held_b_t held_d;
+  logic held_corrected;
+  logic held_pop;
 
   logic r_full;
   logic b_full;
@@ -55,6 +69,8 @@ module cv_egress_rsp
   logic r_drop;
   logic r_push;
   logic b_take;
+  logic b_held;
+  logic b_held_take;
   logic b_stray;
   logic b_drop;
   logic b_push;
@@ -66,9 +82,10 @@ module cv_egress_rsp
   rsp_b_t b_entry;
 
   // CLASSIFICATION
-  // A set fifth ID bit belongs to the hold buffer, which issues nothing yet, so it marks a stray.
+  // A set fifth ID bit marks a write from the hold buffer. Its B is legal while held writes are
+  // open, never dropped, and handed to the hold buffer through its own register.
   assign m_rready_o = rst_por_ni && !r_full;
-  assign m_bready_o = rst_por_ni && !b_full;
+  assign m_bready_o = rst_por_ni && !b_full && !(held_q.valid && !held_pop);
 
   // The drain flag is set one cycle into a supervisor reset. A response taken in that first cycle
   // would land in a buffer that is being cleared, so it is dropped and counted here as well.
@@ -80,9 +97,11 @@ module cv_egress_rsp
   assign r_push = r_take && !r_stray && !discard;
 
   assign b_take = m_bvalid_i && m_bready_o;
-  assign b_stray = b_take && (m_bid_i[EGRESS_ID_W-1] || (state_q.open_writes == '0));
-  assign b_drop = b_take && !b_stray && discard;
-  assign b_push = b_take && !b_stray && !discard;
+  assign b_held = m_bid_i[EGRESS_ID_W-1];
+  assign b_stray = b_take && (b_held ? (state_q.open_held == '0) : (state_q.open_writes == '0));
+  assign b_held_take = b_take && b_held && !b_stray;
+  assign b_drop = b_take && !b_held && !b_stray && discard;
+  assign b_push = b_take && !b_held && !b_stray && !discard;
 
   // READ DATA BUFFER
   assign r_entry.id = m_rid_i[AXI_ID_W-1:0];
@@ -118,6 +137,8 @@ module cv_egress_rsp
   rsp_b_t unused_b_next;
   logic   unused_b_next_valid;
   /* verilator lint_on UNUSEDSIGNAL */
+  rsp_b_t b_lane;
+  logic   b_lane_valid;
 
   assign b_entry.id   = m_bid_i[AXI_ID_W-1:0];
   assign b_entry.resp = axi_resp_e'(m_bresp_i);
@@ -129,15 +150,37 @@ module cv_egress_rsp
       .rst_ni      (rst_ni),
       .push_i      (b_push),
       .push_data_i (b_entry),
-      .pop_i       (rsp.b_ready),
-      .head_o      (rsp.b),
+      .pop_i       (rsp.b_ready && !held_q.valid),
+      .head_o      (b_lane),
       .pop_next_i  (1'b0),
       .next_o      (unused_b_next),
       .next_valid_o(unused_b_next_valid),
-      .valid_o     (rsp.b_valid),
+      .valid_o     (b_lane_valid),
       .full_o      (b_full),
       .corrected_o (b_corrected)
   );
+
+  // HELD WRITE RESPONSE
+  // The held B goes first, and the hold buffer takes it in the cycle it is shown.
+  assign held_pop = held_q.valid && rsp.b_ready;
+  assign held_d.valid = b_held_take || (held_q.valid && !held_pop);
+  assign held_d.b = b_held_take ? b_entry : held_q.b;
+
+  cv_tmr_reg #(
+      .WIDTH($bits(held_b_t))
+  ) u_held_b (
+      .clk        (clk),
+      .rst_ni     (rst_por_ni),
+      .en_i       (1'b1),
+      .d_i        (held_d),
+      .q_o        (held_q),
+      .corrected_o(held_corrected)
+  );
+
+  assign rsp.b_valid = held_q.valid || b_lane_valid;
+  assign rsp.b = held_q.valid ? held_q.b : b_lane;
+  assign rsp.b_held = held_q.valid;
+  assign held_b_o = held_q.valid;
 
   // OPEN COUNTS AND PENDING EVENTS
   // Events wait while the register file is in reset and are posted one a cycle afterwards.
@@ -153,7 +196,10 @@ module cv_egress_rsp
     state_d = state_q;
     state_d.open_reads = state_q.open_reads + OPEN_W'(ar_accept_i)
         - OPEN_W'((r_drop || r_push) && m_rlast_i);
-    state_d.open_writes = state_q.open_writes + OPEN_W'(aw_accept_i) - OPEN_W'(b_drop || b_push);
+    state_d.open_writes = state_q.open_writes + OPEN_W'(aw_accept_i && !aw_held_i)
+        - OPEN_W'(b_drop || b_push);
+    state_d.open_held = state_q.open_held + OPEN_W'(aw_accept_i && aw_held_i)
+        - OPEN_W'(b_held_take);
 
     stray_sum = {1'b0, state_q.stray_pending} + (STRAY_W + 1)'(stray_new)
         - (STRAY_W + 1)'(emit_stray);
@@ -176,6 +222,7 @@ module cv_egress_rsp
 
   assign open_reads_o = state_q.open_reads;
   assign open_writes_o = state_q.open_writes;
+  assign open_held_o = state_q.open_held;
 
   // EVENTS
   assign events.valid[0] = emit;
@@ -184,6 +231,6 @@ module cv_egress_rsp
   assign events.event_rec[0].addr = '0;
   assign events.event_rec[0].syndrome = '0;
 
-  assign corrected_o = state_corrected || r_corrected || b_corrected;
+  assign corrected_o = state_corrected || r_corrected || b_corrected || held_corrected;
 
 endmodule
