@@ -42,7 +42,12 @@ module cv_resp_merge_sva
     input logic                                 dev_r_take,
     input logic                                 resp_r_valid,
     input logic                                 resp_b_valid,
-    input logic [   AXI_ID_W-1:0]               resp_b_id
+    input logic [   AXI_ID_W-1:0]               resp_b_id,
+    input logic                                 egress_b_valid,
+    input logic                                 egress_b_held,
+    input logic                                 r_issue_valid,
+    input logic                                 b_issue_valid,
+    input logic                                 resp_idle
 );
 
   // SHADOW ORDER PER ID
@@ -206,6 +211,15 @@ module cv_resp_merge_sva
   a_b_issue_id :
   assert property (@(posedge clk) disable iff (!rst_ni) resp_b_valid |-> resp_b_id == issued_b_id);
 
+  // The hold buffer keeps the B responses of its own writes.
+  a_no_held_b :
+  assert property (@(posedge clk) disable iff (!rst_ni) egress_b_valid |-> !egress_b_held);
+
+  // IDLE
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    resp_idle == (rd_valid == '0 && wr_valid == '0 && !r_issue_valid && !b_issue_valid));
+
 endmodule
 
 bind cv_resp_merge cv_resp_merge_sva u_resp_merge_sva (
@@ -247,5 +261,10 @@ bind cv_resp_merge cv_resp_merge_sva u_resp_merge_sva (
     .dev_r_take         (dev_r_take),
     .resp_r_valid       (resp.r_valid),
     .resp_b_valid       (resp.b_valid),
-    .resp_b_id          (resp.b.id)
+    .resp_b_id          (resp.b.id),
+    .egress_b_valid     (egress.b_valid),
+    .egress_b_held      (egress.b_held),
+    .r_issue_valid      (r_ctrl_q.valid),
+    .b_issue_valid      (b_ctrl_q.valid),
+    .resp_idle          (idle.resp_idle)
 );

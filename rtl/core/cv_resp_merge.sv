@@ -384,7 +384,8 @@ module cv_resp_merge
   assign tmr_corrected_o = rd_corrected || wr_corrected || wr_resp_corrected || prefer_corrected ||
       r_ctrl_corrected || b_ctrl_corrected || stray_corrected;
 
-  // Placeholder until the idle flag is built.
-  assign idle.resp_idle = 1'b0;
+  // IDLE
+  assign idle.resp_idle = (rd_valid == '0) && (wr_valid == '0) && !r_ctrl_q.valid
+      && !b_ctrl_q.valid;
 
 endmodule
