@@ -30,6 +30,7 @@ rtl/prim/cv_sync.sv
 rtl/prim/cv_tmr_copy.sv
 rtl/prim/cv_tmr_reg.sv
 rtl/prim/cv_vote3.sv
+rtl/core/cv_hold_beats.sv
 rtl/core/cv_hold_buffer.sv
 rtl/core/cv_egress.sv
 rtl/core/cv_egress_buffer.sv
