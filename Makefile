@@ -18,12 +18,14 @@ TB_BIN       := $(BUILD)/tb/Vcv_tb_top
 SRAM_TB_BIN  := $(BUILD)/sram_tb/Vcv_sram_tb
 SRAM_FULL_BIN:= $(BUILD)/sram_tb_full/Vcv_sram_tb
 VOTER_TB_BIN := $(BUILD)/voter_tb/Vcv_voter_tb
+HOLD_TB_BIN  := $(BUILD)/hold_tb/Vcv_hold_buffer_tb
 MODEL_C      := dv/model/cv_ref.c dv/model/cv_ref_dpi.c dv/model/cv_secded.c
 SIM_FLAGS    := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 -CFLAGS -I$(CURDIR)/dv/model \
                 --output-split 20000 -j $(JOBS)
 RTL_SRC      := $(shell grep -hv '^[-+]' $(RTL_F))
-TB_SRC       := $(shell grep -hv '^[-+]' $(TB_F) $(SRAM_TB_F)) dv/unit/cv_voter_tb.sv $(MODEL_C)
+TB_SRC       := $(shell grep -hv '^[-+]' $(TB_F) $(SRAM_TB_F)) dv/unit/cv_voter_tb.sv \
+                dv/unit/cv_hold_buffer_tb.sv $(MODEL_C)
 SELFTESTS    := $(BUILD)/selftest/cv_secded_selftest $(BUILD)/selftest/cv_ref_selftest
 
 .PHONY: all ci lint test elab mutants model synth pnr clean
@@ -59,6 +61,12 @@ $(VOTER_TB_BIN): $(RTL_SRC) $(TB_SRC)
 	  dv/checkers/cv_voter_sva.sv dv/checkers/cv_sequencer_sva.sv dv/unit/cv_voter_tb.sv \
 	  --top-module cv_voter_tb -o $(notdir $@)
 
+$(HOLD_TB_BIN): $(RTL_SRC) $(TB_SRC)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) dv/checkers/cv_hold_buffer_sva.sv \
+	  dv/checkers/cv_egress_sva.sv dv/unit/cv_hold_buffer_tb.sv \
+	  --top-module cv_hold_buffer_tb -o $(notdir $@)
+
 $(BUILD)/selftest/cv_secded_selftest: dv/model/cv_secded_selftest.c dv/model/cv_secded.c
 	@mkdir -p $(dir $@)
 	$(CC) -O2 -Wall -Wextra -Idv/model -o $@ $^
@@ -67,9 +75,10 @@ $(BUILD)/selftest/cv_ref_selftest: dv/model/cv_ref_selftest.c dv/model/cv_ref.c 
 	@mkdir -p $(dir $@)
 	$(CC) -O2 -Wall -Wextra -Idv/model -o $@ $^
 
-test: $(SELFTESTS) $(VOTER_TB_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) $(TB_BIN)
+test: $(SELFTESTS) $(VOTER_TB_BIN) $(HOLD_TB_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) $(TB_BIN)
 	python3 scripts/run_tests.py \
 	  $(foreach exe,$(SELFTESTS) $(VOTER_TB_BIN),--suite selftest:$(exe)) \
+	  --suite $(HOLD_TB_BIN):dv/unit/hold_buffer.list \
 	  --suite $(SRAM_TB_BIN):dv/sram/tests.list \
 	  --suite $(SRAM_FULL_BIN):dv/sram/tests_full.list \
 	  --suite $(TB_BIN):dv/tests/tests.list
