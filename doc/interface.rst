@@ -181,7 +181,8 @@ lane i are valid at lane i's lane-relative cycles.
      - read data
 
 The egress ID is the lane ID with a fifth bit. Bit 4 is 1 only on writes released from the DMR
-hold buffer, and their B responses never reach the lanes.
+hold buffer, and their B responses never reach the lanes. A B with bit 4 set while no held write
+is open is a stray response.
 
 .. list-table:: APB4, interrupts
    :header-rows: 1
@@ -294,6 +295,8 @@ stalled beat is presented in the cycle after that beat is accepted. The rule hol
 the following applies, and a device-bound beat waits for nothing else:
 
 - HOLD, or the drain that follows a supervisor reset;
+- a write beat while the DMR hold buffer still owes the device committed writes (see the order on
+  the egress port below);
 - an SRAM-bound beat ahead of it on the same channel finds its SRAM queue full. The SRAM queues
   take one beat per cycle and hold 16 AR, 16 AW and 16 W beats.
 
@@ -502,7 +505,12 @@ DMR hold buffer
 ~~~~~~~~~~~~~~~
 
 With one lane retired, device writes (AW and W) go into the hold buffer, which holds 16 writes
-and 64 W beats. The lanes receive a posted OKAY B when the last W beat of the write is placed.
+and 64 W beats. The lanes receive a posted OKAY B when the last W beat of the write is placed. A
+write keeps its slot until its B is back from the device, and its beats free their space as they
+are read out toward the egress port. ``SEQ_STATUS`` counts every write in a slot as held,
+including released writes that wait for their B. In TMR mode every device beat passes the hold
+buffer in the cycle it arrives, so the egress timing above is unchanged.
+
 Device reads are not held and are not ordered behind held writes, so a device read may return
 data older than a held write to the same address. The posted OKAY does not meet the AXI rule that
 the response to a non-bufferable write comes from its final destination. Both are the price of
@@ -511,13 +519,54 @@ holding device writes.
 Commit marks every held write committed. Committed writes leave in order on the egress port, with
 egress ID bit 4 set, while the next epoch runs. Their B responses are taken by the hold buffer and
 never reach the lanes, and a B other than OKAY posts a ``HELD_B_ERROR`` event with the write's
-address. When the buffer is full of uncommitted writes, the oldest is released early, the epoch
-becomes output-committed, and the new write waits for the free slot. A held write leaves, at
-drain or early, only when no device write released in TMR mode is waiting for its B. A rollback
-discards uncommitted writes only.
+address. A rollback discards uncommitted writes only.
 
-A supervisor reset discards uncommitted held writes. Committed held writes and their drain are
-reset only by ``rst_ni``.
+The beats are stored with the lanes' check bits over the data and check bits of their own over
+the strobes, and they are corrected on the way out. A beat that cannot be corrected leaves with
+null strobes, so the device writes no byte of it.
+
+When a device write does not fit and every write in the buffer is uncommitted, the oldest is
+released early once all its beats are placed, and the epoch becomes output-committed. The new
+write waits for the free slot or beats, and the rule repeats until it fits. A write of more than
+64 beats never fits. It waits until every older held write has been released and answered, and
+then goes to the egress port directly, without ID bit 4, and output-commits the epoch. Its B comes
+from the device.
+
+A posted OKAY waits while an older device write of the same ID, released before the lane was
+retired, still waits for its B. The merge pairs the B responses of one ID with their writes in
+order, so an earlier OKAY would be paired with the wrong write.
+
+Order on the egress port
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Held writes and the device traffic that is not held share the egress port in this order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - traffic
+     - rule
+   * - device reads
+     - pass straight through in every mode and never wait for held writes
+   * - held writes
+     - leave one at a time in the order they were placed, each AW followed by its W beats. An
+       AW may go ahead of the last W beats of the write before it.
+   * - a held write against direct writes
+     - leaves, at drain or early, only when no device write released without the buffer is
+       waiting for its B
+   * - a direct write against held writes
+     - in TMR mode it passes only when no committed or released held write waits to be sent or
+       for its B. A restart into TMR mode already waits for this, so the wait can only occur
+       after a supervisor reset in DMR mode.
+
+W beats of held and direct writes therefore never interleave on the port, and a held write and a
+direct write never pass each other in the interconnect.
+
+A supervisor reset discards uncommitted held writes and any write whose beats are not all placed,
+together with the posted OKAYs still owed to the lanes. Committed held writes and their drain are
+reset only by ``rst_ni``. A held write cut in mid-burst keeps sending its own beats through the
+drain that follows the reset, and its B is taken without a ``RSP_DROPPED`` or ``STRAY_RSP``
+event. No further held write starts until that drain ends.
 
 Where recovery meets traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -556,10 +605,11 @@ exceptions, because the interconnect is not reset with it:
   after it. Both count as owed. A W beat can leave ahead of its AW when the AW channel stalls,
   so dropping that AW would leave the interconnect with data and no address;
 - the egress port's counts of owed W beats and open transactions are kept. After the reset it
-  finishes a cut burst with null strobes and the right ``WLAST``, accepts and drops every owed
-  response, and issues nothing from the lanes until all are back. Each dropped R beat and each
+  finishes a cut lane burst with null strobes and the right ``WLAST``, accepts and drops every
+  owed lane response, and issues nothing new until all are back. Each dropped R beat and each
   dropped B posts one ``RSP_DROPPED`` event, and each response with nothing open posts one
-  ``STRAY_RSP`` event.
+  ``STRAY_RSP`` event. Bursts and B responses of held writes are not cut or dropped (see the DMR
+  hold buffer).
 
 The supervisor reset lasts while the synchronized request stays high. The reset synchronizers and
 the filter are held in three copies, and their majority is the reset, so one upset flop resets
