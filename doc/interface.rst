@@ -519,7 +519,8 @@ holding device writes.
 Commit marks every held write committed. Committed writes leave in order on the egress port, with
 egress ID bit 4 set, while the next epoch runs. Their B responses are taken by the hold buffer and
 never reach the lanes, and a B other than OKAY posts a ``HELD_B_ERROR`` event with the write's
-address. A rollback discards uncommitted writes only.
+address. A rollback discards uncommitted writes only. It does so after its drain step, so every
+uncommitted write is then wholly placed and its posted OKAY has gone.
 
 The beats are stored with the lanes' check bits over the data and check bits of their own over
 the strobes, and they are corrected on the way out. A beat that cannot be corrected leaves with

@@ -41,7 +41,8 @@ module cv_hold_buffer_sva
     input logic                         merge_b_ready,
     input logic                         merge_b_held,
     input rsp_b_t                       merge_b,
-    input logic                         posted_take
+    input logic                         posted_take,
+    input logic                         posted_owed
 );
 
   // SHADOW OF THE HELD WRITES
@@ -188,6 +189,13 @@ module cv_hold_buffer_sva
   assert property (@(posedge clk) disable iff (!rst_por_ni)
       posted_take |-> merge_b.resp == RESP_OKAY);
 
+  // The sequencer discards only after the merge is idle, when no posted OKAY is owed.
+  a_discard_after_placed :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) discard |-> place_index == shadow_size);
+
+  a_discard_after_posted :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) discard |-> !posted_owed);
+
   a_posted_in_reset :
   assert property (@(posedge clk) disable iff (!rst_por_ni) !rst_ni |-> !posted_take);
 
@@ -300,5 +308,6 @@ bind cv_hold_buffer cv_hold_buffer_sva u_hold_buffer_sva (
     .merge_b_ready  (merge_rsp.b_ready),
     .merge_b_held   (merge_rsp.b_held),
     .merge_b        (merge_rsp.b),
-    .posted_take    (posted_take)
+    .posted_take    (posted_take),
+    .posted_owed    (ring_q.posted != ring_q.placed)
 );

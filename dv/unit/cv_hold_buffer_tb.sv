@@ -320,7 +320,8 @@ module cv_hold_buffer_tb;
       w_active  = 1'b0;
     end else begin
       // The lanes keep at most MAX_OUTSTANDING writes waiting for their B.
-      if (!aw_active && !intake_pause && (next_aw < write_count) && (lane_writes_open() < MAX_OUTSTANDING)
+      if (!aw_active && !intake_pause && (next_aw < write_count)
+          && (lane_writes_open() < MAX_OUTSTANDING)
           && ($urandom_range(
               0, 99
           ) < aw_rate)) begin
@@ -626,7 +627,25 @@ module cv_hold_buffer_tb;
     hold_ctl.commit = 1'b0;
   endtask
 
+  function automatic bit posted_owed();
+    for (int unsigned index = 0; index < write_count; index++) begin
+      if (writes[index].path == PATH_HELD && writes[index].placed && !writes[index].posted
+          && !writes[index].dropped) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A rollback discards only after the merge has no open transaction, so every posted OKAY of a
+  // placed write has gone by then.
   task automatic pulse_discard();
+    int unsigned waited = 0;
+    while (posted_owed() && waited < TIMEOUT_CYCLES) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (posted_owed()) fail("posted OKAYs still owed before the discard");
     @(negedge clk);
     hold_ctl.discard = 1'b1;
     @(negedge clk);
@@ -659,11 +678,12 @@ module cv_hold_buffer_tb;
     if (!done) begin
       fail($sformatf("timed out settling %s", what));
       for (int unsigned index = 0; index < write_count; index++) begin
-        $display(
-            "  write %0d path=%0d taken=%0b placed=%0b committed=%0b early=%0b dropped=%0b sent=%0b answered=%0b posted=%0b freed=%0b",
-            index, writes[index].path, writes[index].taken, writes[index].placed,
-            writes[index].committed, writes[index].early, writes[index].dropped,
-            writes[index].sent, writes[index].answered, writes[index].posted, writes[index].freed);
+        $display({"  write %0d path=%0d taken=%0b placed=%0b committed=%0b early=%0b",
+                  " dropped=%0b sent=%0b answered=%0b posted=%0b freed=%0b"}, index,
+                   writes[index].path, writes[index].taken, writes[index].placed,
+                   writes[index].committed, writes[index].early, writes[index].dropped,
+                   writes[index].sent, writes[index].answered, writes[index].posted,
+                   writes[index].freed);
       end
     end
     repeat (20) @(negedge clk);

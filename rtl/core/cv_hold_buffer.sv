@@ -65,9 +65,12 @@ module cv_hold_buffer
     event_t rec;
   } event_slot_t;
 
-  function automatic write_ptr_t age(input write_ptr_t ptr, input write_ptr_t head);
-    return ptr - head;
-  endfunction
+  // Distances from the oldest write, which order the ring pointers
+  write_ptr_t commit_age;
+  write_ptr_t placed_age;
+  write_ptr_t issued_age;
+  write_ptr_t posted_age;
+  write_ptr_t tail_age;
 
   ring_t ring_q;
   ring_t ring_d;
@@ -124,6 +127,7 @@ module cv_hold_buffer
 
   logic held_b;
   logic held_b_found;
+  logic held_b_error;
   logic [HOLD_WRITE_IDX_W-1:0] held_b_index;
   logic forward_b;
   logic direct_b_done;
@@ -131,6 +135,12 @@ module cv_hold_buffer
   logic posted_valid;
   logic posted_take;
   logic head_free;
+
+  assign commit_age = ring_q.commit - ring_q.head;
+  assign placed_age = ring_q.placed - ring_q.head;
+  assign issued_age = ring_q.aw_issue - ring_q.head;
+  assign posted_age = ring_q.posted - ring_q.head;
+  assign tail_age   = ring_q.tail - ring_q.head;
 
   // VOTED PAYLOADS
   cv_vote3 #(
@@ -155,9 +165,8 @@ module cv_hold_buffer
   assign aw_beats = SPACE_W'(aw_in.len) + 1'b1;
   assign beats_used = SPACE_W'(BEAT_PTR_W'(ring_q.beat_alloc - ring_q.beat_read));
   assign long_write = (aw_beats > SPACE_W'(HOLD_BEATS));
-  assign fits = !long_write && (age(
-      ring_q.tail, ring_q.head
-  ) != PTR_W'(HOLD_WRITES)) && (beats_used + aw_beats <= SPACE_W'(HOLD_BEATS));
+  assign fits = !long_write && (tail_age != PTR_W'(HOLD_WRITES))
+      && (beats_used + aw_beats <= SPACE_W'(HOLD_BEATS));
   assign empty = (ring_q.head == ring_q.tail);
   assign drained = (ring_q.head == ring_q.commit);
 
@@ -165,7 +174,7 @@ module cv_hold_buffer
   // write has been released and answered, which keeps device writes in order.
   assign hold_path = lanetime.dmr && !long_write;
   assign direct_ok = lanetime.dmr ? empty : drained;
-  assign intake_open = rst_ni && !steer_full;
+  assign intake_open = rst_ni && !steer_full && !ctl.discard;
 
   // WRITE ADDRESS
   assign hold_take = voted.aw_valid && intake_open && hold_path && fits;
@@ -173,19 +182,11 @@ module cv_hold_buffer
   assign direct_take = direct_valid && !drain_aw_valid && device.aw_ready;
 
   assign early = voted.aw_valid && intake_open && lanetime.dmr && !fits && drained
-      && (ring_q.commit != ring_q.tail)
-      && (age(
-      ring_q.commit, ring_q.head
-  ) < age(
-      ring_q.placed, ring_q.head
-  ));
+      && (ring_q.commit != ring_q.tail) && (commit_age < placed_age);
 
   assign issue_aw = entry_q[ring_q.aw_issue[HOLD_WRITE_IDX_W-1:0]].aw;
-  assign drain_aw_valid = (ring_q.aw_issue != ring_q.commit) && (age(
-      ring_q.aw_issue, ring_q.head
-  ) < age(
-      ring_q.placed, ring_q.head
-  )) && (live_q.direct_open == '0);
+  assign drain_aw_valid = (ring_q.aw_issue != ring_q.commit) && (issued_age < placed_age)
+      && (live_q.direct_open == '0);
   assign drain_aw_take = drain_aw_valid && device.aw_ready;
 
   assign voted.aw_ready = intake_open
@@ -259,9 +260,8 @@ module cv_hold_buffer
     held_b_index = '0;
     for (int unsigned offset = 0; offset < HOLD_WRITES; offset++) begin
       index = ring_q.head[HOLD_WRITE_IDX_W-1:0] + HOLD_WRITE_IDX_W'(offset);
-      if (!held_b_found && (PTR_W'(offset) < age(
-              ring_q.aw_issue, ring_q.head
-          )) && !entry_q[index].b_done && (entry_q[index].aw.id == egress_rsp.b.id)) begin
+      if (!held_b_found && (PTR_W'(offset) < issued_age) && !entry_q[index].b_done
+          && (entry_q[index].aw.id == egress_rsp.b.id)) begin
         held_b_found = 1'b1;
         held_b_index = index;
       end
@@ -319,11 +319,7 @@ module cv_hold_buffer
 
   // RING POINTERS
   // A supervisor reset keeps the committed writes that are wholly placed and drops the rest.
-  assign keep = (age(
-      ring_q.commit, ring_q.head
-  ) <= age(
-      ring_q.placed, ring_q.head
-  )) ? ring_q.commit : ring_q.placed;
+  assign keep = (commit_age <= placed_age) ? ring_q.commit : ring_q.placed;
 
   always_comb begin
     beat_ptr_t commit_beat;
@@ -370,10 +366,10 @@ module cv_hold_buffer
         ring_d.beat_alloc = commit_beat;
         ring_d.beat_place = commit_beat;
       end
-      if (age(ring_q.placed, ring_q.head) > age(ring_q.commit, ring_q.head)) begin
+      if (placed_age > commit_age) begin
         ring_d.placed = ring_q.commit;
       end
-      if (age(ring_q.posted, ring_q.head) > age(ring_q.commit, ring_q.head)) begin
+      if (posted_age > commit_age) begin
         ring_d.posted = ring_q.commit;
       end
     end else if (early) begin
@@ -438,12 +434,18 @@ module cv_hold_buffer
   );
 
   // EVENTS
+  // An error taken during a supervisor reset waits for the register file to leave reset.
+  assign held_b_error = held_b && held_b_found && (egress_rsp.b.resp != RESP_OKAY);
+
   always_comb begin
-    event_d.valid = held_b && held_b_found && (egress_rsp.b.resp != RESP_OKAY);
-    event_d.rec.kind = EVT_HELD_B_ERROR;
-    event_d.rec.lane = '0;
-    event_d.rec.addr = entry_q[held_b_index].aw.addr;
-    event_d.rec.syndrome = '0;
+    event_d = event_q;
+    event_d.valid = held_b_error || (event_q.valid && !rst_ni);
+    if (held_b_error) begin
+      event_d.rec.kind = EVT_HELD_B_ERROR;
+      event_d.rec.lane = '0;
+      event_d.rec.addr = entry_q[held_b_index].aw.addr;
+      event_d.rec.syndrome = '0;
+    end
   end
 
   cv_tmr_reg #(
@@ -457,14 +459,14 @@ module cv_hold_buffer
       .corrected_o(event_corrected)
   );
 
-  assign events.valid[0] = event_q.valid;
+  assign events.valid[0] = event_q.valid && rst_ni;
   assign events.event_rec[0] = event_q.rec;
 
   // CONTROL AND STATUS
   assign ctl.drained = drained;
   assign ctl.empty = empty;
   assign ctl.output_commit = ring_q.output_commit;
-  assign status.held_writes = age(ring_q.tail, ring_q.head);
+  assign status.held_writes = tail_age;
 
   assign tmr_corrected_o = ring_corrected || live_corrected || event_corrected || beats_corrected
       || (entry_corrected != '0);
