@@ -263,7 +263,7 @@ module cv_hold_buffer_sva
   a_direct_open_bound :
   assert property (@(posedge clk) disable iff (!rst_ni) direct_waiting <= MAX_OUTSTANDING);
 
-  // PROGRESS
+  // INTAKE
   a_held_intake_fits :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
       hold_take |-> voted_aw_valid && voted_aw_ready && dmr);
