@@ -826,7 +826,10 @@ module cv_hold_buffer_tb;
     check_end_state(1'b1);
   endtask
 
-  task automatic test_sup_reset();
+  // With to_tmr set the reset also ends DMR mode, as the sequencer's reset does, and TMR writes
+  // must wait until the committed held writes are answered.
+  task automatic test_sup_reset(input bit to_tmr);
+    int unsigned direct_taken;
     lanetime.dmr  = 1'b1;
     stop_on_cut   = 1'b1;
     device_w_rate = 30;
@@ -844,8 +847,18 @@ module cv_hold_buffer_tb;
     wait (writes[1].sent);
     repeat (3) @(negedge clk);
     rst_n = 1'b0;
+    if (to_tmr) lanetime.dmr = 1'b0;
     repeat (6) @(negedge clk);
-    rst_n   = 1'b1;
+    rst_n = 1'b1;
+    if (to_tmr) begin
+      add_random_writes(4, 3);
+      repeat (300) @(negedge clk);
+      direct_taken = 0;
+      for (int unsigned index = 0; index < write_count; index++) begin
+        if (writes[index].taken && writes[index].path == PATH_DIRECT) direct_taken++;
+      end
+      expect_value("TMR writes taken while held writes are owed", direct_taken, 0);
+    end
     b_stall = 1'b0;
     for (int unsigned index = 0; index < 3; index++) begin
       if (writes[index].dropped) fail($sformatf("committed write %0d dropped by the reset", index));
@@ -965,7 +978,8 @@ module cv_hold_buffer_tb;
       "discard": test_discard();
       "early_full_writes": test_early_full(1'b0);
       "early_full_beats": test_early_full(1'b1);
-      "sup_reset": test_sup_reset();
+      "sup_reset": test_sup_reset(1'b0);
+      "sup_reset_tmr": test_sup_reset(1'b1);
       "b_error": test_b_error();
       "long_write": test_long_write();
       "ram_upset": test_ram_upset();
