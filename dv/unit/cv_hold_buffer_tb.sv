@@ -916,6 +916,19 @@ module cv_hold_buffer_tb;
     check_end_state(1'b1);
   endtask
 
+  // The lane is retired while TMR bursts are still streaming, so direct and held writes meet.
+  task automatic test_retire_mid_burst();
+    lanetime.dmr  = 1'b0;
+    device_w_rate = 50;
+    add_random_writes(40, 15);
+    repeat ($urandom_range(20, 120)) @(negedge clk);
+    lanetime.dmr = 1'b1;
+    take_all("writes across the retire");
+    pulse_commit();
+    settle("writes across the retire");
+    check_end_state(1'b1);
+  endtask
+
   task automatic test_dmr_random();
     lanetime.dmr   = 1'b1;
     merge_b_rate   = $urandom_range(40, 100);
@@ -984,6 +997,7 @@ module cv_hold_buffer_tb;
       "long_write": test_long_write();
       "ram_upset": test_ram_upset();
       "dmr_random": test_dmr_random();
+      "retire_mid_burst": test_retire_mid_burst();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
