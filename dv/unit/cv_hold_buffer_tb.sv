@@ -297,6 +297,16 @@ module cv_hold_buffer_tb;
     return NO_WRITE;
   endfunction
 
+  function automatic bit held_owed();
+    for (int unsigned index = 0; index < write_count; index++) begin
+      if (writes[index].path == PATH_HELD && !writes[index].dropped
+          && (writes[index].committed || writes[index].early) && !writes[index].answered) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit direct_waiting();
     for (int unsigned index = 0; index < write_count; index++) begin
       if (writes[index].path == PATH_DIRECT && writes[index].sent && !writes[index].answered) begin
@@ -443,6 +453,9 @@ module cv_hold_buffer_tb;
           end
           if (writes[index].path == PATH_HELD && direct_waiting()) begin
             fail($sformatf("held write %0d left while a direct write waits for its B", index));
+          end
+          if (writes[index].path == PATH_DIRECT && held_owed()) begin
+            fail($sformatf("direct write %0d left while a held write is owed", index));
           end
           writes[index].sent = 1'b1;
           device_writes++;
@@ -929,6 +942,24 @@ module cv_hold_buffer_tb;
     check_end_state(1'b1);
   endtask
 
+  // The mode returns to TMR while committed writes still wait for their B, which the sequencer
+  // avoids, so the buffer's own wait is what keeps the order.
+  task automatic test_tmr_after_commit();
+    lanetime.dmr = 1'b1;
+    add_random_writes(8, 3);
+    take_all("held writes");
+    b_stall = 1'b1;
+    pulse_commit();
+    lanetime.dmr = 1'b0;
+    add_random_writes(8, 3);
+    repeat (300) @(negedge clk);
+    expect_value("TMR writes taken while held writes are owed", next_aw, 8);
+    b_stall = 1'b0;
+    take_all("TMR writes");
+    settle("TMR writes after the commit");
+    check_end_state(1'b1);
+  endtask
+
   task automatic test_dmr_random();
     lanetime.dmr   = 1'b1;
     merge_b_rate   = $urandom_range(40, 100);
@@ -997,6 +1028,7 @@ module cv_hold_buffer_tb;
       "long_write": test_long_write();
       "ram_upset": test_ram_upset();
       "dmr_random": test_dmr_random();
+      "tmr_after_commit": test_tmr_after_commit();
       "retire_mid_burst": test_retire_mid_burst();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
