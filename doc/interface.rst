@@ -592,8 +592,8 @@ Held writes and the device traffic that is not held share the egress port in thi
    * - device reads
      - pass straight through in every mode and never wait for held writes
    * - held writes
-     - leave one at a time in the order they were placed, each AW followed by its W beats. An
-       AW may go ahead of the last W beats of the write before it.
+     - leave in the order they were placed, each AW followed by its W beats. The next AW may
+       go before the last W beats of the write ahead of it.
    * - a held write against direct writes
      - leaves, at drain or early, only when no device write released without the buffer is
        waiting for its B
