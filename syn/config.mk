@@ -16,13 +16,13 @@ export SYNTH_HIERARCHICAL  = 1
 export ADDER_MAP_FILE      :=
 
 # One-port macros: 2048x39 for the full SRAM, 256x256 for the 64 KiB layout build, and the undo
-# log's 256x256 and 256x64 in both
+# log's 256x256 and 256x64 and the hold buffer's 64x256 in both
 ifeq ($(SRAM_BYTES),1048576)
 SRAM_MACRO                 = fakeram7_2048x39
 else
 SRAM_MACRO                 = fakeram7_256x256
 endif
-MACROS                     = $(sort $(SRAM_MACRO) fakeram7_256x256 fakeram_256x64)
+MACROS                     = $(sort $(SRAM_MACRO) fakeram7_256x256 fakeram_256x64 fakeram7_64x256)
 export ADDITIONAL_LEFS     = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS     = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY     = fakeram.*
