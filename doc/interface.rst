@@ -181,7 +181,8 @@ lane i are valid at lane i's lane-relative cycles.
      - read data
 
 The egress ID is the lane ID with a fifth bit. Bit 4 is 1 only on writes released from the DMR
-hold buffer, and their B responses never reach the lanes.
+hold buffer, and their B responses never reach the lanes. A B with bit 4 set while no held write
+is open is a stray response.
 
 .. list-table:: APB4, interrupts
    :header-rows: 1
@@ -247,8 +248,9 @@ Grants and READY
 
 Each of AW, W and AR has a common grant G(c), made at common cycle c. Lane i's READY in
 lane-relative cycle c equals G(c), so the three lanes see the same READY at the same
-lane-relative cycle. A grant is made only while the lanes are running, the voter is not in HOLD,
-and the channel's queues can take every beat already granted. With no backpressure from the
+lane-relative cycle. A grant is made only while the lanes are running or in the halt and flush
+steps of a checkpoint or rollback (not of the boot checkpoint), the voter is not in HOLD, and the
+channel's queues can take every beat already granted. With no backpressure from the
 destinations the AW and AR grants stay high, and one beat per cycle is taken on each channel.
 
 A W grant is made only for a burst whose AW has been voted. The AW taken at lane-relative t
@@ -294,6 +296,8 @@ stalled beat is presented in the cycle after that beat is accepted. The rule hol
 the following applies, and a device-bound beat waits for nothing else:
 
 - HOLD, or the drain that follows a supervisor reset;
+- a write beat while the DMR hold buffer still owes the device committed writes (see the order on
+  the egress port below);
 - an SRAM-bound beat ahead of it on the same channel finds its SRAM queue full. The SRAM queues
   take one beat per cycle and hold 16 AR, 16 AW and 16 W beats.
 
@@ -340,7 +344,8 @@ one-cycle pulse on ``lane_irq_o[i][j]`` at lane-relative cycle c + 4 in every la
 are running. A rising edge of ``irq_error_o`` in cycle c is delivered on line 15 at lane-relative
 c + 2. Edges that arrive while the lanes are halted stay pending and are delivered together at
 lane-relative cycle R + 1, where R is the restart cycle. Several edges of one line before its
-delivery make one pulse.
+delivery make one pulse. ``sys_irq_i`` is synchronized in three copies and voted, so an upset in
+one synchronizer flop neither makes nor loses an edge.
 
 Halt, reset and state-port requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -457,7 +462,16 @@ unless a lane is reset within the sequence.
 
 A lane that misses a step of the sequence is reset within the same sequence (step 2 is inserted)
 and left out of the flush and the state vote, once. A second missed step, or a missed step by two
-lanes, turns the sequence into a rollback.
+lanes, turns the sequence into a rollback. In DMR mode a missed step raises the full-reset request.
+
+A lane that misses the state step is reset when the step ends, and the 512 voted words are then
+loaded into it from the spare slot with WRITE requests before the commit. HOLD before the commit
+turns the checkpoint into a rollback at once, because the flush cannot finish while the grants
+are low. A spare-slot write answered with an error raises the full-reset request.
+
+The boot checkpoint always writes slot 0. Because no checkpoint is committed before it, a failure
+that would roll back during boot raises the full-reset request instead. Halted flags are trusted
+only 10 cycles after halt rises or a lane reset falls, so a stale flag is never taken.
 
 Rollback sequence
 ~~~~~~~~~~~~~~~~~
@@ -481,8 +495,20 @@ Otherwise the sequencer raises the full-reset request and leaves the lanes halte
 7. Restart, as in the checkpoint sequence. The recorded interrupts are delivered at
    lane-relative R + 1. A ``ROLLBACK`` event is posted.
 
-The full-reset request drives ``sup_fault_o`` to 10, sets ``STATUS.FULL_RESET`` and keeps every
-lane halted until a reset. A ``FULL_RESET`` event is posted.
+A lane that does not report halted within 4,096 cycles of the reset in step 3, or does not answer
+a WRITE of step 5 within 256 cycles, is left out of the vote mask at the restart and joins at the
+next checkpoint through a lane reset. Fewer than two remaining lanes raise the full-reset request,
+and so does a replay that has not finished 4,096 cycles after it started. The restart of a
+rollback also waits until the SRAM controller is idle. Rollback, resync and lane-reset requests
+that arrive during a rollback are dropped, because the rollback repairs every lane.
+
+A restart that waits more than 65,536 cycles for the committed held writes raises the full-reset
+request. The full-reset request drives ``sup_fault_o`` to 10, sets ``STATUS.FULL_RESET`` and keeps
+every lane halted until a reset. A ``FULL_RESET`` event is posted.
+
+The sequencer posts lane events (``RESYNC``, ``LANE_RESET``, ``STATE_ODD``) in the slot of the lane
+they name, and ``CHECKPOINT``, ``ROLLBACK`` and ``FULL_RESET`` with lane 0. ``LAST_RECOVERY`` of the
+boot sequence counts from the end of the reset.
 
 Undo log
 ~~~~~~~~
@@ -495,6 +521,47 @@ stalled for log space. A flush of more dirty lines than the free log space there
 epoch unrecoverable until its commit. Writes of the sequencer into the checkpoint slots and
 records into the event ring are never logged.
 
+The log takes the old row in the cycle the row is written. An entry holds the row as the bank
+read it, with single-bit errors corrected, and the row address under six check bits of its own.
+The address code is built like SECDED(137,128): address bit j sits at the j-th position that is
+not a power of two, counting from 3, the five Hamming bits cover positions 1 to 19, and the sixth
+bit is the parity of the address and the five Hamming bits.
+
+A replay writes the entries back newest first, each row whole through the SRAM controller, which
+does not log them. A row leaves every cycle that the controller takes one. The controller's replay
+slot takes a row every other cycle, so a full log replays in at most 520 cycles from the replay
+request to its end. A single-bit error in any codeword of an entry, or in its address, is
+corrected on the way out. An entry with an uncorrectable codeword or address stops the replay.
+The rows of newer entries are then written, and no row of that entry or an older one is written.
+A finished replay leaves the log empty, and the epoch flags are cleared only by a commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - a row logged in the cycle of a commit
+     - the first entry of the new epoch
+   * - an output commit in the cycle of a commit
+     - the new epoch is output-committed and posts ``OUTPUT_COMMIT``
+   * - a row that finds 256 entries
+     - not logged, and the epoch becomes unrecoverable. The first such row of an epoch posts
+       ``LOG_OVERFLOW`` with the byte offset of the row as address
+   * - a row handed over while a replay runs
+     - treated as a row that finds the log full (the lanes are halted, so it cannot happen)
+   * - the first device write released in an epoch
+     - ``OUTPUT_COMMIT`` with address 0
+   * - an uncorrectable codeword in an entry
+     - ``REPLAY_ERROR`` with the byte offset of the first such codeword and its syndrome
+   * - an uncorrectable row address in an entry
+     - ``REPLAY_ERROR`` with the offset of codeword 0 at the address as stored, and the address
+       code's syndrome {p, position} in bits 5:0
+   * - an old row that already held an uncorrectable codeword
+     - logged as read, so its replay stops like an upset in the log
+
+Events raised in one cycle leave one per cycle, ``REPLAY_ERROR`` first, then ``LOG_OVERFLOW``,
+then ``OUTPUT_COMMIT``.
+
 In TMR mode a device write is released as soon as it is voted. Its AW marks the epoch
 output-committed (``OUTPUT_COMMIT`` event, once per epoch).
 
@@ -502,7 +569,12 @@ DMR hold buffer
 ~~~~~~~~~~~~~~~
 
 With one lane retired, device writes (AW and W) go into the hold buffer, which holds 16 writes
-and 64 W beats. The lanes receive a posted OKAY B when the last W beat of the write is placed.
+and 64 W beats. The lanes receive a posted OKAY B when the last W beat of the write is placed. A
+write keeps its slot until its B is back from the device, and its beats free their space as they
+are read out toward the egress port. ``SEQ_STATUS`` counts every write in a slot as held,
+including released writes that wait for their B. In TMR mode every device beat passes the hold
+buffer in the cycle it arrives, so the egress timing above is unchanged.
+
 Device reads are not held and are not ordered behind held writes, so a device read may return
 data older than a held write to the same address. The posted OKAY does not meet the AXI rule that
 the response to a non-bufferable write comes from its final destination. Both are the price of
@@ -511,13 +583,55 @@ holding device writes.
 Commit marks every held write committed. Committed writes leave in order on the egress port, with
 egress ID bit 4 set, while the next epoch runs. Their B responses are taken by the hold buffer and
 never reach the lanes, and a B other than OKAY posts a ``HELD_B_ERROR`` event with the write's
-address. When the buffer is full of uncommitted writes, the oldest is released early, the epoch
-becomes output-committed, and the new write waits for the free slot. A held write leaves, at
-drain or early, only when no device write released in TMR mode is waiting for its B. A rollback
-discards uncommitted writes only.
+address. A rollback discards uncommitted writes only. It does so after its drain step, so every
+uncommitted write is then wholly placed and its posted OKAY has gone.
 
-A supervisor reset discards uncommitted held writes. Committed held writes and their drain are
-reset only by ``rst_ni``.
+The beats are stored with the lanes' check bits over the data and check bits of their own over
+the strobes, and they are corrected on the way out. A beat that cannot be corrected leaves with
+null strobes, so the device writes no byte of it.
+
+When a device write does not fit and every write in the buffer is uncommitted, the oldest is
+released early once all its beats are placed, and the epoch becomes output-committed. The new
+write waits for the free slot or beats, and the rule repeats until it fits. A write of more than
+64 beats never fits. It waits until every older held write has been released and answered, and
+then goes to the egress port directly, without ID bit 4, and output-commits the epoch. Its B comes
+from the device.
+
+A posted OKAY waits while an older device write of the same ID, released before the lane was
+retired, still waits for its B. The merge pairs the B responses of one ID with their writes in
+order, so an earlier OKAY would be paired with the wrong write.
+
+Order on the egress port
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Held writes and the device traffic that is not held share the egress port in this order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - traffic
+     - rule
+   * - device reads
+     - pass straight through in every mode and never wait for held writes
+   * - held writes
+     - leave in the order they were placed, each AW followed by its W beats. The next AW may
+       go before the last W beats of the write ahead of it.
+   * - a held write against direct writes
+     - leaves, at drain or early, only when no device write released without the buffer is
+       waiting for its B
+   * - a direct write against held writes
+     - in TMR mode it passes only when no committed or released held write waits to be sent or
+       for its B. A restart into TMR mode already waits for this, so the wait can only occur
+       after a supervisor reset in DMR mode.
+
+W beats of held and direct writes therefore never interleave on the port, and a held write and a
+direct write never pass each other in the interconnect.
+
+A supervisor reset discards uncommitted held writes and any write whose beats are not all placed,
+together with the posted OKAYs still owed to the lanes. Committed held writes and their drain are
+reset only by ``rst_ni``. A held write cut in mid-burst keeps sending its own beats through the
+drain that follows the reset, and its B is taken without a ``RSP_DROPPED`` or ``STRAY_RSP``
+event. No further held write starts until that drain ends.
 
 Where recovery meets traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -534,7 +648,8 @@ Where recovery meets traffic
    * - resync request during a sequence
      - taken after the restart; a request for the lane being reset is dropped
    * - rollback request during a checkpoint
-     - taken after the restart, except a failed state vote, which becomes the rollback at once
+     - taken after the restart, except HOLD or a failed state vote before the commit, which
+       becomes the rollback at once
    * - lane write to a row during replay
      - cannot happen, because the lanes are halted and reset
    * - two logged writes to one row in one epoch
@@ -556,10 +671,11 @@ exceptions, because the interconnect is not reset with it:
   after it. Both count as owed. A W beat can leave ahead of its AW when the AW channel stalls,
   so dropping that AW would leave the interconnect with data and no address;
 - the egress port's counts of owed W beats and open transactions are kept. After the reset it
-  finishes a cut burst with null strobes and the right ``WLAST``, accepts and drops every owed
-  response, and issues nothing from the lanes until all are back. Each dropped R beat and each
+  finishes a cut lane burst with null strobes and the right ``WLAST``, accepts and drops every
+  owed lane response, and issues nothing new until all are back. Each dropped R beat and each
   dropped B posts one ``RSP_DROPPED`` event, and each response with nothing open posts one
-  ``STRAY_RSP`` event.
+  ``STRAY_RSP`` event. Bursts and B responses of held writes are not cut or dropped (see the DMR
+  hold buffer).
 
 The supervisor reset lasts while the synchronized request stays high. The reset synchronizers and
 the filter are held in three copies, and their majority is the reset, so one upset flop resets
@@ -727,7 +843,9 @@ ignored. Byte strobes are honored.
 
 Counters (RC) saturate at 2^32 - 1 and are cleared by any write access, whatever its strobes. Events posted in one
 cycle by several units all count. When several events arrive in one cycle, ``LAST_EVENT_*`` keeps
-the one from the lowest-numbered source in this order: voter, SRAM, egress, merge, replicator.
+the one from the first source in this order: voter, SRAM, egress, response merge, replicator,
+sequencer, undo log, hold buffer. Which of several events from one source in one cycle is kept is
+free.
 
 Event codes are those of the event record: 1 ODD_LANE, 2 NO_MAJORITY, 3 DMR_MISMATCH, 4 SRAM_CE,
 5 SRAM_UE, 6 PATROL_CE, 7 PATROL_UE, 8 MBU, 9 LOG_OVERFLOW, 10 OUTPUT_COMMIT, 11 REPLAY_ERROR,
@@ -736,7 +854,9 @@ Event codes are those of the event record: 1 ODD_LANE, 2 NO_MAJORITY, 3 DMR_MISM
 yet built.
 
 The phase field of ``SEQ_STATUS`` reads 0 boot, 1 run, 2 halt, 3 lane reset, 4 flush, 5 state,
-6 commit, 7 drain, 8 replay, 9 load, 10 restart, 11 stopped after a full-reset request.
+6 commit, 7 drain, 8 replay, 9 load, 10 restart, 11 stopped after a full-reset request. The
+one-cycle discard of a rollback reads as commit, and the load of a lane reset after the state
+step reads as state.
 
 SECDED(137,128)
 ---------------

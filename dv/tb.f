@@ -5,6 +5,7 @@ dv/checkers/cv_lanetime_sva.sv
 dv/checkers/cv_lane_ingress_sva.sv
 dv/checkers/cv_voter_sva.sv
 dv/checkers/cv_router_sva.sv
+dv/checkers/cv_hold_buffer_sva.sv
 dv/checkers/cv_egress_sva.sv
 dv/checkers/cv_resp_merge_sva.sv
 dv/checkers/cv_replicator_sva.sv
@@ -12,6 +13,7 @@ dv/checkers/cv_sequencer_sva.sv
 dv/checkers/cv_regfile_sva.sv
 dv/checkers/cv_sram_ctrl_sva.sv
 dv/checkers/cv_scrubber_sva.sv
+dv/checkers/cv_undo_log_sva.sv
 dv/tb/cv_recovery_check.sv
 dv/tb/cv_scoreboard.sv
 dv/tb/cv_lane_core.sv
