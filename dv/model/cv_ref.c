@@ -621,17 +621,15 @@ void cv_hold_free(cv_hold_t *hold) {
   free(hold);
 }
 
-/* The head leaves the buffer for the egress port */
+static void hold_record(cv_hold_t *hold, const cv_hold_write_t *write);
+
+/* The head leaves for the egress port. Its beats are free at once, its slot only at its B. */
 static void hold_release_head(cv_hold_t *hold) {
   cv_hold_write_t head = hold->held[0];
   memmove(hold->held, hold->held + 1, (hold->count - 1) * sizeof(cv_hold_write_t));
   hold->count--;
   hold->beats -= head.beats;
-  if (hold->released_count == hold->released_cap) {
-    hold->released_cap = hold->released_cap ? 2 * hold->released_cap : 32;
-    hold->released = (cv_hold_write_t *)realloc(hold->released, hold->released_cap * sizeof(cv_hold_write_t));
-  }
-  hold->released[hold->released_count++] = head;
+  hold_record(hold, &head);
   if (hold->open_count == hold->open_cap) {
     hold->open_cap = hold->open_cap ? 2 * hold->open_cap : 32;
     hold->open = (hold_open_t *)realloc(hold->open, hold->open_cap * sizeof(hold_open_t));
@@ -641,23 +639,51 @@ static void hold_release_head(cv_hold_t *hold) {
   hold->open_count++;
 }
 
-unsigned cv_hold_place(cv_hold_t *hold, const cv_hold_write_t *write) {
-  unsigned early = 0;
-  unsigned beats = write->beats < hold->max_beats ? write->beats : hold->max_beats;
+static void hold_record(cv_hold_t *hold, const cv_hold_write_t *write) {
+  if (hold->released_count == hold->released_cap) {
+    hold->released_cap = hold->released_cap ? 2 * hold->released_cap : 32;
+    hold->released = (cv_hold_write_t *)realloc(hold->released, hold->released_cap * sizeof(cv_hold_write_t));
+  }
+  hold->released[hold->released_count++] = *write;
+}
 
-  while (hold->count && (hold->count == hold->max_writes || hold->beats + beats > hold->max_beats)) {
-    if (!hold->held[0].committed) {
-      early++;
-      hold->output_committed = 1;
+int cv_hold_place(cv_hold_t *hold, const cv_hold_write_t *write, unsigned *early) {
+  *early = 0;
+  if (write->beats > hold->max_beats) {
+    cv_hold_write_t direct = *write;
+    if (hold->count || hold->open_count) {
+      return 0;
+    }
+    direct.direct = 1;
+    hold_record(hold, &direct);
+    hold->output_committed = 1;
+    return 1;
+  }
+
+  /* every write in the buffer uncommitted: the oldest leaves early, and the rule repeats */
+  while (hold->count + hold->open_count >= hold->max_writes || hold->beats + write->beats > hold->max_beats) {
+    int all_uncommitted = hold->count != 0;
+    for (unsigned i = 0; i < hold->count; i++) {
+      all_uncommitted &= !hold->held[i].committed;
+    }
+    if (!all_uncommitted) {
+      return 0;
+    }
+
+    /* a slot frees only at a B, so one early write at a time waits for it */
+    if (hold->count + hold->open_count >= hold->max_writes && hold->open_count) {
+      return 0;
     }
     hold_release_head(hold);
+    (*early)++;
+    hold->output_committed = 1;
   }
   hold->held[hold->count] = *write;
-  hold->held[hold->count].beats = beats;
   hold->held[hold->count].committed = 0;
+  hold->held[hold->count].direct = 0;
   hold->count++;
-  hold->beats += beats;
-  return early;
+  hold->beats += write->beats;
+  return 1;
 }
 
 void cv_hold_commit(cv_hold_t *hold) {
@@ -695,7 +721,7 @@ int cv_hold_drain_one(cv_hold_t *hold, cv_hold_write_t *out) {
   return 1;
 }
 
-unsigned cv_hold_count(const cv_hold_t *hold) { return hold->count; }
+unsigned cv_hold_count(const cv_hold_t *hold) { return hold->count + hold->open_count; }
 int cv_hold_output_committed(const cv_hold_t *hold) { return hold->output_committed; }
 unsigned cv_hold_released_count(const cv_hold_t *hold) { return hold->released_count; }
 

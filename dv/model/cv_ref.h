@@ -194,24 +194,28 @@ typedef struct {
   unsigned beats;
   uint8_t id;      /* lane ID */
   int committed;
+  int direct;      /* longer than the buffer, so it went to the egress port without ID bit 4 */
 } cv_hold_write_t;
 
 cv_hold_t *cv_hold_new(unsigned writes, unsigned beats);
 void cv_hold_free(cv_hold_t *hold);
-/* A write with every W beat voted. It is placed, and the lanes get the posted OKAY, after the
-   early releases it forces. Returns the number of writes released early for it. */
-unsigned cv_hold_place(cv_hold_t *hold, const cv_hold_write_t *write);
+/* A write with every W beat voted. Returns 1 when it is placed (the lanes get the posted OKAY),
+   or 0 when it must wait for a B or for committed writes to drain; call again then. *early counts
+   the writes released early for it. A write longer than the buffer goes out directly once every
+   older held write has left and been answered. */
+int cv_hold_place(cv_hold_t *hold, const cv_hold_write_t *write, unsigned *early);
 void cv_hold_commit(cv_hold_t *hold);
 /* Drops the uncommitted writes and returns how many. */
 unsigned cv_hold_rollback(cv_hold_t *hold);
 /* Committed writes leave in order while the next epoch runs; returns 0 when none is due. */
 int cv_hold_drain_one(cv_hold_t *hold, cv_hold_write_t *out);
+/* Writes in a slot, released ones waiting for their B included, as SEQ_STATUS counts them */
 unsigned cv_hold_count(const cv_hold_t *hold);
 int cv_hold_output_committed(const cv_hold_t *hold);
 /* Device writes in the order they must reach the egress port */
 unsigned cv_hold_released_count(const cv_hold_t *hold);
 const cv_hold_write_t *cv_hold_released(const cv_hold_t *hold, unsigned index);
-/* B of a released write; returns 1 when it must post HELD_B_ERROR */
+/* B of a released write, which frees its slot; returns 1 when it must post HELD_B_ERROR */
 int cv_hold_b(cv_hold_t *hold, uint8_t id, uint8_t resp);
 unsigned cv_hold_open(const cv_hold_t *hold);
 

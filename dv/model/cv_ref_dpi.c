@@ -250,15 +250,17 @@ void *cv_ref_dpi_hold_new(void) { return cv_hold_new(CV_HOLD_WRITES, CV_HOLD_BEA
 
 void cv_ref_dpi_hold_free(void *hold) { cv_hold_free((cv_hold_t *)hold); }
 
-unsigned cv_ref_dpi_hold_place(void *hold, uint64_t addr, unsigned serial, unsigned beats, unsigned id) {
+int cv_ref_dpi_hold_place(void *hold, uint64_t addr, unsigned serial, unsigned beats, unsigned id, unsigned *early) {
   cv_hold_write_t write;
   memset(&write, 0, sizeof(write));
   write.addr = addr;
   write.serial = serial;
   write.beats = beats;
   write.id = (uint8_t)(id & 0xfu);
-  return cv_hold_place((cv_hold_t *)hold, &write);
+  return cv_hold_place((cv_hold_t *)hold, &write, early);
 }
+
+unsigned cv_ref_dpi_hold_count(void *hold) { return cv_hold_count((cv_hold_t *)hold); }
 
 void cv_ref_dpi_hold_commit(void *hold) { cv_hold_commit((cv_hold_t *)hold); }
 

@@ -651,29 +651,33 @@ static cv_hold_write_t hold_write(uint32_t serial, unsigned beats) {
   return write;
 }
 
+static int hold_place(cv_hold_t *hold, uint32_t serial, unsigned beats, unsigned *early) {
+  cv_hold_write_t write = hold_write(serial, beats);
+  return cv_hold_place(hold, &write, early);
+}
+
 static void test_hold(void) {
   cv_hold_t *hold = cv_hold_new(CV_HOLD_WRITES, CV_HOLD_BEATS);
-  cv_hold_write_t write;
+  unsigned early;
   int order_ok = 1;
 
   for (uint32_t serial = 1; serial <= 3; serial++) {
-    write = hold_write(serial, 1);
-    expect(cv_hold_place(hold, &write) == 0, "a write with room is placed");
+    expect(hold_place(hold, serial, 1, &early) == 1 && early == 0, "a write with room is placed");
   }
   expect(cv_hold_drain_one(hold, NULL) == 0, "uncommitted writes do not leave");
   cv_hold_commit(hold);
-  for (uint32_t serial = 4; serial <= 5; serial++) {
-    write = hold_write(serial, 1);
-    cv_hold_place(hold, &write);
-  }
+  hold_place(hold, 4, 1, &early);
+  hold_place(hold, 5, 1, &early);
   while (cv_hold_drain_one(hold, NULL)) {
   }
-  expect(cv_hold_released_count(hold) == 3 && cv_hold_count(hold) == 2, "only committed writes drain");
-  expect(cv_hold_rollback(hold) == 2 && cv_hold_count(hold) == 0, "rollback discards the uncommitted writes");
-  for (uint32_t serial = 4; serial <= 5; serial++) {
-    write = hold_write(serial, 1);
-    cv_hold_place(hold, &write);
+  expect(cv_hold_released_count(hold) == 3 && cv_hold_count(hold) == 5, "released writes keep their slot until B");
+  expect(cv_hold_rollback(hold) == 2 && cv_hold_count(hold) == 3, "rollback discards the uncommitted writes");
+  for (uint8_t id = 1; id <= 3; id++) {
+    expect(cv_hold_b(hold, id, CV_OKAY) == 0, "held write B OKAY is absorbed");
   }
+  expect(cv_hold_count(hold) == 0 && cv_hold_open(hold) == 0, "a B frees the slot of its write");
+  hold_place(hold, 4, 1, &early);
+  hold_place(hold, 5, 1, &early);
   cv_hold_commit(hold);
   while (cv_hold_drain_one(hold, NULL)) {
   }
@@ -681,26 +685,30 @@ static void test_hold(void) {
     order_ok &= cv_hold_released(hold, i)->serial == i + 1;
   }
   expect(cv_hold_released_count(hold) == 5 && order_ok, "re-issued writes leave once, in order");
+  cv_hold_b(hold, 4, CV_OKAY);
+  cv_hold_b(hold, 5, CV_OKAY);
 
-  for (uint32_t serial = 10; serial < 10 + CV_HOLD_WRITES; serial++) {
-    write = hold_write(serial, 1);
-    cv_hold_place(hold, &write);
+  for (uint32_t serial = 16; serial < 16 + CV_HOLD_WRITES; serial++) {
+    hold_place(hold, serial, 1, &early);
   }
   expect(!cv_hold_output_committed(hold), "a full buffer alone releases nothing");
-  write = hold_write(40, 1);
-  expect(cv_hold_place(hold, &write) == 1, "a write into a full buffer releases the oldest early");
-  expect(cv_hold_output_committed(hold) && cv_hold_released(hold, 5)->serial == 10, "early release is the oldest");
+  expect(hold_place(hold, 40, 1, &early) == 0 && early == 1, "a write into a full buffer releases the oldest early and waits");
+  expect(cv_hold_output_committed(hold) && cv_hold_released(hold, 5)->serial == 16, "early release is the oldest");
+  expect(hold_place(hold, 40, 1, &early) == 0 && early == 0, "the new write waits for the early write's B");
+  cv_hold_b(hold, 16 & 0xf, CV_OKAY);
+  expect(hold_place(hold, 40, 1, &early) == 1 && early == 0, "the B of the early write frees the slot");
   cv_hold_rollback(hold);
 
   for (uint32_t serial = 50; serial < 54; serial++) {
-    write = hold_write(serial, 16);
-    cv_hold_place(hold, &write);
+    hold_place(hold, serial, 16, &early);
   }
-  write = hold_write(54, 4);
-  expect(cv_hold_place(hold, &write) == 1 && cv_hold_count(hold) == 4, "64 held W beats make the buffer full");
-
-  expect(cv_hold_b(hold, 10, CV_OKAY) == 0, "held write B OKAY is absorbed");
+  expect(hold_place(hold, 54, 4, &early) == 1 && early == 1, "64 held W beats make the buffer full");
   expect(cv_hold_b(hold, 50 & 0xf, CV_SLVERR) == 1, "held write B SLVERR posts HELD_B_ERROR");
+
+  expect(hold_place(hold, 60, 100, &early) == 0, "a write longer than the buffer waits for the held writes");
+  cv_hold_rollback(hold);
+  expect(hold_place(hold, 60, 100, &early) == 1 && cv_hold_released(hold, cv_hold_released_count(hold) - 1)->direct,
+         "a write longer than the buffer leaves directly");
   cv_hold_free(hold);
 }
 

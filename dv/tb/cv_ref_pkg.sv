@@ -91,9 +91,10 @@ package cv_ref_pkg;
   // DMR HOLD BUFFER ORDER
   import "DPI-C" function chandle cv_ref_dpi_hold_new();
   import "DPI-C" function void cv_ref_dpi_hold_free(chandle hold);
-  import "DPI-C" function int unsigned cv_ref_dpi_hold_place(chandle hold, longint unsigned addr,
-                                                             int unsigned serial,
-                                                             int unsigned beats, int unsigned id);
+  import "DPI-C" function int cv_ref_dpi_hold_place(chandle hold, longint unsigned addr,
+                                                    int unsigned serial, int unsigned beats,
+                                                    int unsigned id, output int unsigned early);
+  import "DPI-C" function int unsigned cv_ref_dpi_hold_count(chandle hold);
   import "DPI-C" function void cv_ref_dpi_hold_commit(chandle hold);
   import "DPI-C" function int unsigned cv_ref_dpi_hold_rollback(chandle hold);
   import "DPI-C" function int cv_ref_dpi_hold_drain_one(chandle hold);

@@ -250,6 +250,7 @@ module cv_scoreboard
     // halt rising at one common cycle opens a sequence
     for (int lane = 0; lane < LANES; lane++) begin
       if (rst_ni && vote_mask[lane] && lane_halt_o[lane] && !halt_q[lane] && !lane_reset_o[lane]) begin
+        if (!u_recovery.open) $display("SB-SEQUENCE cycle=%0d halt", cycle);
         cv_ref_dpi_halt_rise(model, cycle - longint'(active_offset[lane]));
         u_recovery.sequence_start(vote_mask);
       end
@@ -260,6 +261,9 @@ module cv_scoreboard
     for (int lane = 0; lane < LANES; lane++) begin
       if (rst_ni && halt_q[lane] && !lane_halt_o[lane]) begin
         longint restart;
+        if (u_recovery.open)
+          $display("SB-SEQUENCE cycle=%0d restart after commits=%0d rollbacks=%0d", cycle,
+                   u_recovery.commits, u_recovery.rollbacks);
         u_recovery.restart(model, cycle);
         restart = cv_ref_dpi_halt_fall(model, lane, cycle);
         if (restart >= 0) sync_offsets(restart);
@@ -443,6 +447,8 @@ module cv_scoreboard
       $display("EGRESS-IDLE-LATENCY beats=%0d over_s3_max=%0d over_s3_min=%0d excused=%0d",
                idle_beats, idle_max, idle_min, excused);
     end
+    $display("SB-RECOVERY commits=%0d rollbacks=%0d state-port checks=%0d", u_recovery.commits,
+             u_recovery.rollbacks, u_recovery.checks);
     $display("SB-SUMMARY errors=%0d checks=%0d", error_count, check_count);
   endfunction
 
