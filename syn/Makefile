@@ -10,9 +10,15 @@ ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk SRAM_B
 
 .PHONY: synth pnr
 
+NLDM       = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+FLOORPLAN  = $(BUILD)/results/asap7/covellite_tmr/base/2_1_floorplan
+
 synth:
 	$(ORFS) synth
 	$(ORFS) do-2_1_floorplan
+	ODB=$(FLOORPLAN).odb SDC=$(FLOORPLAN).sdc \
+	  LIBS="$(wildcard $(NLDM)/asap7sc7p5t_*RVT_SS*.lib*) $(wildcard $(NLDM)/fakeram*.lib)" \
+	  openroad -no_init -exit data_paths.tcl > $(BUILD)/data_paths.rpt
 	python3 report.py $(BUILD) synth
 
 pnr:

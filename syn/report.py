@@ -39,6 +39,12 @@ def main():
     worst = number(timing, r"worst slack max\s+(-?[\d.]+)", "setup worst slack")
     tns = number(timing, r"tns max\s+(-?[\d.]+)", "setup total negative slack")
     print(f"setup_worst_slack_ps={worst:.1f} setup_tns_ps={tns:.1f}")
+    if stage == "synth":
+        # The flow's figure above includes the unbuffered reset tree; judge the data paths.
+        data = open(find(root, "data_paths.rpt")).read()
+        worst = number(data, r"^worst slack max\s+(-?[\d.]+)", "data-path worst slack")
+        tns = number(data, r"^tns max\s+(-?[\d.]+)", "data-path total negative slack")
+        print(f"data_worst_slack_ps={worst:.1f} data_tns_ps={tns:.1f}")
     if stage == "pnr":
         hold = number(timing, r"worst slack min\s+(-?[\d.]+)", "hold worst slack")
         print(f"hold_worst_slack_ps={hold:.1f}")
