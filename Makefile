@@ -20,13 +20,14 @@ SRAM_FULL_BIN:= $(BUILD)/sram_tb_full/Vcv_sram_tb
 VOTER_TB_BIN := $(BUILD)/voter_tb/Vcv_voter_tb
 HOLD_TB_BIN  := $(BUILD)/hold_tb/Vcv_hold_buffer_tb
 UNDO_TB_BIN  := $(BUILD)/undo_tb/Vcv_undo_log_tb
+LANE_TB_BIN  := $(BUILD)/lane_tb/Vcv_lane_tb
 MODEL_C      := dv/model/cv_ref.c dv/model/cv_ref_dpi.c dv/model/cv_secded.c
 SIM_FLAGS    := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 -CFLAGS -I$(CURDIR)/dv/model \
                 --output-split 20000 -j $(JOBS)
 RTL_SRC      := $(shell grep -hv '^[-+]' $(RTL_F))
 TB_SRC       := $(shell grep -hv '^[-+]' $(TB_F) $(SRAM_TB_F)) dv/unit/cv_voter_tb.sv \
-                dv/unit/cv_undo_log_tb.sv dv/unit/cv_hold_buffer_tb.sv $(MODEL_C)
+                dv/unit/cv_undo_log_tb.sv dv/unit/cv_hold_buffer_tb.sv dv/unit/cv_lane_tb.sv $(MODEL_C)
 SELFTESTS    := $(BUILD)/selftest/cv_secded_selftest $(BUILD)/selftest/cv_ref_selftest
 
 .PHONY: all ci lint test elab mutants model synth pnr clean
@@ -73,6 +74,11 @@ $(HOLD_TB_BIN): $(RTL_SRC) $(TB_SRC)
 	  dv/checkers/cv_egress_sva.sv dv/unit/cv_hold_buffer_tb.sv \
 	  --top-module cv_hold_buffer_tb -o $(notdir $@)
 
+$(LANE_TB_BIN): $(TB_SRC)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) rtl/pkg/cv_pkg.sv dv/tb/cv_ref_pkg.sv dv/tb/cv_lane_core.sv dv/tb/cv_axi_fabric.sv \
+	  dv/unit/cv_lane_tb.sv $(MODEL_C) --top-module cv_lane_tb -o $(notdir $@)
+
 $(BUILD)/selftest/cv_secded_selftest: dv/model/cv_secded_selftest.c dv/model/cv_secded.c
 	@mkdir -p $(dir $@)
 	$(CC) -O2 -Wall -Wextra -Idv/model -o $@ $^
@@ -81,10 +87,10 @@ $(BUILD)/selftest/cv_ref_selftest: dv/model/cv_ref_selftest.c dv/model/cv_ref.c 
 	@mkdir -p $(dir $@)
 	$(CC) -O2 -Wall -Wextra -Idv/model -o $@ $^
 
-test: $(SELFTESTS) $(VOTER_TB_BIN) $(UNDO_TB_BIN) $(HOLD_TB_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) \
-      $(TB_BIN)
+test: $(SELFTESTS) $(VOTER_TB_BIN) $(UNDO_TB_BIN) $(HOLD_TB_BIN) $(LANE_TB_BIN) $(SRAM_TB_BIN) \
+      $(SRAM_FULL_BIN) $(TB_BIN)
 	python3 scripts/run_tests.py \
-	  $(foreach exe,$(SELFTESTS) $(VOTER_TB_BIN) $(UNDO_TB_BIN),--suite selftest:$(exe)) \
+	  $(foreach exe,$(SELFTESTS) $(VOTER_TB_BIN) $(UNDO_TB_BIN) $(LANE_TB_BIN),--suite selftest:$(exe)) \
 	  --suite $(HOLD_TB_BIN):dv/unit/hold_buffer.list \
 	  --suite $(SRAM_TB_BIN):dv/sram/tests.list \
 	  --suite $(SRAM_FULL_BIN):dv/sram/tests_full.list \
