@@ -127,6 +127,51 @@ The count, the epoch flags, the pending events, the replay pointer, the stage va
 row address on the replay port sit in ``cv_tmr_reg``. Row data sits in plain flops, because its
 check bits travel with it into the SRAM. The single event slot is fed from pending bits.
 
+Recovery sequencer
+------------------
+
+``cv_sequencer`` runs one state machine for boot, checkpoint, resync and rollback, with every
+field in ``cv_tmr_reg``. A request register (``cv_seq_requests``) holds the triggers that arrive
+while a sequence runs, the checkpoint timer and the recovery cycle count, so nothing is lost
+between the trigger and the next restart. The machine keeps three lane sets through a sequence:
+the members of the vote after the restart, the members excluded until the restart (a lane reset
+inside the sequence), and the lanes still due a reset.
+
+The state port is driven by ``cv_seq_state_engine``, which serves the flush, the state capture
+and the load of the committed slot. It issues one request per cycle from a registered output,
+keeps up to 8 requests in flight per lane, and queues each lane's answers in its own 8-entry
+queue. A word is voted once every voting lane has answered it. The voted word goes to a WRITE for
+every member and to the slot port, and each READ retires only when both have room, so a slow slot
+port throttles the reads rather than dropping a word. A lane that does not answer within 256
+cycles is reported as having missed the step and the engine stops waiting for it. Lane answers
+are not triplicated, because a corrupt answer from one lane is outvoted.
+
+The sequencer ends every sequence through one restart state. It loads offsets, skew and the vote
+mask from the members, waits for ``drained`` from the hold buffer when the new mask has three
+lanes, and for an idle SRAM after a rollback, then drops halt. The full-reset request is a pair
+of separately triplicated rails, so one upset cannot turn 01 into 10.
+
+DMR hold buffer
+---------------
+
+``cv_hold_buffer`` sits between the router's device side and the egress port. In TMR mode every
+beat passes through with no register, so the egress latency does not change. In DMR mode a device
+write is taken into a ring of 16 write slots (address, length, ID and marks in ``cv_tmr_reg``)
+and its beats into ``cv_hold_beats``, a 64-entry RAM behind one wrapper. Each beat keeps the
+lanes' W check bits and gains check bits over its strobes, and is corrected on the way out. The
+ring is ordered by four pointers (head, next AW to send, commit and tail), each with a wrap bit.
+
+Commit moves the commit pointer to the tail. Committed writes drain in order, AW first and then
+its beats, in cycles the egress leaves free. A held write leaves only when no direct write waits
+for its B, and a direct write in TMR mode leaves only when no held write waits to be sent or for
+its B, so held and direct writes never pass each other at the device. B responses with egress ID
+bit 4 return to the buffer, and each frees the oldest sent slot of its ID. Posted OKAY responses
+go to the response merge once the last beat is placed, behind any older direct write of the same
+ID, because the merge pairs B responses with writes in order per ID.
+
+A supervisor reset keeps committed writes that are wholly placed, because the interconnect is not
+reset with it. Their slots and the drain state are reset only by the power-on reset.
+
 Self-protection
 ---------------
 
