@@ -65,9 +65,7 @@ module cv_sram_ctrl_sva
     input logic                   row_overdue,
     input logic                   read_req,
     input logic                   read_grant,
-    input logic [SRAM_BANK_W-1:0] read_bank,
-    input logic                   keep_read,
-    input logic [SRAM_BANK_W-1:0] keep_bank
+    input logic [SRAM_BANK_W-1:0] read_bank
 );
 
   default clocking cb @(posedge clk);
@@ -140,10 +138,6 @@ module cv_sram_ctrl_sva
   assert property (disable iff (!rst_ni)
       row_write && read_grant |-> row_write_addr[SRAM_BANK_W-1:0] != read_bank);
 
-  // A stalled row read keeps its bank output until the stall ends.
-  assert property (disable iff (!rst_ni) keep_read |-> !row_grant);
-  assert property (disable iff (!rst_ni) keep_read && read_grant |-> read_bank != keep_bank);
-
   // A patrol read takes only a free bank cycle until overdue.
   assert property (disable iff (!rst_ni)
       row_grant && row_scrub && !row_overdue && read_req |-> read_bank != row_bank);
@@ -203,7 +197,5 @@ bind cv_sram_ctrl cv_sram_ctrl_sva u_sram_ctrl_sva (
     .row_overdue     (row_overdue),
     .read_req        (read_req),
     .read_grant      (read_grant),
-    .read_bank       (read_addr[SRAM_BANK_W-1:0]),
-    .keep_read       (keep_read),
-    .keep_bank       (keep_bank)
+    .read_bank       (read_addr[SRAM_BANK_W-1:0])
 );

@@ -161,6 +161,8 @@ module cv_sram_tb;
   int b_ready_pct = 100;
   int handoff_ready_pct = 100;
   bit handoff_hold = 0;
+  int handoff_gap_pct = 0;  // chance per cycle that READY drops for 3 to 12 cycles
+  int handoff_gap_left = 0;
   logic [ORDER_IDX_W-1:0] next_aw_tag = '0;
   logic [ORDER_IDX_W-1:0] next_ar_tag = '0;
 
@@ -539,7 +541,13 @@ module cv_sram_tb;
         handoff_time = $time;
         handoff_bank = row % SRAM_BANKS;
       end
-      handoff.ready <= !handoff_hold && ($urandom_range(99) < handoff_ready_pct);
+      if (handoff_gap_left > 0) begin
+        handoff_gap_left--;
+      end else if (handoff_gap_pct != 0 && $urandom_range(99) < handoff_gap_pct) begin
+        handoff_gap_left = $urandom_range(12, 3);
+      end
+      handoff.ready <= !handoff_hold && (handoff_gap_left == 0) &&
+          ($urandom_range(99) < handoff_ready_pct);
     end
   end
 
@@ -1197,6 +1205,45 @@ module cv_sram_tb;
     check_handoffs_done();
   endtask
 
+  // Row reads held in stage 1 while the hand-off waits, with lane reads in other banks.
+  int held_reads = 0;
+  int held_with_lane_read = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_row_pipe.stall && dut.u_row_pipe.s1_q.valid &&
+        dut.u_row_pipe.s1_q.ctrl.needs_read && !dut.u_row_pipe.s1_q.forward) begin
+      held_reads++;
+      if (dut.read_grant) held_with_lane_read++;
+    end
+  end
+
+  task automatic test_handoff_stall();
+    handoff_gap_pct = 8;
+    aw_gap_pct = 0;
+    w_gap_pct = 0;
+    ar_gap_pct = 0;
+    for (int round = 0; round < 300; round++) begin
+      int bank = $urandom_range(SRAM_BANKS - 1);
+      int rows_per_bank = int'(SYS_BASE / ROW_BYTES / SRAM_BANKS);
+      int row_a = $urandom_range(rows_per_bank - 1) * SRAM_BANKS + bank;
+      int row_b = $urandom_range(rows_per_bank - 1) * SRAM_BANKS + (bank + 1) % SRAM_BANKS;
+      int row_c = $urandom_range(rows_per_bank - 1) * SRAM_BANKS + (bank + 2 + $urandom_range(5)) % SRAM_BANKS;
+      wait_outstanding(12, 12);
+      void'(make_write(longint'(row_a) * ROW_BYTES + $urandom_range(3) * 16, 0, 4, BURST_INCR, 50));
+      void'(make_write(longint'(row_b) * ROW_BYTES + $urandom_range(3) * 16, 0, 4, BURST_INCR, 50));
+      if (!read_blocked(longint'(row_c) * ROW_BYTES, 3, 4, BURST_INCR)) begin
+        void'(make_read(longint'(row_c) * ROW_BYTES, 3, 4, BURST_INCR));
+      end
+      wait_cycles($urandom_range(6));
+    end
+    drain();
+    $display("INFO %0d held row-read cycles, %0d with a lane read", held_reads, held_with_lane_read);
+    check(held_with_lane_read > 0, "no row read held through a hand-off stall next to a lane read");
+    handoff_gap_pct = 0;
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
   // Four adjacent physical bits in a row, read and patrolled.
   task automatic test_interleave();
     for (int n = 0; n < 12; n++) begin
@@ -1462,6 +1509,7 @@ module cv_sram_tb;
       "scrub_race": test_scrub_race();
       "correction_race": test_correction_race();
       "handoff_pair": test_handoff_pair();
+      "handoff_stall": test_handoff_stall();
       "interleave": test_interleave();
       "double_bit": test_double_bit();
       "triple_bit": test_triple_bit();

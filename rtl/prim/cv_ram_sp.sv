@@ -166,7 +166,8 @@ module cv_ram_sp #(
 `else
 
   // BEHAVIORAL MODEL
-  // Contents start unknown, as the macros do after power-up.
+  // Contents start unknown, as the macros do after power-up. The output follows the macro model
+  // too: a write cycle returns the old word, and a cycle without an access leaves it undefined.
   logic [WIDTH-1:0] mem[DEPTH];
   logic [WIDTH-1:0] rdata_q;
 
@@ -174,9 +175,10 @@ module cv_ram_sp #(
     if (en_i) begin
       if (we_i) begin
         mem[addr_i] <= wdata_i;
-      end else begin
-        rdata_q <= mem[addr_i];
       end
+      rdata_q <= mem[addr_i];
+    end else begin
+      rdata_q <= 'x;
     end
   end
 

@@ -14,8 +14,6 @@ module cv_sram_arb
     output logic                   read_grant_o,
     input  logic                   write_i,
     input  logic [SRAM_BANK_W-1:0] write_bank_i,
-    input  logic                   keep_i,
-    input  logic [SRAM_BANK_W-1:0] keep_bank_i,
     output logic                   tmr_corrected_o
 );
 
@@ -26,11 +24,9 @@ module cv_sram_arb
   logic read_first_q;
   logic read_first_d;
 
-  // The row write of stage 4 owns its bank for the cycle. A bank whose output still holds the
-  // read of a stalled row operation takes no lane read.
-  assign row_free = !(write_i && (write_bank_i == row_bank_i));
-  assign read_free = !(write_i && (write_bank_i == read_bank_i)) &&
-      !(keep_i && (keep_bank_i == read_bank_i));
+  // The row write of stage 4 owns its bank for the cycle
+  assign row_free  = !(write_i && (write_bank_i == row_bank_i));
+  assign read_free = !(write_i && (write_bank_i == read_bank_i));
 
   // A patrol read takes only a free bank cycle until it is overdue. Other clashes alternate.
   assign clash = row_req_i && read_req_i && row_free && (row_bank_i == read_bank_i);

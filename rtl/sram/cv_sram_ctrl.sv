@@ -83,8 +83,6 @@ module cv_sram_ctrl
   logic row_write;
   row_addr_t row_write_addr;
   sram_row_t row_write_data;
-  logic keep_read;
-  logic [SRAM_BANK_W-1:0] keep_bank;
 
   // LANE READS
   logic read_event_valid;
@@ -327,8 +325,6 @@ module cv_sram_ctrl
       .read_overdue_o    (row_overdue),
       .read_grant_i      (row_grant),
       .bank_data_i       (bank_data),
-      .keep_read_o       (keep_read),
-      .keep_bank_o       (keep_bank),
       .write_o           (row_write),
       .write_row_addr_o  (row_write_addr),
       .write_data_o      (row_write_data),
@@ -364,8 +360,6 @@ module cv_sram_ctrl
       .read_grant_o   (read_grant),
       .write_i        (row_write),
       .write_bank_i   (row_write_addr[SRAM_BANK_W-1:0]),
-      .keep_i         (keep_read),
-      .keep_bank_i    (keep_bank),
       .tmr_corrected_o(corrected[8])
   );
 

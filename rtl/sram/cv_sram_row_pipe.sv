@@ -20,8 +20,6 @@ module cv_sram_row_pipe
     output logic                        read_overdue_o,
     input  logic                        read_grant_i,
     input  sram_row_t [ SRAM_BANKS-1:0] bank_data_i,
-    output logic                        keep_read_o,
-    output logic      [SRAM_BANK_W-1:0] keep_bank_o,
     output logic                        write_o,
     output row_addr_t                   write_row_addr_o,
     output sram_row_t                   write_data_o,
@@ -113,15 +111,12 @@ module cv_sram_row_pipe
 
   // HAND-OFF STALL
   // A logged row write waits in stage 4 until the undo log is ready, and every stage behind it
-  // holds. The macro read of a held stage 1 stays on the bank output, because its bank is kept
-  // idle until the stall ends.
+  // holds.
   logic stall;
   logic s4_done;
 
   assign stall = s4_q.valid && s4_q.handoff && !handoff_ready_i;
   assign s4_done = s4_q.valid && !stall;
-  assign keep_read_o = stall && s1_q.valid && s1_q.ctrl.needs_read && !s1_q.forward;
-  assign keep_bank_o = s1_q.ctrl.row_addr[SRAM_BANK_W-1:0];
 
   // REQUESTER SELECT
   logic [PICK_W-1:0] pick;
@@ -204,11 +199,24 @@ module cv_sram_row_pipe
   end
 
   // STAGE 1, MACRO READ IN FLIGHT
+  // The macro output is defined only in the cycle after the read, so the first stall cycle
+  // copies the row into a register and the stage leaves from that copy.
+  logic held_q;
+  logic held_d;
+  sram_row_t s1_row;
+  sram_row_t s1_held_q;
+
   assign s1_d = stall ? s1_q : '{valid: issue, forward: forward, ctrl: next_op};
+  assign held_d = stall;
+  assign s1_row = held_q ? s1_held_q :
+      s1_q.forward ? s4_new_q : bank_data_i[s1_q.ctrl.row_addr[SRAM_BANK_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (issue) begin
       s1_data_q <= cand_data_i[pick];
+    end
+    if (stall && !held_q) begin
+      s1_held_q <= s1_row;
     end
   end
 
@@ -218,7 +226,7 @@ module cv_sram_row_pipe
   always_ff @(posedge clk) begin
     if (!stall) begin
       s2_data_q <= s1_data_q;
-      s2_raw_q  <= s1_q.forward ? s4_new_q : bank_data_i[s1_q.ctrl.row_addr[SRAM_BANK_W-1:0]];
+      s2_raw_q  <= s1_row;
     end
   end
 
@@ -427,13 +435,13 @@ module cv_sram_row_pipe
   end
 
   cv_tmr_reg #(
-      .WIDTH($bits(row_stage_t) * 3 + ROW_WORDS + ROW_WORDS * ECC_SYND_W)
+      .WIDTH($bits(row_stage_t) * 3 + ROW_WORDS + ROW_WORDS * ECC_SYND_W + 1)
   ) u_stages (
       .clk        (clk),
       .rst_ni     (rst_ni),
       .en_i       (1'b1),
-      .d_i        ({s1_d, s2_d, s3_d, pending_d, syndrome_next}),
-      .q_o        ({s1_q, s2_q, s3_q, pending_q, syndrome_q}),
+      .d_i        ({s1_d, s2_d, s3_d, pending_d, syndrome_next, held_d}),
+      .q_o        ({s1_q, s2_q, s3_q, pending_q, syndrome_q, held_q}),
       .corrected_o(corrected[0])
   );
 
