@@ -372,6 +372,12 @@ adjacent physical bits belong to four codewords. Byte address bits 5:4 select th
   with two or more erroneous codewords is reported as ``MBU`` and not written back if any of them
   is uncorrectable.
 
+The controller reports idle to the sequencer when its lane, word, record and replay queues are
+empty, no row or read operation is in flight, no correction write-back waits, and no R beat, B or
+word response is left to deliver. Patrol reads do not count. They keep the same-row order of the
+row pipeline, so a patrol write-back either lands before a replay row of its row or rewrites the
+replayed contents. Queued events do not count either.
+
 Where requests meet
 -------------------
 
@@ -492,8 +498,13 @@ is written. The log holds 256 rows (16 KiB). A write into a row that is already 
 epoch is logged again, so a row may take several entries. When the log is full, further writes
 are not logged and the epoch becomes unrecoverable (``LOG_OVERFLOW`` event). Lane writes are never
 stalled for log space. A flush of more dirty lines than the free log space therefore leaves the
-epoch unrecoverable until its commit. Writes of the sequencer into the checkpoint slots and
-records into the event ring are never logged.
+epoch unrecoverable until its commit. Writes of the sequencer into the checkpoint slots,
+records into the event ring, correction and patrol write-backs and replay rows are never logged.
+
+The controller hands the old row to the log in the cycle its row write issues, at most one row a
+cycle, and the write waits while the log is not ready. A replay row is taken only when no lane
+write waits in the controller, so replay rows and lane writes take effect in the order they
+arrive. The log must keep taking hand-offs while it offers a replay row.
 
 In TMR mode a device write is released as soon as it is voted. Its AW marks the epoch
 output-committed (``OUTPUT_COMMIT`` event, once per epoch).

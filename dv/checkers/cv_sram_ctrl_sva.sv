@@ -30,6 +30,11 @@ module cv_sram_ctrl_sva
     input logic word_ready,
     input logic rec_ready,
     input logic replay_ready,
+    input logic word_rsp_valid,
+
+    // Idle flag
+    input logic sram_idle,
+    input logic merge_idle,
 
     // Queue pushes against full queues
     input logic r_push,
@@ -131,6 +136,14 @@ module cv_sram_ctrl_sva
   // STAGE 3 IS FREE WHEN STAGE 2 MOVES ON
   assert property (disable iff (!rst_ni) s2.valid && s3.valid |-> s3_last);
 
+  // IDLE FLAG
+  assert property (disable iff (!rst_ni)
+      sram_idle |-> !b_valid && !r_valid && !word_rsp_valid && !handoff_valid);
+  assert property (disable iff (!rst_ni) sram_idle |-> sram_ready && merge_idle);
+
+  // REPLAY ROWS BEHIND LANE WRITES
+  assert property (disable iff (!rst_ni) replay_ready |-> merge_idle);
+
   // BANK PORTS
   assert property (disable iff (!rst_ni) row_grant && read_grant |-> row_bank != read_bank);
   assert property (disable iff (!rst_ni)
@@ -168,6 +181,9 @@ bind cv_sram_ctrl cv_sram_ctrl_sva u_sram_ctrl_sva (
     .word_ready      (word.req_ready),
     .rec_ready       (rec.req_ready),
     .replay_ready    (replay.ready),
+    .word_rsp_valid  (word.rsp_valid),
+    .sram_idle       (idle.sram_idle),
+    .merge_idle      (merge_idle),
     .r_push          (u_read_pipe.u_r_queue.push_i),
     .r_full          (u_read_pipe.u_r_queue.full_o),
     .fix_push        (u_read_pipe.u_fix_queue.push_i),

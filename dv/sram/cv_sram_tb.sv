@@ -563,6 +563,21 @@ module cv_sram_tb;
     end
   end
 
+  // IDLE FLAG CHECK
+  // Checked after the edge, when the monitors have taken this edge's responses.
+  always @(negedge clk) begin
+    if (rst_n && idle.sram_idle && !finished) begin
+      automatic int open_writes = 0;
+      foreach (b_expect[i]) if (b_expect[i].accepted) open_writes++;
+      check(open_writes == 0, $sformatf("idle with %0d accepted writes waiting for B", open_writes));
+      check(r_expect.size() == ar_queue.size(), $sformatf(
+            "idle with %0d accepted reads not finished", r_expect.size() - ar_queue.size()));
+      check(word_open == 0, $sformatf("idle with %0d word requests not answered", word_open));
+      check(!handoff.valid, "idle with a hand-off offered");
+      check(!lane.b_valid && !lane.r_valid, "idle with a response waiting");
+    end
+  end
+
   // EVENT CHECK
   typedef struct {
     longint cycle;
@@ -697,10 +712,13 @@ module cv_sram_tb;
   logic [STATE_DATA_W-1:0] word_rsp_data[$];
   bit word_rsp_error[$];
 
+  int word_open = 0;
+
   always @(posedge clk) begin
     if (rst_n && word.rsp_valid) begin
       word_rsp_data.push_back(word.rsp_rdata);
       word_rsp_error.push_back(word.rsp_error);
+      word_open--;
     end
   end
 
@@ -728,6 +746,7 @@ module cv_sram_tb;
     word.req_wdata <= data;
     do @(posedge clk); while (!word.req_ready);
     word_drop = 1;
+    word_open++;
     progress_cycle = cycle;
   endtask
 
@@ -768,11 +787,17 @@ module cv_sram_tb;
   endtask
 
   task automatic drain();
+    int waited = 0;
     while (aw_queue.size() != 0 || ar_queue.size() != 0 || w_queue.size() != 0 || r_expect.size() != 0
            || b_expect.size() != 0) begin
       @(posedge clk);
     end
     wait_cycles(16);
+    while (!idle.sram_idle && waited < 256) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(idle.sram_idle, "controller not idle 256 cycles after the lane traffic ended");
   endtask
 
   task automatic wait_outstanding(int reads, int writes);
@@ -1395,6 +1420,117 @@ module cv_sram_tb;
     check_handoffs_done();
   endtask
 
+  // A replay row offered while a lane write to its row is still on its way lands after it.
+  task automatic test_replay_order();
+    int late_rows = 0;
+    replay.valid = 1'b0;
+    w_gap_pct = 60;
+    for (int n = 0; n < 60; n++) begin
+      int row = $urandom_range(SYS_BASE / ROW_BYTES - 1);
+      int len = (n % 3 == 0) ? 0 : $urandom_range(3);
+      sram_write write;
+      sram_row_t value;
+      ecc_word_t [ROW_WORDS-1:0] words;
+      write = make_write(longint'(row) * ROW_BYTES, len, 4, BURST_INCR, 70);
+      while (!write.accepted) @(posedge clk);
+      for (int k = 0; k < ROW_WORDS; k++) words[k] = encode({$urandom, $urandom, $urandom, $urandom});
+      value = interleave(words);
+      replay_request(row, value);
+      if (b_expect.size() != 0 && b_expect[b_expect.size()-1] == write) late_rows++;
+      image_replay(row, value);
+      if (n % 2 == 0) void'(make_write(longint'(row) * ROW_BYTES + 16 * $urandom_range(3), 0, 4, BURST_INCR, 50));
+      if (n % 4 == 0) drain();
+    end
+    drain();
+    $display("INFO %0d replay rows taken before the B of the lane write ahead", late_rows);
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
+  // Only lane writes into the lane area are handed off.
+  task automatic test_handoff_sources();
+    int seen = handoffs_seen;
+    int state[ROW_WORDS];
+    cfg.scrub_interval = SCRUB_INTERVAL_W'(SCRUB_INTERVAL_MIN);
+    word.req_valid = 1'b0;
+    rec.req_valid = 1'b0;
+    replay.valid = 1'b0;
+
+    // checkpoint-slot words and event records
+    for (int i = 0; i < 16; i++) begin
+      longint offset = SYS_BASE + 8 * $urandom_range(2 * CKPT_SLOT_BYTES / 8 - 1);
+      logic [STATE_DATA_W-1:0] value = {$urandom, $urandom};
+      word_request(1, offset, value);
+      for (int b = 0; b < 8; b++) image[offset+b] = value[8*b+:8];
+    end
+    word.req_valid <= 1'b0;
+    for (int i = 0; i < 16; i++) begin
+      longint offset = RING_BASE + 16 * $urandom_range((SRAM_BYTES - RING_BASE) / 16 - 1);
+      ecc_word_t value = encode({$urandom, $urandom, $urandom, $urandom});
+      rec_request(offset, value);
+      for (int b = 0; b < CODEWORD_BYTES; b++) image[offset+b] = value.data[8*b+:8];
+    end
+    rec.req_valid <= 1'b0;
+    wait_cycles(32);
+    check(handoffs_seen == seen, "hand-off for a word or record write");
+
+    // correction write-backs after lane reads
+    for (int i = 0; i < 8; i++) begin
+      int row = $urandom_range(SYS_BASE / ROW_BYTES - 1);
+      int index = row * ROW_WORDS + $urandom_range(ROW_WORDS - 1);
+      if (planted.exists(index)) continue;
+      plant(index, $urandom_range(ECC_CODE_W - 1));
+      void'(make_read(longint'(index) * CODEWORD_BYTES, 0, 4, BURST_INCR));
+      drain();
+      wait_cycles(32);
+      row_state(row, state);
+      check(state[index%ROW_WORDS] == DECODE_CLEAN, $sformatf(
+            "codeword 0x%0h not written back after a corrected read", index * CODEWORD_BYTES));
+      planted.delete(index);
+    end
+    check(handoffs_seen == seen, "hand-off for a correction write-back");
+
+    // patrol write-backs
+    for (int i = 0; i < 4; i++) begin
+      int row = $urandom_range(ROWS - 1);
+      int index = row * ROW_WORDS + $urandom_range(ROW_WORDS - 1);
+      longint start = cycle;
+      if (planted.exists(index)) continue;
+      patrol_first.delete(row);
+      plant(index, $urandom_range(ECC_CODE_W - 1));
+      while (!patrol_first.exists(row) && cycle - start < 3 * SCRUB_INTERVAL_MIN * ROWS_PER_BANK) @(posedge clk);
+      check(patrol_first.exists(row), $sformatf("patrol never reported row 0x%0h", row));
+      wait_cycles(32);
+      row_state(row, state);
+      check(state[index%ROW_WORDS] == DECODE_CLEAN, $sformatf(
+            "patrol left codeword 0x%0h uncorrected", index * CODEWORD_BYTES));
+      planted.delete(index);
+    end
+    check(handoffs_seen == seen, "hand-off for a patrol write-back");
+
+    // replay rows, in the lane area and the system area
+    for (int i = 0; i < 16; i++) begin
+      int row = (i % 2 == 0) ? $urandom_range(SYS_BASE / ROW_BYTES - 1) :
+          SYS_BASE / ROW_BYTES + $urandom_range(SYS_AREA_BYTES / ROW_BYTES - 1);
+      sram_row_t value;
+      ecc_word_t [ROW_WORDS-1:0] words;
+      for (int k = 0; k < ROW_WORDS; k++) words[k] = encode({$urandom, $urandom, $urandom, $urandom});
+      value = interleave(words);
+      replay_request(row, value);
+      image_replay(row, value);
+    end
+    replay.valid <= 1'b0;
+    wait_cycles(32);
+    check(handoffs_seen == seen, "hand-off for a replay row");
+
+    // a lane write is handed off, as a control
+    void'(make_write(16, 0, 4, BURST_INCR, 100));
+    drain();
+    check(handoffs_seen == seen + 1, $sformatf("%0d hand-offs for one lane write", handoffs_seen - seen));
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
   // PATROL TARGETS
   task automatic test_patrol_pass();
     longint start;
@@ -1510,6 +1646,8 @@ module cv_sram_tb;
       "correction_race": test_correction_race();
       "handoff_pair": test_handoff_pair();
       "handoff_stall": test_handoff_stall();
+      "replay_order": test_replay_order();
+      "handoff_sources": test_handoff_sources();
       "interleave": test_interleave();
       "double_bit": test_double_bit();
       "triple_bit": test_triple_bit();

@@ -67,9 +67,6 @@ module cv_sram_ctrl
 
   assign status.sram_ready = enable;
 
-  // Placeholder until the idle flag is built.
-  assign idle.sram_idle = 1'b0;
-
   // BANK TRAFFIC
   sram_row_t [SRAM_BANKS-1:0] bank_data;
   logic read_req;
@@ -88,6 +85,7 @@ module cv_sram_ctrl
   logic read_event_valid;
   event_t read_event;
   logic read_event_take;
+  logic read_idle;
   logic fix_valid;
   row_addr_t fix_row_addr;
   logic [WORD_SEL_W-1:0] fix_word;
@@ -123,10 +121,13 @@ module cv_sram_ctrl
       .event_valid_o  (read_event_valid),
       .event_o        (read_event),
       .event_take_i   (read_event_take),
+      .idle_o         (read_idle),
       .tmr_corrected_o(corrected[1])
   );
 
   // LANE WRITES
+  logic merge_idle;
+
   cv_sram_write_merge #(
       .SRAM_BYTES(SRAM_BYTES)
   ) u_write_merge (
@@ -144,6 +145,7 @@ module cv_sram_ctrl
       .op_ctrl_o      (cand_ctrl[CAND_LANE]),
       .op_data_o      (cand_data[CAND_LANE]),
       .op_take_i      (cand_take[CAND_LANE]),
+      .idle_o         (merge_idle),
       .tmr_corrected_o(corrected[2])
   );
 
@@ -212,9 +214,11 @@ module cv_sram_ctrl
       .tmr_corrected_o(corrected[5])
   );
 
+  // A replay row waits until no lane write is left in the write merge. Replay rows go first at
+  // the row pipeline, so this keeps replay rows and lane writes in arrival order.
   assign word.req_ready = enable && !word_full;
   assign rec.req_ready  = enable && !rec_full;
-  assign replay.ready   = enable && !replay_full;
+  assign replay.ready   = enable && !replay_full && merge_idle;
 
   // PATROL
   logic scrub_valid;
@@ -306,6 +310,7 @@ module cv_sram_ctrl
   end
 
   // ROW PIPELINE
+  logic   row_idle;
   logic   access_valid;
   event_t access_event;
   logic   patrol_valid;
@@ -343,8 +348,13 @@ module cv_sram_ctrl
       .access_event_o    (access_event),
       .patrol_valid_o    (patrol_valid),
       .patrol_event_o    (patrol_event),
+      .idle_o            (row_idle),
       .tmr_corrected_o   (corrected[7])
   );
+
+  // IDLE FLAG
+  assign idle.sram_idle = enable && word_empty && rec_empty && replay_empty && merge_idle &&
+      read_idle && row_idle;
 
   // BANK ARBITRATION
   cv_sram_arb u_arb (

@@ -39,6 +39,7 @@ module cv_sram_read_pipe
     output event_t event_o,
     input  logic   event_take_i,
 
+    output logic idle_o,
     output logic tmr_corrected_o
 );
 
@@ -393,6 +394,10 @@ module cv_sram_read_pipe
       (32'(r_count) + 32'(inflight) < R_DEPTH) &&
       (32'(fix_count) + 32'(inflight) < FIX_DEPTH) &&
       (32'(event_count) + 32'(inflight) < EVENT_DEPTH);
+
+  // IDLE
+  // Events still queued do not count, as they neither touch the RAM nor answer a lane.
+  assign idle_o = ar_empty && !burst_q.active && (inflight == '0) && r_empty && fix_empty;
 
   assign tmr_corrected_o = |corrected;
 

@@ -47,6 +47,7 @@ module cv_sram_row_pipe
     output logic   patrol_valid_o,
     output event_t patrol_event_o,
 
+    output logic idle_o,
     output logic tmr_corrected_o
 );
 
@@ -549,6 +550,17 @@ module cv_sram_row_pipe
           addr: AXI_ADDR_W'(codeword_offset(s3_q.ctrl.row_addr, patrol_word)),
           syndrome: syndrome_q[patrol_word]
       };
+
+  // IDLE
+  // Patrol rows do not count. They keep same-row order with replay rows, so a patrol write-back
+  // lands before a replay row of its row or carries the replayed contents.
+  logic [3:0] busy;
+
+  assign busy[0] = s1_q.valid && (s1_q.ctrl.kind != OP_SCRUB);
+  assign busy[1] = s2_q.valid && (s2_q.ctrl.kind != OP_SCRUB);
+  assign busy[2] = s3_q.valid && (s3_q.ctrl.kind != OP_SCRUB);
+  assign busy[3] = s4_q.valid && (s4_q.kind != OP_SCRUB);
+  assign idle_o  = (busy == '0) && b_empty;
 
   assign tmr_corrected_o = |corrected;
 

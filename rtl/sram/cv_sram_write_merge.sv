@@ -24,6 +24,7 @@ module cv_sram_write_merge
     output op_data_t op_data_o,
     input  logic     op_take_i,
 
+    output logic idle_o,
     output logic tmr_corrected_o
 );
 
@@ -325,6 +326,9 @@ module cv_sram_write_merge
 
   assign op_valid_o = cand_q.valid;
   assign op_data_o = cand_data_q;
+
+  // IDLE
+  assign idle_o = aw_empty && w_empty && !burst_q.active && !open_q.valid && !cand_q.valid;
 
   assign tmr_corrected_o = |corrected;
 
