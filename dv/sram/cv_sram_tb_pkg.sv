@@ -58,6 +58,31 @@ package cv_sram_tb_pkg;
     return id;
   endfunction
 
+  // QUEUE PROBE REGISTRY
+  localparam int MAX_QUEUES = 32;
+
+  int queue_count = 0;
+  string queue_path[MAX_QUEUES];
+  int queue_store_w[MAX_QUEUES];
+  int queue_width[MAX_QUEUES];
+  int queue_checked_w[MAX_QUEUES];
+
+  // One pending flip request; the probe takes it once its queue holds an entry not yet flipped.
+  bit queue_flip_pending = 0;
+  int queue_flip_target;
+  int queue_flip_bit;
+  int queue_flip_slot;
+
+  function automatic int register_queue(int store_w, int width, int checked_w, string path);
+    int id = queue_count;
+    queue_store_w[id] = store_w;
+    queue_width[id] = width;
+    queue_checked_w[id] = checked_w;
+    queue_path[id] = path;
+    queue_count++;
+    return id;
+  endfunction
+
   // CODEWORD HELPERS
   function automatic ecc_word_t encode(logic [ECC_DATA_W-1:0] data);
     ecc_word_t word;

@@ -36,14 +36,15 @@ module cv_sram_ctrl
     logic [STATE_DATA_W-1:0] wdata;
   } word_entry_t;
 
+  // Addresses sit in the low bits, under the queue check bits. Data carries its own.
   typedef struct packed {
-    offset_t   addr;
     ecc_word_t word;
+    offset_t   addr;
   } rec_entry_t;
 
   typedef struct packed {
-    row_addr_t row_addr;
     sram_row_t row;
+    row_addr_t row_addr;
   } replay_entry_t;
 
   logic [9:0] corrected;
@@ -163,8 +164,9 @@ module cv_sram_ctrl
   logic unused_word_slot_count;
 
   cv_sram_queue #(
-      .WIDTH($bits(word_entry_t)),
-      .DEPTH(1)
+      .WIDTH    ($bits(word_entry_t)),
+      .DEPTH    (1),
+      .CHECKED_W($bits(word_entry_t))
   ) u_word_slot (
       .clk            (clk),
       .rst_ni         (rst_ni),
@@ -181,13 +183,14 @@ module cv_sram_ctrl
   logic unused_rec_slot_count;
 
   cv_sram_queue #(
-      .WIDTH($bits(rec_entry_t)),
-      .DEPTH(1)
+      .WIDTH    ($bits(rec_entry_t)),
+      .DEPTH    (1),
+      .CHECKED_W(SRAM_OFFSET_W)
   ) u_rec_slot (
       .clk            (clk),
       .rst_ni         (rst_ni),
       .push_i         (rec.req_valid && rec.req_ready),
-      .push_data_i    ({rec.req_addr & OFFSET_MASK, rec.req_word}),
+      .push_data_i    ({rec.req_word, rec.req_addr & OFFSET_MASK}),
       .pop_i          (cand_take[CAND_REC]),
       .head_o         (rec_head),
       .empty_o        (rec_empty),
@@ -199,13 +202,14 @@ module cv_sram_ctrl
   logic unused_replay_slot_count;
 
   cv_sram_queue #(
-      .WIDTH($bits(replay_entry_t)),
-      .DEPTH(1)
+      .WIDTH    ($bits(replay_entry_t)),
+      .DEPTH    (1),
+      .CHECKED_W(SRAM_ROW_ADDR_W)
   ) u_replay_slot (
       .clk            (clk),
       .rst_ni         (rst_ni),
       .push_i         (replay.valid && replay.ready),
-      .push_data_i    ({replay.row_addr & ROW_ADDR_MASK, replay.row}),
+      .push_data_i    ({replay.row, replay.row_addr & ROW_ADDR_MASK}),
       .pop_i          (cand_take[CAND_REPLAY]),
       .head_o         (replay_head),
       .empty_o        (replay_empty),

@@ -75,10 +75,16 @@ module cv_sram_read_pipe
     logic                   last;
   } beat_t;
 
+  // Everything but the word sits in the low bits, under the queue check bits.
   typedef struct packed {
-    rsp_r_t                 r;
+    ecc_word_t              word;
+    logic [AXI_ID_W-1:0]    id;
+    axi_resp_e              resp;
+    logic                   last;
     logic [ORDER_IDX_W-1:0] tag;
   } r_entry_t;
+
+  localparam int unsigned R_CHECKED_W = $bits(r_entry_t) - $bits(ecc_word_t);
 
   typedef struct packed {
     logic                       uncorrectable;
@@ -109,8 +115,9 @@ module cv_sram_read_pipe
   logic [$clog2(AR_DEPTH + 1)-1:0] unused_ar_queue_count;
 
   cv_sram_queue #(
-      .WIDTH($bits(ar_entry_t)),
-      .DEPTH(AR_DEPTH)
+      .WIDTH    ($bits(ar_entry_t)),
+      .DEPTH    (AR_DEPTH),
+      .CHECKED_W($bits(ar_entry_t))
   ) u_ar_queue (
       .clk            (clk),
       .rst_ni         (rst_ni),
@@ -279,20 +286,19 @@ module cv_sram_read_pipe
   logic [R_COUNT_W-1:0] r_count;
 
   assign r_push = '{
-          r: '{
-              id: stage_q[3].id,
-              word: double_error ? s3_word_q : corrected_word,
-              resp: double_error ? RESP_SLVERR : RESP_OKAY,
-              last: stage_q[3].last
-          },
+          word: double_error ? s3_word_q : corrected_word,
+          id: stage_q[3].id,
+          resp: double_error ? RESP_SLVERR : RESP_OKAY,
+          last: stage_q[3].last,
           tag: stage_q[3].tag
       };
 
   logic unused_r_queue_full;
 
   cv_sram_queue #(
-      .WIDTH($bits(r_entry_t)),
-      .DEPTH(R_DEPTH)
+      .WIDTH    ($bits(r_entry_t)),
+      .DEPTH    (R_DEPTH),
+      .CHECKED_W(R_CHECKED_W)
   ) u_r_queue (
       .clk            (clk),
       .rst_ni         (rst_ni),
@@ -307,7 +313,7 @@ module cv_sram_read_pipe
   );
 
   assign r_valid_o = !r_empty;
-  assign r_o = r_head.r;
+  assign r_o = '{id: r_head.id, word: r_head.word, resp: r_head.resp, last: r_head.last};
   assign r_tag_o = r_head.tag;
 
   // CORRECTION WRITE-BACK REQUESTS
@@ -329,8 +335,9 @@ module cv_sram_read_pipe
   logic unused_fix_queue_full;
 
   cv_sram_queue #(
-      .WIDTH($bits(fix_entry_t)),
-      .DEPTH(FIX_DEPTH)
+      .WIDTH    ($bits(fix_entry_t)),
+      .DEPTH    (FIX_DEPTH),
+      .CHECKED_W($bits(fix_entry_t))
   ) u_fix_queue (
       .clk            (clk),
       .rst_ni         (rst_ni),

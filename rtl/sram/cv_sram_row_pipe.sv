@@ -483,8 +483,9 @@ module cv_sram_row_pipe
   logic unused_b_queue_full;
 
   cv_sram_queue #(
-      .WIDTH($bits(b_entry_t)),
-      .DEPTH(B_DEPTH)
+      .WIDTH    ($bits(b_entry_t)),
+      .DEPTH    (B_DEPTH),
+      .CHECKED_W($bits(b_entry_t))
   ) u_b_queue (
       .clk            (clk),
       .rst_ni         (rst_ni),

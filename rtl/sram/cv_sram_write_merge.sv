@@ -68,8 +68,9 @@ module cv_sram_write_merge
   logic [$clog2(SRAM_W_QUEUE_DEPTH + 1)-1:0] unused_aw_queue_count;
 
   cv_sram_queue #(
-      .WIDTH($bits(aw_entry_t)),
-      .DEPTH(SRAM_W_QUEUE_DEPTH)
+      .WIDTH    ($bits(aw_entry_t)),
+      .DEPTH    (SRAM_W_QUEUE_DEPTH),
+      .CHECKED_W($bits(aw_entry_t))
   ) u_aw_queue (
       .clk            (clk),
       .rst_ni         (rst_ni),
@@ -86,8 +87,9 @@ module cv_sram_write_merge
   logic [$clog2(SRAM_W_QUEUE_DEPTH + 1)-1:0] unused_w_queue_count;
 
   cv_sram_queue #(
-      .WIDTH($bits(axi_w_t)),
-      .DEPTH(SRAM_W_QUEUE_DEPTH)
+      .WIDTH    ($bits(axi_w_t)),
+      .DEPTH    (SRAM_W_QUEUE_DEPTH),
+      .CHECKED_W(AXI_STRB_W + 1)
   ) u_w_queue (
       .clk            (clk),
       .rst_ni         (rst_ni),
