@@ -66,6 +66,19 @@ module cv_sram_tb;
       .we_i(we_i)
   );
 
+  bind cv_sram_queue cv_sram_queue_probe #(
+      .WIDTH    (WIDTH),
+      .DEPTH    (DEPTH),
+      .CHECKED_W(CHECKED_W),
+      .STORE_W  (STORE_W)
+  ) u_queue_probe (
+      .clk      (clk),
+      .push_ok  (push_ok),
+      .write_ptr(int'(pointers_q.write_ptr)),
+      .read_ptr (int'(pointers_q.read_ptr)),
+      .count    (int'(pointers_q.count))
+  );
+
   // TEST CONTROL
   string test_name;
   int seed;
@@ -463,9 +476,13 @@ module cv_sram_tb;
     end
   end
 
-  // TMR copies are never upset here
+  // TMR copies and queue flops are upset only by the queue upset test
+  bit upsets_planted = 0;
+  longint corrected_cycles = 0;
+
   always @(posedge clk) begin
-    if (rst_n && !finished) check(!tmr_corrected, "tmr_corrected_o without an upset copy");
+    if (rst_n && !finished && !upsets_planted) check(!tmr_corrected, "tmr_corrected_o without an upset copy");
+    if (rst_n && tmr_corrected) corrected_cycles++;
   end
 
   // PORTS IN RESET
@@ -1394,6 +1411,26 @@ module cv_sram_tb;
     check_handoffs_done();
   endtask
 
+  // A burst over several rows with an uncorrectable codeword in an early row answers SLVERR.
+  task automatic test_burst_ue_early();
+    for (int n = 0; n < 8; n++) begin
+      int rows = 2 + n % 3;
+      int row = $urandom_range(SYS_BASE / 4096 - 1) * 64 + $urandom_range(64 - rows);
+      int index = (row + $urandom_range(rows - 2)) * ROW_WORDS + $urandom_range(ROW_WORDS - 1);
+      sram_write write;
+      plant(index, $urandom_range(ECC_DATA_W - 1));
+      plant(index, ECC_DATA_W + $urandom_range(ECC_CHECK_W - 1));
+      // One beat per codeword, so the reference judges each codeword as the row merge does
+      write = make_write(longint'(row) * ROW_BYTES, rows * ROW_WORDS - 1, 4, BURST_INCR, 0);
+      check(write.resp == RESP_SLVERR, "reference expects SLVERR for the burst");
+      drain();
+      void'(make_write(longint'(index) * CODEWORD_BYTES, 0, 4, BURST_INCR, 100));
+      drain();
+    end
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
   task automatic test_replay();
     replay.valid = 1'b0;
     lane_limit = SYS_BASE - 4096;
@@ -1531,6 +1568,134 @@ module cv_sram_tb;
     check_handoffs_done();
   endtask
 
+  // QUEUE UPSETS
+  // One flop of a queued entry is flipped at a time. Codeword bits that carry their own check
+  // bits are left out where they pass on unchanged: the record and replay slots write them into
+  // the RAM, where they would show up as a planted error, and the R queue hands them to the lane
+  // outputs, which correct them, while the stable-payload assertion compares raw bits.
+  string upset_targets[$] = '{
+      "u_write_merge.u_aw_queue", "u_write_merge.u_w_queue", "u_read_pipe.u_ar_queue",
+      "u_read_pipe.u_fix_queue", "u_read_pipe.u_r_queue", "u_row_pipe.u_b_queue", "u_word_slot",
+      "u_rec_slot", "u_replay_slot"
+  };
+
+  function automatic int find_queue(string suffix);
+    for (int id = 0; id < queue_count; id++) begin
+      string path = queue_path[id];
+      string probe = ".u_queue_probe";
+      int start = path.len() - suffix.len() - probe.len();
+      if (start >= 0 && path.substr(start, start + suffix.len() - 1) == suffix) return id;
+    end
+    return -1;
+  endfunction
+
+  function automatic int upset_bit(int id, string name);
+    bit codeword_slot = (name == "u_rec_slot") || (name == "u_replay_slot") ||
+        (name == "u_read_pipe.u_r_queue");
+    int checked = queue_checked_w[id];
+    int check_bits = queue_store_w[id] - queue_width[id];
+    if (!codeword_slot) return $urandom_range(queue_store_w[id] - 1);
+    if ($urandom_range(1) == 0) return $urandom_range(checked - 1);
+    return queue_width[id] + $urandom_range(check_bits - 1);
+  endfunction
+
+  task automatic test_queue_upsets();
+    int ids[$];
+    int flips[$];
+    bit done = 0;
+    foreach (upset_targets[i]) begin
+      int id = find_queue(upset_targets[i]);
+      if (id < 0) finish_test($sformatf("no queue probe for %s", upset_targets[i]));
+      check(queue_checked_w[id] != 0, $sformatf("%s holds no check bits", upset_targets[i]));
+      ids.push_back(id);
+      flips.push_back(0);
+    end
+    upsets_planted = 1;
+    corrected_cycles = 0;
+    replay.valid = 1'b0;
+    word.req_valid = 1'b0;
+    rec.req_valid = 1'b0;
+    lane_limit = SYS_BASE - 4096;
+    foreach (hot_rows[i]) hot_rows[i] = hot_rows[i] % int'(lane_limit / ROW_BYTES);
+    r_ready_pct = 40;
+    b_ready_pct = 60;
+    fork
+      begin
+        random_traffic(2500, 0, 0);
+        done = 1;
+      end
+      begin
+        // correctable read errors keep the fix queue busy
+        while (!done) begin
+          int index = $urandom_range(int'(lane_limit / CODEWORD_BYTES) - 1);
+          if (!row_busy(index / ROW_WORDS) && !planted.exists(index)) begin
+            plant(index, $urandom_range(ECC_CODE_W - 1));
+            wait_outstanding(15, 16);
+            void'(make_read(longint'(index) * CODEWORD_BYTES, 0, 4, BURST_INCR));
+          end
+          wait_cycles(20 + $urandom_range(40));
+        end
+      end
+      begin
+        // internal ports
+        while (!done) begin
+          int pick = $urandom_range(2);
+          if (pick == 0) begin
+            longint offset = SYS_BASE + 8 * $urandom_range(2 * CKPT_SLOT_BYTES / 8 - 1);
+            logic [STATE_DATA_W-1:0] value = {$urandom, $urandom};
+            word_request(1, offset, value);
+            for (int b = 0; b < 8; b++) image[offset+b] = value[8*b+:8];
+          end else if (pick == 1) begin
+            longint offset = RING_BASE + 16 * $urandom_range((SRAM_BYTES - RING_BASE) / 16 - 1);
+            ecc_word_t value = encode({$urandom, $urandom, $urandom, $urandom});
+            rec_request(offset, value);
+            for (int b = 0; b < CODEWORD_BYTES; b++) image[offset+b] = value.data[8*b+:8];
+          end else begin
+            int row = int'(lane_limit / ROW_BYTES) + $urandom_range(4096 / ROW_BYTES - 1);
+            sram_row_t value;
+            ecc_word_t [ROW_WORDS-1:0] words;
+            for (int k = 0; k < ROW_WORDS; k++) words[k] = encode({$urandom, $urandom, $urandom, $urandom});
+            value = interleave(words);
+            replay_request(row, value);
+            image_replay(row, value);
+          end
+          wait_cycles($urandom_range(6));
+        end
+      end
+      begin
+        // one flop flip at a time, round robin over the targets
+        int turn = 0;
+        while (!done) begin
+          int target = turn % ids.size();
+          int waited = 0;
+          queue_flip_target = ids[target];
+          queue_flip_bit = upset_bit(ids[target], upset_targets[target]);
+          queue_flip_pending = 1;
+          while (queue_flip_pending && waited < 200 && !done) begin
+            @(posedge clk);
+            waited++;
+          end
+          if (!queue_flip_pending) flips[target]++;
+          queue_flip_pending = 0;
+          turn++;
+          wait_cycles(10 + $urandom_range(20));
+        end
+      end
+    join
+    word.req_valid <= 1'b0;
+    rec.req_valid <= 1'b0;
+    replay.valid <= 1'b0;
+    drain();
+    foreach (upset_targets[i]) begin
+      $display("INFO %0d flops flipped in %s", flips[i], upset_targets[i]);
+      check(flips[i] > 0, $sformatf("no flop of %s was flipped", upset_targets[i]));
+    end
+    check(corrected_cycles > 0, "tmr_corrected_o never rose for the queue upsets");
+    sweep_planted();
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
   // PATROL TARGETS
   task automatic test_patrol_pass();
     longint start;
@@ -1647,6 +1812,8 @@ module cv_sram_tb;
       "handoff_pair": test_handoff_pair();
       "handoff_stall": test_handoff_stall();
       "replay_order": test_replay_order();
+      "burst_ue_early": test_burst_ue_early();
+      "queue_upsets": test_queue_upsets();
       "handoff_sources": test_handoff_sources();
       "interleave": test_interleave();
       "double_bit": test_double_bit();
