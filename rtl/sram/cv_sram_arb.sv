@@ -25,7 +25,7 @@ module cv_sram_arb
   logic read_first_d;
 
   // The row write of stage 4 owns its bank for the cycle
-  assign row_free  = !(write_i && (write_bank_i == row_bank_i));
+  assign row_free = !(write_i && (write_bank_i == row_bank_i));
   assign read_free = !(write_i && (write_bank_i == read_bank_i));
 
   // A patrol read takes only a free bank cycle until it is overdue. Other clashes alternate.

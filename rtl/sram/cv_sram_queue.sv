@@ -2,10 +2,10 @@
 module cv_sram_queue
   import cv_pkg::*;
 #(
-    parameter  int unsigned WIDTH     = 8,
-    parameter  int unsigned DEPTH     = 4,
-    parameter  int unsigned CHECKED_W = 0,  // low entry bits kept under SECDED check bits
-    localparam int unsigned COUNT_W   = $clog2(DEPTH + 1)
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned DEPTH = 4,
+    parameter int unsigned CHECKED_W = 0,  // low entry bits kept under SECDED check bits
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,
     input  logic               rst_ni,

@@ -14,15 +14,15 @@ module cv_sram_row_pipe
     output logic     [CANDS-1:0] cand_take_o,
 
     // Bank read and write
-    output logic                        read_req_o,
-    output row_addr_t                   read_row_addr_o,
-    output logic                        read_scrub_o,
-    output logic                        read_overdue_o,
-    input  logic                        read_grant_i,
-    input  sram_row_t [ SRAM_BANKS-1:0] bank_data_i,
-    output logic                        write_o,
-    output row_addr_t                   write_row_addr_o,
-    output sram_row_t                   write_data_o,
+    output logic                       read_req_o,
+    output row_addr_t                  read_row_addr_o,
+    output logic                       read_scrub_o,
+    output logic                       read_overdue_o,
+    input  logic                       read_grant_i,
+    input  sram_row_t [SRAM_BANKS-1:0] bank_data_i,
+    output logic                       write_o,
+    output row_addr_t                  write_row_addr_o,
+    output sram_row_t                  write_data_o,
 
     // Undo-log hand-off
     input  logic      handoff_ready_i,
@@ -116,7 +116,7 @@ module cv_sram_row_pipe
   logic stall;
   logic s4_done;
 
-  assign stall = s4_q.valid && s4_q.handoff && !handoff_ready_i;
+  assign stall   = s4_q.valid && s4_q.handoff && !handoff_ready_i;
   assign s4_done = s4_q.valid && !stall;
 
   // REQUESTER SELECT
@@ -561,7 +561,7 @@ module cv_sram_row_pipe
   assign busy[1] = s2_q.valid && (s2_q.ctrl.kind != OP_SCRUB);
   assign busy[2] = s3_q.valid && (s3_q.ctrl.kind != OP_SCRUB);
   assign busy[3] = s4_q.valid && (s4_q.kind != OP_SCRUB);
-  assign idle_o  = (busy == '0) && b_empty;
+  assign idle_o = (busy == '0) && b_empty;
 
   assign tmr_corrected_o = |corrected;
 
