@@ -90,6 +90,12 @@ forwarding as writes. A correction write-back re-reads its row in order with the
 repairs only the codeword that was reported, so it can never land over newer data. A logged row
 write waits in the last stage until the undo-log hand-off is taken.
 
+The macro output is undefined after a cycle without an access, so a row read in stage 1 is
+copied into a register in the first cycle of a stall. The address, strobe, ID and control fields
+of the SRAM request and response queues carry check bits of their own, encoded on push and
+corrected at the head. A replay row is taken only while the write merge is empty, so it can never
+pass a lane write that is still being merged.
+
 Undo log
 --------
 
