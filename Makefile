@@ -23,7 +23,7 @@ SIM_FLAGS    := --binary --timing --assert -O2 --x-assign unique --x-initial uni
                 -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 -CFLAGS -I$(CURDIR)/dv/model \
                 --output-split 20000 -j $(JOBS)
 RTL_SRC      := $(shell grep -hv '^[-+]' $(RTL_F))
-TB_SRC       := $(shell grep -hv '^[-+]' $(TB_F) $(SRAM_TB_F)) dv/unit/cv_voter_tb.sv $(MODEL_C)
+TB_SRC       := $(shell grep -hv '^[-+]' $(TB_F) $(SRAM_TB_F)) dv/unit/cv_voter_tb.sv $(MODEL_C) $(wildcard dv/tests/*.svh)
 SELFTESTS    := $(BUILD)/selftest/cv_secded_selftest $(BUILD)/selftest/cv_ref_selftest
 
 .PHONY: all ci lint test elab mutants model synth pnr clean

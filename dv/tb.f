@@ -1,3 +1,4 @@
++incdir+dv/tests
 dv/tb/cv_ref_pkg.sv
 dv/checkers/cv_axi_sva.sv
 dv/checkers/cv_apb_sva.sv

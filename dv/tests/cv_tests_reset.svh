@@ -1,0 +1,186 @@
+  // RESETS IN MID-TRAFFIC
+  // Power-on reset in mid-traffic, then an APB access right after it and a full second run.
+  task automatic test_por_mid_traffic();
+    int unsigned waited;
+    start_system(3'b111);
+    repeat (1500) @(negedge clk);
+    @(negedge clk);
+    rst_ni = 1'b0;
+    repeat (6) @(negedge clk);
+    for (int lane = 0; lane < LANES; lane++) irq_due[lane].delete();
+    rst_ni = 1'b1;
+    g_lane[0].u_core.forget_sram();
+    g_lane[1].u_core.forget_sram();
+    g_lane[2].u_core.forget_sram();
+    u_apb.read(REG_RESET_CAUSE, apb_data, apb_error);
+    expect_equal("RESET_CAUSE after power-on reset", 64'(apb_data), 64'(1 << CAUSE_POWER_ON_BIT));
+    expect_equal("no PSLVERR on first access", 64'(apb_error), 0);
+    expect_true("APB served within the reset synchronizer delay", u_apb.timeouts == 0);
+    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
+    wait_running(3'b111);
+    finish_traffic(3'b111);
+    expect_clean_counters();
+  endtask
+
+
+  task automatic test_supervisor_mid_traffic(input int unsigned variant);
+    logic [APB_DATA_W-1:0] value;
+    start_system(3'b111);
+    case (variant)
+      0: repeat (1500) @(negedge clk);
+      1: begin
+        // Mid-burst: an egress write has its AW accepted and two W beats out
+        int unsigned w_seen;
+        wait (m_awvalid_o && m_awready_i && m_awlen_o >= 3);
+        w_seen = egress_w_count;
+        wait (egress_w_count >= w_seen + 2);
+      end
+      2: begin
+        // Mid-read with a slow device: reads are open at the egress port
+        wait (egress_ar_count >= 20);
+      end
+      default: begin
+        // AWVALID presented with AWREADY low
+        fabric_freeze = 3'b001;
+        wait (m_awvalid_o);
+        repeat (3) @(negedge clk);
+      end
+    endcase
+    lanetime_enable = 1'b0;
+    supervisor_reset(12);
+    repeat (40) @(negedge clk);
+    lanetime_enable = 1'b1;
+    restart_checked = 1'b0;
+    fabric_freeze = '0;
+    reg_read(REG_RESET_CAUSE, value);
+    expect_true("RESET_CAUSE supervisor bit", value[CAUSE_SUPERVISOR_BIT]);
+    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
+    wait_running(3'b111);
+    finish_traffic(3'b111);
+    for (int lane = 0; lane < LANES; lane++)
+      expect_equal($sformatf("lane %0d stray responses after supervisor reset", lane),
+                   64'(lane_strays(lane)), 0);
+
+    // The model bounds both reads by the responses it saw dropped
+    reg_read(REG_CNT_RSP_DROPPED, value);
+    reg_read(REG_IRQ_STATUS, value);
+    reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
+    reg_expect("CNT_ODD_LANE1", REG_CNT_ODD_LANE1, 0);
+    reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
+    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+
+  // The supervisor request rises in the first cycle after rst_ni ends.
+  task automatic test_sup_after_por();
+    power_on_reset_with_request(10, 12);
+    configure_after_reset();
+    wait_running(3'b111);
+    reg_expect("RESET_CAUSE power-on and supervisor", REG_RESET_CAUSE,
+               32'((1 << CAUSE_POWER_ON_BIT) | (1 << CAUSE_SUPERVISOR_BIT)));
+    finish_traffic(3'b111);
+    expect_clean_counters();
+  endtask
+
+  task automatic power_on_reset_with_request(input int unsigned cycles, input int unsigned held);
+    @(negedge clk);
+    rst_ni = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_ni = 1'b1;
+    sup_reset_req_i = 1'b1;
+    repeat (held) @(negedge clk);
+    sup_reset_req_i = 1'b0;
+  endtask
+
+  // Cycles from the request falling to the first cycle after the supervisor reset, taken from
+  // lane 0's reset, which falls 16 cycles after the reset ends.
+  task automatic supervisor_reset_timed(output int unsigned settle);
+    int unsigned fall;
+    supervisor_reset(12);
+    fall = cycle;
+    wait (lane_reset_o[0]);
+    wait (!lane_reset_o[0]);
+    @(negedge clk);
+    settle = cycle - 1 - LANE_RESET_CYCLES - fall;
+  endtask
+
+  // A B with nothing open arrives in the first cycle after a supervisor reset ends.
+  task automatic test_sup_stray();
+    logic [APB_DATA_W-1:0] value;
+    int unsigned settle;
+    int unsigned fall;
+    int unsigned strays;
+    start_system(3'b111);
+    repeat (800) @(negedge clk);
+    lanetime_enable = 1'b0;
+    supervisor_reset_timed(settle);
+    $display("INFO supervisor reset ends %0d cycles after the request falls", settle);
+    lanetime_enable = 1'b1;
+    restart_checked = 1'b0;
+    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
+    wait_running(3'b111);
+    repeat (800) @(negedge clk);
+
+    // Real B responses are held back so the stray goes out in the chosen cycle.
+    lanetime_enable = 1'b0;
+    fabric_b_hold = 1'b1;
+    strays = u_fabric.strays_sent;
+    supervisor_reset(12);
+    fall = cycle;
+    while (cycle < fall + settle - 1) @(negedge clk);
+    fabric_stray_b = 1'b1;
+    @(negedge clk);
+    fabric_stray_b = 1'b0;
+    expect_true("stray B shown in the first cycle after the reset", m_bvalid_i && stray_b_shown);
+    expect_true("stray B accepted in the first cycle after the reset", m_bready_o);
+    @(negedge clk);
+    fabric_b_hold = 1'b0;
+    expect_equal("strays sent", 64'(u_fabric.strays_sent - strays), 1);
+    repeat (40) @(negedge clk);
+    lanetime_enable = 1'b1;
+    restart_checked = 1'b0;
+    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
+    wait_running(3'b111);
+    finish_traffic(3'b111);
+    for (int lane = 0; lane < LANES; lane++)
+      expect_equal($sformatf("lane %0d stray responses", lane), 64'(lane_strays(lane)), 0);
+    reg_read(REG_CNT_RSP_DROPPED, value);
+    expect_true("CNT_RSP_DROPPED counts the stray", value != 0);
+    reg_read(REG_IRQ_STATUS, value);
+    expect_true("IRQ_STATUS RSP_DROPPED or STRAY_RSP", value[IRQ_RSP_DROPPED]);
+    reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
+    reg_expect("CNT_ODD_LANE1", REG_CNT_ODD_LANE1, 0);
+    reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
+    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  // TEST TABLE
+  task automatic run_reset_test(input string name, output logic found);
+    found = 1'b1;
+    case (name)
+      "reset_por_mid": test_por_mid_traffic();
+      "reset_sup_mid": test_supervisor_mid_traffic(0);
+      "reset_sup_burst": begin
+        profile = PROFILE_DEVICE;
+        device_latency = 60;
+        test_supervisor_mid_traffic(1);
+      end
+      "reset_sup_read": begin
+        profile = PROFILE_DEVICE;
+        device_latency = 200;
+        test_supervisor_mid_traffic(2);
+      end
+      "reset_sup_awstall": begin
+        profile = PROFILE_DEVICE;
+        test_supervisor_mid_traffic(3);
+      end
+      "reset_sup_after_por": test_sup_after_por();
+      "reset_sup_stray": begin
+        profile = PROFILE_DEVICE;
+        test_sup_stray();
+      end
+      default: found = 1'b0;
+    endcase
+  endtask

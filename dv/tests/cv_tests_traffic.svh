@@ -1,0 +1,186 @@
+  // TRAFFIC AND LATENCY
+  task automatic test_traffic();
+    start_system(3'b111);
+    finish_traffic(3'b111);
+    expect_clean_counters();
+    if (profile != PROFILE_SCRIPT) begin
+      expect_true("egress saw device reads", egress_ar_count != 0);
+      expect_true("egress saw device writes", egress_aw_count != 0);
+    end
+  endtask
+
+
+  // A device AR after a long stall and a long idle gap is presented at exactly S + 3.
+  task automatic test_latency_after_stall();
+    int unsigned skew;
+    start_system(3'b111);
+    skew = skew_of(lane_offset, 3'b111);
+    probe_on = 1'b1;
+    wait (probe_presented != 0);
+    expect_equal("probe AR presented at lane-relative handshake + S + 3", 64'(probe_presented),
+                 64'(probe_handshake - offset_of[0] + skew + 3));
+    finish_traffic(3'b111);
+    expect_clean_counters();
+  endtask
+
+  // Device reads and then device write bursts, with no backpressure and no lane gaps.
+  task automatic expect_stream(input channel_e channel, input int unsigned beats);
+    stream_count_t own;
+    for (int lane = 0; lane < LANES; lane++) begin
+      own = lane_stream[lane][channel];
+      expect_equal($sformatf("lane %0d %s stream beats", lane, channel.name()), 64'(own.beats),
+                   64'(beats));
+      expect_equal($sformatf("lane %0d %s stream cycles", lane, channel.name()),
+                   64'(own.last - own.first + 1), 64'(beats));
+      expect_equal($sformatf("lane %0d %s READY low inside the stream", lane, channel.name()),
+                   64'(own.ready_low), 0);
+      expect_equal($sformatf("lane %0d %s stream start against lane 0 (lane-relative)", lane,
+                             channel.name()), 64'(own.first), 64'(lane_stream[0][channel].first));
+      expect_equal($sformatf("lane %0d %s stream end against lane 0 (lane-relative)", lane,
+                             channel.name()), 64'(own.last), 64'(lane_stream[0][channel].last));
+    end
+
+    own = egress_stream[channel];
+    expect_equal($sformatf("egress %s stream beats", channel.name()), 64'(own.beats), 64'(beats));
+    expect_equal($sformatf("egress %s stream cycles, one beat per cycle", channel.name()),
+                 64'(own.last - own.first + 1), 64'(own.beats));
+    expect_equal($sformatf("egress %s beats away from t + S + 3", channel.name()),
+                 64'(stream_misplaced[channel]), 0);
+    expect_equal($sformatf("egress %s beats that met READY low", channel.name()),
+                 64'(stream_stalled[channel]), 0);
+    expect_equal($sformatf("lane %s handshakes never presented on egress", channel.name()),
+                 64'(stream_due[channel].size()), 0);
+  endtask
+
+  task automatic test_throughput();
+    int unsigned w_start;
+    stream_skew = skew_of(lane_offset, 3'b111);
+    stream_limit[CHAN_AR] = STREAM_READS;
+    stream_limit[CHAN_AW] = STREAM_BURSTS;
+    stream_limit[CHAN_W] = STREAM_BURSTS * STREAM_BURST_BEATS;
+    stream_on = 1'b1;
+    test_traffic();
+    stream_on = 1'b0;
+
+    expect_stream(CHAN_AR, STREAM_READS);
+    expect_stream(CHAN_AW, STREAM_BURSTS);
+    expect_stream(CHAN_W, STREAM_BURSTS * STREAM_BURST_BEATS);
+
+    // W grants open at lane-relative t + S + 2 after the first AW, never earlier
+    w_start = lane_stream[0][CHAN_W].first - lane_stream[0][CHAN_AW].first;
+    expect_true("first W grant no earlier than AW + S + 2", w_start >= stream_skew + 2);
+    $display("INFO first W grant %0d cycles after the first AW, S=%0d", w_start, stream_skew);
+    $display("THROUGHPUT ar_beats=%0d ar_cycles=%0d aw_beats=%0d aw_cycles=%0d w_beats=%0d w_cycles=%0d",
+             egress_stream[CHAN_AR].beats,
+             egress_stream[CHAN_AR].last - egress_stream[CHAN_AR].first + 1,
+             egress_stream[CHAN_AW].beats,
+             egress_stream[CHAN_AW].last - egress_stream[CHAN_AW].first + 1,
+             egress_stream[CHAN_W].beats,
+             egress_stream[CHAN_W].last - egress_stream[CHAN_W].first + 1);
+  endtask
+
+  // SCRIPTS
+  task automatic load_traffic_script(input string name);
+    logic [AXI_ADDR_W-1:0] row;
+    row = SRAM_BASE + 48'h1_0000 + 48'h240;
+    case (name)
+      "deadlock": begin
+        script_op(0, OP_NC_STORE, 4'd3, row, 8'd3, 3'd4, 0);
+        script_op(1, OP_FENCE, 0, 0, 0, 0, 0);
+        script_op(2, OP_DEV_LOAD, 4'd1, DEV_BASE + 48'h40, 0, 3'd3, 0);
+        script_op(3, OP_NC_LOAD, 4'd1, row, 8'd0, 3'd4, 0);
+        script_op(4, OP_NC_LOAD, 4'd2, row + 48'h10, 8'd0, 3'd4, 0);
+        script_op(5, OP_DEV_LOAD, 4'd2, DEV_BASE + 48'h80, 0, 3'd3, 0);
+        script_op(6, OP_FENCE, 0, 0, 0, 0, 0);
+        script_op(7, OP_DEV_LOAD, 4'd1, DEV_BASE + 48'hc0, 0, 3'd3, 0);
+        script_op(8, OP_NC_LOAD, 4'd1, row + 48'h20, 8'd1, 3'd4, 0);
+        script_op(9, OP_NC_LOAD, 4'd2, row, 8'd3, 3'd4, 0);
+        script_op(10, OP_DEV_BURST_RD, 4'd2, DEV_BASE + 48'h1100, 8'd3, 3'd4, 0);
+        script_op(11, OP_FENCE, 0, 0, 0, 0, 0);
+      end
+      "stall": begin
+        for (int unsigned op = 0; op < 5; op++)
+          script_op(op, OP_DEV_LOAD, 4'(op), DEV_BASE + 48'(op * 8), 0, 3'd3, 0);
+        script_op(5, OP_DELAY, 0, 0, 0, 0, 16'd300);
+        script_op(6, OP_DEV_LOAD, 4'd7, PROBE_ADDR, 0, 3'd3, 0);
+        script_op(7, OP_FENCE, 0, 0, 0, 0, 0);
+      end
+      "stream": begin
+        for (int unsigned op = 0; op < STREAM_READS; op++)
+          script_op(op, OP_DEV_LOAD, 4'(op % 4), STREAM_READ_BASE + 48'(op * 8), 0, 3'd3, 0);
+        script_op(STREAM_READS, OP_FENCE, 0, 0, 0, 0, 0);
+        for (int unsigned op = 0; op < STREAM_BURSTS; op++)
+          script_op(STREAM_READS + 1 + op, OP_DEV_BURST_WR, 4'(op % 4),
+                    STREAM_WRITE_BASE + 48'(op * STREAM_BURST_BEATS * 16),
+                    8'(STREAM_BURST_BEATS - 1), 3'd4, 0);
+        script_op(STREAM_READS + 1 + STREAM_BURSTS, OP_FENCE, 0, 0, 0, 0, 0);
+      end
+      default: ;
+    endcase
+  endtask
+
+  // TEST TABLE
+  task automatic run_traffic_test(input string name, output logic found);
+    found = 1'b1;
+    case (name)
+      "traffic_s0": begin
+        lane_offset = 6'h00;
+        test_traffic();
+      end
+      "traffic_s1": begin
+        lane_offset = 6'h14;
+        test_traffic();
+      end
+      "traffic_s2": test_traffic();
+      "traffic_s3": begin
+        lane_offset = 6'h1b;
+        w_before_aw = 1'b1;
+        test_traffic();
+      end
+      "sram_traffic": begin
+        profile = PROFILE_SRAM;
+        test_traffic();
+      end
+      "egress_latency": begin
+        profile = PROFILE_DEVICE;
+        w_before_aw = 1'b1;
+        insn_limit = 150_000;
+        cycle_limit = 4_000_000;
+        test_traffic();
+        expect_true("100,000 egress transactions",
+                    egress_ar_count + egress_aw_count >= 100_000);
+      end
+      "latency_after_stall": begin
+        profile = PROFILE_SCRIPT;
+        load_traffic_script("stall");
+        gap_percent = 0;
+        stall_percent = 0;
+        fork
+          test_latency_after_stall();
+          begin
+            // The first five ARs wait behind a frozen ARREADY
+            fabric_freeze = 3'b100;
+            wait (egress_ar_count == 0 && m_arvalid_o);
+            repeat (40) @(negedge clk);
+            fabric_freeze = '0;
+          end
+        join
+      end
+      "deadlock_merge": begin
+        profile = PROFILE_SCRIPT;
+        load_traffic_script("deadlock");
+        device_latency = 150;
+        test_traffic();
+      end
+      "throughput": begin
+        profile = PROFILE_SCRIPT;
+        load_traffic_script("stream");
+        gap_percent = 0;
+        stall_percent = 0;
+        fabric_latency = 0;
+        fabric_jitter = 0;
+        test_throughput();
+      end
+      default: found = 1'b0;
+    endcase
+  endtask
