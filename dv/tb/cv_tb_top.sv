@@ -5,6 +5,8 @@ module cv_tb_top
     parameter int unsigned L1_BYTES = 4096
 );
 
+  localparam int unsigned SCRIPT_DEPTH = 1024;
+
   localparam logic [AXI_ADDR_W-1:0] SRAM_BASE = 48'h0000_8000_0000;
   localparam logic [AXI_ADDR_W-1:0] MEM_BASE = 48'h0000_4000_0000;
   localparam logic [AXI_ADDR_W-1:0] DEV_BASE = 48'h0000_1000_0000;
@@ -279,6 +281,7 @@ module cv_tb_top
 
     cv_lane_core #(
         .L1_BYTES   (L1_BYTES),
+        .SCRIPT_DEPTH(SCRIPT_DEPTH),
         .SRAM_BASE  (SRAM_BASE),
         .SRAM_WINDOW(SRAM_WINDOW),
         .MEM_BASE   (MEM_BASE),
@@ -697,14 +700,16 @@ module cv_tb_top
       .lane_reset_o  (lane_reset_o)
   );
 
-  // Offsets become active at the restart, when the lanes first see halt low after a reset.
+  // Offsets become active at every restart, when the lanes of the vote mask first see halt low.
   logic [LANES-1:0] halt_last;
+  logic [LANES-1:0] reset_last;
   logic restart_checked;
 
   always @(posedge clk) begin
     if (!rst_ni) begin
       active_offsets <= {2'd2, 2'd1, 2'd0};
-    end else if (halt_last == '1 && lane_halt_o != '1 && lane_reset_o == '0) begin
+    end else if ((halt_last & vote_mask) == vote_mask && (lane_halt_o & vote_mask) != vote_mask &&
+                 (lane_reset_o & vote_mask) == '0) begin
       for (int lane = 0; lane < LANES; lane++) active_offsets[lane] <= lane_offset[lane*2+:2];
     end
     halt_last <= lane_halt_o;
@@ -903,7 +908,8 @@ module cv_tb_top
   logic [LANES-1:0] halt_fell;
 
   always @(posedge clk) begin
-    if (!rst_ni || lane_reset_o != '0) begin
+    if (!rst_ni || (lane_reset_o & vote_mask) != '0 ||
+        (lane_halt_o & ~halt_last & vote_mask) != '0) begin
       halt_fell <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -920,7 +926,463 @@ module cv_tb_top
         restart_checked <= 1'b1;
       end
     end
-    if (lane_reset_o != '0) restart_checked <= 1'b0;
+    if ((lane_reset_o & vote_mask) != '0 || (lane_halt_o & ~halt_last & vote_mask) != '0)
+      restart_checked <= 1'b0;
+  end
+
+  // RECOVERY SEQUENCES
+  // A sequence opens when the lanes of the vote mask are halted outside reset and closes at the
+  // first halt fall of its restart. It is a rollback when every lane of its vote mask was reset
+  // inside it. Lane-relative cycles are taken from the lowest lane of the vote mask.
+  typedef struct packed {
+    logic [1:0] op;
+    logic [STATE_INDEX_W-1:0] index;
+  } state_pending_t;
+
+  localparam int unsigned LANE_AREA_ROWS = (SRAM_BYTES - SYS_AREA_BYTES) / (ROW_BYTES * SRAM_BANKS);
+  localparam int unsigned SERIAL_EPOCH_W = 22;
+
+  logic seq_open;
+  logic seq_all_halted;
+  logic seq_boot;
+  logic trace_sequences;
+  int unsigned load_unchecked;  // rollback load words with no commit since the last reset
+  logic seq_reset_pending;  // a supervisor reset is on its way, so the open sequence is dropped
+  int seq_ref;
+  logic [LANES-1:0] seq_active;
+  logic [LANES-1:0] seq_reset;
+  int unsigned seq_halt;  // lane-relative
+  int unsigned seq_flushes[LANES];
+  int unsigned seq_reads[LANES];
+  int unsigned seq_writes[LANES];
+  int unsigned seq_opened;
+  int unsigned seq_closed;
+  int unsigned seq_commits;
+  int unsigned seq_rollbacks;
+  logic seq_last_rollback;
+  logic seq_last_boot;
+  logic [LANES-1:0] seq_last_reset;
+  int unsigned seq_last_flushes[LANES];
+  int unsigned seq_last_reads[LANES];
+  int unsigned seq_last_writes[LANES];
+  int unsigned seq_last_halt;
+  int unsigned seq_last_restart;
+  int unsigned seq_restarts[$];  // lane-relative R of every restart
+  state_pending_t state_pending[LANES][$];
+  logic [STATE_DATA_W-1:0] state_read_value[LANES][STATE_WORDS];
+  logic [STATE_WORDS-1:0] state_read_seen[LANES];
+  logic [STATE_DATA_W-1:0] voted_word[STATE_WORDS];
+  logic [STATE_WORDS-1:0] voted_known;
+  logic [STATE_WORDS-1:0] vote_failed;
+  logic [STATE_DATA_W-1:0] committed_word[STATE_WORDS];
+  logic committed_valid;
+  int last_slot;
+
+  function automatic int lowest_lane(input logic [LANES-1:0] mask);
+    for (int lane = 0; lane < LANES; lane++) if (mask[lane]) return lane;
+    return 0;
+  endfunction
+
+  function automatic void vote_state_word(input int unsigned index);
+    logic [LANES-1:0] voting;
+    int unsigned agree;
+    voting = seq_active & ~seq_reset;
+    for (int lane = 0; lane < LANES; lane++)
+      if (voting[lane] && !state_read_seen[lane][index]) return;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!voting[lane]) continue;
+      agree = 0;
+      for (int other = 0; other < LANES; other++)
+        if (voting[other] && state_read_value[other][index] == state_read_value[lane][index])
+          agree++;
+      if (agree >= 2 && (agree * 2 > $countones(voting) || $countones(voting) == 2)) begin
+        voted_word[index] = state_read_value[lane][index];
+        voted_known[index] = 1'b1;
+        return;
+      end
+    end
+    vote_failed[index] = 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    int ref_lane;
+    ref_lane = lowest_lane(vote_mask);
+    if (!rst_ni) begin
+      seq_open = 1'b0;
+      committed_valid = 1'b0;
+      lane_image_valid = 1'b0;
+      last_slot = -1;
+      for (int lane = 0; lane < LANES; lane++) state_pending[lane].delete();
+    end else begin
+      // A supervisor reset keeps the SRAM, so its contents become the image a rollback returns to
+      if (seq_reset_pending && lane_reset_o == '1 && lane_halt_o == '1) begin
+        seq_open = 1'b0;
+        seq_reset_pending = 1'b0;
+        committed_valid = 1'b0;
+        last_slot = -1;
+        copy_lane_area();
+        save_lane_books();
+        for (int lane = 0; lane < LANES; lane++) state_pending[lane].delete();
+      end else if (!seq_open && lane_halt_o[ref_lane] && !lane_reset_o[ref_lane] &&
+                   (!halt_last[ref_lane] || reset_last[ref_lane])) begin
+        seq_open = 1'b1;
+        seq_all_halted = 1'b0;
+        seq_boot = reset_last[ref_lane];
+        seq_ref = ref_lane;
+        seq_active = vote_mask;
+        seq_reset = '0;
+        seq_halt = cycle - active_offsets[ref_lane];
+        seq_opened++;
+        for (int lane = 0; lane < LANES; lane++) begin
+          seq_flushes[lane] = 0;
+          seq_reads[lane] = 0;
+          seq_writes[lane] = 0;
+          state_read_seen[lane] = '0;
+        end
+        voted_known = '0;
+        vote_failed = '0;
+      end
+      if (seq_open) begin
+        seq_reset = seq_reset | (lane_reset_o & ~reset_last & seq_active);
+        if ((lane_halt_o & seq_active) == seq_active) seq_all_halted = 1'b1;
+      end
+
+      // State-port traffic; responses come back in request order
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_state_req_valid_o[lane]) begin
+          expect_true($sformatf("lane %0d state request while halted", lane), lane_halted_i[lane]);
+          state_pending[lane].push_back('{op: lane_state_req_op_o[lane],
+                                          index: lane_state_req_index_o[lane]});
+          case (lane_state_req_op_o[lane])
+            STATE_FLUSH: seq_flushes[lane]++;
+            STATE_READ: seq_reads[lane]++;
+            STATE_WRITE: begin
+              seq_writes[lane]++;
+              if (seq_open && (seq_reset & seq_active) == seq_active) begin
+                if (!committed_valid) load_unchecked++;
+                else expect_equal($sformatf("lane %0d load WRITE %0d against the committed word", lane,
+                                       lane_state_req_index_o[lane]),
+                             lane_state_req_wdata_o[lane],
+                             committed_word[lane_state_req_index_o[lane]]);
+              end else begin
+                expect_true($sformatf("lane %0d WRITE %0d after its voted READ", lane,
+                                      lane_state_req_index_o[lane]),
+                            voted_known[lane_state_req_index_o[lane]]);
+                expect_equal($sformatf("lane %0d WRITE %0d against the voted word", lane,
+                                       lane_state_req_index_o[lane]),
+                             lane_state_req_wdata_o[lane],
+                             voted_word[lane_state_req_index_o[lane]]);
+              end
+            end
+            default: expect_true($sformatf("lane %0d state request op %0d", lane,
+                                           lane_state_req_op_o[lane]), 1'b0);
+          endcase
+        end
+        if (lane_state_rsp_valid_i[lane]) begin
+          if (state_pending[lane].size() == 0) begin
+            expect_true($sformatf("lane %0d state response with nothing pending", lane), 1'b0);
+          end else begin
+            state_pending_t head;
+            head = state_pending[lane].pop_front();
+            if (head.op == STATE_READ) begin
+              state_read_value[lane][head.index] = lane_state_rsp_rdata_i[lane];
+              state_read_seen[lane][head.index] = 1'b1;
+              vote_state_word(head.index);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // SHARED SRAM IMAGE
+  // The lane area is copied at every commit and compared after every rollback. Raw codewords are
+  // compared, since replay writes whole old rows.
+  sram_row_t lane_image[SRAM_BANKS][LANE_AREA_ROWS];
+  logic lane_image_valid;
+  int unsigned image_mismatches;
+
+  function automatic sram_row_t sram_row(input int unsigned bank, input int unsigned row);
+    case (bank)
+      0: return u_dut.u_sram_ctrl.g_bank[0].u_bank.u_ram.mem[row];
+      1: return u_dut.u_sram_ctrl.g_bank[1].u_bank.u_ram.mem[row];
+      2: return u_dut.u_sram_ctrl.g_bank[2].u_bank.u_ram.mem[row];
+      3: return u_dut.u_sram_ctrl.g_bank[3].u_bank.u_ram.mem[row];
+      4: return u_dut.u_sram_ctrl.g_bank[4].u_bank.u_ram.mem[row];
+      5: return u_dut.u_sram_ctrl.g_bank[5].u_bank.u_ram.mem[row];
+      6: return u_dut.u_sram_ctrl.g_bank[6].u_bank.u_ram.mem[row];
+      default: return u_dut.u_sram_ctrl.g_bank[7].u_bank.u_ram.mem[row];
+    endcase
+  endfunction
+
+  function automatic void copy_lane_area();
+    for (int bank = 0; bank < SRAM_BANKS; bank++)
+      for (int row = 0; row < LANE_AREA_ROWS; row++) lane_image[bank][row] = sram_row(bank, row);
+    lane_image_valid = 1'b1;
+  endfunction
+
+  function automatic void compare_lane_area();
+    int unsigned mismatches;
+    mismatches = 0;
+    for (int bank = 0; bank < SRAM_BANKS; bank++) begin
+      for (int row = 0; row < LANE_AREA_ROWS; row++) begin
+        if (sram_row(bank, row) != lane_image[bank][row]) begin
+          mismatches++;
+          if (mismatches <= 4)
+            $display("IMAGE cycle=%0d lane-area row at offset %h differs from the last commit",
+                     cycle, (row << ROW_SEL_LSB) | (bank << BANK_SEL_LSB));
+        end
+      end
+    end
+    image_mismatches += mismatches;
+    expect_equal("lane-area rows unlike the last commit after rollback", 64'(mismatches), 0);
+  endfunction
+
+  // Word k of a checkpoint slot sits at byte offset 8k, in codeword bits 64(k mod 2) and up.
+  function automatic logic [STATE_DATA_W-1:0] slot_word(input int unsigned slot,
+                                                        input int unsigned index);
+    int unsigned offset;
+    sram_row_t row;
+    logic [ECC_DATA_W-1:0] data;
+    offset = SRAM_BYTES - SYS_AREA_BYTES + slot * CKPT_SLOT_BYTES + index * 8;
+    row = sram_row((offset >> BANK_SEL_LSB) % SRAM_BANKS, offset >> ROW_SEL_LSB);
+    for (int b = 0; b < ECC_DATA_W; b++) data[b] = row[b*ROW_WORDS+((offset>>WORD_SEL_LSB)%ROW_WORDS)];
+    return (index % 2 == 1) ? data[127:64] : data[63:0];
+  endfunction
+
+  function automatic void check_slot();
+    logic [CKPT_SLOTS-1:0] slot_matches;
+    for (int slot = 0; slot < CKPT_SLOTS; slot++) begin
+      slot_matches[slot] = 1'b1;
+      for (int index = 0; index < STATE_WORDS; index++)
+        if (slot_word(slot, index) != voted_word[index]) slot_matches[slot] = 1'b0;
+    end
+    expect_true("a checkpoint slot holds the voted state", slot_matches != '0);
+    if (last_slot >= 0)
+      expect_true($sformatf("slot %0d written, the one not committed last", 1 - last_slot),
+                  slot_matches[1-last_slot]);
+    last_slot = slot_matches[1] && (last_slot != 1 || !slot_matches[0]) ? 1 : 0;
+  endfunction
+
+  // LANE BOOKKEEPING ACROSS A ROLLBACK
+  // Each lane model keeps a shadow of memory and the serials of acknowledged device writes. A
+  // rollback takes both back to the commit, and acknowledged writes it discards are kept aside
+  // so that their arrival at the device can be caught.
+  logic [AXI_DATA_W-1:0] saved_shadow[LANES][logic [AXI_ADDR_W-5:0]];
+  bit saved_unknown[LANES][logic [AXI_ADDR_W-5:0]];
+  bit saved_acked[LANES][int unsigned];
+  bit discarded_serial[int unsigned];
+
+  function automatic void save_lane_books();
+    saved_shadow[0] = g_lane[0].u_core.shadow;
+    saved_shadow[1] = g_lane[1].u_core.shadow;
+    saved_shadow[2] = g_lane[2].u_core.shadow;
+    saved_unknown[0] = g_lane[0].u_core.unknown_beat;
+    saved_unknown[1] = g_lane[1].u_core.unknown_beat;
+    saved_unknown[2] = g_lane[2].u_core.unknown_beat;
+    saved_acked[0] = g_lane[0].u_core.acked_serial;
+    saved_acked[1] = g_lane[1].u_core.acked_serial;
+    saved_acked[2] = g_lane[2].u_core.acked_serial;
+  endfunction
+
+  function automatic void restore_lane_books();
+    foreach (g_lane[0].u_core.acked_serial[serial])
+      if (!saved_acked[0].exists(serial)) discarded_serial[serial] = 1'b1;
+    foreach (g_lane[1].u_core.acked_serial[serial])
+      if (!saved_acked[1].exists(serial)) discarded_serial[serial] = 1'b1;
+    foreach (g_lane[2].u_core.acked_serial[serial])
+      if (!saved_acked[2].exists(serial)) discarded_serial[serial] = 1'b1;
+    g_lane[0].u_core.shadow = saved_shadow[0];
+    g_lane[1].u_core.shadow = saved_shadow[1];
+    g_lane[2].u_core.shadow = saved_shadow[2];
+    g_lane[0].u_core.unknown_beat = saved_unknown[0];
+    g_lane[1].u_core.unknown_beat = saved_unknown[1];
+    g_lane[2].u_core.unknown_beat = saved_unknown[2];
+    g_lane[0].u_core.acked_serial = saved_acked[0];
+    g_lane[1].u_core.acked_serial = saved_acked[1];
+    g_lane[2].u_core.acked_serial = saved_acked[2];
+  endfunction
+
+  // Device-write serials and the reset count live outside the lane state, so lanes that a
+  // sequence left with different values are set to the largest before they run.
+  function automatic void align_serials();
+    int unsigned serial;
+    int unsigned resets;
+    serial = 0;
+    resets = 0;
+    if (g_lane[0].u_core.serial_next > serial) serial = g_lane[0].u_core.serial_next;
+    if (g_lane[1].u_core.serial_next > serial) serial = g_lane[1].u_core.serial_next;
+    if (g_lane[2].u_core.serial_next > serial) serial = g_lane[2].u_core.serial_next;
+    if (g_lane[0].u_core.resets_seen > resets) resets = g_lane[0].u_core.resets_seen;
+    if (g_lane[1].u_core.resets_seen > resets) resets = g_lane[1].u_core.resets_seen;
+    if (g_lane[2].u_core.resets_seen > resets) resets = g_lane[2].u_core.resets_seen;
+    g_lane[0].u_core.serial_next = serial;
+    g_lane[1].u_core.serial_next = serial;
+    g_lane[2].u_core.serial_next = serial;
+    g_lane[0].u_core.resets_seen = resets;
+    g_lane[1].u_core.resets_seen = resets;
+    g_lane[2].u_core.resets_seen = resets;
+  endfunction
+
+  // SEQUENCE CLOSE
+  // Runs at the negative edge before the first lane of the vote mask sees halt low, so no lane
+  // has run yet.
+  always @(negedge clk) begin
+    if (rst_ni && seq_open && seq_all_halted &&
+        (lane_halt_o & seq_active & ~lane_reset_o) != (seq_active & ~lane_reset_o)) begin
+      logic rollback;
+      int first;
+      int unsigned state_traffic;
+      rollback = (seq_reset & seq_active) == seq_active;
+      first = lowest_lane(seq_active & ~lane_halt_o);
+      state_traffic = 0;
+      for (int lane = 0; lane < LANES; lane++)
+        state_traffic += seq_flushes[lane] + seq_reads[lane] + seq_writes[lane];
+      seq_last_restart = cycle - lane_offset[first*2+:2];
+      seq_last_halt = seq_halt;
+      seq_last_rollback = rollback;
+      seq_last_boot = seq_boot;
+      seq_last_reset = seq_reset;
+      for (int lane = 0; lane < LANES; lane++) begin
+        seq_last_flushes[lane] = seq_flushes[lane];
+        seq_last_reads[lane] = seq_reads[lane];
+        seq_last_writes[lane] = seq_writes[lane];
+      end
+      seq_restarts.push_back(seq_last_restart);
+
+      // A restart with no state-port traffic is neither a checkpoint nor a rollback
+      if (state_traffic != 0 && rollback) begin
+        seq_rollbacks++;
+        for (int lane = 0; lane < LANES; lane++)
+          if (seq_active[lane])
+            expect_equal($sformatf("lane %0d WRITE requests of the rollback load", lane),
+                         64'(seq_writes[lane]), 64'(STATE_WORDS));
+        if (lane_image_valid) compare_lane_area();
+        else expect_true("lane-area image taken before the rollback", 1'b0);
+        restore_lane_books();
+      end else if (state_traffic != 0) begin
+        seq_commits++;
+        expect_equal("state words voted before the commit", 64'($countones(voted_known)),
+                     64'(STATE_WORDS));
+        for (int index = 0; index < STATE_WORDS; index++) committed_word[index] = voted_word[index];
+        committed_valid = 1'b1;
+        check_slot();
+        copy_lane_area();
+        save_lane_books();
+      end
+      align_serials();
+      seq_open = 1'b0;
+      seq_closed++;
+      if (trace_sequences)
+        $display("SEQUENCE %0d %s halt=%0d restart=%0d reset=%b flush=%0d/%0d/%0d read=%0d/%0d/%0d",
+                 seq_closed, rollback ? "rollback" : (seq_boot ? "boot" : "checkpoint"), seq_halt,
+                 seq_last_restart, seq_reset, seq_flushes[0], seq_flushes[1], seq_flushes[2],
+                 seq_reads[0], seq_reads[1], seq_reads[2]);
+    end
+  end
+
+  // DEVICE WRITE ORDER
+  // Every device beat carries its serial, which grows in program order, so the egress must show
+  // serials in increasing order. W beats are matched with AW addresses in order.
+  localparam int unsigned DEV_BYTES = 64 * 1024;
+
+  logic [AXI_ADDR_W-1:0] order_aw[$];
+  logic [AXI_LEN_W-1:0] order_len[$];
+  logic [AXI_DATA_W+AXI_STRB_W:0] order_w[$];
+  int unsigned order_beat;
+  int unsigned order_last_serial;
+  int unsigned order_errors;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      order_aw.delete();
+      order_len.delete();
+      order_w.delete();
+      order_beat = 0;
+    end else begin
+      if (m_awvalid_o && m_awready_i) begin
+        order_aw.push_back(m_awaddr_o);
+        order_len.push_back(m_awlen_o);
+      end
+      if (m_wvalid_o && m_wready_i) order_w.push_back({m_wdata_o, m_wstrb_o, m_wlast_o});
+      while (order_aw.size() != 0 && order_w.size() != 0) begin
+        logic [AXI_DATA_W+AXI_STRB_W:0] beat;
+        logic [AXI_ADDR_W-1:0] at;
+        logic [AXI_DATA_W-1:0] data;
+        logic [AXI_STRB_W-1:0] strb;
+        int first;
+        beat = order_w.pop_front();
+        data = beat[AXI_STRB_W+1+:AXI_DATA_W];
+        strb = beat[1+:AXI_STRB_W];
+        at = order_aw[0] + AXI_ADDR_W'(order_beat * 16);
+        if (strb != '0 && at >= DEV_BASE && at < DEV_BASE + AXI_ADDR_W'(DEV_BYTES)) begin
+          int unsigned serial;
+          first = 0;
+          while (first < AXI_STRB_W && !strb[first]) first++;
+          serial = data[first*8+:32];
+          if (serial <= order_last_serial) begin
+            order_errors++;
+            expect_true($sformatf("device write serial %0d after %0d at %h", serial,
+                                  order_last_serial, at), 1'b0);
+          end
+          order_last_serial = serial;
+        end
+        order_beat++;
+        if (beat[0] || order_beat > int'(order_len[0])) begin
+          void'(order_aw.pop_front());
+          void'(order_len.pop_front());
+          order_beat = 0;
+        end
+      end
+    end
+  end
+
+  // LANE DIVERGENCE
+  // The request ports of the lanes in the vote mask are compared at equal lane-relative cycles.
+  // The first cycle in which one differs is where an upset becomes visible at the ports.
+  localparam int unsigned PORT_SIGNATURE_W = 3 + 2 * (AXI_ID_W + AXI_ADDR_W + AXI_LEN_W) +
+      AXI_DATA_W + AXI_STRB_W + 1;
+  localparam int unsigned SIGNATURE_DEPTH = 8;
+
+  logic [PORT_SIGNATURE_W-1:0] port_signature[LANES][SIGNATURE_DEPTH];
+  int unsigned port_signature_at[LANES][SIGNATURE_DEPTH];
+  logic divergence_on;
+  int unsigned divergence_at;  // lane-relative, 0 until seen
+  logic [LANES-1:0] divergence_lanes;
+
+  always @(posedge clk) begin
+    if (rst_ni && divergence_on && (lane_reset_o & vote_mask) == '0) begin
+      int unsigned skew;
+      int unsigned compare_at;
+      int reference;
+      skew = 0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        int unsigned at;
+        if (!vote_mask[lane]) continue;
+        if (active_offsets[lane] > skew) skew = active_offsets[lane];
+        at = cycle - active_offsets[lane];
+        port_signature[lane][at%SIGNATURE_DEPTH] = {
+          lane_awvalid_i[lane], lane_wvalid_i[lane], lane_arvalid_i[lane],
+          lane_awvalid_i[lane] ? {lane_awid_i[lane], lane_awaddr_i[lane], lane_awlen_i[lane]} : '0,
+          lane_arvalid_i[lane] ? {lane_arid_i[lane], lane_araddr_i[lane], lane_arlen_i[lane]} : '0,
+          lane_wvalid_i[lane] ? {lane_wdata_i[lane], lane_wstrb_i[lane], lane_wlast_i[lane]} : '0
+        };
+        port_signature_at[lane][at%SIGNATURE_DEPTH] = at;
+      end
+      compare_at = cycle - skew;
+      reference = lowest_lane(vote_mask);
+      if (divergence_at == 0 && port_signature_at[reference][compare_at%SIGNATURE_DEPTH] == compare_at) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (vote_mask[lane] && lane != reference &&
+              port_signature_at[lane][compare_at%SIGNATURE_DEPTH] == compare_at &&
+              port_signature[lane][compare_at%SIGNATURE_DEPTH] !=
+              port_signature[reference][compare_at%SIGNATURE_DEPTH]) begin
+            divergence_at = compare_at;
+            divergence_lanes = (LANES'(1) << lane) | (LANES'(1) << reference);
+          end
+        end
+      end
+    end
   end
 
   // CYCLE TRACE
@@ -1048,6 +1510,9 @@ module cv_tb_top
       end
     endcase
     expect_equal("device writes acknowledged but lost", 64'(missing), 0);
+    missing = 0;
+    foreach (discarded_serial[serial]) if (u_fabric.serial_seen.exists(serial)) missing++;
+    expect_equal("device writes discarded by a rollback that reached the device", 64'(missing), 0);
     expect_true("device writes were acknowledged", profile == PROFILE_SCRIPT || acked != 0);
   endtask
 
@@ -1129,11 +1594,15 @@ module cv_tb_top
     reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
     reg_read(REG_IRQ_STATUS, info);
     expect_true("IRQ_STATUS ODD_LANE set", info[IRQ_ODD_LANE]);
-    if (exactly_one) begin
-      reg_read(REG_LAST_EVENT_INFO, info);
-      expect_equal("LAST_EVENT_INFO type", 64'(info[4:0]), 64'(EVT_ODD_LANE));
-      expect_equal("LAST_EVENT_INFO lane", 64'(info[9:8]), 64'(lane));
-    end
+    expect_true("IRQ_STATUS recovery event set", info[IRQ_RECOVERY]);
+
+    // The odd vote asks for a resync of the odd lane, after which the lanes run in lockstep
+    reg_read(REG_CNT_RESYNC, count);
+    expect_true("CNT_RESYNC counts the resync of the odd lane", count != 0);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 0);
+    expect_true("a commit after the boot checkpoint", seq_commits >= 2);
+    expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+    expect_lockstep(3'b111);
     expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
@@ -1213,7 +1682,6 @@ module cv_tb_top
   logic [3:0] sync_stages_q;
   int sync_output_bit;
   int unsigned lane_reset_rises;
-  logic [LANES-1:0] reset_last;
 
   initial sync_output_bit = -1;
 
@@ -1241,9 +1709,108 @@ module cv_tb_top
     expect_lanes_agree();
   endtask
 
+  // RECOVERY STEPS
+  task automatic request_sequence(input int unsigned command_bit);
+    reg_write(REG_SEQ_CMD, APB_DATA_W'(1) << command_bit);
+  endtask
+
+  task automatic wait_sequences(input int unsigned count, input int unsigned limit);
+    int unsigned target;
+    int unsigned start;
+    target = seq_closed + count;
+    start = cycle;
+    while (seq_closed < target && cycle < start + limit) @(negedge clk);
+    expect_true($sformatf("%0d sequence(s) ended within %0d cycles", count, limit),
+                seq_closed >= target);
+  endtask
+
+  // Waits for the first state-port request of one kind inside an open sequence.
+  task automatic wait_state_request(input state_op_e op, input int unsigned limit);
+    int unsigned start;
+    logic seen;
+    start = cycle;
+    seen  = 1'b0;
+    while (!seen && cycle < start + limit) begin
+      @(negedge clk);
+      for (int lane = 0; lane < LANES; lane++)
+        if (seq_open && ((op == STATE_FLUSH && seq_flushes[lane] != 0) ||
+                         (op == STATE_READ && seq_reads[lane] != 0) ||
+                         (op == STATE_WRITE && seq_writes[lane] != 0)))
+          seen = 1'b1;
+    end
+    expect_true($sformatf("state-port %s request within %0d cycles", op.name(), limit), seen);
+  endtask
+
+  task automatic wait_phase(input seq_phase_e phase, input int unsigned limit);
+    logic [APB_DATA_W-1:0] value;
+    int unsigned start;
+    start = cycle;
+    do begin
+      repeat (4) @(negedge clk);
+      reg_read(REG_SEQ_STATUS, value);
+    end while (value[SEQ_STATUS_PHASE_LSB+:4] != phase && cycle < start + limit);
+    expect_equal($sformatf("SEQ_STATUS phase %s reached", phase.name()),
+                 64'(value[SEQ_STATUS_PHASE_LSB+:4]), 64'(phase));
+  endtask
+
+  function automatic logic [STATE_DATA_W-1:0] lane_state_word(input int lane,
+                                                             input int unsigned index);
+    case (lane)
+      0: return g_lane[0].u_core.state_read(STATE_INDEX_W'(index));
+      1: return g_lane[1].u_core.state_read(STATE_INDEX_W'(index));
+      default: return g_lane[2].u_core.state_read(STATE_INDEX_W'(index));
+    endcase
+  endfunction
+
+  // A state upset in one lane model, applied between two clock edges
+  task automatic flip_state_word(input int lane, input int unsigned index,
+                                 input logic [STATE_DATA_W-1:0] mask);
+    @(negedge clk);
+    case (lane)
+      0: g_lane[0].u_core.state_write(STATE_INDEX_W'(index), lane_state_word(0, index) ^ mask);
+      1: g_lane[1].u_core.state_write(STATE_INDEX_W'(index), lane_state_word(1, index) ^ mask);
+      default: g_lane[2].u_core.state_write(STATE_INDEX_W'(index), lane_state_word(2, index) ^ mask);
+    endcase
+  endtask
+
+  // Every state word agrees across the lanes of the mask.
+  task automatic expect_lockstep(input logic [2:0] mask);
+    int reference;
+    int unsigned differing;
+    reference = lowest_lane(mask);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!mask[lane] || lane == reference) continue;
+      differing = 0;
+      for (int index = 0; index < STATE_WORDS; index++)
+        if (lane_state_word(lane, index) != lane_state_word(reference, index)) differing++;
+      expect_equal($sformatf("lane %0d state words unlike lane %0d", lane, reference),
+                   64'(differing), 0);
+      expect_equal($sformatf("lane %0d retired count against lane %0d", lane, reference),
+                   64'(lane_heartbeat_i[lane]), 64'(lane_heartbeat_i[reference]));
+    end
+  endtask
+
+  // The full-reset request: both rails, the status bit and every lane of the mask halted.
+  task automatic expect_full_reset_stop(input logic [2:0] mask);
+    logic [APB_DATA_W-1:0] value;
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_FAULT));
+    reg_read(REG_STATUS, value);
+    expect_true("STATUS full-reset request", value[STATUS_FULL_RESET_BIT]);
+    expect_true("STATUS not running", !value[STATUS_RUNNING_BIT]);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_equal("SEQ_STATUS phase stopped", 64'(value[SEQ_STATUS_PHASE_LSB+:4]),
+                 64'(PHASE_STOPPED));
+    reg_read(REG_IRQ_STATUS, value);
+    expect_true("IRQ_STATUS full-reset request", value[IRQ_FULL_RESET]);
+    expect_equal("lanes halted", 64'(lane_halt_o & mask), 64'(mask));
+    repeat (200) @(negedge clk);
+    expect_equal("lanes still halted", 64'(lane_halt_o & mask), 64'(mask));
+  endtask
+
   // Supervisor request held long enough to be honored.
   task automatic supervisor_reset(input int unsigned cycles);
     @(negedge clk);
+    seq_reset_pending = 1'b1;
     sup_reset_req_i = 1'b1;
     repeat (cycles) @(negedge clk);
     sup_reset_req_i = 1'b0;
@@ -1272,6 +1839,8 @@ module cv_tb_top
     end
   endtask
 
+  localparam logic [3:0] OP_LOAD = 4'd2;
+  localparam logic [3:0] OP_STORE = 4'd3;
   localparam logic [3:0] OP_DEV_LOAD = 4'd4;
   localparam logic [3:0] OP_DEV_STORE = 4'd5;
   localparam logic [3:0] OP_DEV_BURST_RD = 4'd6;
@@ -1370,6 +1939,24 @@ module cv_tb_top
     egress_ar_count = 0;
     egress_w_count = 0;
     for (int lane = 0; lane < LANES; lane++) irq_pulses_seen[lane] = 0;
+    seq_open = 1'b0;
+    seq_all_halted = 1'b0;
+    seq_reset_pending = 1'b0;
+    seq_opened = 0;
+    seq_closed = 0;
+    seq_commits = 0;
+    seq_rollbacks = 0;
+    load_unchecked = 0;
+    image_mismatches = 0;
+    lane_image_valid = 1'b0;
+    committed_valid = 1'b0;
+    last_slot = -1;
+    order_last_serial = 0;
+    order_errors = 0;
+    divergence_on = 1'b0;
+    divergence_at = 0;
+    divergence_lanes = '0;
+    trace_sequences = $test$plusargs("trace_sequences");
     stream_on = 1'b0;
     stream_skew = 0;
     for (int channel = 0; channel < CHANNELS; channel++) begin

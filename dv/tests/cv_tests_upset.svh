@@ -10,7 +10,7 @@
     if (kind == UPSET_DROP || kind == UPSET_READY) lane_unchecked[lane] = 1'b1;
     mask = (channel == CHAN_W) ? {32'h0, 32'h0100_0000, 64'h0} : AXI_DATA_W'(48'h40);
     upset_beat(lane, kind, channel, 300, mask);
-    finish_traffic(3'b111 & ~(3'b001 << lane));
+    finish_traffic(3'b111);
     expect_masked(lane, kind != UPSET_READY);
   endtask
 
@@ -24,55 +24,90 @@
       1: g_lane[2].u_upset.flip_register(seed % 16, 2);
       default: g_lane[0].u_upset.flip_l1(0, 200, 2000);
     endcase
-    finish_traffic(3'b111 & ~(3'b001 << lane));
+    finish_traffic(3'b111);
     expect_masked(lane, 1'b0);
   endtask
 
-  // Different address upsets in every lane on the same beat: no majority.
-  task automatic test_three_differ();
-    int unsigned hold_cycle;
-    start_system(3'b111);
-    checked_lanes = '0;
-    fork
-      g_lane[0].u_upset.beat_upset(UPSET_FLIP, CHAN_AR, 300, AXI_DATA_W'(48'h40));
-      g_lane[1].u_upset.beat_upset(UPSET_FLIP, CHAN_AR, 300, AXI_DATA_W'(48'h80));
-      g_lane[2].u_upset.beat_upset(UPSET_FLIP, CHAN_AR, 300, AXI_DATA_W'(48'h100));
-    join
-    wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 2000);
-    expect_equal("two-rail fault after no majority", 64'(sup_fault_o), 64'(RAIL_FAULT));
-    hold_cycle = cycle;
+  // Three different address upsets on one device AR: no majority, so HOLD and a rollback. The
+  // program writes only the SRAM, so the epoch is not output-committed. With committed set, a
+  // device write comes first, and the rollback is refused with the full-reset request.
+  task automatic load_three_differ_script(input logic committed);
+    logic [AXI_ADDR_W-1:0] row;
+    int unsigned op;
+    row = SRAM_BASE + 48'h2_0000;
+    op = 0;
+    if (committed) begin
+      script_op(op++, OP_DEV_STORE, 4'd4, DEV_BASE + 48'h200, 0, 3'd3, 0);
+      script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    end
+    script_op(op++, OP_NC_STORE, 4'd1, row, 8'd3, 3'd4, 0);
+    script_op(op++, OP_NC_STORE, 4'd2, row + 48'h40, 8'd3, 3'd4, 0);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(op++, OP_DEV_LOAD, 4'd3, DEV_BASE + 48'h100, 0, 3'd3, 0);
+    script_op(op++, OP_DEV_LOAD, 4'd3, DEV_BASE + 48'h140, 0, 3'd3, 0);
+    script_op(op++, OP_NC_LOAD, 4'd1, row, 8'd3, 3'd4, 0);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(op++, OP_NC_STORE, 4'd2, row + 48'h80, 8'd3, 3'd4, 0);
+    script_op(op++, OP_NC_LOAD, 4'd2, row + 48'h40, 8'd3, 3'd4, 0);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+  endtask
 
-    // Nothing new leaves once the hold is in place
-    repeat (20) @(negedge clk);
-    begin
-      int unsigned ar_before;
-      int unsigned aw_before;
-      ar_before = egress_ar_count;
-      aw_before = egress_aw_count;
-      repeat (1000) begin
-        @(negedge clk);
-        expect_true("no AR presented in HOLD", !m_arvalid_o || ar_waiting);
-        expect_true("no AW presented in HOLD", !m_awvalid_o || aw_waiting);
-        expect_true("only null strobes in HOLD", !m_wvalid_o || m_wstrb_o == '0 || w_waiting);
-      end
-      expect_true("AR count frozen in HOLD", egress_ar_count <= ar_before + 1);
-      expect_true("AW count frozen in HOLD", egress_aw_count <= aw_before + 1);
+  task automatic test_three_differ(input logic committed);
+    logic [APB_DATA_W-1:0] value;
+    int unsigned ar_before;
+    int unsigned aw_before;
+    load_three_differ_script(committed);
+
+    // The first AR after the boot is the first device load of the script
+    fork
+      start_system(3'b111);
+      g_lane[0].u_upset.beat_upset(UPSET_FLIP, CHAN_AR, 0, AXI_DATA_W'(48'h40));
+      g_lane[1].u_upset.beat_upset(UPSET_FLIP, CHAN_AR, 0, AXI_DATA_W'(48'h80));
+      g_lane[2].u_upset.beat_upset(UPSET_FLIP, CHAN_AR, 0, AXI_DATA_W'(48'h100));
+    join
+    ar_before = egress_ar_count;
+    aw_before = egress_aw_count;
+
+    // Nothing new leaves in HOLD, which lasts until the rollback restarts the lanes
+    for (int unsigned step = 0; step < 1000 && seq_rollbacks == 0; step++) begin
+      @(negedge clk);
+      expect_true("no AR presented in HOLD", !m_arvalid_o || ar_waiting);
+      expect_true("no AW presented in HOLD", !m_awvalid_o || aw_waiting);
+      expect_true("only null strobes in HOLD", !m_wvalid_o || m_wstrb_o == '0 || w_waiting);
+    end
+    expect_true("AR count frozen in HOLD", egress_ar_count <= ar_before + 1);
+    expect_true("AW count frozen in HOLD", egress_aw_count <= aw_before + 1);
+
+    if (committed) begin
+      wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 4000);
+      expect_full_reset_stop(3'b111);
+      reg_read(REG_STATUS, value);
+      expect_true("STATUS HOLD", value[STATUS_HOLD_BIT]);
+      reg_read(REG_SEQ_STATUS, value);
+      expect_true("SEQ_STATUS output-committed", value[SEQ_STATUS_OUTPUT_COMMITTED_BIT]);
+      reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 0);
+      expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+    end else begin
+      finish_traffic(3'b111);
+      reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 1);
+      expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 1);
+      reg_read(REG_STATUS, value);
+      expect_true("STATUS HOLD cleared by the restart", !value[STATUS_HOLD_BIT]);
+      expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
+      reg_read(REG_SEQ_STATUS, value);
+      expect_true("SEQ_STATUS not output-committed", !value[SEQ_STATUS_OUTPUT_COMMITTED_BIT]);
+      reg_read(REG_IRQ_STATUS, value);
+      expect_true("IRQ_STATUS recovery event", value[IRQ_RECOVERY]);
+      expect_lockstep(3'b111);
+      expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
     end
     reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 1);
-    begin
-      logic [APB_DATA_W-1:0] status;
-      reg_read(REG_STATUS, status);
-      expect_true("STATUS HOLD", status[STATUS_HOLD_BIT]);
-      expect_true("STATUS full-reset request", status[STATUS_FULL_RESET_BIT]);
-      reg_read(REG_IRQ_STATUS, status);
-      expect_true("IRQ_STATUS NO_MAJORITY", status[IRQ_NO_MAJORITY]);
-    end
+    reg_read(REG_IRQ_STATUS, value);
+    expect_true("IRQ_STATUS NO_MAJORITY", value[IRQ_NO_MAJORITY]);
     reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
     reg_expect("CNT_ODD_LANE1", REG_CNT_ODD_LANE1, 0);
     reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
-    $display("INFO hold seen at cycle %0d", hold_cycle);
   endtask
-
 
   // One copy of the rst_ni synchronizer drops for one cycle in mid-traffic.
   task automatic test_reset_sync_upset();
@@ -123,7 +158,7 @@
     reads_before = egress_ar_count;
     u_dut.g_ingress[1].u_ingress.u_ar_fifo.write_ptr_q[0] =
         !u_dut.g_ingress[1].u_ingress.u_ar_fifo.write_ptr_q[0];
-    finish_traffic(3'b101);
+    finish_traffic(3'b111);
     expect_true("device reads left after the upset", egress_ar_count > reads_before);
     reg_read(REG_CNT_ODD_LANE1, value);
     expect_true("CNT_ODD_LANE1 names the upset lane", value != 0);
@@ -132,8 +167,9 @@
     reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
     reg_read(REG_STATUS, value);
     expect_true("no HOLD", !value[STATUS_HOLD_BIT]);
-    reg_read(REG_LAST_EVENT_INFO, value);
-    expect_equal("LAST_EVENT_INFO lane", 64'(value[9:8]), 1);
+    reg_read(REG_CNT_RESYNC, value);
+    expect_true("CNT_RESYNC counts the resync of lane 1", value != 0);
+    expect_lockstep(3'b111);
     expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
@@ -156,7 +192,14 @@
       "upset_pc_l1": test_state_upset(1, 0);
       "upset_reg_l2": test_state_upset(2, 1);
       "upset_l1_l0": test_state_upset(0, 2);
-      "three_differ": test_three_differ();
+      "three_differ": begin
+        profile = PROFILE_SCRIPT;
+        test_three_differ(1'b0);
+      end
+      "three_differ_committed": begin
+        profile = PROFILE_SCRIPT;
+        test_three_differ(1'b1);
+      end
       "reset_sync_upset": test_reset_sync_upset();
       "tmr_copy_upset": test_tmr_copy_upset();
       "fifo_pointer_upset": test_fifo_pointer_upset();
