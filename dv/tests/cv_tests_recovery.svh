@@ -1,9 +1,54 @@
   // LANE ENABLE AND RECOVERY
+  localparam int unsigned RECOVERY_DIRTY_BYTES = 32 * 1024;
+  localparam int unsigned RECOVERY_BUDGET = 8000;
+  localparam int unsigned RECOVERY_LATENCY = 40;
+  localparam logic [AXI_ADDR_W-1:0] ROW_AREA = SRAM_BASE + 48'h2_0000;  // uncached rows
+  localparam logic [AXI_ADDR_W-1:0] DEVICE_D = DEV_BASE + 48'h300;
+
+  // Lanes 1 and 2 of a mask have retired at least the given number of operations.
+  task automatic wait_retired(input logic [2:0] mask, input int unsigned retired,
+                              input int unsigned limit);
+    int unsigned start;
+    start = cycle;
+    while (cycle < start + limit &&
+           !((!mask[0] || g_lane[0].u_core.retired >= retired) &&
+             (!mask[1] || g_lane[1].u_core.retired >= retired) &&
+             (!mask[2] || g_lane[2].u_core.retired >= retired)))
+      @(negedge clk);
+    expect_true($sformatf("lanes %b retired %0d operations within %0d cycles", mask, retired,
+                          limit), cycle < start + limit);
+  endtask
+
   task automatic retire_lanes(input logic [2:0] enable);
     reg_write(REG_CTRL, 32'(enable));
     vote_mask = enable;
     checked_lanes = enable;
   endtask
+
+  // Device B responses whose ID has bit 4 set belong to held writes.
+  int unsigned held_aw_seen;
+  int unsigned held_b_last;
+  int unsigned voted_b_last;
+
+  always @(posedge clk) begin
+    if (m_awvalid_o && m_awready_i && m_awid_o[EGRESS_ID_W-1]) held_aw_seen <= held_aw_seen + 1;
+    if (m_bvalid_i && m_bready_o) begin
+      if (m_bid_i[EGRESS_ID_W-1]) held_b_last <= cycle;
+      else voted_b_last <= cycle;
+    end
+  end
+
+  // A stale state word: the highest index that no lane of the mask has answered yet.
+  function automatic int unsigned unread_word(input logic [2:0] mask);
+    for (int index = STATE_WORDS - 1; index > 17; index--) begin
+      logic seen;
+      seen = 1'b0;
+      for (int lane = 0; lane < LANES; lane++)
+        if (mask[lane] && state_read_seen[lane][index]) seen = 1'b1;
+      if (!seen) return index;
+    end
+    return 0;
+  endfunction
 
   // RETIRE A LANE IN MID-TRAFFIC
   // Lane 2 leaves the vote mask while W bursts are in flight. Device writes are then held until
@@ -51,6 +96,835 @@
     repeat (200) @(negedge clk);
   endtask
 
+  // BOOT CHECKPOINT
+  task automatic test_boot_checkpoint();
+    logic [APB_DATA_W-1:0] value;
+    start_system(3'b111);
+    expect_equal("sequences before the first restart", 64'(seq_closed), 1);
+    expect_true("first sequence is the boot checkpoint", seq_last_boot && !seq_last_rollback);
+    for (int lane = 0; lane < LANES; lane++) begin
+      expect_equal($sformatf("lane %0d boot FLUSH requests", lane), 64'(seq_last_flushes[lane]), 1);
+      expect_equal($sformatf("lane %0d boot READ requests", lane), 64'(seq_last_reads[lane]),
+                   64'(STATE_WORDS));
+      expect_equal($sformatf("lane %0d boot WRITE requests", lane), 64'(seq_last_writes[lane]),
+                   64'(STATE_WORDS));
+    end
+    reg_expect("CNT_CHECKPOINT after the boot", REG_CNT_CHECKPOINT, 1);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_equal("SEQ_STATUS phase run", 64'(value[SEQ_STATUS_PHASE_LSB+:4]), 64'(PHASE_RUN));
+    expect_true("SEQ_STATUS no sequence under way", !value[SEQ_STATUS_BUSY_BIT]);
+    expect_true("SEQ_STATUS recoverable", !value[SEQ_STATUS_UNRECOVERABLE_BIT]);
+    finish_traffic(3'b111);
+    expect_clean_counters();
+  endtask
+
+  // RECOVERY TIME
+  // Every lane stores into 512 lines, so 32 KiB is dirty in each L1 when lane 1's copy of the
+  // first line is upset. The load that follows carries the bad word into a register and the
+  // uncached store after it shows it on lane 1's W channel. The count runs from that first
+  // lane-relative cycle in which lane 1's request ports differ from the others to the
+  // lane-relative restart cycle R of the resync that follows.
+  task automatic load_dirty_script(input logic [AXI_ADDR_W-1:0] base);
+    int unsigned op;
+    op = 0;
+    for (int unsigned line = 0; line < RECOVERY_DIRTY_BYTES / 64; line++)
+      script_op(op++, OP_STORE, 4'(line % 16), base + AXI_ADDR_W'(line * 64), 0, 3'd3, 0);
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd400);
+    script_op(op++, OP_LOAD, 4'd1, base, 0, 3'd3, 0);
+    script_op(op++, OP_NC_STORE, 4'd2, ROW_AREA, 8'd0, 3'd4, 0);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    for (int unsigned row = 1; row < 9; row++) begin
+      script_op(op++, OP_NC_STORE, 4'(row), ROW_AREA + AXI_ADDR_W'(row * 64), 8'd3, 3'd4, 0);
+      script_op(op++, OP_NC_LOAD, 4'(row), ROW_AREA + AXI_ADDR_W'(row * 64), 8'd3, 3'd4, 0);
+    end
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+  endtask
+
+  function automatic int unsigned dirty_lines(input int lane);
+    int unsigned count;
+    count = 0;
+    case (lane)
+      0: for (int line = 0; line < L1_BYTES / 64; line++)
+          if (g_lane[0].u_core.l1_valid[line] && g_lane[0].u_core.l1_dirty[line]) count++;
+      1: for (int line = 0; line < L1_BYTES / 64; line++)
+          if (g_lane[1].u_core.l1_valid[line] && g_lane[1].u_core.l1_dirty[line]) count++;
+      default: for (int line = 0; line < L1_BYTES / 64; line++)
+          if (g_lane[2].u_core.l1_valid[line] && g_lane[2].u_core.l1_dirty[line]) count++;
+    endcase
+    return count;
+  endfunction
+
+  task automatic test_recovery_time(input logic [AXI_ADDR_W-1:0] base);
+    logic [APB_DATA_W-1:0] value;
+    int unsigned restart;
+    int unsigned recovery;
+    load_dirty_script(base);
+    start_system(3'b111);
+    if (L1_BYTES < RECOVERY_DIRTY_BYTES) begin
+      expect_true($sformatf("lane L1 of %0d bytes holds 32 KiB of dirty lines", L1_BYTES), 1'b0);
+      return;
+    end
+    divergence_on = 1'b1;
+    checked_lanes[1] = 1'b0;
+    wait_retired(3'b111, RECOVERY_DIRTY_BYTES / 64, 200_000);
+    for (int lane = 0; lane < LANES; lane++)
+      expect_equal($sformatf("lane %0d dirty bytes before the upset", lane),
+                   64'(dirty_lines(lane) * 64), 64'(RECOVERY_DIRTY_BYTES));
+    g_lane[1].u_upset.flip_l1(0, 5, 0);
+    expect_equal("upset in the line the load reads", 64'(g_lane[1].u_upset.fired_addr), 64'(base));
+
+    wait (divergence_at != 0 || cycle > cycle_limit - 20_000);
+    expect_true("lane divergence seen at the ports", divergence_at != 0);
+    expect_equal("lanes that differ", 64'(divergence_lanes & 3'b010), 64'(3'b010));
+    while (seq_restarts.size() == 0 || seq_restarts[$] <= divergence_at) begin
+      @(negedge clk);
+      if (cycle > cycle_limit - 10_000) break;
+    end
+    restart = 0;
+    foreach (seq_restarts[index])
+      if (restart == 0 && seq_restarts[index] > divergence_at) restart = seq_restarts[index];
+    expect_true("restart after the divergence", restart != 0);
+    recovery = restart - divergence_at;
+    $display("RECOVERY-CYCLES %0d from lane-relative %0d to R=%0d", recovery, divergence_at,
+             restart);
+    expect_true($sformatf("recovery within %0d cycles", RECOVERY_BUDGET),
+                restart != 0 && recovery <= RECOVERY_BUDGET);
+    reg_read(REG_LAST_RECOVERY, value);
+    $display("INFO LAST_RECOVERY=%0d halt-to-restart=%0d", value, seq_last_restart - seq_last_halt);
+
+    finish_traffic(3'b111);
+    reg_read(REG_CNT_RESYNC, value);
+    expect_true("CNT_RESYNC counts the resync of lane 1", value != 0);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 0);
+    expect_lockstep(3'b111);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  // UPSETS DURING A RESYNC
+  // Lane 0's AW upset asks for a resync. Once the state phase is under way, a word that no lane
+  // has answered yet is changed in lane 2, so the vote must outvote lane 2 and write the
+  // majority back into it.
+  task automatic test_resync_state_upset();
+    int unsigned index;
+    start_system(3'b111);
+    checked_lanes[0] = 1'b0;
+    upset_beat(0, UPSET_FLIP, CHAN_AW, 300, AXI_DATA_W'(48'h40));
+    wait_state_request(STATE_READ, 40_000);
+    index = unread_word(3'b111);
+    expect_true("a state word not yet read", index != 0);
+    flip_state_word(2, index, 64'h0000_0100_0000_0001);
+    expect_true("lane 2 word differs before its READ",
+                lane_state_word(2, index) != lane_state_word(0, index));
+    wait_sequences(1, 60_000);
+    expect_equal($sformatf("lane 2 word %0d after the vote", index), lane_state_word(2, index),
+                 lane_state_word(0, index));
+    finish_traffic(3'b111);
+    expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+    expect_lockstep(3'b111);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 0);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  // A bit of a dirty line in lane 1 that its flush has not written back yet is flipped, so the
+  // write-back beat is outvoted and a resync of lane 1 follows the checkpoint's restart.
+  task automatic test_resync_flush_upset();
+    logic [APB_DATA_W-1:0] value;
+    int index;
+    start_system(3'b111);
+    checked_lanes[1] = 1'b0;
+    repeat (3000) @(negedge clk);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_state_request(STATE_FLUSH, 40_000);
+    index = -1;
+    for (int line = L1_BYTES / 64 - 1; line >= 0 && index < 0; line--)
+      if (g_lane[1].u_core.l1_valid[line] && g_lane[1].u_core.l1_dirty[line] &&
+          line > int'(g_lane[1].u_core.flush_cursor))
+        index = line;
+    expect_true("a dirty line left to flush in lane 1", index >= 0);
+    if (index >= 0) g_lane[1].u_core.l1_data[index][1][17] ^= 1'b1;
+    wait_sequences(2, 120_000);
+    finish_traffic(3'b111);
+    reg_read(REG_CNT_ODD_LANE1, value);
+    expect_true("CNT_ODD_LANE1 counts the flushed beat", value != 0);
+    reg_read(REG_CNT_RESYNC, value);
+    expect_true("CNT_RESYNC counts the resync of lane 1", value != 0);
+    reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
+    reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
+    expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+    expect_lockstep(3'b111);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  // UNDO LOG UPSET DURING REPLAY
+  // The testbench has no way yet to change an undo-log entry, so this step fails until the log
+  // RAM has a backdoor (entry, codeword bit) in the testbench.
+  task automatic undo_log_flip(input int unsigned entry, input int unsigned bits);
+    expect_true($sformatf("undo-log backdoor to flip %0d bit(s) of entry %0d", bits, entry), 1'b0);
+  endtask
+
+  task automatic load_rows_script(input int unsigned rows);
+    int unsigned op;
+    op = 0;
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd600);
+    for (int unsigned row = 0; row < rows; row++)
+      script_op(op++, OP_NC_STORE, 4'(row % 16), ROW_AREA + AXI_ADDR_W'(row * 64), 8'd3, 3'd4, 0);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd3000);
+    for (int unsigned row = 0; row < rows; row++)
+      script_op(op++, OP_NC_LOAD, 4'(row % 16), ROW_AREA + AXI_ADDR_W'(row * 64), 8'd3, 3'd4, 0);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+  endtask
+
+  task automatic test_replay_upset(input logic uncorrectable);
+    logic [APB_DATA_W-1:0] value;
+    load_rows_script(32);
+    start_system(3'b111);
+    wait_retired(3'b111, 34, 40_000);
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+    wait_phase(PHASE_REPLAY, 20_000);
+    undo_log_flip(0, uncorrectable ? 2 : 1);
+    if (uncorrectable) begin
+      wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 4000);
+      expect_full_reset_stop(3'b111);
+      reg_read(REG_IRQ_STATUS, value);
+      expect_true("IRQ_STATUS REPLAY_ERROR", value[IRQ_RECOVERY]);
+      expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+    end else begin
+      wait_sequences(1, 40_000);
+      expect_true("rollback completed", seq_last_rollback);
+      finish_traffic(3'b111);
+      reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 1);
+      expect_lockstep(3'b111);
+      expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+    end
+  endtask
+
+  // INTERRUPTS AT A CHECKPOINT
+  // A first checkpoint measures how far the halt comes after the command. At the second, one
+  // edge per line is driven so that their c + 4 runs from 8 cycles before the halt to 6 after.
+  int unsigned irq_lane_cycle[LANES][SYS_IRQ_W][$];
+  logic irq_record_on;
+
+  initial irq_record_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (irq_record_on)
+      for (int lane = 0; lane < LANES; lane++)
+        for (int line = 0; line < SYS_IRQ_W; line++)
+          if (lane_irq_o[lane][line])
+            irq_lane_cycle[lane][line].push_back(cycle - active_offsets[lane]);
+  end
+
+  task automatic test_irq_checkpoint();
+    int unsigned issued;
+    int unsigned delay;
+    int unsigned edge_at[SYS_IRQ_W];
+    start_system(3'b111);
+    repeat (1500) @(negedge clk);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    issued = cycle;
+    wait_sequences(1, 60_000);
+    delay = seq_last_halt - issued;
+    $display("INFO halt at lane-relative %0d, %0d cycles after the command", seq_last_halt, delay);
+
+    repeat (1500) @(negedge clk);
+    irq_record_on = 1'b1;
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    issued = cycle;
+    for (int line = 0; line < SYS_IRQ_W; line++) begin
+      edge_at[line] = issued + delay + line - 12;
+      while (cycle < edge_at[line]) @(negedge clk);
+      edge_at[line] = cycle;
+      sys_irq_i[line] = 1'b1;
+      @(negedge clk);
+      sys_irq_i[line] = 1'b0;
+    end
+    wait_sequences(1, 60_000);
+    repeat (100) @(negedge clk);
+    irq_record_on = 1'b0;
+    for (int line = 0; line < SYS_IRQ_W; line++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        expect_equal($sformatf("lane %0d pulses of line %0d", lane, line),
+                     64'(irq_lane_cycle[lane][line].size()), 1);
+        if (irq_lane_cycle[lane][line].size() != 1) continue;
+        expect_equal($sformatf("lane %0d line %0d pulse against lane 0 (lane-relative)", lane,
+                               line), 64'(irq_lane_cycle[lane][line][0]),
+                     64'(irq_lane_cycle[0][line].size() != 0 ? irq_lane_cycle[0][line][0] : 0));
+        expect_true($sformatf("lane %0d line %0d pulse at c + 4 before the halt or at R + 1",
+                              lane, line),
+                    (irq_lane_cycle[lane][line][0] == edge_at[line] + 4 &&
+                     edge_at[line] + 4 < seq_last_halt) ||
+                    irq_lane_cycle[lane][line][0] == seq_last_restart + 1);
+      end
+    end
+    finish_traffic(3'b111);
+    expect_lockstep(3'b111);
+    expect_clean_counters();
+  endtask
+
+  // HOLD BUFFER CASES FROM THE PROTOCOL MODELS
+  task automatic load_device_script(input int unsigned lead, input int unsigned first,
+                                    input int unsigned pause, input int unsigned second);
+    int unsigned op;
+    op = 0;
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'(lead));
+    for (int unsigned store = 0; store < first; store++)
+      script_op(op++, OP_DEV_STORE, 4'(1 + store % 8), DEV_BASE + AXI_ADDR_W'(store * 16), 0, 3'd3,
+                0);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'(pause));
+    for (int unsigned store = 0; store < second; store++)
+      script_op(op++, OP_DEV_STORE, 4'(9 + store % 4), DEV_BASE + AXI_ADDR_W'(store * 16 + 'h400),
+                0, 3'd3, 0);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+  endtask
+
+  // One device write is released in TMR mode and its B held off. Lane 0 is retired and the lanes
+  // fill the hold buffer and add one more write. The early release must wait for that B.
+  task automatic test_held_write_after_retire();
+    int unsigned b_at;
+    script_op(0, OP_DELAY, 0, 0, 0, 0, 16'd400);
+    script_op(1, OP_DEV_STORE, 4'd1, DEVICE_D, 0, 3'd3, 0);
+    script_op(2, OP_DELAY, 0, 0, 0, 0, 16'd800);
+    for (int unsigned store = 0; store < HOLD_WRITES + 1; store++)
+      script_op(3 + store, OP_DEV_STORE, 4'(2 + store % 8), DEV_BASE + AXI_ADDR_W'(store * 16),
+                0, 3'd3, 0);
+    script_op(3 + HOLD_WRITES + 1, OP_FENCE, 0, 0, 0, 0, 0);
+    start_system(3'b111);
+    fabric_b_hold = 1'b1;
+    wait (egress_aw_count >= 1 || cycle > cycle_limit - 10_000);
+    retire_lanes(3'b110);
+    wait_retired(3'b110, 3 + HOLD_WRITES, 20_000);
+    repeat (2000) begin
+      @(negedge clk);
+      expect_true("no held write leaves while a voted write waits for its B",
+                  !(m_awvalid_o && m_awid_o[EGRESS_ID_W-1]));
+    end
+    fabric_b_hold = 1'b0;
+    wait (held_aw_seen != 0 || cycle > cycle_limit - 10_000);
+    expect_true("early release after the voted write's B", held_aw_seen != 0 &&
+                voted_b_last != 0 && voted_b_last < cycle);
+    wait_done(3'b110, 200);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_sequences(1, 60_000);
+    wait_held_drained(20_000);
+    expect_single_release();
+    expect_equal("device writes out of program order", 64'(order_errors), 0);
+  endtask
+
+  // Lane 0 is retired and the lanes write the device. Lane 0 is enabled again, a checkpoint
+  // commits the held writes, and the device holds off their B. The lanes stay halted until the
+  // last B, and the first voted write follows the held ones.
+  task automatic test_dmr_to_tmr_drain();
+    int unsigned commit_seen;
+    load_device_script(600, 8, 6000, 4);
+    start_system(3'b111);
+    retire_lanes(3'b110);
+    wait_retired(3'b110, 10, 20_000);
+    fabric_b_hold = 1'b1;
+    reg_write(REG_CTRL, 32'b111);
+    commit_seen = seq_closed;
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_state_request(STATE_READ, 20_000);
+    repeat (3000) @(negedge clk);
+    expect_true("lanes halted while held writes wait for their B", seq_open &&
+                (lane_halt_o & 3'b110) == 3'b110);
+    fabric_b_hold = 1'b0;
+    wait (seq_closed != commit_seen || cycle > cycle_limit - 10_000);
+    if (seq_closed != commit_seen) vote_mask = 3'b111;
+    expect_true("restart after the last held B", held_b_last != 0 &&
+                held_b_last - offset_of[1] < seq_last_restart + 1);
+    wait_done(3'b111, 200);
+    checked_lanes = 3'b110;
+    expect_single_release();
+    expect_equal("device writes out of program order", 64'(order_errors), 0);
+    expect_lockstep(3'b111);
+  endtask
+
+  // DMR with a committed held write whose B is held off. A supervisor reset follows, and in the
+  // boot checkpoint two lanes give different words, so a rollback follows the failed vote. Its
+  // restart waits for the B, and the next voted write follows the held write.
+  task automatic test_rollback_restart_drain();
+    int unsigned index;
+    load_device_script(600, 1, 8000, 1);
+    start_system(3'b111);
+    retire_lanes(3'b011);
+    wait_retired(3'b011, 3, 20_000);
+    fabric_b_hold = 1'b1;
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_sequences(1, 60_000);
+    wait (held_aw_seen != 0 || cycle > cycle_limit - 10_000);
+    expect_true("committed held write sent", held_aw_seen != 0);
+
+    lanetime_enable = 1'b0;
+    supervisor_reset(12);
+    vote_mask = 3'b111;
+    checked_lanes = 3'b011;
+    repeat (40) @(negedge clk);
+    lanetime_enable = 1'b1;
+    restart_checked = 1'b0;
+    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
+    wait_state_request(STATE_READ, 40_000);
+    index = unread_word(3'b111);
+    flip_state_word(0, index, 64'h1);
+    flip_state_word(1, index, 64'h2);
+    repeat (2000) @(negedge clk);
+    expect_true("no restart while the held write waits for its B", seq_open);
+    fabric_b_hold = 1'b0;
+    wait_sequences(1, 60_000);
+    expect_true("the boot sequence ended in a rollback", seq_last_rollback);
+    expect_true("restart after the held B", held_b_last != 0 &&
+                held_b_last - offset_of[0] < seq_last_restart + 1);
+    wait_done(3'b111, 200);
+    expect_single_release();
+    expect_equal("device writes out of program order", 64'(order_errors), 0);
+    expect_lockstep(3'b111);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  // DMR. The oldest held write is released early and the rest are committed, all with B held
+  // off, and a supervisor reset follows. Every write reaches the device once and its B is taken
+  // without a dropped or stray response.
+  task automatic test_supervisor_reset_keeps_held();
+    logic [APB_DATA_W-1:0] value;
+    load_device_script(600, HOLD_WRITES + 1, 30000, 0);
+    start_system(3'b111);
+    retire_lanes(3'b110);
+    fabric_b_hold = 1'b1;
+    wait_retired(3'b110, HOLD_WRITES + 2, 20_000);
+    wait (held_aw_seen != 0 || cycle > cycle_limit - 10_000);
+    expect_true("oldest held write released early", held_aw_seen != 0);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_sequences(1, 60_000);
+    wait (held_aw_seen >= 2 || cycle > cycle_limit - 10_000);
+
+    lanetime_enable = 1'b0;
+    supervisor_reset(12);
+    vote_mask = 3'b111;
+    checked_lanes = 3'b110;
+    repeat (40) @(negedge clk);
+    lanetime_enable = 1'b1;
+    restart_checked = 1'b0;
+    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
+    repeat (1000) @(negedge clk);
+    fabric_b_hold = 1'b0;
+    wait_running(3'b111);
+    wait_done(3'b111, 200);
+    expect_single_release();
+    expect_equal("device writes out of program order", 64'(order_errors), 0);
+    reg_expect("CNT_RSP_DROPPED", REG_CNT_RSP_DROPPED, 0);
+    reg_read(REG_IRQ_STATUS, value);
+    expect_true("no RSP_DROPPED or STRAY_RSP", !value[IRQ_RSP_DROPPED]);
+    for (int lane = 0; lane < LANES; lane++)
+      expect_equal($sformatf("lane %0d stray responses", lane), 64'(lane_strays(lane)), 0);
+  endtask
+
+  // DESIGN-REVIEW CASES
+  // DR-2: lane 1 never reports halted, so the checkpoint resets it within the sequence, leaves
+  // it out of the flush and the vote and writes the voted state into it. Its cold cache must
+  // then match the flushed and invalidated caches of the others.
+  task automatic test_cold_cache();
+    logic [APB_DATA_W-1:0] value;
+    start_system(3'b111);
+    repeat (3000) @(negedge clk);
+    force g_lane[1].u_core.halted_o = 1'b0;
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait (lane_reset_o[1] || cycle > cycle_limit - 20_000);
+    release g_lane[1].u_core.halted_o;
+    wait_sequences(1, 60_000);
+    expect_equal("lane 1 reset inside the sequence", 64'(seq_last_reset), 64'(3'b010));
+    expect_equal("FLUSH requests to the reset lane", 64'(seq_last_flushes[1]), 0);
+    expect_equal("READ requests to the reset lane", 64'(seq_last_reads[1]), 0);
+    expect_equal("WRITE requests to the reset lane", 64'(seq_last_writes[1]), 64'(STATE_WORDS));
+    finish_traffic(3'b111);
+    reg_expect("CNT_ODD_LANE1 after the lane reset", REG_CNT_ODD_LANE1, 0);
+    reg_expect("CNT_LANE_RESET", REG_CNT_LANE_RESET, 1);
+    reg_read(REG_CNT_ROLLBACK, value);
+    expect_equal("CNT_ROLLBACK", 64'(value), 0);
+    expect_lockstep(3'b111);
+    expect_clean_counters();
+  endtask
+
+  // DR-11: committed held writes are still waiting for their B when a rollback discards the
+  // uncommitted ones. None of the committed writes is lost, and no discarded one arrives.
+  task automatic test_rollback_while_draining();
+    load_device_script(600, 8, 6000, 4);
+    start_system(3'b111);
+    retire_lanes(3'b011);
+    fabric_b_hold = 1'b1;
+    wait_retired(3'b011, 10, 20_000);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_sequences(1, 60_000);
+    wait_retired(3'b011, 16, 20_000);
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+    repeat (1000) @(negedge clk);
+    fabric_b_hold = 1'b0;
+    wait_sequences(1, 60_000);
+    expect_true("the sequence was a rollback", seq_last_rollback);
+    expect_true("the rollback discarded held writes", discarded_serial.num() != 0);
+    wait_done(3'b011, 200);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_sequences(1, 60_000);
+    wait_held_drained(20_000);
+    expect_single_release();
+    expect_equal("device writes out of program order", 64'(order_errors), 0);
+  endtask
+
+  // DR-13: a held write gets a posted OKAY before the device has it, and a read of its address
+  // before the commit returns the older data. The interconnect model returns the number of
+  // writes to the beat in data bits 127:96.
+  logic [31:0] device_d_reads[$];
+
+  always @(posedge clk)
+    if (lane_rvalid_o[0] && lane_rid_o[0] == 4'd9) device_d_reads.push_back(lane_rdata_o[0][127:96]);
+
+  task automatic test_posted_okay();
+    logic [APB_DATA_W-1:0] value;
+    script_op(0, OP_DELAY, 0, 0, 0, 0, 16'd600);
+    script_op(1, OP_DEV_STORE, 4'd5, DEVICE_D, 0, 3'd3, 0);
+    script_op(2, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(3, OP_DEV_LOAD, 4'd9, DEVICE_D, 0, 3'd3, 0);
+    script_op(4, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(5, OP_DELAY, 0, 0, 0, 0, 16'd6000);
+    script_op(6, OP_DEV_LOAD, 4'd9, DEVICE_D, 0, 3'd3, 0);
+    script_op(7, OP_FENCE, 0, 0, 0, 0, 0);
+    start_system(3'b111);
+    retire_lanes(3'b011);
+    wait_retired(3'b011, 5, 20_000);
+    expect_equal("posted OKAY before the device saw the write",
+                 64'(u_fabric.device_write_count.exists(DEVICE_D[AXI_ADDR_W-1:4])), 0);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_equal("SEQ_STATUS held writes", 64'(value[SEQ_STATUS_HELD_LSB+:5]), 1);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_sequences(1, 60_000);
+    wait_held_drained(20_000);
+    wait_done(3'b011, 200);
+    expect_equal("device reads of D", 64'(device_d_reads.size()), 2);
+    if (device_d_reads.size() == 2) begin
+      expect_equal("read before the commit returns the older data", 64'(device_d_reads[0]), 0);
+      expect_equal("read after the drain returns the held write", 64'(device_d_reads[1]), 1);
+    end
+    expect_single_release();
+  endtask
+
+  // Return from DMR to TMR: D is written once in DMR mode and once after the return. The held
+  // write's B is slow, and D must end with the second write.
+  task automatic test_dmr_to_tmr_register();
+    logic [AXI_DATA_W-1:0] word;
+    int unsigned commit_seen;
+    script_op(0, OP_DELAY, 0, 0, 0, 0, 16'd600);
+    script_op(1, OP_DEV_STORE, 4'd5, DEVICE_D, 0, 3'd3, 0);
+    script_op(2, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(3, OP_DELAY, 0, 0, 0, 0, 16'd5000);
+    script_op(4, OP_DEV_STORE, 4'd6, DEVICE_D, 0, 3'd3, 0);
+    script_op(5, OP_FENCE, 0, 0, 0, 0, 0);
+    start_system(3'b111);
+    retire_lanes(3'b110);
+    wait_retired(3'b110, 3, 20_000);
+    reg_write(REG_CTRL, 32'b111);
+    fabric_b_hold = 1'b1;
+    commit_seen = seq_closed;
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_state_request(STATE_READ, 20_000);
+    repeat (1500) @(negedge clk);
+    fabric_b_hold = 1'b0;
+    wait (seq_closed != commit_seen || cycle > cycle_limit - 10_000);
+    if (seq_closed != commit_seen) vote_mask = 3'b111;
+    wait_done(3'b111, 400);
+    word = u_fabric.memory.exists(DEVICE_D[AXI_ADDR_W-1:4]) ? u_fabric.memory[DEVICE_D[AXI_ADDR_W-1:4]] : '0;
+    expect_equal("device writes to D", 64'(u_fabric.device_write_count.exists(DEVICE_D[AXI_ADDR_W-1:4]) ?
+                 u_fabric.device_write_count[DEVICE_D[AXI_ADDR_W-1:4]] : 0), 2);
+    expect_equal("D holds the second write", 64'(word[DEVICE_D[3:0]*8+:32]), 64'(order_last_serial));
+    checked_lanes = 3'b110;
+    expect_single_release();
+    expect_equal("device writes out of program order", 64'(order_errors), 0);
+  endtask
+
+  // LOG LIMITS
+  task automatic test_log_high_water();
+    logic [APB_DATA_W-1:0] value;
+    int unsigned commits;
+    load_rows_script(20);
+    start_system(3'b111);
+    reg_write(REG_LOG_HIGH_WATER, 32'd300);
+    reg_expect("LOG_HIGH_WATER above 256 reads 256", REG_LOG_HIGH_WATER, 32'd256);
+    reg_write(REG_LOG_HIGH_WATER, 32'd8);
+    reg_expect("LOG_HIGH_WATER", REG_LOG_HIGH_WATER, 32'd8);
+    commits = seq_commits;
+    wait_retired(3'b111, 22, 40_000);
+    repeat (400) @(negedge clk);
+    expect_true("checkpoints started by the log high-water mark", seq_commits >= commits + 2);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_true("undo-log entries at most the high-water mark",
+                value[SEQ_STATUS_LOG_COUNT_LSB+:9] <= 8);
+    finish_traffic(3'b111);
+    expect_lockstep(3'b111);
+    expect_clean_counters();
+  endtask
+
+  // 240 rows are logged, then a checkpoint flushes 64 dirty lines into the SRAM, more than the
+  // 16 entries left. A failed state vote in that epoch must raise the full-reset request.
+  task automatic test_log_flush_unrecoverable();
+    logic [APB_DATA_W-1:0] value;
+    int unsigned op;
+    int unsigned index;
+    op = 0;
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd1000);
+    for (int unsigned row = 0; row < 240; row++)
+      script_op(op++, OP_NC_STORE, 4'(row % 16), ROW_AREA + AXI_ADDR_W'(row * 64), 8'd3, 3'd4, 0);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    for (int unsigned line = 0; line < L1_BYTES / 64; line++)
+      script_op(op++, OP_STORE, 4'(line % 16), SRAM_BASE + AXI_ADDR_W'(line * 64), 0, 3'd3, 0);
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd60000);
+    start_system(3'b111);
+    reg_write(REG_LOG_HIGH_WATER, 32'd256);
+    wait_retired(3'b111, 242 + L1_BYTES / 64, 200_000);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_equal("undo-log entries before the flush", 64'(value[SEQ_STATUS_LOG_COUNT_LSB+:9]), 240);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_state_request(STATE_READ, 40_000);
+    index = unread_word(3'b111);
+    flip_state_word(0, index, 64'h1);
+    flip_state_word(1, index, 64'h2);
+    wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 4000);
+    expect_full_reset_stop(3'b111);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_true("SEQ_STATUS epoch unrecoverable", value[SEQ_STATUS_UNRECOVERABLE_BIT]);
+    reg_read(REG_IRQ_STATUS, value);
+    expect_true("IRQ_STATUS LOG_OVERFLOW", value[IRQ_LOG]);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 0);
+    expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+  endtask
+
+  // RESETS IN MID-RECOVERY
+  // An APB read is started while the reset is still on, so it completes in the first cycle
+  // after the reset ends. The lanes are halted then, so their first access comes after the
+  // restart and is checked by the traffic that follows.
+  task automatic read_through_reset(input logic [APB_DATA_W-1:0] cause);
+    u_apb.read(REG_RESET_CAUSE, apb_data, apb_error);
+    expect_equal("RESET_CAUSE read in the first cycle after the reset", 64'(apb_data), 64'(cause));
+    expect_equal("no PSLVERR on the first access", 64'(apb_error), 0);
+    expect_true("APB served after the reset", u_apb.timeouts == 0);
+  endtask
+
+  task automatic mark_sram_unknown();
+    foreach (g_lane[0].u_core.shadow[key])
+      if ({key, 4'h0} >= SRAM_BASE && {key, 4'h0} < SRAM_BASE + AXI_ADDR_W'(SRAM_BYTES))
+        g_lane[0].u_core.unknown_beat[key] = 1'b1;
+    foreach (g_lane[1].u_core.shadow[key])
+      if ({key, 4'h0} >= SRAM_BASE && {key, 4'h0} < SRAM_BASE + AXI_ADDR_W'(SRAM_BYTES))
+        g_lane[1].u_core.unknown_beat[key] = 1'b1;
+    foreach (g_lane[2].u_core.shadow[key])
+      if ({key, 4'h0} >= SRAM_BASE && {key, 4'h0} < SRAM_BASE + AXI_ADDR_W'(SRAM_BYTES))
+        g_lane[2].u_core.unknown_beat[key] = 1'b1;
+  endtask
+
+  task automatic test_por_during_flush();
+    start_system(3'b111);
+    repeat (3000) @(negedge clk);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_state_request(STATE_FLUSH, 40_000);
+    lanetime_enable = 1'b0;
+    fork
+      begin
+        @(negedge clk);
+        rst_ni = 1'b0;
+        repeat (6) @(negedge clk);
+        for (int lane = 0; lane < LANES; lane++) irq_due[lane].delete();
+        g_lane[0].u_core.forget_sram();
+        g_lane[1].u_core.forget_sram();
+        g_lane[2].u_core.forget_sram();
+        rst_ni = 1'b1;
+      end
+      begin
+        repeat (3) @(negedge clk);
+        read_through_reset(32'(1 << CAUSE_POWER_ON_BIT));
+      end
+    join
+    for (int lane = 0; lane < LANES; lane++)
+      expect_true($sformatf("lane %0d READY low in reset", lane),
+                  !lane_awready_o[lane] && !lane_wready_o[lane] && !lane_arready_o[lane]);
+    lanetime_enable = 1'b1;
+    restart_checked = 1'b0;
+    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
+    wait_running(3'b111);
+    finish_traffic(3'b111);
+    expect_lockstep(3'b111);
+    expect_clean_counters();
+  endtask
+
+  task automatic supervisor_reset_with_read();
+    lanetime_enable = 1'b0;
+    fork
+      supervisor_reset(12);
+      begin
+        repeat (8) @(negedge clk);
+        read_through_reset(32'((1 << CAUSE_POWER_ON_BIT) | (1 << CAUSE_SUPERVISOR_BIT)));
+      end
+    join
+    repeat (40) @(negedge clk);
+    lanetime_enable = 1'b1;
+    restart_checked = 1'b0;
+    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
+  endtask
+
+  task automatic test_sup_during_replay();
+    load_rows_script(48);
+    start_system(3'b111);
+    wait_retired(3'b111, 50, 40_000);
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+    wait_phase(PHASE_REPLAY, 20_000);
+    supervisor_reset_with_read();
+
+    // The replay was cut, so the rows it had not reached hold data the lane models cannot know
+    mark_sram_unknown();
+    wait_running(3'b111);
+    finish_traffic(3'b111);
+    for (int lane = 0; lane < LANES; lane++)
+      expect_equal($sformatf("lane %0d stray responses", lane), 64'(lane_strays(lane)), 0);
+    expect_lockstep(3'b111);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  task automatic test_sup_during_state();
+    start_system(3'b111);
+    repeat (3000) @(negedge clk);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_state_request(STATE_READ, 40_000);
+    repeat (20) @(negedge clk);
+    supervisor_reset_with_read();
+    wait_running(3'b111);
+    finish_traffic(3'b111);
+    for (int lane = 0; lane < LANES; lane++)
+      expect_equal($sformatf("lane %0d stray responses", lane), 64'(lane_strays(lane)), 0);
+    expect_lockstep(3'b111);
+    reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
+    reg_expect("CNT_ODD_LANE1", REG_CNT_ODD_LANE1, 0);
+    reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
+    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  // SEQUENCER REGISTERS
+  task automatic test_seq_registers();
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] slot;
+    logic [3:0] phases[$];
+    int unsigned restart;
+    int unsigned start;
+    script_op(0, OP_DELAY, 0, 0, 0, 0, 16'd1500);
+    for (int unsigned row = 0; row < 5; row++)
+      script_op(1 + row, OP_NC_STORE, 4'(row), ROW_AREA + AXI_ADDR_W'(row * 64), 8'd3, 3'd4, 0);
+    script_op(6, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(7, OP_DELAY, 0, 0, 0, 0, 16'd4000);
+    script_op(8, OP_NC_STORE, 4'd1, ROW_AREA, 8'd3, 3'd4, 0);
+    script_op(9, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(10, OP_NC_STORE, 4'd1, ROW_AREA, 8'd3, 3'd4, 0);
+    script_op(11, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(12, OP_DELAY, 0, 0, 0, 0, 16'd4000);
+    script_op(13, OP_DEV_STORE, 4'd2, DEVICE_D, 0, 3'd3, 0);
+    script_op(14, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(15, OP_DELAY, 0, 0, 0, 0, 16'd65000);
+    script_op(16, OP_DELAY, 0, 0, 0, 0, 16'd65000);
+    start_system(3'b111);
+
+    // Reset values and the boot checkpoint
+    reg_expect("CKPT_INTERVAL reset value", REG_CKPT_INTERVAL, CKPT_INTERVAL_RESET);
+    reg_expect("LOG_HIGH_WATER reset value", REG_LOG_HIGH_WATER, LOG_HIGH_WATER_RESET);
+    reg_expect("SEQ_CMD reads 0", REG_SEQ_CMD, 0);
+    reg_expect("CNT_CHECKPOINT after the boot", REG_CNT_CHECKPOINT, 1);
+    reg_expect("CNT_ROLLBACK after the boot", REG_CNT_ROLLBACK, 0);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_equal("SEQ_STATUS phase", 64'(value[SEQ_STATUS_PHASE_LSB+:4]), 64'(PHASE_RUN));
+    expect_equal("SEQ_STATUS flags", 64'(value[3:1]), 0);
+    expect_equal("SEQ_STATUS log entries", 64'(value[SEQ_STATUS_LOG_COUNT_LSB+:9]), 0);
+    slot = value[SEQ_STATUS_SLOT_BIT];
+
+    // Five rows written once each, then a checkpoint
+    wait_retired(3'b111, 7, 20_000);
+    repeat (100) @(negedge clk);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_equal("SEQ_STATUS log entries after five rows", 64'(value[SEQ_STATUS_LOG_COUNT_LSB+:9]), 5);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    start = cycle;
+    do begin
+      reg_read(REG_SEQ_STATUS, value);
+      if (value[SEQ_STATUS_BUSY_BIT] &&
+          (phases.size() == 0 || phases[$] != value[SEQ_STATUS_PHASE_LSB+:4]))
+        phases.push_back(value[SEQ_STATUS_PHASE_LSB+:4]);
+    end while (seq_closed < 2 && cycle < start + 60_000);
+    expect_true("phases seen while busy", phases.size() != 0);
+    foreach (phases[index]) begin
+      expect_true($sformatf("checkpoint phase %0d", phases[index]),
+                  phases[index] inside {PHASE_HALT, PHASE_FLUSH, PHASE_STATE, PHASE_COMMIT,
+                                        PHASE_RESTART});
+      if (index != 0)
+        expect_true("checkpoint phases in order", phases[index] > phases[index-1]);
+    end
+    repeat (20) @(negedge clk);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_equal("SEQ_STATUS slot flipped by the commit", 64'(value[SEQ_STATUS_SLOT_BIT]),
+                 64'(!slot[0]));
+    expect_equal("SEQ_STATUS log emptied by the commit", 64'(value[SEQ_STATUS_LOG_COUNT_LSB+:9]), 0);
+    expect_true("SEQ_STATUS idle", !value[SEQ_STATUS_BUSY_BIT]);
+    slot = value[SEQ_STATUS_SLOT_BIT];
+    reg_expect("CNT_CHECKPOINT", REG_CNT_CHECKPOINT, 2);
+    reg_expect("LAST_RECOVERY of the checkpoint", REG_LAST_RECOVERY,
+               seq_last_restart - seq_last_halt);
+
+    // One row written twice makes two entries; a rollback then leaves the slot alone
+    wait_retired(3'b111, 12, 20_000);
+    repeat (100) @(negedge clk);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_equal("SEQ_STATUS log entries after two writes to one row",
+                 64'(value[SEQ_STATUS_LOG_COUNT_LSB+:9]), 2);
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+    wait_sequences(1, 60_000);
+    expect_true("the sequence was a rollback", seq_last_rollback);
+    repeat (20) @(negedge clk);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_equal("SEQ_STATUS slot kept by the rollback", 64'(value[SEQ_STATUS_SLOT_BIT]),
+                 64'(slot[0]));
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 1);
+    reg_expect("LAST_RECOVERY of the rollback", REG_LAST_RECOVERY,
+               seq_last_restart - seq_last_halt);
+    reg_read(REG_IRQ_STATUS, value);
+    expect_true("IRQ_STATUS recovery event", value[IRQ_RECOVERY]);
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_RECOVERY));
+    repeat (2) @(negedge clk);
+    expect_true("irq_error_o with the recovery bit enabled", irq_error_o);
+    reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_RECOVERY));
+    repeat (2) @(negedge clk);
+    expect_true("irq_error_o after the clear", !irq_error_o);
+
+    // A device write marks the epoch output-committed
+    wait_retired(3'b111, 15, 40_000);
+    repeat (100) @(negedge clk);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_true("SEQ_STATUS output-committed", value[SEQ_STATUS_OUTPUT_COMMITTED_BIT]);
+    reg_read(REG_LAST_EVENT_INFO, value);
+    expect_equal("LAST_EVENT_INFO OUTPUT_COMMIT", 64'(value[4:0]), 64'(EVT_OUTPUT_COMMIT));
+
+    // Timed checkpoints every 20,000 cycles from the restart, then none with the timer off
+    reg_write(REG_CKPT_INTERVAL, 32'd20000);
+    reg_expect("CKPT_INTERVAL", REG_CKPT_INTERVAL, 32'd20000);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_sequences(1, 60_000);
+    restart = seq_last_restart;
+    reg_read(REG_SEQ_STATUS, value);
+    expect_true("output-committed cleared by the commit", !value[SEQ_STATUS_OUTPUT_COMMITTED_BIT]);
+    wait_sequences(1, 30_000);
+    $display("INFO timed checkpoint halt %0d cycles after the restart", seq_last_halt - restart);
+    expect_true("timed checkpoint 20,000 cycles after the restart",
+                seq_last_halt - restart >= 20000 && seq_last_halt - restart <= 20008);
+    reg_write(REG_CKPT_INTERVAL, 32'd0);
+    start = seq_opened;
+    repeat (50_000) @(negedge clk);
+    expect_equal("checkpoints with the timer off", 64'(seq_opened - start), 0);
+    reg_write(REG_CNT_CHECKPOINT, 32'd0, 1'b1);
+    reg_expect("CNT_CHECKPOINT cleared by a write", REG_CNT_CHECKPOINT, 0);
+  endtask
+
   // TEST TABLE
   task automatic run_recovery_test(input string name, output logic found);
     found = 1'b1;
@@ -58,6 +932,72 @@
       "retire_lane": begin
         profile = PROFILE_DEVICE;
         test_retire_lane();
+      end
+      "boot_checkpoint": test_boot_checkpoint();
+      "recovery_ext", "recovery_sram": begin
+        profile = PROFILE_SCRIPT;
+        gap_percent = 0;
+        stall_percent = 0;
+        fabric_latency = 16'(RECOVERY_LATENCY);
+        fabric_jitter = 0;
+        cycle_limit = 600_000;
+        test_recovery_time(name == "recovery_ext" ? MEM_BASE : SRAM_BASE);
+      end
+      "resync_state_upset": test_resync_state_upset();
+      "resync_flush_upset": test_resync_flush_upset();
+      "replay_log_ce", "replay_log_ue": begin
+        profile = PROFILE_SCRIPT;
+        test_replay_upset(name == "replay_log_ue");
+      end
+      "irq_checkpoint_skew": test_irq_checkpoint();
+      "held_write_after_retire": begin
+        profile = PROFILE_SCRIPT;
+        test_held_write_after_retire();
+      end
+      "dmr_to_tmr_drain": begin
+        profile = PROFILE_SCRIPT;
+        test_dmr_to_tmr_drain();
+      end
+      "rollback_restart_drain": begin
+        profile = PROFILE_SCRIPT;
+        test_rollback_restart_drain();
+      end
+      "supervisor_reset_keeps_held": begin
+        profile = PROFILE_SCRIPT;
+        test_supervisor_reset_keeps_held();
+      end
+      "dr2_cold_cache": test_cold_cache();
+      "dr11_rollback_draining": begin
+        profile = PROFILE_SCRIPT;
+        test_rollback_while_draining();
+      end
+      "dr13_posted_okay": begin
+        profile = PROFILE_SCRIPT;
+        test_posted_okay();
+      end
+      "dmr_to_tmr_register": begin
+        profile = PROFILE_SCRIPT;
+        test_dmr_to_tmr_register();
+      end
+      "log_high_water": begin
+        profile = PROFILE_SCRIPT;
+        test_log_high_water();
+      end
+      "log_flush_unrecoverable": begin
+        profile = PROFILE_SCRIPT;
+        cycle_limit = 600_000;
+        test_log_flush_unrecoverable();
+      end
+      "reset_por_flush": test_por_during_flush();
+      "reset_sup_replay": begin
+        profile = PROFILE_SCRIPT;
+        test_sup_during_replay();
+      end
+      "reset_sup_state": test_sup_during_state();
+      "seq_registers": begin
+        profile = PROFILE_SCRIPT;
+        cycle_limit = 600_000;
+        test_seq_registers();
       end
       default: found = 1'b0;
     endcase
