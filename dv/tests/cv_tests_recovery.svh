@@ -185,8 +185,9 @@
       if (restart == 0 && seq_restarts[index] > divergence_at) restart = seq_restarts[index];
     expect_true("restart after the divergence", restart != 0);
     recovery = restart - divergence_at;
-    $display("RECOVERY-CYCLES %0d from lane-relative %0d to R=%0d", recovery, divergence_at,
-             restart);
+    if (restart != 0)
+      $display("RECOVERY-CYCLES %0d from lane-relative %0d to R=%0d", recovery, divergence_at,
+               restart);
     expect_true($sformatf("recovery within %0d cycles", RECOVERY_BUDGET),
                 restart != 0 && recovery <= RECOVERY_BUDGET);
     reg_read(REG_LAST_RECOVERY, value);
@@ -256,10 +257,14 @@
   endtask
 
   // UNDO LOG UPSET DURING REPLAY
-  // The testbench has no way yet to change an undo-log entry, so this step fails until the log
-  // RAM has a backdoor (entry, codeword bit) in the testbench.
-  task automatic undo_log_flip(input int unsigned entry, input int unsigned bits);
-    expect_true($sformatf("undo-log backdoor to flip %0d bit(s) of entry %0d", bits, entry), 1'b0);
+  // Entry bit e is row bit e below 548, so codeword k's bit b is entry bit 4b + k. The first 512
+  // entry bits sit in the log's head RAM.
+  localparam int unsigned LOG_HEAD_BITS = 512;
+
+  task automatic undo_log_flip(input int unsigned entry, input int unsigned entry_bit);
+    expect_true("undo-log entry bit inside the head RAM", entry_bit < LOG_HEAD_BITS);
+    u_dut.u_undo_log.u_head_ram.mem[entry][entry_bit] =
+        ~u_dut.u_undo_log.u_head_ram.mem[entry][entry_bit];
   endtask
 
   task automatic load_rows_script(input int unsigned rows);
@@ -282,13 +287,30 @@
     wait_retired(3'b111, 34, 40_000);
     request_sequence(SEQ_CMD_ROLLBACK_BIT);
     wait_phase(PHASE_REPLAY, 20_000);
-    undo_log_flip(0, uncorrectable ? 2 : 1);
+
+    // Entry 0, the oldest, is replayed last
+    undo_log_flip(0, ROW_WORDS * 10);
+    if (uncorrectable) undo_log_flip(0, ROW_WORDS * 77);
     if (uncorrectable) begin
       wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 4000);
       expect_full_reset_stop(3'b111);
       reg_read(REG_IRQ_STATUS, value);
       expect_true("IRQ_STATUS REPLAY_ERROR", value[IRQ_RECOVERY]);
       expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+
+      // Newer entries are written back, the upset entry and older ones are not
+      for (int unsigned row = 0; row < 32; row++) begin
+        int unsigned offset;
+        offset = int'(ROW_AREA - SRAM_BASE) + row * ROW_BYTES;
+        if (row == 0)
+          expect_true("row of the upset entry not written back",
+                      sram_row((offset >> BANK_SEL_LSB) % SRAM_BANKS, offset >> ROW_SEL_LSB) !=
+                      lane_image[(offset>>BANK_SEL_LSB)%SRAM_BANKS][offset>>ROW_SEL_LSB]);
+        else
+          expect_true($sformatf("row %0d of a newer entry written back", row),
+                      sram_row((offset >> BANK_SEL_LSB) % SRAM_BANKS, offset >> ROW_SEL_LSB) ==
+                      lane_image[(offset>>BANK_SEL_LSB)%SRAM_BANKS][offset>>ROW_SEL_LSB]);
+      end
     end else begin
       wait_sequences(1, 40_000);
       expect_true("rollback completed", seq_last_rollback);
