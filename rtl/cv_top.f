@@ -31,6 +31,7 @@ rtl/prim/cv_sync.sv
 rtl/prim/cv_tmr_copy.sv
 rtl/prim/cv_tmr_reg.sv
 rtl/prim/cv_vote3.sv
+rtl/core/cv_hold_beats.sv
 rtl/core/cv_hold_buffer.sv
 rtl/core/cv_egress.sv
 rtl/core/cv_egress_buffer.sv
@@ -46,6 +47,9 @@ rtl/core/cv_resp_merge.sv
 rtl/core/cv_router.sv
 rtl/core/cv_router_ar_table.sv
 rtl/core/cv_router_steer.sv
+rtl/core/cv_seq_counter.sv
+rtl/core/cv_seq_requests.sv
+rtl/core/cv_seq_state_engine.sv
 rtl/core/cv_sequencer.sv
 rtl/core/cv_undo_addr_enc.sv
 rtl/core/cv_undo_addr_dec.sv
