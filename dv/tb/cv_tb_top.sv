@@ -568,6 +568,7 @@ module cv_tb_top
   // PROTOCOL CHECKERS
   logic [LANES-1:0] lane_unchecked;  // program diverged after an upset, so stray responses are due
   logic [LANES-1:0] vote_mask;
+  logic [LANES-1:0] lanetime_mask;  // a lane reset inside a sequence leaves it until the restart
   logic [LANES-1:0][1:0] active_offsets;
   logic lanetime_enable;
 
@@ -689,7 +690,7 @@ module cv_tb_top
       .rst_ni        (rst_ni),
       .enable_i      (lanetime_enable),
       .offset_i      (active_offsets),
-      .mask_i        (vote_mask),
+      .mask_i        (lanetime_mask),
       .lane_awready_o(lane_awready_o),
       .lane_wready_o (lane_wready_o),
       .lane_arready_o(lane_arready_o),
@@ -930,6 +931,8 @@ module cv_tb_top
       restart_checked <= 1'b0;
   end
 
+  always @(negedge clk) if (!seq_open) lanetime_mask = vote_mask;
+
   // RECOVERY SEQUENCES
   // A sequence opens when the lanes of the vote mask are halted outside reset and closes at the
   // first halt fall of its restart. It is a rollback when every lane of its vote mask was reset
@@ -946,6 +949,7 @@ module cv_tb_top
   logic seq_all_halted;
   logic seq_boot;
   logic trace_sequences;
+  int unsigned seq_abort_cycle;
   int unsigned load_unchecked;  // rollback load words with no commit since the last reset
   logic seq_reset_pending;  // a supervisor reset is on its way, so the open sequence is dropped
   int seq_ref;
@@ -1018,6 +1022,7 @@ module cv_tb_top
       if (seq_reset_pending && lane_reset_o == '1 && lane_halt_o == '1) begin
         seq_open = 1'b0;
         seq_reset_pending = 1'b0;
+        seq_abort_cycle = cycle;
         committed_valid = 1'b0;
         last_slot = -1;
         copy_lane_area();
@@ -1044,6 +1049,7 @@ module cv_tb_top
       end
       if (seq_open) begin
         seq_reset = seq_reset | (lane_reset_o & ~reset_last & seq_active);
+        lanetime_mask = vote_mask & ~seq_reset;
         if ((lane_halt_o & seq_active) == seq_active) seq_all_halted = 1'b1;
       end
 
@@ -1080,7 +1086,9 @@ module cv_tb_top
         end
         if (lane_state_rsp_valid_i[lane]) begin
           if (state_pending[lane].size() == 0) begin
-            expect_true($sformatf("lane %0d state response with nothing pending", lane), 1'b0);
+            // A response already on its way when a supervisor reset began has lost its request
+            if (cycle > seq_abort_cycle + 4)
+              expect_true($sformatf("lane %0d state response with nothing pending", lane), 1'b0);
           end else begin
             state_pending_t head;
             head = state_pending[lane].pop_front();
@@ -1203,11 +1211,15 @@ module cv_tb_top
     g_lane[2].u_core.acked_serial = saved_acked[2];
   endfunction
 
-  // Device-write serials and the reset count live outside the lane state, so lanes that a
-  // sequence left with different values are set to the largest before they run.
-  function automatic void align_serials();
+  // Device-write serials, the reset count, the seed of the channel gaps and the count of a
+  // delay step live outside the lane state, so lanes that a sequence left with different values
+  // are made equal before they run. Serials and reset counts take the largest, the others are
+  // taken from a lane that was not reset.
+  function automatic void align_serials(input int source);
     int unsigned serial;
     int unsigned resets;
+    logic [63:0] gaps;
+    int unsigned delay;
     serial = 0;
     resets = 0;
     if (g_lane[0].u_core.serial_next > serial) serial = g_lane[0].u_core.serial_next;
@@ -1222,6 +1234,26 @@ module cv_tb_top
     g_lane[0].u_core.resets_seen = resets;
     g_lane[1].u_core.resets_seen = resets;
     g_lane[2].u_core.resets_seen = resets;
+    case (source)
+      0: begin
+        gaps  = g_lane[0].u_core.driver_random;
+        delay = g_lane[0].u_core.delay_count;
+      end
+      1: begin
+        gaps  = g_lane[1].u_core.driver_random;
+        delay = g_lane[1].u_core.delay_count;
+      end
+      default: begin
+        gaps  = g_lane[2].u_core.driver_random;
+        delay = g_lane[2].u_core.delay_count;
+      end
+    endcase
+    g_lane[0].u_core.driver_random = gaps;
+    g_lane[1].u_core.driver_random = gaps;
+    g_lane[2].u_core.driver_random = gaps;
+    g_lane[0].u_core.delay_count = delay;
+    g_lane[1].u_core.delay_count = delay;
+    g_lane[2].u_core.delay_count = delay;
   endfunction
 
   // SEQUENCE CLOSE
@@ -1270,7 +1302,8 @@ module cv_tb_top
         copy_lane_area();
         save_lane_books();
       end
-      align_serials();
+      align_serials(lowest_lane(seq_active & ~seq_reset));
+      lanetime_mask = vote_mask;
       seq_open = 1'b0;
       seq_closed++;
       if (trace_sequences)
@@ -1396,8 +1429,8 @@ module cv_tb_top
 
   always @(posedge clk) begin
     if (cycle >= trace_from && cycle <= trace_to) begin
-      $display("TRACE %0d rst=%b sup=%b halt=%b reset=%b awr=%b wr=%b arr=%b | AW %b%b %h %h | W %b%b %h %b | AR %b%b %h %h | B %b%b %h | R %b%b %h",
-               cycle, rst_ni, sup_reset_req_i, lane_halt_o, lane_reset_o, lane_awready_o,
+      $display("TRACE %0d rst=%b sup=%b fault=%b halt=%b reset=%b awr=%b wr=%b arr=%b | AW %b%b %h %h | W %b%b %h %b | AR %b%b %h %h | B %b%b %h | R %b%b %h",
+               cycle, rst_ni, sup_reset_req_i, sup_fault_o, lane_halt_o, lane_reset_o, lane_awready_o,
                lane_wready_o, lane_arready_o, m_awvalid_o, m_awready_i, m_awid_o, m_awaddr_o,
                m_wvalid_o, m_wready_i, m_wstrb_o, m_wlast_o, m_arvalid_o, m_arready_i, m_arid_o,
                m_araddr_o, m_bvalid_i, m_bready_o, m_bid_i, m_rvalid_i, m_rready_o, m_rid_i);
@@ -1714,6 +1747,20 @@ module cv_tb_top
     reg_write(REG_SEQ_CMD, APB_DATA_W'(1) << command_bit);
   endtask
 
+  // Printed when a wait for the sequencer runs out, to show where it stopped
+  task automatic show_sequencer();
+    logic [APB_DATA_W-1:0] seq_status;
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] info;
+    logic [APB_DATA_W-1:0] irq;
+    u_apb.read(REG_SEQ_STATUS, seq_status, apb_error);
+    u_apb.read(REG_STATUS, status, apb_error);
+    u_apb.read(REG_LAST_EVENT_INFO, info, apb_error);
+    u_apb.read(REG_IRQ_STATUS, irq, apb_error);
+    $display("INFO cycle=%0d SEQ_STATUS=%h STATUS=%h LAST_EVENT_INFO=%h IRQ_STATUS=%h halt=%b reset=%b halted=%b",
+             cycle, seq_status, status, info, irq, lane_halt_o, lane_reset_o, lane_halted_i);
+  endtask
+
   task automatic wait_sequences(input int unsigned count, input int unsigned limit);
     int unsigned target;
     int unsigned start;
@@ -1722,6 +1769,7 @@ module cv_tb_top
     while (seq_closed < target && cycle < start + limit) @(negedge clk);
     expect_true($sformatf("%0d sequence(s) ended within %0d cycles", count, limit),
                 seq_closed >= target);
+    if (seq_closed < target) show_sequencer();
   endtask
 
   // Waits for the first state-port request of one kind inside an open sequence.
@@ -1751,6 +1799,7 @@ module cv_tb_top
     end while (value[SEQ_STATUS_PHASE_LSB+:4] != phase && cycle < start + limit);
     expect_equal($sformatf("SEQ_STATUS phase %s reached", phase.name()),
                  64'(value[SEQ_STATUS_PHASE_LSB+:4]), 64'(phase));
+    if (value[SEQ_STATUS_PHASE_LSB+:4] != phase) show_sequencer();
   endtask
 
   function automatic logic [STATE_DATA_W-1:0] lane_state_word(input int lane,
@@ -1942,6 +1991,7 @@ module cv_tb_top
     seq_open = 1'b0;
     seq_all_halted = 1'b0;
     seq_reset_pending = 1'b0;
+    seq_abort_cycle = 0;
     seq_opened = 0;
     seq_closed = 0;
     seq_commits = 0;
@@ -1969,6 +2019,7 @@ module cv_tb_top
     checked_lanes = '1;
     lane_unchecked = '0;
     vote_mask = '1;
+    lanetime_mask = '1;
     lanetime_enable = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "traffic_s2";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

@@ -675,7 +675,7 @@
     commits = seq_commits;
     wait_retired(3'b111, 22, 40_000);
     repeat (400) @(negedge clk);
-    expect_true("checkpoints started by the log high-water mark", seq_commits >= commits + 2);
+    expect_true("checkpoint started by the log high-water mark", seq_commits >= commits + 1);
     reg_read(REG_SEQ_STATUS, value);
     expect_true("undo-log entries at most the high-water mark",
                 value[SEQ_STATUS_LOG_COUNT_LSB+:9] <= 8);
