@@ -1211,6 +1211,39 @@ module cv_tb_top
     g_lane[2].u_core.acked_serial = saved_acked[2];
   endfunction
 
+  // A lane reset inside a checkpoint is left out of the flush, so its shadow misses the lines
+  // the other lanes wrote back. It takes the shadow of a lane that was flushed.
+  function automatic void copy_shadow(input int source, input logic [LANES-1:0] targets);
+    logic [AXI_DATA_W-1:0] shadow[logic [AXI_ADDR_W-5:0]];
+    bit unknown[logic [AXI_ADDR_W-5:0]];
+    case (source)
+      0: begin
+        shadow  = g_lane[0].u_core.shadow;
+        unknown = g_lane[0].u_core.unknown_beat;
+      end
+      1: begin
+        shadow  = g_lane[1].u_core.shadow;
+        unknown = g_lane[1].u_core.unknown_beat;
+      end
+      default: begin
+        shadow  = g_lane[2].u_core.shadow;
+        unknown = g_lane[2].u_core.unknown_beat;
+      end
+    endcase
+    if (targets[0]) begin
+      g_lane[0].u_core.shadow = shadow;
+      g_lane[0].u_core.unknown_beat = unknown;
+    end
+    if (targets[1]) begin
+      g_lane[1].u_core.shadow = shadow;
+      g_lane[1].u_core.unknown_beat = unknown;
+    end
+    if (targets[2]) begin
+      g_lane[2].u_core.shadow = shadow;
+      g_lane[2].u_core.unknown_beat = unknown;
+    end
+  endfunction
+
   // Device-write serials, the reset count, the seed of the channel gaps and the count of a
   // delay step live outside the lane state, so lanes that a sequence left with different values
   // are made equal before they run. Serials and reset counts take the largest, the others are
@@ -1299,6 +1332,8 @@ module cv_tb_top
         for (int index = 0; index < STATE_WORDS; index++) committed_word[index] = voted_word[index];
         committed_valid = 1'b1;
         check_slot();
+        if ((seq_reset & seq_active) != '0)
+          copy_shadow(lowest_lane(seq_active & ~seq_reset), seq_reset & seq_active);
         copy_lane_area();
         save_lane_books();
       end
