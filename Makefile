@@ -27,7 +27,8 @@ SIM_FLAGS    := --binary --timing --assert -O2 --x-assign unique --x-initial uni
                 --output-split 20000 -j $(JOBS)
 RTL_SRC      := $(shell grep -hv '^[-+]' $(RTL_F))
 TB_SRC       := $(shell grep -hv '^[-+]' $(TB_F) $(SRAM_TB_F)) dv/unit/cv_voter_tb.sv \
-                dv/unit/cv_undo_log_tb.sv dv/unit/cv_hold_buffer_tb.sv dv/unit/cv_lane_tb.sv $(MODEL_C)
+                dv/unit/cv_undo_log_tb.sv dv/unit/cv_hold_buffer_tb.sv dv/unit/cv_lane_tb.sv $(MODEL_C) \
+                $(wildcard dv/tests/*.svh)
 SELFTESTS    := $(BUILD)/selftest/cv_secded_selftest $(BUILD)/selftest/cv_ref_selftest
 
 .PHONY: all ci lint test elab mutants model synth pnr clean

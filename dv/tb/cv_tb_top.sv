@@ -5,6 +5,8 @@ module cv_tb_top
     parameter int unsigned L1_BYTES = 4096
 );
 
+  localparam int unsigned SCRIPT_DEPTH = 1024;
+
   localparam logic [AXI_ADDR_W-1:0] SRAM_BASE = 48'h0000_8000_0000;
   localparam logic [AXI_ADDR_W-1:0] MEM_BASE = 48'h0000_4000_0000;
   localparam logic [AXI_ADDR_W-1:0] DEV_BASE = 48'h0000_1000_0000;
@@ -279,6 +281,7 @@ module cv_tb_top
 
     cv_lane_core #(
         .L1_BYTES   (L1_BYTES),
+        .SCRIPT_DEPTH(SCRIPT_DEPTH),
         .SRAM_BASE  (SRAM_BASE),
         .SRAM_WINDOW(SRAM_WINDOW),
         .MEM_BASE   (MEM_BASE),
@@ -565,6 +568,7 @@ module cv_tb_top
   // PROTOCOL CHECKERS
   logic [LANES-1:0] lane_unchecked;  // program diverged after an upset, so stray responses are due
   logic [LANES-1:0] vote_mask;
+  logic [LANES-1:0] lanetime_mask;  // a lane reset inside a sequence leaves it until the restart
   logic [LANES-1:0][1:0] active_offsets;
   logic lanetime_enable;
 
@@ -686,7 +690,7 @@ module cv_tb_top
       .rst_ni        (rst_ni),
       .enable_i      (lanetime_enable),
       .offset_i      (active_offsets),
-      .mask_i        (vote_mask),
+      .mask_i        (lanetime_mask),
       .lane_awready_o(lane_awready_o),
       .lane_wready_o (lane_wready_o),
       .lane_arready_o(lane_arready_o),
@@ -697,14 +701,16 @@ module cv_tb_top
       .lane_reset_o  (lane_reset_o)
   );
 
-  // Offsets become active at the restart, when the lanes first see halt low after a reset.
+  // Offsets become active at every restart, when the lanes of the vote mask first see halt low.
   logic [LANES-1:0] halt_last;
+  logic [LANES-1:0] reset_last;
   logic restart_checked;
 
   always @(posedge clk) begin
     if (!rst_ni) begin
       active_offsets <= {2'd2, 2'd1, 2'd0};
-    end else if (halt_last == '1 && lane_halt_o != '1 && lane_reset_o == '0) begin
+    end else if ((halt_last & vote_mask) == vote_mask && (lane_halt_o & vote_mask) != vote_mask &&
+                 (lane_reset_o & vote_mask) == '0) begin
       for (int lane = 0; lane < LANES; lane++) active_offsets[lane] <= lane_offset[lane*2+:2];
     end
     halt_last <= lane_halt_o;
@@ -903,7 +909,8 @@ module cv_tb_top
   logic [LANES-1:0] halt_fell;
 
   always @(posedge clk) begin
-    if (!rst_ni || lane_reset_o != '0) begin
+    if (!rst_ni || (lane_reset_o & vote_mask) != '0 ||
+        (lane_halt_o & ~halt_last & vote_mask) != '0) begin
       halt_fell <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -920,7 +927,530 @@ module cv_tb_top
         restart_checked <= 1'b1;
       end
     end
-    if (lane_reset_o != '0) restart_checked <= 1'b0;
+    if ((lane_reset_o & vote_mask) != '0 || (lane_halt_o & ~halt_last & vote_mask) != '0)
+      restart_checked <= 1'b0;
+  end
+
+  always @(negedge clk) if (!seq_open) lanetime_mask = vote_mask;
+
+  // RECOVERY SEQUENCES
+  // A sequence opens when the lanes of the vote mask are halted outside reset and closes at the
+  // first halt fall of its restart. It is a rollback when every lane of its vote mask was reset
+  // inside it. Lane-relative cycles are taken from the lowest lane of the vote mask.
+  typedef struct packed {
+    logic [1:0] op;
+    logic [STATE_INDEX_W-1:0] index;
+  } state_pending_t;
+
+  localparam int unsigned LANE_AREA_ROWS = (SRAM_BYTES - SYS_AREA_BYTES) / (ROW_BYTES * SRAM_BANKS);
+  localparam int unsigned SERIAL_EPOCH_W = 22;
+
+  logic seq_open;
+  logic seq_all_halted;
+  logic seq_boot;
+  logic trace_sequences;
+  int unsigned seq_abort_cycle;
+  int unsigned load_unchecked;  // rollback load words with no commit since the last reset
+  logic seq_reset_pending;  // a supervisor reset is on its way, so the open sequence is dropped
+  int seq_ref;
+  logic [LANES-1:0] seq_active;
+  logic [LANES-1:0] seq_reset;
+  int unsigned seq_halt;  // lane-relative
+  int unsigned seq_flushes[LANES];
+  int unsigned seq_reads[LANES];
+  int unsigned seq_writes[LANES];
+  int unsigned seq_opened;
+  int unsigned seq_closed;
+  int unsigned seq_commits;
+  int unsigned seq_rollbacks;
+  logic seq_last_rollback;
+  logic seq_last_boot;
+  logic [LANES-1:0] seq_last_reset;
+  int unsigned seq_last_flushes[LANES];
+  int unsigned seq_last_reads[LANES];
+  int unsigned seq_last_writes[LANES];
+  int unsigned seq_last_halt;
+  int unsigned seq_last_restart;
+  int unsigned seq_restarts[$];  // lane-relative R of every restart
+  state_pending_t state_pending[LANES][$];
+  logic [STATE_DATA_W-1:0] state_read_value[LANES][STATE_WORDS];
+  logic [STATE_WORDS-1:0] state_read_seen[LANES];
+  logic [STATE_DATA_W-1:0] voted_word[STATE_WORDS];
+  logic [STATE_WORDS-1:0] voted_known;
+  logic [STATE_WORDS-1:0] vote_failed;
+  logic [STATE_DATA_W-1:0] committed_word[STATE_WORDS];
+  logic committed_valid;
+  int last_slot;
+
+  function automatic int lowest_lane(input logic [LANES-1:0] mask);
+    for (int lane = 0; lane < LANES; lane++) if (mask[lane]) return lane;
+    return 0;
+  endfunction
+
+  function automatic void vote_state_word(input int unsigned index);
+    logic [LANES-1:0] voting;
+    int unsigned agree;
+    voting = seq_active & ~seq_reset;
+    for (int lane = 0; lane < LANES; lane++)
+      if (voting[lane] && !state_read_seen[lane][index]) return;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!voting[lane]) continue;
+      agree = 0;
+      for (int other = 0; other < LANES; other++)
+        if (voting[other] && state_read_value[other][index] == state_read_value[lane][index])
+          agree++;
+      if (agree >= 2 && (agree * 2 > $countones(voting) || $countones(voting) == 2)) begin
+        voted_word[index] = state_read_value[lane][index];
+        voted_known[index] = 1'b1;
+        return;
+      end
+    end
+    vote_failed[index] = 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    int ref_lane;
+    ref_lane = lowest_lane(vote_mask);
+    if (!rst_ni) begin
+      seq_open = 1'b0;
+      committed_valid = 1'b0;
+      lane_image_valid = 1'b0;
+      last_slot = -1;
+      for (int lane = 0; lane < LANES; lane++) state_pending[lane].delete();
+    end else begin
+      // A supervisor reset keeps the SRAM, so its contents become the image a rollback returns to
+      if (seq_reset_pending && lane_reset_o == '1 && lane_halt_o == '1) begin
+        seq_open = 1'b0;
+        seq_reset_pending = 1'b0;
+        seq_abort_cycle = cycle;
+        committed_valid = 1'b0;
+        last_slot = -1;
+        copy_lane_area();
+        save_lane_books();
+        for (int lane = 0; lane < LANES; lane++) state_pending[lane].delete();
+      end else if (!seq_open && lane_halt_o[ref_lane] && !lane_reset_o[ref_lane] &&
+                   (!halt_last[ref_lane] || reset_last[ref_lane])) begin
+        seq_open = 1'b1;
+        seq_all_halted = 1'b0;
+        seq_boot = reset_last[ref_lane];
+        seq_ref = ref_lane;
+        seq_active = vote_mask;
+        seq_reset = '0;
+        seq_halt = cycle - active_offsets[ref_lane];
+        seq_opened++;
+        for (int lane = 0; lane < LANES; lane++) begin
+          seq_flushes[lane] = 0;
+          seq_reads[lane] = 0;
+          seq_writes[lane] = 0;
+          state_read_seen[lane] = '0;
+        end
+        voted_known = '0;
+        vote_failed = '0;
+      end
+      if (seq_open) begin
+        seq_reset = seq_reset | (lane_reset_o & ~reset_last & seq_active);
+        lanetime_mask = vote_mask & ~seq_reset;
+        if ((lane_halt_o & seq_active) == seq_active) seq_all_halted = 1'b1;
+      end
+
+      // State-port traffic; responses come back in request order
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_state_req_valid_o[lane]) begin
+          expect_true($sformatf("lane %0d state request while halted", lane), lane_halted_i[lane]);
+          state_pending[lane].push_back('{op: lane_state_req_op_o[lane],
+                                          index: lane_state_req_index_o[lane]});
+          case (lane_state_req_op_o[lane])
+            STATE_FLUSH: seq_flushes[lane]++;
+            STATE_READ: seq_reads[lane]++;
+            STATE_WRITE: begin
+              seq_writes[lane]++;
+              if (seq_open && (seq_reset & seq_active) == seq_active) begin
+                if (!committed_valid) load_unchecked++;
+                else expect_equal($sformatf("lane %0d load WRITE %0d against the committed word", lane,
+                                       lane_state_req_index_o[lane]),
+                             lane_state_req_wdata_o[lane],
+                             committed_word[lane_state_req_index_o[lane]]);
+              end else begin
+                expect_true($sformatf("lane %0d WRITE %0d after its voted READ", lane,
+                                      lane_state_req_index_o[lane]),
+                            voted_known[lane_state_req_index_o[lane]]);
+                expect_equal($sformatf("lane %0d WRITE %0d against the voted word", lane,
+                                       lane_state_req_index_o[lane]),
+                             lane_state_req_wdata_o[lane],
+                             voted_word[lane_state_req_index_o[lane]]);
+              end
+            end
+            default: expect_true($sformatf("lane %0d state request op %0d", lane,
+                                           lane_state_req_op_o[lane]), 1'b0);
+          endcase
+        end
+        if (lane_state_rsp_valid_i[lane]) begin
+          if (state_pending[lane].size() == 0) begin
+            // A response already on its way when a supervisor reset began has lost its request
+            if (cycle > seq_abort_cycle + 4)
+              expect_true($sformatf("lane %0d state response with nothing pending", lane), 1'b0);
+          end else begin
+            state_pending_t head;
+            head = state_pending[lane].pop_front();
+            if (head.op == STATE_READ) begin
+              state_read_value[lane][head.index] = lane_state_rsp_rdata_i[lane];
+              state_read_seen[lane][head.index] = 1'b1;
+              vote_state_word(head.index);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // SHARED SRAM IMAGE
+  // The lane area is copied at every commit and compared after every rollback. Raw codewords are
+  // compared, since replay writes whole old rows.
+  sram_row_t lane_image[SRAM_BANKS][LANE_AREA_ROWS];
+  logic lane_image_valid;
+  int unsigned image_mismatches;
+
+  function automatic sram_row_t sram_row(input int unsigned bank, input int unsigned row);
+    case (bank)
+      0: return u_dut.u_sram_ctrl.g_bank[0].u_bank.u_ram.mem[row];
+      1: return u_dut.u_sram_ctrl.g_bank[1].u_bank.u_ram.mem[row];
+      2: return u_dut.u_sram_ctrl.g_bank[2].u_bank.u_ram.mem[row];
+      3: return u_dut.u_sram_ctrl.g_bank[3].u_bank.u_ram.mem[row];
+      4: return u_dut.u_sram_ctrl.g_bank[4].u_bank.u_ram.mem[row];
+      5: return u_dut.u_sram_ctrl.g_bank[5].u_bank.u_ram.mem[row];
+      6: return u_dut.u_sram_ctrl.g_bank[6].u_bank.u_ram.mem[row];
+      default: return u_dut.u_sram_ctrl.g_bank[7].u_bank.u_ram.mem[row];
+    endcase
+  endfunction
+
+  function automatic void copy_lane_area();
+    for (int bank = 0; bank < SRAM_BANKS; bank++)
+      for (int row = 0; row < LANE_AREA_ROWS; row++) lane_image[bank][row] = sram_row(bank, row);
+    lane_image_valid = 1'b1;
+  endfunction
+
+  function automatic void compare_lane_area();
+    int unsigned mismatches;
+    mismatches = 0;
+    for (int bank = 0; bank < SRAM_BANKS; bank++) begin
+      for (int row = 0; row < LANE_AREA_ROWS; row++) begin
+        if (sram_row(bank, row) != lane_image[bank][row]) begin
+          mismatches++;
+          if (mismatches <= 4)
+            $display("IMAGE cycle=%0d lane-area row at offset %h differs from the last commit",
+                     cycle, (row << ROW_SEL_LSB) | (bank << BANK_SEL_LSB));
+        end
+      end
+    end
+    image_mismatches += mismatches;
+    expect_equal("lane-area rows unlike the last commit after rollback", 64'(mismatches), 0);
+  endfunction
+
+  // Word k of a checkpoint slot sits at byte offset 8k, in codeword bits 64(k mod 2) and up.
+  function automatic logic [STATE_DATA_W-1:0] slot_word(input int unsigned slot,
+                                                        input int unsigned index);
+    int unsigned offset;
+    sram_row_t row;
+    logic [ECC_DATA_W-1:0] data;
+    offset = SRAM_BYTES - SYS_AREA_BYTES + slot * CKPT_SLOT_BYTES + index * 8;
+    row = sram_row((offset >> BANK_SEL_LSB) % SRAM_BANKS, offset >> ROW_SEL_LSB);
+    for (int b = 0; b < ECC_DATA_W; b++) data[b] = row[b*ROW_WORDS+((offset>>WORD_SEL_LSB)%ROW_WORDS)];
+    return (index % 2 == 1) ? data[127:64] : data[63:0];
+  endfunction
+
+  function automatic void check_slot();
+    logic [CKPT_SLOTS-1:0] slot_matches;
+    for (int slot = 0; slot < CKPT_SLOTS; slot++) begin
+      slot_matches[slot] = 1'b1;
+      for (int index = 0; index < STATE_WORDS; index++)
+        if (slot_word(slot, index) != voted_word[index]) slot_matches[slot] = 1'b0;
+    end
+    expect_true("a checkpoint slot holds the voted state", slot_matches != '0);
+    if (last_slot >= 0)
+      expect_true($sformatf("slot %0d written, the one not committed last", 1 - last_slot),
+                  slot_matches[1-last_slot]);
+    last_slot = slot_matches[1] && (last_slot != 1 || !slot_matches[0]) ? 1 : 0;
+  endfunction
+
+  // LANE BOOKKEEPING ACROSS A ROLLBACK
+  // Each lane model keeps a shadow of memory and the serials of acknowledged device writes. A
+  // rollback takes both back to the commit, and acknowledged writes it discards are kept aside
+  // so that their arrival at the device can be caught.
+  logic [AXI_DATA_W-1:0] saved_shadow[LANES][logic [AXI_ADDR_W-5:0]];
+  bit saved_unknown[LANES][logic [AXI_ADDR_W-5:0]];
+  bit saved_acked[LANES][int unsigned];
+  bit discarded_serial[int unsigned];
+
+  function automatic void save_lane_books();
+    saved_shadow[0] = g_lane[0].u_core.shadow;
+    saved_shadow[1] = g_lane[1].u_core.shadow;
+    saved_shadow[2] = g_lane[2].u_core.shadow;
+    saved_unknown[0] = g_lane[0].u_core.unknown_beat;
+    saved_unknown[1] = g_lane[1].u_core.unknown_beat;
+    saved_unknown[2] = g_lane[2].u_core.unknown_beat;
+    saved_acked[0] = g_lane[0].u_core.acked_serial;
+    saved_acked[1] = g_lane[1].u_core.acked_serial;
+    saved_acked[2] = g_lane[2].u_core.acked_serial;
+  endfunction
+
+  function automatic void restore_lane_books();
+    foreach (g_lane[0].u_core.acked_serial[serial])
+      if (!saved_acked[0].exists(serial)) discarded_serial[serial] = 1'b1;
+    foreach (g_lane[1].u_core.acked_serial[serial])
+      if (!saved_acked[1].exists(serial)) discarded_serial[serial] = 1'b1;
+    foreach (g_lane[2].u_core.acked_serial[serial])
+      if (!saved_acked[2].exists(serial)) discarded_serial[serial] = 1'b1;
+    g_lane[0].u_core.shadow = saved_shadow[0];
+    g_lane[1].u_core.shadow = saved_shadow[1];
+    g_lane[2].u_core.shadow = saved_shadow[2];
+    g_lane[0].u_core.unknown_beat = saved_unknown[0];
+    g_lane[1].u_core.unknown_beat = saved_unknown[1];
+    g_lane[2].u_core.unknown_beat = saved_unknown[2];
+    g_lane[0].u_core.acked_serial = saved_acked[0];
+    g_lane[1].u_core.acked_serial = saved_acked[1];
+    g_lane[2].u_core.acked_serial = saved_acked[2];
+  endfunction
+
+  // A lane reset inside a checkpoint is left out of the flush, so its shadow misses the lines
+  // the other lanes wrote back. It takes the shadow of a lane that was flushed.
+  function automatic void copy_shadow(input int source, input logic [LANES-1:0] targets);
+    logic [AXI_DATA_W-1:0] shadow[logic [AXI_ADDR_W-5:0]];
+    bit unknown[logic [AXI_ADDR_W-5:0]];
+    case (source)
+      0: begin
+        shadow  = g_lane[0].u_core.shadow;
+        unknown = g_lane[0].u_core.unknown_beat;
+      end
+      1: begin
+        shadow  = g_lane[1].u_core.shadow;
+        unknown = g_lane[1].u_core.unknown_beat;
+      end
+      default: begin
+        shadow  = g_lane[2].u_core.shadow;
+        unknown = g_lane[2].u_core.unknown_beat;
+      end
+    endcase
+    if (targets[0]) begin
+      g_lane[0].u_core.shadow = shadow;
+      g_lane[0].u_core.unknown_beat = unknown;
+    end
+    if (targets[1]) begin
+      g_lane[1].u_core.shadow = shadow;
+      g_lane[1].u_core.unknown_beat = unknown;
+    end
+    if (targets[2]) begin
+      g_lane[2].u_core.shadow = shadow;
+      g_lane[2].u_core.unknown_beat = unknown;
+    end
+  endfunction
+
+  // Device-write serials, the reset count, the seed of the channel gaps and the count of a
+  // delay step live outside the lane state, so lanes that a sequence left with different values
+  // are made equal before they run. Serials and reset counts take the largest, the others are
+  // taken from a lane that was not reset.
+  function automatic void align_serials(input int source);
+    int unsigned serial;
+    int unsigned resets;
+    logic [63:0] gaps;
+    int unsigned delay;
+    serial = 0;
+    resets = 0;
+    if (g_lane[0].u_core.serial_next > serial) serial = g_lane[0].u_core.serial_next;
+    if (g_lane[1].u_core.serial_next > serial) serial = g_lane[1].u_core.serial_next;
+    if (g_lane[2].u_core.serial_next > serial) serial = g_lane[2].u_core.serial_next;
+    if (g_lane[0].u_core.resets_seen > resets) resets = g_lane[0].u_core.resets_seen;
+    if (g_lane[1].u_core.resets_seen > resets) resets = g_lane[1].u_core.resets_seen;
+    if (g_lane[2].u_core.resets_seen > resets) resets = g_lane[2].u_core.resets_seen;
+    g_lane[0].u_core.serial_next = serial;
+    g_lane[1].u_core.serial_next = serial;
+    g_lane[2].u_core.serial_next = serial;
+    g_lane[0].u_core.resets_seen = resets;
+    g_lane[1].u_core.resets_seen = resets;
+    g_lane[2].u_core.resets_seen = resets;
+    case (source)
+      0: begin
+        gaps  = g_lane[0].u_core.driver_random;
+        delay = g_lane[0].u_core.delay_count;
+      end
+      1: begin
+        gaps  = g_lane[1].u_core.driver_random;
+        delay = g_lane[1].u_core.delay_count;
+      end
+      default: begin
+        gaps  = g_lane[2].u_core.driver_random;
+        delay = g_lane[2].u_core.delay_count;
+      end
+    endcase
+    g_lane[0].u_core.driver_random = gaps;
+    g_lane[1].u_core.driver_random = gaps;
+    g_lane[2].u_core.driver_random = gaps;
+    g_lane[0].u_core.delay_count = delay;
+    g_lane[1].u_core.delay_count = delay;
+    g_lane[2].u_core.delay_count = delay;
+  endfunction
+
+  // SEQUENCE CLOSE
+  // Runs at the negative edge before the first lane of the vote mask sees halt low, so no lane
+  // has run yet.
+  always @(negedge clk) begin
+    if (rst_ni && seq_open && seq_all_halted &&
+        (lane_halt_o & seq_active & ~lane_reset_o) != (seq_active & ~lane_reset_o)) begin
+      logic rollback;
+      int first;
+      int unsigned state_traffic;
+      rollback = (seq_reset & seq_active) == seq_active;
+      first = lowest_lane(seq_active & ~lane_halt_o);
+      state_traffic = 0;
+      for (int lane = 0; lane < LANES; lane++)
+        state_traffic += seq_flushes[lane] + seq_reads[lane] + seq_writes[lane];
+      seq_last_restart = cycle - lane_offset[first*2+:2];
+      seq_last_halt = seq_halt;
+      seq_last_rollback = rollback;
+      seq_last_boot = seq_boot;
+      seq_last_reset = seq_reset;
+      for (int lane = 0; lane < LANES; lane++) begin
+        seq_last_flushes[lane] = seq_flushes[lane];
+        seq_last_reads[lane] = seq_reads[lane];
+        seq_last_writes[lane] = seq_writes[lane];
+      end
+      seq_restarts.push_back(seq_last_restart);
+
+      // A restart with no state-port traffic is neither a checkpoint nor a rollback
+      if (state_traffic != 0 && rollback) begin
+        seq_rollbacks++;
+        for (int lane = 0; lane < LANES; lane++)
+          if (seq_active[lane])
+            expect_equal($sformatf("lane %0d WRITE requests of the rollback load", lane),
+                         64'(seq_writes[lane]), 64'(STATE_WORDS));
+        if (lane_image_valid) compare_lane_area();
+        else expect_true("lane-area image taken before the rollback", 1'b0);
+        restore_lane_books();
+      end else if (state_traffic != 0) begin
+        seq_commits++;
+        expect_equal("state words voted before the commit", 64'($countones(voted_known)),
+                     64'(STATE_WORDS));
+        for (int index = 0; index < STATE_WORDS; index++) committed_word[index] = voted_word[index];
+        committed_valid = 1'b1;
+        check_slot();
+        if ((seq_reset & seq_active) != '0)
+          copy_shadow(lowest_lane(seq_active & ~seq_reset), seq_reset & seq_active);
+        copy_lane_area();
+        save_lane_books();
+      end
+      align_serials(lowest_lane(seq_active & ~seq_reset));
+      lanetime_mask = vote_mask;
+      seq_open = 1'b0;
+      seq_closed++;
+      if (trace_sequences)
+        $display("SEQUENCE %0d %s halt=%0d restart=%0d reset=%b flush=%0d/%0d/%0d read=%0d/%0d/%0d",
+                 seq_closed, rollback ? "rollback" : (seq_boot ? "boot" : "checkpoint"), seq_halt,
+                 seq_last_restart, seq_reset, seq_flushes[0], seq_flushes[1], seq_flushes[2],
+                 seq_reads[0], seq_reads[1], seq_reads[2]);
+    end
+  end
+
+  // DEVICE WRITE ORDER
+  // Every device beat carries its serial, which grows in program order, so the egress must show
+  // serials in increasing order. W beats are matched with AW addresses in order.
+  localparam int unsigned DEV_BYTES = 64 * 1024;
+
+  logic [AXI_ADDR_W-1:0] order_aw[$];
+  logic [AXI_LEN_W-1:0] order_len[$];
+  logic [AXI_DATA_W+AXI_STRB_W:0] order_w[$];
+  int unsigned order_beat;
+  int unsigned order_last_serial;
+  int unsigned order_errors;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      order_aw.delete();
+      order_len.delete();
+      order_w.delete();
+      order_beat = 0;
+    end else begin
+      if (m_awvalid_o && m_awready_i) begin
+        order_aw.push_back(m_awaddr_o);
+        order_len.push_back(m_awlen_o);
+      end
+      if (m_wvalid_o && m_wready_i) order_w.push_back({m_wdata_o, m_wstrb_o, m_wlast_o});
+      while (order_aw.size() != 0 && order_w.size() != 0) begin
+        logic [AXI_DATA_W+AXI_STRB_W:0] beat;
+        logic [AXI_ADDR_W-1:0] at;
+        logic [AXI_DATA_W-1:0] data;
+        logic [AXI_STRB_W-1:0] strb;
+        int first;
+        beat = order_w.pop_front();
+        data = beat[AXI_STRB_W+1+:AXI_DATA_W];
+        strb = beat[1+:AXI_STRB_W];
+        at = order_aw[0] + AXI_ADDR_W'(order_beat * 16);
+        if (strb != '0 && at >= DEV_BASE && at < DEV_BASE + AXI_ADDR_W'(DEV_BYTES)) begin
+          int unsigned serial;
+          first = 0;
+          while (first < AXI_STRB_W && !strb[first]) first++;
+          serial = data[first*8+:32];
+          if (serial <= order_last_serial) begin
+            order_errors++;
+            expect_true($sformatf("device write serial %0d after %0d at %h", serial,
+                                  order_last_serial, at), 1'b0);
+          end
+          order_last_serial = serial;
+        end
+        order_beat++;
+        if (beat[0] || order_beat > int'(order_len[0])) begin
+          void'(order_aw.pop_front());
+          void'(order_len.pop_front());
+          order_beat = 0;
+        end
+      end
+    end
+  end
+
+  // LANE DIVERGENCE
+  // The request ports of the lanes in the vote mask are compared at equal lane-relative cycles.
+  // The first cycle in which one differs is where an upset becomes visible at the ports.
+  localparam int unsigned PORT_SIGNATURE_W = 3 + 2 * (AXI_ID_W + AXI_ADDR_W + AXI_LEN_W) +
+      AXI_DATA_W + AXI_STRB_W + 1;
+  localparam int unsigned SIGNATURE_DEPTH = 8;
+
+  logic [PORT_SIGNATURE_W-1:0] port_signature[LANES][SIGNATURE_DEPTH];
+  int unsigned port_signature_at[LANES][SIGNATURE_DEPTH];
+  logic divergence_on;
+  int unsigned divergence_at;  // lane-relative, 0 until seen
+  logic [LANES-1:0] divergence_lanes;
+
+  always @(posedge clk) begin
+    if (rst_ni && divergence_on && (lane_reset_o & vote_mask) == '0) begin
+      int unsigned skew;
+      int unsigned compare_at;
+      int reference;
+      skew = 0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        int unsigned at;
+        if (!vote_mask[lane]) continue;
+        if (active_offsets[lane] > skew) skew = active_offsets[lane];
+        at = cycle - active_offsets[lane];
+        port_signature[lane][at%SIGNATURE_DEPTH] = {
+          lane_awvalid_i[lane], lane_wvalid_i[lane], lane_arvalid_i[lane],
+          lane_awvalid_i[lane] ? {lane_awid_i[lane], lane_awaddr_i[lane], lane_awlen_i[lane]} : '0,
+          lane_arvalid_i[lane] ? {lane_arid_i[lane], lane_araddr_i[lane], lane_arlen_i[lane]} : '0,
+          lane_wvalid_i[lane] ? {lane_wdata_i[lane], lane_wstrb_i[lane], lane_wlast_i[lane]} : '0
+        };
+        port_signature_at[lane][at%SIGNATURE_DEPTH] = at;
+      end
+      compare_at = cycle - skew;
+      reference = lowest_lane(vote_mask);
+      if (divergence_at == 0 && port_signature_at[reference][compare_at%SIGNATURE_DEPTH] == compare_at) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (vote_mask[lane] && lane != reference &&
+              port_signature_at[lane][compare_at%SIGNATURE_DEPTH] == compare_at &&
+              port_signature[lane][compare_at%SIGNATURE_DEPTH] !=
+              port_signature[reference][compare_at%SIGNATURE_DEPTH]) begin
+            divergence_at = compare_at;
+            divergence_lanes = (LANES'(1) << lane) | (LANES'(1) << reference);
+          end
+        end
+      end
+    end
   end
 
   // CYCLE TRACE
@@ -934,8 +1464,8 @@ module cv_tb_top
 
   always @(posedge clk) begin
     if (cycle >= trace_from && cycle <= trace_to) begin
-      $display("TRACE %0d rst=%b sup=%b halt=%b reset=%b awr=%b wr=%b arr=%b | AW %b%b %h %h | W %b%b %h %b | AR %b%b %h %h | B %b%b %h | R %b%b %h",
-               cycle, rst_ni, sup_reset_req_i, lane_halt_o, lane_reset_o, lane_awready_o,
+      $display("TRACE %0d rst=%b sup=%b fault=%b halt=%b reset=%b awr=%b wr=%b arr=%b | AW %b%b %h %h | W %b%b %h %b | AR %b%b %h %h | B %b%b %h | R %b%b %h",
+               cycle, rst_ni, sup_reset_req_i, sup_fault_o, lane_halt_o, lane_reset_o, lane_awready_o,
                lane_wready_o, lane_arready_o, m_awvalid_o, m_awready_i, m_awid_o, m_awaddr_o,
                m_wvalid_o, m_wready_i, m_wstrb_o, m_wlast_o, m_arvalid_o, m_arready_i, m_arid_o,
                m_araddr_o, m_bvalid_i, m_bready_o, m_bid_i, m_rvalid_i, m_rready_o, m_rid_i);
@@ -1048,6 +1578,9 @@ module cv_tb_top
       end
     endcase
     expect_equal("device writes acknowledged but lost", 64'(missing), 0);
+    missing = 0;
+    foreach (discarded_serial[serial]) if (u_fabric.serial_seen.exists(serial)) missing++;
+    expect_equal("device writes discarded by a rollback that reached the device", 64'(missing), 0);
     expect_true("device writes were acknowledged", profile == PROFILE_SCRIPT || acked != 0);
   endtask
 
@@ -1129,11 +1662,15 @@ module cv_tb_top
     reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
     reg_read(REG_IRQ_STATUS, info);
     expect_true("IRQ_STATUS ODD_LANE set", info[IRQ_ODD_LANE]);
-    if (exactly_one) begin
-      reg_read(REG_LAST_EVENT_INFO, info);
-      expect_equal("LAST_EVENT_INFO type", 64'(info[4:0]), 64'(EVT_ODD_LANE));
-      expect_equal("LAST_EVENT_INFO lane", 64'(info[9:8]), 64'(lane));
-    end
+    expect_true("IRQ_STATUS recovery event set", info[IRQ_RECOVERY]);
+
+    // The odd vote asks for a resync of the odd lane, after which the lanes run in lockstep
+    reg_read(REG_CNT_RESYNC, count);
+    expect_true("CNT_RESYNC counts the resync of the odd lane", count != 0);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 0);
+    expect_true("a commit after the boot checkpoint", seq_commits >= 2);
+    expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+    expect_lockstep(3'b111);
     expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
@@ -1213,7 +1750,6 @@ module cv_tb_top
   logic [3:0] sync_stages_q;
   int sync_output_bit;
   int unsigned lane_reset_rises;
-  logic [LANES-1:0] reset_last;
 
   initial sync_output_bit = -1;
 
@@ -1228,7 +1764,7 @@ module cv_tb_top
     reset_last <= lane_reset_o;
   end
 
-    // TESTS
+  // COMMON TEST STEPS
   task automatic start_system(input logic [2:0] mask);
     power_on_reset(10);
     configure_after_reset();
@@ -1241,600 +1777,127 @@ module cv_tb_top
     expect_lanes_agree();
   endtask
 
-  task automatic test_traffic();
-    start_system(3'b111);
-    finish_traffic(3'b111);
-    expect_clean_counters();
-    if (profile != PROFILE_SCRIPT) begin
-      expect_true("egress saw device reads", egress_ar_count != 0);
-      expect_true("egress saw device writes", egress_aw_count != 0);
+  // RECOVERY STEPS
+  task automatic request_sequence(input int unsigned command_bit);
+    reg_write(REG_SEQ_CMD, APB_DATA_W'(1) << command_bit);
+  endtask
+
+  // Printed when a wait for the sequencer runs out, to show where it stopped
+  task automatic show_sequencer();
+    logic [APB_DATA_W-1:0] seq_status;
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] info;
+    logic [APB_DATA_W-1:0] irq;
+    u_apb.read(REG_SEQ_STATUS, seq_status, apb_error);
+    u_apb.read(REG_STATUS, status, apb_error);
+    u_apb.read(REG_LAST_EVENT_INFO, info, apb_error);
+    u_apb.read(REG_IRQ_STATUS, irq, apb_error);
+    $display("INFO cycle=%0d SEQ_STATUS=%h STATUS=%h LAST_EVENT_INFO=%h IRQ_STATUS=%h halt=%b reset=%b halted=%b",
+             cycle, seq_status, status, info, irq, lane_halt_o, lane_reset_o, lane_halted_i);
+  endtask
+
+  task automatic wait_sequences(input int unsigned count, input int unsigned limit);
+    int unsigned target;
+    int unsigned start;
+    target = seq_closed + count;
+    start = cycle;
+    while (seq_closed < target && cycle < start + limit) @(negedge clk);
+    expect_true($sformatf("%0d sequence(s) ended within %0d cycles", count, limit),
+                seq_closed >= target);
+    if (seq_closed < target) show_sequencer();
+  endtask
+
+  // Waits for the first state-port request of one kind inside an open sequence.
+  task automatic wait_state_request(input state_op_e op, input int unsigned limit);
+    int unsigned start;
+    logic seen;
+    start = cycle;
+    seen  = 1'b0;
+    while (!seen && cycle < start + limit) begin
+      @(negedge clk);
+      for (int lane = 0; lane < LANES; lane++)
+        if (seq_open && ((op == STATE_FLUSH && seq_flushes[lane] != 0) ||
+                         (op == STATE_READ && seq_reads[lane] != 0) ||
+                         (op == STATE_WRITE && seq_writes[lane] != 0)))
+          seen = 1'b1;
     end
+    expect_true($sformatf("state-port %s request within %0d cycles", op.name(), limit), seen);
   endtask
 
-  task automatic test_beat_upset(input int lane, input int unsigned kind,
-                                 input channel_e channel);
-    logic [AXI_DATA_W-1:0] mask;
-    start_system(3'b111);
-    checked_lanes[lane] = 1'b0;
-
-    // A dropped or repeated beat breaks AXI at the upset lane's own port, which is the upset
-    // itself and not a fault of the subsystem, so that port's protocol checker is cleared.
-    if (kind == UPSET_DROP || kind == UPSET_READY) lane_unchecked[lane] = 1'b1;
-    mask = (channel == CHAN_W) ? {32'h0, 32'h0100_0000, 64'h0} : AXI_DATA_W'(48'h40);
-    upset_beat(lane, kind, channel, 300, mask);
-    finish_traffic(3'b111 & ~(3'b001 << lane));
-    expect_masked(lane, kind != UPSET_READY);
+  task automatic wait_phase(input seq_phase_e phase, input int unsigned limit);
+    logic [APB_DATA_W-1:0] value;
+    int unsigned start;
+    start = cycle;
+    do begin
+      repeat (4) @(negedge clk);
+      reg_read(REG_SEQ_STATUS, value);
+    end while (value[SEQ_STATUS_PHASE_LSB+:4] != phase && cycle < start + limit);
+    expect_equal($sformatf("SEQ_STATUS phase %s reached", phase.name()),
+                 64'(value[SEQ_STATUS_PHASE_LSB+:4]), 64'(phase));
+    if (value[SEQ_STATUS_PHASE_LSB+:4] != phase) show_sequencer();
   endtask
 
-  task automatic test_state_upset(input int lane, input int unsigned what);
-    start_system(3'b111);
-    checked_lanes[lane] = 1'b0;
-    lane_unchecked[lane] = 1'b1;
-    repeat (400) @(negedge clk);
-    case (what)
-      0: g_lane[1].u_upset.flip_pc(3);
-      1: g_lane[2].u_upset.flip_register(seed % 16, 2);
-      default: g_lane[0].u_upset.flip_l1(0, 200, 2000);
+  function automatic logic [STATE_DATA_W-1:0] lane_state_word(input int lane,
+                                                             input int unsigned index);
+    case (lane)
+      0: return g_lane[0].u_core.state_read(STATE_INDEX_W'(index));
+      1: return g_lane[1].u_core.state_read(STATE_INDEX_W'(index));
+      default: return g_lane[2].u_core.state_read(STATE_INDEX_W'(index));
     endcase
-    finish_traffic(3'b111 & ~(3'b001 << lane));
-    expect_masked(lane, 1'b0);
-  endtask
+  endfunction
 
-  // Different address upsets in every lane on the same beat: no majority.
-  task automatic test_three_differ();
-    int unsigned hold_cycle;
-    start_system(3'b111);
-    checked_lanes = '0;
-    fork
-      g_lane[0].u_upset.beat_upset(UPSET_FLIP, CHAN_AR, 300, AXI_DATA_W'(48'h40));
-      g_lane[1].u_upset.beat_upset(UPSET_FLIP, CHAN_AR, 300, AXI_DATA_W'(48'h80));
-      g_lane[2].u_upset.beat_upset(UPSET_FLIP, CHAN_AR, 300, AXI_DATA_W'(48'h100));
-    join
-    wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 2000);
-    expect_equal("two-rail fault after no majority", 64'(sup_fault_o), 64'(RAIL_FAULT));
-    hold_cycle = cycle;
-
-    // Nothing new leaves once the hold is in place
-    repeat (20) @(negedge clk);
-    begin
-      int unsigned ar_before;
-      int unsigned aw_before;
-      ar_before = egress_ar_count;
-      aw_before = egress_aw_count;
-      repeat (1000) begin
-        @(negedge clk);
-        expect_true("no AR presented in HOLD", !m_arvalid_o || ar_waiting);
-        expect_true("no AW presented in HOLD", !m_awvalid_o || aw_waiting);
-        expect_true("only null strobes in HOLD", !m_wvalid_o || m_wstrb_o == '0 || w_waiting);
-      end
-      expect_true("AR count frozen in HOLD", egress_ar_count <= ar_before + 1);
-      expect_true("AW count frozen in HOLD", egress_aw_count <= aw_before + 1);
-    end
-    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 1);
-    begin
-      logic [APB_DATA_W-1:0] status;
-      reg_read(REG_STATUS, status);
-      expect_true("STATUS HOLD", status[STATUS_HOLD_BIT]);
-      expect_true("STATUS full-reset request", status[STATUS_FULL_RESET_BIT]);
-      reg_read(REG_IRQ_STATUS, status);
-      expect_true("IRQ_STATUS NO_MAJORITY", status[IRQ_NO_MAJORITY]);
-    end
-    reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
-    reg_expect("CNT_ODD_LANE1", REG_CNT_ODD_LANE1, 0);
-    reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
-    $display("INFO hold seen at cycle %0d", hold_cycle);
-  endtask
-
-  // Rising edges on sys_irq_i while the lanes run; each is due c + 4 + O_i.
-  task automatic drive_edge(input int unsigned line);
+  // A state upset in one lane model, applied between two clock edges
+  task automatic flip_state_word(input int lane, input int unsigned index,
+                                 input logic [STATE_DATA_W-1:0] mask);
     @(negedge clk);
-    sys_irq_i[line] = 1'b1;
-    for (int lane = 0; lane < LANES; lane++) irq_due[lane].push_back(cycle + 4 + offset_of[lane]);
-    @(negedge clk);
-    sys_irq_i[line] = 1'b0;
+    case (lane)
+      0: g_lane[0].u_core.state_write(STATE_INDEX_W'(index), lane_state_word(0, index) ^ mask);
+      1: g_lane[1].u_core.state_write(STATE_INDEX_W'(index), lane_state_word(1, index) ^ mask);
+      default: g_lane[2].u_core.state_write(STATE_INDEX_W'(index), lane_state_word(2, index) ^ mask);
+    endcase
   endtask
 
-  task automatic test_irq(input int unsigned variant);
-    int unsigned edges;
-    start_system(3'b111);
-    irq_timing_on = 1'b1;
-    edges = 0;
-    for (int round = 0; round < 40; round++) begin
-      repeat (10 + (seed + round * 7) % 37) @(negedge clk);
-      if (variant == 0) begin
-        drive_edge(round % SYS_IRQ_W);
-        edges++;
-      end else begin
-        // Edges of several lines one cycle apart land inside the skew window
-        fork
-          drive_edge(round % SYS_IRQ_W);
-          begin
-            @(negedge clk);
-            drive_edge((round + 1) % SYS_IRQ_W);
-          end
-          begin
-            repeat (2) @(negedge clk);
-            drive_edge((round + 2) % SYS_IRQ_W);
-          end
-        join
-        edges += 3;
-      end
-    end
-    finish_traffic(3'b111);
+  // Every state word agrees across the lanes of the mask.
+  task automatic expect_lockstep(input logic [2:0] mask);
+    int reference;
+    int unsigned differing;
+    reference = lowest_lane(mask);
     for (int lane = 0; lane < LANES; lane++) begin
-      expect_equal($sformatf("lane %0d interrupt pulses", lane), 64'(irq_pulses_seen[lane]),
-                   64'(edges));
-      expect_equal($sformatf("lane %0d interrupts not delivered", lane), 64'(irq_due[lane].size()),
-                   0);
+      if (!mask[lane] || lane == reference) continue;
+      differing = 0;
+      for (int index = 0; index < STATE_WORDS; index++)
+        if (lane_state_word(lane, index) != lane_state_word(reference, index)) differing++;
+      expect_equal($sformatf("lane %0d state words unlike lane %0d", lane, reference),
+                   64'(differing), 0);
+      expect_equal($sformatf("lane %0d retired count against lane %0d", lane, reference),
+                   64'(lane_heartbeat_i[lane]), 64'(lane_heartbeat_i[reference]));
     end
-    expect_clean_counters();
   endtask
 
-  // Edges while the lanes are halted wait for the restart R and arrive at lane-relative R + 1.
-  task automatic test_irq_halted();
-    int unsigned restart[LANES];
-    logic [SYS_IRQ_W-1:0] seen[LANES];
-    power_on_reset(10);
-    configure_after_reset();
-    repeat (20) @(negedge clk);
-    sys_irq_i = 15'h0005;
-    repeat (3) @(negedge clk);
-    sys_irq_i = 15'h0000;
-    repeat (3) @(negedge clk);
-    sys_irq_i = 15'h0104;
-    repeat (3) @(negedge clk);
-    sys_irq_i = 15'h0000;
-    for (int lane = 0; lane < LANES; lane++) begin
-      restart[lane] = 0;
-      seen[lane] = '0;
-    end
-    fork
-      begin
-        wait_running(3'b111);
-      end
-      for (int unsigned spin = 0; spin < 200_000; spin++) begin
-        @(posedge clk);
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (restart[lane] == 0 && !lane_reset_o[lane] && !lane_halt_o[lane])
-            restart[lane] = cycle;
-          if (lane_irq_o[lane][SYS_IRQ_W-1:0] != '0) begin
-            expect_equal($sformatf("lane %0d pending interrupts at restart + 1", lane), 64'(cycle),
-                         64'(restart[lane] + 1));
-            seen[lane] |= lane_irq_o[lane][SYS_IRQ_W-1:0];
-          end
-        end
-        if (seen[0] != '0 && seen[1] != '0 && seen[2] != '0) break;
-      end
-    join
-    for (int lane = 0; lane < LANES; lane++)
-      expect_equal($sformatf("lane %0d lines delivered after halt", lane), 64'(seen[lane]),
-                   64'(15'h0105));
-    finish_traffic(3'b111);
-    expect_clean_counters();
-  endtask
-
-  // Power-on reset in mid-traffic, then an APB access right after it and a full second run.
-  task automatic test_por_mid_traffic();
-    int unsigned waited;
-    start_system(3'b111);
-    repeat (1500) @(negedge clk);
-    @(negedge clk);
-    rst_ni = 1'b0;
-    repeat (6) @(negedge clk);
-    for (int lane = 0; lane < LANES; lane++) irq_due[lane].delete();
-    rst_ni = 1'b1;
-    g_lane[0].u_core.forget_sram();
-    g_lane[1].u_core.forget_sram();
-    g_lane[2].u_core.forget_sram();
-    u_apb.read(REG_RESET_CAUSE, apb_data, apb_error);
-    expect_equal("RESET_CAUSE after power-on reset", 64'(apb_data), 64'(1 << CAUSE_POWER_ON_BIT));
-    expect_equal("no PSLVERR on first access", 64'(apb_error), 0);
-    expect_true("APB served within the reset synchronizer delay", u_apb.timeouts == 0);
-    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
-    wait_running(3'b111);
-    finish_traffic(3'b111);
-    expect_clean_counters();
+  // The full-reset request: both rails, the status bit and every lane of the mask halted.
+  task automatic expect_full_reset_stop(input logic [2:0] mask);
+    logic [APB_DATA_W-1:0] value;
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_FAULT));
+    reg_read(REG_STATUS, value);
+    expect_true("STATUS full-reset request", value[STATUS_FULL_RESET_BIT]);
+    expect_true("STATUS not running", !value[STATUS_RUNNING_BIT]);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_equal("SEQ_STATUS phase stopped", 64'(value[SEQ_STATUS_PHASE_LSB+:4]),
+                 64'(PHASE_STOPPED));
+    reg_read(REG_IRQ_STATUS, value);
+    expect_true("IRQ_STATUS full-reset request", value[IRQ_FULL_RESET]);
+    expect_equal("lanes halted", 64'(lane_halt_o & mask), 64'(mask));
+    repeat (200) @(negedge clk);
+    expect_equal("lanes still halted", 64'(lane_halt_o & mask), 64'(mask));
   endtask
 
   // Supervisor request held long enough to be honored.
   task automatic supervisor_reset(input int unsigned cycles);
     @(negedge clk);
+    seq_reset_pending = 1'b1;
     sup_reset_req_i = 1'b1;
     repeat (cycles) @(negedge clk);
     sup_reset_req_i = 1'b0;
-  endtask
-
-  task automatic test_supervisor_mid_traffic(input int unsigned variant);
-    logic [APB_DATA_W-1:0] value;
-    start_system(3'b111);
-    case (variant)
-      0: repeat (1500) @(negedge clk);
-      1: begin
-        // Mid-burst: an egress write has its AW accepted and two W beats out
-        int unsigned w_seen;
-        wait (m_awvalid_o && m_awready_i && m_awlen_o >= 3);
-        w_seen = egress_w_count;
-        wait (egress_w_count >= w_seen + 2);
-      end
-      2: begin
-        // Mid-read with a slow device: reads are open at the egress port
-        wait (egress_ar_count >= 20);
-      end
-      default: begin
-        // AWVALID presented with AWREADY low
-        fabric_freeze = 3'b001;
-        wait (m_awvalid_o);
-        repeat (3) @(negedge clk);
-      end
-    endcase
-    lanetime_enable = 1'b0;
-    supervisor_reset(12);
-    repeat (40) @(negedge clk);
-    lanetime_enable = 1'b1;
-    restart_checked = 1'b0;
-    fabric_freeze = '0;
-    reg_read(REG_RESET_CAUSE, value);
-    expect_true("RESET_CAUSE supervisor bit", value[CAUSE_SUPERVISOR_BIT]);
-    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
-    wait_running(3'b111);
-    finish_traffic(3'b111);
-    for (int lane = 0; lane < LANES; lane++)
-      expect_equal($sformatf("lane %0d stray responses after supervisor reset", lane),
-                   64'(lane_strays(lane)), 0);
-
-    // The model bounds both reads by the responses it saw dropped
-    reg_read(REG_CNT_RSP_DROPPED, value);
-    reg_read(REG_IRQ_STATUS, value);
-    reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
-    reg_expect("CNT_ODD_LANE1", REG_CNT_ODD_LANE1, 0);
-    reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
-    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
-    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
-  endtask
-
-  // Lane 2 leaves the vote mask while W bursts are in flight.
-  task automatic test_retire_lane();
-    logic [APB_DATA_W-1:0] status;
-    start_system(3'b111);
-    wait (m_wvalid_o && !m_wlast_o);
-    reg_write(REG_CTRL, 32'b011);
-    checked_lanes = 3'b011;
-    vote_mask = 3'b011;
-    reg_read(REG_STATUS, status);
-    expect_equal("vote mask after retiring lane 2", 64'(status[STATUS_ACTIVE_LSB+:3]), 64'(3'b011));
-    expect_true("DMR after retiring lane 2", status[STATUS_DMR_BIT]);
-    expect_equal("skew kept until the next restart", 64'(status[STATUS_SKEW_LSB+:2]),
-                 64'(skew_of(lane_offset, 3'b111)));
-    repeat (4) @(negedge clk);
-    expect_true("retired lane held in reset", lane_reset_o[2]);
-    reg_write(REG_CTRL, 32'b001, 1'b1);
-    reg_expect("CTRL after a write leaving one lane", REG_CTRL, 32'b011);
-    finish_traffic(3'b011);
-    expect_true("retired lane still in reset", lane_reset_o[2]);
-    reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
-    reg_expect("CNT_ODD_LANE1", REG_CNT_ODD_LANE1, 0);
-    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
-  endtask
-
-  // A device AR after a long stall and a long idle gap is presented at exactly S + 3.
-  task automatic test_latency_after_stall();
-    int unsigned skew;
-    start_system(3'b111);
-    skew = skew_of(lane_offset, 3'b111);
-    probe_on = 1'b1;
-    wait (probe_presented != 0);
-    expect_equal("probe AR presented at lane-relative handshake + S + 3", 64'(probe_presented),
-                 64'(probe_handshake - offset_of[0] + skew + 3));
-    finish_traffic(3'b111);
-    expect_clean_counters();
-  endtask
-
-  // Device reads and then device write bursts, with no backpressure and no lane gaps.
-  task automatic expect_stream(input channel_e channel, input int unsigned beats);
-    stream_count_t own;
-    for (int lane = 0; lane < LANES; lane++) begin
-      own = lane_stream[lane][channel];
-      expect_equal($sformatf("lane %0d %s stream beats", lane, channel.name()), 64'(own.beats),
-                   64'(beats));
-      expect_equal($sformatf("lane %0d %s stream cycles", lane, channel.name()),
-                   64'(own.last - own.first + 1), 64'(beats));
-      expect_equal($sformatf("lane %0d %s READY low inside the stream", lane, channel.name()),
-                   64'(own.ready_low), 0);
-      expect_equal($sformatf("lane %0d %s stream start against lane 0 (lane-relative)", lane,
-                             channel.name()), 64'(own.first), 64'(lane_stream[0][channel].first));
-      expect_equal($sformatf("lane %0d %s stream end against lane 0 (lane-relative)", lane,
-                             channel.name()), 64'(own.last), 64'(lane_stream[0][channel].last));
-    end
-
-    own = egress_stream[channel];
-    expect_equal($sformatf("egress %s stream beats", channel.name()), 64'(own.beats), 64'(beats));
-    expect_equal($sformatf("egress %s stream cycles, one beat per cycle", channel.name()),
-                 64'(own.last - own.first + 1), 64'(own.beats));
-    expect_equal($sformatf("egress %s beats away from t + S + 3", channel.name()),
-                 64'(stream_misplaced[channel]), 0);
-    expect_equal($sformatf("egress %s beats that met READY low", channel.name()),
-                 64'(stream_stalled[channel]), 0);
-    expect_equal($sformatf("lane %s handshakes never presented on egress", channel.name()),
-                 64'(stream_due[channel].size()), 0);
-  endtask
-
-  task automatic test_throughput();
-    int unsigned w_start;
-    stream_skew = skew_of(lane_offset, 3'b111);
-    stream_limit[CHAN_AR] = STREAM_READS;
-    stream_limit[CHAN_AW] = STREAM_BURSTS;
-    stream_limit[CHAN_W] = STREAM_BURSTS * STREAM_BURST_BEATS;
-    stream_on = 1'b1;
-    test_traffic();
-    stream_on = 1'b0;
-
-    expect_stream(CHAN_AR, STREAM_READS);
-    expect_stream(CHAN_AW, STREAM_BURSTS);
-    expect_stream(CHAN_W, STREAM_BURSTS * STREAM_BURST_BEATS);
-
-    // W grants open at lane-relative t + S + 2 after the first AW, never earlier
-    w_start = lane_stream[0][CHAN_W].first - lane_stream[0][CHAN_AW].first;
-    expect_true("first W grant no earlier than AW + S + 2", w_start >= stream_skew + 2);
-    $display("INFO first W grant %0d cycles after the first AW, S=%0d", w_start, stream_skew);
-    $display("THROUGHPUT ar_beats=%0d ar_cycles=%0d aw_beats=%0d aw_cycles=%0d w_beats=%0d w_cycles=%0d",
-             egress_stream[CHAN_AR].beats,
-             egress_stream[CHAN_AR].last - egress_stream[CHAN_AR].first + 1,
-             egress_stream[CHAN_AW].beats,
-             egress_stream[CHAN_AW].last - egress_stream[CHAN_AW].first + 1,
-             egress_stream[CHAN_W].beats,
-             egress_stream[CHAN_W].last - egress_stream[CHAN_W].first + 1);
-  endtask
-
-  // A line is stored, upset in the SRAM while the lanes wait, and read back.
-  localparam logic [AXI_ADDR_W-1:0] SRAM_UPSET_ADDR = SRAM_BASE + 48'h1_0480;
-
-  task automatic wait_script_step(input int unsigned retired);
-    wait (g_lane[0].u_core.retired >= retired && g_lane[1].u_core.retired >= retired &&
-          g_lane[2].u_core.retired >= retired);
-    @(negedge clk);
-  endtask
-
-  function automatic int unsigned sram_slverrs();
-    return g_lane[0].u_core.slverr_reads + g_lane[0].u_core.slverr_writes;
-  endfunction
-
-  task automatic read_sram_counters(output logic [APB_DATA_W-1:0] access_ce,
-                                    output logic [APB_DATA_W-1:0] access_ue,
-                                    output logic [APB_DATA_W-1:0] patrol_ce,
-                                    output logic [APB_DATA_W-1:0] patrol_ue);
-    reg_read(REG_CNT_SRAM_CE, access_ce);
-    reg_read(REG_CNT_SRAM_UE, access_ue);
-    reg_read(REG_CNT_PATROL_CE, patrol_ce);
-    reg_read(REG_CNT_PATROL_UE, patrol_ue);
-  endtask
-
-  task automatic test_sram_correct_on_read();
-    logic [APB_DATA_W-1:0] access_ce;
-    logic [APB_DATA_W-1:0] access_ue;
-    logic [APB_DATA_W-1:0] patrol_ce;
-    logic [APB_DATA_W-1:0] patrol_ue;
-    logic [APB_DATA_W-1:0] info;
-    logic original;
-    start_system(3'b111);
-    wait_script_step(2);
-    original = sram_bit(SRAM_UPSET_ADDR, 10);
-    sram_flip(SRAM_UPSET_ADDR, 10);
-    finish_traffic(3'b111);
-    expect_equal("SLVERR seen by the lanes", 64'(sram_slverrs()), 0);
-    expect_equal("upset bit written back corrected", 64'(sram_bit(SRAM_UPSET_ADDR, 10)),
-                 64'(original));
-    read_sram_counters(access_ce, access_ue, patrol_ce, patrol_ue);
-    expect_true("one correction counted", access_ce + patrol_ce >= 1 && access_ce + patrol_ce <= 2);
-    expect_equal("no uncorrectable error counted", 64'(access_ue + patrol_ue), 0);
-    reg_read(REG_IRQ_STATUS, info);
-    expect_true("IRQ_STATUS SRAM_CE", info[IRQ_SRAM_CE]);
-    reg_read(REG_LAST_EVENT_INFO, info);
-    expect_true("LAST_EVENT_INFO type SRAM_CE or PATROL_CE",
-                info[4:0] == EVT_SRAM_CE || info[4:0] == EVT_PATROL_CE);
-    expect_equal("LAST_EVENT_INFO syndrome {p, position}", 64'(info[24:16]),
-                 64'({1'b1, 8'(data_position(10))}));
-    expect_clean_counters();
-  endtask
-
-  task automatic test_sram_uncorrectable();
-    logic [APB_DATA_W-1:0] access_ce;
-    logic [APB_DATA_W-1:0] access_ue;
-    logic [APB_DATA_W-1:0] patrol_ce;
-    logic [APB_DATA_W-1:0] patrol_ue;
-    logic [APB_DATA_W-1:0] info;
-    logic first;
-    logic second;
-    start_system(3'b111);
-    wait_script_step(2);
-    sram_flip(SRAM_UPSET_ADDR, 10);
-    sram_flip(SRAM_UPSET_ADDR, 77);
-    first  = sram_bit(SRAM_UPSET_ADDR, 10);
-    second = sram_bit(SRAM_UPSET_ADDR, 77);
-    finish_traffic(3'b111);
-    expect_true("SLVERR seen by the lanes", sram_slverrs() != 0);
-    expect_true("uncorrectable codeword left as it was",
-                sram_bit(SRAM_UPSET_ADDR, 10) == first && sram_bit(SRAM_UPSET_ADDR, 77) == second);
-    read_sram_counters(access_ce, access_ue, patrol_ce, patrol_ue);
-    expect_true("uncorrectable error counted", access_ue + patrol_ue >= 1);
-    expect_equal("no correction counted", 64'(access_ce + patrol_ce), 0);
-    reg_read(REG_IRQ_STATUS, info);
-    expect_true("IRQ_STATUS SRAM_UE", info[IRQ_SRAM_UE]);
-    expect_clean_counters();
-  endtask
-
-  // Two bits flipped in bytes 8 to 15, then bytes 0 to 7 are written: the write is refused
-  // and the codeword keeps its raw bits. A full write afterwards replaces it.
-  task automatic test_sram_partial_on_ue();
-    logic [APB_DATA_W-1:0] access_ce;
-    logic [APB_DATA_W-1:0] access_ue;
-    logic [APB_DATA_W-1:0] patrol_ce;
-    logic [APB_DATA_W-1:0] patrol_ue;
-    logic [ECC_CODE_W-1:0] raw_before;
-    logic [ECC_CODE_W-1:0] raw_after;
-    start_system(3'b111);
-    wait_script_step(2);
-    sram_flip(SRAM_UPSET_ADDR, 70);
-    sram_flip(SRAM_UPSET_ADDR, 101);
-    for (int b = 0; b < ECC_CODE_W; b++) raw_before[b] = sram_bit(SRAM_UPSET_ADDR, b);
-    wait_script_step(5);
-    for (int b = 0; b < ECC_CODE_W; b++) raw_after[b] = sram_bit(SRAM_UPSET_ADDR, b);
-    expect_equal("codeword raw bits after the refused partial write", 64'(raw_after ^ raw_before),
-                 0);
-    expect_equal("refused partial write seen by the lanes", 64'(g_lane[0].u_core.slverr_writes),
-                 1);
-    finish_traffic(3'b111);
-    expect_equal("read of the uncorrectable codeword refused", 64'(g_lane[0].u_core.slverr_reads),
-                 1);
-    read_sram_counters(access_ce, access_ue, patrol_ce, patrol_ue);
-    expect_true("partial write and read counted as SRAM_UE", access_ue >= 2);
-    expect_clean_counters();
-  endtask
-
-  // One copy of the rst_ni synchronizer drops for one cycle in mid-traffic.
-  task automatic test_reset_sync_upset();
-    int unsigned rises;
-    start_system(3'b111);
-    reg_write(REG_SCRUB_INTERVAL, 32'd777);
-    repeat (600) @(negedge clk);
-    expect_true("synchronizer output stage found", sync_output_bit >= 0);
-    rises = lane_reset_rises;
-
-    // The flop is deposited low, so it reloads from the stage before it at the next edge.
-    u_dut.u_reset_ctrl.g_copy[1].u_sync.stage_q[sync_output_bit] = 1'b0;
-    finish_traffic(3'b111);
-    expect_equal("lane resets after the synchronizer upset", 64'(lane_reset_rises - rises), 0);
-    reg_expect("SCRUB_INTERVAL kept", REG_SCRUB_INTERVAL, 32'd777);
-    reg_expect("RESET_CAUSE", REG_RESET_CAUSE, 32'(1 << CAUSE_POWER_ON_BIT));
-    expect_clean_counters();
-  endtask
-
-  // One copy of a voter and an egress TMR register are flipped in mid-traffic.
-  task automatic test_tmr_copy_upset();
-    logic [APB_DATA_W-1:0] value;
-    start_system(3'b111);
-    repeat (500) @(negedge clk);
-    reg_expect("CNT_TMR_CORRECTED before the upsets", REG_CNT_TMR_CORRECTED, 0);
-    u_dut.u_voter.u_aw.u_history.g_copy[1].u_copy.copy_q[0] =
-        !u_dut.u_voter.u_aw.u_history.g_copy[1].u_copy.copy_q[0];
-    repeat (300) @(negedge clk);
-    u_dut.u_egress.u_aw_stage.u_valid.g_copy[2].u_copy.copy_q[0] =
-        !u_dut.u_egress.u_aw_stage.u_valid.g_copy[2].u_copy.copy_q[0];
-    finish_traffic(3'b111);
-    reg_read(REG_CNT_TMR_CORRECTED, value);
-    expect_true("CNT_TMR_CORRECTED counts the upsets", value != 0);
-    reg_read(REG_IRQ_STATUS, value);
-    expect_true("IRQ_STATUS TMR copy corrected", value[IRQ_TMR]);
-    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
-    expect_clean_counters();
-  endtask
-
-  // Lane 1's AR FIFO write pointer is flipped: lanes 0 and 2 carry on and lane 1 is named.
-  task automatic test_fifo_pointer_upset();
-    logic [APB_DATA_W-1:0] value;
-    int unsigned reads_before;
-    start_system(3'b111);
-    checked_lanes[1] = 1'b0;
-    repeat (500) @(negedge clk);
-    u_scoreboard.lane_upset(1);
-    reads_before = egress_ar_count;
-    u_dut.g_ingress[1].u_ingress.u_ar_fifo.write_ptr_q[0] =
-        !u_dut.g_ingress[1].u_ingress.u_ar_fifo.write_ptr_q[0];
-    finish_traffic(3'b101);
-    expect_true("device reads left after the upset", egress_ar_count > reads_before);
-    reg_read(REG_CNT_ODD_LANE1, value);
-    expect_true("CNT_ODD_LANE1 names the upset lane", value != 0);
-    reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
-    reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
-    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
-    reg_read(REG_STATUS, value);
-    expect_true("no HOLD", !value[STATUS_HOLD_BIT]);
-    reg_read(REG_LAST_EVENT_INFO, value);
-    expect_equal("LAST_EVENT_INFO lane", 64'(value[9:8]), 1);
-    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
-  endtask
-
-  // The supervisor request rises in the first cycle after rst_ni ends.
-  task automatic test_sup_after_por();
-    power_on_reset_with_request(10, 12);
-    configure_after_reset();
-    wait_running(3'b111);
-    reg_expect("RESET_CAUSE power-on and supervisor", REG_RESET_CAUSE,
-               32'((1 << CAUSE_POWER_ON_BIT) | (1 << CAUSE_SUPERVISOR_BIT)));
-    finish_traffic(3'b111);
-    expect_clean_counters();
-  endtask
-
-  task automatic power_on_reset_with_request(input int unsigned cycles, input int unsigned held);
-    @(negedge clk);
-    rst_ni = 1'b0;
-    repeat (cycles) @(negedge clk);
-    rst_ni = 1'b1;
-    sup_reset_req_i = 1'b1;
-    repeat (held) @(negedge clk);
-    sup_reset_req_i = 1'b0;
-  endtask
-
-  // Cycles from the request falling to the first cycle after the supervisor reset, taken from
-  // lane 0's reset, which falls 16 cycles after the reset ends.
-  task automatic supervisor_reset_timed(output int unsigned settle);
-    int unsigned fall;
-    supervisor_reset(12);
-    fall = cycle;
-    wait (lane_reset_o[0]);
-    wait (!lane_reset_o[0]);
-    @(negedge clk);
-    settle = cycle - 1 - LANE_RESET_CYCLES - fall;
-  endtask
-
-  // A B with nothing open arrives in the first cycle after a supervisor reset ends.
-  task automatic test_sup_stray();
-    logic [APB_DATA_W-1:0] value;
-    int unsigned settle;
-    int unsigned fall;
-    int unsigned strays;
-    start_system(3'b111);
-    repeat (800) @(negedge clk);
-    lanetime_enable = 1'b0;
-    supervisor_reset_timed(settle);
-    $display("INFO supervisor reset ends %0d cycles after the request falls", settle);
-    lanetime_enable = 1'b1;
-    restart_checked = 1'b0;
-    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
-    wait_running(3'b111);
-    repeat (800) @(negedge clk);
-
-    // Real B responses are held back so the stray goes out in the chosen cycle.
-    lanetime_enable = 1'b0;
-    fabric_b_hold = 1'b1;
-    strays = u_fabric.strays_sent;
-    supervisor_reset(12);
-    fall = cycle;
-    while (cycle < fall + settle - 1) @(negedge clk);
-    fabric_stray_b = 1'b1;
-    @(negedge clk);
-    fabric_stray_b = 1'b0;
-    expect_true("stray B shown in the first cycle after the reset", m_bvalid_i && stray_b_shown);
-    expect_true("stray B accepted in the first cycle after the reset", m_bready_o);
-    @(negedge clk);
-    fabric_b_hold = 1'b0;
-    expect_equal("strays sent", 64'(u_fabric.strays_sent - strays), 1);
-    repeat (40) @(negedge clk);
-    lanetime_enable = 1'b1;
-    restart_checked = 1'b0;
-    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
-    wait_running(3'b111);
-    finish_traffic(3'b111);
-    for (int lane = 0; lane < LANES; lane++)
-      expect_equal($sformatf("lane %0d stray responses", lane), 64'(lane_strays(lane)), 0);
-    reg_read(REG_CNT_RSP_DROPPED, value);
-    expect_true("CNT_RSP_DROPPED counts the stray", value != 0);
-    reg_read(REG_IRQ_STATUS, value);
-    expect_true("IRQ_STATUS RSP_DROPPED or STRAY_RSP", value[IRQ_RSP_DROPPED]);
-    reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
-    reg_expect("CNT_ODD_LANE1", REG_CNT_ODD_LANE1, 0);
-    reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
-    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
-    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
   // SCRIPTS
@@ -1860,6 +1923,8 @@ module cv_tb_top
     end
   endtask
 
+  localparam logic [3:0] OP_LOAD = 4'd2;
+  localparam logic [3:0] OP_STORE = 4'd3;
   localparam logic [3:0] OP_DEV_LOAD = 4'd4;
   localparam logic [3:0] OP_DEV_STORE = 4'd5;
   localparam logic [3:0] OP_DEV_BURST_RD = 4'd6;
@@ -1869,191 +1934,25 @@ module cv_tb_top
   localparam logic [3:0] OP_FENCE = 4'd10;
   localparam logic [3:0] OP_DELAY = 4'd11;
 
-  task automatic load_script(input string name);
-    logic [AXI_ADDR_W-1:0] row;
-    row = SRAM_BASE + 48'h1_0000 + 48'h240;
-    case (name)
-      "deadlock": begin
-        script_op(0, OP_NC_STORE, 4'd3, row, 8'd3, 3'd4, 0);
-        script_op(1, OP_FENCE, 0, 0, 0, 0, 0);
-        script_op(2, OP_DEV_LOAD, 4'd1, DEV_BASE + 48'h40, 0, 3'd3, 0);
-        script_op(3, OP_NC_LOAD, 4'd1, row, 8'd0, 3'd4, 0);
-        script_op(4, OP_NC_LOAD, 4'd2, row + 48'h10, 8'd0, 3'd4, 0);
-        script_op(5, OP_DEV_LOAD, 4'd2, DEV_BASE + 48'h80, 0, 3'd3, 0);
-        script_op(6, OP_FENCE, 0, 0, 0, 0, 0);
-        script_op(7, OP_DEV_LOAD, 4'd1, DEV_BASE + 48'hc0, 0, 3'd3, 0);
-        script_op(8, OP_NC_LOAD, 4'd1, row + 48'h20, 8'd1, 3'd4, 0);
-        script_op(9, OP_NC_LOAD, 4'd2, row, 8'd3, 3'd4, 0);
-        script_op(10, OP_DEV_BURST_RD, 4'd2, DEV_BASE + 48'h1100, 8'd3, 3'd4, 0);
-        script_op(11, OP_FENCE, 0, 0, 0, 0, 0);
-      end
-      "sram_read": begin
-        script_op(0, OP_NC_STORE, 4'd2, SRAM_UPSET_ADDR, 8'd3, 3'd4, 0);
-        script_op(1, OP_FENCE, 0, 0, 0, 0, 0);
-        script_op(2, OP_DELAY, 0, 0, 0, 0, 16'd400);
-        script_op(3, OP_NC_LOAD, 4'd2, SRAM_UPSET_ADDR, 8'd3, 3'd4, 0);
-        script_op(4, OP_FENCE, 0, 0, 0, 0, 0);
-      end
-      "sram_partial": begin
-        script_op(0, OP_NC_STORE, 4'd2, SRAM_UPSET_ADDR, 8'd0, 3'd4, 0);
-        script_op(1, OP_FENCE, 0, 0, 0, 0, 0);
-        script_op(2, OP_DELAY, 0, 0, 0, 0, 16'd400);
-        script_op(3, OP_NC_STORE, 4'd3, SRAM_UPSET_ADDR, 8'd0, 3'd3, 0);
-        script_op(4, OP_FENCE, 0, 0, 0, 0, 0);
-        script_op(5, OP_NC_LOAD, 4'd3, SRAM_UPSET_ADDR, 8'd0, 3'd4, 0);
-        script_op(6, OP_FENCE, 0, 0, 0, 0, 0);
-        script_op(7, OP_NC_STORE, 4'd4, SRAM_UPSET_ADDR, 8'd0, 3'd4, 0);
-        script_op(8, OP_FENCE, 0, 0, 0, 0, 0);
-        script_op(9, OP_NC_LOAD, 4'd4, SRAM_UPSET_ADDR, 8'd0, 3'd4, 0);
-        script_op(10, OP_FENCE, 0, 0, 0, 0, 0);
-      end
-      "stall": begin
-        for (int unsigned op = 0; op < 5; op++)
-          script_op(op, OP_DEV_LOAD, 4'(op), DEV_BASE + 48'(op * 8), 0, 3'd3, 0);
-        script_op(5, OP_DELAY, 0, 0, 0, 0, 16'd300);
-        script_op(6, OP_DEV_LOAD, 4'd7, PROBE_ADDR, 0, 3'd3, 0);
-        script_op(7, OP_FENCE, 0, 0, 0, 0, 0);
-      end
-      "stream": begin
-        for (int unsigned op = 0; op < STREAM_READS; op++)
-          script_op(op, OP_DEV_LOAD, 4'(op % 4), STREAM_READ_BASE + 48'(op * 8), 0, 3'd3, 0);
-        script_op(STREAM_READS, OP_FENCE, 0, 0, 0, 0, 0);
-        for (int unsigned op = 0; op < STREAM_BURSTS; op++)
-          script_op(STREAM_READS + 1 + op, OP_DEV_BURST_WR, 4'(op % 4),
-                    STREAM_WRITE_BASE + 48'(op * STREAM_BURST_BEATS * 16),
-                    8'(STREAM_BURST_BEATS - 1), 3'd4, 0);
-        script_op(STREAM_READS + 1 + STREAM_BURSTS, OP_FENCE, 0, 0, 0, 0, 0);
-      end
-      default: ;
-    endcase
-  endtask
+  // TESTS
+  `include "cv_tests_traffic.svh"
+  `include "cv_tests_upset.svh"
+  `include "cv_tests_irq.svh"
+  `include "cv_tests_reset.svh"
+  `include "cv_tests_sram.svh"
+  `include "cv_tests_recovery.svh"
 
   // STIMULUS DEFAULTS AND TEST TABLE
   task automatic run_test();
+    logic found;
     lane_offset = 6'h24;
-    case (test_name)
-      "traffic_s0": begin
-        lane_offset = 6'h00;
-        test_traffic();
-      end
-      "traffic_s1": begin
-        lane_offset = 6'h14;
-        test_traffic();
-      end
-      "traffic_s2": test_traffic();
-      "traffic_s3": begin
-        lane_offset = 6'h1b;
-        w_before_aw = 1'b1;
-        test_traffic();
-      end
-      "sram_traffic": begin
-        profile = PROFILE_SRAM;
-        test_traffic();
-      end
-      "upset_aw_l0": test_beat_upset(0, UPSET_FLIP, CHAN_AW);
-      "upset_aw_l1": test_beat_upset(1, UPSET_FLIP, CHAN_AW);
-      "upset_aw_l2": test_beat_upset(2, UPSET_FLIP, CHAN_AW);
-      "upset_w_l0": test_beat_upset(0, UPSET_FLIP, CHAN_W);
-      "upset_w_l1": test_beat_upset(1, UPSET_FLIP, CHAN_W);
-      "upset_w_l2": test_beat_upset(2, UPSET_FLIP, CHAN_W);
-      "upset_ar_l0": test_beat_upset(0, UPSET_FLIP, CHAN_AR);
-      "upset_ar_l1": test_beat_upset(1, UPSET_FLIP, CHAN_AR);
-      "upset_ar_l2": test_beat_upset(2, UPSET_FLIP, CHAN_AR);
-      "upset_drop_w_l1": test_beat_upset(1, UPSET_DROP, CHAN_W);
-      "upset_drop_ar_l2": test_beat_upset(2, UPSET_DROP, CHAN_AR);
-      "upset_ready_aw_l0": test_beat_upset(0, UPSET_READY, CHAN_AW);
-      "upset_pc_l1": test_state_upset(1, 0);
-      "upset_reg_l2": test_state_upset(2, 1);
-      "upset_l1_l0": test_state_upset(0, 2);
-      "three_differ": test_three_differ();
-      "irq_same_cycle": test_irq(0);
-      "irq_skew_window": test_irq(1);
-      "irq_halted": test_irq_halted();
-      "reset_por_mid": test_por_mid_traffic();
-      "reset_sup_mid": test_supervisor_mid_traffic(0);
-      "reset_sup_burst": begin
-        profile = PROFILE_DEVICE;
-        device_latency = 60;
-        test_supervisor_mid_traffic(1);
-      end
-      "reset_sup_read": begin
-        profile = PROFILE_DEVICE;
-        device_latency = 200;
-        test_supervisor_mid_traffic(2);
-      end
-      "reset_sup_awstall": begin
-        profile = PROFILE_DEVICE;
-        test_supervisor_mid_traffic(3);
-      end
-      "retire_lane": begin
-        profile = PROFILE_DEVICE;
-        test_retire_lane();
-      end
-      "egress_latency": begin
-        profile = PROFILE_DEVICE;
-        w_before_aw = 1'b1;
-        insn_limit = 150_000;
-        cycle_limit = 4_000_000;
-        test_traffic();
-        expect_true("100,000 egress transactions",
-                    egress_ar_count + egress_aw_count >= 100_000);
-      end
-      "latency_after_stall": begin
-        profile = PROFILE_SCRIPT;
-        load_script("stall");
-        gap_percent = 0;
-        stall_percent = 0;
-        fork
-          test_latency_after_stall();
-          begin
-            // The first five ARs wait behind a frozen ARREADY
-            fabric_freeze = 3'b100;
-            wait (egress_ar_count == 0 && m_arvalid_o);
-            repeat (40) @(negedge clk);
-            fabric_freeze = '0;
-          end
-        join
-      end
-      "deadlock_merge": begin
-        profile = PROFILE_SCRIPT;
-        load_script("deadlock");
-        device_latency = 150;
-        test_traffic();
-      end
-      "sram_correct_on_read": begin
-        profile = PROFILE_SCRIPT;
-        load_script("sram_read");
-        test_sram_correct_on_read();
-      end
-      "sram_uncorrectable": begin
-        profile = PROFILE_SCRIPT;
-        load_script("sram_read");
-        test_sram_uncorrectable();
-      end
-      "sram_partial_on_ue": begin
-        profile = PROFILE_SCRIPT;
-        load_script("sram_partial");
-        test_sram_partial_on_ue();
-      end
-      "throughput": begin
-        profile = PROFILE_SCRIPT;
-        load_script("stream");
-        gap_percent = 0;
-        stall_percent = 0;
-        fabric_latency = 0;
-        fabric_jitter = 0;
-        test_throughput();
-      end
-      "reset_sync_upset": test_reset_sync_upset();
-      "tmr_copy_upset": test_tmr_copy_upset();
-      "fifo_pointer_upset": test_fifo_pointer_upset();
-      "reset_sup_after_por": test_sup_after_por();
-      "reset_sup_stray": begin
-        profile = PROFILE_DEVICE;
-        test_sup_stray();
-      end
-      default: expect_true($sformatf("unknown test %s", test_name), 1'b0);
-    endcase
+    run_traffic_test(test_name, found);
+    if (!found) run_upset_test(test_name, found);
+    if (!found) run_irq_test(test_name, found);
+    if (!found) run_reset_test(test_name, found);
+    if (!found) run_sram_test(test_name, found);
+    if (!found) run_recovery_test(test_name, found);
+    if (!found) expect_true($sformatf("unknown test %s", test_name), 1'b0);
   endtask
 
   // VERDICT
@@ -2124,6 +2023,25 @@ module cv_tb_top
     egress_ar_count = 0;
     egress_w_count = 0;
     for (int lane = 0; lane < LANES; lane++) irq_pulses_seen[lane] = 0;
+    seq_open = 1'b0;
+    seq_all_halted = 1'b0;
+    seq_reset_pending = 1'b0;
+    seq_abort_cycle = 0;
+    seq_opened = 0;
+    seq_closed = 0;
+    seq_commits = 0;
+    seq_rollbacks = 0;
+    load_unchecked = 0;
+    image_mismatches = 0;
+    lane_image_valid = 1'b0;
+    committed_valid = 1'b0;
+    last_slot = -1;
+    order_last_serial = 0;
+    order_errors = 0;
+    divergence_on = 1'b0;
+    divergence_at = 0;
+    divergence_lanes = '0;
+    trace_sequences = $test$plusargs("trace_sequences");
     stream_on = 1'b0;
     stream_skew = 0;
     for (int channel = 0; channel < CHANNELS; channel++) begin
@@ -2136,6 +2054,7 @@ module cv_tb_top
     checked_lanes = '1;
     lane_unchecked = '0;
     vote_mask = '1;
+    lanetime_mask = '1;
     lanetime_enable = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "traffic_s2";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
