@@ -15,6 +15,7 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_NOHASHDIR := 1
 
 TB_BIN       := $(BUILD)/tb/Vcv_tb_top
+TB_L1_BIN    := $(BUILD)/tb_l1_32k/Vcv_tb_top
 SRAM_TB_BIN  := $(BUILD)/sram_tb/Vcv_sram_tb
 SRAM_FULL_BIN:= $(BUILD)/sram_tb_full/Vcv_sram_tb
 VOTER_TB_BIN := $(BUILD)/voter_tb/Vcv_voter_tb
@@ -48,6 +49,12 @@ lint:
 $(TB_BIN): $(RTL_SRC) $(TB_SRC)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -o $(notdir $@)
+
+# Recovery-time tests need 32 KiB of dirty lines in every lane L1
+$(TB_L1_BIN): $(RTL_SRC) $(TB_SRC)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top \
+	  -GL1_BYTES=32768 -o $(notdir $@)
 
 $(SRAM_TB_BIN): $(RTL_SRC) $(TB_SRC)
 	@mkdir -p $(dir $@)
@@ -89,13 +96,14 @@ $(BUILD)/selftest/cv_ref_selftest: dv/model/cv_ref_selftest.c dv/model/cv_ref.c 
 	$(CC) -O2 -Wall -Wextra -Idv/model -o $@ $^
 
 test: $(SELFTESTS) $(VOTER_TB_BIN) $(UNDO_TB_BIN) $(HOLD_TB_BIN) $(LANE_TB_BIN) $(SRAM_TB_BIN) \
-      $(SRAM_FULL_BIN) $(TB_BIN)
-	python3 scripts/run_tests.py \
+      $(SRAM_FULL_BIN) $(TB_BIN) $(TB_L1_BIN)
+	python3 scripts/run_tests.py --jobs $(JOBS) \
 	  $(foreach exe,$(SELFTESTS) $(VOTER_TB_BIN) $(UNDO_TB_BIN) $(LANE_TB_BIN),--suite selftest:$(exe)) \
 	  --suite $(HOLD_TB_BIN):dv/unit/hold_buffer.list \
 	  --suite $(SRAM_TB_BIN):dv/sram/tests.list \
 	  --suite $(SRAM_FULL_BIN):dv/sram/tests_full.list \
-	  --suite $(TB_BIN):dv/tests/tests.list
+	  --suite $(TB_BIN):dv/tests/tests.list \
+	  --suite $(TB_L1_BIN):dv/tests/tests_l1_32k.list
 
 # ELABORATION CHECKS
 elab:

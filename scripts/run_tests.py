@@ -8,6 +8,7 @@ import sys
 
 TIME_LIMIT = 900
 TEST_LINE = re.compile(r"^TEST (\S+) seed=(\d+) (PASS|FAIL)(.*)$")
+SUMMARY_LINES = ("EGRESS-LATENCY", "RECOVERY-CYCLES")
 
 
 def read_list(path):
@@ -35,7 +36,7 @@ def run_sim(binary, test):
         return "FAIL", f"wall-clock limit of {TIME_LIMIT} s", ""
     verdicts = [m for m in map(TEST_LINE.match, result.stdout.splitlines()) if m]
     extra = "".join(f" {line}" for line in result.stdout.splitlines()
-                    if line.startswith("EGRESS-LATENCY"))
+                    if line.startswith(SUMMARY_LINES))
     if len(verdicts) != 1:
         return "FAIL", f"{len(verdicts)} TEST lines, exit code {result.returncode}", extra
     match = verdicts[0]
@@ -65,6 +66,7 @@ def run_selftest(executable):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--suite", action="append", default=[])
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("binary", nargs="?")
     parser.add_argument("tests", nargs="?", default="dv/tests/tests.list")
     options = parser.parse_args()
@@ -94,7 +96,7 @@ def main():
         return run_sim(target, test)
 
     passed = failed = 0
-    with concurrent.futures.ThreadPoolExecutor(os.cpu_count() or 1) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max(options.jobs, 1)) as pool:
         for (label, test, _), (verdict, reason, extra) in zip(jobs, pool.map(run, jobs)):
             known = test and test["known"]
             if verdict == "PASS":
