@@ -504,21 +504,25 @@
     expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
-  // DMR. The oldest held write is released early and the rest are committed, all with B held
-  // off, and a supervisor reset follows. Every write reaches the device once and its B is taken
-  // without a dropped or stray response.
+  // DMR. The oldest held write is released early and the rest are committed, and a supervisor
+  // reset follows while the committed writes wait for their B. Every write reaches the device
+  // once and its B is taken without a dropped or stray response.
+  // B is held off only from the state step on. Held off before, the early-released write keeps
+  // its slot, the new write is never placed and the lanes cannot halt for the checkpoint.
   task automatic test_supervisor_reset_keeps_held();
     logic [APB_DATA_W-1:0] value;
     load_device_script(600, HOLD_WRITES + 1, 30000, 0);
     start_system(3'b111);
     retire_lanes(3'b110);
-    fabric_b_hold = 1'b1;
     wait_retired(3'b110, HOLD_WRITES + 2, 20_000);
     wait (held_aw_seen != 0 || cycle > cycle_limit - 10_000);
     expect_true("oldest held write released early", held_aw_seen != 0);
     request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_state_request(STATE_READ, 20_000);
+    fabric_b_hold = 1'b1;
     wait_sequences(1, 60_000);
     wait (held_aw_seen >= 2 || cycle > cycle_limit - 10_000);
+    expect_true("committed held write sent before the reset", held_aw_seen >= 2);
 
     lanetime_enable = 1'b0;
     supervisor_reset(12);
