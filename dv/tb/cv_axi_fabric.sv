@@ -17,6 +17,9 @@ module cv_axi_fabric
     input logic b_hold_i,  // no new B from a write while set
     input logic stray_b_i,  // present one B with nothing open, ID 5'h1f, at the next free cycle
     output logic stray_b_o,  // the B on the port is the stray one
+    output logic landed_valid_o,  // one landed beat, oldest first
+    output logic [AXI_ADDR_W-1:0] landed_addr_o,
+    output logic [AXI_DATA_W-1:0] landed_data_o,  // the whole beat after the write
 
     input logic m_awvalid_o,
     output logic m_awready_i,
@@ -265,6 +268,16 @@ module cv_axi_fabric
 
   job_t aw_jobs[$];
   w_beat_t w_beats[$];
+
+  // Several beats can land in one cycle, so they are reported one a cycle
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_DATA_W-1:0] data;
+  } landing_t;
+
+  landing_t landings[$];
+  logic landed_valid;
+  landing_t landed;
   job_t b_jobs[$];
   job_t r_jobs[$];
 
@@ -325,6 +338,7 @@ module cv_axi_fabric
     word = memory.exists(key) ? memory[key] : memory_init({key, 4'h0});
     for (int b = 0; b < AXI_STRB_W; b++) if (beat.strb[b]) word[b*8+:8] = beat.data[b*8+:8];
     memory[key] = word;
+    landings.push_back('{addr: at, data: word});
 
     // Each device beat carries a serial in its lowest written word, so a second copy shows
     if (is_device(at)) begin
@@ -397,8 +411,10 @@ module cv_axi_fabric
       r_last = 1'b0;
       random_state = seed_i ^ 64'hfab1_c0de_0000_0001;
       cycle = 0;
+      landed_valid = 1'b0;
     end else begin
       cycle++;
+      landed_valid = 1'b0;
 
       // Handshakes of the cycle that just ended
       if (m_awvalid_o && aw_ready) begin
@@ -512,6 +528,11 @@ module cv_axi_fabric
         end
       end
 
+      if (landings.size() != 0) begin
+        landed = landings.pop_front();
+        landed_valid = 1'b1;
+      end
+
       // Backpressure on every channel
       aw_ready = next_random() % 100 >= 64'(stall_percent_i);
       w_ready = next_random() % 100 >= 64'(stall_percent_i);
@@ -533,6 +554,9 @@ module cv_axi_fabric
     m_rdata_i <= r_data;
     m_rresp_i <= r_resp;
     m_rlast_i <= r_last;
+    landed_valid_o <= landed_valid;
+    landed_addr_o <= landed.addr;
+    landed_data_o <= landed.data;
     checks_o <= checks;
     errors_o <= errors;
   end

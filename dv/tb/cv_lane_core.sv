@@ -65,6 +65,12 @@ module cv_lane_core
     input logic halt_i,
     input logic reset_i,
     input logic enable_i,  // low until the subsystem's own reset has taken hold
+    input logic [31:0] reset_epoch_i,  // resets that reached every lane at once
+
+    // Egress beats as they land at the device, oldest first
+    input logic landed_valid_i,
+    input logic [AXI_ADDR_W-1:0] landed_addr_i,
+    input logic [AXI_DATA_W-1:0] landed_data_i,  // the whole beat after the write
 
     output logic done_o
 );
@@ -191,6 +197,7 @@ module cv_lane_core
     logic [AXI_BURST_W-1:0] burst;
     logic [7:0] beat;
     logic [3:0] rd;
+    logic [31:0] issued_at;  // clock count of the AR handshake
   } read_entry_t;
 
   typedef struct packed {
@@ -286,7 +293,25 @@ module cv_lane_core
   int unsigned device_reads;
   int unsigned beats_read;
   int unsigned beats_written;
-  int unsigned resets_seen;
+  logic reset_taken;
+  int unsigned clock_count;
+
+  // DEVICE VERSIONS
+  // An egress write may still sit in the DMR hold buffer after its posted OKAY, and device reads
+  // are not ordered behind it. Each egress beat keeps the values it took since the last landed
+  // one, and a read may return any of them that no landed value had replaced before the read's
+  // AR. Landings reach the lane one per cycle from the interconnect model, so a burst that
+  // lands at once is learnt a few cycles late and older values stay acceptable that long.
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic landed;
+    logic [31:0] landed_at;  // clock count in which the landing was seen
+    logic [31:0] number;  // order of writing over all beats, 0 for the value before the first
+  } version_t;
+
+  version_t versions[logic [AXI_ADDR_W-5:0]][$];
+  int unsigned version_count;
+  int unsigned older_reads;  // beats that returned a value older than the newest
 
   // RECOVERY BOOKKEEPING
   // The SRAM part of the shadow is saved at each commit and put back at a rollback, because the
@@ -294,6 +319,9 @@ module cv_lane_core
   // lane was reset and then loaded with exactly the words of the last commit, and read by none.
   logic [AXI_DATA_W-1:0] committed_shadow[logic [AXI_ADDR_W-5:0]];
   bit committed_unknown[logic [AXI_ADDR_W-5:0]];
+  bit committed_acked[int unsigned];
+  int unsigned committed_versions;
+  bit discarded_serial[int unsigned];  // acknowledged, then dropped by a rollback
   logic [63:0] committed_words[STATE_WORDS];
   logic committed_known;
   logic [63:0] loaded_words[STATE_WORDS];
@@ -315,7 +343,10 @@ module cv_lane_core
     device_reads = 0;
     beats_read = 0;
     beats_written = 0;
-    resets_seen = 0;
+    reset_taken = 1'b0;
+    clock_count = 0;
+    version_count = 0;
+    older_reads = 0;
     script_length = 0;
     dirty_kib = 32;
     dirty_in_sram = 1'b0;
@@ -325,6 +356,7 @@ module cv_lane_core
     for (int word = 0; word < STATE_WORDS; word++) loaded_words[word] = '0;
     for (int key = 0; key < STATE_WORDS; key++) committed_words[key] = '0;
     committed_known = 1'b0;
+    committed_versions = 0;
     commits_seen = 0;
     rollbacks_seen = 0;
     state_protocol_errors = 0;
@@ -341,6 +373,8 @@ module cv_lane_core
     foreach (keys[index]) shadow.delete(keys[index]);
     committed_shadow.delete();
     committed_unknown.delete();
+    committed_acked.delete();
+    committed_versions = 0;
     committed_known = 1'b0;
   endfunction
 
@@ -426,23 +460,76 @@ module cv_lane_core
     logic [AXI_ADDR_W-5:0] key;
     key = beat_key(addr);
     word = shadow.exists(key) ? shadow[key] : memory_init({key, 4'h0});
+    if (!sram_key(key) && !versions.exists(key))
+      versions[key].push_back('{data: word, landed: 1'b1, landed_at: '0, number: '0});
     for (int b = 0; b < AXI_STRB_W; b++) if (strb[b]) word[b*8+:8] = data[b*8+:8];
     shadow[key] = word;
+    if (!sram_key(key)) begin
+      version_count++;
+      versions[key].push_back('{data: word, landed: 1'b0, landed_at: '0, number: version_count});
+    end
+  endfunction
+
+  function automatic logic [31:0] oldest_read_issue();
+    logic [31:0] oldest;
+    oldest = clock_count;
+    for (int slot = 0; slot < OUTSTANDING; slot++)
+      if (reads[slot].valid && reads[slot].issued && reads[slot].issued_at < oldest)
+        oldest = reads[slot].issued_at;
+    return oldest;
+  endfunction
+
+  // Held writes land in the order they were written, so the oldest value not yet landed that
+  // equals the landed beat is the one that landed.
+  function automatic void note_landing(input logic [AXI_ADDR_W-1:0] addr,
+                                       input logic [AXI_DATA_W-1:0] data);
+    logic [AXI_ADDR_W-5:0] key;
+    logic [31:0] oldest;
+    key = beat_key(addr);
+    if (!versions.exists(key)) return;
+    foreach (versions[key][index]) begin
+      if (!versions[key][index].landed && versions[key][index].data == data) begin
+        versions[key][index].landed = 1'b1;
+        versions[key][index].landed_at = clock_count;
+        break;
+      end
+    end
+
+    // Drop values that no read still open or yet to come may return
+    oldest = oldest_read_issue();
+    while (versions[key].size() > 1 && versions[key][1].landed &&
+           versions[key][1].landed_at < oldest)
+      void'(versions[key].pop_front());
   endfunction
 
   function automatic void check_beat(input logic [AXI_ADDR_W-1:0] addr,
-                                     input logic [AXI_DATA_W-1:0] data);
+                                     input logic [AXI_DATA_W-1:0] data,
+                                     input logic [31:0] issued_at);
     logic [AXI_ADDR_W-5:0] key;
     logic [AXI_DATA_W-1:0] expected;
+    int first;
     key = beat_key(addr);
     if (unknown_beat.exists(key)) return;
     expected = shadow.exists(key) ? shadow[key] : memory_init({key, 4'h0});
     checks++;
-    if (data !== expected) begin
-      errors++;
-      $display("LANE %m cycle=%0d read addr=%h expected=%h seen=%h", lane_cycle, addr, expected,
-               data);
+    if (data === expected) return;
+
+    // The newest value that had landed before the AR, and every younger one, may be returned
+    if (versions.exists(key)) begin
+      first = 0;
+      foreach (versions[key][index])
+        if (versions[key][index].landed && versions[key][index].landed_at < issued_at)
+          first = index;
+      for (int index = first; index < versions[key].size(); index++) begin
+        if (data === versions[key][index].data) begin
+          older_reads++;
+          return;
+        end
+      end
     end
+    errors++;
+    $display("LANE %m cycle=%0d read addr=%h expected=%h seen=%h", lane_cycle, addr, expected,
+             data);
   endfunction
 
   function automatic void forget_write(input write_entry_t entry);
@@ -473,7 +560,8 @@ module cv_lane_core
         len: len,
         burst: burst,
         beat: 8'd0,
-        rd: rd
+        rd: rd,
+        issued_at: '0
     };
     issue_sequence++;
     item = '{
@@ -862,10 +950,10 @@ module cv_lane_core
       READ_FILL: begin
         fill_buffer[at[5:4]] = rdata_i;
         if (rresp_i != RESP_OKAY) fill_error = 1'b1;
-        else check_beat(at, rdata_i);
+        else check_beat(at, rdata_i, reads[slot].issued_at);
       end
       READ_UNCACHED: begin
-        if (rresp_i == RESP_OKAY) check_beat(at, rdata_i);
+        if (rresp_i == RESP_OKAY) check_beat(at, rdata_i, reads[slot].issued_at);
         regs[reads[slot].rd] = regs[reads[slot].rd] ^ rdata_i[63:0] ^ rdata_i[127:64];
       end
       default: regs[reads[slot].rd] = regs[reads[slot].rd] ^ rdata_i[63:0] ^ rdata_i[127:64];
@@ -967,9 +1055,9 @@ module cv_lane_core
     program_done = 1'b0;
     lane_cycle = 0;
 
-    // Serials restart from a base set by the reset count, because a reset can reach the lanes
-    // at different points of their program and a running count would then differ per lane.
-    serial_next = (resets_seen << SERIAL_EPOCH_W) + 1;
+    // Serials restart above every serial issued before a reset of all lanes, because writes
+    // committed before it still drain to the device after it.
+    serial_next = (reset_epoch_i << SERIAL_EPOCH_W) + 1;
   endtask
 
   // STATE WORDS
@@ -1018,27 +1106,47 @@ module cv_lane_core
     return {key, 4'h0} >= SRAM_BASE && {key, 4'h0} < SRAM_BASE + 48'h10_0000;
   endfunction
 
-  function automatic void commit_shadow();
+  // A supervisor reset keeps the SRAM, so a rollback after it returns to the image at the reset.
+  function automatic void keep_image();
     committed_shadow.delete();
-    committed_unknown.delete();
     foreach (shadow[key]) if (sram_key(key)) committed_shadow[key] = shadow[key];
-    foreach (unknown_beat[key]) if (sram_key(key)) committed_unknown[key] = 1'b1;
+    committed_unknown = unknown_beat;
+    committed_acked = acked_serial;
+    committed_versions = version_count;
+  endfunction
+
+  function automatic void commit_shadow();
+    keep_image();
     for (int word = 0; word < STATE_WORDS; word++)
       committed_words[word] = state_read(STATE_INDEX_W'(word));
     committed_known = 1'b1;
     commits_seen++;
   endfunction
 
+  // The undo log puts the SRAM back, and the rollback drops every egress write after the commit,
+  // because such writes are still held and uncommitted.
   function automatic void rollback_shadow();
     logic [AXI_ADDR_W-5:0] keys[$];
     foreach (shadow[key]) if (sram_key(key)) keys.push_back(key);
-    foreach (unknown_beat[key]) if (sram_key(key)) keys.push_back(key);
-    foreach (keys[index]) begin
-      shadow.delete(keys[index]);
-      unknown_beat.delete(keys[index]);
-    end
+    foreach (keys[index]) shadow.delete(keys[index]);
     foreach (committed_shadow[key]) shadow[key] = committed_shadow[key];
-    foreach (committed_unknown[key]) unknown_beat[key] = 1'b1;
+    unknown_beat = committed_unknown;
+
+    keys.delete();
+    foreach (versions[key]) begin
+      while (versions[key].size() != 0 && versions[key][$].number > committed_versions)
+        void'(versions[key].pop_back());
+      if (versions[key].size() == 0) keys.push_back(key);
+      else shadow[key] = versions[key][$].data;
+    end
+    foreach (keys[index]) begin
+      versions.delete(keys[index]);
+      shadow.delete(keys[index]);
+    end
+
+    foreach (acked_serial[serial])
+      if (!committed_acked.exists(serial)) discarded_serial[serial] = 1'b1;
+    acked_serial = committed_acked;
     rollbacks_seen++;
   endfunction
 
@@ -1095,18 +1203,21 @@ module cv_lane_core
   always @(posedge clk) begin
     op_t op;
 
+    clock_count++;
+    if (landed_valid_i) note_landing(landed_addr_i, landed_data_i);
+
     if (!enable_i) begin
       mode = LANE_HALTED;
       in_reset = 1'b1;
     end else if (reset_i) begin
-      if (resets_seen == 0 || !in_reset) resets_seen++;
+      reset_taken = 1'b1;
       in_reset = 1'b1;
       lane_reset();
       sequence_reset = 1'b1;
       sequence_read = 1'b0;
       loaded = '0;
       mode = halt_i ? LANE_HALTED : LANE_RUN;
-    end else if (resets_seen == 0) begin
+    end else if (!reset_taken) begin
       // Nothing is defined before the first lane reset
       mode = LANE_HALTED;
       in_reset = 1'b1;
@@ -1117,6 +1228,7 @@ module cv_lane_core
       // Handshakes of the cycle that just ended
       if (ar_valid && arready_i) begin
         reads[ar_item.entry].issued = 1'b1;
+        reads[ar_item.entry].issued_at = clock_count;
         ar_valid = 1'b0;
         ar_gap = draw_gap(4);
       end

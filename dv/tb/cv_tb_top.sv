@@ -260,6 +260,25 @@ module cv_tb_top
 
   // LANES
   logic [LANES-1:0] lane_done;
+  logic landed_valid;
+  logic [AXI_ADDR_W-1:0] landed_addr;
+  logic [AXI_DATA_W-1:0] landed_data;
+
+  // Serial bases after a reset of every lane. Rollbacks that reset the lanes together count
+  // too, which is harmless because their load sets the serials.
+  logic [31:0] reset_epoch;
+  logic all_reset_last;
+
+  initial begin
+    reset_epoch = '0;
+    all_reset_last = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    all_reset_last <= lane_reset_o == '1;
+    if (lane_reset_o == '1 && !all_reset_last) reset_epoch <= reset_epoch + 1;
+  end
+
   logic lanes_enabled;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -342,6 +361,10 @@ module cv_tb_top
         .halt_i           (lane_halt_o[lane]),
         .reset_i          (lane_reset_o[lane]),
         .enable_i         (lanes_enabled),
+        .reset_epoch_i    (reset_epoch),
+        .landed_valid_i   (landed_valid),
+        .landed_addr_i    (landed_addr),
+        .landed_data_i    (landed_data),
         .done_o           (lane_done[lane])
     );
 
@@ -405,6 +428,9 @@ module cv_tb_top
       .b_hold_i        (fabric_b_hold),
       .stray_b_i       (fabric_stray_b),
       .stray_b_o       (stray_b_shown),
+      .landed_valid_o  (landed_valid),
+      .landed_addr_o   (landed_addr),
+      .landed_data_o   (landed_data),
       .m_awvalid_o     (m_awvalid_o),
       .m_awready_i     (m_awready_i),
       .m_awid_o        (m_awid_o),
@@ -1026,7 +1052,9 @@ module cv_tb_top
         committed_valid = 1'b0;
         last_slot = -1;
         copy_lane_area();
-        save_lane_books();
+        g_lane[0].u_core.keep_image();
+        g_lane[1].u_core.keep_image();
+        g_lane[2].u_core.keep_image();
         for (int lane = 0; lane < LANES; lane++) state_pending[lane].delete();
       end else if (!seq_open && lane_halt_o[ref_lane] && !lane_reset_o[ref_lane] &&
                    (!halt_last[ref_lane] || reset_last[ref_lane])) begin
@@ -1172,121 +1200,74 @@ module cv_tb_top
     last_slot = slot_matches[1] && (last_slot != 1 || !slot_matches[0]) ? 1 : 0;
   endfunction
 
-  // LANE BOOKKEEPING ACROSS A ROLLBACK
-  // Each lane model keeps a shadow of memory and the serials of acknowledged device writes. A
-  // rollback takes both back to the commit, and acknowledged writes it discards are kept aside
-  // so that their arrival at the device can be caught.
-  logic [AXI_DATA_W-1:0] saved_shadow[LANES][logic [AXI_ADDR_W-5:0]];
-  bit saved_unknown[LANES][logic [AXI_ADDR_W-5:0]];
-  bit saved_acked[LANES][int unsigned];
-  bit discarded_serial[int unsigned];
-
-  function automatic void save_lane_books();
-    saved_shadow[0] = g_lane[0].u_core.shadow;
-    saved_shadow[1] = g_lane[1].u_core.shadow;
-    saved_shadow[2] = g_lane[2].u_core.shadow;
-    saved_unknown[0] = g_lane[0].u_core.unknown_beat;
-    saved_unknown[1] = g_lane[1].u_core.unknown_beat;
-    saved_unknown[2] = g_lane[2].u_core.unknown_beat;
-    saved_acked[0] = g_lane[0].u_core.acked_serial;
-    saved_acked[1] = g_lane[1].u_core.acked_serial;
-    saved_acked[2] = g_lane[2].u_core.acked_serial;
+  // LANE BOOKKEEPING AT A LANE RESET
+  function automatic void copy_image_from_0(input int target);
+    case (target)
+      1: begin
+        g_lane[1].u_core.shadow = g_lane[0].u_core.shadow;
+        g_lane[1].u_core.unknown_beat = g_lane[0].u_core.unknown_beat;
+        g_lane[1].u_core.versions = g_lane[0].u_core.versions;
+        g_lane[1].u_core.version_count = g_lane[0].u_core.version_count;
+      end
+      2: begin
+        g_lane[2].u_core.shadow = g_lane[0].u_core.shadow;
+        g_lane[2].u_core.unknown_beat = g_lane[0].u_core.unknown_beat;
+        g_lane[2].u_core.versions = g_lane[0].u_core.versions;
+        g_lane[2].u_core.version_count = g_lane[0].u_core.version_count;
+      end
+      default: ;
+    endcase
   endfunction
 
-  function automatic void restore_lane_books();
-    foreach (g_lane[0].u_core.acked_serial[serial])
-      if (!saved_acked[0].exists(serial)) discarded_serial[serial] = 1'b1;
-    foreach (g_lane[1].u_core.acked_serial[serial])
-      if (!saved_acked[1].exists(serial)) discarded_serial[serial] = 1'b1;
-    foreach (g_lane[2].u_core.acked_serial[serial])
-      if (!saved_acked[2].exists(serial)) discarded_serial[serial] = 1'b1;
-    g_lane[0].u_core.shadow = saved_shadow[0];
-    g_lane[1].u_core.shadow = saved_shadow[1];
-    g_lane[2].u_core.shadow = saved_shadow[2];
-    g_lane[0].u_core.unknown_beat = saved_unknown[0];
-    g_lane[1].u_core.unknown_beat = saved_unknown[1];
-    g_lane[2].u_core.unknown_beat = saved_unknown[2];
-    g_lane[0].u_core.acked_serial = saved_acked[0];
-    g_lane[1].u_core.acked_serial = saved_acked[1];
-    g_lane[2].u_core.acked_serial = saved_acked[2];
+  function automatic void copy_image_from_1(input int target);
+    case (target)
+      0: begin
+        g_lane[0].u_core.shadow = g_lane[1].u_core.shadow;
+        g_lane[0].u_core.unknown_beat = g_lane[1].u_core.unknown_beat;
+        g_lane[0].u_core.versions = g_lane[1].u_core.versions;
+        g_lane[0].u_core.version_count = g_lane[1].u_core.version_count;
+      end
+      2: begin
+        g_lane[2].u_core.shadow = g_lane[1].u_core.shadow;
+        g_lane[2].u_core.unknown_beat = g_lane[1].u_core.unknown_beat;
+        g_lane[2].u_core.versions = g_lane[1].u_core.versions;
+        g_lane[2].u_core.version_count = g_lane[1].u_core.version_count;
+      end
+      default: ;
+    endcase
   endfunction
 
-  // A lane reset inside a checkpoint is left out of the flush, so its shadow misses the lines
-  // the other lanes wrote back. It takes the shadow of a lane that was flushed.
+  function automatic void copy_image_from_2(input int target);
+    case (target)
+      0: begin
+        g_lane[0].u_core.shadow = g_lane[2].u_core.shadow;
+        g_lane[0].u_core.unknown_beat = g_lane[2].u_core.unknown_beat;
+        g_lane[0].u_core.versions = g_lane[2].u_core.versions;
+        g_lane[0].u_core.version_count = g_lane[2].u_core.version_count;
+      end
+      1: begin
+        g_lane[1].u_core.shadow = g_lane[2].u_core.shadow;
+        g_lane[1].u_core.unknown_beat = g_lane[2].u_core.unknown_beat;
+        g_lane[1].u_core.versions = g_lane[2].u_core.versions;
+        g_lane[1].u_core.version_count = g_lane[2].u_core.version_count;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // The shadow is the lane model's image of memory, not lane state. A lane reset inside a
+  // checkpoint loses its L1 and is left out of the flush, so its image misses the lines the
+  // other lanes wrote back. It takes the image of a lane that was flushed.
   function automatic void copy_shadow(input int source, input logic [LANES-1:0] targets);
-    logic [AXI_DATA_W-1:0] shadow[logic [AXI_ADDR_W-5:0]];
-    bit unknown[logic [AXI_ADDR_W-5:0]];
-    case (source)
-      0: begin
-        shadow  = g_lane[0].u_core.shadow;
-        unknown = g_lane[0].u_core.unknown_beat;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (targets[lane] && lane != source) begin
+        case (source)
+          0: copy_image_from_0(lane);
+          1: copy_image_from_1(lane);
+          default: copy_image_from_2(lane);
+        endcase
       end
-      1: begin
-        shadow  = g_lane[1].u_core.shadow;
-        unknown = g_lane[1].u_core.unknown_beat;
-      end
-      default: begin
-        shadow  = g_lane[2].u_core.shadow;
-        unknown = g_lane[2].u_core.unknown_beat;
-      end
-    endcase
-    if (targets[0]) begin
-      g_lane[0].u_core.shadow = shadow;
-      g_lane[0].u_core.unknown_beat = unknown;
     end
-    if (targets[1]) begin
-      g_lane[1].u_core.shadow = shadow;
-      g_lane[1].u_core.unknown_beat = unknown;
-    end
-    if (targets[2]) begin
-      g_lane[2].u_core.shadow = shadow;
-      g_lane[2].u_core.unknown_beat = unknown;
-    end
-  endfunction
-
-  // Device-write serials, the reset count, the seed of the channel gaps and the count of a
-  // delay step live outside the lane state, so lanes that a sequence left with different values
-  // are made equal before they run. Serials and reset counts take the largest, the others are
-  // taken from a lane that was not reset.
-  function automatic void align_serials(input int source);
-    int unsigned serial;
-    int unsigned resets;
-    logic [63:0] gaps;
-    int unsigned delay;
-    serial = 0;
-    resets = 0;
-    if (g_lane[0].u_core.serial_next > serial) serial = g_lane[0].u_core.serial_next;
-    if (g_lane[1].u_core.serial_next > serial) serial = g_lane[1].u_core.serial_next;
-    if (g_lane[2].u_core.serial_next > serial) serial = g_lane[2].u_core.serial_next;
-    if (g_lane[0].u_core.resets_seen > resets) resets = g_lane[0].u_core.resets_seen;
-    if (g_lane[1].u_core.resets_seen > resets) resets = g_lane[1].u_core.resets_seen;
-    if (g_lane[2].u_core.resets_seen > resets) resets = g_lane[2].u_core.resets_seen;
-    g_lane[0].u_core.serial_next = serial;
-    g_lane[1].u_core.serial_next = serial;
-    g_lane[2].u_core.serial_next = serial;
-    g_lane[0].u_core.resets_seen = resets;
-    g_lane[1].u_core.resets_seen = resets;
-    g_lane[2].u_core.resets_seen = resets;
-    case (source)
-      0: begin
-        gaps  = g_lane[0].u_core.driver_random;
-        delay = g_lane[0].u_core.delay_count;
-      end
-      1: begin
-        gaps  = g_lane[1].u_core.driver_random;
-        delay = g_lane[1].u_core.delay_count;
-      end
-      default: begin
-        gaps  = g_lane[2].u_core.driver_random;
-        delay = g_lane[2].u_core.delay_count;
-      end
-    endcase
-    g_lane[0].u_core.driver_random = gaps;
-    g_lane[1].u_core.driver_random = gaps;
-    g_lane[2].u_core.driver_random = gaps;
-    g_lane[0].u_core.delay_count = delay;
-    g_lane[1].u_core.delay_count = delay;
-    g_lane[2].u_core.delay_count = delay;
   endfunction
 
   // SEQUENCE CLOSE
@@ -1324,7 +1305,6 @@ module cv_tb_top
                          64'(seq_writes[lane]), 64'(STATE_WORDS));
         if (lane_image_valid) compare_lane_area();
         else expect_true("lane-area image taken before the rollback", 1'b0);
-        restore_lane_books();
       end else if (state_traffic != 0) begin
         seq_commits++;
         expect_equal("state words voted before the commit", 64'($countones(voted_known)),
@@ -1335,9 +1315,7 @@ module cv_tb_top
         if ((seq_reset & seq_active) != '0)
           copy_shadow(lowest_lane(seq_active & ~seq_reset), seq_reset & seq_active);
         copy_lane_area();
-        save_lane_books();
       end
-      align_serials(lowest_lane(seq_active & ~seq_reset));
       lanetime_mask = vote_mask;
       seq_open = 1'b0;
       seq_closed++;
@@ -1578,8 +1556,21 @@ module cv_tb_top
       end
     endcase
     expect_equal("device writes acknowledged but lost", 64'(missing), 0);
+    // The lanes run again from the commit after a rollback and issue the discarded writes anew
+    // with the same serials, so a discarded serial may land only once it has been acknowledged
+    // again.
     missing = 0;
-    foreach (discarded_serial[serial]) if (u_fabric.serial_seen.exists(serial)) missing++;
+    case (reference)
+      0: foreach (g_lane[0].u_core.discarded_serial[serial])
+          if (u_fabric.serial_seen.exists(serial) && !g_lane[0].u_core.acked_serial.exists(serial))
+            missing++;
+      1: foreach (g_lane[1].u_core.discarded_serial[serial])
+          if (u_fabric.serial_seen.exists(serial) && !g_lane[1].u_core.acked_serial.exists(serial))
+            missing++;
+      default: foreach (g_lane[2].u_core.discarded_serial[serial])
+          if (u_fabric.serial_seen.exists(serial) && !g_lane[2].u_core.acked_serial.exists(serial))
+            missing++;
+    endcase
     expect_equal("device writes discarded by a rollback that reached the device", 64'(missing), 0);
     expect_true("device writes were acknowledged", profile == PROFILE_SCRIPT || acked != 0);
   endtask

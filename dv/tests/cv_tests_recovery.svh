@@ -587,7 +587,9 @@
     fabric_b_hold = 1'b0;
     wait_sequences(1, 60_000);
     expect_true("the sequence was a rollback", seq_last_rollback);
-    expect_true("the rollback discarded held writes", discarded_serial.num() != 0);
+    expect_true("the rollback discarded held writes",
+                g_lane[0].u_core.discarded_serial.num() + g_lane[1].u_core.discarded_serial.num() +
+                g_lane[2].u_core.discarded_serial.num() != 0);
     wait_done(3'b011, 200);
     request_sequence(SEQ_CMD_CHECKPOINT_BIT);
     wait_sequences(1, 60_000);

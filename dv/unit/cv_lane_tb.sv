@@ -92,6 +92,9 @@ module cv_lane_tb
     logic rlast;
     logic [31:0] fabric_checks;
     logic [31:0] fabric_errors;
+    logic landed_valid;
+    logic [AXI_ADDR_W-1:0] landed_addr;
+    logic [AXI_DATA_W-1:0] landed_data;
 
     /* verilator lint_off PINCONNECTEMPTY */
     cv_lane_core #(
@@ -152,6 +155,10 @@ module cv_lane_tb
         .halt_i           (halt[lane]),
         .reset_i          (lane_reset[lane]),
         .enable_i         (enable),
+        .reset_epoch_i    (32'd1),
+        .landed_valid_i   (landed_valid),
+        .landed_addr_i    (landed_addr),
+        .landed_data_i    (landed_data),
         .done_o           ()
     );
 
@@ -170,6 +177,9 @@ module cv_lane_tb
         .b_hold_i        (1'b0),
         .stray_b_i       (1'b0),
         .stray_b_o       (),
+        .landed_valid_o  (landed_valid),
+        .landed_addr_o   (landed_addr),
+        .landed_data_o   (landed_data),
         .m_awvalid_o     (awvalid),
         .m_awready_i     (awready),
         .m_awid_o        ({1'b0, awid}),
