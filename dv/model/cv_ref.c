@@ -19,6 +19,7 @@
 #define EVENT_SLACK 6      /* event to counter update */
 #define APB_SLACK 3        /* counter update to read data */
 #define FAULT_LATENCY 32   /* HOLD to full-reset request on the rails */
+#define HALT_LIMIT 4096    /* cycles the halt step waits for the lanes */
 #define SUP_SUSPECT_HIGH 3 /* raw cycles of request high before egress timing is excused */
 #define SUP_SETTLE 12      /* cycles after the request falls before suspicion ends */
 #define SUP_HONORED_HIGH 4 /* request cycles that the filter honors */
@@ -229,6 +230,7 @@ struct cv_ref {
   int64_t hold_at; /* certain HOLD cycle, or CV_NEVER */
   int64_t hold_t;
   int hold_fault_reported;
+  int full_reset_seen; /* a full-reset request taken as legal, held until a reset */
   int hold_grant_reported;
   w_allow_t *allow;
   size_t allow_count;
@@ -1150,6 +1152,7 @@ static int kept_address_uncertain(const cv_ref_t *ref, const txn_t *txn) {
 /* LIFECYCLE */
 
 static void clear_requests(cv_ref_t *ref) {
+  ref->full_reset_seen = 0;
   memset(ref->slot, 0, sizeof(ref->slot));
   for (int i = 0; i < SLOT_RING; i++) {
     ref->slot[i].t = INT64_MIN;
@@ -1785,7 +1788,7 @@ void cv_ref_irq_error(cv_ref_t *ref, int64_t cycle, int level) {
 
 /* FAULT RAILS */
 
-void cv_ref_fault(cv_ref_t *ref, int64_t cycle, unsigned rails) {
+void cv_ref_fault(cv_ref_t *ref, int64_t cycle, unsigned rails, int in_sequence) {
   char expected[TEXT];
   char seen[TEXT];
 
@@ -1796,14 +1799,21 @@ void cv_ref_fault(cv_ref_t *ref, int64_t cycle, unsigned rails) {
     fail(ref, cycle, "sup_fault_o not two-rail", "01 or 10", fmt(seen, TEXT, "%u", rails));
     return;
   }
-  if (rails == 2u && !check(ref, ref->hold || ref->sup_suspect)) {
-    fail(ref, cycle, "full-reset request without HOLD", "01", "10");
+  /* The sequencer raises the request from HOLD or from inside a recovery sequence */
+  if (rails == 2u && !ref->full_reset_seen) {
+    if (!check(ref, ref->hold || ref->sup_suspect || in_sequence)) {
+      fail(ref, cycle, "full-reset request outside HOLD and recovery sequences", "01", "10");
+    }
+    ref->full_reset_seen = 1;
   }
-  if (ref->hold_at != CV_NEVER && cycle > ref->hold_at + FAULT_LATENCY && !ref->hold_fault_reported &&
+  /* HOLD asks for a rollback. Only an epoch that cannot roll back ends in the full-reset
+     request, and the sequencer may raise it after the rollback's halt step. */
+  if (ref->hold_at != CV_NEVER && (ref->output_committed || cv_undo_unrecoverable(ref->undo)) &&
+      cycle > ref->hold_at + HALT_LIMIT + FAULT_LATENCY && !ref->hold_fault_reported &&
       !check(ref, rails == 2u)) {
     ref->hold_fault_reported = 1;
-    fail(ref, cycle, "HOLD without full-reset request", fmt(expected, TEXT, "10 by %lld", (long long)(ref->hold_at + FAULT_LATENCY)),
-         "01");
+    fail(ref, cycle, "HOLD in an epoch that cannot roll back without full-reset request",
+         fmt(expected, TEXT, "10 by %lld", (long long)(ref->hold_at + HALT_LIMIT + FAULT_LATENCY)), "01");
   }
 }
 

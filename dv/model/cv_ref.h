@@ -239,7 +239,7 @@ void cv_ref_apb(cv_ref_t *ref, int64_t cycle, int write, unsigned addr, uint32_t
                 uint32_t rdata, int slverr);
 void cv_ref_sys_irq(cv_ref_t *ref, int64_t cycle, uint16_t lines);
 void cv_ref_irq_error(cv_ref_t *ref, int64_t cycle, int level);
-void cv_ref_fault(cv_ref_t *ref, int64_t cycle, unsigned rails);
+void cv_ref_fault(cv_ref_t *ref, int64_t cycle, unsigned rails, int in_sequence);
 int64_t cv_ref_halt_fall(cv_ref_t *ref, int lane, int64_t cycle);
 
 /* Lane-relative request side, then alignment of cycle t */

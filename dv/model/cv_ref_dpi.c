@@ -52,7 +52,9 @@ void cv_ref_dpi_sys_irq(void *handle, int64_t cycle, unsigned lines) {
 
 void cv_ref_dpi_irq_error(void *handle, int64_t cycle, int level) { cv_ref_irq_error(model(handle), cycle, level); }
 
-void cv_ref_dpi_fault(void *handle, int64_t cycle, unsigned rails) { cv_ref_fault(model(handle), cycle, rails); }
+void cv_ref_dpi_fault(void *handle, int64_t cycle, unsigned rails, int in_sequence) {
+  cv_ref_fault(model(handle), cycle, rails, in_sequence);
+}
 
 int64_t cv_ref_dpi_halt_fall(void *handle, int lane, int64_t cycle) { return cv_ref_halt_fall(model(handle), lane, cycle); }
 

@@ -14,7 +14,8 @@ package cv_ref_pkg;
                                               int slverr);
   import "DPI-C" function void cv_ref_dpi_sys_irq(chandle handle, longint cycle, int unsigned lines);
   import "DPI-C" function void cv_ref_dpi_irq_error(chandle handle, longint cycle, int level);
-  import "DPI-C" function void cv_ref_dpi_fault(chandle handle, longint cycle, int unsigned rails);
+  import "DPI-C" function void cv_ref_dpi_fault(chandle handle, longint cycle, int unsigned rails,
+                                                int in_sequence);
   import "DPI-C" function longint cv_ref_dpi_halt_fall(chandle handle, int lane, longint cycle);
 
   // REQUEST SIDE, LANE-RELATIVE

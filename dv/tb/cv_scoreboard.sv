@@ -216,7 +216,7 @@ module cv_scoreboard
     cv_ref_dpi_cycle(model, cycle);
     cv_ref_dpi_por(model, cycle, int'(!rst_ni));
     cv_ref_dpi_sup_request(model, cycle, int'(sup_reset_req_i));
-    cv_ref_dpi_fault(model, cycle, int'(sup_fault_o));
+    cv_ref_dpi_fault(model, cycle, int'(sup_fault_o), int'(u_recovery.open));
     if (rst_ni && psel_i && penable_i && pready_o) begin
       cv_ref_dpi_apb(model, cycle, int'(pwrite_i), int'(paddr_i), pwdata_i, int'(pstrb_i), prdata_o,
                      int'(pslverr_o));
