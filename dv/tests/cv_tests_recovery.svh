@@ -949,7 +949,7 @@
     start = seq_opened;
     repeat (50_000) @(negedge clk);
     expect_equal("checkpoints with the timer off", 64'(seq_opened - start), 0);
-    reg_write(REG_CNT_CHECKPOINT, 32'd0, 1'b1);
+    reg_write(REG_CNT_CHECKPOINT, 32'd0);
     reg_expect("CNT_CHECKPOINT cleared by a write", REG_CNT_CHECKPOINT, 0);
   endtask
 
