@@ -253,6 +253,13 @@ steps of a checkpoint or rollback (not of the boot checkpoint), the voter is not
 channel's queues can take every beat already granted. With no backpressure from the
 destinations the AW and AR grants stay high, and one beat per cycle is taken on each channel.
 
+The grants follow the sequencer one cycle late. G(c) can be high only when common cycle c - 1 was
+a running cycle other than the restart cycle, or a cycle of the halt or flush step. When the
+sequencer leaves the halt or flush step for a step that does not grant, the first cycle of that
+step can therefore still grant, and the following cycles do not. After a restart at common cycle R
+the first grant is made at R + 2. Beats taken before the grants stop are voted and released like
+any other beat.
+
 A W grant is made only for a burst whose AW has been voted. The AW taken at lane-relative t
 allows W grants from common cycle t + S + 2 on. Lanes may present W before AW, and the W beats
 then wait at the lane port.
@@ -303,6 +310,11 @@ the following applies, and a device-bound beat waits for nothing else:
 
 SRAM-bound beats and per-ID ordering never delay a device-bound beat.
 
+The rule is the same inside a checkpoint or rollback. The requests that the lanes finish during
+the halt step and the write-backs of the flush step are voted and released like any other
+traffic, with the skew loaded at the last restart, also when a lane has left the vote mask within
+the sequence.
+
 Routing
 ~~~~~~~
 
@@ -342,16 +354,25 @@ Interrupts
 A rising edge on ``sys_irq_i[j]``, low in cycle c - 1 and high in cycle c, is delivered as a
 one-cycle pulse on ``lane_irq_o[i][j]`` at lane-relative cycle c + 4 in every lane, when the lanes
 are running. A rising edge of ``irq_error_o`` in cycle c is delivered on line 15 at lane-relative
-c + 2. Edges that arrive while the lanes are halted stay pending and are delivered together at
-lane-relative cycle R + 1, where R is the restart cycle. Several edges of one line before its
-delivery make one pulse. ``sys_irq_i`` is synchronized in three copies and voted, so an upset in
-one synchronizer flop neither makes nor loses an edge.
+c + 2. Several edges of one line before its delivery make one pulse. ``sys_irq_i`` is synchronized
+in three copies and voted, so an upset in one synchronizer flop neither makes nor loses an edge.
+
+Around a halt the delivery cycle d (c + 4, or c + 2 on line 15) is compared with the lane-relative
+cycle H in which ``lane_halt_o`` rises. An edge with d no later than H is delivered at d, so the
+last such pulse comes in the same cycle as the halt. An edge with d after H stays pending and is
+delivered at the later of d and R + 1, where R is the restart cycle. Pending edges of several lines
+are delivered together.
 
 Halt, reset and state-port requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each is issued at a common cycle and reaches every lane at the same lane-relative cycle.
 Responses on the state port and ``lane_halted_i`` are re-aligned like the request channels.
+
+Inside a checkpoint, resync or rollback ``lane_reset_o`` rises only while ``lane_halt_o`` is
+already high. A lane that rejoins at the sequence has been in reset since its retirement, and its
+``lane_reset_o`` stays high. The only rise with ``lane_halt_o`` low is the retirement of a lane
+through ``CTRL.LANE_ENABLE`` while the lanes run. On entry to either reset both rise together.
 
 Shared SRAM
 -----------
@@ -438,8 +459,9 @@ unless a lane is reset within the sequence.
 1. Halt. ``lane_halt_o`` rises in every lane, and interrupts stop being delivered (they stay
    pending). The sequencer waits until every active lane reports halted. A lane that does not
    within 4,096 cycles has missed the step.
-2. Lane reset, only when a lane missed a step. That lane's ``lane_reset_o`` is high for 16 cycles,
-   and the lane leaves the vote mask until the restart. The lane must then report halted.
+2. Lane reset, only when a lane missed a step. That lane's ``lane_reset_o`` is high for 16 cycles
+   from the second cycle of the step, after the last grant, and the lane leaves the vote mask
+   until the restart. The lane must then report halted.
 3. Flush. FLUSH goes to every active lane outside the reset set, and the AXI grants stay open so
    the write-back streams are voted like any other traffic. With a lane in the reset set the
    remaining two are compared as in DMR. The step ends when every flushed lane has answered,
@@ -515,11 +537,15 @@ Undo log
 
 Every lane write into the lane area of the SRAM logs the whole old row, corrected, before the row
 is written. The log holds 256 rows (16 KiB). A write into a row that is already logged in this
-epoch is logged again, so a row may take several entries. When the log is full, further writes
-are not logged and the epoch becomes unrecoverable (``LOG_OVERFLOW`` event). Lane writes are never
-stalled for log space. A flush of more dirty lines than the free log space therefore leaves the
-epoch unrecoverable until its commit. Writes of the sequencer into the checkpoint slots and
-records into the event ring are never logged.
+epoch is logged again, so a row may take several entries. The beats of one burst that follow each
+other within one row are merged into one row write and make one entry, so a 4-beat write of
+16-byte beats into one row makes one entry. A burst that leaves a row and comes back to it, which
+only a WRAP burst can do, makes a second entry for that row. A row that a burst reaches only with
+zero strobes gets no entry. When the log is full, further writes are not logged and the epoch
+becomes unrecoverable (``LOG_OVERFLOW`` event). Lane writes are never stalled for log space. A
+flush of more dirty lines than the free log space therefore leaves the epoch unrecoverable until
+its commit. Writes of the sequencer into the checkpoint slots and records into the event ring are
+never logged.
 
 The log takes the old row in the cycle the row is written. An entry holds the row as the bank
 read it, with single-bit errors corrected, and the row address under six check bits of its own.
@@ -592,8 +618,12 @@ null strobes, so the device writes no byte of it.
 
 When a device write does not fit and every write in the buffer is uncommitted, the oldest is
 released early once all its beats are placed, and the epoch becomes output-committed. The new
-write waits for the free slot or beats, and the rule repeats until it fits. A write of more than
-64 beats never fits. It waits until every older held write has been released and answered, and
+write waits for the free slot or beats, and the rule repeats until it fits. Writes are released
+early one at a time. A released write counts as committed and keeps its slot until its B returns,
+so the next early release waits for that B. When only the beat space was short, the new write can
+fit as soon as the early write's beats have been read out.
+
+A write of more than 64 beats never fits. It waits until every older held write has been released and answered, and
 then goes to the egress port directly, without ID bit 4, and output-commits the epoch. Its B comes
 from the device.
 
@@ -642,7 +672,8 @@ Where recovery meets traffic
    * - case
      - outcome
    * - interrupt edge while halt is on its way to the lanes
-     - every lane takes it at the same lane-relative cycle, either before the halt or at R + 1
+     - every lane takes it at the same lane-relative cycle, at its own cycle when that is no later
+       than the rise of ``lane_halt_o``, otherwise at R + 1
    * - interrupt edge delivered, then a rollback
      - delivered again at R + 1 of the rollback's restart
    * - resync request during a sequence
