@@ -30,6 +30,11 @@ module cv_sram_ctrl_sva
     input logic word_ready,
     input logic rec_ready,
     input logic replay_ready,
+    input logic word_rsp_valid,
+
+    // Idle flag
+    input logic sram_idle,
+    input logic merge_idle,
 
     // Queue pushes against full queues
     input logic r_push,
@@ -65,9 +70,7 @@ module cv_sram_ctrl_sva
     input logic                   row_overdue,
     input logic                   read_req,
     input logic                   read_grant,
-    input logic [SRAM_BANK_W-1:0] read_bank,
-    input logic                   keep_read,
-    input logic [SRAM_BANK_W-1:0] keep_bank
+    input logic [SRAM_BANK_W-1:0] read_bank
 );
 
   default clocking cb @(posedge clk);
@@ -133,16 +136,20 @@ module cv_sram_ctrl_sva
   // STAGE 3 IS FREE WHEN STAGE 2 MOVES ON
   assert property (disable iff (!rst_ni) s2.valid && s3.valid |-> s3_last);
 
+  // IDLE FLAG
+  assert property (disable iff (!rst_ni)
+      sram_idle |-> !b_valid && !r_valid && !word_rsp_valid && !handoff_valid);
+  assert property (disable iff (!rst_ni) sram_idle |-> sram_ready && merge_idle);
+
+  // REPLAY ROWS BEHIND LANE WRITES
+  assert property (disable iff (!rst_ni) replay_ready |-> merge_idle);
+
   // BANK PORTS
   assert property (disable iff (!rst_ni) row_grant && read_grant |-> row_bank != read_bank);
   assert property (disable iff (!rst_ni)
       row_write && row_grant |-> row_write_addr[SRAM_BANK_W-1:0] != row_bank);
   assert property (disable iff (!rst_ni)
       row_write && read_grant |-> row_write_addr[SRAM_BANK_W-1:0] != read_bank);
-
-  // A stalled row read keeps its bank output until the stall ends.
-  assert property (disable iff (!rst_ni) keep_read |-> !row_grant);
-  assert property (disable iff (!rst_ni) keep_read && read_grant |-> read_bank != keep_bank);
 
   // A patrol read takes only a free bank cycle until overdue.
   assert property (disable iff (!rst_ni)
@@ -174,6 +181,9 @@ bind cv_sram_ctrl cv_sram_ctrl_sva u_sram_ctrl_sva (
     .word_ready      (word.req_ready),
     .rec_ready       (rec.req_ready),
     .replay_ready    (replay.ready),
+    .word_rsp_valid  (word.rsp_valid),
+    .sram_idle       (idle.sram_idle),
+    .merge_idle      (merge_idle),
     .r_push          (u_read_pipe.u_r_queue.push_i),
     .r_full          (u_read_pipe.u_r_queue.full_o),
     .fix_push        (u_read_pipe.u_fix_queue.push_i),
@@ -203,7 +213,5 @@ bind cv_sram_ctrl cv_sram_ctrl_sva u_sram_ctrl_sva (
     .row_overdue     (row_overdue),
     .read_req        (read_req),
     .read_grant      (read_grant),
-    .read_bank       (read_addr[SRAM_BANK_W-1:0]),
-    .keep_read       (keep_read),
-    .keep_bank       (keep_bank)
+    .read_bank       (read_addr[SRAM_BANK_W-1:0])
 );

@@ -66,6 +66,19 @@ module cv_sram_tb;
       .we_i(we_i)
   );
 
+  bind cv_sram_queue cv_sram_queue_probe #(
+      .WIDTH    (WIDTH),
+      .DEPTH    (DEPTH),
+      .CHECKED_W(CHECKED_W),
+      .STORE_W  (STORE_W)
+  ) u_queue_probe (
+      .clk      (clk),
+      .push_ok  (push_ok),
+      .write_ptr(int'(pointers_q.write_ptr)),
+      .read_ptr (int'(pointers_q.read_ptr)),
+      .count    (int'(pointers_q.count))
+  );
+
   // TEST CONTROL
   string test_name;
   int seed;
@@ -161,6 +174,8 @@ module cv_sram_tb;
   int b_ready_pct = 100;
   int handoff_ready_pct = 100;
   bit handoff_hold = 0;
+  int handoff_gap_pct = 0;  // chance per cycle that READY drops for 3 to 12 cycles
+  int handoff_gap_left = 0;
   logic [ORDER_IDX_W-1:0] next_aw_tag = '0;
   logic [ORDER_IDX_W-1:0] next_ar_tag = '0;
 
@@ -461,9 +476,13 @@ module cv_sram_tb;
     end
   end
 
-  // TMR copies are never upset here
+  // TMR copies and queue flops are upset only by the queue upset test
+  bit upsets_planted = 0;
+  longint corrected_cycles = 0;
+
   always @(posedge clk) begin
-    if (rst_n && !finished) check(!tmr_corrected, "tmr_corrected_o without an upset copy");
+    if (rst_n && !finished && !upsets_planted) check(!tmr_corrected, "tmr_corrected_o without an upset copy");
+    if (rst_n && tmr_corrected) corrected_cycles++;
   end
 
   // PORTS IN RESET
@@ -539,7 +558,13 @@ module cv_sram_tb;
         handoff_time = $time;
         handoff_bank = row % SRAM_BANKS;
       end
-      handoff.ready <= !handoff_hold && ($urandom_range(99) < handoff_ready_pct);
+      if (handoff_gap_left > 0) begin
+        handoff_gap_left--;
+      end else if (handoff_gap_pct != 0 && $urandom_range(99) < handoff_gap_pct) begin
+        handoff_gap_left = $urandom_range(12, 3);
+      end
+      handoff.ready <= !handoff_hold && (handoff_gap_left == 0) &&
+          ($urandom_range(99) < handoff_ready_pct);
     end
   end
 
@@ -552,6 +577,21 @@ module cv_sram_tb;
       end
       check(written, $sformatf("hand-off of bank %0d without a row write in its cycle", handoff_bank));
       handoff_time = -1;
+    end
+  end
+
+  // IDLE FLAG CHECK
+  // Checked after the edge, when the monitors have taken this edge's responses.
+  always @(negedge clk) begin
+    if (rst_n && idle.sram_idle && !finished) begin
+      automatic int open_writes = 0;
+      foreach (b_expect[i]) if (b_expect[i].accepted) open_writes++;
+      check(open_writes == 0, $sformatf("idle with %0d accepted writes waiting for B", open_writes));
+      check(r_expect.size() == ar_queue.size(), $sformatf(
+            "idle with %0d accepted reads not finished", r_expect.size() - ar_queue.size()));
+      check(word_open == 0, $sformatf("idle with %0d word requests not answered", word_open));
+      check(!handoff.valid, "idle with a hand-off offered");
+      check(!lane.b_valid && !lane.r_valid, "idle with a response waiting");
     end
   end
 
@@ -689,10 +729,13 @@ module cv_sram_tb;
   logic [STATE_DATA_W-1:0] word_rsp_data[$];
   bit word_rsp_error[$];
 
+  int word_open = 0;
+
   always @(posedge clk) begin
     if (rst_n && word.rsp_valid) begin
       word_rsp_data.push_back(word.rsp_rdata);
       word_rsp_error.push_back(word.rsp_error);
+      word_open--;
     end
   end
 
@@ -720,6 +763,7 @@ module cv_sram_tb;
     word.req_wdata <= data;
     do @(posedge clk); while (!word.req_ready);
     word_drop = 1;
+    word_open++;
     progress_cycle = cycle;
   endtask
 
@@ -760,11 +804,17 @@ module cv_sram_tb;
   endtask
 
   task automatic drain();
+    int waited = 0;
     while (aw_queue.size() != 0 || ar_queue.size() != 0 || w_queue.size() != 0 || r_expect.size() != 0
            || b_expect.size() != 0) begin
       @(posedge clk);
     end
     wait_cycles(16);
+    while (!idle.sram_idle && waited < 256) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(idle.sram_idle, "controller not idle 256 cycles after the lane traffic ended");
   endtask
 
   task automatic wait_outstanding(int reads, int writes);
@@ -1197,6 +1247,45 @@ module cv_sram_tb;
     check_handoffs_done();
   endtask
 
+  // Row reads held in stage 1 while the hand-off waits, with lane reads in other banks.
+  int held_reads = 0;
+  int held_with_lane_read = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_row_pipe.stall && dut.u_row_pipe.s1_q.valid &&
+        dut.u_row_pipe.s1_q.ctrl.needs_read && !dut.u_row_pipe.s1_q.forward) begin
+      held_reads++;
+      if (dut.read_grant) held_with_lane_read++;
+    end
+  end
+
+  task automatic test_handoff_stall();
+    handoff_gap_pct = 8;
+    aw_gap_pct = 0;
+    w_gap_pct = 0;
+    ar_gap_pct = 0;
+    for (int round = 0; round < 300; round++) begin
+      int bank = $urandom_range(SRAM_BANKS - 1);
+      int rows_per_bank = int'(SYS_BASE / ROW_BYTES / SRAM_BANKS);
+      int row_a = $urandom_range(rows_per_bank - 1) * SRAM_BANKS + bank;
+      int row_b = $urandom_range(rows_per_bank - 1) * SRAM_BANKS + (bank + 1) % SRAM_BANKS;
+      int row_c = $urandom_range(rows_per_bank - 1) * SRAM_BANKS + (bank + 2 + $urandom_range(5)) % SRAM_BANKS;
+      wait_outstanding(12, 12);
+      void'(make_write(longint'(row_a) * ROW_BYTES + $urandom_range(3) * 16, 0, 4, BURST_INCR, 50));
+      void'(make_write(longint'(row_b) * ROW_BYTES + $urandom_range(3) * 16, 0, 4, BURST_INCR, 50));
+      if (!read_blocked(longint'(row_c) * ROW_BYTES, 3, 4, BURST_INCR)) begin
+        void'(make_read(longint'(row_c) * ROW_BYTES, 3, 4, BURST_INCR));
+      end
+      wait_cycles($urandom_range(6));
+    end
+    drain();
+    $display("INFO %0d held row-read cycles, %0d with a lane read", held_reads, held_with_lane_read);
+    check(held_with_lane_read > 0, "no row read held through a hand-off stall next to a lane read");
+    handoff_gap_pct = 0;
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
   // Four adjacent physical bits in a row, read and patrolled.
   task automatic test_interleave();
     for (int n = 0; n < 12; n++) begin
@@ -1322,6 +1411,26 @@ module cv_sram_tb;
     check_handoffs_done();
   endtask
 
+  // A burst over several rows with an uncorrectable codeword in an early row answers SLVERR.
+  task automatic test_burst_ue_early();
+    for (int n = 0; n < 8; n++) begin
+      int rows = 2 + n % 3;
+      int row = $urandom_range(SYS_BASE / 4096 - 1) * 64 + $urandom_range(64 - rows);
+      int index = (row + $urandom_range(rows - 2)) * ROW_WORDS + $urandom_range(ROW_WORDS - 1);
+      sram_write write;
+      plant(index, $urandom_range(ECC_DATA_W - 1));
+      plant(index, ECC_DATA_W + $urandom_range(ECC_CHECK_W - 1));
+      // One beat per codeword, so the reference judges each codeword as the row merge does
+      write = make_write(longint'(row) * ROW_BYTES, rows * ROW_WORDS - 1, 4, BURST_INCR, 0);
+      check(write.resp == RESP_SLVERR, "reference expects SLVERR for the burst");
+      drain();
+      void'(make_write(longint'(index) * CODEWORD_BYTES, 0, 4, BURST_INCR, 100));
+      drain();
+    end
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
   task automatic test_replay();
     replay.valid = 1'b0;
     lane_limit = SYS_BASE - 4096;
@@ -1344,6 +1453,245 @@ module cv_sram_tb;
     join
     drain();
     check(1, "replay");
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
+  // A replay row offered while a lane write to its row is still on its way lands after it.
+  task automatic test_replay_order();
+    int late_rows = 0;
+    replay.valid = 1'b0;
+    w_gap_pct = 60;
+    for (int n = 0; n < 60; n++) begin
+      int row = $urandom_range(SYS_BASE / ROW_BYTES - 1);
+      int len = (n % 3 == 0) ? 0 : $urandom_range(3);
+      sram_write write;
+      sram_row_t value;
+      ecc_word_t [ROW_WORDS-1:0] words;
+      write = make_write(longint'(row) * ROW_BYTES, len, 4, BURST_INCR, 70);
+      while (!write.accepted) @(posedge clk);
+      for (int k = 0; k < ROW_WORDS; k++) words[k] = encode({$urandom, $urandom, $urandom, $urandom});
+      value = interleave(words);
+      replay_request(row, value);
+      if (b_expect.size() != 0 && b_expect[b_expect.size()-1] == write) late_rows++;
+      image_replay(row, value);
+      if (n % 2 == 0) void'(make_write(longint'(row) * ROW_BYTES + 16 * $urandom_range(3), 0, 4, BURST_INCR, 50));
+      if (n % 4 == 0) drain();
+    end
+    drain();
+    $display("INFO %0d replay rows taken before the B of the lane write ahead", late_rows);
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
+  // Only lane writes into the lane area are handed off.
+  task automatic test_handoff_sources();
+    int seen = handoffs_seen;
+    int state[ROW_WORDS];
+    cfg.scrub_interval = SCRUB_INTERVAL_W'(SCRUB_INTERVAL_MIN);
+    word.req_valid = 1'b0;
+    rec.req_valid = 1'b0;
+    replay.valid = 1'b0;
+
+    // checkpoint-slot words and event records
+    for (int i = 0; i < 16; i++) begin
+      longint offset = SYS_BASE + 8 * $urandom_range(2 * CKPT_SLOT_BYTES / 8 - 1);
+      logic [STATE_DATA_W-1:0] value = {$urandom, $urandom};
+      word_request(1, offset, value);
+      for (int b = 0; b < 8; b++) image[offset+b] = value[8*b+:8];
+    end
+    word.req_valid <= 1'b0;
+    for (int i = 0; i < 16; i++) begin
+      longint offset = RING_BASE + 16 * $urandom_range((SRAM_BYTES - RING_BASE) / 16 - 1);
+      ecc_word_t value = encode({$urandom, $urandom, $urandom, $urandom});
+      rec_request(offset, value);
+      for (int b = 0; b < CODEWORD_BYTES; b++) image[offset+b] = value.data[8*b+:8];
+    end
+    rec.req_valid <= 1'b0;
+    wait_cycles(32);
+    check(handoffs_seen == seen, "hand-off for a word or record write");
+
+    // correction write-backs after lane reads
+    for (int i = 0; i < 8; i++) begin
+      int row = $urandom_range(SYS_BASE / ROW_BYTES - 1);
+      int index = row * ROW_WORDS + $urandom_range(ROW_WORDS - 1);
+      if (planted.exists(index)) continue;
+      plant(index, $urandom_range(ECC_CODE_W - 1));
+      void'(make_read(longint'(index) * CODEWORD_BYTES, 0, 4, BURST_INCR));
+      drain();
+      wait_cycles(32);
+      row_state(row, state);
+      check(state[index%ROW_WORDS] == DECODE_CLEAN, $sformatf(
+            "codeword 0x%0h not written back after a corrected read", index * CODEWORD_BYTES));
+      planted.delete(index);
+    end
+    check(handoffs_seen == seen, "hand-off for a correction write-back");
+
+    // patrol write-backs
+    for (int i = 0; i < 4; i++) begin
+      int row = $urandom_range(ROWS - 1);
+      int index = row * ROW_WORDS + $urandom_range(ROW_WORDS - 1);
+      longint start = cycle;
+      if (planted.exists(index)) continue;
+      patrol_first.delete(row);
+      plant(index, $urandom_range(ECC_CODE_W - 1));
+      while (!patrol_first.exists(row) && cycle - start < 3 * SCRUB_INTERVAL_MIN * ROWS_PER_BANK) @(posedge clk);
+      check(patrol_first.exists(row), $sformatf("patrol never reported row 0x%0h", row));
+      wait_cycles(32);
+      row_state(row, state);
+      check(state[index%ROW_WORDS] == DECODE_CLEAN, $sformatf(
+            "patrol left codeword 0x%0h uncorrected", index * CODEWORD_BYTES));
+      planted.delete(index);
+    end
+    check(handoffs_seen == seen, "hand-off for a patrol write-back");
+
+    // replay rows, in the lane area and the system area
+    for (int i = 0; i < 16; i++) begin
+      int row = (i % 2 == 0) ? $urandom_range(SYS_BASE / ROW_BYTES - 1) :
+          SYS_BASE / ROW_BYTES + $urandom_range(SYS_AREA_BYTES / ROW_BYTES - 1);
+      sram_row_t value;
+      ecc_word_t [ROW_WORDS-1:0] words;
+      for (int k = 0; k < ROW_WORDS; k++) words[k] = encode({$urandom, $urandom, $urandom, $urandom});
+      value = interleave(words);
+      replay_request(row, value);
+      image_replay(row, value);
+    end
+    replay.valid <= 1'b0;
+    wait_cycles(32);
+    check(handoffs_seen == seen, "hand-off for a replay row");
+
+    // a lane write is handed off, as a control
+    void'(make_write(16, 0, 4, BURST_INCR, 100));
+    drain();
+    check(handoffs_seen == seen + 1, $sformatf("%0d hand-offs for one lane write", handoffs_seen - seen));
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
+  // QUEUE UPSETS
+  // One flop of a queued entry is flipped at a time. Codeword bits that carry their own check
+  // bits are left out where they pass on unchanged: the record and replay slots write them into
+  // the RAM, where they would show up as a planted error, and the R queue hands them to the lane
+  // outputs, which correct them, while the stable-payload assertion compares raw bits.
+  string upset_targets[$] = '{
+      "u_write_merge.u_aw_queue", "u_write_merge.u_w_queue", "u_read_pipe.u_ar_queue",
+      "u_read_pipe.u_fix_queue", "u_read_pipe.u_r_queue", "u_row_pipe.u_b_queue", "u_word_slot",
+      "u_rec_slot", "u_replay_slot"
+  };
+
+  function automatic int find_queue(string suffix);
+    for (int id = 0; id < queue_count; id++) begin
+      string path = queue_path[id];
+      string probe = ".u_queue_probe";
+      int start = path.len() - suffix.len() - probe.len();
+      if (start >= 0 && path.substr(start, start + suffix.len() - 1) == suffix) return id;
+    end
+    return -1;
+  endfunction
+
+  function automatic int upset_bit(int id, string name);
+    bit codeword_slot = (name == "u_rec_slot") || (name == "u_replay_slot") ||
+        (name == "u_read_pipe.u_r_queue");
+    int checked = queue_checked_w[id];
+    int check_bits = queue_store_w[id] - queue_width[id];
+    if (!codeword_slot) return $urandom_range(queue_store_w[id] - 1);
+    if ($urandom_range(1) == 0) return $urandom_range(checked - 1);
+    return queue_width[id] + $urandom_range(check_bits - 1);
+  endfunction
+
+  task automatic test_queue_upsets();
+    int ids[$];
+    int flips[$];
+    bit done = 0;
+    foreach (upset_targets[i]) begin
+      int id = find_queue(upset_targets[i]);
+      if (id < 0) finish_test($sformatf("no queue probe for %s", upset_targets[i]));
+      check(queue_checked_w[id] != 0, $sformatf("%s holds no check bits", upset_targets[i]));
+      ids.push_back(id);
+      flips.push_back(0);
+    end
+    upsets_planted = 1;
+    corrected_cycles = 0;
+    replay.valid = 1'b0;
+    word.req_valid = 1'b0;
+    rec.req_valid = 1'b0;
+    lane_limit = SYS_BASE - 4096;
+    foreach (hot_rows[i]) hot_rows[i] = hot_rows[i] % int'(lane_limit / ROW_BYTES);
+    r_ready_pct = 40;
+    b_ready_pct = 60;
+    fork
+      begin
+        random_traffic(2500, 0, 0);
+        done = 1;
+      end
+      begin
+        // correctable read errors keep the fix queue busy
+        while (!done) begin
+          int index = $urandom_range(int'(lane_limit / CODEWORD_BYTES) - 1);
+          if (!row_busy(index / ROW_WORDS) && !planted.exists(index)) begin
+            plant(index, $urandom_range(ECC_CODE_W - 1));
+            wait_outstanding(15, 16);
+            void'(make_read(longint'(index) * CODEWORD_BYTES, 0, 4, BURST_INCR));
+          end
+          wait_cycles(20 + $urandom_range(40));
+        end
+      end
+      begin
+        // internal ports
+        while (!done) begin
+          int pick = $urandom_range(2);
+          if (pick == 0) begin
+            longint offset = SYS_BASE + 8 * $urandom_range(2 * CKPT_SLOT_BYTES / 8 - 1);
+            logic [STATE_DATA_W-1:0] value = {$urandom, $urandom};
+            word_request(1, offset, value);
+            for (int b = 0; b < 8; b++) image[offset+b] = value[8*b+:8];
+          end else if (pick == 1) begin
+            longint offset = RING_BASE + 16 * $urandom_range((SRAM_BYTES - RING_BASE) / 16 - 1);
+            ecc_word_t value = encode({$urandom, $urandom, $urandom, $urandom});
+            rec_request(offset, value);
+            for (int b = 0; b < CODEWORD_BYTES; b++) image[offset+b] = value.data[8*b+:8];
+          end else begin
+            int row = int'(lane_limit / ROW_BYTES) + $urandom_range(4096 / ROW_BYTES - 1);
+            sram_row_t value;
+            ecc_word_t [ROW_WORDS-1:0] words;
+            for (int k = 0; k < ROW_WORDS; k++) words[k] = encode({$urandom, $urandom, $urandom, $urandom});
+            value = interleave(words);
+            replay_request(row, value);
+            image_replay(row, value);
+          end
+          wait_cycles($urandom_range(6));
+        end
+      end
+      begin
+        // one flop flip at a time, round robin over the targets
+        int turn = 0;
+        while (!done) begin
+          int target = turn % ids.size();
+          int waited = 0;
+          queue_flip_target = ids[target];
+          queue_flip_bit = upset_bit(ids[target], upset_targets[target]);
+          queue_flip_pending = 1;
+          while (queue_flip_pending && waited < 200 && !done) begin
+            @(posedge clk);
+            waited++;
+          end
+          if (!queue_flip_pending) flips[target]++;
+          queue_flip_pending = 0;
+          turn++;
+          wait_cycles(10 + $urandom_range(20));
+        end
+      end
+    join
+    word.req_valid <= 1'b0;
+    rec.req_valid <= 1'b0;
+    replay.valid <= 1'b0;
+    drain();
+    foreach (upset_targets[i]) begin
+      $display("INFO %0d flops flipped in %s", flips[i], upset_targets[i]);
+      check(flips[i] > 0, $sformatf("no flop of %s was flipped", upset_targets[i]));
+    end
+    check(corrected_cycles > 0, "tmr_corrected_o never rose for the queue upsets");
+    sweep_planted();
     read_back_all();
     check_handoffs_done();
   endtask
@@ -1462,6 +1810,11 @@ module cv_sram_tb;
       "scrub_race": test_scrub_race();
       "correction_race": test_correction_race();
       "handoff_pair": test_handoff_pair();
+      "handoff_stall": test_handoff_stall();
+      "replay_order": test_replay_order();
+      "burst_ue_early": test_burst_ue_early();
+      "queue_upsets": test_queue_upsets();
+      "handoff_sources": test_handoff_sources();
       "interleave": test_interleave();
       "double_bit": test_double_bit();
       "triple_bit": test_triple_bit();

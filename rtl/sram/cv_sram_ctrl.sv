@@ -36,14 +36,15 @@ module cv_sram_ctrl
     logic [STATE_DATA_W-1:0] wdata;
   } word_entry_t;
 
+  // Addresses sit in the low bits, under the queue check bits. Data carries its own.
   typedef struct packed {
-    offset_t   addr;
     ecc_word_t word;
+    offset_t   addr;
   } rec_entry_t;
 
   typedef struct packed {
-    row_addr_t row_addr;
     sram_row_t row;
+    row_addr_t row_addr;
   } replay_entry_t;
 
   logic [9:0] corrected;
@@ -67,9 +68,6 @@ module cv_sram_ctrl
 
   assign status.sram_ready = enable;
 
-  // Placeholder until the idle flag is built.
-  assign idle.sram_idle = 1'b0;
-
   // BANK TRAFFIC
   sram_row_t [SRAM_BANKS-1:0] bank_data;
   logic read_req;
@@ -83,13 +81,12 @@ module cv_sram_ctrl
   logic row_write;
   row_addr_t row_write_addr;
   sram_row_t row_write_data;
-  logic keep_read;
-  logic [SRAM_BANK_W-1:0] keep_bank;
 
   // LANE READS
   logic read_event_valid;
   event_t read_event;
   logic read_event_take;
+  logic read_idle;
   logic fix_valid;
   row_addr_t fix_row_addr;
   logic [WORD_SEL_W-1:0] fix_word;
@@ -125,10 +122,13 @@ module cv_sram_ctrl
       .event_valid_o  (read_event_valid),
       .event_o        (read_event),
       .event_take_i   (read_event_take),
+      .idle_o         (read_idle),
       .tmr_corrected_o(corrected[1])
   );
 
   // LANE WRITES
+  logic merge_idle;
+
   cv_sram_write_merge #(
       .SRAM_BYTES(SRAM_BYTES)
   ) u_write_merge (
@@ -146,6 +146,7 @@ module cv_sram_ctrl
       .op_ctrl_o      (cand_ctrl[CAND_LANE]),
       .op_data_o      (cand_data[CAND_LANE]),
       .op_take_i      (cand_take[CAND_LANE]),
+      .idle_o         (merge_idle),
       .tmr_corrected_o(corrected[2])
   );
 
@@ -163,8 +164,9 @@ module cv_sram_ctrl
   logic unused_word_slot_count;
 
   cv_sram_queue #(
-      .WIDTH($bits(word_entry_t)),
-      .DEPTH(1)
+      .WIDTH    ($bits(word_entry_t)),
+      .DEPTH    (1),
+      .CHECKED_W($bits(word_entry_t))
   ) u_word_slot (
       .clk            (clk),
       .rst_ni         (rst_ni),
@@ -181,13 +183,14 @@ module cv_sram_ctrl
   logic unused_rec_slot_count;
 
   cv_sram_queue #(
-      .WIDTH($bits(rec_entry_t)),
-      .DEPTH(1)
+      .WIDTH    ($bits(rec_entry_t)),
+      .DEPTH    (1),
+      .CHECKED_W(SRAM_OFFSET_W)
   ) u_rec_slot (
       .clk            (clk),
       .rst_ni         (rst_ni),
       .push_i         (rec.req_valid && rec.req_ready),
-      .push_data_i    ({rec.req_addr & OFFSET_MASK, rec.req_word}),
+      .push_data_i    ({rec.req_word, rec.req_addr & OFFSET_MASK}),
       .pop_i          (cand_take[CAND_REC]),
       .head_o         (rec_head),
       .empty_o        (rec_empty),
@@ -199,13 +202,14 @@ module cv_sram_ctrl
   logic unused_replay_slot_count;
 
   cv_sram_queue #(
-      .WIDTH($bits(replay_entry_t)),
-      .DEPTH(1)
+      .WIDTH    ($bits(replay_entry_t)),
+      .DEPTH    (1),
+      .CHECKED_W(SRAM_ROW_ADDR_W)
   ) u_replay_slot (
       .clk            (clk),
       .rst_ni         (rst_ni),
       .push_i         (replay.valid && replay.ready),
-      .push_data_i    ({replay.row_addr & ROW_ADDR_MASK, replay.row}),
+      .push_data_i    ({replay.row, replay.row_addr & ROW_ADDR_MASK}),
       .pop_i          (cand_take[CAND_REPLAY]),
       .head_o         (replay_head),
       .empty_o        (replay_empty),
@@ -214,9 +218,11 @@ module cv_sram_ctrl
       .tmr_corrected_o(corrected[5])
   );
 
+  // A replay row waits until no lane write is left in the write merge. Replay rows go first at
+  // the row pipeline, so this keeps replay rows and lane writes in arrival order.
   assign word.req_ready = enable && !word_full;
   assign rec.req_ready  = enable && !rec_full;
-  assign replay.ready   = enable && !replay_full;
+  assign replay.ready   = enable && !replay_full && merge_idle;
 
   // PATROL
   logic scrub_valid;
@@ -308,6 +314,7 @@ module cv_sram_ctrl
   end
 
   // ROW PIPELINE
+  logic   row_idle;
   logic   access_valid;
   event_t access_event;
   logic   patrol_valid;
@@ -327,8 +334,6 @@ module cv_sram_ctrl
       .read_overdue_o    (row_overdue),
       .read_grant_i      (row_grant),
       .bank_data_i       (bank_data),
-      .keep_read_o       (keep_read),
-      .keep_bank_o       (keep_bank),
       .write_o           (row_write),
       .write_row_addr_o  (row_write_addr),
       .write_data_o      (row_write_data),
@@ -347,8 +352,13 @@ module cv_sram_ctrl
       .access_event_o    (access_event),
       .patrol_valid_o    (patrol_valid),
       .patrol_event_o    (patrol_event),
+      .idle_o            (row_idle),
       .tmr_corrected_o   (corrected[7])
   );
+
+  // IDLE FLAG
+  assign idle.sram_idle = enable && word_empty && rec_empty && replay_empty && merge_idle &&
+      read_idle && row_idle;
 
   // BANK ARBITRATION
   cv_sram_arb u_arb (
@@ -364,8 +374,6 @@ module cv_sram_ctrl
       .read_grant_o   (read_grant),
       .write_i        (row_write),
       .write_bank_i   (row_write_addr[SRAM_BANK_W-1:0]),
-      .keep_i         (keep_read),
-      .keep_bank_i    (keep_bank),
       .tmr_corrected_o(corrected[8])
   );
 

@@ -24,6 +24,7 @@ module cv_sram_write_merge
     output op_data_t op_data_o,
     input  logic     op_take_i,
 
+    output logic idle_o,
     output logic tmr_corrected_o
 );
 
@@ -67,8 +68,9 @@ module cv_sram_write_merge
   logic [$clog2(SRAM_W_QUEUE_DEPTH + 1)-1:0] unused_aw_queue_count;
 
   cv_sram_queue #(
-      .WIDTH($bits(aw_entry_t)),
-      .DEPTH(SRAM_W_QUEUE_DEPTH)
+      .WIDTH    ($bits(aw_entry_t)),
+      .DEPTH    (SRAM_W_QUEUE_DEPTH),
+      .CHECKED_W($bits(aw_entry_t))
   ) u_aw_queue (
       .clk            (clk),
       .rst_ni         (rst_ni),
@@ -85,8 +87,9 @@ module cv_sram_write_merge
   logic [$clog2(SRAM_W_QUEUE_DEPTH + 1)-1:0] unused_w_queue_count;
 
   cv_sram_queue #(
-      .WIDTH($bits(axi_w_t)),
-      .DEPTH(SRAM_W_QUEUE_DEPTH)
+      .WIDTH    ($bits(axi_w_t)),
+      .DEPTH    (SRAM_W_QUEUE_DEPTH),
+      .CHECKED_W(AXI_STRB_W + 1)
   ) u_w_queue (
       .clk            (clk),
       .rst_ni         (rst_ni),
@@ -325,6 +328,9 @@ module cv_sram_write_merge
 
   assign op_valid_o = cand_q.valid;
   assign op_data_o = cand_data_q;
+
+  // IDLE
+  assign idle_o = aw_empty && w_empty && !burst_q.active && !open_q.valid && !cand_q.valid;
 
   assign tmr_corrected_o = |corrected;
 
