@@ -371,8 +371,8 @@ Responses on the state port and ``lane_halted_i`` are re-aligned like the reques
 
 Inside a checkpoint, resync or rollback ``lane_reset_o`` rises only while ``lane_halt_o`` is
 already high. A lane that rejoins at the sequence has been in reset since its retirement, and its
-``lane_reset_o`` stays high. The only rise with ``lane_halt_o`` low is the retirement of a lane
-through ``CTRL.LANE_ENABLE`` while the lanes run. On entry to either reset both rise together.
+``lane_reset_o`` stays high. Apart from the entry to either reset, the only rise with
+``lane_halt_o`` low is the retirement of a lane through ``CTRL.LANE_ENABLE`` while the lanes run.
 
 Shared SRAM
 -----------
