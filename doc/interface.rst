@@ -427,8 +427,10 @@ A checkpoint starts, while the lanes run, on any of these:
 - ``CKPT_INTERVAL`` cycles since the last restart (0 turns the timer off);
 - a write of 1 to ``SEQ_CMD.CHECKPOINT``;
 - the undo log holding more than ``LOG_HIGH_WATER`` entries;
-- a resync request. In this build an ``ODD_LANE`` vote on any channel asks for a resync of the
-  odd lane. The watchdog and its escalation ladder are not built yet.
+- a resync request. In this build an ``ODD_LANE`` vote on any channel, made while no sequence
+  is under way, asks for a resync of the odd lane. Odd votes during a sequence belong to the
+  fault being repaired and ask for nothing. The watchdog and its escalation ladder are not built
+  yet.
 
 A rollback starts on HOLD (``NO_MAJORITY`` or ``DMR_MISMATCH``), on a failed state vote, and on a
 write of 1 to ``SEQ_CMD.ROLLBACK``. A request that arrives during a sequence is taken after its

@@ -7,7 +7,6 @@ lint_off -rule UNUSEDSIGNAL -file "*cv_lane_mon_if.sv" -match "*heartbeat*"
 // The interleave loop folds away where a constant row is packed.
 lint_off -rule UNUSEDLOOP -file "*cv_row_pkg.sv"
 // The sequencer's step results go to the SEFI watchdog, which is not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*cv_recover_if.sv" -match "*busy*"
 lint_off -rule UNUSEDSIGNAL -file "*cv_recover_if.sv" -match "*restart*"
 lint_off -rule UNUSEDSIGNAL -file "*cv_recover_if.sv" -match "*rollback_done*"
 lint_off -rule UNUSEDSIGNAL -file "*cv_recover_if.sv" -match "*state_odd*"

@@ -410,11 +410,13 @@ module cv_top
 
   // RECOVERY REQUESTS
   // The watchdog is not built, so a strike is taken straight from the voter. An odd lane on any
-  // channel asks for a resync of that lane, and HOLD asks for a rollback.
+  // channel asks for a resync of that lane, and HOLD asks for a rollback. Odd votes during a
+  // sequence belong to the episode being repaired, so they ask for nothing.
   always_comb begin
     recover.resync_req = '0;
     for (int unsigned slot = 0; slot < LANES; slot++) begin
-      if (voter_events.valid[slot] && (voter_events.event_rec[slot].kind == EVT_ODD_LANE)) begin
+      if (voter_events.valid[slot] && (voter_events.event_rec[slot].kind == EVT_ODD_LANE) &&
+          !recover.busy) begin
         recover.resync_req[voter_events.event_rec[slot].lane] = 1'b1;
       end
     end
