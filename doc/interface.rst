@@ -477,6 +477,13 @@ loaded into it from the spare slot with WRITE requests before the commit. HOLD b
 turns the checkpoint into a rollback at once, because the flush cannot finish while the grants
 are low. A spare-slot write answered with an error raises the full-reset request.
 
+A lane re-enabled by software joins at the next checkpoint. It is reset in step 2, left out of
+the flush and the state vote, and written with the voted state.
+
+The lanes take no AXI transfer while they are halted outside the halt and flush steps. After
+either reset every lane READY therefore stays low until the boot restart R, and the first lane
+transfer after a reset is taken after R.
+
 The boot checkpoint always writes slot 0. Because no checkpoint is committed before it, a failure
 that would roll back during boot raises the full-reset request instead. Halted flags are trusted
 only 10 cycles after halt rises or a lane reset falls, so a stale flag is never taken.
@@ -490,7 +497,8 @@ Otherwise the sequencer raises the full-reset request and leaves the lanes halte
 1. Halt, as above. A lane that does not report halted within 4,096 cycles is not waited for.
 2. Drain. The sequencer waits until the egress port has nothing presented, owed or open, the
    response merge has no open transaction, and the SRAM controller is idle. After 4,096 cycles
-   it raises the full-reset request instead.
+   it raises the full-reset request instead. Committed held writes are never discarded. Those not
+   yet sent when the drain ends keep draining, and the restart waits for them as usual.
 3. Reset. ``lane_reset_o`` is high for 16 cycles in every active lane, which drops their L1
    contents.
 4. Replay. The undo log writes every entry back whole, newest first, so memory equals its image
