@@ -81,7 +81,8 @@ def draw(args):
     control = [row for row in shuffled(pool) if row[2] == "control"][: args.count // 2]
     data = [row for row in shuffled(pool) if row[2] == "data"][: args.count - len(control)]
     tests = dict(line.split() for line in open(os.path.join(ROOT, args.unit_tests)) if line.strip())
-    next_id = len(existing) + 1
+    # Rows whose line is gone have left the table, so numbering continues after the highest id.
+    next_id = max((int(row["id"][1:]) for row in existing), default=0) + 1
     for name, number, kind, old, new in control + data:
         unit = os.path.basename(name).split(".")[0]
         test = next((tests[key] for key in sorted(tests, key=len, reverse=True) if unit.startswith(key)), "")
@@ -117,8 +118,22 @@ def build_env(args):
     return env
 
 
+TARGETS = {
+    "sram": "build/sram_tb/Vcv_sram_tb",
+    "undo": "build/undo_tb/Vcv_undo_log_tb",
+    "hold": "build/hold_tb/Vcv_hold_buffer_tb",
+    "top": "build/tb/Vcv_tb_top",
+}
+
+
 def target_of(row):
-    return "build/sram_tb/Vcv_sram_tb" if row["test"].startswith("sram:") else "build/tb/Vcv_tb_top"
+    return TARGETS[row["test"].split(":")[0]]
+
+
+def passed(sim):
+    # A bench may print one TEST line per test it runs: every one of them must pass.
+    verdicts = [line for line in sim.stdout.splitlines() if line.startswith("TEST ")]
+    return bool(verdicts) and sim.returncode == 0 and all(" PASS" in line for line in verdicts)
 
 
 def run_one(row, args):
@@ -147,7 +162,8 @@ def run_one(row, args):
     verdict = [line for line in sim.stdout.splitlines() if line.startswith("TEST ")]
     if not verdict:
         return row, "killed" if sim.returncode != 0 else "no-verdict", sim.stdout[-300:]
-    return row, "survived" if " PASS" in verdict[-1] else "killed", verdict[-1]
+    failing = [line for line in verdict if " PASS" not in line]
+    return row, "survived" if passed(sim) else "killed", (failing or verdict)[-1]
 
 
 def run(args):
@@ -167,7 +183,7 @@ def run(args):
         sim = subprocess.run([os.path.join(base, target_of(row)), f"+test={test}", f"+seed={seed}",
                               "+verilator+rand+reset+2"], capture_output=True, text=True,
                              timeout=args.timeout, cwd=base)
-        if not any(line.startswith("TEST ") and " PASS" in line for line in sim.stdout.splitlines()):
+        if not passed(sim):
             print(f"mutants: {suite_test} fails on the unmutated design, so it cannot judge a mutant")
             print("0 passed, 1 failed")
             return 1
