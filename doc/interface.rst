@@ -644,9 +644,9 @@ early one at a time. A released write counts as committed and keeps its slot unt
 so the next early release waits for that B. When only the beat space was short, the new write can
 fit as soon as the early write's beats have been read out.
 
-A write of more than 64 beats never fits. It waits until every older held write has been released and answered, and
-then goes to the egress port directly, without ID bit 4, and output-commits the epoch. Its B comes
-from the device.
+A write of more than 64 beats never fits. It waits until every older held write has been released
+and answered, and then goes to the egress port directly, without ID bit 4, and output-commits the
+epoch. Its B comes from the device.
 
 A posted OKAY waits while an older device write of the same ID, released before the lane was
 retired, still waits for its B. The merge pairs the B responses of one ID with their writes in
