@@ -149,6 +149,11 @@ def run_one(row, args):
         handle.write("\n".join(lines))
     _, test, seed = row["test"].split(":")
     target = target_of(row)
+    # A fault that slang rejects (an index out of bounds, say) does not build in this project.
+    lint = subprocess.run(["slang", "-q", "-f", "rtl/cv_top.f", "--top", "cv_top"], cwd=work,
+                          capture_output=True, text=True)
+    if lint.returncode != 0:
+        return row, "no-build", lint.stdout[-400:] + lint.stderr[-400:]
     build = subprocess.run(["make", "-C", work, target, "JOBS=2"], capture_output=True, text=True,
                            env=build_env(args))
     if build.returncode != 0:
