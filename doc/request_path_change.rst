@@ -230,8 +230,8 @@ AR and AW never overflow
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every voted AR or AW takes one of the 16 entries of its order table in its vote cycle and keeps it
-until its last R beat or its B is picked for issue to the lanes. The lanes see that response one
-cycle later and only then count the transaction as finished, while they count it as outstanding
+until its last R beat or its B is picked for issue to the lanes. The lanes see that response at
+least one cycle later and only then count the transaction as finished, while they count it as outstanding
 from their handshake, S + 1 cycles before the vote. So at any cycle the open entries are a subset
 of the transactions the voting lanes hold outstanding, at most 16 reads and 16 writes, and
 allocation never fails. A lane that breaks the rule alone loses the vote and allocates nothing.
@@ -263,7 +263,9 @@ Every other structure behind the vote holds only open transactions:
      - grant rule, and 16 by the order entries they hold
 
 None of them can be full when a voted beat needs it, so the router no longer gates the vote on
-their ready signals. The checker modules assert it, bound to ``cv_router`` and ``cv_voter``:
+their ready signals. In DMR mode the hold buffer stands between the router and the egress, takes
+device writes at the router's device interface and keeps its own bounds, which this change does
+not touch. The checker modules assert it, bound to ``cv_router`` and ``cv_voter``:
 
 - an order-table allocation, an SRAM AW push and a burst-queue push are never refused;
 - outside HOLD, every voted AR, AW and W beat is taken in its vote cycle;
