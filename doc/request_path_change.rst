@@ -234,8 +234,8 @@ until its last R beat or its B is picked for issue to the lanes. The lanes see t
 least one cycle later and only then count the transaction as finished, while they count it as
 outstanding from their handshake, S + 1 cycles before the vote. So at any cycle the open entries
 are a subset of the transactions the voting lanes hold outstanding, at most 16 reads and 16
-writes, and allocation never fails. A lane that breaks the rule alone loses the vote and allocates nothing.
-Every other structure behind the vote holds only open transactions:
+writes, and allocation never fails. A lane that breaks the rule alone loses the vote and allocates
+nothing. Every other structure behind the vote holds only open transactions:
 
 .. list-table::
    :header-rows: 1
