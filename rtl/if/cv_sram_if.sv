@@ -17,6 +17,9 @@ interface cv_sram_if;
   logic                      w_ready;
   axi_w_t                    w;
 
+  // SRAM W QUEUE FILL
+  logic [SRAM_W_COUNT_W-1:0] w_count;  // registered
+
   // READ DATA
   logic                      r_valid;
   logic                      r_ready;
@@ -40,7 +43,8 @@ interface cv_sram_if;
       output aw_tag,
       output w_valid,
       input w_ready,
-      output w
+      output w,
+      input w_count
   );
 
   modport merge(
@@ -66,6 +70,7 @@ interface cv_sram_if;
       input w_valid,
       output w_ready,
       input w,
+      output w_count,
       output r_valid,
       input r_ready,
       output r,

@@ -88,12 +88,15 @@ package cv_pkg;
     CHAN_AR = 2'd2
   } channel_e;
 
-  // CHANNEL FIFOS AND ORDER TABLES
-  localparam int unsigned REQ_FIFO_DEPTH = 16;
-  localparam int unsigned W_FIFO_DEPTH = 16;
+  // CHANNEL FIFOS, DEVICE QUEUES AND ORDER TABLES
+  localparam int unsigned REQ_FIFO_DEPTH = 8;
+  localparam int unsigned W_FIFO_DEPTH = 8;
+  localparam int unsigned DEVICE_QUEUE_DEPTH = 8;
+  localparam int unsigned DEVICE_COUNT_W = $clog2(DEVICE_QUEUE_DEPTH + 1);
   localparam int unsigned ORDER_ENTRIES = MAX_OUTSTANDING;
   localparam int unsigned ORDER_IDX_W = $clog2(ORDER_ENTRIES);
   localparam int unsigned SRAM_W_QUEUE_DEPTH = 16;
+  localparam int unsigned SRAM_W_COUNT_W = $clog2(SRAM_W_QUEUE_DEPTH + 1);
 
   typedef enum logic {
     DEST_SRAM   = 1'b0,

@@ -142,6 +142,7 @@ module cv_sram_ctrl
       .w_valid_i      (lane.w_valid),
       .w_ready_o      (lane.w_ready),
       .w_i            (lane.w),
+      .w_count_o      (lane.w_count),
       .op_valid_o     (cand_valid[CAND_LANE]),
       .op_ctrl_o      (cand_ctrl[CAND_LANE]),
       .op_data_o      (cand_data[CAND_LANE]),

@@ -18,6 +18,9 @@ module cv_sram_write_merge
     output logic                      w_ready_o,
     input  axi_w_t                    w_i,
 
+    // Write queue fill toward the request grants
+    output logic [SRAM_W_COUNT_W-1:0] w_count_o,
+
     // Row operation toward the row pipeline
     output logic     op_valid_o,
     output op_ctrl_t op_ctrl_o,
@@ -82,8 +85,6 @@ module cv_sram_write_merge
       .tmr_corrected_o(corrected[0])
   );
 
-  logic [$clog2(SRAM_W_QUEUE_DEPTH + 1)-1:0] unused_w_queue_count;
-
   cv_sram_queue #(
       .WIDTH($bits(axi_w_t)),
       .DEPTH(SRAM_W_QUEUE_DEPTH)
@@ -96,7 +97,7 @@ module cv_sram_write_merge
       .head_o         (w_head),
       .empty_o        (w_empty),
       .full_o         (w_full),
-      .count_o        (unused_w_queue_count),
+      .count_o        (w_count_o),
       .tmr_corrected_o(corrected[1])
   );
 
