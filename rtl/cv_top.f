@@ -10,6 +10,7 @@ rtl/if/cv_lane_req_if.sv
 rtl/if/cv_lanetime_if.sv
 rtl/if/cv_order_if.sv
 rtl/if/cv_req_if.sv
+rtl/if/cv_route_if.sv
 rtl/if/cv_resp_if.sv
 rtl/if/cv_seq_ctl_if.sv
 rtl/if/cv_sram_if.sv
@@ -46,7 +47,7 @@ rtl/core/cv_replicator.sv
 rtl/core/cv_resp_merge.sv
 rtl/core/cv_router.sv
 rtl/core/cv_router_ar_table.sv
-rtl/core/cv_router_steer.sv
+rtl/core/cv_router_queue.sv
 rtl/core/cv_seq_counter.sv
 rtl/core/cv_seq_requests.sv
 rtl/core/cv_seq_state_engine.sv
@@ -56,6 +57,7 @@ rtl/core/cv_undo_addr_dec.sv
 rtl/core/cv_undo_replay.sv
 rtl/core/cv_undo_log.sv
 rtl/core/cv_voter.sv
+rtl/core/cv_voter_burst.sv
 rtl/core/cv_voter_channel.sv
 rtl/core/cv_voter_queue.sv
 rtl/sram/cv_scrubber.sv

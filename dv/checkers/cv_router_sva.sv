@@ -1,4 +1,4 @@
-// Assertions on router releases, order allocation, W steering and the SRAM read table.
+// Assertions on router releases, order allocation, W steering, device queues and the SRAM read table.
 module cv_router_sva
   import cv_pkg::*;
 #(
@@ -36,6 +36,12 @@ module cv_router_sva
     input logic                                       sram_w_valid,
     input logic                                       sram_w_ready,
     input axi_w_t                                     sram_w,
+    input logic    [              SRAM_W_COUNT_W-1:0] sram_w_count,
+    input dest_e                                      route_w_dest,
+    input logic                                       route_aw_passed,
+    input logic    [              DEVICE_COUNT_W-1:0] ar_queued,
+    input logic    [              DEVICE_COUNT_W-1:0] aw_queued,
+    input logic    [              DEVICE_COUNT_W-1:0] w_queued,
     input logic                                       rd_alloc_valid,
     input logic                                       rd_alloc_ready,
     input dest_e                                      rd_alloc_dest,
@@ -76,6 +82,10 @@ module cv_router_sva
   logic w_release;
   logic w_dest_known;
   dest_e w_dest;
+  logic device_ar_take;
+  logic device_aw_take;
+  logic device_w_take;
+  int unsigned device_bursts_open;  // AWs taken on the device side whose last beat is owed there
 
   assign ar_majority = majority_ax(voted_ar_copy);
   assign aw_majority = majority_ax(voted_aw_copy);
@@ -85,10 +95,16 @@ module cv_router_sva
   assign ar_release = voted_ar_valid && voted_ar_ready;
   assign aw_release = voted_aw_valid && voted_aw_ready;
   assign w_release = voted_w_valid && voted_w_ready;
+  assign device_ar_take = device_ar_valid && device_ar_ready;
+  assign device_aw_take = device_aw_valid && device_aw_ready;
+  assign device_w_take = device_w_valid && device_w_ready;
 
   // REFERENCE RECORDS
   dest_e aw_dest_q[$];
   axi_ax_t table_model[ORDER_ENTRIES];
+  axi_ax_t [LANES-1:0] ar_queue_model[$];
+  axi_ax_t [LANES-1:0] aw_queue_model[$];
+  axi_w_t [LANES-1:0] w_queue_model[$];
   logic [ORDER_IDX_W-1:0] started_q[$];
   axi_ax_t started_payload_q[$];
   logic start_known;
@@ -106,7 +122,33 @@ module cv_router_sva
       aw_dest_q.delete();
       started_q.delete();
       started_payload_q.delete();
+      ar_queue_model.delete();
+      aw_queue_model.delete();
+      w_queue_model.delete();
+      device_bursts_open <= 0;
     end else begin
+      if (ar_release && ar_dest == DEST_DEVICE) begin
+        ar_queue_model.push_back(voted_ar_copy);
+      end
+      if (device_ar_take && ar_queue_model.size() != 0) begin
+        void'(ar_queue_model.pop_front());
+      end
+      if (aw_release && aw_dest == DEST_DEVICE) begin
+        aw_queue_model.push_back(voted_aw_copy);
+      end
+      if (device_aw_take && aw_queue_model.size() != 0) begin
+        void'(aw_queue_model.pop_front());
+      end
+      if (w_release && w_dest == DEST_DEVICE) begin
+        w_queue_model.push_back(voted_w_copy);
+      end
+      if (device_w_take && w_queue_model.size() != 0) begin
+        void'(w_queue_model.pop_front());
+      end
+      device_bursts_open <= device_bursts_open + 32'(device_aw_take) -
+          32'(device_w_take && majority_w(
+          device_w_copy
+      ).last);
       if (aw_release) begin
         aw_dest_q.push_back(aw_dest);
       end
@@ -144,34 +186,68 @@ module cv_router_sva
   assert property (@(posedge clk) disable iff (!rst_ni)
       aw_release |-> wr_alloc_dest == aw_dest && wr_alloc_id == aw_majority.id);
 
-  // RELEASE ONLY TO A READY DESTINATION
-  a_ar_release_dest :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      ar_release |-> (ar_dest == DEST_SRAM) ? !device_ar_valid : (device_ar_valid && device_ar_ready));
+  // VOTED BEATS NEVER WAIT
+  // Order entries, the SRAM AW queue and the SRAM read table cannot fill while the lanes keep to
+  // MAX_OUTSTANDING, and the grants leave room in the device queues, so an AR or AW is taken in
+  // its vote cycle. The voter checker covers the W credits.
+  a_ar_taken_at_vote :
+  assert property (@(posedge clk) disable iff (!rst_ni) voted_ar_valid |-> voted_ar_ready);
 
-  a_aw_release_dest :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      aw_release |-> (aw_dest == DEST_SRAM)
-      ? (sram_aw_valid && sram_aw_ready && !device_aw_valid)
-      : (device_aw_valid && device_aw_ready && !sram_aw_valid));
+  a_aw_taken_at_vote :
+  assert property (@(posedge clk) disable iff (!rst_ni) voted_aw_valid |-> voted_aw_ready);
 
-  a_device_ar_only_released :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      device_ar_valid && device_ar_ready |-> ar_release && ar_dest == DEST_DEVICE);
+  a_rd_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_ni) voted_ar_valid |-> rd_alloc_ready);
 
-  a_device_aw_only_released :
+  a_wr_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      device_aw_valid && device_aw_ready |-> aw_release && aw_dest == DEST_DEVICE);
+      voted_aw_valid |-> wr_alloc_ready && (aw_dest == DEST_DEVICE || sram_aw_ready));
 
   a_sram_aw_only_released :
   assert property (@(posedge clk) disable iff (!rst_ni)
       sram_aw_valid && sram_aw_ready |-> aw_release && aw_dest == DEST_SRAM);
 
-  a_device_copies :
+  a_sram_aw_with_release :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      (device_ar_valid -> device_ar_copy == voted_ar_copy)
-      && (device_aw_valid -> device_aw_copy == voted_aw_copy)
-      && (device_w_valid -> device_w_copy == voted_w_copy));
+      aw_release && aw_dest == DEST_SRAM |-> sram_aw_valid && sram_aw_ready);
+
+  // DEVICE QUEUES
+  a_queue_bounds :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      32'(ar_queued) <= DEVICE_QUEUE_DEPTH && 32'(aw_queued) <= DEVICE_QUEUE_DEPTH &&
+      32'(w_queued) <= DEVICE_QUEUE_DEPTH && 32'(sram_w_count) <= SRAM_W_QUEUE_DEPTH);
+
+  a_queue_counts :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      32'(ar_queued) == ar_queue_model.size() && 32'(aw_queued) == aw_queue_model.size() &&
+      32'(w_queued) == w_queue_model.size());
+
+  a_device_ar_in_order :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      device_ar_valid |-> (ar_queue_model.size() != 0) ? device_ar_copy == ar_queue_model[0] :
+      (ar_release && ar_dest == DEST_DEVICE && device_ar_copy == voted_ar_copy));
+
+  a_device_aw_in_order :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      device_aw_valid |-> (aw_queue_model.size() != 0) ? device_aw_copy == aw_queue_model[0] :
+      (aw_release && aw_dest == DEST_DEVICE && device_aw_copy == voted_aw_copy));
+
+  a_device_w_in_order :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      device_w_valid |-> (w_queue_model.size() != 0) ? device_w_copy == w_queue_model[0] :
+      (w_release && w_dest == DEST_DEVICE && device_w_copy == voted_w_copy));
+
+  a_aw_passed_is_take :
+  assert property (@(posedge clk) disable iff (!rst_ni) route_aw_passed == device_aw_take);
+
+  a_device_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_ni) device_w_valid |-> device_bursts_open != 0);
+
+  // A beat the router takes must find room, null beats in HOLD included.
+  a_no_push_into_full_w :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      w_release |-> (w_dest == DEST_SRAM) ? (32'(sram_w_count) < SRAM_W_QUEUE_DEPTH) :
+      (32'(w_queued) < DEVICE_QUEUE_DEPTH));
 
   a_sram_aw_payload :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -181,15 +257,17 @@ module cv_router_sva
   a_w_follows_aw :
   assert property (@(posedge clk) disable iff (!rst_ni) w_release |-> w_dest_known);
 
+  a_w_dest_named :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      voted_w_valid && w_dest_known |-> route_w_dest == w_dest);
+
   a_w_steered :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      w_release |-> (w_dest == DEST_SRAM)
-      ? (sram_w_valid && sram_w_ready && !device_w_valid)
-      : (device_w_valid && device_w_ready && !sram_w_valid));
+      w_release && w_dest == DEST_SRAM |-> sram_w_valid && sram_w_ready);
 
-  a_w_no_stray_valid :
+  a_sram_w_only_voted :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      (sram_w_valid || device_w_valid) |-> voted_w_valid && !(sram_w_valid && device_w_valid));
+      sram_w_valid |-> voted_w_valid && w_dest == DEST_SRAM);
 
   a_sram_w_payload :
   assert property (@(posedge clk) disable iff (!rst_ni) sram_w_valid |-> sram_w == w_majority);
@@ -251,6 +329,12 @@ bind cv_router cv_router_sva #(
     .sram_w_valid       (sram.w_valid),
     .sram_w_ready       (sram.w_ready),
     .sram_w             (sram.w),
+    .sram_w_count       (sram.w_count),
+    .route_w_dest       (route.w_dest),
+    .route_aw_passed    (route.aw_passed),
+    .ar_queued          (route.ar_queued),
+    .aw_queued          (route.aw_queued),
+    .w_queued           (route.w_queued),
     .rd_alloc_valid     (order.rd_alloc_valid),
     .rd_alloc_ready     (order.rd_alloc_ready),
     .rd_alloc_dest      (order.rd_alloc_dest),

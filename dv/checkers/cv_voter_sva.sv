@@ -2,51 +2,64 @@
 module cv_voter_sva
   import cv_pkg::*;
 #(
-    parameter int unsigned OWED_W  = 13,
-    parameter int unsigned COUNT_W = 5
+    parameter int unsigned OWED_W    = 13,
+    parameter int unsigned COUNT_W   = 5,
+    parameter int unsigned PENDING_W = 5
 ) (
-    input logic                    clk,
-    input logic                    rst_ni,
-    input logic    [    LANES-1:0] vote_mask,
-    input logic    [ OFFSET_W-1:0] skew,
-    input logic                    running,
-    input logic                    grant_enable,
-    input logic                    restart,
-    input logic                    hold,
-    input logic                    grant_aw,
-    input logic                    grant_w,
-    input logic                    grant_ar,
-    input logic    [    LANES-1:0] aw_arrive,
-    input logic    [    LANES-1:0] w_arrive,
-    input logic    [    LANES-1:0] ar_arrive,
-    input logic    [    LANES-1:0] aw_head_valid,
-    input logic    [    LANES-1:0] w_head_valid,
-    input logic    [    LANES-1:0] ar_head_valid,
-    input axi_ax_t [    LANES-1:0] aw_head,
-    input axi_w_t  [    LANES-1:0] w_head,
-    input axi_ax_t [    LANES-1:0] ar_head,
-    input logic    [    LANES-1:0] aw_pop,
-    input logic    [    LANES-1:0] w_pop,
-    input logic    [    LANES-1:0] ar_pop,
-    input logic                    aw_valid,
-    input logic                    aw_ready,
-    input axi_ax_t [    LANES-1:0] aw_copy,
-    input logic                    w_valid,
-    input logic                    w_ready,
-    input axi_w_t  [    LANES-1:0] w_copy,
-    input logic                    ar_valid,
-    input logic                    ar_ready,
-    input axi_ax_t [    LANES-1:0] ar_copy,
-    input logic    [    LANES-1:0] event_valid,
-    input event_t  [    LANES-1:0] event_rec,
-    input logic    [  COUNT_W-1:0] aw_tokens,
-    input logic    [  COUNT_W-1:0] w_tokens,
-    input logic    [  COUNT_W-1:0] ar_tokens,
-    input logic    [   OWED_W-1:0] owed,
-    input logic                    aw_added,
-    input logic    [  COUNT_W-1:0] bursts,
-    input logic    [AXI_LEN_W-1:0] burst_len,
-    input logic    [AXI_LEN_W-1:0] beat
+    input logic                         clk,
+    input logic                         rst_ni,
+    input logic    [         LANES-1:0] vote_mask,
+    input logic    [      OFFSET_W-1:0] skew,
+    input logic                         running,
+    input logic                         grant_enable,
+    input logic                         restart,
+    input logic                         hold,
+    input logic                         grant_aw,
+    input logic                         grant_w,
+    input logic                         grant_ar,
+    input logic    [         LANES-1:0] aw_arrive,
+    input logic    [         LANES-1:0] w_arrive,
+    input logic    [         LANES-1:0] ar_arrive,
+    input logic    [         LANES-1:0] aw_head_valid,
+    input logic    [         LANES-1:0] w_head_valid,
+    input logic    [         LANES-1:0] ar_head_valid,
+    input axi_ax_t [         LANES-1:0] aw_head,
+    input axi_w_t  [         LANES-1:0] w_head,
+    input axi_ax_t [         LANES-1:0] ar_head,
+    input logic    [         LANES-1:0] aw_pop,
+    input logic    [         LANES-1:0] w_pop,
+    input logic    [         LANES-1:0] ar_pop,
+    input logic                         aw_valid,
+    input logic                         aw_ready,
+    input axi_ax_t [         LANES-1:0] aw_copy,
+    input logic                         w_valid,
+    input logic                         w_ready,
+    input axi_w_t  [         LANES-1:0] w_copy,
+    input logic                         ar_valid,
+    input logic                         ar_ready,
+    input axi_ax_t [         LANES-1:0] ar_copy,
+    input logic    [         LANES-1:0] event_valid,
+    input event_t  [         LANES-1:0] event_rec,
+    input logic    [       COUNT_W-1:0] aw_tokens,
+    input logic    [       COUNT_W-1:0] w_tokens,
+    input logic    [       COUNT_W-1:0] ar_tokens,
+    input logic    [        OWED_W-1:0] owed,
+    input logic                         aw_added,
+    input logic    [       COUNT_W-1:0] bursts,
+    input logic                         bursts_open,
+    input logic                         aw_offered,
+    input logic                         aw_passed,
+    input dest_e                        aw_dest,
+    input logic                         burst_add,
+    input logic    [     PENDING_W-1:0] aw_pending,
+    input logic    [     PENDING_W-1:0] w_pending,
+    input logic    [     PENDING_W-1:0] ar_pending,
+    input logic    [DEVICE_COUNT_W-1:0] aw_queued,
+    input logic    [DEVICE_COUNT_W-1:0] w_queued,
+    input logic    [DEVICE_COUNT_W-1:0] ar_queued,
+    input logic    [SRAM_W_COUNT_W-1:0] sram_w_queued,
+    input logic    [     AXI_LEN_W-1:0] burst_len,
+    input logic    [     AXI_LEN_W-1:0] beat
 );
 
   localparam int unsigned HISTORY = MAX_OFFSET + 1;
@@ -115,6 +128,21 @@ module cv_voter_sva
 
   w_grant_only_owed :
   assert property (@(posedge clk) disable iff (!rst_ni) grant_w |-> owed != '0 || aw_added);
+
+  // Every slot granted and not yet voted is counted against each queue it may land in, so outside
+  // HOLD the slots and the queued beats never exceed a queue's depth.
+  aw_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      !hold |-> 32'(aw_pending) + 32'(aw_queued) <= DEVICE_QUEUE_DEPTH);
+
+  ar_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      !hold |-> 32'(ar_pending) + 32'(ar_queued) <= DEVICE_QUEUE_DEPTH);
+
+  w_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      !hold |-> 32'(w_pending) + 32'(w_queued) <= DEVICE_QUEUE_DEPTH &&
+      32'(w_pending) + 32'(sram_w_queued) <= SRAM_W_QUEUE_DEPTH);
 
   tokens_bounded :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -202,11 +230,23 @@ module cv_voter_sva
                     w_copy[1] == w_copy[0] && w_copy[2] == w_copy[0])));
 
   hold_finishes_bursts :
-  assert property (@(posedge clk) disable iff (!rst_ni) hold && bursts != '0 |-> w_valid);
+  assert property (@(posedge clk) disable iff (!rst_ni) hold && bursts_open |-> w_valid);
 
   // W BURSTS
-  w_needs_released_aw :
-  assert property (@(posedge clk) disable iff (!rst_ni) w_valid |-> bursts != '0);
+  w_needs_added_burst :
+  assert property (@(posedge clk) disable iff (!rst_ni) w_valid |-> bursts_open);
+
+  burst_queue_never_refuses :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      aw_offered |-> 32'(bursts) < MAX_OUTSTANDING);
+
+  passed_aw_is_open :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      aw_passed |-> bursts != '0 || (aw_valid && aw_ready && aw_dest == DEST_DEVICE));
+
+  sram_burst_added_at_once :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      aw_valid && aw_ready && aw_dest == DEST_SRAM && !bursts_open && bursts == '0 |-> burst_add);
 
   w_last_matches_len :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -251,8 +291,9 @@ module cv_voter_sva
 endmodule
 
 bind cv_voter cv_voter_sva #(
-    .OWED_W (OWED_W),
-    .COUNT_W($clog2(cv_pkg::REQ_FIFO_DEPTH + 1))
+    .OWED_W   (OWED_W),
+    .COUNT_W  ($clog2(cv_pkg::REQ_FIFO_DEPTH + 1)),
+    .PENDING_W(AX_PENDING_W)
 ) u_cv_voter_sva (
     .clk          (clk),
     .rst_ni       (rst_ni),
@@ -294,6 +335,18 @@ bind cv_voter cv_voter_sva #(
     .owed         (owed_q),
     .aw_added     (aw_added_q.valid),
     .bursts       (burst_count),
+    .bursts_open  (burst_open),
+    .aw_offered   (aw_release),
+    .aw_passed    (route.aw_passed),
+    .aw_dest      (route.aw_dest),
+    .burst_add    (burst_add),
+    .aw_pending   (aw_pending),
+    .w_pending    (w_pending),
+    .ar_pending   (ar_pending),
+    .aw_queued    (route.aw_queued),
+    .w_queued     (route.w_queued),
+    .ar_queued    (route.ar_queued),
+    .sram_w_queued(route.sram_w_queued),
     .burst_len    (burst_len),
     .beat         (beat_q)
 );

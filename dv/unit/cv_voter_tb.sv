@@ -51,6 +51,7 @@ module cv_voter_tb;
   cv_lane_req_if lane_req[LANES] ();
   cv_lane_mon_if lane_mon[LANES] ();
   cv_req_if voted ();
+  cv_route_if route ();
   cv_seq_ctl_if seq_ctl ();
   cv_event_if #(.SLOTS(LANES)) voter_events ();
 
@@ -130,6 +131,7 @@ module cv_voter_tb;
       .lanetime       (lanetime),
       .lane_req       (lane_req),
       .voted          (voted),
+      .route          (route),
       .events         (voter_events),
       .hold_o         (hold),
       .tmr_corrected_o(voter_corrected)
@@ -307,6 +309,15 @@ module cv_voter_tb;
     else
       ready_state <= ready_state ^ (ready_state << 13) ^ (ready_state >> 17) ^ (ready_state << 5);
   end
+
+  // The sink stands in for the router with every AW bound for the device and taken there at once,
+  // and with empty queues, so the grants are limited by the lane FIFOs alone.
+  assign route.aw_dest = DEST_DEVICE;
+  assign route.aw_passed = voted.aw_valid && voted.aw_ready;
+  assign route.ar_queued = '0;
+  assign route.aw_queued = '0;
+  assign route.w_queued = '0;
+  assign route.sram_w_queued = '0;
 
   assign voted.aw_ready = !sink_stall && (!sink_backpressure || ready_state[0]);
   assign voted.w_ready  = !sink_stall && (!sink_backpressure || ready_state[1]);

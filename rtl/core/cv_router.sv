@@ -1,4 +1,4 @@
-// Destination decode, order-table allocation and W steering of voted request beats.
+// Destination decode, order-table allocation, W steering and device queues of voted request beats.
 module cv_router
   import cv_pkg::*;
 #(
@@ -11,6 +11,7 @@ module cv_router
            cv_req_if.source   device,
            cv_sram_if.router  sram,
            cv_order_if.router order,
+           cv_route_if.router route,
     output logic              tmr_corrected_o
 );
 
@@ -39,17 +40,12 @@ module cv_router
   axi_ax_t aw_voted;
   axi_w_t w_voted;
 
-  logic ar_dest_ready;
-  logic aw_dest_ready;
-  logic ar_release;
-  logic aw_release;
-
-  logic steer_valid;
-  logic steer_full;
-  dest_e steer_head;
+  logic ar_take;
+  logic ar_queue_ready;
+  logic aw_queue_ready;
+  logic w_queue_ready;
   logic w_to_sram;
-  logic w_dest_ready;
-  logic steer_corrected;
+  logic [2:0] queue_corrected;
   logic table_corrected;
 
   // DESTINATION DECODE
@@ -106,22 +102,34 @@ module cv_router
   );
 
   // READ ADDRESS
-  // An SRAM read only needs an order entry, because the table has one slot per entry.
-  assign ar_dest_ready = ar_to_sram || device.ar_ready;
-  assign ar_release = voted.ar_valid && voted.ar_ready;
+  // Every accept condition is registered state, so no READY of the egress or the SRAM reaches the
+  // vote. An SRAM read only needs an order entry, because the table has one slot per entry.
+  assign voted.ar_ready = order.rd_alloc_ready && (ar_to_sram || ar_queue_ready);
+  assign ar_take = voted.ar_valid && voted.ar_ready;
 
-  assign voted.ar_ready = order.rd_alloc_ready && ar_dest_ready;
-  assign order.rd_alloc_valid = voted.ar_valid && ar_dest_ready;
+  assign order.rd_alloc_valid = voted.ar_valid && (ar_to_sram || ar_queue_ready);
   assign order.rd_alloc_dest = dest_e'(ar_dest_voted);
   assign order.rd_alloc_id = ar_voted.id;
 
-  assign device.ar_valid = voted.ar_valid && !ar_to_sram && order.rd_alloc_ready;
-  assign device.ar_copy = voted.ar_copy;
+  cv_router_queue #(
+      .WIDTH($bits(axi_ax_t))
+  ) u_ar_queue (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .in_valid_i (voted.ar_valid && !ar_to_sram && order.rd_alloc_ready),
+      .in_ready_o (ar_queue_ready),
+      .in_copy_i  (voted.ar_copy),
+      .out_valid_o(device.ar_valid),
+      .out_ready_i(device.ar_ready),
+      .out_copy_o (device.ar_copy),
+      .count_o    (route.ar_queued),
+      .corrected_o(queue_corrected[0])
+  );
 
   cv_router_ar_table u_ar_table (
       .clk            (clk),
       .rst_ni         (rst_ni),
-      .write_i        (ar_release && ar_to_sram),
+      .write_i        (ar_take && ar_to_sram),
       .write_idx_i    (order.rd_alloc_idx),
       .write_payload_i(ar_voted),
       .start_valid_i  (order.sram_rd_start_valid),
@@ -135,46 +143,63 @@ module cv_router
   );
 
   // WRITE ADDRESS
-  assign aw_dest_ready = !steer_full && (aw_to_sram ? sram.aw_ready : device.aw_ready);
-  assign aw_release = voted.aw_valid && voted.aw_ready;
+  assign voted.aw_ready = order.wr_alloc_ready && (aw_to_sram ? sram.aw_ready : aw_queue_ready);
 
-  assign voted.aw_ready = order.wr_alloc_ready && aw_dest_ready;
-  assign order.wr_alloc_valid = voted.aw_valid && aw_dest_ready;
+  assign order.wr_alloc_valid = voted.aw_valid && (aw_to_sram ? sram.aw_ready : aw_queue_ready);
   assign order.wr_alloc_dest = dest_e'(aw_dest_voted);
   assign order.wr_alloc_id = aw_voted.id;
 
-  assign device.aw_valid = voted.aw_valid && !aw_to_sram && order.wr_alloc_ready && !steer_full;
-  assign device.aw_copy = voted.aw_copy;
-  assign device.aw_held = 1'b0;
-
-  assign sram.aw_valid = voted.aw_valid && aw_to_sram && order.wr_alloc_ready && !steer_full;
+  assign sram.aw_valid = voted.aw_valid && aw_to_sram && order.wr_alloc_ready;
   assign sram.aw = aw_voted;
   assign sram.aw_tag = order.wr_alloc_idx;
 
-  // WRITE DATA STEERING
-  cv_router_steer u_steer (
+  cv_router_queue #(
+      .WIDTH($bits(axi_ax_t))
+  ) u_aw_queue (
       .clk        (clk),
       .rst_ni     (rst_ni),
-      .push_i     (aw_release),
-      .push_dest_i(dest_e'(aw_dest_voted)),
-      .pop_i      (voted.w_valid && voted.w_ready && w_voted.last),
-      .valid_o    (steer_valid),
-      .head_o     (steer_head),
-      .full_o     (steer_full),
-      .corrected_o(steer_corrected)
+      .in_valid_i (voted.aw_valid && !aw_to_sram && order.wr_alloc_ready),
+      .in_ready_o (aw_queue_ready),
+      .in_copy_i  (voted.aw_copy),
+      .out_valid_o(device.aw_valid),
+      .out_ready_i(device.aw_ready),
+      .out_copy_o (device.aw_copy),
+      .count_o    (route.aw_queued),
+      .corrected_o(queue_corrected[1])
   );
 
-  assign w_to_sram = (steer_head == DEST_SRAM);
-  assign w_dest_ready = steer_valid && (w_to_sram ? sram.w_ready : device.w_ready);
+  assign device.aw_held = 1'b0;
 
-  assign voted.w_ready = w_dest_ready;
+  // The voter adds a device burst to its owed W beats only once the AW has left here, so no W
+  // beat of the burst can reach the device side ahead of its AW.
+  assign route.aw_dest = dest_e'(aw_dest_voted);
+  assign route.aw_passed = device.aw_valid && device.aw_ready;
 
-  assign device.w_valid = voted.w_valid && steer_valid && !w_to_sram;
-  assign device.w_copy = voted.w_copy;
+  // WRITE DATA
+  // The voter names the destination of its oldest open burst, which is the burst of every W beat
+  // it offers, null beats in HOLD included.
+  assign w_to_sram = (route.w_dest == DEST_SRAM);
+  assign voted.w_ready = w_to_sram ? sram.w_ready : w_queue_ready;
 
-  assign sram.w_valid = voted.w_valid && steer_valid && w_to_sram;
+  assign sram.w_valid = voted.w_valid && w_to_sram;
   assign sram.w = w_voted;
+  assign route.sram_w_queued = sram.w_count;
 
-  assign tmr_corrected_o = steer_corrected || table_corrected;
+  cv_router_queue #(
+      .WIDTH($bits(axi_w_t))
+  ) u_w_queue (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .in_valid_i (voted.w_valid && !w_to_sram),
+      .in_ready_o (w_queue_ready),
+      .in_copy_i  (voted.w_copy),
+      .out_valid_o(device.w_valid),
+      .out_ready_i(device.w_ready),
+      .out_copy_o (device.w_copy),
+      .count_o    (route.w_queued),
+      .corrected_o(queue_corrected[2])
+  );
+
+  assign tmr_corrected_o = (|queue_corrected) || table_corrected;
 
 endmodule

@@ -7,6 +7,7 @@ module cv_voter
            cv_lanetime_if.unit  lanetime,
            cv_lane_req_if.voter lane_req       [LANES],
            cv_req_if.source     voted,
+           cv_route_if.voter    route,
            cv_event_if.source   events,
     output logic                hold_o,
     output logic                tmr_corrected_o
@@ -17,6 +18,11 @@ module cv_voter
   localparam int unsigned BEATS_W = AXI_LEN_W + 1;
   localparam int unsigned OWED_W = $clog2(MAX_OUTSTANDING * (1 << AXI_LEN_W) + 1);
   localparam int unsigned BURST_COUNT_W = $clog2(MAX_OUTSTANDING + 1);
+  localparam int unsigned AX_PENDING_W = $clog2(REQ_FIFO_DEPTH + 1) + 1;
+  localparam int unsigned W_PENDING_W = $clog2(W_FIFO_DEPTH + 1) + 1;
+  localparam int unsigned ROOM_W = $clog2(
+      2 * (REQ_FIFO_DEPTH + W_FIFO_DEPTH + SRAM_W_QUEUE_DEPTH) + 1
+  );
 
   typedef enum int unsigned {
     SLOT_AW,
@@ -47,6 +53,14 @@ module cv_voter
   logic grant_w;
   logic grant_ar;
 
+  // ROOM BEHIND THE VOTE
+  logic [AX_PENDING_W-1:0] aw_pending;
+  logic [W_PENDING_W-1:0] w_pending;
+  logic [AX_PENDING_W-1:0] ar_pending;
+  logic aw_room;
+  logic w_room;
+  logic ar_room;
+
   // CHANNEL RESULTS
   logic aw_release;
   logic w_release;
@@ -75,8 +89,11 @@ module cv_voter
   logic give_back;
   logic w_allow;
   logic [AXI_LEN_W-1:0] burst_len;
+  dest_e burst_dest;
   logic [BURST_COUNT_W-1:0] burst_count;
   logic burst_open;
+  logic burst_add;
+  logic [AXI_LEN_W-1:0] burst_add_len;
   logic burst_full;
   logic burst_end;
   logic [AXI_LEN_W-1:0] beat_q;
@@ -132,8 +149,9 @@ module cv_voter
       .vote_mask_i   (lanetime.vote_mask),
       .skew_i        (lanetime.skew),
       .hold_i        (hold_q),
-      .grant_allow_i (lanetime.grant_enable),
+      .grant_allow_i (lanetime.grant_enable && aw_room),
       .grant_o       (grant_aw),
+      .pending_o     (aw_pending),
       .slot_granted_o(),
       .slot_beat_o   (),
       .arrive_i      (aw_arrive),
@@ -162,6 +180,7 @@ module cv_voter
       .hold_i        (hold_q),
       .grant_allow_i (w_allow),
       .grant_o       (grant_w),
+      .pending_o     (w_pending),
       .slot_granted_o(w_slot_granted),
       .slot_beat_o   (w_slot_beat),
       .arrive_i      (w_arrive),
@@ -188,8 +207,9 @@ module cv_voter
       .vote_mask_i   (lanetime.vote_mask),
       .skew_i        (lanetime.skew),
       .hold_i        (hold_q),
-      .grant_allow_i (lanetime.grant_enable),
+      .grant_allow_i (lanetime.grant_enable && ar_room),
       .grant_o       (grant_ar),
+      .pending_o     (ar_pending),
       .slot_granted_o(),
       .slot_beat_o   (),
       .arrive_i      (ar_arrive),
@@ -207,6 +227,14 @@ module cv_voter
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // GRANT ROOM
+  // A granted slot's destination is known only at its vote, so every slot not yet voted is
+  // counted against the device queue and, for W, against the SRAM W queue as well.
+  assign aw_room = ROOM_W'(aw_pending) + ROOM_W'(route.aw_queued) < ROOM_W'(DEVICE_QUEUE_DEPTH);
+  assign ar_room = ROOM_W'(ar_pending) + ROOM_W'(route.ar_queued) < ROOM_W'(DEVICE_QUEUE_DEPTH);
+  assign w_room = (ROOM_W'(w_pending) + ROOM_W'(route.w_queued) < ROOM_W'(DEVICE_QUEUE_DEPTH))
+      && (ROOM_W'(w_pending) + ROOM_W'(route.sram_w_queued) < ROOM_W'(SRAM_W_QUEUE_DEPTH));
+
   // VOTED OUTPUT
   // An AW leaves only with room in the burst queue. The lanes keep at most MAX_OUTSTANDING
   // writes open, so a full queue means a lane broke that limit.
@@ -218,7 +246,8 @@ module cv_voter
   assign voted.ar_copy = ar_copy;
   assign ar_accept = voted.ar_valid && voted.ar_ready;
 
-  // In HOLD the voter itself finishes every released burst with null beats.
+  // In HOLD the voter itself finishes every added burst with null beats. The router takes them
+  // only while the destination queue has room.
   assign null_beat = '{check: '0, data: '0, strb: '0, last: burst_end};
 
   assign voted.w_valid = hold_q ? burst_open : w_release;
@@ -242,24 +271,27 @@ module cv_voter
   assign hold_o = hold_q;
 
   // BURSTS OF RELEASED AWS
-  cv_voter_queue #(
-      .WIDTH(AXI_LEN_W),
-      .DEPTH(MAX_OUTSTANDING)
-  ) u_burst (
+  cv_voter_burst u_burst (
       .clk        (clk),
       .rst_ni     (rst_ni),
       .clear_i    (lanetime.restart),
       .push_i     (aw_accept),
-      .push_data_i(aw_copy[0].len),
+      .push_len_i (aw_copy[0].len),
+      .push_dest_i(route.aw_dest),
+      .passed_i   (route.aw_passed),
       .pop_i      (w_accept && burst_end),
-      .head_o     (burst_len),
+      .head_len_o (burst_len),
+      .head_dest_o(burst_dest),
       .count_o    (burst_count),
+      .open_o     (burst_open),
+      .add_o      (burst_add),
+      .add_len_o  (burst_add_len),
       .corrected_o(burst_corrected)
   );
 
-  assign burst_open = (burst_count != '0);
+  assign route.w_dest = burst_dest;
   assign burst_full = (burst_count == BURST_COUNT_W'(MAX_OUTSTANDING));
-  assign burst_end  = (beat_q == burst_len);
+  assign burst_end = (beat_q == burst_len);
 
   always_comb begin
     beat_d = beat_q;
@@ -302,9 +334,9 @@ module cv_voter
   /* verilator lint_on PINCONNECTEMPTY */
 
   // OWED W BEATS
-  // A released AW is added one cycle late so that the egress ready does not reach the adder.
-  // The grant decision takes this cycle's AW directly instead.
-  assign aw_added_d = lanetime.restart ? '0 : '{valid: aw_accept, len: aw_copy[0].len};
+  // A burst is added to the owed beats one cycle late so that the egress ready does not reach
+  // the adder. The grant decision takes this cycle's add directly instead.
+  assign aw_added_d = lanetime.restart ? '0 : '{valid: burst_add, len: burst_add_len};
   assign give_back  = w_slot_granted && !w_slot_beat;
 
   always_comb begin
@@ -317,7 +349,7 @@ module cv_voter
     end
   end
 
-  assign w_allow = lanetime.grant_enable && (aw_accept || (owed_d != '0));
+  assign w_allow = lanetime.grant_enable && w_room && (burst_add || (owed_d != '0));
 
   cv_tmr_reg #(
       .WIDTH(OWED_W)

@@ -2,8 +2,9 @@
 module cv_voter_channel
   import cv_pkg::*;
 #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 16
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned DEPTH   = 16,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic                           clk,
     input  logic                           rst_ni,
@@ -13,6 +14,7 @@ module cv_voter_channel
     input  logic                           hold_i,
     input  logic                           grant_allow_i,   // may grant next cycle
     output logic                           grant_o,
+    output logic [   COUNT_W:0]            pending_o,       // slots granted and not yet voted
     output logic                           slot_granted_o,  // grant whose arrival is due now
     output logic                           slot_beat_o,     // majority handed over a beat now
     input  logic [   LANES-1:0]            arrive_i,
@@ -29,7 +31,6 @@ module cv_voter_channel
     output logic                           corrected_o
 );
 
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned HISTORY = MAX_OFFSET + 1;
   localparam int unsigned INFLIGHT_W = $clog2(HISTORY + 2);
 
@@ -87,6 +88,9 @@ module cv_voter_channel
   // the cost of one cycle of credit return.
   assign credit_ok = (COUNT_W + 1)'(queue_count) + (COUNT_W + 1)'(token_arrive) +
       (COUNT_W + 1)'(inflight) < (COUNT_W + 1)'(DEPTH);
+
+  assign pending_o = (COUNT_W + 1)'(queue_count) + (COUNT_W + 1)'(token_arrive) +
+      (COUNT_W + 1)'(inflight);
 
   assign grant_d = !restart_i && grant_allow_i && credit_ok;
   assign history_d = restart_i ? '0 : {history_q[HISTORY-2:0], grant};

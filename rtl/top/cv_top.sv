@@ -145,6 +145,7 @@ module cv_top
   cv_lane_req_if lane_req[LANES] ();
   cv_lane_mon_if lane_mon[LANES] ();
   cv_req_if voted ();
+  cv_route_if route ();
   cv_req_if device_voted ();
   cv_req_if device ();
   cv_sram_if sram ();
@@ -228,6 +229,7 @@ module cv_top
       .lanetime       (lanetime),
       .lane_req       (lane_req),
       .voted          (voted),
+      .route          (route),
       .events         (voter_events),
       .hold_o         (hold),
       .tmr_corrected_o(tmr_corrected[FIX_VOTER])
@@ -244,6 +246,7 @@ module cv_top
       .device         (device_voted),
       .sram           (sram),
       .order          (order),
+      .route          (route),
       .tmr_corrected_o(tmr_corrected[FIX_ROUTER])
   );
 
