@@ -32,11 +32,68 @@ missing a beat, or holds one the others lack, simply loses the vote, so one upse
 grant delay or FIFO pointer never stalls the other two. Three majority voters drive three copies
 of the voted payload.
 
-The router decodes the destination from each copy and votes the three decisions. Device beats
-pass to the egress release stage in the same cycle. SRAM AW and W beats go into the SRAM
-controller's input queues, and SRAM ARs are parked in a table indexed by their read order-table
-entry, kept with SECDED check bits, until the response merge lets them start. A W beat follows the
-destination of its voted AW, recorded in a triplicated queue.
+The router decodes the destination from each copy and votes the three decisions. Outside HOLD
+a voted beat never waits for its destination. A device beat passes to the egress release stage
+in its vote cycle when its channel's device queue is empty and the egress takes it, and waits in
+the device queue otherwise. SRAM AW and W beats go into the SRAM controller's input queues, and
+SRAM ARs are parked in a table indexed by their read order-table entry, kept with SECDED check
+bits, until the response merge lets them start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - structure
+     - unit
+     - depth
+     - protection
+   * - device AR, AW and W queues
+     - ``cv_router_queue``
+     - 8 per channel
+     - three plain copies per entry; pointers, count and empty flag in ``cv_tmr_reg``
+   * - open bursts with destination, add pointer and passed-on count
+     - ``cv_voter_burst``
+     - 16
+     - ``cv_tmr_reg``
+   * - lane AR, AW and W FIFOs
+     - ``cv_lane_ingress``
+     - 8 per channel
+     - per lane
+   * - voter token queues
+     - ``cv_voter_queue``
+     - 8 per channel
+     - ``cv_tmr_reg``
+
+Copy k of a device queue entry is written from voter copy k, and the egress release stage loads
+copy k from queue copy k, so the release stage's voters mask a bad copy. The slot at the write
+pointer is written on every vote of a device beat the queue can take, and only the pointers depend
+on whether the beat passed straight through, which keeps the egress READY off the slot enables.
+The head select uses the empty flag, which sits in ``cv_tmr_reg`` because a single flop there
+would switch all three copies at once.
+
+The grant takes the registered counts. Let N be the slots granted and not yet arrived, a the slot
+arriving this cycle, U the tokens waiting in the voter, Q_D the device queue count and Q_S the
+SRAM W queue count, which the SRAM controller brings out on ``cv_sram_if``. AR and AW grant while
+Q_D + U + a + N < 8. W grants while Q_D + U + a + N < 8 and Q_S + U + a + N < 16, because a slot's
+destination is known only at its vote. With S = 3 the open slots take at most 5 credits, so an
+idle channel still grants in every cycle. The lane FIFOs keep their own credit check against 8
+entries, which the device queue check already implies.
+
+The voter keeps the open bursts in AW order with their destinations, which the router's W
+steering reads, and adds a burst to the owed W beats at most once per cycle, in AW order. An SRAM
+burst is added at once, and a device burst once its AW has left the router (taken by the hold
+buffer in DMR mode), so no device W beat reaches the egress before its AW. On an idle AW channel
+both happen in the vote cycle, and W grants start at t + S + 2. The add is registered before the
+owed count, but the W allow of that cycle takes it directly, so ``m_awready_i`` reaches the W
+grant register through the egress and hold-buffer READY.
+
+The router accepts a voted beat on registered state only: a free order entry (an OR of the valid
+bits), room in the SRAM AW queue or the device queue, and, in the voter, room in the burst queue.
+The 16-outstanding rule keeps the order tables and the SRAM queues from filling, and the grant rule
+does the same for the device queues and the SRAM W queue, so these gates never bind for lanes that
+keep the rules. They stay so that a majority of lanes breaking the rule only makes a voted beat
+wait, instead of losing an AW or writing SRAM under the wrong burst. In HOLD the voter finishes
+every added burst with null beats, and the router takes each only when its destination queue has
+room.
 
 The egress port has a release stage and an output stage per channel. Each stage holds three
 payload copies, copy k loaded by its own majority voter, and a triplicated valid bit. The port is
@@ -141,8 +198,3 @@ Known limits
 - Checkpoint, resync, rollback, the DMR hold buffer, the watchdog, the event log and error
   injection are not built yet. HOLD lasts until a reset. Nothing commits or replays the undo log
   yet, so it fills after 256 logged writes and the epoch stays unrecoverable.
-- A device beat can wait behind an SRAM beat of the same channel when that beat's SRAM queue is
-  full.
-- The voter votes one beat per channel and cycle. With a backlog on W, an SRAM-bound beat between
-  two device beats takes one vote cycle, and the second device beat is presented one cycle late.
-  A second vote per cycle, or a device queue as deep as the lane W FIFO, would remove this.

@@ -1,8 +1,9 @@
 Design review
 =============
 
-The architecture plan was reviewed twice before the RTL was written. Each reviewer worked
-concrete cases through the plan and reported only faults that could be shown with a failing case.
+The architecture plan was reviewed twice before the RTL was written, and the change to the
+request path once before its RTL. Each reviewer worked concrete cases through the plan and
+reported only faults that could be shown with a failing case.
 The table keeps every finding, the fix now in the design, and the test or run that covers it.
 Test names refer to ``dv/tests/tests.list`` (top level), ``dv/sram/tests.list`` (SRAM unit, marked
 "SRAM") and the protocol models run by ``make model``. A finding whose part is not built yet names
@@ -139,8 +140,9 @@ Second review
      - high
      - Only beats are queued. SRAM requests queue after the vote, and same-ID order is kept in
        the response merge, so no internal wait delays a device beat.
-     - ``latency_after_stall``, ``egress_latency``, ``deadlock_merge``. An SRAM-bound W beat
-       between two device W beats still costs a vote cycle (known issue in the README)
+     - ``latency_after_stall``, ``egress_latency``, ``deadlock_merge``. The vote cycle that an
+       SRAM-bound W beat took between two device W beats is gone with the device queues (see the
+       request path review)
    * - SR-4
      - On a return from DMR to TMR, new device writes overtook committed held writes still
        draining, and a device register kept the older value.
@@ -162,3 +164,58 @@ Second review
      - The egress release and output stages are reset only by ``rst_ni``, and a presented beat
        stays until accepted.
      - ``reset_sup_awstall``
+
+Request path review
+-------------------
+
+The change that moved the device backlog behind the vote was reviewed before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RP-1
+     - With the egress W channel stalled and the device W queue full, a NO_MAJORITY vote started
+       HOLD, and the first null beat of the open burst was written over a queued voted beat. A null
+       beat offered to a full SRAM W queue was refused, so the burst never ended and the rollback
+       drain timed out.
+     - medium, high as proposed
+     - The router takes a W beat, voted or null, only while the registered count of its
+       destination queue shows room, and a queue slot is written only when the queue is not full.
+     - router checker (no W beat taken into a full queue, device queue contents in order) in every
+       top-level run; not yet covered by a test that fills the queues in HOLD
+   * - RP-2
+     - A majority of lanes kept 17 SRAM writes open. The 17th AW got no order entry, was refused
+       by the full SRAM AW queue without notice, and its W beats were merged under the next AW, so
+       protected memory was written at the wrong row and no B came back.
+     - medium
+     - The router accepts a voted beat only with a free order entry and room in the SRAM AW queue
+       or the device queue, and the voter only with room in its burst queue, all from registered
+       state. For lanes that keep the rules these gates never bind.
+     - router and voter checkers (AR and AW taken in the vote cycle, burst queue never full); not
+       yet covered by a test with a majority of lanes over the limit
+   * - RP-3
+     - The proposed egress timing text named no exception for device writes held in DMR mode,
+       which wait for their commit.
+     - medium
+     - Held device writes are listed as an exception, and in DMR mode an AW counts as passed to
+       the egress when the hold buffer takes it. ``retire_lane`` keeps its second cause.
+     - specification text; ``retire_lane`` stays a known issue
+   * - RP-4
+     - "At most 8 beats ahead of the egress port" left out the release and output stages, and the
+       W-before-AW row still said the AW only had to be voted.
+     - low
+     - The bound is stated in front of the egress release stage, and the row names the pass to the
+       egress for a device AW.
+     - voter checker (slots and queued beats within each queue's depth outside HOLD)
+   * - RP-5
+     - An upset of a single-flop empty flag switched the head select of all three copies of a
+       device queue, so a stale slot was released and the voted beat lost.
+     - low
+     - The empty flag sits in ``cv_tmr_reg`` with the pointers and the count.
+     - not yet covered (no upset test targets the device queues)

@@ -249,13 +249,18 @@ Grants and READY
 Each of AW, W and AR has a common grant G(c), made at common cycle c. Lane i's READY in
 lane-relative cycle c equals G(c), so the three lanes see the same READY at the same
 lane-relative cycle. A grant is made only while the lanes are running or in the halt and flush
-steps of a checkpoint or rollback (not of the boot checkpoint), the voter is not in HOLD, and the
-channel's queues can take every beat already granted. With no backpressure from the
-destinations the AW and AR grants stay high, and one beat per cycle is taken on each channel.
+steps of a checkpoint or rollback (not of the boot checkpoint) and the voter is not in HOLD, and
+only when every beat already granted on the channel can be passed on in its vote cycle. A channel
+keeps at most 8 beats granted or waiting in front of the egress release stage, and W at most 16
+beats granted or waiting in front of the SRAM write merge. A beat granted and not yet voted
+counts toward both, because its destination is known only at the vote. With no backpressure from
+the destinations the AW and AR grants stay high, and one beat per cycle is taken on each channel.
 
 A W grant is made only for a burst whose AW has been voted. The AW taken at lane-relative t
-allows W grants from common cycle t + S + 2 on. Lanes may present W before AW, and the W beats
-then wait at the lane port.
+allows W grants from common cycle t + S + 2 on. While the egress AW channel stalls, a device AW
+allows them only from the cycle after it is passed to the egress port, and no burst's W grants
+start before those of every older burst. In DMR mode a device AW counts as passed when the hold
+buffer takes it. Lanes may present W before AW, and the W beats then wait at the lane port.
 
 Voting
 ~~~~~~
@@ -277,10 +282,11 @@ votes "no beat".
 Two copies agree when both have no beat, or both have a beat with every payload bit equal.
 The compared payload is AW or AR with all fields, or W data, check bits, strobes and last.
 
-In HOLD every grant is low and nothing new is voted. A burst whose AW has been released is
-finished with W beats of null strobes (``WSTRB`` zero, data zero) and the right ``WLAST``, so
-neither destination sees a broken burst or a written byte. HOLD asks for a rollback and ends at
-the rollback's restart.
+In HOLD every grant is low and nothing new is voted. A burst whose AW has been voted is finished
+with W beats of null strobes (``WSTRB`` zero, data zero) and the right ``WLAST``, so neither
+destination sees a broken burst or a written byte. A device burst is finished once its AW has
+been passed to the egress port, and a null beat waits while its destination queue is full. HOLD
+asks for a rollback and ends at the rollback's restart.
 
 Egress timing
 ~~~~~~~~~~~~~
@@ -292,16 +298,27 @@ first presented in cycle
 
 where A is the cycle in which the previous device-bound beat of the same channel was accepted
 (VALID and READY high). On an idle channel the latency is therefore exactly S + 3. A beat behind a
-stalled beat is presented in the cycle after that beat is accepted. The rule holds while none of
-the following applies, and a device-bound beat waits for nothing else:
+stalled beat is presented in the cycle after that beat is accepted. The rule holds except in the
+cases below, and a device-bound beat waits for nothing else:
 
 - HOLD, or the drain that follows a supervisor reset;
+- a device write held in DMR mode, which leaves only at or after the commit of its epoch (see the
+  DMR hold buffer);
 - a write beat while the DMR hold buffer still owes the device committed writes (see the order on
-  the egress port below);
-- an SRAM-bound beat ahead of it on the same channel finds its SRAM queue full. The SRAM queues
-  take one beat per cycle and hold 16 AR, 16 AW and 16 W beats.
+  the egress port below).
 
-SRAM-bound beats and per-ID ordering never delay a device-bound beat.
+SRAM-bound beats, the SRAM queues and per-ID ordering never delay a device-bound beat.
+
+Queue bounds
+~~~~~~~~~~~~
+
+A voted beat never waits for room behind the vote. Every voted AR and AW holds one of the 16
+order entries of its channel from its vote until its last response is issued to the lanes, which
+lies inside the time the lanes count it as outstanding. With at most 16 reads and 16 writes
+outstanding, the order tables, the SRAM read table, the SRAM AW queue (16) and the records of open
+bursts (16) therefore never fill. The device queues (8 beats per channel) and the SRAM W queue (16
+beats) are covered by the grant rule above. If a majority of lanes keeps more than 16 transactions
+outstanding, a voted beat waits for room and the egress timing rule does not hold.
 
 Routing
 ~~~~~~~
@@ -396,7 +413,8 @@ Where requests meet
      - the lane data always stands; a write-back that read the row before the lane write is
        dropped
    * - W presented before its AW
-     - WREADY stays low until the AW is voted
+     - WREADY stays low until the AW is voted, and for a device AW until it is passed to the egress
+       port
    * - HOLD in mid-burst
      - the burst is finished with null strobes
    * - software writes an event counter in the cycle an event counts
@@ -676,6 +694,11 @@ exceptions, because the interconnect is not reset with it:
   dropped B posts one ``RSP_DROPPED`` event, and each response with nothing open posts one
   ``STRAY_RSP`` event. Bursts and B responses of held writes are not cut or dropped (see the DMR
   hold buffer).
+
+Voted beats still waiting in the device queues behind the vote are dropped, like the beats in the
+lane FIFOs. No W beat of a device burst is passed toward the port before its AW, so a dropped AW
+never leaves data without an address, and a burst cut by a dropped W beat is finished with null
+strobes.
 
 The supervisor reset lasts while the synchronized request stays high. The reset synchronizers and
 the filter are held in three copies, and their majority is the reset, so one upset flop resets

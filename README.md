@@ -96,7 +96,6 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | cell count | 270,077 cells at 1 MiB against about 55,000 planned. Most sit in the lane FIFOs, the three copies of the egress stages and control state, and the SRAM queues and row pipeline |
 | synthesis timing | measured after the floorplan repair and before placement, so wire load is estimated; no layout timing exists |
 | formal proofs and coverage | the 2-of-3 release and single-release proofs (SymbiYosys) and the coverage target are not written yet |
-| device W beat behind an SRAM W beat | with a backlog on W, an SRAM-bound beat between two device beats takes the one vote of a cycle, so the second device beat is presented one cycle after A + 1 (`reset_sup_read`, `reset_sup_awstall`). A fix needs a second vote per cycle or a device queue as deep as the lane W FIFO |
 | stray responses during the supervisor-reset drain | the egress judges "nothing open" from total counts, not per ID, so a response of an ID with nothing open is counted as dropped while another ID is owed |
 | single-copy logic | the `sys_irq_i` synchronizer, the ID, response and last fields of buffered R beats, and addresses, strobes and IDs in the SRAM queues are single copies |
 | SRAM stage-1 freeze | while a logged row write waits for the hand-off, the bank's read data is assumed to hold; true of the model, not checked on the ASAP7 macros |
