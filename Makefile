@@ -18,6 +18,7 @@ TB_BIN       := $(BUILD)/tb/Vcv_tb_top
 SRAM_TB_BIN  := $(BUILD)/sram_tb/Vcv_sram_tb
 SRAM_FULL_BIN:= $(BUILD)/sram_tb_full/Vcv_sram_tb
 VOTER_TB_BIN := $(BUILD)/voter_tb/Vcv_voter_tb
+QUEUE_TB_BIN := $(BUILD)/queue_tb/Vcv_router_queue_tb
 HOLD_TB_BIN  := $(BUILD)/hold_tb/Vcv_hold_buffer_tb
 UNDO_TB_BIN  := $(BUILD)/undo_tb/Vcv_undo_log_tb
 MODEL_C      := dv/model/cv_ref.c dv/model/cv_ref_dpi.c dv/model/cv_secded.c
@@ -26,6 +27,7 @@ SIM_FLAGS    := --binary --timing --assert -O2 --x-assign unique --x-initial uni
                 --output-split 20000 -j $(JOBS)
 RTL_SRC      := $(shell grep -hv '^[-+]' $(RTL_F))
 TB_SRC       := $(shell grep -hv '^[-+]' $(TB_F) $(SRAM_TB_F)) dv/unit/cv_voter_tb.sv \
+                dv/unit/cv_router_queue_tb.sv \
                 dv/unit/cv_undo_log_tb.sv dv/unit/cv_hold_buffer_tb.sv $(MODEL_C)
 SELFTESTS    := $(BUILD)/selftest/cv_secded_selftest $(BUILD)/selftest/cv_ref_selftest
 
@@ -62,6 +64,11 @@ $(VOTER_TB_BIN): $(RTL_SRC) $(TB_SRC)
 	  dv/checkers/cv_voter_sva.sv dv/unit/cv_voter_tb.sv \
 	  --top-module cv_voter_tb -o $(notdir $@)
 
+$(QUEUE_TB_BIN): $(RTL_SRC) $(TB_SRC)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) dv/checkers/cv_router_queue_sva.sv \
+	  dv/unit/cv_router_queue_tb.sv --top-module cv_router_queue_tb -o $(notdir $@)
+
 $(UNDO_TB_BIN): $(RTL_SRC) $(TB_SRC)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) dv/checkers/cv_undo_log_sva.sv \
@@ -81,10 +88,10 @@ $(BUILD)/selftest/cv_ref_selftest: dv/model/cv_ref_selftest.c dv/model/cv_ref.c 
 	@mkdir -p $(dir $@)
 	$(CC) -O2 -Wall -Wextra -Idv/model -o $@ $^
 
-test: $(SELFTESTS) $(VOTER_TB_BIN) $(UNDO_TB_BIN) $(HOLD_TB_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) \
+test: $(SELFTESTS) $(VOTER_TB_BIN) $(QUEUE_TB_BIN) $(UNDO_TB_BIN) $(HOLD_TB_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) \
       $(TB_BIN)
 	python3 scripts/run_tests.py \
-	  $(foreach exe,$(SELFTESTS) $(VOTER_TB_BIN) $(UNDO_TB_BIN),--suite selftest:$(exe)) \
+	  $(foreach exe,$(SELFTESTS) $(VOTER_TB_BIN) $(QUEUE_TB_BIN) $(UNDO_TB_BIN),--suite selftest:$(exe)) \
 	  --suite $(HOLD_TB_BIN):dv/unit/hold_buffer.list \
 	  --suite $(SRAM_TB_BIN):dv/sram/tests.list \
 	  --suite $(SRAM_FULL_BIN):dv/sram/tests_full.list \

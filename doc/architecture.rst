@@ -49,7 +49,7 @@ bits, until the response merge lets them start.
    * - device AR, AW and W queues
      - ``cv_router_queue``
      - 8 per channel
-     - three plain copies per entry; pointers, count and empty flag in ``cv_tmr_reg``
+     - three plain copies per entry, with pointers, count and empty flag in ``cv_tmr_reg``
    * - open bursts with destination, add pointer and passed-on count
      - ``cv_voter_burst``
      - 16

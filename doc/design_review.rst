@@ -187,8 +187,9 @@ The change that moved the device backlog behind the vote was reviewed before its
      - medium, high as proposed
      - The router takes a W beat, voted or null, only while the registered count of its
        destination queue shows room, and a queue slot is written only when the queue is not full.
-     - router checker (no W beat taken into a full queue, device queue contents in order) in every
-       top-level run; not yet covered by a test that fills the queues in HOLD
+     - router queue unit bench (beats held at a full queue against a reference queue, with the
+       queue checker bound); router checker in every top-level run; not yet covered by a
+       top-level test that fills the queues in HOLD
    * - RP-2
      - A majority of lanes kept 17 SRAM writes open. The 17th AW got no order entry, was refused
        by the full SRAM AW queue without notice, and its W beats were merged under the next AW, so

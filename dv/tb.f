@@ -5,6 +5,7 @@ dv/checkers/cv_lanetime_sva.sv
 dv/checkers/cv_lane_ingress_sva.sv
 dv/checkers/cv_voter_sva.sv
 dv/checkers/cv_router_sva.sv
+dv/checkers/cv_router_queue_sva.sv
 dv/checkers/cv_hold_buffer_sva.sv
 dv/checkers/cv_egress_sva.sv
 dv/checkers/cv_resp_merge_sva.sv
