@@ -1,3 +1,4 @@
++incdir+dv/tests
 dv/tb/cv_ref_pkg.sv
 dv/checkers/cv_axi_sva.sv
 dv/checkers/cv_apb_sva.sv
@@ -15,6 +16,7 @@ dv/checkers/cv_regfile_sva.sv
 dv/checkers/cv_sram_ctrl_sva.sv
 dv/checkers/cv_scrubber_sva.sv
 dv/checkers/cv_undo_log_sva.sv
+dv/tb/cv_recovery_check.sv
 dv/tb/cv_scoreboard.sv
 dv/tb/cv_lane_core.sv
 dv/tb/cv_axi_fabric.sv
