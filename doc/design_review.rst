@@ -198,8 +198,9 @@ The change that moved the device backlog behind the vote was reviewed before its
      - The router accepts a voted beat only with a free order entry and room in the SRAM AW queue
        or the device queue, and the voter only with room in its burst queue, all from registered
        state. For lanes that keep the rules these gates never bind.
-     - router and voter checkers (AR and AW taken in the vote cycle, burst queue never full); not
-       yet covered by a test with a majority of lanes over the limit
+     - router checker (AR and AW taken in the vote cycle) in every top-level run, voter checker (a
+       full burst queue holds the AW) in the voter unit bench, whose lanes exceed the limit; not
+       yet covered by a top-level test with a majority of lanes over the limit
    * - RP-3
      - The proposed egress timing text named no exception for device writes held in DMR mode,
        which wait for their commit.
