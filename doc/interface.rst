@@ -249,13 +249,25 @@ Grants and READY
 Each of AW, W and AR has a common grant G(c), made at common cycle c. Lane i's READY in
 lane-relative cycle c equals G(c), so the three lanes see the same READY at the same
 lane-relative cycle. A grant is made only while the lanes are running or in the halt and flush
-steps of a checkpoint or rollback (not of the boot checkpoint), the voter is not in HOLD, and the
-channel's queues can take every beat already granted. With no backpressure from the
-destinations the AW and AR grants stay high, and one beat per cycle is taken on each channel.
+steps of a checkpoint or rollback (not of the boot checkpoint) and the voter is not in HOLD, and
+only when every beat already granted on the channel can be passed on in its vote cycle. A channel
+keeps at most 8 beats granted or waiting in front of the egress release stage, and W at most 16
+beats granted or waiting in front of the SRAM write merge. A beat granted and not yet voted
+counts toward both, because its destination is known only at the vote. With no backpressure from
+the destinations the AW and AR grants stay high, and one beat per cycle is taken on each channel.
+
+The grants follow the sequencer one cycle late. G(c) can be high only when common cycle c - 1 was
+a running cycle other than the restart cycle, or a cycle of the halt or flush step. When the
+sequencer leaves the halt or flush step for a step that does not grant, the first cycle of that
+step can therefore still grant, and the following cycles do not. After a restart at common cycle R
+the first grant is made at R + 2. Beats taken before the grants stop are voted and released like
+any other beat.
 
 A W grant is made only for a burst whose AW has been voted. The AW taken at lane-relative t
-allows W grants from common cycle t + S + 2 on. Lanes may present W before AW, and the W beats
-then wait at the lane port.
+allows W grants from common cycle t + S + 2 on. While the egress AW channel stalls, a device AW
+allows them only from the cycle after it is passed to the egress port, and no burst's W grants
+start before those of every older burst. In DMR mode a device AW counts as passed when the hold
+buffer takes it. Lanes may present W before AW, and the W beats then wait at the lane port.
 
 Voting
 ~~~~~~
@@ -277,10 +289,11 @@ votes "no beat".
 Two copies agree when both have no beat, or both have a beat with every payload bit equal.
 The compared payload is AW or AR with all fields, or W data, check bits, strobes and last.
 
-In HOLD every grant is low and nothing new is voted. A burst whose AW has been released is
-finished with W beats of null strobes (``WSTRB`` zero, data zero) and the right ``WLAST``, so
-neither destination sees a broken burst or a written byte. HOLD asks for a rollback and ends at
-the rollback's restart.
+In HOLD every grant is low and nothing new is voted. A burst whose AW has been voted is finished
+with W beats of null strobes (``WSTRB`` zero, data zero) and the right ``WLAST``, so neither
+destination sees a broken burst or a written byte. A device burst is finished once its AW has
+been passed to the egress port, and a null beat waits while its destination queue is full. HOLD
+asks for a rollback and ends at the rollback's restart.
 
 Egress timing
 ~~~~~~~~~~~~~
@@ -292,16 +305,32 @@ first presented in cycle
 
 where A is the cycle in which the previous device-bound beat of the same channel was accepted
 (VALID and READY high). On an idle channel the latency is therefore exactly S + 3. A beat behind a
-stalled beat is presented in the cycle after that beat is accepted. The rule holds while none of
-the following applies, and a device-bound beat waits for nothing else:
+stalled beat is presented in the cycle after that beat is accepted. The rule holds except in the
+cases below, and a device-bound beat waits for nothing else:
 
 - HOLD, or the drain that follows a supervisor reset;
+- a device write held in DMR mode, which leaves only at or after the commit of its epoch (see the
+  DMR hold buffer);
 - a write beat while the DMR hold buffer still owes the device committed writes (see the order on
-  the egress port below);
-- an SRAM-bound beat ahead of it on the same channel finds its SRAM queue full. The SRAM queues
-  take one beat per cycle and hold 16 AR, 16 AW and 16 W beats.
+  the egress port below).
 
-SRAM-bound beats and per-ID ordering never delay a device-bound beat.
+SRAM-bound beats, the SRAM queues and per-ID ordering never delay a device-bound beat.
+
+Queue bounds
+~~~~~~~~~~~~
+
+A voted beat never waits for room behind the vote. Every voted AR and AW holds one of the 16
+order entries of its channel from its vote until its last response is issued to the lanes, which
+lies inside the time the lanes count it as outstanding. With at most 16 reads and 16 writes
+outstanding, the order tables, the SRAM read table, the SRAM AW queue (16) and the records of open
+bursts (16) therefore never fill. The device queues (8 beats per channel) and the SRAM W queue (16
+beats) are covered by the grant rule above. If a majority of lanes keeps more than 16 transactions
+outstanding, a voted beat waits for room and the egress timing rule does not hold.
+
+The rule is the same inside a checkpoint or rollback. The requests that the lanes finish during
+the halt step and the write-backs of the flush step are voted and released like any other
+traffic, with the skew loaded at the last restart, also when a lane has left the vote mask within
+the sequence.
 
 Routing
 ~~~~~~~
@@ -342,16 +371,25 @@ Interrupts
 A rising edge on ``sys_irq_i[j]``, low in cycle c - 1 and high in cycle c, is delivered as a
 one-cycle pulse on ``lane_irq_o[i][j]`` at lane-relative cycle c + 4 in every lane, when the lanes
 are running. A rising edge of ``irq_error_o`` in cycle c is delivered on line 15 at lane-relative
-c + 2. Edges that arrive while the lanes are halted stay pending and are delivered together at
-lane-relative cycle R + 1, where R is the restart cycle. Several edges of one line before its
-delivery make one pulse. ``sys_irq_i`` is synchronized in three copies and voted, so an upset in
-one synchronizer flop neither makes nor loses an edge.
+c + 2. Several edges of one line before its delivery make one pulse. ``sys_irq_i`` is synchronized
+in three copies and voted, so an upset in one synchronizer flop neither makes nor loses an edge.
+
+Around a halt the delivery cycle d (c + 4, or c + 2 on line 15) is compared with the lane-relative
+cycle H in which ``lane_halt_o`` rises. An edge with d no later than H is delivered at d, so the
+last such pulse comes in the same cycle as the halt. An edge with d after H stays pending and is
+delivered at the later of d and R + 1, where R is the restart cycle. Pending edges of several lines
+are delivered together.
 
 Halt, reset and state-port requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each is issued at a common cycle and reaches every lane at the same lane-relative cycle.
 Responses on the state port and ``lane_halted_i`` are re-aligned like the request channels.
+
+Inside a checkpoint, resync or rollback ``lane_reset_o`` rises only while ``lane_halt_o`` is
+already high. A lane that rejoins at the sequence has been in reset since its retirement, and its
+``lane_reset_o`` stays high. Apart from the entry to either reset, the only rise with
+``lane_halt_o`` low is the retirement of a lane through ``CTRL.LANE_ENABLE`` while the lanes run.
 
 Shared SRAM
 -----------
@@ -402,7 +440,8 @@ Where requests meet
      - the lane data always stands; a write-back that read the row before the lane write is
        dropped
    * - W presented before its AW
-     - WREADY stays low until the AW is voted
+     - WREADY stays low until the AW is voted, and for a device AW until it is passed to the egress
+       port
    * - HOLD in mid-burst
      - the burst is finished with null strobes
    * - software writes an event counter in the cycle an event counts
@@ -427,8 +466,10 @@ A checkpoint starts, while the lanes run, on any of these:
 - ``CKPT_INTERVAL`` cycles since the last restart (0 turns the timer off);
 - a write of 1 to ``SEQ_CMD.CHECKPOINT``;
 - the undo log holding more than ``LOG_HIGH_WATER`` entries;
-- a resync request. In this build an ``ODD_LANE`` vote on any channel asks for a resync of the
-  odd lane. The watchdog and its escalation ladder are not built yet.
+- a resync request. In this build an ``ODD_LANE`` vote on any channel, made while no sequence
+  is under way, asks for a resync of the odd lane. Odd votes during a sequence belong to the
+  fault being repaired and ask for nothing. The watchdog and its escalation ladder are not built
+  yet.
 
 A rollback starts on HOLD (``NO_MAJORITY`` or ``DMR_MISMATCH``), on a failed state vote, and on a
 write of 1 to ``SEQ_CMD.ROLLBACK``. A request that arrives during a sequence is taken after its
@@ -444,8 +485,9 @@ unless a lane is reset within the sequence.
 1. Halt. ``lane_halt_o`` rises in every lane, and interrupts stop being delivered (they stay
    pending). The sequencer waits until every active lane reports halted. A lane that does not
    within 4,096 cycles has missed the step.
-2. Lane reset, only when a lane missed a step. That lane's ``lane_reset_o`` is high for 16 cycles,
-   and the lane leaves the vote mask until the restart. The lane must then report halted.
+2. Lane reset, only when a lane missed a step. That lane's ``lane_reset_o`` is high for 16 cycles
+   from the second cycle of the step, after the last grant, and the lane leaves the vote mask
+   until the restart. The lane must then report halted.
 3. Flush. FLUSH goes to every active lane outside the reset set, and the AXI grants stay open so
    the write-back streams are voted like any other traffic. With a lane in the reset set the
    remaining two are compared as in DMR. The step ends when every flushed lane has answered,
@@ -475,6 +517,13 @@ loaded into it from the spare slot with WRITE requests before the commit. HOLD b
 turns the checkpoint into a rollback at once, because the flush cannot finish while the grants
 are low. A spare-slot write answered with an error raises the full-reset request.
 
+A lane re-enabled by software joins at the next checkpoint. It is reset in step 2, left out of
+the flush and the state vote, and written with the voted state.
+
+The lanes take no AXI transfer while they are halted outside the halt and flush steps. After
+either reset every lane READY therefore stays low until the boot restart R, and the first lane
+transfer after a reset is taken after R.
+
 The boot checkpoint always writes slot 0. Because no checkpoint is committed before it, a failure
 that would roll back during boot raises the full-reset request instead. Halted flags are trusted
 only 10 cycles after halt rises or a lane reset falls, so a stale flag is never taken.
@@ -488,7 +537,8 @@ Otherwise the sequencer raises the full-reset request and leaves the lanes halte
 1. Halt, as above. A lane that does not report halted within 4,096 cycles is not waited for.
 2. Drain. The sequencer waits until the egress port has nothing presented, owed or open, the
    response merge has no open transaction, and the SRAM controller is idle. After 4,096 cycles
-   it raises the full-reset request instead.
+   it raises the full-reset request instead. Committed held writes are never discarded. Those not
+   yet sent when the drain ends keep draining, and the restart waits for them as usual.
 3. Reset. ``lane_reset_o`` is high for 16 cycles in every active lane, which drops their L1
    contents.
 4. Replay. The undo log writes every entry back whole, newest first, so memory equals its image
@@ -521,11 +571,15 @@ Undo log
 
 Every lane write into the lane area of the SRAM logs the whole old row, corrected, before the row
 is written. The log holds 256 rows (16 KiB). A write into a row that is already logged in this
-epoch is logged again, so a row may take several entries. When the log is full, further writes
-are not logged and the epoch becomes unrecoverable (``LOG_OVERFLOW`` event). Lane writes are never
-stalled for log space. A flush of more dirty lines than the free log space therefore leaves the
-epoch unrecoverable until its commit. Writes of the sequencer into the checkpoint slots,
-records into the event ring, correction and patrol write-backs and replay rows are never logged.
+epoch is logged again, so a row may take several entries. The beats of one burst that follow each
+other within one row are merged into one row write and make one entry, so a 4-beat write of
+16-byte beats into one row makes one entry. A burst that leaves a row and comes back to it, which
+only a WRAP burst can do, makes a second entry for that row. A row that a burst reaches only with
+zero strobes gets no entry. When the log is full, further writes are not logged and the epoch
+becomes unrecoverable (``LOG_OVERFLOW`` event). Lane writes are never stalled for log space. A
+flush of more dirty lines than the free log space therefore leaves the epoch unrecoverable until
+its commit. Writes of the sequencer into the checkpoint slots, records into the event ring,
+correction and patrol write-backs and replay rows are never logged.
 
 The controller hands the old row to the log in the cycle its row write issues, at most one row a
 cycle, and the write waits while the log is not ready. A replay row is taken only when no lane
@@ -603,10 +657,14 @@ null strobes, so the device writes no byte of it.
 
 When a device write does not fit and every write in the buffer is uncommitted, the oldest is
 released early once all its beats are placed, and the epoch becomes output-committed. The new
-write waits for the free slot or beats, and the rule repeats until it fits. A write of more than
-64 beats never fits. It waits until every older held write has been released and answered, and
-then goes to the egress port directly, without ID bit 4, and output-commits the epoch. Its B comes
-from the device.
+write waits for the free slot or beats, and the rule repeats until it fits. Writes are released
+early one at a time. A released write counts as committed and keeps its slot until its B returns,
+so the next early release waits for that B. When only the beat space was short, the new write can
+fit as soon as the early write's beats have been read out.
+
+A write of more than 64 beats never fits. It waits until every older held write has been released
+and answered, and then goes to the egress port directly, without ID bit 4, and output-commits the
+epoch. Its B comes from the device.
 
 A posted OKAY waits while an older device write of the same ID, released before the lane was
 retired, still waits for its B. The merge pairs the B responses of one ID with their writes in
@@ -653,7 +711,8 @@ Where recovery meets traffic
    * - case
      - outcome
    * - interrupt edge while halt is on its way to the lanes
-     - every lane takes it at the same lane-relative cycle, either before the halt or at R + 1
+     - every lane takes it at the same lane-relative cycle, at its own cycle when that is no later
+       than the rise of ``lane_halt_o``, otherwise at R + 1
    * - interrupt edge delivered, then a rollback
      - delivered again at R + 1 of the rollback's restart
    * - resync request during a sequence
@@ -687,6 +746,11 @@ exceptions, because the interconnect is not reset with it:
   dropped B posts one ``RSP_DROPPED`` event, and each response with nothing open posts one
   ``STRAY_RSP`` event. Bursts and B responses of held writes are not cut or dropped (see the DMR
   hold buffer).
+
+Voted beats still waiting in the device queues behind the vote are dropped, like the beats in the
+lane FIFOs. No W beat of a device burst is passed toward the port before its AW, so a dropped AW
+never leaves data without an address, and a burst cut by a dropped W beat is finished with null
+strobes.
 
 The supervisor reset lasts while the synchronized request stays high. The reset synchronizers and
 the filter are held in three copies, and their majority is the reset, so one upset flop resets

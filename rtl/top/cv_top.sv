@@ -145,6 +145,7 @@ module cv_top
   cv_lane_req_if lane_req[LANES] ();
   cv_lane_mon_if lane_mon[LANES] ();
   cv_req_if voted ();
+  cv_route_if route ();
   cv_req_if device_voted ();
   cv_req_if device ();
   cv_sram_if sram ();
@@ -228,6 +229,7 @@ module cv_top
       .lanetime       (lanetime),
       .lane_req       (lane_req),
       .voted          (voted),
+      .route          (route),
       .events         (voter_events),
       .hold_o         (hold),
       .tmr_corrected_o(tmr_corrected[FIX_VOTER])
@@ -244,6 +246,7 @@ module cv_top
       .device         (device_voted),
       .sram           (sram),
       .order          (order),
+      .route          (route),
       .tmr_corrected_o(tmr_corrected[FIX_ROUTER])
   );
 
@@ -410,11 +413,13 @@ module cv_top
 
   // RECOVERY REQUESTS
   // The watchdog is not built, so a strike is taken straight from the voter. An odd lane on any
-  // channel asks for a resync of that lane, and HOLD asks for a rollback.
+  // channel asks for a resync of that lane, and HOLD asks for a rollback. Odd votes during a
+  // sequence belong to the episode being repaired, so they ask for nothing.
   always_comb begin
     recover.resync_req = '0;
     for (int unsigned slot = 0; slot < LANES; slot++) begin
-      if (voter_events.valid[slot] && (voter_events.event_rec[slot].kind == EVT_ODD_LANE)) begin
+      if (voter_events.valid[slot] && (voter_events.event_rec[slot].kind == EVT_ODD_LANE) &&
+          !recover.busy) begin
         recover.resync_req[voter_events.event_rec[slot].lane] = 1'b1;
       end
     end
