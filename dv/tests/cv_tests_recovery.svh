@@ -227,7 +227,8 @@
   endtask
 
   // A bit of a dirty line in lane 1 that its flush has not written back yet is flipped, so the
-  // write-back beat is outvoted and a resync of lane 1 follows the checkpoint's restart.
+  // write-back beat is outvoted. The odd vote comes inside the checkpoint and asks for no resync,
+  // because the flush and the state vote already repair lane 1.
   task automatic test_resync_flush_upset();
     logic [APB_DATA_W-1:0] value;
     int index;
@@ -243,12 +244,11 @@
         index = line;
     expect_true("a dirty line left to flush in lane 1", index >= 0);
     if (index >= 0) g_lane[1].u_core.l1_data[index][1][17] ^= 1'b1;
-    wait_sequences(2, 120_000);
+    wait_sequences(1, 120_000);
     finish_traffic(3'b111);
     reg_read(REG_CNT_ODD_LANE1, value);
     expect_true("CNT_ODD_LANE1 counts the flushed beat", value != 0);
-    reg_read(REG_CNT_RESYNC, value);
-    expect_true("CNT_RESYNC counts the resync of lane 1", value != 0);
+    reg_expect("CNT_RESYNC after an odd vote inside the checkpoint", REG_CNT_RESYNC, 0);
     reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
     reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
     expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
