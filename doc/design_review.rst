@@ -5,9 +5,11 @@ The architecture plan was reviewed twice before the RTL was written, and the cha
 request path once before its RTL. Each reviewer worked concrete cases through the plan and
 reported only faults that could be shown with a failing case.
 The table keeps every finding, the fix now in the design, and the test or run that covers it.
-Test names refer to ``dv/tests/tests.list`` (top level), ``dv/sram/tests.list`` (SRAM unit, marked
-"SRAM") and the protocol models run by ``make model``. A finding whose part is not built yet names
-the rule in the specification and stays "not yet covered".
+Test names refer to ``dv/tests/tests.list`` (top level, with the seed), ``dv/sram/tests.list``
+(SRAM unit, marked "SRAM"), ``dv/unit/hold_buffer.list`` (hold buffer unit, marked "hold") and the
+protocol models run by ``make model``. A test that fails and stands in the known-issues list is
+marked "known issue", and a finding that no test reaches says "not covered". The test plan maps
+every rule of the specification, these findings included, to its tests and cover points.
 
 First review
 ------------
@@ -35,20 +37,20 @@ First review
        contents and the reset lane was outvoted forever.
      - high
      - FLUSH writes back and then invalidates the whole L1 in every active lane.
-     - specified in the lane rules; not yet covered (checkpoint not built)
+     - ``dr2_cold_cache`` 271 to 273
    * - DR-3
      - AR1 (ID 1, device), AR2 (ID 1, SRAM), AR3 (ID 2, SRAM), AR4 (ID 2, device) with a slow
        device deadlocked the response merge.
      - high
      - Per-ID order is kept by order tables in the response merge. An SRAM read starts only when
        no older device read of its ID is open, and SRAM reads start out of order across IDs.
-     - ``deadlock_merge``
+     - ``deadlock_merge`` 91
    * - DR-4
      - A queue read plus a full SECDED decode in the egress stage left no margin at 2.22 ns.
      - high
      - Backlog waits before the vote. Release and output stages are held in three copies with
        three voters, and the port is driven by their majority. No decode on the egress path.
-     - ``egress_latency``; timing of the stage in ``make synth``
+     - ``egress_latency`` 93; timing of the stage in ``make synth``
    * - DR-5
      - Two logged RMWs started in one cycle on two banks and one undo-log entry was lost.
      - high
@@ -60,7 +62,7 @@ First review
      - high
      - A W grant is made only for a burst whose AW has been voted. W beats follow a record of
        voted AW destinations.
-     - ``traffic_s2`` with ``+w_before_aw``, ``egress_latency``
+     - ``traffic_s2`` 21 with ``+w_before_aw``, ``egress_latency`` 93
    * - DR-7
      - Eight full bank pipelines came to about 78,000 cells.
      - high
@@ -71,37 +73,40 @@ First review
      - The recovery budget counted 550 cycles for the state phase instead of 1,024 requests.
      - medium
      - Budget corrected to about 3,300 cycles against 8,000.
-     - not yet covered (checkpoint not built)
+     - ``recovery_ext`` 201 to 203 and ``recovery_sram`` 211 to 213, known issue (the
+       top-level lane L1 is 4 KiB, so 32 KiB dirty per lane cannot be set up and the budget is
+       not measured)
    * - DR-9
      - One PC upset gave three strikes inside the window and retired the lane before the first
        halt.
      - high
      - Strikes count per episode.
-     - recovery model; not yet covered in RTL (watchdog not built)
+     - recovery model; not covered in RTL (watchdog not built)
    * - DR-10
      - A supervisor reset in mid-burst left the interconnect expecting W beats and delivered an
        old R as new data.
      - high
      - Owed W beats and open transactions are counted by logic reset only by ``rst_ni``. The cut
        burst is finished with null strobes and owed responses are dropped.
-     - ``reset_sup_burst``, ``reset_sup_read`` (a known issue remains, see the README)
+     - ``reset_sup_burst`` 73, ``reset_sup_read`` 74 (the README lists a remaining weakness in
+       how stray responses are counted during the drain)
    * - DR-11
      - Rollback dropped committed DMR device writes that had not drained.
      - high
      - Commit marks held writes. Rollback discards only uncommitted ones.
-     - recovery model; not yet covered in RTL (hold buffer not built)
+     - recovery model; hold ``discard``; ``dr11_rollback_draining`` 274, known issue
    * - DR-12
      - Retiring a lane changed S in mid-traffic and skipped or doubled a slot.
      - high
      - Retiring masks the lane at once. S changes only at restart.
-     - ``retire_lane`` (a known issue remains, see the README)
+     - ``retire_lane`` 81, known issue
    * - DR-13
      - A posted OKAY for a held DMR write is not the final destination's response, and a
        device read-back before commit returns older data.
      - medium
-     - No fix. Holding device writes in DMR mode is a requirement, and the specification will
-       state both effects with the hold buffer.
-     - not applicable
+     - No fix. Holding device writes in DMR mode is a requirement, and the specification states
+       both effects with the hold buffer.
+     - ``dr13_posted_okay`` 275, known issue
    * - DR-14
      - Patrol due times taken from the last read let a starved bank stretch its pass to 9.3 ms.
      - medium
@@ -126,30 +131,32 @@ Second review
      - high
      - Lanes queue only their beats. The re-aligned handshakes form a token voted when the last
        lane's beat is due, and a missing beat counts against its lane. Restart clears every FIFO.
-     - ``upset_drop_w_l1``, ``upset_drop_ar_l2``, ``upset_ready_aw_l0``, ``fifo_pointer_upset``
+     - ``upset_drop_w_l1`` 44, ``upset_drop_ar_l2`` 45, ``upset_ready_aw_l0`` 46,
+       ``fifo_pointer_upset`` 113
    * - SR-2
      - One upset in the last flop of the single reset synchronizer reset every TMR copy and the
        egress owed-beat count together, and the interconnect hung on a cut burst.
      - high
      - The reset synchronizers and the supervisor filter are held in three copies, and the reset
        is their majority.
-     - ``reset_sync_upset``, ``tmr_copy_upset``
+     - ``reset_sync_upset`` 111, ``tmr_copy_upset`` 112
    * - SR-3
      - After one long stall the empty slots of every granted cycle kept the channel above S + 3
        for good, and a device AR waiting for its ID's SRAM read started the same backlog.
      - high
      - Only beats are queued. SRAM requests queue after the vote, and same-ID order is kept in
        the response merge, so no internal wait delays a device beat.
-     - ``latency_after_stall``, ``egress_latency``, ``deadlock_merge``. The vote cycle that an
-       SRAM-bound W beat took between two device W beats is gone with the device queues (see the
-       request path review)
+     - ``latency_after_stall`` 92, ``egress_latency`` 93, ``deadlock_merge`` 91. The vote cycle
+       that an SRAM-bound W beat took between two device W beats is gone with the device queues
+       (see the request path review)
    * - SR-4
      - On a return from DMR to TMR, new device writes overtook committed held writes still
        draining, and a device register kept the older value.
      - high
      - At a checkpoint that returns to TMR the lanes stay halted until every committed held write
        has been sent and its B received.
-     - recovery model; not yet covered in RTL (hold buffer not built)
+     - recovery model; hold ``tmr_after_commit``, ``sup_reset_tmr``; ``dmr_to_tmr_drain`` 262
+       and ``dmr_to_tmr_register`` 276, known issue
    * - SR-5
      - A partial write re-encoded an uncorrectable codeword with fresh check bits, so corrupt data
        read back with OKAY. Random power-up contents made the first partial writes fail the same
@@ -157,13 +164,13 @@ Second review
      - high
      - A partial write onto an uncorrectable codeword keeps its old bits and answers SLVERR. The
        controller fills the SRAM with zero codewords after the power-on reset.
-     - SRAM ``partial_on_ue``, ``fill_reset``; ``sram_partial_on_ue``
+     - SRAM ``partial_on_ue``, ``fill_reset``; ``sram_partial_on_ue`` 103
    * - SR-6
      - A supervisor reset cleared a presented AWVALID before AWREADY.
      - high
      - The egress release and output stages are reset only by ``rst_ni``, and a presented beat
        stays until accepted.
-     - ``reset_sup_awstall``
+     - ``reset_sup_awstall`` 75
 
 Request path review
 -------------------
@@ -188,8 +195,8 @@ The change that moved the device backlog behind the vote was reviewed before its
      - The router takes a W beat, voted or null, only while the registered count of its
        destination queue shows room, and a queue slot is written only when the queue is not full.
      - router queue unit bench (beats held at a full queue against a reference queue, with the
-       queue checker bound); router checker in every top-level run; not yet covered by a
-       top-level test that fills the queues in HOLD
+       queue checker bound); router checker in every top-level run; not covered by a top-level
+       test that fills the queues in HOLD
    * - RP-2
      - A majority of lanes kept 17 SRAM writes open. The 17th AW got no order entry, was refused
        by the full SRAM AW queue without notice, and its W beats were merged under the next AW, so
@@ -200,7 +207,7 @@ The change that moved the device backlog behind the vote was reviewed before its
        state. For lanes that keep the rules these gates never bind.
      - router checker (AR and AW taken in the vote cycle) in every top-level run, voter checker (a
        full burst queue holds the AW) in the voter unit bench, whose lanes exceed the limit; not
-       yet covered by a top-level test with a majority of lanes over the limit
+       covered by a top-level test with a majority of lanes over the limit
    * - RP-3
      - The proposed egress timing text named no exception for device writes held in DMR mode,
        which wait for their commit.
@@ -220,4 +227,4 @@ The change that moved the device backlog behind the vote was reviewed before its
        device queue, so a stale slot was released and the voted beat lost.
      - low
      - The empty flag sits in ``cv_tmr_reg`` with the pointers and the count.
-     - not yet covered (no upset test targets the device queues)
+     - not covered (no upset test targets the device queues)
