@@ -267,44 +267,72 @@ than through overwritten data.
 Test cases
 ----------
 
-Each counterexample is a test case for the RTL test plan. The models were
-not compared with any RTL. Each case stands in the known-issues list until
-its test is written and runs in CI.
+Each counterexample is a test case. The models were not compared with any
+RTL. The four recovery cases run as top-level tests of the same name, and
+the three bank cases run in the SRAM unit testbench under the names given
+below. A case whose test fails stands in the known-issues list with its
+reason. The status is that of the latest full run of its suite.
 
 .. list-table::
    :header-rows: 1
 
    * - Name
      - Sequence
+     - Test
+     - Status
    * - ``held_write_after_retire``
      - TMR mode. One device write is released and its B is held off. Software
        retires lane 0. The lanes issue device writes until the hold buffer
        is full, then one more. The early release must wait for the first B,
        and the device must see the writes in program order.
+     - ``held_write_after_retire`` 261
+     - known issue: the reference model flags the state-port requests of the
+       recovery sequences
    * - ``dmr_to_tmr_drain``
      - Software retires lane 0 and the lanes write the device in DMR mode.
        Software re-enables lane 0, a checkpoint commits the held writes, and
        the device stalls the B responses. The lanes must stay halted until
        the last B, and the first voted write must reach the device after
        the held writes.
+     - ``dmr_to_tmr_drain`` 262
+     - known issue: the reference model flags the state-port requests of the
+       recovery sequences
    * - ``rollback_restart_drain``
      - DMR mode with a committed held write whose B is held off. A hung lane
        raises the full-reset request and the supervisor resets. During the
        boot checkpoint two lanes diverge, so the state vote fails and a
        rollback follows. The restart must wait for the B, and the next
        voted write must follow the held write.
+     - ``rollback_restart_drain`` 263. The test reaches the supervisor reset
+       by request instead of through a hung lane.
+     - known issue: the rollback ends in the full-reset request when its
+       drain step times out
    * - ``supervisor_reset_keeps_held``
      - DMR mode. A held write is released early and a second is committed,
        both with B held off. A supervisor reset follows. Both writes must
        reach the device once, and their B responses must be taken without a
        stray-response event.
+     - ``supervisor_reset_keeps_held`` 264
+     - known issue: the lanes do not report halted while the early-released
+       write waits for its held B, so the checkpoint ends in the full-reset
+       request
    * - ``same_row_back_to_back``
      - Two single-beat lane writes to one row on consecutive cycles. The
        row must contain both writes, and the log must hold both old rows.
+     - SRAM ``scrub_race`` (single-beat writes to one row 0 to 4 cycles
+       apart, every hand-off checked) and ``random_traffic`` (hot rows)
+     - passes, but no test forces the two writes onto consecutive cycles
    * - ``two_bank_log_start``
      - Single-beat lane writes to bank 0 and bank 1 arrive in the same
        cycle. The log must receive one row per cycle and two entries.
+     - SRAM ``handoff_pair`` (writes to two banks made ready together while
+       the hand-off is held, two hand-offs expected)
+     - passes
    * - ``partial_write_uncorrectable``
      - A lane write to row 0 is queued, a two-bit upset hits row 0 before the
        write's bank read, and a lane read of row 0 follows. The write and
        the read must both return SLVERR, and the row must keep its raw bits.
+     - SRAM ``partial_on_ue``, and ``sram_partial_on_ue`` 103 at the top
+       level. Both plant the upset before the write is issued, not while it
+       is queued.
+     - passes
