@@ -1,0 +1,1436 @@
+Test plan
+=========
+
+We verify Covellite-TMR at the top level and in unit testbenches for the hardest units. The
+top-level testbench runs three behavioral lane cores on one seeded program, an interconnect model
+behind the voted port and an APB master. A scoreboard drives the C reference model over DPI with
+every port of ``cv_top`` and compares what the block does with what the model expects. The
+checkers in ``dv/checkers/`` are bound into the design in every run. Expected values come from the
+model, from the testbench's own memory images or from the test, never from the design.
+
+Every top-level run also checks the following, whatever the test:
+
+- the lane-relative alignment of READY, R, B, interrupts, halt and reset in every lane;
+- the restart at one lane-relative cycle R in every lane, with the offsets loaded there;
+- the egress latency of every device beat against P, printed as ``EGRESS-LATENCY``;
+- the order of device writes by their program serials;
+- after every rollback, the lane area of the SRAM against its image at the last commit, and after
+  every commit, the written checkpoint slot against the voted words.
+
+Tests are named as in their lists: top-level tests by name and seed from ``dv/tests/tests.list``,
+and the unit benches as "SRAM" (``dv/sram/tests.list`` and ``tests_full.list``), "hold"
+(``dv/unit/hold_buffer.list``) and "undo" (the undo-log bench, which runs its twelve tests in
+one binary). The voter bench, the router queue bench and the lane model bench each run once, and
+we name the part of the run that covers a rule.
+
+The status column uses five words.
+
+- **pass** means that a test that passed in the latest run checks the rule in a case it is known
+  to reach.
+- **checker** means that an assertion or the scoreboard checks the rule in every run, but no test
+  is known to reach the case. Only its cover point will show that it does.
+- **known issue** means that the rule is checked only by tests that fail and stand as known
+  issues.
+- **partial** means that part of the rule is checked, and the cell names the part that is not.
+- **not covered** means that nothing checks the rule.
+
+Top-level statuses are those of the latest full top-level run. A test that passed there is
+counted as passing even where its list entry still carries a known-issue comment. Unit statuses
+are from runs of the hold, undo, SRAM, voter, router queue and lane model benches, all of which
+passed. SRAM ``patrol_pass`` runs on the 1 MiB build and the other SRAM tests on the 64 KiB
+build.
+
+The cover points are named here for the coverage run. None of them is measured yet, because no
+coverage run exists, so nothing below claims that a cover point is hit.
+
+Invariants and targets
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - rule
+     - covered by
+     - status
+     - cover points
+   * - IV-1
+     - No transaction leaves unless two lanes agree bit for bit.
+     - voter checker (release needs agreement) and scoreboard in every run; ``upset_aw_l0`` 31 to
+       ``upset_ar_l2`` 39; voter bench (corrupt AR, HOLD and DMR runs). The SymbiYosys proof is not
+       written.
+     - pass
+     - ``cp_vote_odd_lane`` (2-of-3 release on each channel and lane), ``cp_vote_no_majority``
+       (three different copies)
+   * - IV-2
+     - Voted egress latency is exactly S + 3 on an idle channel and P otherwise, with zero
+       variation over 100,000 random transactions with backpressure.
+     - ``egress_latency`` 93 (208,026 beats, deviation 0); every run prints its deviation
+     - pass
+     - ``cp_latency_idle`` (beat at t + S + 3 for each S), ``cp_latency_behind_stall`` (beat at
+       A + 1)
+   * - IV-3
+     - Each lane receives every response and interrupt at the same lane-relative cycle.
+     - lanetime and replicator checkers in every run; ``irq_same_cycle`` 61,
+       ``irq_skew_window`` 62
+     - pass
+     - ``cp_issue_r_b_same_cycle`` (R and B issued in one cycle)
+   * - IV-4
+     - After a rollback, memory equals its image at the last committed checkpoint.
+     - image compare after every rollback; ``replay_log_ce`` 241; SRAM ``replay``; undo
+       ``undo_replay_order``, ``undo_full_replay``
+     - pass
+     - ``cp_rollback_rows_replayed`` (rollback with more than 16 entries)
+   * - IV-5
+     - No non-idempotent device write is released twice or lost.
+     - scoreboard and write-order monitor in every run; hold ``dmr_random`` 12 to 16,
+       ``retire_mid_burst`` 18 and 19; the top-level DMR cases are known issues (see the DMR hold
+       buffer). The SymbiYosys proof is not written.
+     - pass
+     - ``cp_device_write_held`` (write held, committed and drained), ``cp_device_write_direct``
+   * - IV-6
+     - Recovery from lane divergence to lockstep within 8,000 cycles, 32 KiB dirty per lane,
+       40-cycle memory latency.
+     - ``recovery_ext`` 201 to 203, ``recovery_sram`` 211 to 213 (known issue: the top-level lane
+       L1 is 4 KiB); lane bench (32 KiB flush, vote and load of the lane model only)
+     - known issue
+     - ``cp_recovery_dirty_32k`` (resync with 512 dirty lines per lane)
+   * - IV-7
+     - A full 1 MiB patrol pass within 10 ms, and patrol reads take at most 1/64 of bank cycles.
+     - SRAM ``patrol_pass`` 16 (1 MiB build), ``patrol_share`` 15
+     - pass
+     - ``cp_patrol_wrap`` (row pointer wraps in every bank)
+   * - IV-8
+     - At least 99% of injected single-lane upsets masked without rollback, with misses printed.
+     - not covered, because no classification run exists. The upset tests check single
+       cases only.
+     - not covered
+     - ``cp_classify_upset_site`` (upset per lane and per site kind)
+
+Lane time
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - rule
+     - covered by
+     - status
+     - cover points
+   * - LT-1
+     - Lane-relative cycle t of lane i is absolute t + O_i, and the three copies of t meet at
+       t + S.
+     - lanetime checker in every run; ``traffic_s0`` 11 (S = 0), ``traffic_s1`` 12 (S = 1),
+       ``traffic_s2`` 13 (S = 2), ``traffic_s3`` 14 (S = 3); voter bench clean runs
+     - pass
+     - ``cp_skew_value`` (S = 0, 1, 2 and 3 at a restart)
+   * - LT-2
+     - Equal offsets are legal.
+     - ``traffic_s0`` 11 (all zero), ``traffic_s1`` 12 (two equal); voter bench clean run with
+       offsets 1, 1, 1
+     - pass
+     - ``cp_offsets_equal`` (two or three equal offsets)
+   * - LT-3
+     - Offsets and S are loaded from ``LANE_OFFSET`` at every restart.
+     - restart monitor in every run; ``STATUS`` skew read after every boot
+     - pass
+     - ``cp_offset_change_at_restart`` (an offset differs from the previous restart)
+   * - LT-4
+     - Until the first restart the offsets are 0, 1 and 2.
+     - lanetime checker during every boot
+     - pass
+     - none
+   * - LT-5
+     - A write to ``LANE_OFFSET`` while the lanes run changes nothing until the next restart.
+     - not covered, because every test writes the register while the lanes are halted.
+     - not covered
+     - ``cp_offset_write_running``
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - rule
+     - covered by
+     - status
+     - cover points
+   * - PT-1
+     - Egress ID bit 4 is set only on writes released from the hold buffer, and their B
+       responses never reach the lanes.
+     - egress checker; hold ``commit_drain`` 4, ``dmr_random`` 12 to 16;
+       ``held_write_after_retire`` 261 (known issue)
+     - pass
+     - ``cp_held_b_taken`` (B with bit 4 taken by the buffer)
+   * - PT-2
+     - A B with bit 4 set while no held write is open is a stray response.
+     - ``reset_sup_stray`` 77 (ID 0x1F in the first cycle after a supervisor reset)
+     - pass
+     - ``cp_stray_b_bit4``
+   * - PT-3
+     - ``sup_fault_o`` is 01 when healthy and 10 on the full-reset request, never 00 or 11.
+     - sequencer checker; 01 read in every test; 10 only in ``three_differ_committed`` 52,
+       ``replay_log_ue`` 242, ``log_flush_unrecoverable`` 282 (known issues)
+     - partial (the 10 value only in known issues)
+     - ``cp_fault_rail_request``
+
+What a lane must do
+-------------------
+
+These rules bind the lane models. The lane AXI checkers hold the models to them in every
+top-level run, and the lane model bench checks the state port, FLUSH and halted rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - rule
+     - covered by
+     - status
+     - cover points
+   * - LN-1
+     - A beat presented while ``lane_rready_i`` or ``lane_bready_i`` is low is taken as
+       delivered, and ``LANE_RSP_LOW`` names the lane.
+     - not covered, because the lane models hold both READY signals high.
+     - not covered
+     - ``cp_lane_rsp_low`` (per lane, R and B)
+   * - LN-2
+     - At most 16 reads and 16 writes outstanding, stable payload, no 4 KiB crossing, WRAP of
+       2, 4, 8 or 16 beats.
+     - lane AXI checkers in every run (stable payload, 4 KiB, WRAP). The limit of 16 is kept by
+       the lane model's own count and is not checked.
+     - partial (the limit of 16)
+     - ``cp_lane_outstanding_16`` (16 reads or 16 writes open)
+   * - LN-3
+     - W beats may be presented before their AW.
+     - ``traffic_s3`` 14, ``traffic_s2`` 21 with ``+w_before_aw``, ``egress_latency`` 93
+     - pass
+     - ``cp_w_before_aw`` (W waits at the port for its AW)
+   * - LN-4
+     - On halt the lane stops, waits for every response, then raises ``lane_halted_i``, and it
+       resumes in the lane-relative cycle in which halt falls.
+     - lane bench (halted never reported with a write open); restart monitor in every run
+     - pass
+     - none
+   * - LN-5
+     - State-port requests are answered in order, at most 8 in flight. FLUSH writes back every
+       dirty line and invalidates the L1, and is answered after its last B.
+     - lane bench (32 KiB flush, 8 reads in flight, vote and load); ``boot_checkpoint`` 301 to
+       303 (512 READ, 512 WRITE and one FLUSH per lane)
+     - pass
+     - ``cp_state_eight_in_flight``
+   * - LN-6
+     - ``lane_reset_o`` resets the lane's state and L1, and the lane leaves reset halted.
+     - lane bench (reset lane reports halted); ``dr2_cold_cache`` 271 to 273
+     - pass
+     - none
+
+Request path
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - rule
+     - covered by
+     - status
+     - cover points
+   * - RQ-1
+     - Lane i's READY in lane-relative cycle c equals the common grant G(c).
+     - lanetime and ingress checkers in every run
+     - pass
+     - none
+   * - RQ-2
+     - Grants are made only while the lanes run or in the halt and flush steps, never in HOLD or
+       in the boot checkpoint.
+     - voter checker (grants only when enabled, none in HOLD); ``resync_flush_upset`` 231 to 233
+       (flush traffic voted); ``reset_por_flush`` 291 to 293 (READY low in reset); voter bench
+       HOLD run
+     - pass
+     - ``cp_grant_in_flush``, ``cp_grant_first_cycle_after_flush`` (grant in the first cycle of
+       the next step)
+   * - RQ-3
+     - At most 8 beats per channel granted or waiting in front of the egress release stage, and
+       at most 16 W beats in front of the SRAM write merge. An unvoted beat counts toward both.
+     - voter checker (slots and queued beats within each depth outside HOLD); router queue bench;
+       backpressure in ``egress_latency`` 93
+     - checker
+     - ``cp_grant_full_boundary`` (grant refused with exactly 8 beats counted),
+       ``cp_grant_w_sram_boundary`` (16 W beats counted)
+   * - RQ-4
+     - With no backpressure the AW and AR grants stay high and one beat per cycle is taken on
+       each channel.
+     - ``throughput`` 121 (96 AR, 16 AW and 64 W beats in as many cycles)
+     - pass
+     - none
+   * - RQ-5
+     - Grants follow the sequencer one cycle late, and the first grant after a restart is at
+       R + 2.
+     - voter checker (grant needs last cycle's enable); not checked at exactly R + 2 by a test
+     - partial (R + 2 not checked)
+     - ``cp_grant_r_plus_2``
+   * - RQ-6
+     - A W grant needs a voted AW. The AW taken at t allows W grants from t + S + 2.
+     - voter checker (W grant only when owed); ``throughput`` 121 (first W grant no earlier than
+       AW + S + 2)
+     - pass
+     - ``cp_w_grant_at_t_s_2`` (first W grant exactly at t + S + 2)
+   * - RQ-7
+     - While the egress AW channel stalls, a device AW allows W grants only after it is passed to
+       the egress port, and no burst's W grants start before an older burst's.
+     - router checker (W steering); ``reset_sup_awstall`` 75 stalls AW; no test checks the
+       W grant cycle during the stall
+     - checker
+     - ``cp_w_grant_after_aw_stall``
+   * - RQ-8
+     - Every lane in the vote mask agrees: the beat is released. Two of three agree: the
+       majority is released and ``ODD_LANE`` names the odd lane, channel and address, with the
+       burst start address for W.
+     - ``upset_aw_l0`` 31 to ``upset_ar_l2`` 39, ``upset_drop_w_l1`` 44, ``upset_drop_ar_l2`` 45,
+       ``upset_ready_aw_l0`` 46, ``fifo_pointer_upset`` 113; voter bench corrupt AR and slipped
+       lane runs. The event address is not read back by a test.
+     - partial (event address not checked)
+     - ``cp_vote_odd_lane`` (per channel and lane), ``cp_vote_majority_no_beat`` (odd lane has the
+       only beat)
+   * - RQ-9
+     - No two agree: nothing is released, HOLD and ``NO_MAJORITY``. In DMR a mismatch gives HOLD
+       and ``DMR_MISMATCH``.
+     - voter bench HOLD run (two different W copies) and DMR run; ``three_differ`` 51 (known
+       issue)
+     - pass
+     - ``cp_vote_no_majority`` (per channel), ``cp_vote_dmr_mismatch``
+   * - RQ-10
+     - In HOLD every grant is low and open bursts are finished with null strobes and the right
+       WLAST. A null beat waits while its destination queue is full. HOLD ends at the rollback's
+       restart.
+     - voter bench HOLD run (no open burst left, HOLD kept); router queue bench (beats held at a
+       full queue); ``three_differ`` 51 (known issue)
+     - partial (no top-level test fills a queue in HOLD, and the end of HOLD is a known issue)
+     - ``cp_hold_null_beat``, ``cp_hold_null_at_full_queue``
+   * - RQ-11
+     - Two copies agree when both have no beat or every payload bit is equal, W check bits
+       included.
+     - voter checker; ``upset_w_l0`` 34 to ``upset_w_l2`` 36 (one data bit)
+     - pass
+     - ``cp_vote_check_bits_only`` (copies differ only in check bits)
+   * - RQ-12
+     - Egress presentation P = max(t + S + 3, A + 1). SRAM beats, SRAM queues and per-ID order
+       never delay a device beat.
+     - ``egress_latency`` 93, ``latency_after_stall`` 92, ``sram_traffic`` 15, ``deadlock_merge``
+       91; every run
+     - pass
+     - ``cp_latency_behind_stall``, ``cp_device_beat_beside_sram`` (device and SRAM beat voted in
+       adjacent cycles)
+   * - RQ-13
+     - The exceptions to P: HOLD, the drain after a supervisor reset, held DMR writes, and write
+       beats while the hold buffer owes committed writes.
+     - hold ``tmr_after_commit`` 20, ``sup_reset_tmr`` 17; ``reset_sup_burst`` 73; top-level DMR
+       cases are known issues
+     - partial (HOLD exception only in known issues)
+     - ``cp_latency_exception_held``
+   * - RQ-14
+     - Every voted AR and AW holds an order entry until its last response, so the order tables,
+       SRAM read table, SRAM AW queue and burst records never fill for lanes that keep 16
+       outstanding.
+     - router checker (voted beats never wait) in every run; voter bench lanes exceed the limit
+     - checker
+     - ``cp_order_table_16`` (16 entries held on one channel)
+   * - RQ-15
+     - A majority of lanes with more than 16 outstanding makes a voted beat wait.
+     - voter bench (burst queue full holds the AW); not covered at the top level
+     - partial (unit level only)
+     - ``cp_over_limit_wait``
+   * - RQ-16
+     - Addresses in the SRAM window go to the SRAM, every other address to the egress port, and
+       a W beat goes where its AW went.
+     - router checker (window compare, W steering); every mixed-traffic run
+     - pass
+     - ``cp_route_window_edge`` (first and last byte of the window)
+   * - RQ-17
+     - ``SRAM_BASE`` moves the window; change only while the lanes are halted.
+     - not covered, because no test writes ``SRAM_BASE``.
+     - not covered
+     - ``cp_sram_base_write``
+   * - RQ-18
+     - Responses of one ID reach the lanes in voted order across destinations. Other IDs and R
+       beats of other IDs may interleave.
+     - response merge checker (order per ID) in every run; ``deadlock_merge`` 91
+     - pass
+     - ``cp_same_id_sram_then_device``, ``cp_r_interleave``
+   * - RQ-19
+     - A waiting device R beat stays in the two-beat R buffer, the other beat may pass it, and
+       ``m_rready_o`` is low only while both wait.
+     - ``deadlock_merge`` 91 (slow device); response merge checker
+     - checker
+     - ``cp_r_buffer_both_wait``, ``cp_r_buffer_pass``
+
+Response and interrupt path
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - rule
+     - covered by
+     - status
+     - cover points
+   * - RP-1
+     - One R beat and one B per common cycle, to every lane in the vote mask.
+     - replicator and response merge checkers in every run
+     - pass
+     - ``cp_issue_r_b_same_cycle``
+   * - RP-2
+     - R data is corrected in each lane's outbound register, so one upset on the way does not
+       reach a lane.
+     - not covered, because no test upsets the outbound path.
+     - not covered
+     - ``cp_outbound_r_corrected``
+   * - RP-3
+     - A response accepted at a reaches the lanes at a + 2 at the earliest.
+     - scoreboard in every run
+     - pass
+     - none
+   * - RP-4
+     - When both sources have an R beat ready, the source that lost the previous contest wins.
+       Among B responses the oldest write goes first.
+     - response merge checker (R contests) in every mixed-traffic run
+     - checker
+     - ``cp_r_contest`` (both sources ready, each winner), ``cp_b_two_ready``
+   * - RP-5
+     - ``m_rready_o`` and ``m_bready_o`` are low only while their buffer is full, and in reset.
+     - egress checker; ``reset_por_mid`` 71
+     - checker
+     - ``cp_m_bready_low_full``
+   * - RP-6
+     - A rising edge of ``sys_irq_i`` in cycle c is delivered at lane-relative c + 4.
+     - ``irq_same_cycle`` 61, ``irq_skew_window`` 62
+     - pass
+     - ``cp_irq_line`` (every line 0 to 14)
+   * - RP-7
+     - A rising edge of ``irq_error_o`` in cycle c is delivered on line 15 at c + 2.
+     - replicator checker; ``irq_error_o`` rises only in ``seq_registers`` 311 (known issue),
+       because every passing test leaves ``IRQ_ENABLE`` at 0
+     - known issue
+     - ``cp_irq_line_15``
+   * - RP-8
+     - Several edges of one line before its delivery make one pulse.
+     - not covered
+     - not covered
+     - ``cp_irq_edges_merged``
+   * - RP-9
+     - ``sys_irq_i`` is synchronized in three copies, so one upset neither makes nor loses an
+       edge.
+     - not covered, because no test upsets the synchronizer.
+     - not covered
+     - ``cp_irq_sync_upset``
+   * - RP-10
+     - Around a halt, an edge with d no later than H is delivered at d, a later one at the later
+       of d and R + 1, and pending edges are delivered together.
+     - ``irq_checkpoint_skew`` 251 to 253 (edges from 8 cycles before to 6 after the halt);
+       ``irq_halted`` 63
+     - pass
+     - ``cp_irq_d_equals_h``, ``cp_irq_pending_several``
+   * - RP-11
+     - Halt, reset and state-port requests reach every lane at one lane-relative cycle, and
+       state responses and halted flags are re-aligned.
+     - lanetime checker and state-port monitor in every run
+     - pass
+     - none
+   * - RP-12
+     - Inside a sequence ``lane_reset_o`` rises only with halt high. The only rise with halt low
+       outside a reset is a retirement.
+     - sequencer checker; ``dr2_cold_cache`` 271 to 273; ``retire_lane`` 81 (known issue)
+     - pass
+     - ``cp_lane_reset_in_sequence``, ``cp_lane_reset_retire``
+
+Shared SRAM
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - rule
+     - covered by
+     - status
+     - cover points
+   * - SM-1
+     - Address bits 5:4 select the codeword, 8:6 the bank, the rest the row, and bit b of
+       codeword k is physical bit 4b + k.
+     - SRAM bench (map found from the RAMs), SRAM ``interleave``; top-level row upsets
+     - pass
+     - none
+   * - SM-2
+     - A read corrects a single-bit error, returns OKAY, writes the row back and posts
+       ``SRAM_CE``.
+     - SRAM ``random_upsets``, ``correction_race``; ``sram_correct_on_read`` 101
+     - pass
+     - ``cp_read_ce_check_bit`` (error in a check bit and in c8)
+   * - SM-3
+     - An uncorrectable codeword returns SLVERR for its beat and posts ``SRAM_UE``.
+     - SRAM ``double_bit``, ``triple_bit``, ``burst_ue_early``; ``sram_uncorrectable`` 102
+     - pass
+     - ``cp_read_ue_in_burst``
+   * - SM-4
+     - Writes honor strobes. A partial write onto an uncorrectable codeword keeps its bits, answers
+       SLVERR and posts ``SRAM_UE``. A fully written codeword is replaced.
+     - SRAM ``random_traffic``, ``partial_on_ue``, ``double_bit``; ``sram_partial_on_ue`` 103
+     - pass
+     - ``cp_partial_on_ue``, ``cp_full_write_on_ue``
+   * - SM-5
+     - Exclusive accesses get OKAY.
+     - SRAM random tests (one access in 16 is exclusive)
+     - pass
+     - ``cp_exclusive``
+   * - SM-6
+     - The top 16 KiB is the system area. Lanes may read it, and a lane write there returns
+       SLVERR and changes nothing.
+     - SRAM ``system_area``
+     - pass
+     - ``cp_system_area_write``
+   * - SM-7
+     - INCR, WRAP and FIXED bursts up to 256 beats and narrow transfers.
+     - SRAM ``random_traffic``, ``random_backpressure``
+     - pass
+     - ``cp_burst_kind_len`` (each kind at 1 and at its longest length), ``cp_narrow_size``
+   * - SM-8
+     - After ``rst_ni`` the SRAM is filled with zero codewords before ``SRAM_READY``, and the
+       lanes start after it. A supervisor reset keeps the contents.
+     - SRAM ``fill_reset``, ``supervisor_mid_traffic``; controller checker (fill before ready);
+       ``SRAM_READY`` read after every top-level boot
+     - pass
+     - none
+   * - SM-9
+     - The patrol reads one row per bank every ``SCRUB_INTERVAL`` cycles, writes back a
+       correctable error (``PATROL_CE``) and reports an uncorrectable one (``PATROL_UE``).
+     - SRAM ``patrol_pass``, ``patrol_share``, ``double_bit``, ``handoff_sources``; scrubber
+       checker
+     - pass
+     - ``cp_patrol_overdue`` (overdue patrol read ahead of a lane request)
+   * - SM-10
+     - A row with two or more erroneous codewords posts ``MBU``, and is not written back if any
+       of them is uncorrectable.
+     - SRAM ``interleave`` (four correctable codewords, written back); the uncorrectable case is
+       not covered
+     - partial (no MBU with an uncorrectable codeword)
+     - ``cp_mbu_with_ue``
+   * - SM-11
+     - The controller reports idle only with every queue empty and every response delivered.
+       Patrol reads and queued events do not count.
+     - idle check in every SRAM test
+     - pass
+     - ``cp_idle_with_patrol``
+   * - SM-12
+     - Patrol reads keep the same-row order of the row pipeline.
+     - SRAM ``scrub_race``; controller checker (same-row order)
+     - pass
+     - ``cp_patrol_same_row``
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - case
+     - covered by
+     - status
+     - cover points
+   * - RM-1
+     - Same ID, one request to the SRAM and one to a device.
+     - ``deadlock_merge`` 91
+     - pass
+     - ``cp_same_id_sram_then_device``
+   * - RM-2
+     - A read and a write to one SRAM address in flight together.
+     - SRAM ``random_traffic`` (the reference accepts either order only where AXI allows it)
+     - pass
+     - ``cp_read_write_overlap``
+   * - RM-3
+     - Two SRAM writes to one row take effect in voted order.
+     - SRAM ``random_traffic`` (hot rows), ``word_row``, ``rec_row``
+     - pass
+     - ``cp_same_row_back_to_back``
+   * - RM-4
+     - A patrol or read correction of a row that a lane writes. The lane data stands.
+     - SRAM ``scrub_race``, ``correction_race``
+     - pass
+     - ``cp_writeback_dropped``
+   * - RM-5
+     - W presented before its AW.
+     - ``traffic_s3`` 14, ``egress_latency`` 93
+     - pass
+     - ``cp_w_before_aw``
+   * - RM-6
+     - HOLD in mid-burst.
+     - voter bench HOLD run; ``three_differ`` 51 (known issue)
+     - pass
+     - ``cp_hold_null_beat``
+   * - RM-7
+     - Software writes an event counter in the cycle an event counts, and the counter reads 1.
+     - not covered
+     - not covered
+     - ``cp_counter_write_with_event``
+   * - RM-8
+     - Software clears an ``IRQ_STATUS`` bit in the cycle its event arrives, and the bit stays
+       set.
+     - not covered
+     - not covered
+     - ``cp_irq_clear_with_event``
+
+Checkpoint, resync and rollback
+-------------------------------
+
+Triggers and the checkpoint sequence
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - rule
+     - covered by
+     - status
+     - cover points
+   * - CK-1
+     - The boot checkpoint runs steps 3 to 6 before the first restart and always writes slot 0.
+     - ``boot_checkpoint`` 301 to 303; the slot compare in every run checks that some slot holds
+       the voted state, and that later commits alternate, but not that the boot wrote slot 0
+     - partial (slot 0 not checked)
+     - none
+   * - CK-2
+     - A timed checkpoint starts ``CKPT_INTERVAL`` cycles after the restart, and 0 turns the
+       timer off.
+     - ``seq_registers`` 311 (known issue)
+     - known issue
+     - ``cp_ckpt_timer``
+   * - CK-3
+     - A write of 1 to ``SEQ_CMD.CHECKPOINT`` starts a checkpoint.
+     - ``resync_flush_upset`` 231 to 233, ``irq_checkpoint_skew`` 251 to 253,
+       ``reset_por_flush`` 291 to 293
+     - pass
+     - ``cp_trigger_software``
+   * - CK-4
+     - More than ``LOG_HIGH_WATER`` undo-log entries start a checkpoint.
+     - ``log_high_water`` 281; undo ``undo_high_water``
+     - pass
+     - ``cp_trigger_high_water``
+   * - CK-5
+     - An ``ODD_LANE`` vote with no sequence under way asks for a resync of the odd lane, and odd
+       votes during a sequence ask for nothing.
+     - upset tests 31 to 46 (``CNT_RESYNC``); ``fifo_pointer_upset`` 113; the second half is not
+       checked by a test
+     - partial (odd vote inside a sequence)
+     - ``cp_odd_vote_in_sequence``
+   * - CK-6
+     - A request that arrives during a sequence is taken after its restart, and a request for the
+       lane being reset is dropped.
+     - not covered
+     - not covered
+     - ``cp_request_during_sequence``
+   * - CK-7
+     - Halt step. A lane that does not report halted within 4,096 cycles has missed the step and
+       is reset within the sequence, left out of the flush and the state vote, and written with
+       the voted state.
+     - ``dr2_cold_cache`` 271 to 273
+     - pass
+     - ``cp_missed_halt``
+   * - CK-8
+     - Lane reset step: ``lane_reset_o`` high for 16 cycles from the second cycle of the step,
+       after the last grant.
+     - sequencer checker; ``dr2_cold_cache`` 271 to 273
+     - pass
+     - none
+   * - CK-9
+     - Flush step with the grants open, the write-back voted like any traffic, and the two
+       remaining lanes compared as in DMR when a lane is in the reset set.
+     - ``resync_flush_upset`` 231 to 233; ``dr2_cold_cache`` 271 to 273
+     - pass
+     - ``cp_flush_with_reset_lane``
+   * - CK-10
+     - A lane that does not answer FLUSH within 32,768 cycles has missed the step.
+     - not covered
+     - not covered
+     - ``cp_missed_flush``
+   * - CK-11
+     - State step: READ k before WRITE k for 512 words, up to 8 in flight, the voted word written
+       into every active lane and into the spare slot at offset 8k.
+     - ``boot_checkpoint`` 301 to 303; state-port monitor and slot compare in every run
+     - pass
+     - ``cp_state_eight_in_flight``
+   * - CK-12
+     - A word on which one lane is outvoted posts ``STATE_ODD`` and is written back from the
+       majority.
+     - ``resync_state_upset`` 221 to 223 (write-back checked; the event is not read)
+     - partial (``STATE_ODD`` not checked)
+     - ``cp_state_odd``
+   * - CK-13
+     - A word with no majority, or a DMR mismatch, turns the sequence into a rollback without a
+       second halt.
+     - ``rollback_restart_drain`` 263, ``log_flush_unrecoverable`` 282 (known issues)
+     - known issue
+     - ``cp_state_vote_fail``
+   * - CK-14
+     - A lane that does not answer within 256 cycles of a state request has missed the step, and
+       is reset and loaded from the spare slot before the commit.
+     - not covered
+     - not covered
+     - ``cp_missed_state``
+   * - CK-15
+     - Fewer than two voting lanes raise the full-reset request.
+     - not covered
+     - not covered
+     - ``cp_state_too_few``
+   * - CK-16
+     - Commit in one cycle: slot flip, log emptied, held writes committed, interrupt record
+       cleared, epoch flags cleared, and ``CHECKPOINT`` or ``RESYNC`` posted.
+     - ``seq_registers`` 311 (known issue) for slot and log; upset tests read ``CNT_RESYNC``;
+       ``boot_checkpoint`` 301 to 303 read ``CNT_CHECKPOINT``; hold ``commit_drain`` 4
+     - partial (slot, log and flags only in a known issue)
+     - ``cp_commit_with_held``
+   * - CK-17
+     - Restart: offsets, skew and vote mask loaded, FIFOs cleared, halt falls at one lane-relative
+       R, and pending interrupts arrive at R + 1.
+     - restart monitor in every run; ``irq_halted`` 63, ``irq_checkpoint_skew`` 251 to 253
+     - pass
+     - none
+   * - CK-18
+     - A restart into TMR mode waits until every committed held write is sent and answered.
+     - ``dmr_to_tmr_drain`` 262, ``dmr_to_tmr_register`` 276 (known issues); hold
+       ``tmr_after_commit`` 20, ``sup_reset_tmr`` 17
+     - partial (top level only in known issues)
+     - ``cp_tmr_restart_waits``
+   * - CK-19
+     - A second missed step, or missed steps by two lanes, turn the sequence into a rollback. A
+       missed step in DMR raises the full-reset request.
+     - not covered
+     - not covered
+     - ``cp_missed_twice``, ``cp_missed_in_dmr``
+   * - CK-20
+     - HOLD before the commit turns a checkpoint into a rollback at once.
+     - not covered
+     - not covered
+     - ``cp_hold_in_checkpoint``
+   * - CK-21
+     - A spare-slot write answered with an error raises the full-reset request.
+     - not covered
+     - not covered
+     - ``cp_slot_write_error``
+   * - CK-22
+     - A lane re-enabled by software joins at the next checkpoint through a lane reset.
+     - ``dmr_to_tmr_drain`` 262, ``dmr_to_tmr_register`` 276 (known issues)
+     - known issue
+     - ``cp_rejoin``
+   * - CK-23
+     - Lanes take no AXI transfer while halted outside the halt and flush steps, and the first
+       transfer after a reset follows R.
+     - lanetime checker; ``reset_por_flush`` 291 to 293 (READY low in reset)
+     - pass
+     - none
+   * - CK-24
+     - A failure that would roll back during the boot checkpoint raises the full-reset request.
+     - not covered. ``rollback_restart_drain`` 263 expects a rollback from a failed state vote in
+       the boot checkpoint after a supervisor reset, which this rule forbids.
+     - not covered
+     - ``cp_boot_failure``
+   * - CK-25
+     - Halted flags are trusted only 10 cycles after halt rises or a lane reset falls.
+     - not covered
+     - not covered
+     - ``cp_stale_halted``
+
+Rollback sequence
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - rule
+     - covered by
+     - status
+     - cover points
+   * - RB-1
+     - HOLD, a failed state vote and ``SEQ_CMD.ROLLBACK`` start a rollback.
+     - ``replay_log_ce`` 241 (software); HOLD and the failed vote only in ``three_differ`` 51 and
+       ``rollback_restart_drain`` 263 (known issues)
+     - partial (HOLD and state-vote triggers in known issues)
+     - ``cp_trigger_rollback`` (each source)
+   * - RB-2
+     - An unrecoverable or output-committed epoch raises the full-reset request instead.
+     - ``three_differ_committed`` 52, ``log_flush_unrecoverable`` 282 (known issues)
+     - known issue
+     - ``cp_rollback_refused``
+   * - RB-3
+     - Drain step, with the full-reset request after 4,096 cycles.
+     - ``replay_log_ce`` 241 (drain ends); the time-out is reached only by the failing tests
+     - partial (time-out not tested on purpose)
+     - ``cp_drain_timeout``
+   * - RB-4
+     - Reset step: 16 cycles in every active lane.
+     - sequencer checker; ``replay_log_ce`` 241
+     - pass
+     - none
+   * - RB-5
+     - Replay newest first, memory equal to its image at the last commit, correctable entry
+       errors corrected.
+     - ``replay_log_ce`` 241; image compare; undo ``undo_replay_order``,
+       ``undo_correctable_entry``
+     - pass
+     - ``cp_replay_ce``
+   * - RB-6
+     - An uncorrectable entry posts ``REPLAY_ERROR``, stops the replay and raises the full-reset
+       request.
+     - undo ``undo_uncorrectable_entry``, ``undo_uncorrectable_address``; ``replay_log_ue`` 242
+       (known issue)
+     - partial (top level in a known issue)
+     - ``cp_replay_ue``
+   * - RB-7
+     - Load step: the committed slot is written into every active lane. An uncorrectable slot word
+       raises the full-reset request.
+     - ``replay_log_ce`` 241 (lockstep after the load); the slot error is not covered
+     - partial (slot error)
+     - ``cp_slot_ue``
+   * - RB-8
+     - Discard: uncommitted held writes dropped, epoch flags cleared, interrupts delivered since
+       the commit set pending again.
+     - hold ``discard`` 5; ``dr11_rollback_draining`` 274 (known issue); replicator checker for
+       the interrupts, with no test that drives an interrupt before a rollback
+     - partial (interrupt replay)
+     - ``cp_irq_replayed``
+   * - RB-9
+     - Restart as in the checkpoint, ``ROLLBACK`` posted.
+     - ``replay_log_ce`` 241 (``CNT_ROLLBACK``)
+     - pass
+     - none
+   * - RB-10
+     - A lane that does not halt after the reset step or answer a load WRITE is left out at the
+       restart. Fewer than two lanes, or a replay longer than 4,096 cycles, raise the full-reset
+       request.
+     - not covered
+     - not covered
+     - ``cp_rollback_lane_lost``
+   * - RB-11
+     - The restart waits until the SRAM controller is idle, and requests that arrive during a
+       rollback are dropped.
+     - not covered
+     - not covered
+     - ``cp_request_during_rollback``
+   * - RB-12
+     - A restart that waits more than 65,536 cycles for committed held writes raises the
+       full-reset request.
+     - not covered
+     - not covered
+     - ``cp_restart_wait_timeout``
+   * - RB-13
+     - The full-reset request: ``sup_fault_o`` 10, ``STATUS.FULL_RESET``, every lane halted, and
+       ``FULL_RESET`` posted.
+     - ``three_differ_committed`` 52, ``replay_log_ue`` 242, ``log_flush_unrecoverable`` 282
+       (known issues)
+     - known issue
+     - ``cp_fault_rail_request``
+   * - RB-14
+     - ``LAST_RECOVERY`` counts from halt to restart, and from the end of the reset for the
+       boot sequence.
+     - ``seq_registers`` 311 (known issue); boot case not covered
+     - known issue
+     - none
+
+Undo log
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - rule
+     - covered by
+     - status
+     - cover points
+   * - UL-1
+     - Every lane write into the lane area logs the whole old row, corrected, and a row written
+       again in one epoch is logged again.
+     - hand-off check in every SRAM test; ``log_high_water`` 281; ``seq_registers`` 311 (known
+       issue) reads two entries for one row
+     - pass
+     - ``cp_row_logged_twice``
+   * - UL-2
+     - Beats of one burst within one row make one entry, and a WRAP burst that comes back to a row
+       makes a second.
+     - SRAM ``random_traffic`` (reference groups beats by row)
+     - pass
+     - ``cp_wrap_reenters_row``
+   * - UL-3
+     - A row that a burst reaches only with zero strobes gets no entry.
+     - not covered, because the SRAM reference accepts a hand-off or none for such a row.
+     - not covered
+     - ``cp_zero_strobe_row``
+   * - UL-4
+     - Checkpoint words, event records, correction and patrol write-backs and replay rows are
+       never logged.
+     - SRAM ``handoff_sources``
+     - pass
+     - none
+   * - UL-5
+     - A full log logs nothing more, makes the epoch unrecoverable and posts ``LOG_OVERFLOW`` once
+       with the row's byte offset. Lane writes never stall for log space.
+     - undo ``undo_overflow``; ``log_flush_unrecoverable`` 282 (known issue)
+     - pass
+     - ``cp_log_overflow``
+   * - UL-6
+     - The old row is handed over in the cycle its row write issues, one per cycle, and the write
+       waits while the log is not ready.
+     - SRAM ``handoff_pair``, ``handoff_stall``; hand-off timing check in every SRAM test
+     - pass
+     - ``cp_handoff_two_banks``, ``cp_handoff_not_ready``
+   * - UL-7
+     - A replay row is taken only when no lane write waits in the controller.
+     - SRAM ``replay_order``
+     - pass
+     - ``cp_replay_behind_lane_write``
+   * - UL-8
+     - The row address is kept under six check bits of its own.
+     - undo ``undo_correctable_entry``, ``undo_uncorrectable_address``
+     - pass
+     - none
+   * - UL-9
+     - A full log replays in at most 520 cycles through the one-row replay slot.
+     - undo ``undo_full_replay`` (517 cycles), ``undo_replay_backpressure``
+     - pass
+     - none
+   * - UL-10
+     - An uncorrectable entry stops the replay. Newer rows are written and no older row is.
+     - undo ``undo_uncorrectable_entry``; ``replay_log_ue`` 242 (known issue)
+     - pass
+     - ``cp_replay_ue``
+   * - UL-11
+     - A finished replay leaves the log empty, and only a commit clears the epoch flags.
+     - undo ``undo_full_replay``, ``undo_empty_replay``; undo-log checker
+     - pass
+     - none
+   * - UL-12
+     - A row logged in the cycle of a commit is the first entry of the new epoch, and an output
+       commit in that cycle belongs to the new epoch.
+     - undo ``undo_commit``, ``undo_output_commit``
+     - pass
+     - none
+   * - UL-13
+     - A row handed over while a replay runs is treated as a row that finds the log full.
+     - not covered
+     - not covered
+     - ``cp_handoff_in_replay``
+   * - UL-14
+     - ``REPLAY_ERROR`` carries the offset of the first uncorrectable codeword and its syndrome,
+       or the address code's syndrome for a bad address.
+     - undo ``undo_uncorrectable_entry``, ``undo_uncorrectable_address``
+     - pass
+     - none
+   * - UL-15
+     - An old row that already held an uncorrectable codeword is logged as read.
+     - not covered
+     - not covered
+     - ``cp_log_old_ue``
+   * - UL-16
+     - Events of one cycle leave one per cycle in the order ``REPLAY_ERROR``, ``LOG_OVERFLOW``,
+       ``OUTPUT_COMMIT``.
+     - undo ``undo_output_commit`` (overflow with output commit)
+     - partial (``REPLAY_ERROR`` with another event)
+     - ``cp_log_events_same_cycle``
+   * - UL-17
+     - In TMR mode the first device AW of an epoch posts ``OUTPUT_COMMIT`` with address 0, once.
+     - undo ``undo_output_commit``; ``seq_registers`` 311 (known issue)
+     - pass
+     - ``cp_output_commit``
+   * - UL-18
+     - A reset in mid-replay empties the log.
+     - undo ``undo_reset_mid_replay``; ``reset_sup_replay`` 294 (known issue)
+     - pass
+     - none
+
+DMR hold buffer and the order on the egress port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - rule
+     - covered by
+     - status
+     - cover points
+   * - HB-1
+     - With one lane retired, device writes are held, 16 writes and 64 beats. The posted OKAY
+       comes when the last beat is placed, and a write keeps its slot until its B returns.
+     - hold ``dmr_hold`` 3, ``dmr_random`` 12 to 16; ``dr13_posted_okay`` 275 (known issue)
+     - pass
+     - ``cp_hold_16_writes``, ``cp_hold_64_beats``
+   * - HB-2
+     - In TMR mode every device beat passes the buffer in the cycle it arrives.
+     - hold ``tmr_pass`` 1 and 2; egress latency in every top-level run
+     - pass
+     - none
+   * - HB-3
+     - Device reads are not held, so a read can return data older than a held write.
+     - ``dr13_posted_okay`` 275 (known issue)
+     - known issue
+     - ``cp_read_passes_held``
+   * - HB-4
+     - Commit marks held writes committed, and they leave in order with ID bit 4 while the next
+       epoch runs. Their B is taken by the buffer, and a B other than OKAY posts
+       ``HELD_B_ERROR``.
+     - hold ``commit_drain`` 4, ``b_error`` 9
+     - pass
+     - ``cp_held_b_error``
+   * - HB-5
+     - A rollback discards uncommitted writes only, after its drain.
+     - hold ``discard`` 5; ``dr11_rollback_draining`` 274 (known issue)
+     - pass
+     - ``cp_discard_with_committed``
+   * - HB-6
+     - Held beats are corrected on the way out, and an uncorrectable beat leaves with null
+       strobes.
+     - hold ``ram_upset`` 11
+     - pass
+     - ``cp_held_beat_ue``
+   * - HB-7
+     - A buffer full of uncommitted writes releases its oldest early, one at a time, each after
+       the B of the one before. The epoch becomes output-committed.
+     - hold ``early_full_writes`` 6, ``early_full_beats`` 7; ``held_write_after_retire`` 261
+       (known issue)
+     - pass
+     - ``cp_early_release_slots``, ``cp_early_release_beats``
+   * - HB-8
+     - A write of more than 64 beats waits for every older held write and goes out directly,
+       without ID bit 4.
+     - hold ``long_write`` 10
+     - pass
+     - ``cp_long_write``
+   * - HB-9
+     - A posted OKAY waits while an older device write of its ID, released before the
+       retirement, waits for its B.
+     - hold ``retire_mid_burst`` 18 and 19
+     - pass
+     - ``cp_posted_okay_waits``
+   * - HB-10
+     - Device reads pass held writes. Held writes leave in placement order, and the next AW may
+       go before the last W beats of the one ahead.
+     - hold ``commit_drain`` 4, ``dmr_random`` 12 to 16; reads only in ``dr13_posted_okay`` 275
+       (known issue)
+     - partial (reads)
+     - ``cp_held_aw_ahead_of_w``
+   * - HB-11
+     - A held write leaves only when no direct device write waits for its B, and in TMR a direct
+       write passes only when no committed or released held write waits.
+     - hold ``retire_mid_burst`` 18 and 19, ``tmr_after_commit`` 20; ``held_write_after_retire``
+       261 (known issue)
+     - pass
+     - ``cp_held_waits_direct_b``, ``cp_direct_waits_held``
+   * - HB-12
+     - A supervisor reset discards uncommitted held writes and their owed OKAYs. Committed writes
+       and their drain are reset only by ``rst_ni``, a cut held write keeps sending its beats,
+       and its B is taken without ``RSP_DROPPED`` or ``STRAY_RSP``.
+     - hold ``sup_reset`` 8, ``sup_reset_tmr`` 17; ``supervisor_reset_keeps_held`` 264 (known
+       issue)
+     - pass
+     - ``cp_sup_reset_cuts_held``
+
+Where recovery meets traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - case
+     - covered by
+     - status
+     - cover points
+   * - RT-1
+     - Interrupt edge while halt is on its way to the lanes.
+     - ``irq_checkpoint_skew`` 251 to 253
+     - pass
+     - ``cp_irq_d_equals_h``
+   * - RT-2
+     - Interrupt delivered, then a rollback: delivered again at R + 1.
+     - not covered
+     - not covered
+     - ``cp_irq_replayed``
+   * - RT-3
+     - Resync request during a sequence.
+     - not covered
+     - not covered
+     - ``cp_request_during_sequence``
+   * - RT-4
+     - Rollback request during a checkpoint.
+     - not covered
+     - not covered
+     - ``cp_rollback_in_checkpoint``
+   * - RT-5
+     - Two logged writes to one row in one epoch replay with the older old row last.
+     - undo ``undo_replay_order`` (repeated addresses); ``seq_registers`` 311 (known issue)
+     - pass
+     - ``cp_row_logged_twice``
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - rule
+     - covered by
+     - status
+     - cover points
+   * - RS-1
+     - ``rst_ni`` resets every register, raises reset and halt in every lane and starts the fill.
+     - ``reset_por_mid`` 71, ``reset_por_flush`` 291 to 293
+     - pass
+     - none
+   * - RS-2
+     - A supervisor request is honored after 4 consecutive synchronized cycles and lasts while
+       the request stays high.
+     - ``reset_sup_mid`` 72 and the other supervisor tests (12-cycle requests); shorter pulses and
+       the length are not covered
+     - partial (filter and length)
+     - ``cp_sup_pulse_3``, ``cp_sup_pulse_4``
+   * - RS-3
+     - A supervisor reset keeps ``RESET_CAUSE`` and the SRAM contents.
+     - ``reset_sup_mid`` 72, ``reset_sup_after_por`` 76; SRAM ``fill_reset``
+     - pass
+     - none
+   * - RS-4
+     - Every beat voted into the egress port is kept and stays presented until accepted.
+     - ``reset_sup_awstall`` 75; egress checker (port stability through every reset but
+       ``rst_ni``)
+     - pass
+     - ``cp_sup_reset_aw_stalled``
+   * - RS-5
+     - The egress port keeps its owed counts, finishes a cut burst with null strobes and drops owed
+       responses with ``RSP_DROPPED``, and a response with nothing open posts ``STRAY_RSP``.
+     - ``reset_sup_burst`` 73, ``reset_sup_read`` 74, ``reset_sup_stray`` 77
+     - pass
+     - ``cp_sup_reset_mid_burst``, ``cp_sup_reset_reads_open``
+   * - RS-6
+     - Voted beats in the device queues are dropped, and no W beat of a device burst passes
+       toward the port before its AW.
+     - router and egress checkers during the supervisor tests
+     - checker
+     - ``cp_sup_reset_queue_full``
+   * - RS-7
+     - The reset synchronizers and the filter are held in three copies, so one upset flop resets
+       nothing.
+     - ``reset_sync_upset`` 111 (``rst_ni`` synchronizer); the supervisor filter is not covered
+     - partial (supervisor filter)
+     - ``cp_sup_filter_upset``
+   * - RS-8
+     - In reset no port takes a transfer, and an access in the first cycle after a reset is
+       served normally.
+     - ``reset_por_mid`` 71, ``reset_por_flush`` 291 to 293, ``reset_sup_stray`` 77; APB
+       checker; SRAM ``fill_reset``, ``supervisor_mid_traffic``
+     - pass
+     - ``cp_access_first_cycle`` (per reset and port)
+   * - RS-9
+     - Reset and halt rise in the same absolute cycle in every lane, and reset falls 16 cycles
+       after the reset at one lane-relative cycle.
+     - lanetime and sequencer checkers at every boot
+     - pass
+     - none
+   * - RS-10
+     - Clearing an enable bit retires the lane at once, and the skew holds until the restart. A
+       write leaving fewer than two lanes is ignored with PSLVERR, and a set bit acts at the next
+       restart.
+     - voter bench DMR run (mask and reset at once); ``retire_lane`` 81, ``dmr_to_tmr_drain``
+       262 (known issues)
+     - partial (skew, PSLVERR and re-enable in known issues)
+     - ``cp_retire_mid_burst``, ``cp_ctrl_one_lane``
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - rule
+     - covered by
+     - status
+     - cover points
+   * - RG-1
+     - Two-cycle transfers with ``pready_o`` high in every access phase outside reset.
+     - APB and register-file checkers in every run
+     - pass
+     - none
+   * - RG-2
+     - An unmapped offset returns zero with PSLVERR.
+     - not covered. The register-file checker asserts it, but no test reads an unmapped
+       offset.
+     - not covered
+     - ``cp_apb_unmapped``
+   * - RG-3
+     - Writes to read-only registers are ignored, and byte strobes are honored.
+     - not covered
+     - not covered
+     - ``cp_apb_ro_write``, ``cp_apb_partial_strobe``
+   * - RG-4
+     - Reset values and the ``ID`` register.
+     - ``ID`` read after every boot; ``CKPT_INTERVAL``, ``LOG_HIGH_WATER`` and ``SEQ_CMD`` in
+       ``seq_registers`` 311 (known issue); the others are not read before a write
+     - partial
+     - none
+   * - RG-5
+     - ``SCRUB_INTERVAL`` below 64 reads back 64, and ``LOG_HIGH_WATER`` above 256 reads back 256.
+     - ``log_high_water`` 281; SRAM ``patrol_share`` (interval 8 acts as 64, at the unit port)
+     - partial (``SCRUB_INTERVAL`` read-back)
+     - ``cp_scrub_floor``
+   * - RG-6
+     - ``STATUS`` fields: vote mask, skew, HOLD, running, SRAM_READY, full-reset request, DMR.
+     - every boot (mask, skew, running, SRAM_READY); HOLD, DMR and full-reset request only in
+       ``three_differ`` 51, ``retire_lane`` 81 and the full-reset tests (known issues)
+     - partial
+     - none
+   * - RG-7
+     - ``RESET_CAUSE`` bits and their clear.
+     - ``reset_por_mid`` 71, ``reset_sup_mid`` 72, ``reset_sup_after_por`` 76; the W1C clear is
+       not covered
+     - partial (W1C)
+     - none
+   * - RG-8
+     - ``IRQ_STATUS`` bits set by their events, W1C, and ``irq_error_o`` as their level with
+       ``IRQ_ENABLE``.
+     - bits 0, 2, 3, 6, 8 and 9 in passing tests; bits 1, 7 and 10, the clear and
+       ``irq_error_o`` only in known issues; bits 4 and 5 not covered
+     - partial
+     - ``cp_irq_status_bit`` (each bit set)
+   * - RG-9
+     - Counters count their events, saturate at 2^32 - 1 and clear on any write. Events of one
+       cycle all count.
+     - odd-lane, TMR, dropped-response, SRAM and recovery counters in passing tests; saturation
+       and same-cycle events not covered; the clear in ``seq_registers`` 311 (known issue)
+     - partial
+     - ``cp_counter_saturate``, ``cp_events_same_cycle``
+   * - RG-10
+     - ``LAST_EVENT_*`` keeps the first source in the stated order, with type, lane, syndrome and
+       address.
+     - ``sram_correct_on_read`` 101 (type and syndrome); priority and address not covered
+     - partial
+     - ``cp_last_event_two_sources``
+   * - RG-11
+     - ``SEQ_STATUS`` phase, slot, flags, log entries and held writes.
+     - ``boot_checkpoint`` 301 to 303 (run phase, flags); ``log_high_water`` 281 (entries); the
+       rest in ``seq_registers`` 311, ``dr13_posted_okay`` 275 and ``log_flush_unrecoverable``
+       282 (known issues)
+     - partial
+     - ``cp_phase_seen`` (each phase read while busy)
+   * - RG-12
+     - Configuration and counters are held in three copies with self-voting refresh.
+     - ``tmr_copy_upset`` 112 upsets the voter and egress copies, not the register file
+     - not covered
+     - ``cp_regfile_copy_upset``
+
+SECDED(137,128)
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - rule
+     - covered by
+     - status
+     - cover points
+   * - EC-1
+     - Code positions, check bits and the overall parity bit c8.
+     - C model self-test; SRAM bench against its own codec; undo bench reference code
+     - pass
+     - none
+   * - EC-2
+     - Decoder outcomes: clean, single error at the syndrome's position, position above 136
+       uncorrectable, double error.
+     - SRAM ``random_upsets``, ``double_bit``, ``triple_bit``
+     - pass
+     - ``cp_decode_outcome`` (each outcome, c8 included)
+   * - EC-3
+     - The reported syndrome is {p, position}.
+     - ``sram_correct_on_read`` 101
+     - pass
+     - none
+
+Not yet built
+-------------
+
+The SEFI watchdog and its ladder, the event-log ring and the error-injection registers are not
+built, so none of their rules is covered. The rules fixed for the recovery units are covered as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - rule
+     - covered by
+     - status
+     - cover points
+   * - NB-1
+     - SEFI watchdog, escalation ladder, event ring and error injection.
+     - not built
+     - not covered
+     - none until built
+   * - NB-2
+     - Every restart into TMR mode waits for committed held writes.
+     - see CK-18
+     - partial
+     - ``cp_tmr_restart_waits``
+   * - NB-3
+     - A held write leaves only when no voted device write waits for its B.
+     - see HB-11
+     - pass
+     - ``cp_held_waits_direct_b``
+   * - NB-4
+     - A lane reports halted only after the B of every device write it issued.
+     - lane bench (held B responses keep the lanes from reporting halted)
+     - pass
+     - none
+   * - NB-5
+     - A full buffer of uncommitted writes releases its oldest early, and the new write waits.
+     - see HB-7
+     - pass
+     - ``cp_early_release_slots``
+   * - NB-6
+     - A supervisor reset discards uncommitted held writes only.
+     - see HB-12
+     - pass
+     - ``cp_sup_reset_cuts_held``
+   * - NB-7
+     - In DMR mode any strike raises the full-reset request.
+     - not covered (no strike source in DMR mode without the watchdog)
+     - not covered
+     - ``cp_missed_in_dmr``
+   * - NB-8
+     - A lane reset asked for by the ladder during a recovery is applied at once.
+     - not covered (ladder not built); the same path for a missed step is CK-7
+     - not covered
+     - none
+   * - NB-9
+     - A state vote with fewer than two voting lanes raises the full-reset request, and a failed
+       vote turns into a rollback without a second halt.
+     - see CK-13 and CK-15
+     - known issue
+     - ``cp_state_vote_fail``
+
+Required corner cases
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - case
+     - covered by
+     - status
+   * - an upset during resync
+     - ``resync_state_upset`` 221 to 223 (state word of lane 2 changed during the state step of a
+       resync), ``resync_flush_upset`` 231 to 233 (dirty line changed during the flush)
+     - pass
+   * - three mutually different lanes
+     - voter bench HOLD run; ``three_differ`` 51 and ``three_differ_committed`` 52 (known issues)
+     - pass at unit level, known issue at top level
+   * - an upset in the undo log during replay
+     - ``replay_log_ce`` 241 (correctable); ``replay_log_ue`` 242 (known issue); undo
+       ``undo_correctable_entry``, ``undo_uncorrectable_entry``, ``undo_uncorrectable_address``
+     - pass, the uncorrectable case a known issue at top level
+   * - the scrubber correcting a word a lane is writing
+     - SRAM ``scrub_race``, ``correction_race``; not covered at the top level
+     - pass at unit level
+   * - an interrupt inside the skew window at a checkpoint
+     - ``irq_checkpoint_skew`` 251 to 253; ``irq_skew_window`` 62 while running
+     - pass
+
+Protocol-model cases
+--------------------
+
+Each counterexample of the protocol models has a test. The planted faults are in the protocol
+models note.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - counterexample and case
+     - covered by
+     - status
+   * - no drain before a TMR restart (``dmr_to_tmr_drain``)
+     - ``dmr_to_tmr_drain`` 262, ``dmr_to_tmr_register`` 276; hold ``tmr_after_commit`` 20
+     - known issue at top level
+   * - rollback restart skips the drain (``rollback_restart_drain``)
+     - ``rollback_restart_drain`` 263
+     - known issue
+   * - held write passes voted write (``held_write_after_retire``)
+     - ``held_write_after_retire`` 261; hold ``retire_mid_burst`` 18 and 19
+     - known issue at top level
+   * - supervisor reset clears held writes (``supervisor_reset_keeps_held``)
+     - ``supervisor_reset_keeps_held`` 264; hold ``sup_reset`` 8, ``sup_reset_tmr`` 17
+     - known issue at top level
+   * - bank pipeline without forwarding (``same_row_back_to_back``)
+     - SRAM ``scrub_race`` (single-beat writes to one row, 0 to 4 cycles apart, every hand-off
+       checked), ``random_traffic`` (hot rows); no test forces two lane writes on consecutive
+       cycles
+     - partial
+   * - no limit on logged RMW starts (``two_bank_log_start``)
+     - SRAM ``handoff_pair``
+     - pass
+   * - partial write to an uncorrectable row (``partial_write_uncorrectable``)
+     - SRAM ``partial_on_ue``; ``sram_partial_on_ue`` 103. Both plant the upset before the write
+       is issued, not while it is queued.
+     - pass
+
+Summary
+-------
+
+The tables hold 176 rules and cases, not counting the rows of the recovery-unit rules that
+point to another row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - status
+     - rows
+   * - pass
+     - 96
+   * - checker
+     - 7
+   * - partial
+     - 31
+   * - known issue
+     - 9
+   * - not covered
+     - 33
+
+Of the five required corner cases, three pass at the top level, and three mutually different
+lanes and the scrubber racing a lane write pass only in unit testbenches. Of the seven
+protocol-model cases, the four recovery cases are known issues at the top level, and three of
+them have a passing counterpart in the hold buffer testbench. Two bank cases pass and one is
+partial. No cover point has been measured.
