@@ -227,7 +227,8 @@
   endtask
 
   // A bit of a dirty line in lane 1 that its flush has not written back yet is flipped, so the
-  // write-back beat is outvoted and a resync of lane 1 follows the checkpoint's restart.
+  // write-back beat is outvoted. The odd vote comes inside the checkpoint and asks for no resync,
+  // because the flush and the state vote already repair lane 1.
   task automatic test_resync_flush_upset();
     logic [APB_DATA_W-1:0] value;
     int index;
@@ -243,12 +244,11 @@
         index = line;
     expect_true("a dirty line left to flush in lane 1", index >= 0);
     if (index >= 0) g_lane[1].u_core.l1_data[index][1][17] ^= 1'b1;
-    wait_sequences(2, 120_000);
+    wait_sequences(1, 120_000);
     finish_traffic(3'b111);
     reg_read(REG_CNT_ODD_LANE1, value);
     expect_true("CNT_ODD_LANE1 counts the flushed beat", value != 0);
-    reg_read(REG_CNT_RESYNC, value);
-    expect_true("CNT_RESYNC counts the resync of lane 1", value != 0);
+    reg_expect("CNT_RESYNC after an odd vote inside the checkpoint", REG_CNT_RESYNC, 0);
     reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
     reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
     expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
@@ -504,21 +504,25 @@
     expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
-  // DMR. The oldest held write is released early and the rest are committed, all with B held
-  // off, and a supervisor reset follows. Every write reaches the device once and its B is taken
-  // without a dropped or stray response.
+  // DMR. The oldest held write is released early and the rest are committed, and a supervisor
+  // reset follows while the committed writes wait for their B. Every write reaches the device
+  // once and its B is taken without a dropped or stray response.
+  // B is held off only from the state step on. Held off before, the early-released write keeps
+  // its slot, the new write is never placed and the lanes cannot halt for the checkpoint.
   task automatic test_supervisor_reset_keeps_held();
     logic [APB_DATA_W-1:0] value;
     load_device_script(600, HOLD_WRITES + 1, 30000, 0);
     start_system(3'b111);
     retire_lanes(3'b110);
-    fabric_b_hold = 1'b1;
     wait_retired(3'b110, HOLD_WRITES + 2, 20_000);
     wait (held_aw_seen != 0 || cycle > cycle_limit - 10_000);
     expect_true("oldest held write released early", held_aw_seen != 0);
     request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_state_request(STATE_READ, 20_000);
+    fabric_b_hold = 1'b1;
     wait_sequences(1, 60_000);
     wait (held_aw_seen >= 2 || cycle > cycle_limit - 10_000);
+    expect_true("committed held write sent before the reset", held_aw_seen >= 2);
 
     lanetime_enable = 1'b0;
     supervisor_reset(12);
@@ -583,7 +587,9 @@
     fabric_b_hold = 1'b0;
     wait_sequences(1, 60_000);
     expect_true("the sequence was a rollback", seq_last_rollback);
-    expect_true("the rollback discarded held writes", discarded_serial.num() != 0);
+    expect_true("the rollback discarded held writes",
+                g_lane[0].u_core.discarded_serial.num() + g_lane[1].u_core.discarded_serial.num() +
+                g_lane[2].u_core.discarded_serial.num() != 0);
     wait_done(3'b011, 200);
     request_sequence(SEQ_CMD_CHECKPOINT_BIT);
     wait_sequences(1, 60_000);
@@ -943,7 +949,7 @@
     start = seq_opened;
     repeat (50_000) @(negedge clk);
     expect_equal("checkpoints with the timer off", 64'(seq_opened - start), 0);
-    reg_write(REG_CNT_CHECKPOINT, 32'd0, 1'b1);
+    reg_write(REG_CNT_CHECKPOINT, 32'd0);
     reg_expect("CNT_CHECKPOINT cleared by a write", REG_CNT_CHECKPOINT, 0);
   endtask
 
