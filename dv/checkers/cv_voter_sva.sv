@@ -222,7 +222,10 @@ module cv_voter_sva
 
   // HOLD
   hold_sticky :
-  assert property (@(posedge clk) disable iff (!rst_ni) hold |=> hold);
+  assert property (@(posedge clk) disable iff (!rst_ni) hold && !restart |=> hold);
+
+  hold_ends_at_restart :
+  assert property (@(posedge clk) disable iff (!rst_ni) restart |=> !hold);
 
   hold_releases_nulls_only :
   assert property (@(posedge clk) disable iff (!rst_ni)
