@@ -532,7 +532,9 @@ Rollback sequence
 ~~~~~~~~~~~~~~~~~
 
 A rollback is performed only in an epoch that is neither unrecoverable nor output-committed.
-Otherwise the sequencer raises the full-reset request and leaves the lanes halted.
+Otherwise the sequencer raises the full-reset request and leaves the lanes halted. The epoch
+flags are judged when the drain step ends, so the request follows the halt and drain steps and
+comes at most 8,192 cycles and a few more after the rollback was asked for.
 
 1. Halt, as above. A lane that does not report halted within 4,096 cycles is not waited for.
 2. Drain. The sequencer waits until the egress port has nothing presented, owed or open, the
@@ -560,7 +562,8 @@ that arrive during a rollback are dropped, because the rollback repairs every la
 
 A restart that waits more than 65,536 cycles for the committed held writes raises the full-reset
 request. The full-reset request drives ``sup_fault_o`` to 10, sets ``STATUS.FULL_RESET`` and keeps
-every lane halted until a reset. A ``FULL_RESET`` event is posted.
+every lane halted until a reset. A ``FULL_RESET`` event is posted. The vote mask and the skew in
+``STATUS`` keep their last values, and ``STATUS.running`` is low.
 
 The sequencer posts lane events (``RESYNC``, ``LANE_RESET``, ``STATE_ODD``) in the slot of the lane
 they name, and ``CHECKPOINT``, ``ROLLBACK`` and ``FULL_RESET`` with lane 0. ``LAST_RECOVERY`` of the
