@@ -390,8 +390,23 @@ module cv_regfile
   logic own_corrected;
   logic irq_status_corrected;
   logic full_reset_prev_corrected;
+  logic unit_corrected_q;
+  logic unit_corrected_corrected;
 
-  assign any_corrected = (|tmr_corrected_i) || own_corrected;
+  // The corrected flags of the other units come from deep decode logic, such as the checked
+  // SRAM queue heads, so they are registered here before they reach the counter adder.
+  cv_tmr_reg #(
+      .WIDTH(1)
+  ) u_unit_corrected (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (|tmr_corrected_i),
+      .q_o        (unit_corrected_q),
+      .corrected_o(unit_corrected_corrected)
+  );
+
+  assign any_corrected = unit_corrected_q || own_corrected;
 
   always_comb begin
     irq_set = '0;
@@ -507,7 +522,8 @@ module cv_regfile
   assign own_corrected = ctrl_corrected || offset_corrected || base_corrected ||
       scrub_corrected || irq_enable_corrected || ckpt_interval_corrected ||
       high_water_corrected || seq_cmd_corrected || cause_corrected || irq_status_corrected ||
-      full_reset_prev_corrected || (|counter_corrected) || last_event_corrected;
+      full_reset_prev_corrected || (|counter_corrected) || last_event_corrected ||
+      unit_corrected_corrected;
 
   // READ DATA
   logic [APB_DATA_W-1:0] status_word;
