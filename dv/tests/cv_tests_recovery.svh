@@ -27,11 +27,13 @@
 
   // Device B responses whose ID has bit 4 set belong to held writes.
   int unsigned held_aw_seen;
+  int unsigned voted_aw_seen;
   int unsigned held_b_last;
   int unsigned voted_b_last;
 
   always @(posedge clk) begin
     if (m_awvalid_o && m_awready_i && m_awid_o[EGRESS_ID_W-1]) held_aw_seen <= held_aw_seen + 1;
+    if (m_awvalid_o && m_awready_i && !m_awid_o[EGRESS_ID_W-1]) voted_aw_seen <= voted_aw_seen + 1;
     if (m_bvalid_i && m_bready_o) begin
       if (m_bid_i[EGRESS_ID_W-1]) held_b_last <= cycle;
       else voted_b_last <= cycle;
@@ -464,10 +466,13 @@
   endtask
 
   // DMR with a committed held write whose B is held off. A supervisor reset follows, and in the
-  // boot checkpoint two lanes give different words, so a rollback follows the failed vote. Its
-  // restart waits for the B, and the next voted write follows the held write.
+  // boot checkpoint two lanes give different words. No checkpoint is committed before the boot
+  // one, so the failed vote raises the full-reset request instead of a rollback. The committed
+  // held write still drains, and no voted write reaches the device while the lanes stay halted.
   task automatic test_rollback_restart_drain();
     int unsigned index;
+    int unsigned voted_aw_before;
+    int unsigned released_at;
     load_device_script(600, 1, 8000, 1);
     start_system(3'b111);
     retire_lanes(3'b011);
@@ -482,6 +487,7 @@
     supervisor_reset(12);
     vote_mask = 3'b111;
     checked_lanes = 3'b011;
+    voted_aw_before = voted_aw_seen;
     repeat (40) @(negedge clk);
     lanetime_enable = 1'b1;
     restart_checked = 1'b0;
@@ -490,18 +496,23 @@
     index = unread_word(3'b111);
     flip_state_word(0, index, 64'h1);
     flip_state_word(1, index, 64'h2);
-    repeat (2000) @(negedge clk);
-    expect_true("no restart while the held write waits for its B", seq_open);
+    wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 10_000);
+    expect_full_reset_stop(3'b111);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 0);
+    expect_true("no rollback after the failed boot vote", !seq_last_rollback);
+
+    // The committed held write keeps draining through the full-reset request
+    released_at = cycle;
     fabric_b_hold = 1'b0;
-    wait_sequences(1, 60_000);
-    expect_true("the boot sequence ended in a rollback", seq_last_rollback);
-    expect_true("restart after the held B", held_b_last != 0 &&
-                held_b_last - offset_of[0] < seq_last_restart + 1);
-    wait_done(3'b111, 200);
+    wait (held_b_last > released_at || cycle > cycle_limit - 10_000);
+    expect_true("held write answered after the B is let through", held_b_last > released_at);
+    repeat (2000) @(negedge clk);
+    expect_equal("voted device writes after the supervisor reset", 64'(voted_aw_seen),
+                 64'(voted_aw_before));
     expect_single_release();
     expect_equal("device writes out of program order", 64'(order_errors), 0);
-    expect_lockstep(3'b111);
-    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+    expect_equal("lanes halted after the full-reset request", 64'(lane_halt_o), 64'(3'b111));
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_FAULT));
   endtask
 
   // DMR. The oldest held write is released early and the rest are committed, and a supervisor
