@@ -204,6 +204,8 @@ struct cv_ref {
   unsigned offsets; /* active, two bits per lane */
   unsigned skew;
   unsigned mask;
+  unsigned sequence_mask;  /* vote mask before the first lane reset of a sequence */
+  unsigned sequence_reset; /* lanes reset within the sequence */
   int running;
   int64_t restart;
   int64_t mask_changed;
@@ -231,6 +233,7 @@ struct cv_ref {
   int64_t hold_t;
   int hold_fault_reported;
   int full_reset_seen; /* a full-reset request taken as legal, held until a reset */
+  int64_t full_reset_at;
   int hold_grant_reported;
   w_allow_t *allow;
   size_t allow_count;
@@ -1180,6 +1183,7 @@ static void reset_registers(cv_ref_t *ref, int64_t cycle) {
   counter_reset(ref);
   ref->offsets = CV_LANE_OFFSET_RESET;
   ref->mask = 0x7u;
+  ref->sequence_reset = 0;
   ref->skew = cv_skew(ref->offsets, ref->mask);
   ref->running = 0;
   ref->restart = CV_NEVER;
@@ -1554,12 +1558,22 @@ void cv_ref_halt_rise(cv_ref_t *ref, int64_t c) {
   }
 }
 
-/* A lane reset inside a sequence takes the lane out of the vote until the restart. */
+/* A lane reset inside a checkpoint takes the lane out of the vote until the restart. The
+   rollback resets every active lane and keeps the vote mask, so once every lane of the mask has
+   been reset the mask is put back. */
 void cv_ref_recovery_reset(cv_ref_t *ref, int lane, int64_t cycle) {
   if (ref->por_active || lane < 0 || lane >= CV_LANES) {
     return;
   }
-  ref->mask &= ~(1u << lane);
+  if (!ref->sequence_reset) {
+    ref->sequence_mask = ref->mask;
+  }
+  ref->sequence_reset |= 1u << lane;
+  if (ref->sequence_mask & ~ref->sequence_reset) {
+    ref->mask &= ~(1u << lane);
+  } else {
+    ref->mask = ref->sequence_mask;
+  }
   ref->mask_changed = cycle;
 }
 
@@ -1662,6 +1676,7 @@ int64_t cv_ref_halt_fall(cv_ref_t *ref, int lane, int64_t cycle) {
 
   ref->offsets = ref->lane_offset & 0x3fu;
   ref->mask = ref->ctrl & 0x7u;
+  ref->sequence_reset = 0;
   ref->skew = cv_skew(ref->offsets, ref->mask);
   ref->restart = cycle - (int64_t)cv_ref_active_offset(ref, lane);
   if (ref->running && ref->halting) {
@@ -1805,6 +1820,7 @@ void cv_ref_fault(cv_ref_t *ref, int64_t cycle, unsigned rails, int in_sequence)
       fail(ref, cycle, "full-reset request outside HOLD and recovery sequences", "01", "10");
     }
     ref->full_reset_seen = 1;
+    ref->full_reset_at = cycle;
   }
   /* HOLD asks for a rollback. Only an epoch that cannot roll back ends in the full-reset
      request, and the sequencer may raise it after the rollback's halt step. */
@@ -2011,6 +2027,13 @@ static void apb_read(cv_ref_t *ref, int64_t cycle, unsigned addr, uint32_t rdata
       }
       if (!ref->hold && !ref->sup_suspect && !check(ref, !(rdata & 0x100u))) {
         fail(ref, cycle, "STATUS HOLD without a failed vote", "0", "1");
+      }
+
+      /* the full-reset request stops the lanes and keeps the mask and skew */
+      if (ref->full_reset_seen && cycle - ref->full_reset_at > 8 && !ref->sup_suspect &&
+          !check(ref, (rdata & 0xa00u) == 0x800u)) {
+        fail(ref, cycle, "STATUS running and full-reset request after the request", "0x800",
+             fmt(seen, TEXT, "0x%x", rdata & 0xa00u));
       }
       break;
     }
