@@ -1516,6 +1516,8 @@ uint64_t cv_ref_lane_area(const cv_ref_t *ref) {
 
 int cv_ref_sup_suspect(const cv_ref_t *ref) { return ref->sup_suspect; }
 
+int cv_ref_sup_honored(const cv_ref_t *ref) { return ref->sup_high >= SUP_HONORED_HIGH; }
+
 /* Request FIFOs are cleared at a restart, and HOLD ends there. Slots from R on are kept, because
    a lane with a small new offset may already have shown lane-relative R. */
 static void restart_requests(cv_ref_t *ref, int64_t r) {

@@ -268,6 +268,7 @@ void cv_ref_recovery_reset(cv_ref_t *ref, int lane, int64_t cycle);
 void cv_ref_commit(cv_ref_t *ref, int64_t cycle);
 void cv_ref_rollback(cv_ref_t *ref, int64_t cycle);
 int cv_ref_sup_suspect(const cv_ref_t *ref);
+int cv_ref_sup_honored(const cv_ref_t *ref);
 /* Committed image of the lane area against 16 bytes read from the SRAM at offset. Returns a
    mask of the bytes that differ; bytes the model cannot know never differ. */
 uint16_t cv_ref_image_compare(const cv_ref_t *ref, uint64_t offset, const uint64_t data[2]);

@@ -188,6 +188,8 @@ void cv_ref_dpi_rollback(void *handle, int64_t cycle) { cv_ref_rollback(model(ha
 
 int cv_ref_dpi_sup_suspect(void *handle) { return cv_ref_sup_suspect(model(handle)); }
 
+int cv_ref_dpi_sup_honored(void *handle) { return cv_ref_sup_honored(model(handle)); }
+
 unsigned cv_ref_dpi_undo_entries(void *handle) { return cv_ref_undo_entries(model(handle)); }
 
 int cv_ref_dpi_undo_unrecoverable(void *handle) { return cv_ref_undo_unrecoverable(model(handle)); }

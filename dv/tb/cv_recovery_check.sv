@@ -15,6 +15,7 @@ module cv_recovery_check
 
   localparam int unsigned LANE_AREA = SRAM_BYTES - SYS_AREA_BYTES;
   localparam int unsigned RING = 16;
+  localparam int unsigned ENTRY_CUT_CYCLES = 4;  // entry cycle and the largest lane offset
 
   typedef struct packed {
     logic [1:0] op;
@@ -30,6 +31,7 @@ module cv_recovery_check
 
   // SEQUENCE STATE
   logic open;
+  int unsigned entry_cut;  // cycles of state-port traffic still cut by a reset's entry
   logic load_mode;
   logic read_seen;
   logic [LANES-1:0] active;  // vote mask when the sequence began
@@ -52,6 +54,7 @@ module cv_recovery_check
 
   initial begin
     open = 1'b0;
+    entry_cut = 0;
     load_mode = 1'b0;
     read_seen = 1'b0;
     active = '0;
@@ -93,8 +96,13 @@ module cv_recovery_check
   endfunction
 
   // A power-on or supervisor reset starts the boot checkpoint.
+  // Requests and answers seen in the entry cycle of the reset belong to the cut sequence, and a
+  // lane with a larger offset can still answer a cut request up to 3 cycles later. They are
+  // skipped rather than queued against the boot checkpoint. The logic is in reset then, so no
+  // request of the boot checkpoint can fall in the skipped cycles.
   function automatic void power_reset(input logic [LANES-1:0] mask);
     open = 1'b0;
+    entry_cut = ENTRY_CUT_CYCLES;
     for (int lane = 0; lane < LANES; lane++) pending[lane].delete();
     sequence_start(mask);
   endfunction
@@ -210,6 +218,10 @@ module cv_recovery_check
   // Called every cycle with the offsets the lane time of the sequence runs on.
   function automatic void sample (input longint cycle,
                                   input logic [LANES-1:0][OFFSET_W-1:0] offset);
+    if (entry_cut != 0) begin
+      entry_cut--;
+      return;
+    end
     for (int lane = 0; lane < LANES; lane++) begin
       if (lane_state_rsp_valid_i[lane]) response(cycle, lane);
       if (lane_state_req_valid_o[lane]) request(cycle, lane, cycle - longint'(offset[lane]));

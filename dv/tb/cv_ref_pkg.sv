@@ -75,6 +75,7 @@ package cv_ref_pkg;
   import "DPI-C" function void cv_ref_dpi_commit(chandle handle, longint cycle);
   import "DPI-C" function void cv_ref_dpi_rollback(chandle handle, longint cycle);
   import "DPI-C" function int cv_ref_dpi_sup_suspect(chandle handle);
+  import "DPI-C" function int cv_ref_dpi_sup_honored(chandle handle);
   import "DPI-C" function int unsigned cv_ref_dpi_undo_entries(chandle handle);
   import "DPI-C" function int cv_ref_dpi_undo_unrecoverable(chandle handle);
   import "DPI-C" function longint unsigned cv_ref_dpi_lane_area(chandle handle);

@@ -245,6 +245,16 @@ module cv_scoreboard
       u_recovery.power_reset(vote_mask);
       sup_reset_seen = 1'b1;
     end
+
+    // A supervisor reset honored while every voting lane is already in reset, as in the reset
+    // step of a rollback, shows no rise. It is taken when the request is honored, a few cycles
+    // before the reset itself, which is safe because the lanes are halted and drained then.
+    if (rst_ni && !sup_reset_seen && recovery_rise == '0 && cv_ref_dpi_sup_honored(model) != 0 &&
+        vote_mask != '0 && (lane_reset_o & vote_mask) == vote_mask) begin
+      cv_ref_dpi_lane_reset_rise(model, cycle);
+      u_recovery.power_reset(vote_mask);
+      sup_reset_seen = 1'b1;
+    end
     if (!rst_ni || !(|(lane_reset_o & vote_mask & ~recovery_rise))) sup_reset_seen = 1'b0;
 
     // halt rising at one common cycle opens a sequence
