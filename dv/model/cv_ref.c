@@ -2032,7 +2032,7 @@ static void apb_read(cv_ref_t *ref, int64_t cycle, unsigned addr, uint32_t rdata
       }
 
       /* the full-reset request stops the lanes and keeps the mask and skew */
-      if (ref->full_reset_seen && cycle - ref->full_reset_at > 8 && !ref->sup_suspect &&
+      if (ref->full_reset_seen && cycle > ref->full_reset_at && !ref->sup_suspect &&
           !check(ref, (rdata & 0xa00u) == 0x800u)) {
         fail(ref, cycle, "STATUS running and full-reset request after the request", "0x800",
              fmt(seen, TEXT, "0x%x", rdata & 0xa00u));
