@@ -542,7 +542,7 @@ comes at most 8,192 cycles and a few more after the rollback was asked for.
    it raises the full-reset request instead. Committed held writes are never discarded. Those not
    yet sent when the drain ends keep draining, and the restart waits for them as usual.
 3. Reset. ``lane_reset_o`` is high for 16 cycles in every active lane, which drops their L1
-   contents.
+   contents. The lanes stay in the vote mask through this reset.
 4. Replay. The undo log writes every entry back whole, newest first, so memory equals its image
    at the last commit. A correctable error in an entry is corrected. An uncorrectable one posts
    ``REPLAY_ERROR``, stops the replay and raises the full-reset request.
