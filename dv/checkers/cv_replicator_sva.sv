@@ -168,11 +168,9 @@ module cv_replicator_sva
           (!lane_state_req_valid_o[lane] || (lane_state_req_op_o[lane] == expected.state_op &&
           lane_state_req_index_o[lane] == expected.state_index &&
           lane_state_req_wdata_o[lane] == expected.state_wdata)));
-    // In the first reset cycle a delayed lane still shows what was issued before the reset.
+    // Halt and reset rise in the first reset cycle in every lane, whatever its offset.
     a_held_in_reset :
-    assert property (@(posedge clk) !rst_ni && ((offset[lane] == '0) || $past(
-        !rst_ni
-    )) |-> lane_halt_o[lane] && lane_reset_o[lane]);
+    assert property (@(posedge clk) !rst_ni |-> lane_halt_o[lane] && lane_reset_o[lane]);
     a_rsp_low :
     assert property (@(posedge clk) disable iff (!rst_ni || !settled)
       event_valid[lane] == expected_low_q);

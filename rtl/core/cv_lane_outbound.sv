@@ -120,9 +120,11 @@ module cv_lane_outbound
   assign bid_o             = traffic_out.b.id;
   assign bresp_o           = traffic_out.b.resp;
   assign irq_o             = traffic_out.irq;
-  assign halt_o            = control_out.halt;
-  assign reset_o           = control_out.reset;
-  assign state_req_valid_o = traffic_out.state_valid;
+  // In the first reset cycle the taps still hold old values, so halt and reset are forced here to
+  // rise in the same absolute cycle in every lane, and no state request reaches a lane in reset.
+  assign halt_o            = control_out.halt || !rst_ni;
+  assign reset_o           = control_out.reset || !rst_ni;
+  assign state_req_valid_o = traffic_out.state_valid && rst_ni;
   assign state_req_op_o    = traffic_out.state_op;
   assign state_req_index_o = traffic_out.state_index;
   assign state_req_wdata_o = traffic_out.state_wdata;

@@ -136,13 +136,6 @@ module cv_replicator
       .corrected_o(record_corrected)
   );
 
-  // HALT AND RESET DURING RESET
-  logic halt_common;
-  logic [LANES-1:0] reset_common;
-
-  assign halt_common  = seq_ctl.halt || !rst_ni;
-  assign reset_common = seq_ctl.lane_reset | {LANES{!rst_ni}};
-
   // PER-LANE OUTBOUND
   logic [LANES-1:0] rsp_low;
   logic [LANES-1:0] state_req_valid;
@@ -161,8 +154,8 @@ module cv_replicator
         .b_valid_i        (resp.b_valid),
         .b_i              (resp.b),
         .irq_i            (irq_issue_q),
-        .halt_i           (halt_common),
-        .reset_i          (reset_common[lane]),
+        .halt_i           (seq_ctl.halt),
+        .reset_i          (seq_ctl.lane_reset[lane]),
         .state_req_valid_i(state_req_valid[lane]),
         .state_req_op_i   (seq_ctl.state_req_op),
         .state_req_index_i(seq_ctl.state_req_index),
