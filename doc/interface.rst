@@ -256,6 +256,12 @@ beats granted or waiting in front of the SRAM write merge. A beat granted and no
 counts toward both, because its destination is known only at the vote. With no backpressure from
 the destinations the AW and AR grants stay high, and one beat per cycle is taken on each channel.
 
+A reset is entered in one absolute cycle, so the same-READY rule does not hold for a
+lane-relative cycle that some lane of the vote mask reaches in or after the first reset cycle. In
+such a cycle a lane with a small offset can see READY high and a lane with a larger offset low,
+and every beat taken then is dropped by the reset. No state-port request is presented to a lane
+in reset.
+
 The grants follow the sequencer one cycle late. G(c) can be high only when common cycle c - 1 was
 a running cycle other than the restart cycle, or a cycle of the halt or flush step. When the
 sequencer leaves the halt or flush step for a step that does not grant, the first cycle of that
