@@ -286,8 +286,9 @@ reason. The status is that of the latest full run of its suite.
        is full, then one more. The early release must wait for the first B,
        and the device must see the writes in program order.
      - ``held_write_after_retire`` 261
-     - known issue: the reference model flags the state-port requests of the
-       recovery sequences
+     - known issue: the reference cycle model has no DMR hold buffer on its
+       egress path. After the retire it expects every device write at once,
+       with egress ID bit 4 clear, and each lane B straight from the device.
    * - ``dmr_to_tmr_drain``
      - Software retires lane 0 and the lanes write the device in DMR mode.
        Software re-enables lane 0, a checkpoint commits the held writes, and
@@ -295,8 +296,11 @@ reason. The status is that of the latest full run of its suite.
        the last B, and the first voted write must reach the device after
        the held writes.
      - ``dmr_to_tmr_drain`` 262
-     - known issue: the reference model flags the state-port requests of the
-       recovery sequences
+     - known issue: the reference cycle model has no DMR hold buffer on its
+       egress path. After the retire it expects every device write at once,
+       with egress ID bit 4 clear, and each lane B straight from the device.
+       It also expects a read before each state write to lane 0, which
+       rejoins through a lane reset and is only written.
    * - ``rollback_restart_drain``
      - DMR mode with a committed held write whose B is held off. A hung lane
        raises the full-reset request and the supervisor resets. During the
@@ -304,18 +308,29 @@ reason. The status is that of the latest full run of its suite.
        rollback follows. The restart must wait for the B, and the next
        voted write must follow the held write.
      - ``rollback_restart_drain`` 263. The test reaches the supervisor reset
-       by request instead of through a hung lane.
-     - known issue: the rollback ends in the full-reset request when its
-       drain step times out
+       by request instead of through a hung lane. No checkpoint is committed
+       before the boot checkpoint, so the failed vote raises the full-reset
+       request instead of a rollback. The test checks that the committed
+       held write still drains and is answered, and that no voted write
+       reaches the device after the supervisor reset.
+     - known issue: the reference cycle model has no DMR hold buffer on its
+       egress path. After the retire it expects every device write at once,
+       with egress ID bit 4 clear, and each lane B straight from the device.
+       The test's own checks pass.
    * - ``supervisor_reset_keeps_held``
      - DMR mode. A held write is released early and a second is committed,
        both with B held off. A supervisor reset follows. Both writes must
        reach the device once, and their B responses must be taken without a
        stray-response event.
-     - ``supervisor_reset_keeps_held`` 264
-     - known issue: the lanes do not report halted while the early-released
-       write waits for its held B, so the checkpoint ends in the full-reset
-       request
+     - ``supervisor_reset_keeps_held`` 264. The test holds B off only from
+       the checkpoint's state step. With B held from the start, the
+       early-released write keeps its slot until its B, the next write is
+       never placed and the lanes cannot halt.
+     - known issue: the reference cycle model has no DMR hold buffer on its
+       egress path. After the retire it expects every device write at once,
+       with egress ID bit 4 clear, and each lane B straight from the device.
+       After the supervisor reset it also flags the committed held writes
+       that still drain as beats without a vote. The test's own checks pass.
    * - ``same_row_back_to_back``
      - Two single-beat lane writes to one row on consecutive cycles. The
        row must contain both writes, and the log must hold both old rows.
