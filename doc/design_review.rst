@@ -5,11 +5,14 @@ The architecture plan was reviewed twice before the RTL was written, and the cha
 request path once before its RTL. Each reviewer worked concrete cases through the plan and
 reported only faults that could be shown with a failing case.
 The table keeps every finding, the fix now in the design, and the test or run that covers it.
-Test names refer to ``dv/tests/tests.list`` (top level, with the seed), ``dv/sram/tests.list``
+Test names refer to ``dv/tests/tests.list`` (top level, with the seed),
+``dv/tests/tests_l1_32k.list`` (top level with a 32 KiB lane L1), ``dv/sram/tests.list``
 (SRAM unit, marked "SRAM"), ``dv/unit/hold_buffer.list`` (hold buffer unit, marked "hold") and the
 protocol models run by ``make model``. A test that fails and stands in the known-issues list is
-marked "known issue", and a finding that no test reaches says "not covered". The test plan maps
-every rule of the specification, these findings included, to its tests and cover points.
+marked "known issue", and a finding that no test reaches says "not covered". Every top-level
+known issue below is an error of the reference cycle model, which has no DMR hold buffer on its
+egress path. The test plan maps every rule of the specification, these findings
+included, to its tests and cover points.
 
 First review
 ------------
@@ -73,9 +76,8 @@ First review
      - The recovery budget counted 550 cycles for the state phase instead of 1,024 requests.
      - medium
      - Budget corrected to about 3,300 cycles against 8,000.
-     - ``recovery_ext`` 201 to 203 and ``recovery_sram`` 211 to 213, known issue (the
-       top-level lane L1 is 4 KiB, so 32 KiB dirty per lane cannot be set up and the budget is
-       not measured)
+     - ``recovery_ext`` 201 to 203 (3,614 cycles) and ``recovery_sram`` 211 to 213 (3,577
+       cycles) with a 32 KiB lane L1, against the 8,000-cycle target
    * - DR-9
      - One PC upset gave three strikes inside the window and retired the lane before the first
        halt.
@@ -213,8 +215,9 @@ The change that moved the device backlog behind the vote was reviewed before its
        which wait for their commit.
      - medium
      - Held device writes are listed as an exception, and in DMR mode an AW counts as passed to
-       the egress when the hold buffer takes it. ``retire_lane`` keeps its second cause.
-     - specification text; ``retire_lane`` stays a known issue
+       the egress when the hold buffer takes it.
+     - specification text; ``retire_lane`` 81 stays a known issue (reference model without a
+       DMR hold buffer)
    * - RP-4
      - "At most 8 beats ahead of the egress port" left out the release and output stages, and the
        W-before-AW row still said the AW only had to be voted.
