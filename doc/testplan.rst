@@ -17,8 +17,9 @@ Every top-level run also checks the following, whatever the test:
 - after every rollback, the lane area of the SRAM against its image at the last commit, and after
   every commit, the written checkpoint slot against the voted words.
 
-Tests are named as in their lists: top-level tests by name and seed from ``dv/tests/tests.list``,
-and the unit benches as "SRAM" (``dv/sram/tests.list`` and ``tests_full.list``), "hold"
+Tests are named as in their lists: top-level tests by name and seed from ``dv/tests/tests.list``
+and, for the recovery-time tests built with a 32 KiB lane L1, ``dv/tests/tests_l1_32k.list``. The
+unit benches are named as "SRAM" (``dv/sram/tests.list`` and ``tests_full.list``), "hold"
 (``dv/unit/hold_buffer.list``) and "undo" (the undo-log bench, which runs its twelve tests in
 one binary). The voter bench, the router queue bench and the lane model bench each run once, and
 we name the part of the run that covers a rule.
@@ -34,11 +35,11 @@ The status column uses five words.
 - **partial** means that part of the rule is checked, and the cell names the part that is not.
 - **not covered** means that nothing checks the rule.
 
-Top-level statuses are those of the latest full top-level run. A test that passed there is
-counted as passing even where its list entry still carries a known-issue comment. Unit statuses
-are from runs of the hold, undo, SRAM, voter, router queue and lane model benches, all of which
-passed. SRAM ``patrol_pass`` runs on the 1 MiB build and the other SRAM tests on the 64 KiB
-build.
+Top-level statuses are those of the latest full top-level run and of the latest run of the
+32 KiB list. Every top-level known issue is an error of the reference cycle model, which has no
+DMR hold buffer on its egress path. Unit statuses are from runs of the hold, undo, SRAM, voter,
+router queue and lane model benches, all of which passed. SRAM ``patrol_pass`` runs on the 1 MiB
+build and the other SRAM tests on the 64 KiB build.
 
 The cover points are named here for the coverage run. None of them is measured yet, because no
 coverage run exists, so nothing below claims that a cover point is hit.
@@ -92,9 +93,10 @@ Invariants and targets
    * - IV-6
      - Recovery from lane divergence to lockstep within 8,000 cycles, 32 KiB dirty per lane,
        40-cycle memory latency.
-     - ``recovery_ext`` 201 to 203, ``recovery_sram`` 211 to 213 (known issue: the top-level lane
-       L1 is 4 KiB); lane bench (32 KiB flush, vote and load of the lane model only)
-     - known issue
+     - ``recovery_ext`` 201 to 203 (3,614 cycles) and ``recovery_sram`` 211 to 213 (3,577 cycles),
+       built with a 32 KiB lane L1 and a 40-cycle memory latency; lane bench (32 KiB flush, vote
+       and load of the lane model only)
+     - pass
      - ``cp_recovery_dirty_32k`` (resync with 512 dirty lines per lane)
    * - IV-7
      - A full 1 MiB patrol pass within 10 ms, and patrol reads take at most 1/64 of bank cycles.
@@ -175,9 +177,9 @@ Ports
      - ``cp_stray_b_bit4``
    * - PT-3
      - ``sup_fault_o`` is 01 when healthy and 10 on the full-reset request, never 00 or 11.
-     - sequencer checker; 01 read in every test; 10 only in ``three_differ_committed`` 52,
-       ``replay_log_ue`` 242, ``log_flush_unrecoverable`` 282 (known issues)
-     - partial (the 10 value only in known issues)
+     - sequencer checker; 01 read in every test; 10 in ``three_differ_committed`` 52,
+       ``replay_log_ue`` 242 and ``log_flush_unrecoverable`` 282
+     - pass
      - ``cp_fault_rail_request``
 
 What a lane must do
@@ -304,8 +306,7 @@ Request path
    * - RQ-9
      - No two agree: nothing is released, HOLD and ``NO_MAJORITY``. In DMR a mismatch gives HOLD
        and ``DMR_MISMATCH``.
-     - voter bench HOLD run (two different W copies) and DMR run; ``three_differ`` 51 (known
-       issue)
+     - voter bench HOLD run (two different W copies) and DMR run; ``three_differ`` 51
      - pass
      - ``cp_vote_no_majority`` (per channel), ``cp_vote_dmr_mismatch``
    * - RQ-10
@@ -313,8 +314,8 @@ Request path
        WLAST. A null beat waits while its destination queue is full. HOLD ends at the rollback's
        restart.
      - voter bench HOLD run (no open burst left, HOLD kept); router queue bench (beats held at a
-       full queue); ``three_differ`` 51 (known issue)
-     - partial (no top-level test fills a queue in HOLD, and the end of HOLD is a known issue)
+       full queue); ``three_differ`` 51 (HOLD ends at the rollback's restart)
+     - partial (no top-level test fills a queue in HOLD)
      - ``cp_hold_null_beat``, ``cp_hold_null_at_full_queue``
    * - RQ-11
      - Two copies agree when both have no beat or every payload bit is equal, W check bits
@@ -333,9 +334,9 @@ Request path
    * - RQ-13
      - The exceptions to P: HOLD, the drain after a supervisor reset, held DMR writes, and write
        beats while the hold buffer owes committed writes.
-     - hold ``tmr_after_commit`` 20, ``sup_reset_tmr`` 17; ``reset_sup_burst`` 73; top-level DMR
-       cases are known issues
-     - partial (HOLD exception only in known issues)
+     - hold ``tmr_after_commit`` 20, ``sup_reset_tmr`` 17; ``reset_sup_burst`` 73; ``three_differ``
+       51 (HOLD); top-level DMR cases are known issues
+     - pass
      - ``cp_latency_exception_held``
    * - RQ-14
      - Every voted AR and AW holds an order entry until its last response, so the order tables,
@@ -419,9 +420,9 @@ Response and interrupt path
      - ``cp_irq_line`` (every line 0 to 14)
    * - RP-7
      - A rising edge of ``irq_error_o`` in cycle c is delivered on line 15 at c + 2.
-     - replicator checker; ``irq_error_o`` rises only in ``seq_registers`` 311 (known issue),
-       because every passing test leaves ``IRQ_ENABLE`` at 0
-     - known issue
+     - replicator checker; ``irq_error_o`` rises only in ``seq_registers`` 311, because every other
+       test leaves ``IRQ_ENABLE`` at 0
+     - pass
      - ``cp_irq_line_15``
    * - RP-8
      - Several edges of one line before its delivery make one pulse.
@@ -577,7 +578,7 @@ Where requests meet
      - ``cp_w_before_aw``
    * - RM-6
      - HOLD in mid-burst.
-     - voter bench HOLD run; ``three_differ`` 51 (known issue)
+     - voter bench HOLD run; ``three_differ`` 51
      - pass
      - ``cp_hold_null_beat``
    * - RM-7
@@ -616,8 +617,8 @@ Triggers and the checkpoint sequence
    * - CK-2
      - A timed checkpoint starts ``CKPT_INTERVAL`` cycles after the restart, and 0 turns the
        timer off.
-     - ``seq_registers`` 311 (known issue)
-     - known issue
+     - ``seq_registers`` 311 (20,000-cycle interval, then 0)
+     - pass
      - ``cp_ckpt_timer``
    * - CK-3
      - A write of 1 to ``SEQ_CMD.CHECKPOINT`` starts a checkpoint.
@@ -682,8 +683,10 @@ Triggers and the checkpoint sequence
    * - CK-13
      - A word with no majority, or a DMR mismatch, turns the sequence into a rollback without a
        second halt.
-     - ``rollback_restart_drain`` 263, ``log_flush_unrecoverable`` 282 (known issues)
-     - known issue
+     - ``log_flush_unrecoverable`` 282 (failed vote in an unrecoverable epoch, full-reset request
+       instead); ``rollback_restart_drain`` 263 (failed vote in the boot checkpoint, known issue).
+       No test rolls back after a failed vote.
+     - partial (rollback after a failed vote)
      - ``cp_state_vote_fail``
    * - CK-14
      - A lane that does not answer within 256 cycles of a state request has missed the step, and
@@ -699,9 +702,9 @@ Triggers and the checkpoint sequence
    * - CK-16
      - Commit in one cycle: slot flip, log emptied, held writes committed, interrupt record
        cleared, epoch flags cleared, and ``CHECKPOINT`` or ``RESYNC`` posted.
-     - ``seq_registers`` 311 (known issue) for slot and log; upset tests read ``CNT_RESYNC``;
+     - ``seq_registers`` 311 for slot, log and flags; upset tests read ``CNT_RESYNC``;
        ``boot_checkpoint`` 301 to 303 read ``CNT_CHECKPOINT``; hold ``commit_drain`` 4
-     - partial (slot, log and flags only in a known issue)
+     - pass
      - ``cp_commit_with_held``
    * - CK-17
      - Restart: offsets, skew and vote mask loaded, FIFOs cleared, halt falls at one lane-relative
@@ -744,9 +747,9 @@ Triggers and the checkpoint sequence
      - none
    * - CK-24
      - A failure that would roll back during the boot checkpoint raises the full-reset request.
-     - not covered. ``rollback_restart_drain`` 263 expects a rollback from a failed state vote in
-       the boot checkpoint after a supervisor reset, which this rule forbids.
-     - not covered
+     - ``rollback_restart_drain`` 263 (failed state vote in the boot checkpoint after a supervisor
+       reset, full-reset request and no rollback; known issue, its own checks pass)
+     - known issue
      - ``cp_boot_failure``
    * - CK-25
      - Halted flags are trusted only 10 cycles after halt rises or a lane reset falls.
@@ -768,18 +771,18 @@ Rollback sequence
      - cover points
    * - RB-1
      - HOLD, a failed state vote and ``SEQ_CMD.ROLLBACK`` start a rollback.
-     - ``replay_log_ce`` 241 (software); HOLD and the failed vote only in ``three_differ`` 51 and
-       ``rollback_restart_drain`` 263 (known issues)
-     - partial (HOLD and state-vote triggers in known issues)
+     - ``replay_log_ce`` 241 (software); ``three_differ`` 51 (HOLD); no test rolls back after a
+       failed state vote
+     - partial (state-vote trigger)
      - ``cp_trigger_rollback`` (each source)
    * - RB-2
      - An unrecoverable or output-committed epoch raises the full-reset request instead.
-     - ``three_differ_committed`` 52, ``log_flush_unrecoverable`` 282 (known issues)
-     - known issue
+     - ``three_differ_committed`` 52, ``log_flush_unrecoverable`` 282
+     - pass
      - ``cp_rollback_refused``
    * - RB-3
      - Drain step, with the full-reset request after 4,096 cycles.
-     - ``replay_log_ce`` 241 (drain ends); the time-out is reached only by the failing tests
+     - ``replay_log_ce`` 241 (drain ends); no test reaches the time-out
      - partial (time-out not tested on purpose)
      - ``cp_drain_timeout``
    * - RB-4
@@ -798,8 +801,7 @@ Rollback sequence
      - An uncorrectable entry posts ``REPLAY_ERROR``, stops the replay and raises the full-reset
        request.
      - undo ``undo_uncorrectable_entry``, ``undo_uncorrectable_address``; ``replay_log_ue`` 242
-       (known issue)
-     - partial (top level in a known issue)
+     - pass
      - ``cp_replay_ue``
    * - RB-7
      - Load step: the committed slot is written into every active lane. An uncorrectable slot word
@@ -842,14 +844,13 @@ Rollback sequence
      - The full-reset request: ``sup_fault_o`` 10, ``STATUS.FULL_RESET``, every lane halted, and
        ``FULL_RESET`` posted.
      - ``three_differ_committed`` 52, ``replay_log_ue`` 242, ``log_flush_unrecoverable`` 282
-       (known issues)
-     - known issue
+     - pass
      - ``cp_fault_rail_request``
    * - RB-14
      - ``LAST_RECOVERY`` counts from halt to restart, and from the end of the reset for the
        boot sequence.
-     - ``seq_registers`` 311 (known issue); boot case not covered
-     - known issue
+     - ``seq_registers`` 311 (checkpoint and rollback); boot case not covered
+     - partial (boot case)
      - none
 
 Undo log
@@ -867,8 +868,8 @@ Undo log
    * - UL-1
      - Every lane write into the lane area logs the whole old row, corrected, and a row written
        again in one epoch is logged again.
-     - hand-off check in every SRAM test; ``log_high_water`` 281; ``seq_registers`` 311 (known
-       issue) reads two entries for one row
+     - hand-off check in every SRAM test; ``log_high_water`` 281; ``seq_registers`` 311 reads two
+       entries for one row
      - pass
      - ``cp_row_logged_twice``
    * - UL-2
@@ -891,7 +892,7 @@ Undo log
    * - UL-5
      - A full log logs nothing more, makes the epoch unrecoverable and posts ``LOG_OVERFLOW`` once
        with the row's byte offset. Lane writes never stall for log space.
-     - undo ``undo_overflow``; ``log_flush_unrecoverable`` 282 (known issue)
+     - undo ``undo_overflow``; ``log_flush_unrecoverable`` 282
      - pass
      - ``cp_log_overflow``
    * - UL-6
@@ -917,7 +918,7 @@ Undo log
      - none
    * - UL-10
      - An uncorrectable entry stops the replay. Newer rows are written and no older row is.
-     - undo ``undo_uncorrectable_entry``; ``replay_log_ue`` 242 (known issue)
+     - undo ``undo_uncorrectable_entry``; ``replay_log_ue`` 242
      - pass
      - ``cp_replay_ue``
    * - UL-11
@@ -955,12 +956,12 @@ Undo log
      - ``cp_log_events_same_cycle``
    * - UL-17
      - In TMR mode the first device AW of an epoch posts ``OUTPUT_COMMIT`` with address 0, once.
-     - undo ``undo_output_commit``; ``seq_registers`` 311 (known issue)
+     - undo ``undo_output_commit``; ``seq_registers`` 311
      - pass
      - ``cp_output_commit``
    * - UL-18
      - A reset in mid-replay empties the log.
-     - undo ``undo_reset_mid_replay``; ``reset_sup_replay`` 294 (known issue)
+     - undo ``undo_reset_mid_replay``; ``reset_sup_replay`` 294
      - pass
      - none
 
@@ -1086,7 +1087,7 @@ Where recovery meets traffic
      - ``cp_rollback_in_checkpoint``
    * - RT-5
      - Two logged writes to one row in one epoch replay with the older old row last.
-     - undo ``undo_replay_order`` (repeated addresses); ``seq_registers`` 311 (known issue)
+     - undo ``undo_replay_order`` (repeated addresses); ``seq_registers`` 311
      - pass
      - ``cp_row_logged_twice``
 
@@ -1196,7 +1197,7 @@ Registers
    * - RG-4
      - Reset values and the ``ID`` register.
      - ``ID`` read after every boot; ``CKPT_INTERVAL``, ``LOG_HIGH_WATER`` and ``SEQ_CMD`` in
-       ``seq_registers`` 311 (known issue); the others are not read before a write
+       ``seq_registers`` 311; the others are not read before a write
      - partial
      - none
    * - RG-5
@@ -1206,9 +1207,9 @@ Registers
      - ``cp_scrub_floor``
    * - RG-6
      - ``STATUS`` fields: vote mask, skew, HOLD, running, SRAM_READY, full-reset request, DMR.
-     - every boot (mask, skew, running, SRAM_READY); HOLD, DMR and full-reset request only in
-       ``three_differ`` 51, ``retire_lane`` 81 and the full-reset tests (known issues)
-     - partial
+     - every boot (mask, skew, running, SRAM_READY); HOLD in ``three_differ`` 51 and 52; full-reset
+       request in the full-reset tests; DMR only in ``retire_lane`` 81 (known issue)
+     - partial (DMR)
      - none
    * - RG-7
      - ``RESET_CAUSE`` bits and their clear.
@@ -1219,15 +1220,15 @@ Registers
    * - RG-8
      - ``IRQ_STATUS`` bits set by their events, W1C, and ``irq_error_o`` as their level with
        ``IRQ_ENABLE``.
-     - bits 0, 2, 3, 6, 8 and 9 in passing tests; bits 1, 7 and 10, the clear and
-       ``irq_error_o`` only in known issues; bits 4 and 5 not covered
-     - partial
+     - bits 0 to 3 and 6 to 10, the clear and ``irq_error_o`` in passing tests; bits 4 and 5 not
+       covered
+     - partial (bits 4 and 5)
      - ``cp_irq_status_bit`` (each bit set)
    * - RG-9
      - Counters count their events, saturate at 2^32 - 1 and clear on any write. Events of one
        cycle all count.
      - odd-lane, TMR, dropped-response, SRAM and recovery counters in passing tests; saturation
-       and same-cycle events not covered; the clear in ``seq_registers`` 311 (known issue)
+       and same-cycle events not covered; the clear in ``seq_registers`` 311
      - partial
      - ``cp_counter_saturate``, ``cp_events_same_cycle``
    * - RG-10
@@ -1238,10 +1239,10 @@ Registers
      - ``cp_last_event_two_sources``
    * - RG-11
      - ``SEQ_STATUS`` phase, slot, flags, log entries and held writes.
-     - ``boot_checkpoint`` 301 to 303 (run phase, flags); ``log_high_water`` 281 (entries); the
-       rest in ``seq_registers`` 311, ``dr13_posted_okay`` 275 and ``log_flush_unrecoverable``
-       282 (known issues)
-     - partial
+     - ``boot_checkpoint`` 301 to 303 (run phase, flags); ``log_high_water`` 281 (entries);
+       ``seq_registers`` 311 (phases, slot, output-committed flag); ``log_flush_unrecoverable`` 282
+       (unrecoverable flag); held writes only in ``dr13_posted_okay`` 275 (known issue)
+     - partial (held writes)
      - ``cp_phase_seen`` (each phase read while busy)
    * - RG-12
      - Configuration and counters are held in three copies with self-voting refresh.
@@ -1338,7 +1339,7 @@ follows.
      - A state vote with fewer than two voting lanes raises the full-reset request, and a failed
        vote turns into a rollback without a second halt.
      - see CK-13 and CK-15
-     - known issue
+     - partial
      - ``cp_state_vote_fail``
 
 Required corner cases
@@ -1356,12 +1357,12 @@ Required corner cases
        resync), ``resync_flush_upset`` 231 to 233 (dirty line changed during the flush)
      - pass
    * - three mutually different lanes
-     - voter bench HOLD run; ``three_differ`` 51 and ``three_differ_committed`` 52 (known issues)
-     - pass at unit level, known issue at top level
+     - voter bench HOLD run; ``three_differ`` 51 and ``three_differ_committed`` 52
+     - pass
    * - an upset in the undo log during replay
-     - ``replay_log_ce`` 241 (correctable); ``replay_log_ue`` 242 (known issue); undo
+     - ``replay_log_ce`` 241 (correctable), ``replay_log_ue`` 242 (uncorrectable); undo
        ``undo_correctable_entry``, ``undo_uncorrectable_entry``, ``undo_uncorrectable_address``
-     - pass, the uncorrectable case a known issue at top level
+     - pass
    * - the scrubber correcting a word a lane is writing
      - SRAM ``scrub_race``, ``correction_race``; not covered at the top level
      - pass at unit level
@@ -1419,18 +1420,18 @@ point to another row.
    * - status
      - rows
    * - pass
-     - 96
+     - 105
    * - checker
      - 7
    * - partial
-     - 31
+     - 29
    * - known issue
-     - 9
+     - 3
    * - not covered
-     - 33
+     - 32
 
-Of the five required corner cases, three pass at the top level, and three mutually different
-lanes and the scrubber racing a lane write pass only in unit testbenches. Of the seven
-protocol-model cases, the four recovery cases are known issues at the top level, and three of
-them have a passing counterpart in the hold buffer testbench. Two bank cases pass and one is
-partial. No cover point has been measured.
+Of the five required corner cases, four pass at the top level, and the scrubber racing a lane
+write passes only in unit testbenches. Of the seven protocol-model cases, the four recovery cases
+are known issues at the top level, because the reference cycle model has no DMR hold buffer on
+its egress path, and three of them have a passing counterpart in the hold buffer testbench. Two
+bank cases pass and one is partial. No cover point has been measured.
