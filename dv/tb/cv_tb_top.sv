@@ -966,7 +966,10 @@ module cv_tb_top
   typedef struct packed {
     logic [1:0] op;
     logic [STATE_INDEX_W-1:0] index;
+    logic [31:0] issued;
   } state_pending_t;
+
+  localparam int unsigned STATE_RSP_LIMIT = 256;
 
   localparam int unsigned LANE_AREA_ROWS = (SRAM_BYTES - SYS_AREA_BYTES) / (ROW_BYTES * SRAM_BANKS);
   localparam int unsigned SERIAL_EPOCH_W = 22;
@@ -981,6 +984,7 @@ module cv_tb_top
   int seq_ref;
   logic [LANES-1:0] seq_active;
   logic [LANES-1:0] seq_reset;
+  logic [LANES-1:0] seq_missed;  // lanes past the state-port answer limit
   int unsigned seq_halt;  // lane-relative
   int unsigned seq_flushes[LANES];
   int unsigned seq_reads[LANES];
@@ -1016,7 +1020,7 @@ module cv_tb_top
   function automatic void vote_state_word(input int unsigned index);
     logic [LANES-1:0] voting;
     int unsigned agree;
-    voting = seq_active & ~seq_reset;
+    voting = seq_active & ~seq_reset & ~seq_missed;
     for (int lane = 0; lane < LANES; lane++)
       if (voting[lane] && !state_read_seen[lane][index]) return;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -1064,6 +1068,7 @@ module cv_tb_top
         seq_ref = ref_lane;
         seq_active = vote_mask;
         seq_reset = '0;
+        seq_missed = '0;
         seq_halt = cycle - active_offsets[ref_lane];
         seq_opened++;
         for (int lane = 0; lane < LANES; lane++) begin
@@ -1079,6 +1084,18 @@ module cv_tb_top
         seq_reset = seq_reset | (lane_reset_o & ~reset_last & seq_active);
         lanetime_mask = vote_mask & ~seq_reset;
         if ((lane_halt_o & seq_active) == seq_active) seq_all_halted = 1'b1;
+
+        // A lane silent past the answer limit leaves the vote, and its lane reset drops its requests
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (lane_reset_o[lane] && !reset_last[lane]) state_pending[lane].delete();
+          if (!seq_missed[lane] && state_pending[lane].size() != 0 &&
+              state_pending[lane][0].op != STATE_FLUSH &&
+              cycle - state_pending[lane][0].issued > STATE_RSP_LIMIT) begin
+            seq_missed[lane] = 1'b1;
+            for (int index = 0; index < STATE_WORDS; index++)
+              if (!voted_known[index] && !vote_failed[index]) vote_state_word(index);
+          end
+        end
       end
 
       // State-port traffic; responses come back in request order
@@ -1086,7 +1103,8 @@ module cv_tb_top
         if (lane_state_req_valid_o[lane]) begin
           expect_true($sformatf("lane %0d state request while halted", lane), lane_halted_i[lane]);
           state_pending[lane].push_back('{op: lane_state_req_op_o[lane],
-                                          index: lane_state_req_index_o[lane]});
+                                          index: lane_state_req_index_o[lane],
+                                          issued: cycle});
           case (lane_state_req_op_o[lane])
             STATE_FLUSH: seq_flushes[lane]++;
             STATE_READ: seq_reads[lane]++;
