@@ -964,6 +964,128 @@
     reg_expect("CNT_CHECKPOINT cleared by a write", REG_CNT_CHECKPOINT, 0);
   endtask
 
+  // MISSED STATE STEP AT BOOT
+  // Lane 1's state-port answers are held off from the first READ of the boot checkpoint until its
+  // lane reset, so it misses the state step and must be loaded from the spare slot.
+  localparam int unsigned STATE_ANSWER_LIMIT = 256;
+  localparam int unsigned LANE_RESET_CYCLES = 16;
+
+  logic [STATE_DATA_W-1:0] lane0_written[STATE_WORDS];
+  logic [STATE_WORDS-1:0] lane0_written_seen;
+  logic [STATE_WORDS-1:0] lane1_loaded;
+  int unsigned lane1_loads;
+  int unsigned lane1_load_mismatches;
+  int unsigned lane1_late_loads;
+  int unsigned lane1_reset_rise;
+  int unsigned lane1_reset_fall;
+  int unsigned lane1_first_load;
+  int unsigned lane1_last_load;
+  int unsigned unhealthy_cycles;
+  logic load_watch = 1'b0;
+  logic lane1_silenced;
+
+  always @(posedge clk) begin
+    if (load_watch && rst_ni) begin
+      if (sup_fault_o != RAIL_HEALTHY) begin
+        unhealthy_cycles <= unhealthy_cycles + 1;
+        $display("INFO cycle=%0d sup_fault_o=%b rst_ni=%b", cycle, sup_fault_o, rst_ni);
+      end
+      if (lane1_silenced && lane_reset_o[1] && !reset_last[1] && lane1_reset_rise == 0)
+        lane1_reset_rise <= cycle;
+      if (lane1_reset_rise != 0 && !lane_reset_o[1] && reset_last[1] && lane1_reset_fall == 0)
+        lane1_reset_fall <= cycle;
+      if (lane_state_req_valid_o[0] && lane_state_req_op_o[0] == STATE_WRITE) begin
+        lane0_written[lane_state_req_index_o[0]] <= lane_state_req_wdata_o[0];
+        lane0_written_seen[lane_state_req_index_o[0]] <= 1'b1;
+      end
+      if (lane1_reset_fall != 0 && lane_state_req_valid_o[1] &&
+          lane_state_req_op_o[1] == STATE_WRITE) begin
+        if (lane1_loads == 0) lane1_first_load <= cycle;
+        lane1_last_load <= cycle;
+        lane1_loads <= lane1_loads + 1;
+        lane1_loaded[lane_state_req_index_o[1]] <= 1'b1;
+        if (!lane_halt_o[1]) lane1_late_loads <= lane1_late_loads + 1;
+        if (!lane0_written_seen[lane_state_req_index_o[1]] ||
+            lane0_written[lane_state_req_index_o[1]] != lane_state_req_wdata_o[1])
+          lane1_load_mismatches <= lane1_load_mismatches + 1;
+      end
+    end
+  end
+
+  task automatic test_boot_missed_step();
+    logic [APB_DATA_W-1:0] value;
+    int unsigned silent_from;
+    int unsigned answered_reads;
+    int unsigned restart_cycle;
+    lane0_written_seen = '0;
+    lane1_loaded = '0;
+    lane1_loads = 0;
+    lane1_load_mismatches = 0;
+    lane1_late_loads = 0;
+    lane1_reset_rise = 0;
+    lane1_reset_fall = 0;
+    unhealthy_cycles = 0;
+    lane1_silenced = 1'b0;
+    power_on_reset(10);
+    load_watch = 1'b1;
+    configure_after_reset();
+
+    // Lane 1 falls silent in the state step
+    wait_state_request(STATE_READ, 60_000);
+    expect_true("boot checkpoint open at the first READ", seq_open && seq_boot);
+    answered_reads = $countones(state_read_seen[1]);
+    force g_lane[1].u_core.state_rsp_valid_o = 1'b0;
+    silent_from = cycle;
+    lane1_silenced = 1'b1;
+    wait (lane1_reset_rise != 0 || cycle > silent_from + 40_000);
+    release g_lane[1].u_core.state_rsp_valid_o;
+    expect_true("lane 1 reset after it fell silent", lane1_reset_rise != 0);
+    expect_true($sformatf("lane 1 silent for more than %0d cycles before its reset",
+                          STATE_ANSWER_LIMIT),
+                lane1_reset_rise > silent_from + STATE_ANSWER_LIMIT);
+    expect_true("lane 1 missed part of the state vote", answered_reads < STATE_WORDS);
+    $display("INFO lane 1 silent from %0d, reset at %0d, %0d READs answered", silent_from,
+             lane1_reset_rise, answered_reads);
+
+    // Boot commit and restart
+    wait_running(3'b111);
+    restart_cycle = cycle;
+    expect_equal("sequences before the first restart", 64'(seq_closed), 1);
+    expect_true("first sequence is the boot checkpoint", seq_last_boot && !seq_last_rollback);
+    expect_equal("lane 1 reset inside the boot checkpoint", 64'(seq_last_reset), 64'(3'b010));
+    expect_equal("lane 1 reset length", 64'(lane1_reset_fall - lane1_reset_rise),
+                 64'(LANE_RESET_CYCLES));
+    expect_equal("lane 0 boot WRITE requests", 64'(seq_last_writes[0]), 64'(STATE_WORDS));
+    expect_equal("lane 2 boot WRITE requests", 64'(seq_last_writes[2]), 64'(STATE_WORDS));
+
+    // Load from the spare slot
+    expect_equal("lane 1 WRITE requests after its reset", 64'(lane1_loads), 64'(STATE_WORDS));
+    expect_equal("lane 1 words loaded", 64'($countones(lane1_loaded)), 64'(STATE_WORDS));
+    expect_equal("lane 1 loads unlike the voted word", 64'(lane1_load_mismatches), 0);
+    expect_equal("lane 1 loads after the restart", 64'(lane1_late_loads), 0);
+    expect_true("lane 1 loads after its reset", lane1_first_load > lane1_reset_fall);
+    $display("INFO lane 1 loaded from %0d to %0d, restart seen by %0d", lane1_first_load,
+             lane1_last_load, restart_cycle);
+
+    // Registers after the boot
+    reg_expect("CNT_CHECKPOINT after the boot", REG_CNT_CHECKPOINT, 1);
+    reg_expect("CNT_LANE_RESET after the boot", REG_CNT_LANE_RESET, 1);
+    reg_expect("CNT_ROLLBACK after the boot", REG_CNT_ROLLBACK, 0);
+    reg_read(REG_STATUS, value);
+    expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_equal("SEQ_STATUS slot of the boot commit", 64'(value[SEQ_STATUS_SLOT_BIT]), 0);
+    expect_equal("SEQ_STATUS phase run", 64'(value[SEQ_STATUS_PHASE_LSB+:4]), 64'(PHASE_RUN));
+    expect_true("SEQ_STATUS recoverable", !value[SEQ_STATUS_UNRECOVERABLE_BIT]);
+
+    // Program end in lockstep
+    finish_traffic(3'b111);
+    expect_lockstep(3'b111);
+    expect_equal("cycles with an unhealthy fault indication", 64'(unhealthy_cycles), 0);
+    expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+    load_watch = 1'b0;
+  endtask
+
   // TEST TABLE
   task automatic run_recovery_test(input string name, output logic found);
     found = 1'b1;
@@ -1033,6 +1155,7 @@
         test_sup_during_replay();
       end
       "reset_sup_state": test_sup_during_state();
+      "boot_missed_step": test_boot_missed_step();
       "seq_registers": begin
         profile = PROFILE_SCRIPT;
         cycle_limit = 600_000;
