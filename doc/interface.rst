@@ -833,7 +833,8 @@ ignored. Byte strobes are honored.
      - RO
      - see fields
      - [2:0] vote mask, [5:4] skew S, [8] HOLD, [9] running, [10] SRAM_READY, [11] full-reset
-       request, [12] DMR
+       request, [12] DMR: a lane is retired and device writes are held. A lane left out of the
+       vote mask within a sequence clears its mask bit but does not set DMR
    * - 0x018
      - RESET_CAUSE
      - W1C

@@ -103,6 +103,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | event log ring and error-injection registers | not built. Events are counted in registers only |
 | classification target (99 % masked) | not measured, because the campaign needs the watchdog |
 | top-level tests that fail on the reference model | `retire_lane`, `held_write_after_retire`, `dmr_to_tmr_drain`, `rollback_restart_drain`, `supervisor_reset_keeps_held`, `dr11_rollback_draining`, `dr13_posted_okay` and `dmr_to_tmr_register`: the cycle model has no DMR hold buffer on its egress path, so it expects held device writes at P with egress ID bit 4 clear. Each test's own checks pass; the reason of each is in `dv/tests/tests.list` |
+| `boot_missed_step` (three seeds) | the reference model expects STATUS.DMR set while a lane is left out of the vote inside the boot checkpoint; the specification now says DMR marks a retired lane only. The test's own checks (lane reset, load of the 512 voted words, commit, lockstep run) pass |
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
 | `make pnr` not run | the 64 KiB build is far above the 40,000 cells a whole-block layout takes here, and the unit-by-unit layout configuration is not written |
 | cell count | far above the 55,000 planned. Most sit in the lane FIFOs, the three copies of the egress stages and control state, the device queues, and the SRAM queues and row pipeline |
