@@ -2,6 +2,7 @@ rtl/pkg/cv_pkg.sv
 rtl/prim/cv_secded_pkg.sv
 rtl/sram/cv_row_pkg.sv
 rtl/core/cv_undo_pkg.sv
+rtl/core/cv_seq_pkg.sv
 rtl/if/cv_cfg_if.sv
 rtl/if/cv_egress_rsp_if.sv
 rtl/if/cv_event_if.sv
@@ -22,6 +23,8 @@ rtl/if/cv_drain_if.sv
 rtl/if/cv_undo_ctl_if.sv
 rtl/if/cv_hold_ctl_if.sv
 rtl/if/cv_recover_if.sv
+rtl/if/cv_inject_if.sv
+rtl/if/cv_ring_read_if.sv
 rtl/prim/cv_fifo.sv
 rtl/prim/cv_lane_delay.sv
 rtl/prim/cv_ram_sp.sv
@@ -31,6 +34,7 @@ rtl/prim/cv_secded_enc.sv
 rtl/prim/cv_sync.sv
 rtl/prim/cv_tmr_copy.sv
 rtl/prim/cv_tmr_reg.sv
+rtl/prim/cv_tmr_reg_flip.sv
 rtl/prim/cv_vote3.sv
 rtl/core/cv_hold_beats.sv
 rtl/core/cv_hold_buffer.sv
@@ -42,6 +46,9 @@ rtl/core/cv_egress_stage.sv
 rtl/core/cv_lane_ingress.sv
 rtl/core/cv_lane_outbound.sv
 rtl/core/cv_order_table.sv
+rtl/core/cv_reg_counters.sv
+rtl/core/cv_reg_inject.sv
+rtl/core/cv_reg_ring.sv
 rtl/core/cv_regfile.sv
 rtl/core/cv_replicator.sv
 rtl/core/cv_resp_merge.sv
@@ -49,6 +56,8 @@ rtl/core/cv_router.sv
 rtl/core/cv_router_ar_table.sv
 rtl/core/cv_router_queue.sv
 rtl/core/cv_seq_counter.sv
+rtl/core/cv_seq_lane_time.sv
+rtl/core/cv_seq_status.sv
 rtl/core/cv_seq_requests.sv
 rtl/core/cv_seq_state_engine.sv
 rtl/core/cv_sequencer.sv
@@ -60,6 +69,13 @@ rtl/core/cv_voter.sv
 rtl/core/cv_voter_burst.sv
 rtl/core/cv_voter_channel.sv
 rtl/core/cv_voter_queue.sv
+rtl/core/cv_wdt_countdown.sv
+rtl/core/cv_watchdog.sv
+rtl/core/cv_evlog_stage.sv
+rtl/core/cv_evlog_queue.sv
+rtl/core/cv_evlog_ring_read.sv
+rtl/core/cv_event_log.sv
+rtl/core/cv_word_arb.sv
 rtl/sram/cv_scrubber.sv
 rtl/sram/cv_sram_arb.sv
 rtl/sram/cv_sram_bank.sv

@@ -175,19 +175,63 @@ package cv_pkg;
   localparam int unsigned CKPT_SLOTS = 2;
 
   typedef enum logic [3:0] {
-    PHASE_BOOT      = 4'd0,
-    PHASE_RUN       = 4'd1,
-    PHASE_HALT      = 4'd2,
+    PHASE_BOOT       = 4'd0,
+    PHASE_RUN        = 4'd1,
+    PHASE_HALT       = 4'd2,
     PHASE_LANE_RESET = 4'd3,
-    PHASE_FLUSH     = 4'd4,
-    PHASE_STATE     = 4'd5,
-    PHASE_COMMIT    = 4'd6,
-    PHASE_DRAIN     = 4'd7,
-    PHASE_REPLAY    = 4'd8,
-    PHASE_LOAD      = 4'd9,
-    PHASE_RESTART   = 4'd10,
-    PHASE_STOPPED   = 4'd11
+    PHASE_FLUSH      = 4'd4,
+    PHASE_STATE      = 4'd5,
+    PHASE_COMMIT     = 4'd6,
+    PHASE_DRAIN      = 4'd7,
+    PHASE_REPLAY     = 4'd8,
+    PHASE_LOAD       = 4'd9,
+    PHASE_RESTART    = 4'd10,
+    PHASE_STOPPED    = 4'd11
   } seq_phase_e;
+
+  // SEFI WATCHDOG
+  localparam int unsigned WDT_TIMEOUT_W = 32;
+  localparam logic [WDT_TIMEOUT_W-1:0] WDT_TIMEOUT_RESET = 32'h0001_0000;
+  localparam int unsigned RECOVERY_WINDOW_W = 32;
+  localparam logic [RECOVERY_WINDOW_W-1:0] RECOVERY_WINDOW_RESET = 32'h0010_0000;
+  localparam int unsigned LANE_RESET_LEN_W = 8;
+  localparam logic [LANE_RESET_LEN_W-1:0] LANE_RESET_LEN_RESET = 8'd16;
+  localparam int unsigned LANE_RESET_LEN_MIN = 4;
+  localparam int unsigned RUNG_W = 2;
+
+  typedef enum logic [3:0] {
+    STRIKE_NONE      = 4'd0,
+    STRIKE_ODD_VOTE  = 4'd1,  // outvoted on AW, W or AR
+    STRIKE_HEARTBEAT = 4'd2,  // heartbeat differs from the other two
+    STRIKE_TIMEOUT   = 4'd3,  // no heartbeat change for WDT_TIMEOUT cycles
+    STRIKE_STEP      = 4'd4,  // missed a sequencer step
+    STRIKE_RSP_LOW   = 4'd5,  // RREADY or BREADY low with a beat presented
+    STRIKE_STATE_ODD = 4'd6   // outvoted on a state word
+  } strike_cause_e;
+
+  // EVENT LOG
+  localparam int unsigned RECORD_W = 128;
+  localparam int unsigned RECORD_BYTES = RECORD_W / 8;
+  localparam int unsigned RING_RECORDS = EVENT_RING_BYTES / RECORD_BYTES;
+  localparam int unsigned RING_IDX_W = $clog2(RING_RECORDS);
+  localparam int unsigned TIMESTAMP_W = 64;
+  localparam int unsigned EVENT_QUEUE_DEPTH = 8;
+
+  // ERROR INJECTION
+  localparam logic [31:0] INJECT_KEY = 32'h1C0D_E5A5;
+  localparam int unsigned INJECT_BIT_W = $clog2(ROW_BITS);
+  localparam int unsigned INJECT_MASK_W = 32;
+  localparam int unsigned INJECT_WORD_W = 2;
+  localparam int unsigned INJECT_CYCLES_W = 16;
+
+  typedef enum logic [2:0] {
+    INJECT_NONE      = 3'd0,
+    INJECT_BEAT      = 3'd1,  // lane i's next beat on a channel
+    INJECT_SRAM      = 3'd2,  // next SRAM row write at an address
+    INJECT_TMR       = 3'd3,  // one copy of a configuration register
+    INJECT_UNDO      = 3'd4,  // next undo-log entry
+    INJECT_HEARTBEAT = 3'd5   // hold lane i's heartbeat
+  } inject_kind_e;
 
   // EVENTS
   typedef enum logic [4:0] {
@@ -216,7 +260,8 @@ package cv_pkg;
     EVT_LANE_RSP_LOW  = 5'd22,
     EVT_RSP_DROPPED   = 5'd23,
     EVT_HELD_B_ERROR  = 5'd24,
-    EVT_STATE_ODD     = 5'd25
+    EVT_STATE_ODD     = 5'd25,
+    EVT_STRIKE        = 5'd26
   } event_e;
 
   typedef struct packed {
@@ -265,6 +310,33 @@ package cv_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_LANE_RESET = 12'h0bc;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_HELD_B_ERROR = 12'h0c0;
   localparam logic [APB_ADDR_W-1:0] REG_LAST_RECOVERY = 12'h0c4;
+  localparam logic [APB_ADDR_W-1:0] REG_WDT_TIMEOUT = 12'h0c8;
+  localparam logic [APB_ADDR_W-1:0] REG_RECOVERY_WINDOW = 12'h0cc;
+  localparam logic [APB_ADDR_W-1:0] REG_LANE_RESET_LEN = 12'h0d0;
+  localparam logic [APB_ADDR_W-1:0] REG_WDT_STATUS = 12'h0d4;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_STRIKE_LANE0 = 12'h0d8;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_STRIKE_LANE1 = 12'h0dc;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_STRIKE_LANE2 = 12'h0e0;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_WDT_TIMEOUT = 12'h0e4;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_RETIRED = 12'h0e8;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_BASE = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_HEAD = 12'h104;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_WRAPS = 12'h108;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_DROPS = 12'h10c;
+  localparam logic [APB_ADDR_W-1:0] REG_TIME_LO = 12'h110;
+  localparam logic [APB_ADDR_W-1:0] REG_TIME_HI = 12'h114;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_READ = 12'h118;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_READ_STATUS = 12'h11c;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_DATA0 = 12'h120;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_DATA1 = 12'h124;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_DATA2 = 12'h128;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_DATA3 = 12'h12c;
+  localparam logic [APB_ADDR_W-1:0] REG_INJECT_KEY = 12'h140;
+  localparam logic [APB_ADDR_W-1:0] REG_INJECT_CTRL = 12'h144;
+  localparam logic [APB_ADDR_W-1:0] REG_INJECT_MASK = 12'h148;
+  localparam logic [APB_ADDR_W-1:0] REG_INJECT_ADDR = 12'h14c;
+  localparam logic [APB_ADDR_W-1:0] REG_INJECT_BITS = 12'h150;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_INJECTION = 12'h154;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4356_0100;
 
