@@ -1,6 +1,7 @@
 // Recovery sequencer: boot, checkpoint and resync, rollback, lane retirement and full reset.
 module cv_sequencer
   import cv_pkg::*;
+  import cv_seq_pkg::*;
 #(
     parameter int unsigned SRAM_BYTES = SRAM_BYTES_FULL
 ) (
@@ -26,30 +27,6 @@ module cv_sequencer
   // halt or lane reset it is trusted only after this many cycles.
   localparam int unsigned SETTLE_CYCLES = 2 * (MAX_OFFSET + 1) + 2;
   localparam int unsigned COUNT_W = $clog2(RESTART_DRAIN_TIMEOUT + SETTLE_CYCLES + 1);
-  localparam logic [LANES-1:0][OFFSET_W-1:0] OFFSET_RESET = {2'd2, 2'd1, 2'd0};
-  localparam logic [OFFSET_W-1:0] SKEW_RESET = 2'd2;
-
-  typedef enum logic [4:0] {
-    SEQ_BOOT_RESET,
-    SEQ_BOOT_WAIT,
-    SEQ_RUN,
-    SEQ_HALT,
-    SEQ_LANE_RESET,
-    SEQ_RESET_WAIT,
-    SEQ_FLUSH,
-    SEQ_STATE,
-    SEQ_FILL,
-    SEQ_COMMIT,
-    SEQ_RB_HALT,
-    SEQ_RB_DRAIN,
-    SEQ_RB_RESET,
-    SEQ_RB_WAIT,
-    SEQ_REPLAY,
-    SEQ_LOAD,
-    SEQ_DISCARD,
-    SEQ_RESTART_WAIT,
-    SEQ_STOPPED
-  } seq_state_e;
 
   typedef enum logic [1:0] {
     ENGINE_FLUSH   = 2'd0,
@@ -75,6 +52,7 @@ module cv_sequencer
     logic               slot;        // slot of the last commit
     logic               restart;
     logic               rolled;
+    logic               refused;     // the rollback under way came too soon after the last one
   } control_t;
 
   typedef struct packed {
@@ -84,11 +62,6 @@ module cv_sequencer
     logic             checkpoint;
     logic             rollback;
   } pending_t;
-
-  typedef struct packed {
-    logic [LANES-1:0][OFFSET_W-1:0] offset;
-    logic [OFFSET_W-1:0]            skew;
-  } lane_time_t;
 
   typedef struct packed {
     logic [LANES-1:0]                     valid;
@@ -114,19 +87,16 @@ module cv_sequencer
       boot: 1'b1,
       slot: 1'b1,
       restart: 1'b0,
-      rolled: 1'b0
+      rolled: 1'b0,
+      refused: 1'b0
   };
 
   control_t control_q;
   control_t control_d;
   pending_t pending_q;
-  lane_time_t lane_time_q;
-  lane_time_t lane_time_d;
   report_t report_q;
   report_t report_d;
   logic [31:0] last_recovery_q;
-  logic healthy_rail_q;
-  logic fault_rail_q;
   logic [5:0] corrected;
 
   // LANE STATUS
@@ -232,7 +202,7 @@ module cv_sequencer
   assign in_rollback = control_q.rollback && !running;
   assign in_checkpoint = !control_q.rollback && !running && (control_q.state != SEQ_STOPPED) &&
       (control_q.state != SEQ_COMMIT) && (control_q.state != SEQ_RESTART_WAIT);
-  assign allowed = cfg.lane_enable & ~pending_q.retired;
+  assign allowed = cfg.lane_enable & ~pending_q.retired & ~recover.retire_req;
   assign dmr = ($countones(control_q.members & ~control_q.joining) == 2);
 
   cv_seq_requests u_requests (
@@ -276,6 +246,14 @@ module cv_sequencer
   assign halt_seen = settled && ((halted & halt_expected) == halt_expected);
   assign halt_timeout = (control_q.count == COUNT_W'(SETTLE_CYCLES + HALT_TIMEOUT - 1));
   assign ladder_reset = in_checkpoint ? (recover.lane_reset_req & voting) : '0;
+
+  // Lane resets inside a sequence
+  logic [LANE_RESET_LEN_W-1:0] reset_len;
+  logic reset_end;
+
+  assign reset_len = (cfg.lane_reset_len < LANE_RESET_LEN_W'(LANE_RESET_LEN_MIN)) ?
+      LANE_RESET_LEN_W'(LANE_RESET_LEN_MIN) : cfg.lane_reset_len;
+  assign reset_end = (control_q.count == COUNT_W'(reset_len));
 
   always_comb begin
     logic [LANES-1:0] miss;
@@ -341,9 +319,9 @@ module cv_sequencer
           control_d.state = SEQ_HALT;
           control_d.joining = allowed & ~control_q.members;
           control_d.members = allowed;
-          control_d.resync = pending_q.resync & control_q.members;
-          control_d.reset_due = (pending_q.lane_reset & control_q.members) |
-              (allowed & ~control_q.members);
+          control_d.resync = (pending_q.resync | recover.resync_req) & control_q.members;
+          control_d.reset_due = ((pending_q.lane_reset | recover.lane_reset_req) &
+                                 control_q.members) | (allowed & ~control_q.members);
           control_d.excluded = control_d.reset_due;
         end
       end
@@ -358,7 +336,7 @@ module cv_sequencer
         if (first_cycle) begin
           start_reset = control_q.reset_due;
         end
-        if (control_q.count == COUNT_W'(LANE_RESET_CYCLES)) begin
+        if (reset_end) begin
           control_d.state = SEQ_RESET_WAIT;
         end
       end
@@ -424,8 +402,8 @@ module cv_sequencer
 
       SEQ_RB_DRAIN: begin
         if (!engine_busy && drain.egress_idle && drain.resp_idle && drain.sram_idle) begin
-          control_d.state = (control_q.boot || undo.unrecoverable || undo.output_committed) ?
-              SEQ_STOPPED : SEQ_RB_RESET;
+          control_d.state = (control_q.boot || control_q.refused || undo.unrecoverable ||
+                             undo.output_committed) ? SEQ_STOPPED : SEQ_RB_RESET;
           control_d.excluded = '0;
           control_d.reset_due = '0;
         end else if (control_q.count == COUNT_W'(DRAIN_TIMEOUT - 1)) begin
@@ -434,7 +412,7 @@ module cv_sequencer
       end
 
       SEQ_RB_RESET: begin
-        if (control_q.count == COUNT_W'(LANE_RESET_CYCLES - 1)) begin
+        if (control_q.count == COUNT_W'(reset_len - 1'b1)) begin
           control_d.state = SEQ_RB_WAIT;
         end
       end
@@ -489,6 +467,7 @@ module cv_sequencer
           control_d.flushed = 1'b0;
           control_d.captured = 1'b0;
           control_d.rollback = 1'b0;
+          control_d.refused = 1'b0;
           control_d.boot = 1'b0;
         end else if (control_q.count == COUNT_W'(RESTART_DRAIN_TIMEOUT - 1)) begin
           control_d.state = SEQ_STOPPED;
@@ -510,6 +489,11 @@ module cv_sequencer
         (control_q.state != SEQ_BOOT_WAIT) && (control_d.state != SEQ_STOPPED)) begin
       control_d.state = (control_q.state == SEQ_HALT) ? SEQ_RB_HALT : SEQ_RB_DRAIN;
       control_d.rollback = 1'b1;
+    end
+
+    // A rollback within the window of the last one is judged with the epoch flags.
+    if (control_d.rollback && !control_q.rollback) begin
+      control_d.refused = recover.rollback_refused;
     end
 
     if (recover.full_reset_req) begin
@@ -581,31 +565,18 @@ module cv_sequencer
   );
 
   // LANE TIME
-  // Offsets and skew are loaded for the cycle that drops halt, from the members of the new vote.
-  always_comb begin
-    lane_time_d.offset = cfg.lane_offset;
-    lane_time_d.skew   = '0;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (control_d.members[lane] && (cfg.lane_offset[lane] > lane_time_d.skew)) begin
-        lane_time_d.skew = cfg.lane_offset[lane];
-      end
-    end
-  end
-
-  cv_tmr_reg #(
-      .WIDTH      ($bits(lane_time_t)),
-      .RESET_VALUE({OFFSET_RESET, SKEW_RESET})
-  ) u_lane_time (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (control_d.restart),
-      .d_i        (lane_time_d),
-      .q_o        (lane_time_q),
-      .corrected_o(corrected[4])
+  // Offsets and skew are loaded for the cycle that drops halt.
+  cv_seq_lane_time u_lane_time (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .load_i         (control_d.restart),
+      .members_i      (control_d.members),
+      .lane_offset_i  (cfg.lane_offset),
+      .offset_o       (lanetime.offset),
+      .skew_o         (lanetime.skew),
+      .tmr_corrected_o(corrected[4])
   );
 
-  assign lanetime.offset = lane_time_q.offset;
-  assign lanetime.skew = lane_time_q.skew;
   assign lanetime.vote_mask = voting;
   assign lanetime.running = running;
   assign lanetime.restart = control_q.restart;
@@ -664,26 +635,6 @@ module cv_sequencer
   end
 
   // STATUS
-  seq_phase_e phase;
-
-  always_comb begin
-    unique case (control_q.state)
-      SEQ_BOOT_RESET, SEQ_BOOT_WAIT: phase = PHASE_BOOT;
-      SEQ_RUN: phase = PHASE_RUN;
-      SEQ_HALT, SEQ_RB_HALT: phase = PHASE_HALT;
-      SEQ_LANE_RESET, SEQ_RESET_WAIT, SEQ_RB_RESET, SEQ_RB_WAIT: phase = PHASE_LANE_RESET;
-      SEQ_FLUSH: phase = PHASE_FLUSH;
-      SEQ_STATE, SEQ_FILL: phase = PHASE_STATE;
-      SEQ_COMMIT, SEQ_DISCARD: phase = PHASE_COMMIT;
-      SEQ_RB_DRAIN: phase = PHASE_DRAIN;
-      SEQ_REPLAY: phase = PHASE_REPLAY;
-      SEQ_LOAD: phase = PHASE_LOAD;
-      SEQ_RESTART_WAIT: phase = PHASE_RESTART;
-      default: phase = PHASE_STOPPED;
-    endcase
-  end
-
-  assign status.seq_phase = phase;
   assign status.recovering = !running;
   assign status.ckpt_slot = control_q.slot;
   assign status.epoch_unrecoverable = undo.unrecoverable;
@@ -691,41 +642,20 @@ module cv_sequencer
   assign status.log_count = undo.count;
   assign status.last_recovery_cycles = last_recovery_q;
 
-  // FULL-RESET REQUEST
-  // The two rails come from separate triplicated flops, so a single fault cannot turn 01 into 10
-  // or the reverse. Both 00 and 11 then point at the indication itself.
-  logic stopping;
-
-  assign stopping = (control_d.state == SEQ_STOPPED);
-
-  cv_tmr_reg #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b1)
-  ) u_healthy_rail (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (1'b1),
-      .d_i        (healthy_rail_q && !stopping),
-      .q_o        (healthy_rail_q),
-      .corrected_o(corrected[5])
+  // PHASE AND FULL-RESET REQUEST
+  // A retirement by the ladder raises the rails too, while the two other lanes run on.
+  cv_seq_status u_status (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .state_i        (control_q.state),
+      .stopping_i     (control_d.state == SEQ_STOPPED),
+      .fault_i        (recover.fault_req),
+      .phase_o        (status.seq_phase),
+      .sup_fault_o    (sup_fault_o),
+      .fault_o        (status.full_reset_req),
+      .tmr_corrected_o(corrected[5])
   );
 
-  logic fault_corrected;
-
-  cv_tmr_reg #(
-      .WIDTH(1)
-  ) u_fault_rail (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (1'b1),
-      .d_i        (fault_rail_q || stopping),
-      .q_o        (fault_rail_q),
-      .corrected_o(fault_corrected)
-  );
-
-  assign sup_fault_o = {fault_rail_q, healthy_rail_q};
-  assign status.full_reset_req = fault_rail_q;
-
-  assign tmr_corrected_o = (|corrected) || fault_corrected;
+  assign tmr_corrected_o = |corrected;
 
 endmodule

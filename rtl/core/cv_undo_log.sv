@@ -12,6 +12,7 @@ module cv_undo_log
            cv_sram_row_if.sink   handoff,
            cv_sram_row_if.source replay,
            cv_event_if.source    events,
+           cv_inject_if.undo     inject,
     output logic                 tmr_corrected_o
 );
 
@@ -105,11 +106,28 @@ module cv_undo_log
   // LOG RAM
   logic ram_enable;
   logic [UNDO_IDX_W-1:0] ram_index;
+  entry_t handoff_entry;
   entry_t write_entry;
+  entry_t inject_flip;
 
-  assign ram_enable  = log_write || replay_read;
-  assign ram_index   = log_write ? UNDO_IDX_W'(base_count) : replay_index;
-  assign write_entry = '{addr_check: addr_check, row_addr: handoff.row_addr, row: handoff.row};
+  assign ram_enable = log_write || replay_read;
+  assign ram_index = log_write ? UNDO_IDX_W'(base_count) : replay_index;
+  assign handoff_entry = '{addr_check: addr_check, row_addr: handoff.row_addr, row: handoff.row};
+  assign write_entry = handoff_entry ^ inject_flip;
+
+  // INJECTED FLIPS
+  // An armed injection flips one or two stored bits of the next entry written.
+  always_comb begin
+    inject_flip = '0;
+    if (inject.undo_arm) begin
+      inject_flip[inject.flip_bit0] = 1'b1;
+      if (inject.flip_two) begin
+        inject_flip[inject.flip_bit1] = 1'b1;
+      end
+    end
+  end
+
+  assign inject.undo_fired = inject.undo_arm && log_write;
 
   cv_ram_sp #(
       .DEPTH(UNDO_ENTRIES),
