@@ -11,6 +11,7 @@ module cv_sram_bank
     input  logic                  write_i,
     input  logic      [ROW_W-1:0] write_row_i,
     input  sram_row_t             write_data_i,
+    input  sram_row_t             write_flip_i,  // injected bit flips of this write
     input  logic                  read_i,
     input  logic      [ROW_W-1:0] read_row_i,
     output sram_row_t             read_data_o
@@ -27,7 +28,7 @@ module cv_sram_bank
     ram_en = fill_i || write_i || read_i;
     ram_we = fill_i || write_i;
     ram_addr = read_row_i;
-    ram_wdata = write_data_i;
+    ram_wdata = write_data_i ^ write_flip_i;
     if (fill_i) begin
       ram_addr  = fill_row_i;
       ram_wdata = '0;

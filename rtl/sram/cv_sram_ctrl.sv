@@ -17,6 +17,7 @@ module cv_sram_ctrl
            cv_event_if.source    events,
            cv_status_if.sram     status,
            cv_drain_if.sram      idle,
+           cv_inject_if.sram     inject,
     output logic                 tmr_corrected_o
 );
 
@@ -379,6 +380,28 @@ module cv_sram_ctrl
   );
 
   // BANKS
+  // An armed injection flips one or two stored bits of the next row write to the row that holds
+  // its byte offset, after the row is encoded. Fill writes are not row writes.
+  row_addr_t inject_row_addr;
+  sram_row_t inject_flip;
+  logic inject_hit;
+  logic unused_inject_offset;
+
+  assign inject_row_addr = inject.sram_addr[SRAM_OFFSET_W-1:BANK_SEL_LSB];
+  assign unused_inject_offset = ^inject.sram_addr[BANK_SEL_LSB-1:0];
+  assign inject_hit = inject.sram_arm && row_write && (row_write_addr == inject_row_addr);
+  assign inject.sram_fired = inject_hit;
+
+  always_comb begin
+    inject_flip = '0;
+    if (inject_hit) begin
+      inject_flip[inject.flip_bit0] = 1'b1;
+      if (inject.flip_two) begin
+        inject_flip[inject.flip_bit1] = 1'b1;
+      end
+    end
+  end
+
   for (genvar bank = 0; bank < SRAM_BANKS; bank++) begin : g_bank
     logic row_read;
     logic lane_read;
@@ -400,6 +423,7 @@ module cv_sram_ctrl
         .write_i     (bank_write),
         .write_row_i (ROW_W'(row_write_addr[SRAM_ROW_ADDR_W-1:SRAM_BANK_W])),
         .write_data_i(row_write_data),
+        .write_flip_i(inject_flip),
         .read_i      (row_read || lane_read),
         .read_row_i  (read_row),
         .read_data_o (bank_data[bank])

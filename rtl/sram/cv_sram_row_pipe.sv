@@ -79,7 +79,19 @@ module cv_sram_row_pipe
     logic [ORDER_IDX_W-1:0] tag;
   } b_entry_t;
 
-  logic [2:0] corrected;
+  // Row bytes and check bits of a stage, in plain flops. The strobes travel apart, triplicated.
+  typedef struct packed {
+    logic [ROW_WORDS-1:0][ECC_CHECK_W-1:0] check;
+    logic [ROW_WORDS-1:0][ECC_DATA_W-1:0]  data;
+  } stage_data_t;
+
+  typedef struct packed {
+    logic [ROW_STRB_W-1:0] s1;
+    logic [ROW_STRB_W-1:0] s2;
+    logic [ROW_STRB_W-1:0] s3;
+  } strobes_t;
+
+  logic [3:0] corrected;
 
   row_stage_t s1_q;
   row_stage_t s2_q;
@@ -97,9 +109,11 @@ module cv_sram_row_pipe
   misc_t misc_q;
   misc_t misc_d;
 
-  op_data_t s1_data_q;
-  op_data_t s2_data_q;
-  op_data_t s3_data_q;
+  stage_data_t s1_data_q;
+  stage_data_t s2_data_q;
+  stage_data_t s3_data_q;
+  strobes_t strobes_q;
+  strobes_t strobes_d;
   sram_row_t s2_raw_q;
   sram_row_t s3_raw_q;
   logic [ROW_WORDS-1:0][ECC_CHECK_W-1:0] encoded_q;
@@ -214,7 +228,7 @@ module cv_sram_row_pipe
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      s1_data_q <= cand_data_i[pick];
+      s1_data_q <= '{check: cand_data_i[pick].check, data: cand_data_i[pick].data};
     end
     if (stall && !held_q) begin
       s1_held_q <= s1_row;
@@ -268,10 +282,10 @@ module cv_sram_row_pipe
         .uncorrectable_o(double_error[word])
     );
 
-    assign whole[word] = (s3_data_q.strb[word*WORD_BYTES+:WORD_BYTES] == '1);
+    assign whole[word] = (strobes_q.s3[word*WORD_BYTES+:WORD_BYTES] == '1);
 
     for (genvar lane_byte = 0; lane_byte < WORD_BYTES; lane_byte++) begin : g_byte
-      assign merged[word][lane_byte*8+:8] = s3_data_q.strb[word*WORD_BYTES+lane_byte] ?
+      assign merged[word][lane_byte*8+:8] = strobes_q.s3[word*WORD_BYTES+lane_byte] ?
           s3_data_q.data[word][lane_byte*8+:8] : fixed_words[word].data[lane_byte*8+:8];
     end
   end
@@ -400,6 +414,33 @@ module cv_sram_row_pipe
       s3_raw_q  <= s2_raw_q;
     end
   end
+
+  // STAGE STROBES
+  // A flipped strobe would merge the wrong bytes under fresh check bits, so the strobes move
+  // with the stages in triplicated registers. Their vote runs beside the stage-3 correction.
+  always_comb begin
+    strobes_d = strobes_q;
+    if (issue) begin
+      strobes_d.s1 = cand_data_i[pick].strb;
+    end
+    if (!stall) begin
+      strobes_d.s2 = strobes_q.s1;
+    end
+    if (!stall && s3_advance) begin
+      strobes_d.s3 = strobes_q.s2;
+    end
+  end
+
+  cv_tmr_reg #(
+      .WIDTH($bits(strobes_t))
+  ) u_strobes (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (strobes_d),
+      .q_o        (strobes_q),
+      .corrected_o(corrected[3])
+  );
 
   assign s4_d = stall ? s4_q : '{
           valid: s3_q.valid && s3_last,

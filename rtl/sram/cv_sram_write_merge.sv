@@ -56,7 +56,14 @@ module cv_sram_write_merge
     op_ctrl_t ctrl;
   } slot_t;
 
-  logic [3:0] corrected;
+  // Slot bytes in plain flops. Whole codewords keep the lane check bits with them, and the
+  // merged strobes sit apart in triplicated registers.
+  typedef struct packed {
+    logic [ROW_WORDS-1:0][ECC_CHECK_W-1:0] check;
+    logic [ROW_WORDS-1:0][ECC_DATA_W-1:0]  data;
+  } slot_data_t;
+
+  logic [5:0] corrected;
 
   // INPUT QUEUES
   aw_entry_t aw_head;
@@ -205,8 +212,10 @@ module cv_sram_write_merge
   slot_t open_d;
   slot_t cand_q;
   slot_t cand_d;
-  op_data_t open_data_q;
-  op_data_t cand_data_q;
+  slot_data_t open_data_q;
+  slot_data_t cand_data_q;
+  logic [ROW_STRB_W-1:0] open_strb;
+  logic [ROW_STRB_W-1:0] cand_strb;
 
   // BEAT MERGE
   row_addr_t beat_row;
@@ -235,7 +244,7 @@ module cv_sram_write_merge
   always_comb begin
     if (same_row) begin
       base_ctrl = open_q.ctrl;
-      base_data = open_data_q;
+      base_data = '{strb: open_strb, check: open_data_q.check, data: open_data_q.data};
     end else begin
       base_ctrl = '0;
       base_ctrl.kind = OP_LANE_WRITE;
@@ -305,20 +314,45 @@ module cv_sram_write_merge
 
   always_ff @(posedge clk) begin
     if (beat_take && !direct) begin
-      open_data_q <= merged_data;
+      open_data_q <= '{check: merged_data.check, data: merged_data.data};
     end
     if (move_open) begin
       cand_data_q <= open_data_q;
     end else if (direct) begin
-      cand_data_q <= merged_data;
+      cand_data_q <= '{check: merged_data.check, data: merged_data.data};
     end
   end
+
+  // MERGED STROBES
+  // A flipped strobe would write or keep the wrong bytes under fresh check bits, so the strobes
+  // are triplicated like the slot control.
+  cv_tmr_reg #(
+      .WIDTH(ROW_STRB_W)
+  ) u_open_strb (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (beat_take && !direct),
+      .d_i        (merged_data.strb),
+      .q_o        (open_strb),
+      .corrected_o(corrected[4])
+  );
+
+  cv_tmr_reg #(
+      .WIDTH(ROW_STRB_W)
+  ) u_cand_strb (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (move_open || direct),
+      .d_i        (move_open ? open_strb : merged_data.strb),
+      .q_o        (cand_strb),
+      .corrected_o(corrected[5])
+  );
 
   // ROW OPERATION
   // A lane row write always reads the old row, because the undo log needs it.
   logic any_write;
 
-  assign any_write = (cand_data_q.strb != '0);
+  assign any_write = (cand_strb != '0);
 
   always_comb begin
     op_ctrl_o = cand_q.ctrl;
@@ -328,7 +362,7 @@ module cv_sram_write_merge
   end
 
   assign op_valid_o = cand_q.valid;
-  assign op_data_o = cand_data_q;
+  assign op_data_o = '{strb: cand_strb, check: cand_data_q.check, data: cand_data_q.data};
 
   // IDLE
   assign idle_o = aw_empty && w_empty && !burst_q.active && !open_q.valid && !cand_q.valid;
