@@ -39,6 +39,35 @@
 #define CV_REG_CNT_LANE_RESET      0x0BCu
 #define CV_REG_CNT_HELD_B_ERROR    0x0C0u
 #define CV_REG_LAST_RECOVERY       0x0C4u
+#define CV_REG_WDT_TIMEOUT         0x0C8u
+#define CV_REG_RECOVERY_WINDOW     0x0CCu
+#define CV_REG_LANE_RESET_LEN      0x0D0u
+#define CV_REG_WDT_STATUS          0x0D4u
+#define CV_REG_CNT_STRIKE_LANE0    0x0D8u
+#define CV_REG_CNT_STRIKE_LANE1    0x0DCu
+#define CV_REG_CNT_STRIKE_LANE2    0x0E0u
+#define CV_REG_CNT_STRIKE_LANE(lane) (CV_REG_CNT_STRIKE_LANE0 + 4u * (uint32_t)(lane))
+#define CV_REG_CNT_WDT_TIMEOUT     0x0E4u
+#define CV_REG_CNT_RETIRED         0x0E8u
+#define CV_REG_RING_BASE           0x100u
+#define CV_REG_RING_HEAD           0x104u
+#define CV_REG_RING_WRAPS          0x108u
+#define CV_REG_RING_DROPS          0x10Cu
+#define CV_REG_TIME_LO             0x110u
+#define CV_REG_TIME_HI             0x114u
+#define CV_REG_RING_READ           0x118u
+#define CV_REG_RING_READ_STATUS    0x11Cu
+#define CV_REG_RING_DATA0          0x120u
+#define CV_REG_RING_DATA1          0x124u
+#define CV_REG_RING_DATA2          0x128u
+#define CV_REG_RING_DATA3          0x12Cu
+#define CV_REG_RING_DATA(word)     (CV_REG_RING_DATA0 + 4u * (uint32_t)(word))
+#define CV_REG_INJECT_KEY          0x140u
+#define CV_REG_INJECT_CTRL         0x144u
+#define CV_REG_INJECT_MASK         0x148u
+#define CV_REG_INJECT_ADDR         0x14Cu
+#define CV_REG_INJECT_BITS         0x150u
+#define CV_REG_CNT_INJECTION       0x154u
 
 /* Reset values */
 #define CV_ID_VALUE                0x43560100u
@@ -54,6 +83,14 @@
 #define CV_LOG_HIGH_WATER_RESET    0x000000C0u
 #define CV_SEQ_CMD_RESET           0x00000000u
 #define CV_LAST_RECOVERY_RESET     0x00000000u
+#define CV_WDT_TIMEOUT_RESET       0x00010000u
+#define CV_RECOVERY_WINDOW_RESET   0x00100000u
+#define CV_LANE_RESET_LEN_RESET    0x00000010u
+#define CV_INJECT_KEY_RESET        0x00000000u
+#define CV_INJECT_CTRL_RESET       0x00000000u
+#define CV_INJECT_MASK_RESET       0x00000000u
+#define CV_INJECT_ADDR_RESET       0x00000000u
+#define CV_INJECT_BITS_RESET       0x00000000u
 
 /* CTRL */
 #define CV_CTRL_LANE_ENABLE_SHIFT  0u
@@ -101,7 +138,7 @@
 #define CV_IRQ_RSP_DROPPED         (1u << 6)
 #define CV_IRQ_FULL_RESET_REQ      (1u << 7)
 #define CV_IRQ_TMR_CORRECTED       (1u << 8)
-#define CV_IRQ_RECOVERY            (1u << 9)  /* RESYNC, ROLLBACK, LANE_RESET or REPLAY_ERROR */
+#define CV_IRQ_RECOVERY            (1u << 9)  /* RESYNC, ROLLBACK, LANE_RESET, REPLAY_ERROR, WDT_TIMEOUT or LANE_RETIRED */
 #define CV_IRQ_LOG                 (1u << 10) /* LOG_OVERFLOW or HELD_B_ERROR */
 #define CV_IRQ_ALL                 0x000007FFu
 
@@ -158,6 +195,110 @@
 #define CV_SEQ_PHASE_RESTART       10u
 #define CV_SEQ_PHASE_STOPPED       11u
 
+/* WDT_TIMEOUT, cycles without a heartbeat change; zero turns the check off */
+#define CV_WDT_TIMEOUT_OFF         0u
+
+/* LANE_RESET_LEN, cycles of every lane reset inside a sequence; smaller values act as the minimum */
+#define CV_LANE_RESET_LEN_MASK     0x000000FFu
+#define CV_LANE_RESET_LEN_MIN      4u
+
+/* WDT_STATUS */
+#define CV_WDT_STATUS_RUNG_WIDTH   2u
+#define CV_WDT_STATUS_RUNG_SHIFT(lane) (CV_WDT_STATUS_RUNG_WIDTH * (uint32_t)(lane))
+#define CV_WDT_STATUS_RUNG_MASK(lane)  (0x3u << CV_WDT_STATUS_RUNG_SHIFT(lane))
+#define CV_WDT_STATUS_EPISODE_SHIFT 8u
+#define CV_WDT_STATUS_EPISODE(lane) (1u << (CV_WDT_STATUS_EPISODE_SHIFT + (uint32_t)(lane)))
+
+/* Event ring, 512 records of 16 bytes at the top of the system area */
+#define CV_RING_BYTES              0x2000u
+#define CV_RING_RECORDS            512u
+#define CV_RING_RECORD_BYTES       16u
+#define CV_RING_HEAD_MASK          0x000001FFu
+#define CV_RING_READ_INDEX_MASK    0x000001FFu
+
+/* Record fields in RING_DATA2 and RING_DATA3; RING_DATA0 and RING_DATA1 hold the timestamp */
+#define CV_RECORD_CODE_SHIFT       0u   /* RING_DATA2 */
+#define CV_RECORD_CODE_MASK        0x0000001Fu
+#define CV_RECORD_LANE_SHIFT       5u   /* RING_DATA2 */
+#define CV_RECORD_LANE_MASK        0x00000060u
+#define CV_RECORD_ADDR_LO_SHIFT    7u   /* RING_DATA2 holds address bits 24:0 */
+#define CV_RECORD_ADDR_LO_MASK     0xFFFFFF80u
+#define CV_RECORD_ADDR_LO_BITS     25u
+#define CV_RECORD_ADDR_HI_MASK     0x007FFFFFu  /* RING_DATA3 holds address bits 47:25 */
+#define CV_RECORD_SYND_SHIFT       23u  /* RING_DATA3 */
+#define CV_RECORD_SYND_MASK        0xFF800000u
+
+/* RING_READ_STATUS */
+#define CV_RING_READ_BUSY          (1u << 0)
+#define CV_RING_READ_UNCORRECTABLE (1u << 1)
+#define CV_RING_READ_VALID         (1u << 2)
+
+/* INJECT_KEY, the value that unlocks injection; reads 1 while unlocked */
+#define CV_INJECT_KEY              0x1C0DE5A5u
+#define CV_INJECT_UNLOCKED         (1u << 0)
+
+/* INJECT_CTRL */
+#define CV_INJECT_KIND_SHIFT       0u
+#define CV_INJECT_KIND_MASK        0x00000007u
+#define CV_INJECT_LANE_SHIFT       4u
+#define CV_INJECT_LANE_MASK        0x00000030u
+#define CV_INJECT_CHANNEL_SHIFT    8u
+#define CV_INJECT_CHANNEL_MASK     0x00000300u
+#define CV_INJECT_WORD_SHIFT       12u
+#define CV_INJECT_WORD_MASK        0x00003000u
+#define CV_INJECT_ARMED            (1u << 31)
+
+/* INJECT_CTRL kinds */
+#define CV_INJECT_NONE             0u
+#define CV_INJECT_BEAT             1u
+#define CV_INJECT_SRAM             2u
+#define CV_INJECT_TMR              3u
+#define CV_INJECT_UNDO             4u
+#define CV_INJECT_HEARTBEAT        5u
+
+/* INJECT_CTRL channels */
+#define CV_INJECT_CHANNEL_AW       0u
+#define CV_INJECT_CHANNEL_W        1u
+#define CV_INJECT_CHANNEL_AR       2u
+
+/* INJECT_CTRL words of an AW or AR beat; W uses data word 0 to 3 */
+#define CV_INJECT_WORD_ADDR_LO     0u
+#define CV_INJECT_WORD_ADDR_HI     1u
+#define CV_INJECT_WORD_LEN_SIZE_BURST 2u
+#define CV_INJECT_WORD_ID          3u
+
+/* INJECT_ADDR for the TMR kind */
+#define CV_INJECT_TMR_OFFSET_MASK  0x00000FFFu
+#define CV_INJECT_TMR_COPY_SHIFT   16u
+#define CV_INJECT_TMR_COPY_MASK    0x00030000u
+#define CV_INJECT_TMR_BIT_SHIFT    24u
+#define CV_INJECT_TMR_BIT_MASK     0x1F000000u
+
+/* INJECT_BITS */
+#define CV_INJECT_BIT0_MASK        0x000003FFu
+#define CV_INJECT_BIT1_SHIFT       16u
+#define CV_INJECT_BIT1_MASK        0x03FF0000u
+#define CV_INJECT_FLIP_TWO         (1u << 31)
+#define CV_INJECT_CYCLES_MASK      0x0000FFFFu
+#define CV_INJECT_ROW_BITS         548u
+#define CV_INJECT_UNDO_ENTRY_BITS  568u
+
+/* Unit numbers in the address of TMR_CORRECTED records */
+#define CV_FIX_VOTER               0u
+#define CV_FIX_ROUTER              1u
+#define CV_FIX_EGRESS              2u
+#define CV_FIX_MERGE               3u
+#define CV_FIX_REPLICATOR          4u
+#define CV_FIX_SEQUENCER           5u
+#define CV_FIX_SRAM                6u
+#define CV_FIX_UNDO                7u
+#define CV_FIX_HOLD                8u
+#define CV_FIX_RESET               9u
+#define CV_FIX_WATCHDOG            10u
+#define CV_FIX_EVENT_LOG           11u
+#define CV_FIX_WORD_ARB            12u
+#define CV_FIX_REGFILE             13u
+
 /* Event codes */
 #define CV_EVT_ODD_LANE            1u
 #define CV_EVT_NO_MAJORITY         2u
@@ -174,11 +315,16 @@
 #define CV_EVT_RESYNC              13u
 #define CV_EVT_ROLLBACK            14u
 #define CV_EVT_LANE_RESET          15u
+#define CV_EVT_LANE_RETIRED        16u
 #define CV_EVT_FULL_RESET          17u
+#define CV_EVT_WDT_TIMEOUT         18u
+#define CV_EVT_TMR_CORRECTED       19u
+#define CV_EVT_INJECTION           20u
 #define CV_EVT_STRAY_RSP           21u
 #define CV_EVT_LANE_RSP_LOW        22u
 #define CV_EVT_RSP_DROPPED         23u
 #define CV_EVT_HELD_B_ERROR        24u
 #define CV_EVT_STATE_ODD           25u
+#define CV_EVT_STRIKE              26u
 
 #endif

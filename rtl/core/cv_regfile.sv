@@ -2,67 +2,55 @@
 module cv_regfile
   import cv_pkg::*;
 #(
-    parameter int unsigned FIX_UNITS = 8
+    parameter int unsigned FIX_UNITS  = 8,
+    parameter int unsigned SRAM_BYTES = SRAM_BYTES_FULL
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_por_ni,
-    input  logic                                   rst_ni,
-    input  logic                                   psel_i,
-    input  logic                                   penable_i,
-    input  logic                                   pwrite_i,
-    input  logic                [  APB_ADDR_W-1:0] paddr_i,
-    input  logic                [  APB_DATA_W-1:0] pwdata_i,
-    input  logic                [APB_DATA_W/8-1:0] pstrb_i,
-    input  logic                [             2:0] pprot_i,
-    output logic                                   pready_o,
-    output logic                [  APB_DATA_W-1:0] prdata_o,
-    output logic                                   pslverr_o,
-           cv_cfg_if.regfile                       cfg,
-           cv_lanetime_if.unit                     lanetime,
-           cv_status_if.regfile                    status,
-           cv_event_if.sink                        voter_events,
-           cv_event_if.sink                        sram_events,
-           cv_event_if.sink                        egress_events,
-           cv_event_if.sink                        merge_events,
-           cv_event_if.sink                        replicator_events,
-           cv_event_if.sink                        sequencer_events,
-           cv_event_if.sink                        undo_events,
-           cv_event_if.sink                        hold_events,
-    input  logic                [   FIX_UNITS-1:0] tmr_corrected_i,
-    output logic                                   irq_error_o
+    input  logic                                      clk,
+    input  logic                                      rst_por_ni,
+    input  logic                                      rst_ni,
+    input  logic                                      psel_i,
+    input  logic                                      penable_i,
+    input  logic                                      pwrite_i,
+    input  logic                   [  APB_ADDR_W-1:0] paddr_i,
+    input  logic                   [  APB_DATA_W-1:0] pwdata_i,
+    input  logic                   [APB_DATA_W/8-1:0] pstrb_i,
+    input  logic                   [             2:0] pprot_i,
+    output logic                                      pready_o,
+    output logic                   [  APB_DATA_W-1:0] prdata_o,
+    output logic                                      pslverr_o,
+           cv_cfg_if.regfile                          cfg,
+           cv_lanetime_if.unit                        lanetime,
+           cv_status_if.regfile                       status,
+           cv_event_if.sink                           voter_events,
+           cv_event_if.sink                           sram_events,
+           cv_event_if.sink                           egress_events,
+           cv_event_if.sink                           merge_events,
+           cv_event_if.sink                           replicator_events,
+           cv_event_if.sink                           sequencer_events,
+           cv_event_if.sink                           undo_events,
+           cv_event_if.sink                           hold_events,
+           cv_event_if.sink                           watchdog_events,
+           cv_event_if.source                         events,
+           cv_inject_if.regfile                       inject,
+           cv_ring_read_if.regfile                    ring_read,
+    input  logic                   [   FIX_UNITS-1:0] tmr_corrected_i,
+    output logic                                      irq_error_o
 );
 
-  // Counter order follows the register map.
-  typedef enum int unsigned {
-    CNT_ODD_LANE0,
-    CNT_ODD_LANE1,
-    CNT_ODD_LANE2,
-    CNT_NO_MAJORITY,
-    CNT_LANE_RSP,
-    CNT_RSP_DROPPED,
-    CNT_TMR_CORRECTED,
-    CNT_SRAM_CE,
-    CNT_SRAM_UE,
-    CNT_PATROL_CE,
-    CNT_PATROL_UE,
-    CNT_MBU,
-    CNT_CHECKPOINT,
-    CNT_RESYNC,
-    CNT_ROLLBACK,
-    CNT_LANE_RESET,
-    CNT_HELD_B_ERROR,
-    COUNTERS
-  } counter_e;
-
+  localparam int unsigned COPIES = 3;
+  localparam int unsigned COPY_W = $clog2(COPIES);
+  localparam int unsigned FLIP_BIT_W = $clog2(APB_DATA_W);
   localparam int unsigned LANE_ENABLE_W = LANES;
   localparam int unsigned LANE_OFFSET_W = LANES * OFFSET_W;
   localparam int unsigned SRAM_BASE_W = AXI_ADDR_W - SRAM_WINDOW_ALIGN_W;
   localparam int unsigned CAUSE_W = 2;
+  localparam int unsigned OWN_SLOTS = events.SLOTS;
 
   localparam logic [LANE_ENABLE_W-1:0] LANE_ENABLE_RESET = '1;
   localparam logic [LANE_OFFSET_W-1:0] LANE_OFFSET_RESET = 6'h24;
   localparam logic [SRAM_BASE_W-1:0] SRAM_BASE_RESET = 28'h800;
   localparam logic [CAUSE_W-1:0] CAUSE_RESET = 2'b01;
+  localparam logic [APB_DATA_W-1:0] RING_BASE = APB_DATA_W'(SRAM_BYTES - EVENT_RING_BYTES);
 
   localparam int unsigned HIGH_WATER_W = UNDO_COUNT_W;
   localparam logic [HIGH_WATER_W-1:0] HIGH_WATER_MAX = HIGH_WATER_W'(UNDO_ENTRIES);
@@ -70,69 +58,24 @@ module cv_regfile
   localparam int unsigned PHASE_W = $bits(seq_phase_e);
   localparam int unsigned HELD_W = HOLD_WRITE_IDX_W + 1;
 
-  localparam int unsigned VOTER_SLOTS = voter_events.SLOTS;
-  localparam int unsigned SRAM_SLOTS = sram_events.SLOTS;
-  localparam int unsigned EGRESS_SLOTS = egress_events.SLOTS;
-  localparam int unsigned MERGE_SLOTS = merge_events.SLOTS;
-  localparam int unsigned REPLICATOR_SLOTS = replicator_events.SLOTS;
-  localparam int unsigned SEQUENCER_SLOTS = sequencer_events.SLOTS;
-  localparam int unsigned UNDO_SLOTS = undo_events.SLOTS;
-  localparam int unsigned HOLD_SLOTS = hold_events.SLOTS;
-  localparam int unsigned VOTER_FIRST = 0;
-  localparam int unsigned SRAM_FIRST = VOTER_FIRST + VOTER_SLOTS;
-  localparam int unsigned EGRESS_FIRST = SRAM_FIRST + SRAM_SLOTS;
-  localparam int unsigned MERGE_FIRST = EGRESS_FIRST + EGRESS_SLOTS;
-  localparam int unsigned REPLICATOR_FIRST = MERGE_FIRST + MERGE_SLOTS;
-  localparam int unsigned SEQUENCER_FIRST = REPLICATOR_FIRST + REPLICATOR_SLOTS;
-  localparam int unsigned UNDO_FIRST = SEQUENCER_FIRST + SEQUENCER_SLOTS;
-  localparam int unsigned HOLD_FIRST = UNDO_FIRST + UNDO_SLOTS;
-  localparam int unsigned EVENT_SLOTS = HOLD_FIRST + HOLD_SLOTS;
-  localparam int unsigned AMOUNT_W = $clog2(EVENT_SLOTS + 1);
-
-  function automatic logic [APB_ADDR_W-1:0] counter_offset(int unsigned counter);
-    if (counter < CNT_SRAM_CE) begin
-      return REG_CNT_ODD_LANE0 + APB_ADDR_W'(4 * counter);
-    end
-    if (counter < CNT_CHECKPOINT) begin
-      return REG_CNT_SRAM_CE + APB_ADDR_W'(4 * (counter - CNT_SRAM_CE));
-    end
-    return REG_CNT_CHECKPOINT + APB_ADDR_W'(4 * (counter - CNT_CHECKPOINT));
-  endfunction
-
-  function automatic logic counts_event(int unsigned counter, event_e kind,
-                                        logic [LANE_W-1:0] lane);
-    case (counter)
-      CNT_ODD_LANE0, CNT_ODD_LANE1, CNT_ODD_LANE2:
-      return (kind == EVT_ODD_LANE) && (lane == LANE_W'(counter - CNT_ODD_LANE0));
-      CNT_NO_MAJORITY: return (kind == EVT_NO_MAJORITY) || (kind == EVT_DMR_MISMATCH);
-      CNT_LANE_RSP: return kind == EVT_LANE_RSP_LOW;
-      CNT_RSP_DROPPED: return (kind == EVT_RSP_DROPPED) || (kind == EVT_STRAY_RSP);
-      CNT_SRAM_CE: return kind == EVT_SRAM_CE;
-      CNT_SRAM_UE: return kind == EVT_SRAM_UE;
-      CNT_PATROL_CE: return kind == EVT_PATROL_CE;
-      CNT_PATROL_UE: return kind == EVT_PATROL_UE;
-      CNT_MBU: return kind == EVT_MBU;
-      CNT_CHECKPOINT: return kind == EVT_CHECKPOINT;
-      CNT_RESYNC: return kind == EVT_RESYNC;
-      CNT_ROLLBACK: return kind == EVT_ROLLBACK;
-      CNT_LANE_RESET: return kind == EVT_LANE_RESET;
-      CNT_HELD_B_ERROR: return kind == EVT_HELD_B_ERROR;
-      default: return 1'b0;
-    endcase
-  endfunction
+  // WDT_STATUS fields
+  localparam int unsigned WDT_STATUS_EPISODE_LSB = 8;
 
   // APB ACCESS
   logic access;
+  logic read;
   logic write;
   logic [APB_ADDR_W-1:0] reg_addr;
   logic [APB_DATA_W-1:0] byte_mask;
   logic [APB_DATA_W-1:0] write_bits;
   logic mapped;
+  logic read_only;
+  logic refused;
   logic ctrl_rejected;
   logic unused_apb;
 
   assign access = psel_i && penable_i && rst_ni;
-  assign write = access && pwrite_i;
+  assign read = access && !pwrite_i;
   assign reg_addr = {paddr_i[APB_ADDR_W-1:2], 2'b00};
   assign unused_apb = ^{pprot_i, paddr_i[1:0]};
 
@@ -143,73 +86,178 @@ module cv_regfile
   assign write_bits = pwdata_i & byte_mask;
 
   always_comb begin
+    mapped = 1'b1;
+    read_only = 1'b0;
     case (reg_addr)
-      REG_ID, REG_CTRL, REG_LANE_OFFSET, REG_SRAM_BASE, REG_SCRUB_INTERVAL, REG_STATUS,
-          REG_RESET_CAUSE, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_CNT_ODD_LANE0, REG_CNT_ODD_LANE1,
-          REG_CNT_ODD_LANE2, REG_CNT_NO_MAJORITY, REG_CNT_LANE_RSP, REG_CNT_RSP_DROPPED,
-          REG_CNT_TMR_CORRECTED, REG_CNT_SRAM_CE, REG_CNT_SRAM_UE, REG_CNT_PATROL_CE,
-          REG_CNT_PATROL_UE, REG_CNT_MBU, REG_LAST_EVENT_ADDR_LO, REG_LAST_EVENT_ADDR_HI,
-          REG_LAST_EVENT_INFO, REG_CKPT_INTERVAL, REG_LOG_HIGH_WATER, REG_SEQ_CMD, REG_SEQ_STATUS,
-          REG_CNT_CHECKPOINT, REG_CNT_RESYNC, REG_CNT_ROLLBACK, REG_CNT_LANE_RESET,
-          REG_CNT_HELD_B_ERROR, REG_LAST_RECOVERY:
-      mapped = 1'b1;
+      REG_CTRL, REG_LANE_OFFSET, REG_SRAM_BASE, REG_SCRUB_INTERVAL, REG_RESET_CAUSE, REG_IRQ_STATUS,
+          REG_IRQ_ENABLE, REG_CNT_ODD_LANE0, REG_CNT_ODD_LANE1, REG_CNT_ODD_LANE2,
+          REG_CNT_NO_MAJORITY, REG_CNT_LANE_RSP, REG_CNT_RSP_DROPPED, REG_CNT_TMR_CORRECTED,
+          REG_CNT_SRAM_CE, REG_CNT_SRAM_UE, REG_CNT_PATROL_CE, REG_CNT_PATROL_UE, REG_CNT_MBU,
+          REG_CKPT_INTERVAL, REG_LOG_HIGH_WATER, REG_SEQ_CMD, REG_CNT_CHECKPOINT, REG_CNT_RESYNC,
+          REG_CNT_ROLLBACK, REG_CNT_LANE_RESET, REG_CNT_HELD_B_ERROR, REG_WDT_TIMEOUT,
+          REG_RECOVERY_WINDOW, REG_LANE_RESET_LEN, REG_CNT_STRIKE_LANE0, REG_CNT_STRIKE_LANE1,
+          REG_CNT_STRIKE_LANE2, REG_CNT_WDT_TIMEOUT, REG_CNT_RETIRED, REG_RING_READ,
+          REG_INJECT_KEY, REG_INJECT_CTRL, REG_INJECT_MASK, REG_INJECT_ADDR, REG_INJECT_BITS,
+          REG_CNT_INJECTION:
+      ;
+      REG_ID, REG_STATUS, REG_LAST_EVENT_ADDR_LO, REG_LAST_EVENT_ADDR_HI, REG_LAST_EVENT_INFO,
+          REG_SEQ_STATUS, REG_LAST_RECOVERY, REG_WDT_STATUS, REG_RING_BASE, REG_RING_HEAD,
+          REG_RING_WRAPS, REG_RING_DROPS, REG_TIME_LO, REG_TIME_HI, REG_RING_READ_STATUS,
+          REG_RING_DATA0, REG_RING_DATA1, REG_RING_DATA2, REG_RING_DATA3:
+      read_only = 1'b1;
       default: mapped = 1'b0;
     endcase
   end
 
-  // EVENT SLOTS IN PRIORITY ORDER
-  logic   [EVENT_SLOTS-1:0] event_valid;
-  event_t [EVENT_SLOTS-1:0] event_list;
+  // Every register decodes its own offset, so read-only and unmapped offsets reach none of them
+  // and the map decode stays off the counter clear path.
+  assign write = access && pwrite_i;
 
-  assign event_valid[VOTER_FIRST+:VOTER_SLOTS] = voter_events.valid;
-  assign event_valid[SRAM_FIRST+:SRAM_SLOTS] = sram_events.valid;
-  assign event_valid[EGRESS_FIRST+:EGRESS_SLOTS] = egress_events.valid;
-  assign event_valid[MERGE_FIRST+:MERGE_SLOTS] = merge_events.valid;
-  assign event_valid[REPLICATOR_FIRST+:REPLICATOR_SLOTS] = replicator_events.valid;
-  assign event_valid[SEQUENCER_FIRST+:SEQUENCER_SLOTS] = sequencer_events.valid;
-  assign event_valid[UNDO_FIRST+:UNDO_SLOTS] = undo_events.valid;
-  assign event_valid[HOLD_FIRST+:HOLD_SLOTS] = hold_events.valid;
+  // INJECTION REGISTERS
+  logic tmr_flip;
+  logic [APB_ADDR_W-1:0] tmr_offset;
+  logic [COPY_W-1:0] tmr_copy;
+  logic [FLIP_BIT_W-1:0] tmr_bit;
+  logic inject_event_valid;
+  event_t inject_event;
+  logic [APB_DATA_W-1:0] inject_word;
+  logic inject_refused;
+  logic inject_corrected;
 
-  assign event_list[VOTER_FIRST+:VOTER_SLOTS] = voter_events.event_rec;
-  assign event_list[SRAM_FIRST+:SRAM_SLOTS] = sram_events.event_rec;
-  assign event_list[EGRESS_FIRST+:EGRESS_SLOTS] = egress_events.event_rec;
-  assign event_list[MERGE_FIRST+:MERGE_SLOTS] = merge_events.event_rec;
-  assign event_list[REPLICATOR_FIRST+:REPLICATOR_SLOTS] = replicator_events.event_rec;
-  assign event_list[SEQUENCER_FIRST+:SEQUENCER_SLOTS] = sequencer_events.event_rec;
-  assign event_list[UNDO_FIRST+:UNDO_SLOTS] = undo_events.event_rec;
-  assign event_list[HOLD_FIRST+:HOLD_SLOTS] = hold_events.event_rec;
+  cv_reg_inject #(
+      .SRAM_BYTES(SRAM_BYTES)
+  ) u_inject (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .write_i      (write),
+      .reg_addr_i   (reg_addr),
+      .byte_mask_i  (byte_mask),
+      .write_bits_i (write_bits),
+      .inject       (inject),
+      .tmr_flip_o   (tmr_flip),
+      .tmr_offset_o (tmr_offset),
+      .tmr_copy_o   (tmr_copy),
+      .tmr_bit_o    (tmr_bit),
+      .event_valid_o(inject_event_valid),
+      .event_o      (inject_event),
+      .read_word_o  (inject_word),
+      .refused_o    (inject_refused),
+      .corrected_o  (inject_corrected)
+  );
+
+  // COPY FLIPS
+  // One bit of one copy, applied to the configuration register that INJECT_ADDR names.
+  typedef enum int unsigned {
+    CFG_CTRL,
+    CFG_LANE_OFFSET,
+    CFG_SRAM_BASE,
+    CFG_SCRUB_INTERVAL,
+    CFG_IRQ_ENABLE,
+    CFG_CKPT_INTERVAL,
+    CFG_HIGH_WATER,
+    CFG_WDT_TIMEOUT,
+    CFG_RECOVERY_WINDOW,
+    CFG_LANE_RESET_LEN,
+    CFG_REGS
+  } config_e;
+
+  function automatic logic [APB_ADDR_W-1:0] config_offset(int unsigned index);
+    case (index)
+      CFG_CTRL: return REG_CTRL;
+      CFG_LANE_OFFSET: return REG_LANE_OFFSET;
+      CFG_SRAM_BASE: return REG_SRAM_BASE;
+      CFG_SCRUB_INTERVAL: return REG_SCRUB_INTERVAL;
+      CFG_IRQ_ENABLE: return REG_IRQ_ENABLE;
+      CFG_CKPT_INTERVAL: return REG_CKPT_INTERVAL;
+      CFG_HIGH_WATER: return REG_LOG_HIGH_WATER;
+      CFG_WDT_TIMEOUT: return REG_WDT_TIMEOUT;
+      CFG_RECOVERY_WINDOW: return REG_RECOVERY_WINDOW;
+      default: return REG_LANE_RESET_LEN;
+    endcase
+  endfunction
+
+  logic [CFG_REGS-1:0][COPIES-1:0][APB_DATA_W-1:0] config_flip;
+  logic [COPIES-1:0][LANE_ENABLE_W-1:0] lane_enable_flip;
+  logic [COPIES-1:0][LANE_OFFSET_W-1:0] lane_offset_flip;
+  logic [COPIES-1:0][SRAM_BASE_W-1:0] sram_base_flip;
+  logic [COPIES-1:0][SCRUB_INTERVAL_W-1:0] scrub_interval_flip;
+  logic [COPIES-1:0][IRQ_BITS-1:0] irq_enable_flip;
+  logic [COPIES-1:0][CKPT_INTERVAL_W-1:0] ckpt_interval_flip;
+  logic [COPIES-1:0][HIGH_WATER_W-1:0] high_water_flip;
+  logic [COPIES-1:0][WDT_TIMEOUT_W-1:0] wdt_timeout_flip;
+  logic [COPIES-1:0][RECOVERY_WINDOW_W-1:0] recovery_window_flip;
+  logic [COPIES-1:0][LANE_RESET_LEN_W-1:0] lane_reset_len_flip;
+
+  always_comb begin
+    for (int index = 0; index < CFG_REGS; index++) begin
+      for (int copy = 0; copy < COPIES; copy++) begin
+        config_flip[index][copy] = '0;
+        if (tmr_flip && (tmr_offset == config_offset(index)) && (tmr_copy == COPY_W'(copy))) begin
+          config_flip[index][copy] = APB_DATA_W'(1) << tmr_bit;
+        end
+      end
+    end
+  end
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_flip
+    assign lane_enable_flip[copy] = config_flip[CFG_CTRL][copy][LANE_ENABLE_W-1:0];
+    assign lane_offset_flip[copy] = config_flip[CFG_LANE_OFFSET][copy][LANE_OFFSET_W-1:0];
+    assign sram_base_flip[copy] = config_flip[CFG_SRAM_BASE][copy][SRAM_BASE_W-1:0];
+    assign scrub_interval_flip[copy] = config_flip[CFG_SCRUB_INTERVAL][copy][SCRUB_INTERVAL_W-1:0];
+    assign irq_enable_flip[copy] = config_flip[CFG_IRQ_ENABLE][copy][IRQ_BITS-1:0];
+    assign ckpt_interval_flip[copy] = config_flip[CFG_CKPT_INTERVAL][copy][CKPT_INTERVAL_W-1:0];
+    assign high_water_flip[copy] = config_flip[CFG_HIGH_WATER][copy][HIGH_WATER_W-1:0];
+    assign wdt_timeout_flip[copy] = config_flip[CFG_WDT_TIMEOUT][copy][WDT_TIMEOUT_W-1:0];
+    assign recovery_window_flip[copy] =
+        config_flip[CFG_RECOVERY_WINDOW][copy][RECOVERY_WINDOW_W-1:0];
+    assign lane_reset_len_flip[copy] = config_flip[CFG_LANE_RESET_LEN][copy][LANE_RESET_LEN_W-1:0];
+  end
+
+  // EVENT-RING READS AND TIMESTAMP
+  logic [APB_DATA_W-1:0] ring_word;
+  logic ring_refused;
+  logic ring_corrected;
+
+  cv_reg_ring u_ring (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .read_i      (read),
+      .write_i     (write),
+      .reg_addr_i  (reg_addr),
+      .byte_mask_i (byte_mask[RING_IDX_W-1:0]),
+      .write_bits_i(write_bits[RING_IDX_W-1:0]),
+      .timestamp_i (status.timestamp),
+      .ring_read   (ring_read),
+      .read_word_o (ring_word),
+      .refused_o   (ring_refused),
+      .corrected_o (ring_corrected)
+  );
 
   // CONFIGURATION
   logic [LANE_ENABLE_W-1:0] lane_enable_q;
   logic [LANE_ENABLE_W-1:0] lane_enable_new;
   logic [LANE_OFFSET_W-1:0] lane_offset_q;
+  logic [LANE_OFFSET_W-1:0] lane_offset_new;
   logic [SRAM_BASE_W-1:0] sram_base_q;
+  logic [SRAM_BASE_W-1:0] sram_base_new;
   logic [SCRUB_INTERVAL_W-1:0] scrub_interval_q;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval_merged;
   logic [SCRUB_INTERVAL_W-1:0] scrub_interval_new;
   logic [IRQ_BITS-1:0] irq_enable_q;
-  logic [LANE_OFFSET_W-1:0] lane_offset_new;
-  logic [SRAM_BASE_W-1:0] sram_base_new;
-  logic [SCRUB_INTERVAL_W-1:0] scrub_interval_merged;
   logic [IRQ_BITS-1:0] irq_enable_new;
   logic [CKPT_INTERVAL_W-1:0] ckpt_interval_q;
   logic [CKPT_INTERVAL_W-1:0] ckpt_interval_new;
   logic [HIGH_WATER_W-1:0] high_water_q;
   logic [HIGH_WATER_W-1:0] high_water_merged;
   logic [HIGH_WATER_W-1:0] high_water_new;
-  logic ctrl_write;
-  logic offset_write;
-  logic base_write;
-  logic scrub_write;
-  logic irq_enable_write;
-  logic ckpt_interval_write;
-  logic high_water_write;
-  logic ctrl_corrected;
-  logic offset_corrected;
-  logic base_corrected;
-  logic scrub_corrected;
-  logic irq_enable_corrected;
-  logic ckpt_interval_corrected;
-  logic high_water_corrected;
+  logic [WDT_TIMEOUT_W-1:0] wdt_timeout_q;
+  logic [WDT_TIMEOUT_W-1:0] wdt_timeout_new;
+  logic [RECOVERY_WINDOW_W-1:0] recovery_window_q;
+  logic [RECOVERY_WINDOW_W-1:0] recovery_window_new;
+  logic [LANE_RESET_LEN_W-1:0] lane_reset_len_q;
+  logic [LANE_RESET_LEN_W-1:0] lane_reset_len_merged;
+  logic [LANE_RESET_LEN_W-1:0] lane_reset_len_new;
+  logic [9:0] config_corrected;
 
   // BYTE MERGE
   assign lane_enable_new = (lane_enable_q & ~byte_mask[CTRL_LANE_ENABLE_LSB+:LANE_ENABLE_W]) |
@@ -224,102 +272,149 @@ module cv_regfile
       write_bits[CKPT_INTERVAL_W-1:0];
   assign high_water_merged = (high_water_q & ~byte_mask[HIGH_WATER_W-1:0]) |
       write_bits[HIGH_WATER_W-1:0];
+  assign wdt_timeout_new = (wdt_timeout_q & ~byte_mask[WDT_TIMEOUT_W-1:0]) |
+      write_bits[WDT_TIMEOUT_W-1:0];
+  assign recovery_window_new = (recovery_window_q & ~byte_mask[RECOVERY_WINDOW_W-1:0]) |
+      write_bits[RECOVERY_WINDOW_W-1:0];
+  assign lane_reset_len_merged = (lane_reset_len_q & ~byte_mask[LANE_RESET_LEN_W-1:0]) |
+      write_bits[LANE_RESET_LEN_W-1:0];
 
   assign ctrl_rejected = (reg_addr == REG_CTRL) && ($countones(lane_enable_new) < 2);
-  assign ctrl_write = write && (reg_addr == REG_CTRL) && !ctrl_rejected;
-  assign offset_write = write && (reg_addr == REG_LANE_OFFSET);
-  assign base_write = write && (reg_addr == REG_SRAM_BASE);
-  assign scrub_write = write && (reg_addr == REG_SCRUB_INTERVAL);
-  assign irq_enable_write = write && (reg_addr == REG_IRQ_ENABLE);
-  assign ckpt_interval_write = write && (reg_addr == REG_CKPT_INTERVAL);
-  assign high_water_write = write && (reg_addr == REG_LOG_HIGH_WATER);
 
-  // Short intervals are stored as the floor, so the register reads back what the scrubber uses.
+  // Short intervals are stored as the floor, so the register reads back what the units use.
   assign scrub_interval_new = (scrub_interval_merged < SCRUB_INTERVAL_W'(SCRUB_INTERVAL_MIN)) ?
       SCRUB_INTERVAL_W'(SCRUB_INTERVAL_MIN) : scrub_interval_merged;
   assign high_water_new = (high_water_merged > HIGH_WATER_MAX) ? HIGH_WATER_MAX : high_water_merged;
+  assign lane_reset_len_new = (lane_reset_len_merged < LANE_RESET_LEN_W'(LANE_RESET_LEN_MIN)) ?
+      LANE_RESET_LEN_W'(LANE_RESET_LEN_MIN) : lane_reset_len_merged;
 
-  cv_tmr_reg #(
+  cv_tmr_reg_flip #(
       .WIDTH      (LANE_ENABLE_W),
       .RESET_VALUE(LANE_ENABLE_RESET)
   ) u_lane_enable (
       .clk        (clk),
       .rst_ni     (rst_ni),
-      .en_i       (ctrl_write),
+      .en_i       (write && (reg_addr == REG_CTRL) && !ctrl_rejected),
       .d_i        (lane_enable_new),
+      .flip_i     (lane_enable_flip),
       .q_o        (lane_enable_q),
-      .corrected_o(ctrl_corrected)
+      .corrected_o(config_corrected[0])
   );
 
-  cv_tmr_reg #(
+  cv_tmr_reg_flip #(
       .WIDTH      (LANE_OFFSET_W),
       .RESET_VALUE(LANE_OFFSET_RESET)
   ) u_lane_offset (
       .clk        (clk),
       .rst_ni     (rst_ni),
-      .en_i       (offset_write),
+      .en_i       (write && (reg_addr == REG_LANE_OFFSET)),
       .d_i        (lane_offset_new),
+      .flip_i     (lane_offset_flip),
       .q_o        (lane_offset_q),
-      .corrected_o(offset_corrected)
+      .corrected_o(config_corrected[1])
   );
 
-  cv_tmr_reg #(
+  cv_tmr_reg_flip #(
       .WIDTH      (SRAM_BASE_W),
       .RESET_VALUE(SRAM_BASE_RESET)
   ) u_sram_base (
       .clk        (clk),
       .rst_ni     (rst_ni),
-      .en_i       (base_write),
+      .en_i       (write && (reg_addr == REG_SRAM_BASE)),
       .d_i        (sram_base_new),
+      .flip_i     (sram_base_flip),
       .q_o        (sram_base_q),
-      .corrected_o(base_corrected)
+      .corrected_o(config_corrected[2])
   );
 
-  cv_tmr_reg #(
+  cv_tmr_reg_flip #(
       .WIDTH      (SCRUB_INTERVAL_W),
       .RESET_VALUE(SCRUB_INTERVAL_W'(SCRUB_INTERVAL_RESET))
   ) u_scrub_interval (
       .clk        (clk),
       .rst_ni     (rst_ni),
-      .en_i       (scrub_write),
+      .en_i       (write && (reg_addr == REG_SCRUB_INTERVAL)),
       .d_i        (scrub_interval_new),
+      .flip_i     (scrub_interval_flip),
       .q_o        (scrub_interval_q),
-      .corrected_o(scrub_corrected)
+      .corrected_o(config_corrected[3])
   );
 
-  cv_tmr_reg #(
+  cv_tmr_reg_flip #(
       .WIDTH(IRQ_BITS)
   ) u_irq_enable (
       .clk        (clk),
       .rst_ni     (rst_ni),
-      .en_i       (irq_enable_write),
+      .en_i       (write && (reg_addr == REG_IRQ_ENABLE)),
       .d_i        (irq_enable_new),
+      .flip_i     (irq_enable_flip),
       .q_o        (irq_enable_q),
-      .corrected_o(irq_enable_corrected)
+      .corrected_o(config_corrected[4])
   );
 
-  cv_tmr_reg #(
+  cv_tmr_reg_flip #(
       .WIDTH      (CKPT_INTERVAL_W),
       .RESET_VALUE(CKPT_INTERVAL_RESET)
   ) u_ckpt_interval (
       .clk        (clk),
       .rst_ni     (rst_ni),
-      .en_i       (ckpt_interval_write),
+      .en_i       (write && (reg_addr == REG_CKPT_INTERVAL)),
       .d_i        (ckpt_interval_new),
+      .flip_i     (ckpt_interval_flip),
       .q_o        (ckpt_interval_q),
-      .corrected_o(ckpt_interval_corrected)
+      .corrected_o(config_corrected[5])
   );
 
-  cv_tmr_reg #(
+  cv_tmr_reg_flip #(
       .WIDTH      (HIGH_WATER_W),
       .RESET_VALUE(HIGH_WATER_W'(LOG_HIGH_WATER_RESET))
   ) u_high_water (
       .clk        (clk),
       .rst_ni     (rst_ni),
-      .en_i       (high_water_write),
+      .en_i       (write && (reg_addr == REG_LOG_HIGH_WATER)),
       .d_i        (high_water_new),
+      .flip_i     (high_water_flip),
       .q_o        (high_water_q),
-      .corrected_o(high_water_corrected)
+      .corrected_o(config_corrected[6])
+  );
+
+  cv_tmr_reg_flip #(
+      .WIDTH      (WDT_TIMEOUT_W),
+      .RESET_VALUE(WDT_TIMEOUT_RESET)
+  ) u_wdt_timeout (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (write && (reg_addr == REG_WDT_TIMEOUT)),
+      .d_i        (wdt_timeout_new),
+      .flip_i     (wdt_timeout_flip),
+      .q_o        (wdt_timeout_q),
+      .corrected_o(config_corrected[7])
+  );
+
+  cv_tmr_reg_flip #(
+      .WIDTH      (RECOVERY_WINDOW_W),
+      .RESET_VALUE(RECOVERY_WINDOW_RESET)
+  ) u_recovery_window (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (write && (reg_addr == REG_RECOVERY_WINDOW)),
+      .d_i        (recovery_window_new),
+      .flip_i     (recovery_window_flip),
+      .q_o        (recovery_window_q),
+      .corrected_o(config_corrected[8])
+  );
+
+  cv_tmr_reg_flip #(
+      .WIDTH      (LANE_RESET_LEN_W),
+      .RESET_VALUE(LANE_RESET_LEN_RESET)
+  ) u_lane_reset_len (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (write && (reg_addr == REG_LANE_RESET_LEN)),
+      .d_i        (lane_reset_len_new),
+      .flip_i     (lane_reset_len_flip),
+      .q_o        (lane_reset_len_q),
+      .corrected_o(config_corrected[9])
   );
 
   assign cfg.lane_enable = lane_enable_q;
@@ -328,6 +423,9 @@ module cv_regfile
   assign cfg.scrub_interval = scrub_interval_q;
   assign cfg.ckpt_interval = ckpt_interval_q;
   assign cfg.log_high_water = high_water_q;
+  assign cfg.wdt_timeout = wdt_timeout_q;
+  assign cfg.recovery_window = recovery_window_q;
+  assign cfg.lane_reset_len = lane_reset_len_q;
 
   // SEQUENCER COMMANDS
   // A write is one access cycle long, so the registered requests are one-cycle pulses.
@@ -380,155 +478,58 @@ module cv_regfile
       .corrected_o(cause_corrected)
   );
 
-  // INTERRUPT STATUS
-  logic [IRQ_BITS-1:0] irq_status_q;
-  logic [IRQ_BITS-1:0] irq_status_d;
-  logic [IRQ_BITS-1:0] irq_set;
-  logic [IRQ_BITS-1:0] irq_clear;
-  logic full_reset_prev_q;
-  logic any_corrected;
+  // COUNTERS, INTERRUPT STATUS AND LAST EVENT
+  logic [IRQ_BITS-1:0] irq_status;
+  logic [APB_DATA_W-1:0] counters_word;
+  logic fix_event_valid;
+  event_t fix_event;
+  logic counters_corrected;
   logic own_corrected;
-  logic irq_status_corrected;
-  logic full_reset_prev_corrected;
-  logic unit_corrected_q;
-  logic unit_corrected_corrected;
 
-  // The corrected flags of the other units come from deep decode logic, such as the checked
-  // SRAM queue heads, so they are registered here before they reach the counter adder.
-  cv_tmr_reg #(
-      .WIDTH(1)
-  ) u_unit_corrected (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (1'b1),
-      .d_i        (|tmr_corrected_i),
-      .q_o        (unit_corrected_q),
-      .corrected_o(unit_corrected_corrected)
+  cv_reg_counters #(
+      .FIX_UNITS(FIX_UNITS),
+      .OWN_SLOTS(OWN_SLOTS)
+  ) u_counters (
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .write_i          (write),
+      .reg_addr_i       (reg_addr),
+      .write_bits_i     (write_bits[IRQ_BITS-1:0]),
+      .voter_events     (voter_events),
+      .sram_events      (sram_events),
+      .egress_events    (egress_events),
+      .merge_events     (merge_events),
+      .replicator_events(replicator_events),
+      .sequencer_events (sequencer_events),
+      .undo_events      (undo_events),
+      .hold_events      (hold_events),
+      .watchdog_events  (watchdog_events),
+      .own_valid_i      (events.valid),
+      .own_event_i      (events.event_rec),
+      .full_reset_req_i (status.full_reset_req),
+      .unit_corrected_i ({own_corrected, tmr_corrected_i}),
+      .irq_status_o     (irq_status),
+      .read_word_o      (counters_word),
+      .corrected_valid_o(fix_event_valid),
+      .corrected_event_o(fix_event),
+      .corrected_o      (counters_corrected)
   );
 
-  assign any_corrected = unit_corrected_q || own_corrected;
+  assign own_corrected = (|config_corrected) || seq_cmd_corrected || cause_corrected ||
+      inject_corrected || ring_corrected || counters_corrected;
 
-  always_comb begin
-    irq_set = '0;
-    for (int slot = 0; slot < EVENT_SLOTS; slot++) begin
-      if (event_valid[slot]) begin
-        case (event_list[slot].kind)
-          EVT_ODD_LANE: irq_set[IRQ_ODD_LANE] = 1'b1;
-          EVT_NO_MAJORITY, EVT_DMR_MISMATCH: irq_set[IRQ_NO_MAJORITY] = 1'b1;
-          EVT_SRAM_CE, EVT_PATROL_CE: irq_set[IRQ_SRAM_CE] = 1'b1;
-          EVT_SRAM_UE, EVT_PATROL_UE: irq_set[IRQ_SRAM_UE] = 1'b1;
-          EVT_MBU: irq_set[IRQ_MBU] = 1'b1;
-          EVT_LANE_RSP_LOW: irq_set[IRQ_LANE_RSP] = 1'b1;
-          EVT_RSP_DROPPED, EVT_STRAY_RSP: irq_set[IRQ_RSP_DROPPED] = 1'b1;
-          EVT_RESYNC, EVT_ROLLBACK, EVT_LANE_RESET, EVT_REPLAY_ERROR: irq_set[IRQ_RECOVERY] = 1'b1;
-          EVT_LOG_OVERFLOW, EVT_HELD_B_ERROR: irq_set[IRQ_LOG] = 1'b1;
-          default: ;
-        endcase
-      end
-    end
-    irq_set[IRQ_FULL_RESET] = status.full_reset_req && !full_reset_prev_q;
-    irq_set[IRQ_TMR] = any_corrected;
-  end
+  // Corrected-copy records take slot 0 and injection records slot 1.
+  assign events.valid = {inject_event_valid, fix_event_valid};
+  assign events.event_rec = {inject_event, fix_event};
 
-  assign irq_clear = (write && (reg_addr == REG_IRQ_STATUS)) ? write_bits[IRQ_BITS-1:0] : '0;
-  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
-
-  cv_tmr_reg #(
-      .WIDTH(IRQ_BITS)
-  ) u_irq_status (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (1'b1),
-      .d_i        (irq_status_d),
-      .q_o        (irq_status_q),
-      .corrected_o(irq_status_corrected)
-  );
-
-  cv_tmr_reg #(
-      .WIDTH(1)
-  ) u_full_reset_prev (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (1'b1),
-      .d_i        (status.full_reset_req),
-      .q_o        (full_reset_prev_q),
-      .corrected_o(full_reset_prev_corrected)
-  );
-
-  assign irq_error_o = |(irq_status_q & irq_enable_q);
-
-  // EVENT COUNTERS
-  logic [COUNTERS-1:0][COUNTER_W-1:0] counter_q;
-  logic [COUNTERS-1:0] counter_corrected;
-
-  for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_counter
-    logic [ AMOUNT_W-1:0] amount;
-    logic [COUNTER_W-1:0] base;
-    logic [  COUNTER_W:0] sum;
-
-    always_comb begin
-      amount = '0;
-      if (counter == CNT_TMR_CORRECTED) begin
-        amount = AMOUNT_W'(any_corrected);
-      end else begin
-        for (int slot = 0; slot < EVENT_SLOTS; slot++) begin
-          amount += AMOUNT_W'(event_valid[slot] &&
-                              counts_event(counter, event_list[slot].kind, event_list[slot].lane));
-        end
-      end
-    end
-
-    // A write clears the counter before the events of the same cycle are added.
-    assign base = (write && (reg_addr == counter_offset(counter))) ? '0 : counter_q[counter];
-    assign sum  = {1'b0, base} + (COUNTER_W + 1)'(amount);
-
-    cv_tmr_reg #(
-        .WIDTH(COUNTER_W)
-    ) u_count (
-        .clk        (clk),
-        .rst_ni     (rst_ni),
-        .en_i       (1'b1),
-        .d_i        (sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0]),
-        .q_o        (counter_q[counter]),
-        .corrected_o(counter_corrected[counter])
-    );
-  end
-
-  // LAST EVENT
-  event_t last_event_q;
-  event_t last_event_d;
-  logic   last_event_corrected;
-
-  always_comb begin
-    last_event_d = last_event_q;
-    for (int slot = EVENT_SLOTS - 1; slot >= 0; slot--) begin
-      if (event_valid[slot]) begin
-        last_event_d = event_list[slot];
-      end
-    end
-  end
-
-  cv_tmr_reg #(
-      .WIDTH($bits(event_t))
-  ) u_last_event (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (1'b1),
-      .d_i        (last_event_d),
-      .q_o        (last_event_q),
-      .corrected_o(last_event_corrected)
-  );
-
-  assign own_corrected = ctrl_corrected || offset_corrected || base_corrected ||
-      scrub_corrected || irq_enable_corrected || ckpt_interval_corrected ||
-      high_water_corrected || seq_cmd_corrected || cause_corrected || irq_status_corrected ||
-      full_reset_prev_corrected || (|counter_corrected) || last_event_corrected ||
-      unit_corrected_corrected;
+  // The full-reset request raises the error interrupt whatever IRQ_ENABLE holds.
+  assign irq_error_o = (|(irq_status & irq_enable_q)) || status.full_reset_req;
 
   // READ DATA
   logic [APB_DATA_W-1:0] status_word;
   logic [APB_DATA_W-1:0] seq_status_word;
-  logic [APB_DATA_W-1:0] info_word;
+  logic [APB_DATA_W-1:0] wdt_status_word;
+  logic [APB_DATA_W-1:0] own_word;
   logic [APB_DATA_W-1:0] read_word;
 
   always_comb begin
@@ -554,43 +555,44 @@ module cv_regfile
   end
 
   always_comb begin
-    info_word = '0;
-    info_word[4:0] = last_event_q.kind;
-    info_word[9:8] = last_event_q.lane;
-    info_word[24:16] = last_event_q.syndrome;
+    wdt_status_word = '0;
+    wdt_status_word[LANES*RUNG_W-1:0] = status.wdt_rung;
+    wdt_status_word[WDT_STATUS_EPISODE_LSB+:LANES] = status.wdt_episode;
   end
 
   always_comb begin
-    read_word = '0;
-    for (int counter = 0; counter < COUNTERS; counter++) begin
-      if (reg_addr == counter_offset(counter)) begin
-        read_word = counter_q[counter];
-      end
-    end
     case (reg_addr)
-      REG_ID: read_word = ID_VALUE;
-      REG_CTRL: read_word = APB_DATA_W'(lane_enable_q);
-      REG_LANE_OFFSET: read_word = APB_DATA_W'(lane_offset_q);
-      REG_SRAM_BASE: read_word = APB_DATA_W'(sram_base_q);
-      REG_SCRUB_INTERVAL: read_word = APB_DATA_W'(scrub_interval_q);
-      REG_STATUS: read_word = status_word;
-      REG_RESET_CAUSE: read_word = APB_DATA_W'(cause_q);
-      REG_IRQ_STATUS: read_word = APB_DATA_W'(irq_status_q);
-      REG_IRQ_ENABLE: read_word = APB_DATA_W'(irq_enable_q);
-      REG_LAST_EVENT_ADDR_LO: read_word = last_event_q.addr[APB_DATA_W-1:0];
-      REG_LAST_EVENT_ADDR_HI: read_word = APB_DATA_W'(last_event_q.addr[AXI_ADDR_W-1:APB_DATA_W]);
-      REG_LAST_EVENT_INFO: read_word = info_word;
-      REG_CKPT_INTERVAL: read_word = APB_DATA_W'(ckpt_interval_q);
-      REG_LOG_HIGH_WATER: read_word = APB_DATA_W'(high_water_q);
-      REG_SEQ_STATUS: read_word = seq_status_word;
-      REG_LAST_RECOVERY: read_word = APB_DATA_W'(status.last_recovery_cycles);
-      default: ;
+      REG_ID: own_word = ID_VALUE;
+      REG_CTRL: own_word = APB_DATA_W'(lane_enable_q);
+      REG_LANE_OFFSET: own_word = APB_DATA_W'(lane_offset_q);
+      REG_SRAM_BASE: own_word = APB_DATA_W'(sram_base_q);
+      REG_SCRUB_INTERVAL: own_word = APB_DATA_W'(scrub_interval_q);
+      REG_STATUS: own_word = status_word;
+      REG_RESET_CAUSE: own_word = APB_DATA_W'(cause_q);
+      REG_IRQ_ENABLE: own_word = APB_DATA_W'(irq_enable_q);
+      REG_CKPT_INTERVAL: own_word = APB_DATA_W'(ckpt_interval_q);
+      REG_LOG_HIGH_WATER: own_word = APB_DATA_W'(high_water_q);
+      REG_SEQ_STATUS: own_word = seq_status_word;
+      REG_LAST_RECOVERY: own_word = APB_DATA_W'(status.last_recovery_cycles);
+      REG_WDT_TIMEOUT: own_word = APB_DATA_W'(wdt_timeout_q);
+      REG_RECOVERY_WINDOW: own_word = APB_DATA_W'(recovery_window_q);
+      REG_LANE_RESET_LEN: own_word = APB_DATA_W'(lane_reset_len_q);
+      REG_WDT_STATUS: own_word = wdt_status_word;
+      REG_RING_BASE: own_word = RING_BASE;
+      REG_RING_HEAD: own_word = APB_DATA_W'(status.ring_head);
+      REG_RING_WRAPS: own_word = APB_DATA_W'(status.ring_wraps);
+      REG_RING_DROPS: own_word = APB_DATA_W'(status.ring_drops);
+      default: own_word = '0;
     endcase
   end
 
+  // The blocks return zero for offsets that are not theirs.
+  assign read_word = own_word | counters_word | inject_word | ring_word;
+
   // APB RESPONSE
+  assign refused   = ctrl_rejected || inject_refused || ring_refused;
   assign pready_o  = access;
-  assign prdata_o  = (access && !pwrite_i) ? read_word : '0;
-  assign pslverr_o = access && (!mapped || (pwrite_i && ctrl_rejected));
+  assign prdata_o  = read ? read_word : '0;
+  assign pslverr_o = access && (!mapped || (pwrite_i && (read_only || refused)));
 
 endmodule
