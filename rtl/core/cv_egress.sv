@@ -49,7 +49,6 @@ module cv_egress
     output logic                                     tmr_corrected_o
 );
 
-  localparam int unsigned OPEN_W = $clog2(MAX_OUTSTANDING + 1);
   localparam int unsigned OWED_W = $clog2(MAX_OUTSTANDING * (1 << AXI_LEN_W) + 1);
 
   // AW with the hold-buffer mark that becomes egress ID bit 4
@@ -103,12 +102,14 @@ module cv_egress
   logic burst_full;
   logic burst_last;
   logic burst_head_held;
+  logic burst_head_aw_staged;
+  logic held_w_wait;
   logic burst_corrected;
   logic [OWED_W-1:0] owed_w;
 
-  logic [OPEN_W-1:0] open_reads;
-  logic [OPEN_W-1:0] open_writes;
-  logic [OPEN_W-1:0] open_held;
+  logic [AXI_IDS-1:0] open_reads;  // IDs with a response still open
+  logic [AXI_IDS-1:0] open_writes;
+  logic [AXI_IDS-1:0] open_held;
   logic held_b_waiting;
   logic rsp_corrected;
 
@@ -179,19 +180,21 @@ module cv_egress
   );
 
   cv_egress_burst u_burst (
-      .clk        (clk),
-      .rst_por_ni (rst_por_ni),
-      .push_i     (aw_in_valid && aw_in_ready),
-      .push_len_i (aw_len_voted),
-      .push_held_i(device.aw_held),
-      .beat_i     (w_in_valid && w_in_ready),
-      .accept_i   (m_wvalid_o && m_wready_i),
-      .pending_o  (burst_pending),
-      .full_o     (burst_full),
-      .last_o     (burst_last),
-      .head_held_o(burst_head_held),
-      .owed_o     (owed_w),
-      .corrected_o(burst_corrected)
+      .clk             (clk),
+      .rst_por_ni      (rst_por_ni),
+      .push_i          (aw_in_valid && aw_in_ready),
+      .push_len_i      (aw_len_voted),
+      .push_held_i     (device.aw_held),
+      .beat_i          (w_in_valid && w_in_ready),
+      .accept_i        (m_wvalid_o && m_wready_i),
+      .aw_release_i    (aw_release_valid),
+      .pending_o       (burst_pending),
+      .full_o          (burst_full),
+      .last_o          (burst_last),
+      .head_held_o     (burst_head_held),
+      .head_aw_staged_o(burst_head_aw_staged),
+      .owed_o          (owed_w),
+      .corrected_o     (burst_corrected)
   );
 
   // WRITE DATA
@@ -199,7 +202,11 @@ module cv_egress
   // from the hold buffer keeps its own beats, because committed held writes outlive the reset.
   assign w_allow = rst_ni && !drain;
   assign w_from_device = w_allow || burst_head_held;
-  assign device.w_ready = w_in_ready && w_from_device;
+  assign device.w_ready = w_in_ready && w_from_device && !held_w_wait;
+
+  // A held W beat enters only once its AW has reached the output stage, so the port never shows
+  // held data ahead of its address while the AW channel stalls. Direct beats keep their latency.
+  assign held_w_wait = burst_head_held && burst_head_aw_staged;
 
   assign w_null.data = '0;
   assign w_null.strb = '0;
@@ -213,7 +220,7 @@ module cv_egress
     assign unused_w_check[copy] = ^device.w_copy[copy].check;
   end
 
-  assign w_in_valid = w_from_device ? device.w_valid : (drain && burst_pending);
+  assign w_in_valid = w_from_device ? (device.w_valid && !held_w_wait) : (drain && burst_pending);
 
   cv_egress_stage #(
       .WIDTH($bits(port_w_t))
@@ -271,7 +278,9 @@ module cv_egress
       .rst_ni       (rst_ni),
       .drain_i      (drain),
       .ar_accept_i  (m_arvalid_o && m_arready_i),
+      .ar_id_i      (ar_port.id),
       .aw_accept_i  (m_awvalid_o && m_awready_i),
+      .aw_id_i      (aw_port.ax.id),
       .aw_held_i    (aw_port.held),
       .rsp          (rsp),
       .events       (events),

@@ -14,10 +14,12 @@ module cv_egress_burst
     input  logic                 push_held_i,
     input  logic                 beat_i,
     input  logic                 accept_i,
+    input  logic                 aw_release_i,
     output logic                 pending_o,
     output logic                 full_o,
     output logic                 last_o,
     output logic                 head_held_o,
+    output logic                 head_aw_staged_o,
     output logic [   OWED_W-1:0] owed_o,
     output logic                 corrected_o
 );
@@ -45,6 +47,11 @@ module cv_egress_burst
   assign full_o = (state_q.count == COUNT_W'(DEPTH));
   assign last_o = (state_q.beat == state_q.len[state_q.read_ptr]);
   assign head_held_o = pending_o && state_q.held[state_q.read_ptr];
+
+  // Only the newest AW can still sit in the release stage, so the head burst's AW is there only
+  // when the head is the one burst recorded.
+  assign head_aw_staged_o = aw_release_i && (state_q.count == COUNT_W'(1));
+
   assign pop = beat_i && pending_o && last_o;
   assign owed_o = state_q.owed;
 

@@ -9,6 +9,8 @@ module cv_lane_ingress
            cv_lanetime_if.unit                       lanetime,
            cv_lane_req_if.ingress                    req,
            cv_lane_mon_if.ingress                    mon,
+           cv_inject_if.lane                         inject,
+    output logic                                     beat_fired_o,
     input  logic                                     awvalid_i,
     output logic                                     awready_o,
     input  logic                  [    AXI_ID_W-1:0] awid_i,
@@ -58,10 +60,13 @@ module cv_lane_ingress
   logic ar_handshake;
   logic [CHANNELS-1:0] handshake_q;
 
+  axi_ax_t aw_port;
+  axi_ax_t ar_port;
   axi_ax_t aw_beat;
   axi_w_t w_beat;
   axi_ax_t ar_beat;
   ecc_check_t w_check;
+  logic [AXI_DATA_W-1:0] w_data;
 
   logic aw_empty;
   logic w_empty;
@@ -92,8 +97,43 @@ module cv_lane_ingress
   assign w_handshake = wvalid_i && wready_o;
   assign ar_handshake = arvalid_i && arready_o;
 
+  // INJECTED FLIPS
+  // The flip masks are zero unless this lane's channel is armed, so an idle injection leaves the
+  // captured beats unchanged. W data is flipped before its check bits are computed, so the voter
+  // sees a lane that differs and not a broken codeword.
+  localparam int unsigned LEN_FIELD_W = AXI_LEN_W + AXI_SIZE_W + AXI_BURST_W;
+
+  logic beat_armed;
+  axi_ax_t ax_flip;
+  axi_ax_t aw_flip;
+  axi_ax_t ar_flip;
+  logic [AXI_DATA_W-1:0] w_flip;
+
+  assign beat_armed = inject.beat_arm && (inject.beat_lane == LANE_W'(LANE));
+
+  always_comb begin
+    ax_flip = '0;
+    case (inject.beat_word)
+      2'd0: ax_flip.addr[INJECT_MASK_W-1:0] = inject.beat_mask;
+      2'd1:
+      ax_flip.addr[AXI_ADDR_W-1:INJECT_MASK_W] = inject.beat_mask[AXI_ADDR_W-INJECT_MASK_W-1:0];
+      2'd2: {ax_flip.len, ax_flip.size, ax_flip.burst} = inject.beat_mask[LEN_FIELD_W-1:0];
+      default: ax_flip.id = inject.beat_mask[AXI_ID_W-1:0];
+    endcase
+  end
+
+  assign aw_flip = (beat_armed && (inject.beat_channel == CHAN_AW)) ? ax_flip : '0;
+  assign ar_flip = (beat_armed && (inject.beat_channel == CHAN_AR)) ? ax_flip : '0;
+  assign w_flip = (beat_armed && (inject.beat_channel == CHAN_W)) ?
+      AXI_DATA_W'(inject.beat_mask) << (INJECT_MASK_W * inject.beat_word) : '0;
+
+  assign beat_fired_o = beat_armed && (
+      (inject.beat_channel == CHAN_AW && aw_handshake) ||
+      (inject.beat_channel == CHAN_W && w_handshake) ||
+      (inject.beat_channel == CHAN_AR && ar_handshake));
+
   // BEAT CAPTURE
-  assign aw_beat = '{
+  assign aw_port = '{
           id: awid_i,
           addr: awaddr_i,
           len: awlen_i,
@@ -105,7 +145,7 @@ module cv_lane_ingress
           qos: awqos_i
       };
 
-  assign ar_beat = '{
+  assign ar_port = '{
           id: arid_i,
           addr: araddr_i,
           len: arlen_i,
@@ -117,12 +157,16 @@ module cv_lane_ingress
           qos: arqos_i
       };
 
+  assign aw_beat = aw_port ^ aw_flip;
+  assign ar_beat = ar_port ^ ar_flip;
+  assign w_data = wdata_i ^ w_flip;
+
   cv_secded_enc u_w_encode (
-      .data_i (wdata_i),
+      .data_i (w_data),
       .check_o(w_check)
   );
 
-  assign w_beat = '{check: w_check, data: wdata_i, strb: wstrb_i, last: wlast_i};
+  assign w_beat = '{check: w_check, data: w_data, strb: wstrb_i, last: wlast_i};
 
   // CHANNEL FIFOS
   // The voter's credits bound the fill level, so the full flags and counts are left open here.
@@ -201,6 +245,8 @@ module cv_lane_ingress
   );
 
   // LANE STATUS RE-ALIGNMENT
+  logic [HEARTBEAT_W-1:0] heartbeat_aligned;
+
   cv_lane_delay #(
       .WIDTH(MON_W)
   ) u_mon_delay (
@@ -209,8 +255,38 @@ module cv_lane_ingress
       .delay_i(align_delay),
       .d_i({rready_i, bready_i, heartbeat_i, halted_i, state_rsp_valid_i, state_rsp_rdata_i}),
       .q_o({
-        mon.rready, mon.bready, mon.heartbeat, mon.halted, mon.state_rsp_valid, mon.state_rsp_rdata
+        mon.rready,
+        mon.bready,
+        heartbeat_aligned,
+        mon.halted,
+        mon.state_rsp_valid,
+        mon.state_rsp_rdata
       })
   );
+
+  // HEARTBEAT HOLD
+  // An injected hold keeps the re-aligned heartbeat at the value it had in the cycle of the
+  // request, for the requested number of cycles after it.
+  logic [INJECT_CYCLES_W-1:0] hold_cycles_q;
+  logic [HEARTBEAT_W-1:0] heartbeat_last_q;
+  logic hold_start;
+
+  assign hold_start = inject.heartbeat_start && (inject.heartbeat_lane == LANE_W'(LANE));
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      hold_cycles_q <= '0;
+      heartbeat_last_q <= '0;
+    end else begin
+      heartbeat_last_q <= mon.heartbeat;
+      if (hold_start) begin
+        hold_cycles_q <= inject.heartbeat_cycles;
+      end else if (hold_cycles_q != '0) begin
+        hold_cycles_q <= hold_cycles_q - 1'b1;
+      end
+    end
+  end
+
+  assign mon.heartbeat = (hold_cycles_q != '0) ? heartbeat_last_q : heartbeat_aligned;
 
 endmodule

@@ -119,6 +119,9 @@ module cv_top
     FIX_UNDO,
     FIX_HOLD,
     FIX_RESET,
+    FIX_WATCHDOG,
+    FIX_EVENT_LOG,
+    FIX_WORD_ARB,
     FIX_UNITS
   } fix_source_e;
 
@@ -159,7 +162,11 @@ module cv_top
   cv_drain_if drain ();
   cv_recover_if recover ();
   cv_sram_word_if ckpt_word ();
+  cv_sram_word_if sequencer_word ();
+  cv_sram_word_if ring_word ();
   cv_sram_rec_if event_rec ();
+  cv_inject_if inject ();
+  cv_ring_read_if ring_read ();
   cv_sram_row_if undo_handoff ();
   cv_sram_row_if undo_replay ();
   cv_event_if #(.SLOTS(LANES)) voter_events ();
@@ -170,6 +177,8 @@ module cv_top
   cv_event_if #(.SLOTS(LANES)) sequencer_events ();
   cv_event_if #(.SLOTS(1)) undo_events ();
   cv_event_if #(.SLOTS(1)) hold_events ();
+  cv_event_if #(.SLOTS(LANES)) watchdog_events ();
+  cv_event_if #(.SLOTS(2)) regfile_events ();
 
   logic hold;
 
@@ -186,6 +195,8 @@ module cv_top
         .lanetime         (lanetime),
         .req              (lane_req[lane]),
         .mon              (lane_mon[lane]),
+        .inject           (inject),
+        .beat_fired_o     (inject.beat_fired[lane]),
         .awvalid_i        (lane_awvalid_i[lane]),
         .awready_o        (lane_awready_o[lane]),
         .awid_i           (lane_awid_i[lane]),
@@ -367,7 +378,7 @@ module cv_top
       .lanetime       (lanetime),
       .seq_ctl        (seq_ctl),
       .lane_mon       (lane_mon),
-      .ckpt_word      (ckpt_word),
+      .ckpt_word      (sequencer_word),
       .status         (status),
       .undo           (undo_ctl),
       .hold           (hold_ctl),
@@ -395,6 +406,7 @@ module cv_top
       .events         (sram_events),
       .status         (status),
       .idle           (drain),
+      .inject         (inject),
       .tmr_corrected_o(tmr_corrected[FIX_SRAM])
   );
 
@@ -408,37 +420,64 @@ module cv_top
       .handoff        (undo_handoff),
       .replay         (undo_replay),
       .events         (undo_events),
+      .inject         (inject),
       .tmr_corrected_o(tmr_corrected[FIX_UNDO])
   );
 
-  // RECOVERY REQUESTS
-  // The watchdog is not built, so a strike is taken straight from the voter. An odd lane on any
-  // channel asks for a resync of that lane, and HOLD asks for a rollback. Odd votes during a
-  // sequence belong to the episode being repaired, so they ask for nothing.
-  always_comb begin
-    recover.resync_req = '0;
-    for (int unsigned slot = 0; slot < LANES; slot++) begin
-      if (voter_events.valid[slot] && (voter_events.event_rec[slot].kind == EVT_ODD_LANE) &&
-          !recover.busy) begin
-        recover.resync_req[voter_events.event_rec[slot].lane] = 1'b1;
-      end
-    end
-  end
+  // SEFI WATCHDOG
+  cv_watchdog u_watchdog (
+      .clk              (clk),
+      .rst_ni           (rst_sys_n),
+      .hold_i           (hold),
+      .cfg              (cfg),
+      .lanetime         (lanetime),
+      .lane_mon         (lane_mon),
+      .voter_events     (voter_events),
+      .replicator_events(replicator_events),
+      .recover          (recover),
+      .status           (status),
+      .events           (watchdog_events),
+      .tmr_corrected_o  (tmr_corrected[FIX_WATCHDOG])
+  );
 
-  assign recover.lane_reset_req = '0;
-  assign recover.retire_req = '0;
-  assign recover.rollback_req = hold;
-  assign recover.full_reset_req = 1'b0;
+  // SRAM WORD PORT SHARING
+  cv_word_arb u_word_arb (
+      .clk            (clk),
+      .rst_ni         (rst_sys_n),
+      .sequencer      (sequencer_word),
+      .event_log      (ring_word),
+      .sram           (ckpt_word),
+      .tmr_corrected_o(tmr_corrected[FIX_WORD_ARB])
+  );
 
-  // EVENT LOG NOT BUILT
-  // The ring is not written, so the record port stays idle.
-  assign event_rec.req_valid = 1'b0;
-  assign event_rec.req_addr = '0;
-  assign event_rec.req_word = '0;
+  // EVENT LOG
+  cv_event_log #(
+      .SRAM_BYTES(SRAM_BYTES)
+  ) u_event_log (
+      .clk              (clk),
+      .rst_por_ni       (rst_por_n),
+      .rst_ni           (rst_sys_n),
+      .voter_events     (voter_events),
+      .sram_events      (sram_events),
+      .egress_events    (egress_events),
+      .merge_events     (merge_events),
+      .replicator_events(replicator_events),
+      .sequencer_events (sequencer_events),
+      .undo_events      (undo_events),
+      .hold_events      (hold_events),
+      .watchdog_events  (watchdog_events),
+      .regfile_events   (regfile_events),
+      .rec              (event_rec),
+      .word             (ring_word),
+      .ring_read        (ring_read),
+      .status           (status),
+      .tmr_corrected_o  (tmr_corrected[FIX_EVENT_LOG])
+  );
 
   // REGISTER FILE
   cv_regfile #(
-      .FIX_UNITS(FIX_UNITS)
+      .FIX_UNITS (FIX_UNITS),
+      .SRAM_BYTES(SRAM_BYTES)
   ) u_regfile (
       .clk              (clk),
       .rst_por_ni       (rst_por_n),
@@ -464,6 +503,10 @@ module cv_top
       .sequencer_events (sequencer_events),
       .undo_events      (undo_events),
       .hold_events      (hold_events),
+      .watchdog_events  (watchdog_events),
+      .events           (regfile_events),
+      .inject           (inject),
+      .ring_read        (ring_read),
       .tmr_corrected_i  (tmr_corrected),
       .irq_error_o      (irq_error_o)
   );
