@@ -27,6 +27,9 @@
 #define SUP_KEPT_BEATS 2   /* presented beat and the one voted behind it, per channel */
 #define SUP_VOTE_WINDOW 2  /* votes this close to the first lane reset may or may not be kept */
 #define KEEP_SLACK 8       /* cycles a kept beat of uncertain vote may trail its turn */
+#define RETIRE_BEFORE 2    /* votes this close before a retire may already be held */
+#define RETIRE_AFTER 8     /* votes this close after a retire may still go out directly */
+#define RETIRE_SHOW 16     /* full-reset request to the lane reset of a ladder retirement */
 
 /* STRUCTURES */
 
@@ -58,6 +61,7 @@ typedef struct {
 } counter_t;
 
 typedef struct wlog wlog_t;
+typedef struct held held_t;
 
 typedef struct {
   cv_r_t r;
@@ -88,7 +92,31 @@ typedef struct txn {
   uint8_t bresp_expect;
   int bresp_any;
   wlog_t *log;
+  int held;       /* device write taken by the DMR hold buffer */
+  int maybe_held; /* voted next to a retire, so held or direct */
+  int long_direct; /* longer than the hold buffer in DMR mode, so it waits for the held writes */
+  held_t *hold;
+  unsigned epoch;
 } txn_t;
+
+/* A device write in the DMR hold buffer, from its vote to its B from the device */
+struct held {
+  cv_ax_t aw;
+  cv_w_t *w;
+  unsigned beats;
+  unsigned w_voted;
+  unsigned w_presented;
+  unsigned w_sent;
+  int64_t t;
+  unsigned skew;
+  txn_t *txn;        /* while the lanes still owe it a B */
+  int maybe;         /* may have gone out directly instead */
+  int committed;
+  int maybe_discarded; /* uncommitted when a supervisor reset cut a sequence: may be gone */
+  int released;      /* AW presented on the egress port */
+  int aw_sent;
+  int started_before_reset; /* AW out before a supervisor reset, so its beats may go on */
+};
 
 typedef struct {
   uint64_t addr;
@@ -120,6 +148,7 @@ typedef struct {
   int after_reset; /* voted while the egress drain is open */
   int kept;        /* voted before a supervisor reset and kept through it */
   int late_reported;
+  int maybe_held; /* a direct copy of a write that may be held */
   int event_counter;
   long event;
   int64_t vote;
@@ -136,6 +165,8 @@ typedef struct {
   int64_t accept; /* A, cycle of the previous device beat accepted */
   int presenting;
   cv_egress_req_t shown;
+  held_t *shown_held; /* the presented beat belongs to this held write */
+  int held_path;      /* the presented beat came from the hold buffer */
   int sram_full;
   int sram_incomplete;
 } egress_chan_t;
@@ -186,6 +217,8 @@ typedef struct {
 struct cv_ref {
   cv_ref_config_t config;
   int64_t cycle;
+  int64_t port_upset_from[CV_LANES]; /* lane outputs not compared in these common cycles */
+  int64_t port_upset_until[CV_LANES];
 
   /* REGISTERS */
   uint32_t ctrl;
@@ -206,6 +239,8 @@ struct cv_ref {
   unsigned mask;
   unsigned sequence_mask;  /* vote mask before the first lane reset of a sequence */
   unsigned sequence_reset; /* lanes reset within the sequence */
+  unsigned run_mask;       /* lanes enabled at the last restart and not retired since */
+  int64_t retired_at;      /* cycle of the latest retire, or INT64_MIN / 2 */
   int running;
   int64_t restart;
   int64_t mask_changed;
@@ -234,6 +269,9 @@ struct cv_ref {
   int hold_fault_reported;
   int full_reset_seen; /* a full-reset request taken as legal, held until a reset */
   int64_t full_reset_at;
+  int ladder_retired;           /* the watchdog retired a lane, so two lanes run with the request up */
+  unsigned ladder_out;          /* lanes retired by the watchdog, kept out until a reset */
+  int64_t fault_unexplained_at; /* request seen outside HOLD and sequences, waiting for a retirement */
   int hold_grant_reported;
   w_allow_t *allow;
   size_t allow_count;
@@ -270,6 +308,12 @@ struct cv_ref {
 
   /* SINGLE RELEASE */
   hash_entry_t *hash[HASH_BUCKETS];
+
+  /* DMR HOLD BUFFER */
+  held_t **held; /* placement order */
+  size_t held_count;
+  size_t held_cap;
+  unsigned epoch;
 
   /* RECOVERY */
   int halting;           /* a halt rose after the last restart */
@@ -747,6 +791,220 @@ int cv_hold_b(cv_hold_t *hold, uint8_t id, uint8_t resp) {
 
 unsigned cv_hold_open(const cv_hold_t *hold) { return hold->open_count; }
 
+/* ESCALATION LADDER */
+
+struct cv_ladder {
+  uint32_t window;
+  unsigned mask;     /* lanes in the vote mask */
+  unsigned open;     /* lanes with an open episode */
+  unsigned reset;    /* lanes reset within the sequence under way */
+  int busy;          /* a sequence is under way */
+  int rollback;      /* and it is a rollback */
+  int full_reset;    /* the full-reset request is raised */
+  int halted;        /* and every lane is halted */
+  unsigned rung[CV_LANES];
+  int64_t opened[CV_LANES];     /* cycle of the strike that opened the last episode */
+  int64_t window_end[CV_LANES]; /* last cycle of the lane's recovery window */
+  int64_t window_start[CV_LANES];
+  int64_t rollback_start;
+  int64_t rollback_end;
+};
+
+cv_ladder_t *cv_ladder_new(uint32_t window) {
+  cv_ladder_t *ladder = (cv_ladder_t *)calloc(1, sizeof(*ladder));
+  ladder->window = window;
+  cv_ladder_reset(ladder, 7u);
+  return ladder;
+}
+
+void cv_ladder_free(cv_ladder_t *ladder) { free(ladder); }
+
+void cv_ladder_set_window(cv_ladder_t *ladder, uint32_t window) { ladder->window = window; }
+
+void cv_ladder_reset(cv_ladder_t *ladder, unsigned enabled) {
+  uint32_t window = ladder->window;
+  memset(ladder, 0, sizeof(*ladder));
+  ladder->window = window;
+  ladder->mask = enabled & 7u;
+  for (int lane = 0; lane < CV_LANES; lane++) {
+    ladder->opened[lane] = CV_NEVER;
+    ladder->window_start[lane] = CV_NEVER;
+    ladder->window_end[lane] = INT64_MIN;
+  }
+  ladder->rollback_start = CV_NEVER;
+  ladder->rollback_end = INT64_MIN;
+}
+
+static int in_window(int64_t start, int64_t end, int64_t cycle) { return cycle >= start && cycle <= end; }
+
+static void ladder_stop(cv_ladder_t *ladder, cv_ladder_result_t *result) {
+  result->action = CV_LADDER_FULL_RESET;
+  ladder->full_reset = 1;
+  ladder->halted = 1;
+}
+
+/* A lane that misses a step of a checkpoint is reset within it once. A second miss turns the
+   sequence into a rollback, and a rollback repairs every lane anyway. */
+static cv_ladder_action_t ladder_missed_step(cv_ladder_t *ladder, unsigned bit) {
+  if (ladder->rollback) {
+    return CV_LADDER_NONE;
+  }
+  if (ladder->reset & bit) {
+    ladder->rollback = 1;
+    return CV_LADDER_ROLLBACK;
+  }
+  ladder->reset |= bit;
+  return CV_LADDER_LANE_RESET;
+}
+
+cv_ladder_result_t cv_ladder_strike(cv_ladder_t *ladder, int lane, unsigned cause, int64_t cycle) {
+  cv_ladder_result_t result = {CV_STRIKE_IGNORED, 0, CV_LADDER_NONE};
+  unsigned bit;
+  int dmr;
+
+  if (lane < 0 || lane >= CV_LANES || ladder->halted || !(ladder->mask & (1u << lane))) {
+    return result;
+  }
+  bit = 1u << lane;
+  dmr = popcount3(ladder->mask) == 2u;
+
+  /* further strikes of an open episode are logged only */
+  if (ladder->open & bit) {
+    result.outcome = CV_STRIKE_LOGGED;
+    result.rung = ladder->rung[lane];
+    if (dmr) {
+      ladder_stop(ladder, &result);
+    } else if (cause == CV_CAUSE_STEP && ladder->busy) {
+      result.action = ladder_missed_step(ladder, bit);
+    }
+    return result;
+  }
+
+  /* a new episode climbs one rung inside the window of the lane's last recovery */
+  result.outcome = CV_STRIKE_OPENED;
+  result.rung = in_window(ladder->window_start[lane], ladder->window_end[lane], cycle) ? ladder->rung[lane] + 1 : 1;
+  if (result.rung > 3) {
+    result.rung = 3;
+  }
+  ladder->rung[lane] = result.rung;
+  ladder->opened[lane] = cycle;
+  ladder->window_start[lane] = CV_NEVER;
+  ladder->window_end[lane] = INT64_MIN;
+  if (dmr) {
+    ladder->open |= bit;
+    ladder_stop(ladder, &result);
+    return result;
+  }
+
+  switch (result.rung) {
+    case 1:
+      ladder->open |= bit;
+      if (!ladder->busy) {
+        result.action = CV_LADDER_RESYNC;
+        ladder->busy = 1;
+        ladder->rollback = 0;
+      } else if (cause == CV_CAUSE_STEP) {
+        result.action = ladder_missed_step(ladder, bit);
+      }
+      break;
+    case 2:
+      ladder->open |= bit;
+      if (ladder->busy && ladder->rollback) {
+        break;
+      }
+      result.action = CV_LADDER_LANE_RESET;
+      ladder->reset |= bit;
+      if (!ladder->busy) {
+        ladder->busy = 1;
+        ladder->rollback = 0;
+      }
+      break;
+    default:
+      /* the episode closes at once and its window starts in the next cycle */
+      result.action = CV_LADDER_RETIRE;
+      ladder->mask &= ~bit;
+      ladder->full_reset = 1;
+      ladder->window_start[lane] = cycle + 1;
+      ladder->window_end[lane] = cycle + (int64_t)ladder->window;
+      break;
+  }
+  return result;
+}
+
+cv_ladder_result_t cv_ladder_fault(cv_ladder_t *ladder, int64_t cycle, int allowed) {
+  cv_ladder_result_t result = {CV_STRIKE_IGNORED, 0, CV_LADDER_NONE};
+
+  if (ladder->halted) {
+    return result;
+  }
+  result.outcome = CV_FAULT_TAKEN;
+
+  /* a second rollback inside the window, a refused one, or one after a ladder retirement */
+  if (!allowed || ladder->full_reset || in_window(ladder->rollback_start, ladder->rollback_end, cycle)) {
+    ladder_stop(ladder, &result);
+    return result;
+  }
+  result.action = CV_LADDER_ROLLBACK;
+  ladder->busy = 1;
+  ladder->rollback = 1;
+  return result;
+}
+
+void cv_ladder_checkpoint(cv_ladder_t *ladder, int64_t cycle) {
+  (void)cycle;
+  if (!ladder->busy && !ladder->halted) {
+    ladder->busy = 1;
+    ladder->rollback = 0;
+  }
+}
+
+void cv_ladder_disable(cv_ladder_t *ladder, int lane) {
+  if (lane >= 0 && lane < CV_LANES) {
+    ladder->mask &= ~(1u << lane);
+    ladder->open &= ~(1u << lane);
+  }
+}
+
+void cv_ladder_restart(cv_ladder_t *ladder, int64_t cycle) {
+  if (!ladder->busy || ladder->halted) {
+    return;
+  }
+  for (int lane = 0; lane < CV_LANES; lane++) {
+    if (ladder->open & (1u << lane)) {
+      ladder->window_start[lane] = cycle + 1;
+      ladder->window_end[lane] = cycle + (int64_t)ladder->window;
+    }
+  }
+  if (ladder->rollback) {
+    ladder->rollback_start = cycle + 1;
+    ladder->rollback_end = cycle + (int64_t)ladder->window;
+  }
+  ladder->open = 0;
+  ladder->reset = 0;
+  ladder->busy = 0;
+  ladder->rollback = 0;
+}
+
+unsigned cv_ladder_status(const cv_ladder_t *ladder, int64_t cycle) {
+  unsigned value = 0;
+  for (int lane = 0; lane < CV_LANES; lane++) {
+    unsigned bit = 1u << lane;
+    int shown = (ladder->open & bit) || (cycle >= ladder->opened[lane] && cycle <= ladder->window_end[lane]);
+    if (shown) {
+      value |= ladder->rung[lane] << (2 * lane);
+    }
+    if (ladder->open & bit) {
+      value |= bit << 8;
+    }
+  }
+  return value;
+}
+
+unsigned cv_ladder_mask(const cv_ladder_t *ladder) { return ladder->mask; }
+int cv_ladder_full_reset(const cv_ladder_t *ladder) { return ladder->full_reset; }
+int cv_ladder_halted(const cv_ladder_t *ladder) { return ladder->halted; }
+int cv_ladder_busy(const cv_ladder_t *ladder) { return ladder->busy; }
+
 /* CONTAINERS */
 
 static void tlist_push(tlist_t *list, txn_t *txn) {
@@ -1054,6 +1312,7 @@ static txn_t *txn_new(cv_ref_t *ref, int write, const cv_ax_t *ax, int64_t t) {
   txn->device = !sram_hit(ref, ax->addr);
   txn->eg_b_accept = CV_NEVER;
   txn->last_delivery = INT64_MIN / 2;
+  txn->epoch = ref->epoch;
   if (!txn->device) {
     txn->sys_area = sram_offset(ref, ax->addr) >= ref->config.sram_bytes - CV_SYS_AREA_BYTES;
   }
@@ -1067,6 +1326,9 @@ static void txn_free(txn_t *txn) {
   if (txn->log) {
     txn->log->txn = NULL;
   }
+  if (txn->hold) {
+    txn->hold->txn = NULL;
+  }
   free(txn->eg_r);
   free(txn);
 }
@@ -1074,7 +1336,7 @@ static void txn_free(txn_t *txn) {
 static int txn_lane_done(const txn_t *txn) { return txn->dropped || txn->delivered == (txn->write ? 1u : txn->beats); }
 
 static int txn_egress_done(const txn_t *txn) {
-  if (!txn->device) {
+  if (!txn->device || txn->held) {
     return 1;
   }
   if (!txn->eg_presented && !txn->eg_accepted) {
@@ -1152,10 +1414,401 @@ static int kept_address_uncertain(const cv_ref_t *ref, const txn_t *txn) {
   return beat && beat->optional;
 }
 
+/* DMR HOLD PATH */
+
+static void pack_ax(const cv_ax_t *ax, uint8_t out[16]);
+static void describe(char *buffer, int ch, const cv_egress_req_t *req);
+
+static void held_push(cv_ref_t *ref, held_t *held) {
+  if (ref->held_count == ref->held_cap) {
+    ref->held_cap = ref->held_cap ? ref->held_cap * 2 : 32;
+    ref->held = (held_t **)realloc(ref->held, ref->held_cap * sizeof(*ref->held));
+  }
+  ref->held[ref->held_count++] = held;
+}
+
+static void held_remove(cv_ref_t *ref, size_t index) {
+  held_t *held = ref->held[index];
+  if (held->txn) {
+    held->txn->hold = NULL;
+  }
+  for (int ch = 0; ch < CV_CHANNELS; ch++) {
+    if (ref->chan[ch].shown_held == held) {
+      ref->chan[ch].shown_held = NULL;
+    }
+  }
+  free(held->w);
+  free(held);
+  memmove(ref->held + index, ref->held + index + 1, (ref->held_count - index - 1) * sizeof(*ref->held));
+  ref->held_count--;
+}
+
+static void held_clear(cv_ref_t *ref) {
+  while (ref->held_count) {
+    held_remove(ref, ref->held_count - 1);
+  }
+}
+
+static long held_index(const cv_ref_t *ref, const held_t *held) {
+  for (size_t i = 0; i < ref->held_count; i++) {
+    if (ref->held[i] == held) {
+      return (long)i;
+    }
+  }
+  return -1;
+}
+
+static int dmr(const cv_ref_t *ref) { return popcount3(ref->run_mask) == 2u; }
+
+/* Slots and beat space in use up to and including index. Released writes give their beats back
+   at once, which is the earliest the buffer can, so a placement is never judged too early. */
+static int held_fits(const cv_ref_t *ref, size_t index) {
+  unsigned slots = 0;
+  unsigned beats = 0;
+  for (size_t i = 0; i <= index && i < ref->held_count; i++) {
+    const held_t *held = ref->held[i];
+    if (held->maybe || held->maybe_discarded) {
+      continue;
+    }
+    slots++;
+    if (!held->released) {
+      beats += held->beats;
+    }
+  }
+  return slots <= CV_HOLD_WRITES && beats <= CV_HOLD_BEATS;
+}
+
+/* The oldest write may leave early only when a newer one does not fit, every write in the buffer
+   is uncommitted and no early write still waits for its B. */
+static int held_early_allowed(const cv_ref_t *ref) {
+  for (size_t i = 0; i < ref->held_count; i++) {
+    const held_t *held = ref->held[i];
+    if (held->maybe_discarded) {
+      continue;
+    }
+    if (held->released || held->committed) {
+      return 0;
+    }
+  }
+  return ref->held_count != 0 && !held_fits(ref, ref->held_count - 1);
+}
+
+/* A device write released without the buffer that still waits for its B */
+static const txn_t *direct_write_open(const cv_ref_t *ref) {
+  for (size_t i = 0; i < ref->writes.count; i++) {
+    const txn_t *txn = ref->writes.item[i];
+    if (!txn->device || txn->held || txn->maybe_held) {
+      continue;
+    }
+    if (txn->dropped && !txn->eg_presented && !txn->eg_accepted) {
+      continue;
+    }
+    if (txn->eg_rsp == 0) {
+      return txn;
+    }
+  }
+  return NULL;
+}
+
+static void drop_direct_copies(cv_ref_t *ref, const txn_t *txn) {
+  for (int ch = CV_AW; ch <= CV_W; ch++) {
+    equeue_t *queue = &ref->chan[ch].queue;
+    size_t i = 0;
+    while (i < queue->count) {
+      if (queue->item[i]->txn == txn && !(i == 0 && ref->chan[ch].presenting)) {
+        equeue_remove(queue, i);
+      } else {
+        i++;
+      }
+    }
+  }
+}
+
+/* A write voted next to a retire turns out to be held */
+static void resolve_held(cv_ref_t *ref, txn_t *txn) {
+  if (!txn || !txn->maybe_held) {
+    return;
+  }
+  txn->maybe_held = 0;
+  txn->held = 1;
+  if (txn->hold) {
+    txn->hold->maybe = 0;
+  }
+  drop_direct_copies(ref, txn);
+}
+
+/* ... or to have gone out directly */
+static void resolve_direct(cv_ref_t *ref, txn_t *txn) {
+  if (!txn || !txn->maybe_held) {
+    return;
+  }
+  txn->maybe_held = 0;
+  if (txn->hold) {
+    long index = held_index(ref, txn->hold);
+    if (index >= 0) {
+      held_remove(ref, (size_t)index);
+    }
+  }
+  for (int ch = CV_AW; ch <= CV_W; ch++) {
+    equeue_t *queue = &ref->chan[ch].queue;
+    for (size_t i = 0; i < queue->count; i++) {
+      if (queue->item[i]->txn == txn) {
+        queue->item[i]->maybe_held = 0;
+      }
+    }
+  }
+  if (txn->epoch == ref->epoch) {
+    ref->output_committed = 1;
+  }
+}
+
+static held_t *held_new(cv_ref_t *ref, txn_t *txn, int maybe) {
+  held_t *held = (held_t *)calloc(1, sizeof(*held));
+  held->aw = txn->ax;
+  held->beats = txn->beats;
+  held->w = (cv_w_t *)calloc(held->beats, sizeof(cv_w_t));
+  held->t = txn->t;
+  held->skew = txn->skew;
+  held->txn = txn;
+  held->maybe = maybe;
+  txn->hold = held;
+  held_push(ref, held);
+  return held;
+}
+
+static void held_add_w(held_t *held, const cv_w_t *w) {
+  if (held && held->w_voted < held->beats) {
+    held->w[held->w_voted++] = *w;
+  }
+}
+
+static void mark_maybe_held(cv_ref_t *ref, const txn_t *txn) {
+  for (int ch = CV_AW; ch <= CV_W; ch++) {
+    equeue_t *queue = &ref->chan[ch].queue;
+    for (size_t i = 0; i < queue->count; i++) {
+      if (queue->item[i]->txn == txn) {
+        queue->item[i]->maybe_held = 1;
+        queue->item[i]->excuse = 1;
+      }
+    }
+  }
+}
+
+/* The retire takes effect a few cycles after its register write, so writes voted close to it
+   may be held or may go out directly. Either is accepted, and the port shows which. */
+static void retire_window(cv_ref_t *ref, int64_t cycle) {
+  equeue_t *wqueue = &ref->chan[CV_W].queue;
+  ref->retired_at = cycle;
+  if (!dmr(ref)) {
+    return;
+  }
+  for (size_t i = 0; i < ref->writes.count; i++) {
+    txn_t *txn = ref->writes.item[i];
+    if (!txn->device || txn->held || txn->maybe_held || txn->dropped || txn->vote < cycle - RETIRE_BEFORE ||
+        txn->beats > CV_HOLD_BEATS || txn->eg_presented || txn->eg_accepted || txn->eg_w_accepted) {
+      continue;
+    }
+    if (ref->chan[CV_W].presenting && !ref->chan[CV_W].held_path && wqueue->count && wqueue->item[0]->txn == txn) {
+      continue;
+    }
+    held_t *held = held_new(ref, txn, 1);
+    txn->maybe_held = 1;
+    for (size_t k = 0; k < wqueue->count; k++) {
+      if (wqueue->item[k]->txn == txn) {
+        held_add_w(held, &wqueue->item[k]->w);
+      }
+    }
+    mark_maybe_held(ref, txn);
+  }
+}
+
+/* The first presentation of an AW with egress ID bit 4 */
+static held_t *held_present_aw(cv_ref_t *ref, int64_t cycle, const cv_egress_req_t *req) {
+  char expected[TEXT];
+  char seen[TEXT];
+  held_t *held = NULL;
+  uint8_t a[16];
+  uint8_t b[16];
+
+  describe(seen, CV_AW, req);
+  pack_ax(&req->ax, b);
+  b[0] &= 0xfu;
+  for (size_t i = 0; i < ref->held_count;) {
+    if (ref->held[i]->released) {
+      i++;
+      continue;
+    }
+
+    /* a write that a cut sequence may have discarded is skipped when the next one shows */
+    pack_ax(&ref->held[i]->aw, a);
+    a[0] &= 0xfu;
+    if (ref->held[i]->maybe_discarded && memcmp(a, b, 16) != 0) {
+      held_remove(ref, i);
+      continue;
+    }
+    held = ref->held[i];
+    break;
+  }
+  if (!check(ref, held != NULL)) {
+    fail(ref, cycle, "egress AW with ID bit 4 and no write in the hold buffer", "no AW", seen);
+    return NULL;
+  }
+  pack_ax(&held->aw, a);
+  a[0] &= 0xfu;
+  if (!check(ref, memcmp(a, b, 16) == 0 && (req->id & 0xfu) == (held->aw.id & 0xfu))) {
+    fail(ref, cycle, "held write payload or order",
+         fmt(expected, TEXT, "AW id=%u addr=0x%llx len=%u", held->aw.id | 0x10u, (unsigned long long)held->aw.addr,
+             held->aw.len),
+         seen);
+  }
+  if (held->maybe) {
+    resolve_held(ref, held->txn);
+    held->maybe = 0;
+  }
+  {
+    const txn_t *open = direct_write_open(ref);
+    if (!check(ref, open == NULL)) {
+      fail(ref, cycle, "held write left while a direct device write waits for its B",
+           fmt(expected, TEXT, "B of id=%u addr=0x%llx first", open->id, (unsigned long long)open->ax.addr), seen);
+    }
+  }
+  if (!held->committed && !held->maybe_discarded) {
+    if (!check(ref, held->w_voted == held->beats)) {
+      fail(ref, cycle, "held write left before all its beats were placed",
+           fmt(expected, TEXT, "%u beats", held->beats), fmt(seen, TEXT, "%u placed", held->w_voted));
+    }
+    if (ref->halting) {
+      /* a commit may have come inside the sequence; a rollback later finds the epoch committed */
+      ref->output_committed = 1;
+    } else if (held_early_allowed(ref)) {
+      ref->output_committed = 1;
+    } else if (!check(ref, 0)) {
+      fail(ref, cycle, "held write left before its commit with room in the hold buffer", "held", seen);
+    }
+  }
+  if (ref->drain && !check(ref, held->started_before_reset)) {
+    fail(ref, cycle, "held write started during the supervisor-reset drain", "nothing new", seen);
+  }
+  if (!check(ref, cycle >= held->t + (int64_t)held->skew + 3)) {
+    fail(ref, cycle, "held write earlier than t+S+3",
+         fmt(expected, TEXT, ">=%lld", (long long)(held->t + held->skew + 3)), fmt(seen, TEXT, "%lld", (long long)cycle));
+  }
+  ref->latency.excused++;
+  held->released = 1;
+  return held;
+}
+
+/* A direct write passes no committed or released held write, and one longer than the buffer
+   waits for every held write */
+static void held_order_direct(cv_ref_t *ref, int64_t cycle, const txn_t *txn, const char *seen) {
+  char expected[TEXT];
+  for (size_t i = 0; i < ref->held_count; i++) {
+    const held_t *held = ref->held[i];
+    if (held->maybe || held->maybe_discarded || held->txn == txn) {
+      continue;
+    }
+    if (held->committed || held->released || txn->long_direct) {
+      check(ref, 0);
+      fail(ref, cycle, "direct device write passed a held write",
+           fmt(expected, TEXT, "AW id=%u addr=0x%llx and its B first", held->aw.id | 0x10u,
+               (unsigned long long)held->aw.addr),
+           seen);
+      return;
+    }
+  }
+  check(ref, 1);
+}
+
+/* W beats of released held writes leave in order, before any direct W beat */
+static held_t *held_w_owner(const cv_ref_t *ref) {
+  for (size_t i = 0; i < ref->held_count; i++) {
+    held_t *held = ref->held[i];
+    if (held->released && held->w_presented < held->beats) {
+      return held;
+    }
+  }
+  return NULL;
+}
+
+static void held_present_w(cv_ref_t *ref, int64_t cycle, held_t *held, const cv_egress_req_t *req) {
+  char expected[TEXT];
+  char seen[TEXT];
+  const cv_w_t *w = &held->w[held->w_presented];
+  int null_ok = req->w.strb == 0 && req->w.data[0] == 0 && req->w.data[1] == 0 && req->w.last == w->last;
+
+  if (held->w_presented >= held->w_voted) {
+    check(ref, 0);
+    describe(seen, CV_W, req);
+    fail(ref, cycle, "held W beat that was never placed", fmt(expected, TEXT, "%u beats placed", held->w_voted), seen);
+  } else if (!check(ref, (memcmp(w->data, req->w.data, sizeof(w->data)) == 0 && w->strb == req->w.strb &&
+                          w->last == req->w.last) ||
+                             (w->strb == 0 && null_ok))) {
+    snprintf(expected, TEXT, "W data=%016llx%016llx strb=%04x last=%d", (unsigned long long)w->data[1],
+             (unsigned long long)w->data[0], w->strb, w->last);
+    describe(seen, CV_W, req);
+    fail(ref, cycle, "held W beat payload", expected, seen);
+  }
+  ref->latency.excused++;
+  held->w_presented++;
+}
+
+static void held_accept(cv_ref_t *ref, int ch, held_t *held, int64_t cycle) {
+  char expected[TEXT];
+  char seen[TEXT];
+  if (ch == CV_W) {
+    held->w_sent++;
+    return;
+  }
+  held->aw_sent = 1;
+  hash_entry_t *entry = release_entry(ref, held->aw.addr);
+  entry->accepted++;
+  if (!check(ref, entry->accepted <= entry->voted)) {
+    fail(ref, cycle, "device write released more often than voted",
+         fmt(expected, TEXT, "%llu", (unsigned long long)entry->voted),
+         fmt(seen, TEXT, "%llu addr=0x%llx", (unsigned long long)entry->accepted, (unsigned long long)held->aw.addr));
+  }
+}
+
+/* B with egress ID bit 4: the oldest sent held write of its ID. Returns 0 when none is open. */
+static int held_b(cv_ref_t *ref, uint8_t id) {
+  for (size_t i = 0; i < ref->held_count; i++) {
+    held_t *held = ref->held[i];
+    if (held->aw_sent && held->w_sent == held->beats && (held->aw.id & 0xfu) == (id & 0xfu)) {
+      held_remove(ref, i);
+      return 1;
+    }
+  }
+  return 0;
+}
+
+/* Posted OKAY of a held write to the lanes */
+static void held_posted_okay(cv_ref_t *ref, int64_t c, txn_t *txn, const cv_b_t *b) {
+  char expected[TEXT];
+  char seen[TEXT];
+  long index = txn->hold ? held_index(ref, txn->hold) : -1;
+
+  if (!check(ref, b->resp == CV_OKAY)) {
+    fail(ref, c, "posted B of a held write", fmt(expected, TEXT, "OKAY id=%u addr=0x%llx", txn->id,
+                                                 (unsigned long long)txn->ax.addr),
+         fmt(seen, TEXT, "resp=%u", b->resp));
+  }
+  if (!check(ref, txn->w_voted == txn->beats)) {
+    fail(ref, c, "posted OKAY before the last W beat was voted", fmt(expected, TEXT, "%u beats", txn->beats),
+         fmt(seen, TEXT, "%u voted", txn->w_voted));
+  }
+  if (index >= 0 && !check(ref, held_fits(ref, (size_t)index))) {
+    fail(ref, c, "posted OKAY for a write that does not fit the hold buffer",
+         fmt(expected, TEXT, "%u writes and %u beats", CV_HOLD_WRITES, CV_HOLD_BEATS),
+         fmt(seen, TEXT, "id=%u addr=0x%llx", txn->id, (unsigned long long)txn->ax.addr));
+  }
+}
+
 /* LIFECYCLE */
 
 static void clear_requests(cv_ref_t *ref) {
   ref->full_reset_seen = 0;
+  ref->ladder_retired = 0;
+  ref->fault_unexplained_at = CV_NEVER;
   memset(ref->slot, 0, sizeof(ref->slot));
   for (int i = 0; i < SLOT_RING; i++) {
     ref->slot[i].t = INT64_MIN;
@@ -1173,6 +1826,7 @@ static void clear_requests(cv_ref_t *ref) {
 
 static void reset_registers(cv_ref_t *ref, int64_t cycle) {
   ref->ctrl = CV_CTRL_RESET;
+  ref->ladder_out = 0;
   ref->lane_offset = CV_LANE_OFFSET_RESET;
   ref->sram_base = CV_SRAM_BASE_RESET;
   ref->scrub = CV_SCRUB_INTERVAL_RESET;
@@ -1184,6 +1838,8 @@ static void reset_registers(cv_ref_t *ref, int64_t cycle) {
   ref->offsets = CV_LANE_OFFSET_RESET;
   ref->mask = 0x7u;
   ref->sequence_reset = 0;
+  ref->run_mask = 0x7u;
+  ref->retired_at = INT64_MIN / 2;
   ref->skew = cv_skew(ref->offsets, ref->mask);
   ref->running = 0;
   ref->restart = CV_NEVER;
@@ -1207,7 +1863,9 @@ static void drop_all_transactions(cv_ref_t *ref) {
       equeue_remove(&ref->chan[ch].queue, ref->chan[ch].queue.count - 1);
     }
     ref->chan[ch].accept = INT64_MIN;
-    ref->chan[ch].presenting = 0;
+    if (!ref->chan[ch].held_path) {
+      ref->chan[ch].presenting = 0;
+    }
     ref->chan[ch].sram_full = 0;
     ref->chan[ch].sram_incomplete = 0;
   }
@@ -1231,6 +1889,10 @@ cv_ref_t *cv_ref_new(const cv_ref_config_t *config) {
   ref->undo = cv_undo_new(cv_ref_lane_area(ref), CV_UNDO_ENTRIES);
   ref->lane_quiet_from = INT64_MIN;
   ref->lane_quiet_until = INT64_MIN;
+  for (int i = 0; i < CV_LANES; i++) {
+    ref->port_upset_from[i] = INT64_MIN;
+    ref->port_upset_until[i] = INT64_MIN;
+  }
   ref->grant_stop = INT64_MIN / 2;
   ref->sup_suspect_until = CV_NEVER;
   ref->sup_fall = INT64_MIN / 2;
@@ -1250,6 +1912,8 @@ void cv_ref_free(cv_ref_t *ref) {
   if (!ref) {
     return;
   }
+  held_clear(ref);
+  free(ref->held);
   drop_all_transactions(ref);
   for (int i = 0; i < HASH_BUCKETS; i++) {
     while (ref->hash[i]) {
@@ -1297,6 +1961,11 @@ void cv_ref_por(cv_ref_t *ref, int64_t cycle, int active) {
     }
     ref->por_active = 1;
     ref->por_seen = 1;
+    held_clear(ref);
+    for (int ch = 0; ch < CV_CHANNELS; ch++) {
+      ref->chan[ch].held_path = 0;
+    }
+    ref->epoch++;
     drop_all_transactions(ref);
     clear_requests(ref);
     reset_registers(ref, cycle);
@@ -1375,7 +2044,7 @@ void cv_ref_lane_reset_rise(cv_ref_t *ref, int64_t cycle) {
     int uncertain = 0;
     while (keep < chan->queue.count && keep < SUP_KEPT_BEATS) {
       ebeat_t *beat = chan->queue.item[keep];
-      int presented = keep == 0 && chan->presenting;
+      int presented = keep == 0 && chan->presenting && !chan->held_path;
       if (beat->null_beat && !presented) {
         break;
       }
@@ -1412,10 +2081,32 @@ void cv_ref_lane_reset_rise(cv_ref_t *ref, int64_t cycle) {
     chan->sram_incomplete = 0;
   }
 
+  /* committed held writes stay, and only a write already started may send during the drain */
+  {
+    size_t i = 0;
+    while (i < ref->held_count) {
+      held_t *held = ref->held[i];
+      if (held->released || held->committed || (ref->halting && !held->maybe)) {
+        held->started_before_reset = held->released;
+        held->maybe_discarded = !held->released && !held->committed;
+        if (held->txn) {
+          held->txn->hold = NULL;
+          held->txn = NULL;
+        }
+        i++;
+      } else {
+        held_remove(ref, i);
+      }
+    }
+  }
+
   /* cut bursts finish with null strobes */
   for (size_t i = 0; i < ref->writes.count; i++) {
     txn_t *txn = ref->writes.item[i];
     txn->dropped = 1;
+    if (txn->held || txn->maybe_held) {
+      continue;
+    }
     if (!txn->device || !(txn->eg_presented || txn->eg_accepted || kept_address(ref, txn))) {
       continue;
     }
@@ -1560,6 +2251,26 @@ void cv_ref_halt_rise(cv_ref_t *ref, int64_t c) {
   }
 }
 
+/* The watchdog retires a lane at rung 3 of its ladder. The lane leaves the vote mask as at a CTRL
+   write that clears its enable bit, and the full-reset request comes while two lanes run on. */
+void cv_ref_lane_retired(cv_ref_t *ref, int lane, int64_t cycle) {
+  unsigned bit;
+  if (ref->por_active || lane < 0 || lane >= CV_LANES) {
+    return;
+  }
+  bit = 1u << lane;
+  ref->ladder_retired = 1;
+  ref->ladder_out |= bit;
+  if (ref->mask & bit) {
+    ref->mask &= ~bit;
+    ref->mask_changed = cycle;
+  }
+  if (ref->run_mask & bit) {
+    ref->run_mask &= ~bit;
+    retire_window(ref, cycle);
+  }
+}
+
 /* A lane reset inside a checkpoint takes the lane out of the vote until the restart. The
    rollback resets every active lane and keeps the vote mask, so once every lane of the mask has
    been reset the mask is put back. */
@@ -1606,6 +2317,13 @@ void cv_ref_commit(cv_ref_t *ref, int64_t cycle) {
   memcpy(ref->image_unknown, ref->unknown, ref->config.sram_bytes / 8 + 1);
   cv_undo_commit(ref->undo);
   ref->output_committed = 0;
+  for (size_t i = 0; i < ref->held_count; i++) {
+    if (!ref->held[i]->maybe_discarded) {
+      ref->held[i]->committed = 1;
+      ref->held[i]->maybe = 0;
+    }
+  }
+  ref->epoch++;
 }
 
 void cv_ref_rollback(cv_ref_t *ref, int64_t cycle) {
@@ -1617,6 +2335,23 @@ void cv_ref_rollback(cv_ref_t *ref, int64_t cycle) {
     fail(ref, cycle, "rollback in an output-committed epoch", "full-reset request", "rollback");
   }
   fold_all(ref);
+
+  /* uncommitted held writes are dropped; one that already left counts as committed */
+  {
+    size_t i = 0;
+    while (i < ref->held_count) {
+      held_t *held = ref->held[i];
+      if (held->committed || held->maybe_discarded) {
+        i++;
+      } else if (held->released) {
+        held->committed = 1;
+        i++;
+      } else {
+        held_remove(ref, i);
+      }
+    }
+  }
+  ref->epoch++;
   differ = cv_undo_rollback(ref->undo);
   if (differ > 0 && !check(ref, 0)) {
     fail(ref, cycle, "undo-log replay misses the committed image", "0 bytes", fmt(seen, TEXT, "%ld bytes", differ));
@@ -1657,6 +2392,7 @@ unsigned cv_ref_active_offset(const cv_ref_t *ref, int lane) { return (ref->offs
 unsigned cv_ref_pending_offset(const cv_ref_t *ref, int lane) { return (ref->lane_offset >> (2 * lane)) & 3u; }
 unsigned cv_ref_skew(const cv_ref_t *ref) { return ref->skew; }
 unsigned cv_ref_vote_mask(const cv_ref_t *ref) { return ref->mask; }
+unsigned cv_ref_run_mask(const cv_ref_t *ref) { return ref->run_mask; }
 
 static void irq_schedule(cv_ref_t *ref, int line, int64_t cycle, int64_t due, int optional);
 
@@ -1664,7 +2400,9 @@ int64_t cv_ref_halt_fall(cv_ref_t *ref, int lane, int64_t cycle) {
   char expected[TEXT];
   char seen[TEXT];
 
-  if (ref->por_active || !(ref->ctrl & (1u << lane))) {
+  unsigned enabled = ref->ctrl & ~ref->ladder_out & 0x7u;
+
+  if (ref->por_active || !(enabled & (1u << lane))) {
     return -1;
   }
   if (ref->running && !ref->halting) {
@@ -1676,8 +2414,24 @@ int64_t cv_ref_halt_fall(cv_ref_t *ref, int lane, int64_t cycle) {
     return -1;
   }
 
+  /* a restart into TMR mode waits for every committed held write and its B */
+  if (popcount3(enabled) == 3u) {
+    for (size_t i = 0; i < ref->held_count; i++) {
+      const held_t *held = ref->held[i];
+      if (held->maybe_discarded || !held->committed) {
+        continue;
+      }
+      check(ref, 0);
+      fail(ref, cycle, "restart into TMR mode before the committed held writes were answered",
+           fmt(expected, TEXT, "B of id=%u addr=0x%llx first", held->aw.id | 0x10u, (unsigned long long)held->aw.addr),
+           fmt(seen, TEXT, "lane%d restart", lane));
+      break;
+    }
+  }
+
   ref->offsets = ref->lane_offset & 0x3fu;
-  ref->mask = ref->ctrl & 0x7u;
+  ref->mask = enabled;
+  ref->run_mask = ref->mask;
   ref->sequence_reset = 0;
   ref->skew = cv_skew(ref->offsets, ref->mask);
   ref->restart = cycle - (int64_t)cv_ref_active_offset(ref, lane);
@@ -1778,9 +2532,15 @@ void cv_ref_irq_error(cv_ref_t *ref, int64_t cycle, int level) {
   }
   ref->error_prev = level;
 
-  /* level follows IRQ_STATUS and IRQ_ENABLE */
-  if (!ref->por_active && ref->por_seen && cycle - ref->irq_enable_at > 4 && cycle - ref->por_release > 4 &&
-      !ref->sup_suspect) {
+  /* level is high while the full-reset request is raised, and otherwise follows IRQ_STATUS and
+     IRQ_ENABLE */
+  if (!ref->por_active && ref->por_seen && ref->full_reset_seen) {
+    if (cycle > ref->full_reset_at + 2 && !check(ref, level)) {
+      fail(ref, cycle, "irq_error_o low while the full-reset request is raised", "1",
+           fmt(seen, TEXT, "%d", level));
+    }
+  } else if (!ref->por_active && ref->por_seen && cycle - ref->irq_enable_at > 4 &&
+             cycle - ref->por_release > 4 && !ref->sup_suspect) {
     if (ref->irq_enable == 0) {
       if (!check(ref, !level)) {
         fail(ref, cycle, "irq_error_o high with IRQ_ENABLE zero", "0", fmt(seen, TEXT, "%d", level));
@@ -1816,13 +2576,25 @@ void cv_ref_fault(cv_ref_t *ref, int64_t cycle, unsigned rails, int in_sequence)
     fail(ref, cycle, "sup_fault_o not two-rail", "01 or 10", fmt(seen, TEXT, "%u", rails));
     return;
   }
-  /* The sequencer raises the request from HOLD or from inside a recovery sequence */
+  /* The sequencer raises the request from HOLD or from inside a recovery sequence, and the
+     watchdog raises it when it retires a lane. The retirement reaches the lane ports a few cycles
+     apart from the rails, so the model waits for it. */
   if (rails == 2u && !ref->full_reset_seen) {
-    if (!check(ref, ref->hold || ref->sup_suspect || in_sequence)) {
-      fail(ref, cycle, "full-reset request outside HOLD and recovery sequences", "01", "10");
+    if (!(ref->hold || ref->sup_suspect || in_sequence || ref->ladder_retired)) {
+      ref->fault_unexplained_at = cycle;
     }
     ref->full_reset_seen = 1;
     ref->full_reset_at = cycle;
+  }
+  if (ref->fault_unexplained_at != CV_NEVER) {
+    if (ref->ladder_retired || in_sequence || ref->hold) {
+      ref->fault_unexplained_at = CV_NEVER;
+    } else if (cycle > ref->fault_unexplained_at + RETIRE_SHOW) {
+      check(ref, 0);
+      fail(ref, cycle, "full-reset request outside HOLD, recovery sequences and ladder retirements", "01",
+           fmt(seen, TEXT, "10 from %lld", (long long)ref->fault_unexplained_at));
+      ref->fault_unexplained_at = CV_NEVER;
+    }
   }
   /* HOLD asks for a rollback. Only an epoch that cannot roll back ends in the full-reset
      request, and the sequencer may raise it after the rollback's halt step. */
@@ -1847,10 +2619,38 @@ static int reg_mapped(unsigned addr) {
   if (addr >= CV_REG_CNT_SRAM_CE && addr <= CV_REG_CNT_MBU) {
     return 1;
   }
-  if (addr >= CV_REG_CKPT_INTERVAL && addr <= CV_REG_LAST_RECOVERY) {
+  if (addr >= CV_REG_CKPT_INTERVAL && addr <= CV_REG_CNT_RETIRED) {
+    return 1;
+  }
+  if (addr >= CV_REG_RING_BASE && addr <= CV_REG_RING_DATA3) {
+    return 1;
+  }
+  if (addr >= CV_REG_INJECT_KEY && addr <= CV_REG_CNT_INJECTION) {
     return 1;
   }
   return addr >= CV_REG_LAST_EVENT_ADDR_LO && addr <= CV_REG_LAST_EVENT_INFO;
+}
+
+static int reg_read_only(unsigned addr) {
+  switch (addr) {
+    case CV_REG_ID:
+    case CV_REG_STATUS:
+    case CV_REG_LAST_EVENT_ADDR_LO:
+    case CV_REG_LAST_EVENT_ADDR_LO + 4:
+    case CV_REG_LAST_EVENT_INFO:
+    case CV_REG_SEQ_STATUS:
+    case CV_REG_LAST_RECOVERY:
+    case CV_REG_WDT_STATUS:
+      return 1;
+    default:
+      return addr >= CV_REG_RING_BASE && addr <= CV_REG_RING_DATA3 && addr != CV_REG_RING_READ;
+  }
+}
+
+/* Injection and ring-read writes are refused by state the model does not follow (lock, armed,
+   busy), so their PSLVERR is checked by the tests that drive them. */
+static int refusal_unknown(unsigned addr) {
+  return addr == CV_REG_RING_READ || (addr >= CV_REG_INJECT_CTRL && addr <= CV_REG_INJECT_BITS);
 }
 
 static uint32_t merge_strobes(uint32_t old, uint32_t data, unsigned strb) {
@@ -1887,6 +2687,12 @@ static void apb_write(cv_ref_t *ref, int64_t cycle, unsigned addr, uint32_t wdat
   char seen[TEXT];
   int refuse = !reg_mapped(addr);
 
+  if (reg_read_only(addr)) {
+    if (!check(ref, slverr)) {
+      fail(ref, cycle, "PSLVERR on a write to a read-only register", fmt(expected, TEXT, "1 addr=0x%03x", addr), "0");
+    }
+    return;
+  }
   switch (addr) {
     case CV_REG_CTRL: {
       uint32_t next = merge_strobes(ref->ctrl, wdata, strb) & 0x7u;
@@ -1898,6 +2704,10 @@ static void apb_write(cv_ref_t *ref, int64_t cycle, unsigned addr, uint32_t wdat
       if (ref->mask & ~next) {
         ref->mask &= next;
         ref->mask_changed = cycle;
+      }
+      if (ref->run_mask & ~next) {
+        ref->run_mask &= next;
+        retire_window(ref, cycle);
       }
       break;
     }
@@ -1947,7 +2757,7 @@ static void apb_write(cv_ref_t *ref, int64_t cycle, unsigned addr, uint32_t wdat
       break;
     }
   }
-  if (!check(ref, slverr == refuse)) {
+  if (!refusal_unknown(addr) && !check(ref, slverr == refuse)) {
     fail(ref, cycle, "PSLVERR on APB write", fmt(expected, TEXT, "%d addr=0x%03x", refuse, addr),
          fmt(seen, TEXT, "%d", slverr));
   }
@@ -1983,6 +2793,10 @@ static void apb_read(cv_ref_t *ref, int64_t cycle, unsigned addr, uint32_t rdata
       break;
     case CV_REG_CTRL:
       value = ref->ctrl;
+      /* whether a retirement by the watchdog clears its enable bit is left open */
+      if (ref->ladder_out && rdata == (ref->ctrl & ~ref->ladder_out)) {
+        value = rdata;
+      }
       break;
     case CV_REG_LANE_OFFSET:
       value = ref->lane_offset;
@@ -2016,11 +2830,14 @@ static void apb_read(cv_ref_t *ref, int64_t cycle, unsigned addr, uint32_t rdata
       /* sequence state and recovery counters are not predicted by the model */
       exact = 0;
       break;
+    case CV_REG_RING_BASE:
+      value = (uint32_t)(ref->config.sram_bytes - CV_RING_BYTES);
+      break;
     case CV_REG_STATUS: {
       /* vote mask, skew and DMR once they have settled */
       exact = 0;
       if (cycle - ref->mask_changed > 8 && cycle - ref->skew_changed > 8 && !ref->sup_suspect) {
-        uint32_t want = ref->mask | (ref->skew << 4) | ((popcount3(ref->mask) == 2u) << 12);
+        uint32_t want = ref->mask | (ref->skew << 4) | ((uint32_t)dmr(ref) << 12);
         uint32_t fields = 0x7u | 0x30u | 0x1000u;
         if (!check(ref, (rdata & fields) == want)) {
           fail(ref, cycle, "STATUS vote mask, skew or DMR", fmt(expected, TEXT, "0x%x", want),
@@ -2031,11 +2848,14 @@ static void apb_read(cv_ref_t *ref, int64_t cycle, unsigned addr, uint32_t rdata
         fail(ref, cycle, "STATUS HOLD without a failed vote", "0", "1");
       }
 
-      /* the full-reset request stops the lanes and keeps the mask and skew */
-      if (ref->full_reset_seen && cycle > ref->full_reset_at && !ref->sup_suspect &&
-          !check(ref, (rdata & 0xa00u) == 0x800u)) {
-        fail(ref, cycle, "STATUS running and full-reset request after the request", "0x800",
-             fmt(seen, TEXT, "0x%x", rdata & 0xa00u));
+      /* the full-reset request stops the lanes and keeps the mask and skew, except after a ladder
+         retirement, when the two remaining lanes run on until a strike in DMR halts them */
+      if (ref->full_reset_seen && cycle > ref->full_reset_at && !ref->sup_suspect) {
+        uint32_t fields = ref->ladder_retired ? 0x800u : 0xa00u;
+        if (!check(ref, (rdata & fields) == 0x800u)) {
+          fail(ref, cycle, "STATUS running and full-reset request after the request", "0x800",
+               fmt(seen, TEXT, "0x%x", rdata & fields));
+        }
       }
       break;
     }
@@ -2054,6 +2874,7 @@ static void apb_read(cv_ref_t *ref, int64_t cycle, unsigned addr, uint32_t rdata
       break;
     }
     default:
+      /* watchdog, ring, timestamp and injection registers are checked by their own tests */
       exact = !mapped;
       value = 0;
       break;
@@ -2079,6 +2900,10 @@ void cv_ref_apb(cv_ref_t *ref, int64_t cycle, int write, unsigned addr, uint32_t
 
 /* REQUEST SIDE */
 
+static int port_upset(const cv_ref_t *ref, int lane, int64_t c) {
+  return c >= ref->port_upset_from[lane] && c <= ref->port_upset_until[lane];
+}
+
 void cv_ref_lane_req(cv_ref_t *ref, int lane, int64_t t, const cv_lane_req_t *req) {
   char seen[TEXT];
 
@@ -2092,7 +2917,7 @@ void cv_ref_lane_req(cv_ref_t *ref, int lane, int64_t t, const cv_lane_req_t *re
     return;
   }
   for (int ch = 0; ch < CV_CHANNELS; ch++) {
-    if (!req->ready[ch]) {
+    if (!req->ready[ch] || port_upset(ref, lane, t)) {
       continue;
     }
     if (req->reset && (ref->mask & (1u << lane)) && !check(ref, 0)) {
@@ -2207,15 +3032,31 @@ static void release_ax(cv_ref_t *ref, int ch, int64_t t, const cv_ax_t *ax, int 
     sram_queue_vote(ref, ch);
     return;
   }
+
+  /* DMR: device writes go into the hold buffer, except one longer than the buffer */
+  if (ch == CV_AW) {
+    int near = txn->vote >= ref->retired_at - RETIRE_BEFORE && txn->vote <= ref->retired_at + RETIRE_AFTER;
+    release_entry(ref, ax->addr)->voted++;
+    txn->long_direct = dmr(ref) && txn->beats > CV_HOLD_BEATS;
+    if (txn->beats <= CV_HOLD_BEATS && (dmr(ref) || near)) {
+      held_new(ref, txn, near);
+      txn->held = !near;
+      txn->maybe_held = near;
+      if (txn->held) {
+        return;
+      }
+    }
+  }
   ebeat_t *beat = ebeat_new(ref, ch, t, txn);
   beat->ax = *ax;
   beat->egress_id = ax->id & 0xfu;
   beat->event_counter = odd_counter;
   beat->event = odd_event;
   device_excuse(ref, ch, beat);
+  beat->maybe_held = txn->maybe_held;
+  beat->excuse |= txn->maybe_held || txn->long_direct;
   equeue_push(&ref->chan[ch].queue, beat);
-  if (ch == CV_AW) {
-    release_entry(ref, ax->addr)->voted++;
+  if (ch == CV_AW && !txn->maybe_held) {
     ref->output_committed = 1;
   }
 }
@@ -2242,11 +3083,19 @@ static void release_w(cv_ref_t *ref, int64_t t, const cv_w_t *w, int odd_counter
   }
 
   if (txn->device) {
+    if (txn->held || txn->maybe_held) {
+      held_add_w(txn->hold, w);
+    }
+    if (txn->held) {
+      return;
+    }
     ebeat_t *beat = ebeat_new(ref, CV_W, t, txn);
     beat->w = *w;
     beat->event_counter = odd_counter;
     beat->event = odd_event;
     device_excuse(ref, CV_W, beat);
+    beat->maybe_held = txn->maybe_held;
+    beat->excuse |= txn->maybe_held || txn->long_direct;
     equeue_push(&ref->chan[CV_W].queue, beat);
     return;
   }
@@ -2302,13 +3151,24 @@ static void enter_hold(cv_ref_t *ref, int64_t t, int certain) {
     }
   }
 
-  /* cut bursts finish with null strobes */
+  /* cut bursts finish with null strobes; an SRAM burst writes no byte more and its B may come */
   for (size_t i = 0; i < ref->writes.count; i++) {
     txn_t *txn = ref->writes.item[i];
     if (!txn->device) {
+      if (txn->w_voted < txn->beats) {
+        txn->w_voted = txn->beats;
+        txn->bresp_any = 1;
+      }
       continue;
     }
     for (unsigned k = txn->w_voted; k < txn->beats; k++) {
+      cv_w_t null_w = {{0, 0}, 0, (uint8_t)(k + 1 == txn->beats)};
+      if (txn->held || txn->maybe_held) {
+        held_add_w(txn->hold, &null_w);
+      }
+      if (txn->held) {
+        continue;
+      }
       ebeat_t *beat = ebeat_new(ref, CV_W, t, txn);
       beat->null_beat = 1;
       beat->excuse = 1;
@@ -2333,7 +3193,7 @@ static void align_one(cv_ref_t *ref, int64_t t) {
 
   /* common READY */
   for (int i = 0; i < CV_LANES; i++) {
-    if (!(mask & (1u << i)) || !(slot->seen & (1u << i))) {
+    if (!(mask & (1u << i)) || !(slot->seen & (1u << i)) || port_upset(ref, i, t)) {
       continue;
     }
     if (first < 0) {
@@ -2551,7 +3411,23 @@ void cv_ref_egress_req(cv_ref_t *ref, int64_t cycle, int ch, const cv_egress_req
   }
 
   if (req->valid) {
-    if (!chan->presenting) {
+    held_t *owner = ch == CV_W && !chan->presenting ? held_w_owner(ref) : NULL;
+    if (!chan->presenting && ((ch == CV_AW && (req->id & 0x10u)) || owner)) {
+      chan->held_path = 1;
+      chan->shown_held = ch == CV_AW ? held_present_aw(ref, cycle, req) : owner;
+      if (ch == CV_W) {
+        held_present_w(ref, cycle, owner, req);
+      }
+      chan->presenting = 1;
+      chan->shown = *req;
+    } else if (!chan->presenting) {
+      chan->held_path = 0;
+      chan->shown_held = NULL;
+      if (!check(ref, !(req->id & 0x10u))) {
+        describe(seen, ch, req);
+        fail(ref, cycle, "egress ID bit 4 on a read", "bit 4 clear", seen);
+      }
+
       /* skip beats an uncertain HOLD may have stopped */
       while (chan->queue.count > 1 && chan->queue.item[0]->optional && !egress_match(chan->queue.item[0], ch, req)) {
         equeue_remove(&chan->queue, 0);
@@ -2564,6 +3440,11 @@ void cv_ref_egress_req(cv_ref_t *ref, int64_t cycle, int ch, const cv_egress_req
         if (!check(ref, egress_match(head, ch, req))) {
           describe_beat(expected, head);
           fail(ref, cycle, "egress payload", expected, seen);
+        } else if (head->maybe_held) {
+          resolve_direct(ref, head->txn);
+        }
+        if (ch == CV_AW && head->txn && !head->maybe_held) {
+          held_order_direct(ref, cycle, head->txn, seen);
         }
         if (head->after_reset && ref->drain && !check(ref, 0)) {
           fail(ref, cycle, "new egress beat during the supervisor-reset drain", "nothing new", seen);
@@ -2607,7 +3488,13 @@ void cv_ref_egress_req(cv_ref_t *ref, int64_t cycle, int ch, const cv_egress_req
     if (req->ready) {
       chan->accept = cycle;
       chan->presenting = 0;
-      if (chan->queue.count) {
+      if (chan->held_path) {
+        if (chan->shown_held) {
+          held_accept(ref, ch, chan->shown_held, cycle);
+        }
+        chan->held_path = 0;
+        chan->shown_held = NULL;
+      } else if (chan->queue.count) {
         egress_accept(ref, ch, chan->queue.item[0], cycle);
         equeue_remove(&chan->queue, 0);
       }
@@ -2619,6 +3506,8 @@ void cv_ref_egress_req(cv_ref_t *ref, int64_t cycle, int ch, const cv_egress_req
     check(ref, 0);
     fail(ref, cycle, "egress VALID withdrawn before READY", "VALID high", "VALID low");
     chan->presenting = 0;
+    chan->held_path = 0;
+    chan->shown_held = NULL;
   }
 
   /* a kept beat of uncertain vote that misses its turn was not kept */
@@ -2685,6 +3574,9 @@ void cv_ref_egress_b(cv_ref_t *ref, int64_t cycle, int handshake, uint8_t id, ui
     return;
   }
   txn_t *txn = (id & 0x10u) ? NULL : egress_owner(ref, 1, id & 0xfu);
+  if ((id & 0x10u) && held_b(ref, id)) {
+    return;
+  }
   if (!txn) {
     ref->stray++;
     post_response_event(ref, cycle);
@@ -2889,7 +3781,12 @@ static void lane_b(cv_ref_t *ref, int64_t c, const cv_b_t *b) {
            fmt(seen, TEXT, "id=%u addr=0x%llx", txn->id, (unsigned long long)txn->ax.addr));
     }
   }
-  if (txn->device) {
+  if (txn->maybe_held && txn->eg_rsp == 0 && !txn->eg_presented) {
+    resolve_held(ref, txn);
+  }
+  if (txn->held) {
+    held_posted_okay(ref, c, txn, b);
+  } else if (txn->device) {
     if (!check(ref, txn->eg_rsp == 1)) {
       fail(ref, c, "lane B before the egress returned it (per-ID order)",
            fmt(expected, TEXT, "id=%u addr=0x%llx pending", txn->id, (unsigned long long)txn->ax.addr),
@@ -2981,7 +3878,7 @@ void cv_ref_common_end(cv_ref_t *ref, int64_t c) {
 
   /* identical in every lane */
   for (int i = 0; i < CV_LANES; i++) {
-    if (!(mask & (1u << i)) || !(seen_lanes & (1u << i))) {
+    if (!(mask & (1u << i)) || !(seen_lanes & (1u << i)) || port_upset(ref, i, c)) {
       continue;
     }
     if (first < 0) {
@@ -3073,12 +3970,31 @@ void cv_ref_finish(cv_ref_t *ref, int64_t cycle) {
   for (int ch = 0; ch < CV_CHANNELS; ch++) {
     equeue_t *queue = &ref->chan[ch].queue;
     for (size_t i = 0; i < queue->count; i++) {
-      if (queue->item[i]->optional) {
+      if (queue->item[i]->optional || queue->item[i]->maybe_held) {
         continue;
       }
       check(ref, 0);
       describe_beat(expected, queue->item[i]);
       fail(ref, cycle, "voted egress beat never left", expected, "none");
+      break;
+    }
+  }
+  for (size_t i = 0; i < ref->held_count; i++) {
+    const held_t *held = ref->held[i];
+    if (held->committed && !held->maybe_discarded && !held->released) {
+      check(ref, 0);
+      fail(ref, cycle, "committed held write never left",
+           fmt(expected, TEXT, "AW id=%u addr=0x%llx", held->aw.id | 0x10u, (unsigned long long)held->aw.addr), "none");
+      break;
+    }
+  }
+  for (size_t i = 0; i < ref->writes.count; i++) {
+    const txn_t *txn = ref->writes.item[i];
+    if (txn->held && !txn->dropped && !txn->delivered && txn->w_voted == txn->beats &&
+        (!txn->hold || held_fits(ref, (size_t)held_index(ref, txn->hold)))) {
+      check(ref, 0);
+      fail(ref, cycle, "posted OKAY of a placed held write never reached the lanes",
+           fmt(expected, TEXT, "id=%u addr=0x%llx", txn->id, (unsigned long long)txn->ax.addr), "none");
       break;
     }
   }
@@ -3114,6 +4030,11 @@ cv_latency_t cv_ref_latency(const cv_ref_t *ref) { return ref->latency; }
 void cv_ref_lane_upset(cv_ref_t *ref, int64_t cycle, int lane) {
   ref->counter[CNT_ODD0 + lane].open_from = cycle;
   ref->counter[IRQ_BIT_ODD].open_from = cycle;
+}
+
+void cv_ref_lane_port_upset(cv_ref_t *ref, int lane, int64_t from, int64_t until) {
+  ref->port_upset_from[lane] = from;
+  ref->port_upset_until[lane] = until;
 }
 
 uint64_t cv_ref_count(const cv_ref_t *ref, unsigned reg) {

@@ -49,6 +49,15 @@ enum cv_resp { CV_OKAY = 0, CV_EXOKAY = 1, CV_SLVERR = 2, CV_DECERR = 3 };
 #define CV_REG_SEQ_STATUS 0x0acu
 #define CV_REG_CNT_CHECKPOINT 0x0b0u
 #define CV_REG_LAST_RECOVERY 0x0c4u
+#define CV_REG_WDT_STATUS 0x0d4u
+#define CV_REG_CNT_RETIRED 0x0e8u
+#define CV_REG_RING_BASE 0x100u
+#define CV_REG_RING_READ 0x118u
+#define CV_REG_RING_DATA3 0x12cu
+#define CV_REG_INJECT_KEY 0x140u
+#define CV_REG_INJECT_CTRL 0x144u
+#define CV_REG_INJECT_BITS 0x150u
+#define CV_REG_CNT_INJECTION 0x154u
 
 #define CV_ID_VALUE 0x43560100u
 #define CV_CTRL_RESET 0x7u
@@ -58,6 +67,7 @@ enum cv_resp { CV_OKAY = 0, CV_EXOKAY = 1, CV_SLVERR = 2, CV_DECERR = 3 };
 #define CV_SCRUB_INTERVAL_MIN 64u
 #define CV_CKPT_INTERVAL_RESET 0x100000u
 #define CV_LOG_HIGH_WATER_RESET 192u
+#define CV_RING_BYTES (8u * 1024u)
 
 /* PAYLOADS */
 typedef struct {
@@ -219,6 +229,62 @@ const cv_hold_write_t *cv_hold_released(const cv_hold_t *hold, unsigned index);
 int cv_hold_b(cv_hold_t *hold, uint8_t id, uint8_t resp);
 unsigned cv_hold_open(const cv_hold_t *hold);
 
+/* ESCALATION LADDER */
+enum cv_strike_cause {
+  CV_CAUSE_ODD_VOTE = 1,
+  CV_CAUSE_HEARTBEAT = 2,
+  CV_CAUSE_TIMEOUT = 3,
+  CV_CAUSE_STEP = 4,
+  CV_CAUSE_RSP_LOW = 5,
+  CV_CAUSE_STATE_ODD = 6
+};
+
+typedef enum {
+  CV_LADDER_NONE = 0,       /* nothing new: logged only, or repaired by the sequence under way */
+  CV_LADDER_RESYNC = 1,     /* checkpoint sequence for the lane */
+  CV_LADDER_LANE_RESET = 2, /* lane reset within a checkpoint sequence, then resync */
+  CV_LADDER_RETIRE = 3,     /* lane leaves the vote mask, full-reset request, two lanes run on */
+  CV_LADDER_ROLLBACK = 4,
+  CV_LADDER_FULL_RESET = 5  /* full-reset request with every lane halted */
+} cv_ladder_action_t;
+
+typedef enum {
+  CV_STRIKE_OPENED = 0,  /* opened an episode, so it counts on the ladder */
+  CV_STRIKE_LOGGED = 1,  /* the lane already has an open episode */
+  CV_STRIKE_IGNORED = 2, /* the lane is out of the vote mask, or the lanes are stopped */
+  CV_FAULT_TAKEN = 3     /* a fault that names no lane */
+} cv_strike_outcome_t;
+
+typedef struct {
+  cv_strike_outcome_t outcome;
+  unsigned rung; /* rung of the lane's episode, 0 for a fault that names no lane */
+  cv_ladder_action_t action;
+} cv_ladder_result_t;
+
+typedef struct cv_ladder cv_ladder_t;
+
+/* window: RECOVERY_WINDOW, taken whenever a window starts */
+cv_ladder_t *cv_ladder_new(uint32_t window);
+void cv_ladder_free(cv_ladder_t *ladder);
+void cv_ladder_set_window(cv_ladder_t *ladder, uint32_t window);
+/* Either reset: no episode, no window, every lane enabled in CTRL back in the vote mask */
+void cv_ladder_reset(cv_ladder_t *ladder, unsigned enabled);
+/* A strike on one lane in common cycle cycle. cause is a cv_strike_cause. */
+cv_ladder_result_t cv_ladder_strike(cv_ladder_t *ladder, int lane, unsigned cause, int64_t cycle);
+/* A fault that names no lane. allowed is 0 when the epoch is unrecoverable or output-committed. */
+cv_ladder_result_t cv_ladder_fault(cv_ladder_t *ladder, int64_t cycle, int allowed);
+/* A checkpoint started by another trigger (boot, timer, software, log high-water mark) */
+void cv_ladder_checkpoint(cv_ladder_t *ladder, int64_t cycle);
+/* Software clears a bit of CTRL.LANE_ENABLE */
+void cv_ladder_disable(cv_ladder_t *ladder, int lane);
+/* The restart that ends the sequence under way; it closes every open episode */
+void cv_ladder_restart(cv_ladder_t *ladder, int64_t cycle);
+unsigned cv_ladder_status(const cv_ladder_t *ladder, int64_t cycle); /* WDT_STATUS */
+unsigned cv_ladder_mask(const cv_ladder_t *ladder);
+int cv_ladder_full_reset(const cv_ladder_t *ladder);
+int cv_ladder_halted(const cv_ladder_t *ladder); /* full-reset request with the lanes stopped */
+int cv_ladder_busy(const cv_ladder_t *ladder);   /* a sequence is under way */
+
 /* MODEL */
 typedef struct cv_ref cv_ref_t;
 
@@ -262,9 +328,15 @@ void cv_ref_sram_flip(cv_ref_t *ref, int64_t cycle, uint64_t offset, unsigned ph
 /* Upset inside one lane's own logic: its odd-lane votes can no longer be predicted */
 void cv_ref_lane_upset(cv_ref_t *ref, int64_t cycle, int lane);
 
+/* Upset in one lane's own outbound or READY delay: that lane's outputs are not compared with the
+   other lanes' in common cycles from to until */
+void cv_ref_lane_port_upset(cv_ref_t *ref, int lane, int64_t from, int64_t until);
+
 /* Recovery seen at the ports: a halt rising at common cycle c, and the end of a sequence */
 void cv_ref_halt_rise(cv_ref_t *ref, int64_t c);
 void cv_ref_recovery_reset(cv_ref_t *ref, int lane, int64_t cycle);
+/* A lane retired by the watchdog: its lane reset rose alone while the lanes run */
+void cv_ref_lane_retired(cv_ref_t *ref, int lane, int64_t cycle);
 void cv_ref_commit(cv_ref_t *ref, int64_t cycle);
 void cv_ref_rollback(cv_ref_t *ref, int64_t cycle);
 int cv_ref_sup_suspect(const cv_ref_t *ref);
@@ -281,6 +353,7 @@ unsigned cv_ref_active_offset(const cv_ref_t *ref, int lane);
 unsigned cv_ref_pending_offset(const cv_ref_t *ref, int lane);
 unsigned cv_ref_skew(const cv_ref_t *ref);
 unsigned cv_ref_vote_mask(const cv_ref_t *ref);
+unsigned cv_ref_run_mask(const cv_ref_t *ref);
 int cv_ref_running(const cv_ref_t *ref);
 
 /* Results */

@@ -148,9 +148,14 @@ void cv_ref_dpi_sram_flip(void *handle, int64_t cycle, uint64_t offset, unsigned
 
 void cv_ref_dpi_lane_upset(void *handle, int64_t cycle, int lane) { cv_ref_lane_upset(model(handle), cycle, lane); }
 
+void cv_ref_dpi_lane_port_upset(void *handle, int lane, int64_t from, int64_t until) {
+  cv_ref_lane_port_upset(model(handle), lane, from, until);
+}
+
 unsigned cv_ref_dpi_active_offset(void *handle, int lane) { return cv_ref_active_offset(model(handle), lane); }
 unsigned cv_ref_dpi_skew(void *handle) { return cv_ref_skew(model(handle)); }
 unsigned cv_ref_dpi_vote_mask(void *handle) { return cv_ref_vote_mask(model(handle)); }
+unsigned cv_ref_dpi_run_mask(void *handle) { return cv_ref_run_mask(model(handle)); }
 
 void cv_ref_dpi_finish(void *handle, int64_t cycle) { cv_ref_finish(model(handle), cycle); }
 
@@ -282,6 +287,46 @@ unsigned cv_ref_dpi_hold_released_serial(void *hold, unsigned index) {
 int cv_ref_dpi_hold_b(void *hold, unsigned id, unsigned resp) {
   return cv_hold_b((cv_hold_t *)hold, (uint8_t)id, (uint8_t)resp);
 }
+
+void cv_ref_dpi_lane_retired(void *handle, int lane, int64_t cycle) { cv_ref_lane_retired(model(handle), lane, cycle); }
+
+/* ESCALATION LADDER */
+
+void *cv_ref_dpi_ladder_new(unsigned window) { return cv_ladder_new(window); }
+
+void cv_ref_dpi_ladder_free(void *ladder) { cv_ladder_free((cv_ladder_t *)ladder); }
+
+void cv_ref_dpi_ladder_set_window(void *ladder, unsigned window) { cv_ladder_set_window((cv_ladder_t *)ladder, window); }
+
+void cv_ref_dpi_ladder_reset(void *ladder, unsigned enabled) { cv_ladder_reset((cv_ladder_t *)ladder, enabled); }
+
+/* Returns the action; outcome and rung come back through the pointers */
+int cv_ref_dpi_ladder_strike(void *ladder, int lane, unsigned cause, int64_t cycle, int *outcome, unsigned *rung) {
+  cv_ladder_result_t result = cv_ladder_strike((cv_ladder_t *)ladder, lane, cause, cycle);
+  *outcome = (int)result.outcome;
+  *rung = result.rung;
+  return (int)result.action;
+}
+
+int cv_ref_dpi_ladder_fault(void *ladder, int64_t cycle, int allowed) {
+  return (int)cv_ladder_fault((cv_ladder_t *)ladder, cycle, allowed).action;
+}
+
+void cv_ref_dpi_ladder_checkpoint(void *ladder, int64_t cycle) { cv_ladder_checkpoint((cv_ladder_t *)ladder, cycle); }
+
+void cv_ref_dpi_ladder_disable(void *ladder, int lane) { cv_ladder_disable((cv_ladder_t *)ladder, lane); }
+
+void cv_ref_dpi_ladder_restart(void *ladder, int64_t cycle) { cv_ladder_restart((cv_ladder_t *)ladder, cycle); }
+
+unsigned cv_ref_dpi_ladder_status(void *ladder, int64_t cycle) { return cv_ladder_status((cv_ladder_t *)ladder, cycle); }
+
+unsigned cv_ref_dpi_ladder_mask(void *ladder) { return cv_ladder_mask((cv_ladder_t *)ladder); }
+
+int cv_ref_dpi_ladder_full_reset(void *ladder) { return cv_ladder_full_reset((cv_ladder_t *)ladder); }
+
+int cv_ref_dpi_ladder_halted(void *ladder) { return cv_ladder_halted((cv_ladder_t *)ladder); }
+
+int cv_ref_dpi_ladder_busy(void *ladder) { return cv_ladder_busy((cv_ladder_t *)ladder); }
 
 #ifdef __cplusplus
 }

@@ -551,6 +551,124 @@ static uint64_t scenario_b_order(int younger_first, int show) {
   return errors;
 }
 
+/*
+ * Lane 2 is retired at 22, so the two remaining lanes hand over device writes that the hold
+ * buffer takes. Write k has its AW at t = 40 + k and its W beat at t = 44 + k, S = 2. The lanes
+ * get a posted OKAY, and the device sees the write only after the commit at 80, with ID bit 4.
+ */
+enum {
+  DMR_EXACT,
+  DMR_DIRECT,
+  DMR_BEFORE_COMMIT,
+  DMR_NO_OKAY,
+  DMR_OKAY_SLVERR,
+  DMR_ROLLBACK,
+  DMR_STATUS_TMR,
+  DMR_EARLY_FULL,
+  DMR_EARLY_ROOM
+};
+
+static uint64_t scenario_dmr(int variant, int show) {
+  bench_t bench;
+  cv_lane_req_t req[CV_LANES];
+  cv_egress_req_t egress;
+  cv_lane_rsp_t rsp;
+  cv_ax_t aw[17];
+  uint64_t errors;
+  int early = variant == DMR_EARLY_FULL || variant == DMR_EARLY_ROOM;
+  int writes = variant == DMR_EARLY_FULL ? 17 : early ? 16 : 1;
+  int64_t release = early ? 70 : variant == DMR_BEFORE_COMMIT ? 60 : 85;
+
+  bench_start(&bench);
+  bench_restart(&bench, 20);
+  for (int k = 0; k < writes; k++) {
+    ax_device(&aw[k], (uint8_t)(k & 0xf), 0x40000000u + 0x10u * (uint64_t)k);
+  }
+  for (int64_t n = 20; n <= 120; n++) {
+    cv_ref_cycle(bench.ref, n);
+    if (n == 22) {
+      cv_ref_apb(bench.ref, n, 1, CV_REG_CTRL, 0x3, 0xf, 0, 0);
+    }
+    if (n == 60) {
+      uint32_t status = variant == DMR_STATUS_TMR ? 0x23u : 0x1023u;
+      cv_ref_apb(bench.ref, n, 0, CV_REG_STATUS, 0, 0, status, 0);
+    }
+    if (n == 80 && !early) {
+      if (variant == DMR_ROLLBACK) {
+        cv_ref_rollback(bench.ref, n);
+      } else {
+        cv_ref_commit(bench.ref, n);
+      }
+    }
+    for (int lane = 0; lane < CV_LANES; lane++) {
+      lane_idle(&req[lane]);
+      if (lane == 2 && n > 22) {
+        memset(&req[lane], 0, sizeof(req[lane]));
+        req[lane].reset = 1;
+        continue;
+      }
+      if (n >= 40 && n < 40 + writes) {
+        req[lane].beat[CV_AW] = 1;
+        req[lane].aw = aw[n - 40];
+      }
+      req[lane].ready[CV_W] = n >= 44 && n < 44 + writes;
+      if (n >= 44 && n < 44 + writes) {
+        req[lane].beat[CV_W] = 1;
+        req[lane].w.data[0] = 0x5000u + (uint64_t)n;
+        req[lane].w.strb = 0xffff;
+        req[lane].w.last = 1;
+      }
+    }
+    bench_lanes(&bench, n, req);
+
+    /* the oldest write leaves with ID bit 4, the whole beat right after its AW */
+    memset(&egress, 0, sizeof(egress));
+    if (n == release && variant != DMR_ROLLBACK) {
+      egress_ax(&egress, &aw[0], 1);
+      egress.id = variant == DMR_DIRECT ? aw[0].id : (uint8_t)(aw[0].id | 0x10u);
+    }
+    cv_ref_egress_req(bench.ref, n, CV_AW, &egress);
+    memset(&egress, 0, sizeof(egress));
+    if (n == release + 1 && variant != DMR_ROLLBACK) {
+      egress.valid = 1;
+      egress.ready = 1;
+      egress.w.data[0] = 0x5000u + 44u;
+      egress.w.strb = 0xffff;
+      egress.w.last = 1;
+    }
+    cv_ref_egress_req(bench.ref, n, CV_W, &egress);
+    memset(&egress, 0, sizeof(egress));
+    cv_ref_egress_req(bench.ref, n, CV_AR, &egress);
+    cv_ref_egress_b(bench.ref, n, n == release + 10 && variant != DMR_ROLLBACK, (uint8_t)(aw[0].id | 0x10u), CV_OKAY);
+
+    /* posted OKAYs, one a cycle from 52 in write order; a write that does not fit waits */
+    memset(&rsp, 0, sizeof(rsp));
+    rsp.rready = 1;
+    rsp.bready = 1;
+    if (variant != DMR_NO_OKAY) {
+      int k = (int)(n - 52);
+      if (k == 16) {
+        k = n >= release + 14 ? 16 : -1;
+      } else if (n > 52 + 16 && writes == 17 && n == release + 14) {
+        k = 16;
+      }
+      if (k >= 0 && k < writes && k < 16) {
+        rsp.bvalid = 1;
+        rsp.b.id = aw[k].id;
+        rsp.b.resp = variant == DMR_OKAY_SLVERR ? CV_SLVERR : CV_OKAY;
+      } else if (k == 16 && writes == 17) {
+        rsp.bvalid = 1;
+        rsp.b.id = aw[16].id;
+      }
+    }
+    bench_common(&bench, n, &rsp);
+  }
+  cv_ref_finish(bench.ref, 121);
+  errors = drain_errors(bench.ref, show);
+  cv_ref_free(bench.ref);
+  return errors;
+}
+
 /* LANE_OFFSET 0 is written before the restart at R = 20, so every lane sees halt fall at 20 */
 static uint64_t scenario_restart_offsets(int old_offsets, int show) {
   bench_t bench;
@@ -712,6 +830,176 @@ static void test_hold(void) {
   cv_hold_free(hold);
 }
 
+/* ESCALATION LADDER */
+
+static int ladder_is(cv_ladder_result_t result, cv_strike_outcome_t outcome, unsigned rung, cv_ladder_action_t action) {
+  return result.outcome == outcome && result.rung == rung && result.action == action;
+}
+
+/* Repeated episodes on lane 1 inside the window climb every rung, and DMR stops at any strike */
+static void test_ladder_climb(void) {
+  cv_ladder_t *ladder = cv_ladder_new(1000000u);
+  cv_ladder_result_t result;
+
+  result = cv_ladder_strike(ladder, 1, CV_CAUSE_ODD_VOTE, 1000);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 1, CV_LADDER_RESYNC), "ladder: first strike opens rung 1 and resyncs");
+  result = cv_ladder_strike(ladder, 1, CV_CAUSE_HEARTBEAT, 1001);
+  expect(ladder_is(result, CV_STRIKE_LOGGED, 1, CV_LADDER_NONE), "ladder: a strike in an open episode is logged only");
+  expect(cv_ladder_status(ladder, 1002) == 0x204u, "ladder: WDT_STATUS rung 1 and episode open on lane 1");
+  cv_ladder_restart(ladder, 5000);
+  expect(cv_ladder_status(ladder, 5001) == 0x004u, "ladder: the restart closes the episode and keeps the rung");
+
+  result = cv_ladder_strike(ladder, 1, CV_CAUSE_ODD_VOTE, 6000);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 2, CV_LADDER_LANE_RESET), "ladder: second episode in the window resets the lane");
+  cv_ladder_restart(ladder, 9000);
+  result = cv_ladder_strike(ladder, 1, CV_CAUSE_ODD_VOTE, 10000);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 3, CV_LADDER_RETIRE), "ladder: third episode in the window retires the lane");
+  expect(cv_ladder_mask(ladder) == 5u && cv_ladder_full_reset(ladder) && !cv_ladder_halted(ladder) && !cv_ladder_busy(ladder),
+         "ladder: retirement raises the full-reset request and two lanes run on without a sequence");
+  expect(cv_ladder_status(ladder, 10000) == 0x00cu, "ladder: WDT_STATUS reads rung 3 of the retired lane");
+  result = cv_ladder_strike(ladder, 1, CV_CAUSE_HEARTBEAT, 10001);
+  expect(result.outcome == CV_STRIKE_IGNORED && result.action == CV_LADDER_NONE, "ladder: a retired lane is never struck");
+
+  result = cv_ladder_strike(ladder, 0, CV_CAUSE_TIMEOUT, 11000);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 1, CV_LADDER_FULL_RESET) && cv_ladder_halted(ladder),
+         "ladder: any strike in DMR halts the lanes with the full-reset request");
+  cv_ladder_free(ladder);
+}
+
+/* The count falls back once the window after the restart has run out */
+static void test_ladder_window(void) {
+  cv_ladder_t *inside = cv_ladder_new(20000u);
+  cv_ladder_t *outside = cv_ladder_new(20000u);
+  cv_ladder_result_t result;
+
+  cv_ladder_strike(inside, 2, CV_CAUSE_ODD_VOTE, 100);
+  cv_ladder_restart(inside, 3000);
+  cv_ladder_strike(outside, 2, CV_CAUSE_ODD_VOTE, 100);
+  cv_ladder_restart(outside, 3000);
+  expect(cv_ladder_status(outside, 23000) == 0x10u, "ladder: WDT_STATUS keeps the rung to the last cycle of the window");
+  expect(cv_ladder_status(outside, 23001) == 0u, "ladder: WDT_STATUS reads 0 once the window has run out");
+  result = cv_ladder_strike(inside, 2, CV_CAUSE_ODD_VOTE, 23000);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 2, CV_LADDER_LANE_RESET), "ladder: an episode in the last cycle of the window climbs");
+  result = cv_ladder_strike(outside, 2, CV_CAUSE_ODD_VOTE, 23001);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 1, CV_LADDER_RESYNC), "ladder: an episode after the window starts again at rung 1");
+  cv_ladder_free(inside);
+  cv_ladder_free(outside);
+}
+
+/* A PC upset strikes in every cycle until the halt, and still makes one episode */
+static void test_ladder_episode(void) {
+  cv_ladder_t *ladder = cv_ladder_new(1000000u);
+  cv_ladder_result_t result;
+  int logged = 1;
+  int resyncs = 0;
+
+  for (int64_t cycle = 2000; cycle < 3000; cycle++) {
+    result = cv_ladder_strike(ladder, 1, CV_CAUSE_HEARTBEAT, cycle);
+    resyncs += result.action == CV_LADDER_RESYNC;
+    if (cycle > 2000) {
+      logged &= ladder_is(result, CV_STRIKE_LOGGED, 1, CV_LADDER_NONE);
+    }
+  }
+  expect(resyncs == 1 && logged, "ladder: strikes in every cycle make one episode and one resync");
+  cv_ladder_restart(ladder, 4000);
+  expect(cv_ladder_status(ladder, 4001) == 0x4u, "ladder: one episode climbs no further than rung 1");
+  result = cv_ladder_strike(ladder, 1, CV_CAUSE_TIMEOUT, 5000);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 2, CV_LADDER_LANE_RESET), "ladder: the next episode is rung 2");
+
+  result = cv_ladder_strike(ladder, 0, CV_CAUSE_TIMEOUT, 5001);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 1, CV_LADDER_NONE),
+         "ladder: an episode opened during a sequence asks for no resync of its own");
+  result = cv_ladder_strike(ladder, 0, CV_CAUSE_STEP, 5100);
+  expect(ladder_is(result, CV_STRIKE_LOGGED, 1, CV_LADDER_LANE_RESET), "ladder: a struck lane that misses a step is reset");
+  result = cv_ladder_strike(ladder, 0, CV_CAUSE_STEP, 5200);
+  expect(ladder_is(result, CV_STRIKE_LOGGED, 1, CV_LADDER_ROLLBACK), "ladder: a second missed step rolls back");
+  cv_ladder_free(ladder);
+}
+
+/* Faults that name no lane roll back once per window, and refused ones stop the lanes */
+static void test_ladder_faults(void) {
+  cv_ladder_t *ladder = cv_ladder_new(50000u);
+  cv_ladder_result_t result;
+
+  result = cv_ladder_fault(ladder, 1000, 1);
+  expect(ladder_is(result, CV_FAULT_TAKEN, 0, CV_LADDER_ROLLBACK), "ladder: every lane stalled rolls back");
+  result = cv_ladder_strike(ladder, 2, CV_CAUSE_ODD_VOTE, 1100);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 1, CV_LADDER_NONE), "ladder: a strike during a rollback asks for nothing more");
+  cv_ladder_restart(ladder, 4000);
+  result = cv_ladder_strike(ladder, 2, CV_CAUSE_ODD_VOTE, 4100);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 2, CV_LADDER_LANE_RESET), "ladder: the rollback restart starts the lane's window");
+  cv_ladder_restart(ladder, 8000);
+  result = cv_ladder_fault(ladder, 8100, 1);
+  expect(ladder_is(result, CV_FAULT_TAKEN, 0, CV_LADDER_FULL_RESET),
+         "ladder: a checkpoint between two rollbacks does not end the rollback window");
+  cv_ladder_free(ladder);
+
+  ladder = cv_ladder_new(50000u);
+  cv_ladder_strike(ladder, 2, CV_CAUSE_ODD_VOTE, 100);
+  cv_ladder_restart(ladder, 3000);
+  cv_ladder_strike(ladder, 2, CV_CAUSE_ODD_VOTE, 4000);
+  cv_ladder_restart(ladder, 7000);
+  result = cv_ladder_fault(ladder, 8000, 1);
+  expect(ladder_is(result, CV_FAULT_TAKEN, 0, CV_LADDER_ROLLBACK), "ladder: checkpoint restarts start no rollback window");
+  result = cv_ladder_strike(ladder, 2, CV_CAUSE_ODD_VOTE, 8200);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 3, CV_LADDER_RETIRE), "ladder: rung 3 retires even during a rollback");
+  cv_ladder_free(ladder);
+
+  ladder = cv_ladder_new(50000u);
+  cv_ladder_fault(ladder, 1000, 1);
+  cv_ladder_restart(ladder, 4000);
+  result = cv_ladder_fault(ladder, 54000, 1);
+  expect(ladder_is(result, CV_FAULT_TAKEN, 0, CV_LADDER_FULL_RESET) && cv_ladder_halted(ladder),
+         "ladder: a second rollback inside the window halts with the full-reset request");
+  result = cv_ladder_strike(ladder, 0, CV_CAUSE_ODD_VOTE, 54100);
+  expect(result.outcome == CV_STRIKE_IGNORED, "ladder: nothing is struck once the lanes are stopped");
+  cv_ladder_reset(ladder, 7u);
+  cv_ladder_fault(ladder, 1000, 1);
+  cv_ladder_restart(ladder, 4000);
+  result = cv_ladder_fault(ladder, 54001, 1);
+  expect(ladder_is(result, CV_FAULT_TAKEN, 0, CV_LADDER_ROLLBACK), "ladder: a rollback after the window is taken");
+  cv_ladder_restart(ladder, 60000);
+  result = cv_ladder_fault(ladder, 200000, 0);
+  expect(ladder_is(result, CV_FAULT_TAKEN, 0, CV_LADDER_FULL_RESET), "ladder: a rollback that is not allowed halts the lanes");
+  cv_ladder_free(ladder);
+
+  /* DMR mismatch after a ladder retirement */
+  ladder = cv_ladder_new(1000000u);
+  for (int episode = 0; episode < 3; episode++) {
+    result = cv_ladder_strike(ladder, 2, CV_CAUSE_ODD_VOTE, 1000 + 10000 * episode);
+    cv_ladder_restart(ladder, 5000 + 10000 * episode);
+  }
+  expect(result.action == CV_LADDER_RETIRE && cv_ladder_mask(ladder) == 3u, "ladder: lane 2 retired after three episodes");
+  result = cv_ladder_fault(ladder, 40000, 1);
+  expect(ladder_is(result, CV_FAULT_TAKEN, 0, CV_LADDER_FULL_RESET) && cv_ladder_halted(ladder),
+         "ladder: a DMR mismatch after a retirement halts the lanes");
+  cv_ladder_free(ladder);
+}
+
+/* Either reset in mid-escalation clears every episode, rung and window */
+static void test_ladder_reset(void) {
+  cv_ladder_t *ladder = cv_ladder_new(1000000u);
+  cv_ladder_result_t result;
+
+  cv_ladder_strike(ladder, 0, CV_CAUSE_ODD_VOTE, 100);
+  cv_ladder_restart(ladder, 3000);
+  cv_ladder_strike(ladder, 0, CV_CAUSE_ODD_VOTE, 4000);
+  cv_ladder_reset(ladder, 7u);
+  expect(cv_ladder_status(ladder, 4001) == 0u && !cv_ladder_busy(ladder), "ladder: a reset clears WDT_STATUS");
+  result = cv_ladder_strike(ladder, 0, CV_CAUSE_ODD_VOTE, 9000);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 1, CV_LADDER_RESYNC), "ladder: the first episode after a reset is rung 1");
+
+  cv_ladder_restart(ladder, 12000);
+  cv_ladder_disable(ladder, 2);
+  result = cv_ladder_strike(ladder, 2, CV_CAUSE_ODD_VOTE, 13000);
+  expect(result.outcome == CV_STRIKE_IGNORED, "ladder: a lane retired by software is never struck");
+  result = cv_ladder_strike(ladder, 1, CV_CAUSE_ODD_VOTE, 13001);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 1, CV_LADDER_FULL_RESET), "ladder: software DMR also stops at any strike");
+  cv_ladder_checkpoint(ladder, 14000);
+  expect(!cv_ladder_busy(ladder), "ladder: no sequence starts once the lanes are stopped");
+  cv_ladder_free(ladder);
+}
+
 /* SRAM write, commit, second write, rollback: the image holds the first write */
 static uint64_t scenario_rollback(int variant, uint64_t compare_value, int show) {
   bench_t bench;
@@ -820,6 +1108,15 @@ int main(int argc, char **argv) {
   expect(scenario_sup_keep(KEEP_READY, show) > 0, "lane READY with lane_reset_o high is caught");
   expect(scenario_b_order(0, show) == 0, "oldest write's B goes first");
   expect(scenario_b_order(1, show) > 0, "a younger write's B first is caught");
+  expect(scenario_dmr(DMR_EXACT, show) == 0, "DMR: held write gets a posted OKAY and leaves after the commit with ID bit 4");
+  expect(scenario_dmr(DMR_DIRECT, show) > 0, "DMR: a held write leaving without ID bit 4 is caught");
+  expect(scenario_dmr(DMR_BEFORE_COMMIT, show) > 0, "DMR: a held write leaving before its commit is caught");
+  expect(scenario_dmr(DMR_NO_OKAY, show) > 0, "DMR: a missing posted OKAY is caught");
+  expect(scenario_dmr(DMR_OKAY_SLVERR, show) > 0, "DMR: a posted B other than OKAY is caught");
+  expect(scenario_dmr(DMR_ROLLBACK, show) == 0, "DMR: a rollback discards the uncommitted held write");
+  expect(scenario_dmr(DMR_STATUS_TMR, show) > 0, "DMR: STATUS.DMR low after a retire is caught");
+  expect(scenario_dmr(DMR_EARLY_FULL, show) == 0, "DMR: the oldest write leaves early when a 17th does not fit");
+  expect(scenario_dmr(DMR_EARLY_ROOM, show) > 0, "DMR: an early release with room in the buffer is caught");
   expect(scenario_restart_offsets(0, show) == 0, "halt falls at R + O_i with the new offsets");
   expect(scenario_restart_offsets(1, show) > 0, "halt falling at the old offsets is caught");
 
@@ -831,6 +1128,11 @@ int main(int argc, char **argv) {
   test_state_vote();
   test_undo();
   test_hold();
+  test_ladder_climb();
+  test_ladder_window();
+  test_ladder_episode();
+  test_ladder_faults();
+  test_ladder_reset();
   expect(scenario_rollback(0, 0x1111111111111111ull, show) == 0, "rollback restores the committed SRAM word");
   expect(scenario_rollback(0, 0x2222222222222222ull, show) > 0, "an SRAM word left from the rolled-back epoch is caught");
   expect(scenario_rollback(2, 0x1111111111111111ull, show) > 0, "rollback after a device write is caught");
