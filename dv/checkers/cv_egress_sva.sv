@@ -2,8 +2,8 @@
 module cv_egress_sva
   import cv_pkg::*;
 #(
-    localparam int unsigned OPEN_W = $clog2(MAX_OUTSTANDING + 1),
     localparam int unsigned OWED_W = $clog2(MAX_OUTSTANDING * (1 << AXI_LEN_W) + 1),
+    localparam int unsigned OPEN_W = $clog2(MAX_OUTSTANDING + 1),
     localparam int unsigned AX_W   = $bits(axi_ax_t),
     localparam int unsigned AW_W   = AX_W + 1,
     localparam int unsigned W_W    = AXI_DATA_W + AXI_STRB_W + 1
@@ -13,9 +13,12 @@ module cv_egress_sva
     input logic                                rst_ni,
     input logic                                drain,
     input logic    [     OWED_W-1:0]           owed_w,
-    input logic    [     OPEN_W-1:0]           open_reads,
-    input logic    [     OPEN_W-1:0]           open_writes,
-    input logic    [     OPEN_W-1:0]           open_held,
+    input logic    [    AXI_IDS-1:0]           open_reads,
+    input logic    [    AXI_IDS-1:0]           open_writes,
+    input logic    [    AXI_IDS-1:0]           open_held,
+    input logic    [    AXI_IDS-1:0][OPEN_W-1:0] read_counts,
+    input logic    [    AXI_IDS-1:0][OPEN_W-1:0] write_counts,
+    input logic    [    AXI_IDS-1:0][OPEN_W-1:0] held_counts,
     input logic                                held_b_valid,
     input logic                                held_b_ready,
     input logic                                burst_head_held,
@@ -94,11 +97,27 @@ module cv_egress_sva
   // REFERENCE BOOKKEEPING
   // Burst lengths are taken at the egress input, which every W beat of the burst follows.
   int unsigned burst_len_q[$];
+  logic burst_held_q[$];
   int unsigned burst_beat;
+  int aw_lead;  // AWs shown in an earlier cycle less W bursts finished on the port
+  logic aw_counted;
+  logic model_head_held;
   int unsigned model_owed_w;
-  int unsigned model_open_reads;
-  int unsigned model_open_writes;
-  int unsigned model_open_held;
+  // Open transactions per ID; a response is stray when its own ID has nothing open.
+  int unsigned model_open_reads[AXI_IDS];
+  int unsigned model_open_writes[AXI_IDS];
+  int unsigned model_open_held[AXI_IDS];
+  int unsigned total_reads;
+  int unsigned total_writes;
+  int unsigned total_held;
+  logic [AXI_IDS-1:0] model_reads_open;
+  logic [AXI_IDS-1:0] model_writes_open;
+  logic [AXI_IDS-1:0] model_held_open;
+  logic counts_match;
+  logic [AXI_ID_W-1:0] r_id;
+  logic [AXI_ID_W-1:0] b_id;
+  logic [AXI_ID_W-1:0] aw_id;
+  logic [AXI_ID_W-1:0] ar_id;
   logic model_held_b;
   logic model_len_known;
   logic model_last;
@@ -124,17 +143,40 @@ module cv_egress_sva
   assign ar_take = m_arvalid_o && m_arready_i;
   assign r_take = m_rvalid_i && m_rready_o;
   assign b_take = m_bvalid_i && m_bready_o;
-  assign r_expected_stray = m_rid_i[EGRESS_ID_W-1] || (model_open_reads == 0);
-  assign b_expected_stray = m_bid_i[EGRESS_ID_W-1] ? (model_open_held == 0)
-      : (model_open_writes == 0);
+  assign r_id = m_rid_i[AXI_ID_W-1:0];
+  assign b_id = m_bid_i[AXI_ID_W-1:0];
+  assign aw_id = m_awid_o[AXI_ID_W-1:0];
+  assign ar_id = m_arid_o[AXI_ID_W-1:0];
+
+  always_comb begin
+    total_reads  = 0;
+    total_writes = 0;
+    total_held   = 0;
+    counts_match = 1'b1;
+    for (int id = 0; id < AXI_IDS; id++) begin
+      model_reads_open[id] = (model_open_reads[id] != 0);
+      model_writes_open[id] = (model_open_writes[id] != 0);
+      model_held_open[id] = (model_open_held[id] != 0);
+      total_reads += model_open_reads[id];
+      total_writes += model_open_writes[id];
+      total_held += model_open_held[id];
+      if (int'(read_counts[id]) != model_open_reads[id]) counts_match = 1'b0;
+      if (int'(write_counts[id]) != model_open_writes[id]) counts_match = 1'b0;
+      if (int'(held_counts[id]) != model_open_held[id]) counts_match = 1'b0;
+    end
+  end
+
+  assign r_expected_stray = m_rid_i[EGRESS_ID_W-1] || !model_reads_open[r_id];
+  assign b_expected_stray = m_bid_i[EGRESS_ID_W-1] ? !model_held_open[b_id]
+      : !model_writes_open[b_id];
   always_comb model_len_known = (burst_len_q.size() != 0);
   always_comb model_last = model_len_known && (burst_beat == burst_len_q[0]);
+  always_comb model_head_held = (burst_held_q.size() != 0) && burst_held_q[0];
   assign model_w_owed = (model_owed_w != 0);
   assign discard = drain || !rst_ni;
   assign owed_any = m_awvalid_o || m_wvalid_o || m_arvalid_o || aw_release_valid
       || w_release_valid || ar_release_valid || (model_owed_w != 0) || (burst_len_q.size() != 0)
-      || (model_open_reads != 0) || (model_open_writes != 0) || (model_open_held != 0)
-      || model_held_b;
+      || (total_reads != 0) || (total_writes != 0) || (total_held != 0) || model_held_b;
   assign stray_new = ((r_take && r_expected_stray) ? 1 : 0)
       + ((b_take && b_expected_stray) ? 1 : 0);
   assign dropped_new = ((r_take && !r_expected_stray && discard) ? 1 : 0)
@@ -145,19 +187,29 @@ module cv_egress_sva
   always_ff @(posedge clk) begin
     if (!rst_por_ni) begin
       burst_len_q.delete();
+      burst_held_q.delete();
       burst_beat <= 0;
+      aw_lead <= 0;
+      aw_counted <= 1'b0;
       model_owed_w <= 0;
-      model_open_reads <= 0;
-      model_open_writes <= 0;
-      model_open_held <= 0;
+      foreach (model_open_reads[id]) begin
+        model_open_reads[id]  <= 0;
+        model_open_writes[id] <= 0;
+        model_open_held[id]   <= 0;
+      end
       model_held_b <= 1'b0;
     end else begin
       if (device_aw_valid && device_aw_ready) begin
         burst_len_q.push_back(int'(majority_len(device_aw_copy)));
+        burst_held_q.push_back(device_aw_held);
       end
+      aw_counted <= m_awvalid_o && !m_awready_i;
+      aw_lead <= aw_lead + ((m_awvalid_o && !aw_counted) ? 1 : 0)
+          - ((w_take && model_last) ? 1 : 0);
       if (w_take && model_len_known) begin
         if (model_last) begin
           void'(burst_len_q.pop_front());
+          void'(burst_held_q.pop_front());
           burst_beat <= 0;
         end else begin
           burst_beat <= burst_beat + 1;
@@ -166,12 +218,19 @@ module cv_egress_sva
       model_owed_w <= model_owed_w + ((device_aw_valid && device_aw_ready) ? int'(majority_len(
           device_aw_copy
       )) + 1 : 0) - ((w_take && model_w_owed) ? 1 : 0);
-      model_open_reads <= model_open_reads + (ar_take ? 1 : 0)
-          - ((r_take && m_rlast_i && !r_expected_stray) ? 1 : 0);
-      model_open_writes <= model_open_writes + ((aw_take && !m_awid_o[EGRESS_ID_W-1]) ? 1 : 0)
-          - ((b_take && !b_expected_stray && !m_bid_i[EGRESS_ID_W-1]) ? 1 : 0);
-      model_open_held <= model_open_held + ((aw_take && m_awid_o[EGRESS_ID_W-1]) ? 1 : 0)
-          - ((b_take && !b_expected_stray && m_bid_i[EGRESS_ID_W-1]) ? 1 : 0);
+      for (int id = 0; id < AXI_IDS; id++) begin
+        model_open_reads[id] <= model_open_reads[id]
+            + ((ar_take && ar_id == AXI_ID_W'(id)) ? 1 : 0)
+            - ((r_take && m_rlast_i && !r_expected_stray && r_id == AXI_ID_W'(id)) ? 1 : 0);
+        model_open_writes[id] <= model_open_writes[id]
+            + ((aw_take && !m_awid_o[EGRESS_ID_W-1] && aw_id == AXI_ID_W'(id)) ? 1 : 0)
+            - ((b_take && !b_expected_stray && !m_bid_i[EGRESS_ID_W-1]
+                && b_id == AXI_ID_W'(id)) ? 1 : 0);
+        model_open_held[id] <= model_open_held[id]
+            + ((aw_take && m_awid_o[EGRESS_ID_W-1] && aw_id == AXI_ID_W'(id)) ? 1 : 0)
+            - ((b_take && !b_expected_stray && m_bid_i[EGRESS_ID_W-1]
+                && b_id == AXI_ID_W'(id)) ? 1 : 0);
+      end
       model_held_b <= (b_take && !b_expected_stray && m_bid_i[EGRESS_ID_W-1])
           || (model_held_b && !held_b_ready);
     end
@@ -235,6 +294,11 @@ module cv_egress_sva
   a_w_has_burst :
   assert property (@(posedge clk) disable iff (!rst_por_ni) w_take |-> model_len_known);
 
+  // A held burst shows its W beats only after its AW, even while the AW channel stalls.
+  a_held_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      m_wvalid_o && model_head_held |-> aw_lead > 0);
+
   a_wlast_matches_awlen :
   assert property (@(posedge clk) disable iff (!rst_por_ni) w_take |-> m_wlast_o == model_last);
 
@@ -244,23 +308,26 @@ module cv_egress_sva
   a_owed_w_count :
   assert property (@(posedge clk) disable iff (!rst_por_ni) int'(owed_w) == model_owed_w);
 
-  a_open_reads_count :
-  assert property (@(posedge clk) disable iff (!rst_por_ni) int'(open_reads) == model_open_reads);
+  a_open_reads_ids :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) open_reads == model_reads_open);
 
-  a_open_writes_count :
-  assert property (@(posedge clk) disable iff (!rst_por_ni) int'(open_writes) == model_open_writes);
+  a_open_writes_ids :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) open_writes == model_writes_open);
+
+  a_open_counts :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) counts_match);
 
   a_open_reads_bound :
-  assert property (@(posedge clk) disable iff (!rst_por_ni) model_open_reads <= MAX_OUTSTANDING);
+  assert property (@(posedge clk) disable iff (!rst_por_ni) total_reads <= MAX_OUTSTANDING);
 
   a_open_writes_bound :
-  assert property (@(posedge clk) disable iff (!rst_por_ni) model_open_writes <= MAX_OUTSTANDING);
+  assert property (@(posedge clk) disable iff (!rst_por_ni) total_writes <= MAX_OUTSTANDING);
 
-  a_open_held_count :
-  assert property (@(posedge clk) disable iff (!rst_por_ni) int'(open_held) == model_open_held);
+  a_open_held_ids :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) open_held == model_held_open);
 
   a_open_held_bound :
-  assert property (@(posedge clk) disable iff (!rst_por_ni) model_open_held <= HOLD_WRITES);
+  assert property (@(posedge clk) disable iff (!rst_por_ni) total_held <= HOLD_WRITES);
 
   // RESPONSES
   a_ready_low_in_por :
@@ -351,8 +418,8 @@ module cv_egress_sva
   a_drain_ends :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
       drain && rst_ni && !m_awvalid_o && !m_wvalid_o && !m_arvalid_o && !aw_release_valid
-      && !ar_release_valid && model_owed_w == 0 && model_open_reads == 0
-      && model_open_writes == 0 && model_open_held == 0 && !model_held_b
+      && !ar_release_valid && model_owed_w == 0 && total_reads == 0
+      && total_writes == 0 && total_held == 0 && !model_held_b
       && burst_len_q.size() == 0 |=> !drain);
 
   // An idle channel presents a released beat two cycles after the release stage takes it.
@@ -408,6 +475,9 @@ bind cv_egress cv_egress_sva u_egress_sva (
     .open_reads      (open_reads),
     .open_writes     (open_writes),
     .open_held       (open_held),
+    .read_counts     (u_rsp.state_q.open_reads),
+    .write_counts    (u_rsp.state_q.open_writes),
+    .held_counts     (u_rsp.state_q.open_held),
     .held_b_valid    (u_rsp.held_q.valid),
     .held_b_ready    (rsp.b_ready),
     .burst_head_held (burst_head_held),

@@ -27,6 +27,9 @@ module cv_lane_ingress_sva
   logic [2:0] expected_arrive;
   logic [OFFSET_W-1:0] own_offset;
   logic [OFFSET_W:0] align;
+  logic upset_exempt;  // set by the testbench while an upset in this lane's own flops lasts
+
+  initial upset_exempt = 1'b0;
 
   // REFERENCE DELAY LINES
   always_ff @(posedge clk) begin
@@ -46,10 +49,11 @@ module cv_lane_ingress_sva
 
   // READY AND ARRIVALS
   ready_follows_grant :
-  assert property (@(posedge clk) disable iff (!rst_ni) ready == expected_ready);
+  assert property (@(posedge clk) disable iff (!rst_ni || upset_exempt) ready == expected_ready);
 
   arrive_is_realigned :
-  assert property (@(posedge clk) disable iff (!rst_ni) arrive == expected_arrive);
+  assert property (@(posedge clk) disable iff (!rst_ni || upset_exempt)
+      arrive == expected_arrive);
 
   ready_low_in_reset :
   assert property (@(posedge clk) !rst_ni |-> ready == '0);
@@ -59,11 +63,12 @@ module cv_lane_ingress_sva
 
   // CHANNEL FIFOS
   no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_ni)
+  assert property (@(posedge clk) disable iff (!rst_ni || upset_exempt)
       vote_mask[LANE] && !restart |-> (handshake & full) == '0);
 
   no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_ni) (pop & ~head_valid) == '0);
+  assert property (@(posedge clk) disable iff (!rst_ni || upset_exempt)
+      (pop & ~head_valid) == '0);
 
   restart_empties_fifos :
   assert property (@(posedge clk) disable iff (!rst_ni) restart |=> head_valid == '0);

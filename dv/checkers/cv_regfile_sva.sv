@@ -2,7 +2,7 @@
 module cv_regfile_sva
   import cv_pkg::*;
 #(
-    parameter int unsigned COUNTERS = 17,
+    parameter int unsigned COUNTERS = 23,
     parameter int unsigned VOTER_SLOTS = 3,
     parameter int unsigned SRAM_SLOTS = 2,
     parameter int unsigned EGRESS_SLOTS = 1,
@@ -10,7 +10,9 @@ module cv_regfile_sva
     parameter int unsigned REPLICATOR_SLOTS = 3,
     parameter int unsigned SEQUENCER_SLOTS = 3,
     parameter int unsigned UNDO_SLOTS = 1,
-    parameter int unsigned HOLD_SLOTS = 1
+    parameter int unsigned HOLD_SLOTS = 1,
+    parameter int unsigned WATCHDOG_SLOTS = 3,
+    parameter int unsigned OWN_SLOTS = 2
 ) (
     input logic                                             clk,
     input logic                                             rst_ni,
@@ -40,6 +42,7 @@ module cv_regfile_sva
     input logic       [                31:0]                last_recovery_cycles,
     input logic       [        IRQ_BITS-1:0]                irq_status,
     input logic       [        IRQ_BITS-1:0]                irq_enable,
+    input logic                                             full_reset_req,
     input logic                                             irq_error_o,
     input logic       [        COUNTERS-1:0][COUNTER_W-1:0] counter,
     input logic       [     VOTER_SLOTS-1:0]                voter_valid,
@@ -58,18 +61,30 @@ module cv_regfile_sva
     input event_t     [      UNDO_SLOTS-1:0]                undo_list,
     input logic       [      HOLD_SLOTS-1:0]                hold_valid,
     input event_t     [      HOLD_SLOTS-1:0]                hold_list,
-    input event_t                                           last_event
+    input logic       [  WATCHDOG_SLOTS-1:0]                watchdog_valid,
+    input event_t     [  WATCHDOG_SLOTS-1:0]                watchdog_list,
+    input logic       [       OWN_SLOTS-1:0]                own_valid,
+    input event_t     [       OWN_SLOTS-1:0]                own_list,
+    input event_t                                           last_event,
+    input logic                                             inject_unlocked,
+    input logic                                             beat_arm,
+    input logic                                             sram_arm,
+    input logic                                             undo_arm,
+    input logic                                             heartbeat_start,
+    input logic                                             tmr_flip
 );
 
   // Counter index of the corrected-copy counter, the only one not fed by event records.
   localparam int unsigned TMR_COUNTER = 6;
   localparam int unsigned EVENT_SLOTS = VOTER_SLOTS + SRAM_SLOTS + EGRESS_SLOTS + MERGE_SLOTS +
-      REPLICATOR_SLOTS + SEQUENCER_SLOTS + UNDO_SLOTS + HOLD_SLOTS;
+      REPLICATOR_SLOTS + SEQUENCER_SLOTS + UNDO_SLOTS + HOLD_SLOTS + WATCHDOG_SLOTS + OWN_SLOTS;
 
   logic access;
   logic read;
   logic write;
   logic listed;
+  logic read_only;
+  logic [4:0] armed_count;
   logic [APB_DATA_W-1:0] seq_status_word;
   logic [COUNTERS-1:0] counter_written;
   logic [COUNTERS-1:0][COUNTER_W-1:0] counter_expected;
@@ -82,6 +97,8 @@ module cv_regfile_sva
 
   // Event sources in last-event priority order
   assign event_valid = {
+    own_valid,
+    watchdog_valid,
     hold_valid,
     undo_valid,
     sequencer_valid,
@@ -92,6 +109,8 @@ module cv_regfile_sva
     voter_valid
   };
   assign event_list = {
+    own_list,
+    watchdog_list,
     hold_list,
     undo_list,
     sequencer_list,
@@ -125,15 +144,37 @@ module cv_regfile_sva
     for (int offset = 'h080; offset <= 'h088; offset += 4) begin
       if (word_addr == APB_ADDR_W'(offset)) listed = 1'b1;
     end
-    for (int offset = 'h0a0; offset <= 'h0c4; offset += 4) begin
+    for (int offset = 'h0a0; offset <= 'h0e8; offset += 4) begin
+      if (word_addr == APB_ADDR_W'(offset)) listed = 1'b1;
+    end
+    for (int offset = 'h100; offset <= 'h12c; offset += 4) begin
+      if (word_addr == APB_ADDR_W'(offset)) listed = 1'b1;
+    end
+    for (int offset = 'h140; offset <= 'h154; offset += 4) begin
       if (word_addr == APB_ADDR_W'(offset)) listed = 1'b1;
     end
   end
 
+  always_comb begin
+    read_only = 1'b0;
+    case (word_addr)
+      'h000, 'h014, 'h080, 'h084, 'h088, 'h0ac, 'h0c4, 'h0d4: read_only = 1'b1;
+      default: ;
+    endcase
+    for (int offset = 'h100; offset <= 'h12c; offset += 4) begin
+      if (word_addr == APB_ADDR_W'(offset) && offset != 'h118) read_only = 1'b1;
+    end
+  end
+
+  assign armed_count = 5'(beat_arm) + 5'(sram_arm) + 5'(undo_arm) + 5'(heartbeat_start) +
+      5'(tmr_flip);
+
   function automatic int unsigned counter_address(int unsigned index);
     if (index < 7) return 'h040 + 4 * index;
     if (index < 12) return 'h060 + 4 * (index - 7);
-    return 'h0b0 + 4 * (index - 12);
+    if (index < 17) return 'h0b0 + 4 * (index - 12);
+    if (index < 22) return 'h0d8 + 4 * (index - 17);
+    return 'h154;
   endfunction
 
   function automatic logic counts(int unsigned index, event_t record);
@@ -154,6 +195,10 @@ module cv_regfile_sva
       14: return code == 5'd14;
       15: return code == 5'd15;
       16: return code == 5'd24;
+      17, 18, 19: return (code == 5'd26) && (record.lane == LANE_W'(index - 17));
+      20: return code == 5'd18;
+      21: return code == 5'd16;
+      22: return code == 5'd20;
       default: return 1'b0;
     endcase
   endfunction
@@ -182,7 +227,8 @@ module cv_regfile_sva
       logic [4:0] code;
       code = event_list[slot].kind;
       recovery_event[slot] = event_valid[slot] &&
-          ((code == 5'd13) || (code == 5'd14) || (code == 5'd15) || (code == 5'd11));
+          ((code == 5'd13) || (code == 5'd14) || (code == 5'd15) || (code == 5'd11) ||
+           (code == 5'd18) || (code == 5'd16));
       log_event[slot] = event_valid[slot] && ((code == 5'd9) || (code == 5'd24));
     end
   end
@@ -218,6 +264,8 @@ module cv_regfile_sva
   assert property (@(posedge clk) disable iff (!rst_ni) read && !listed |-> prdata_o == '0);
   a_mapped_read :
   assert property (@(posedge clk) disable iff (!rst_ni) read && listed |-> !pslverr_o);
+  a_read_only_write :
+  assert property (@(posedge clk) disable iff (!rst_ni) write && read_only |-> pslverr_o);
   a_id_read :
   assert property (@(posedge clk) disable iff (!rst_ni)
     read && word_addr == 12'h000 |-> prdata_o == 32'h4356_0100);
@@ -282,7 +330,8 @@ module cv_regfile_sva
 
   // INTERRUPT
   a_irq_error :
-  assert property (@(posedge clk) disable iff (!rst_ni) irq_error_o == |(irq_status & irq_enable));
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    irq_error_o == ((|(irq_status & irq_enable)) || full_reset_req));
   a_irq_recovery :
   assert property (@(posedge clk) disable iff (!rst_ni) recovery_event != '0 |=> irq_status[9]);
   a_irq_log :
@@ -295,6 +344,22 @@ module cv_regfile_sva
   ));
   a_last_event_kept :
   assert property (@(posedge clk) disable iff (!rst_ni) event_valid == '0 |=> $stable(last_event));
+
+  // ERROR INJECTION
+  a_inject_locked_ctrl :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    write && word_addr == 12'h144 && !inject_unlocked |-> pslverr_o);
+  a_inject_needs_key :
+  assert property (@(posedge clk) disable iff (!rst_ni) armed_count != 0 |-> inject_unlocked);
+  a_inject_one_armed :
+  assert property (@(posedge clk) disable iff (!rst_ni) armed_count <= 1);
+  a_inject_wrong_key :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    write && word_addr == 12'h140 && pwdata_i != 32'h1C0D_E5A5 |=> !inject_unlocked &&
+        armed_count == 0);
+  a_inject_one_shot_pulse :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    heartbeat_start || tmr_flip |=> armed_count == 0 && !inject_unlocked);
 
   // COUNTERS
   for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
@@ -320,15 +385,16 @@ module cv_regfile_sva
 endmodule
 
 bind cv_regfile cv_regfile_sva #(
-    .COUNTERS        (COUNTERS),
-    .VOTER_SLOTS     (VOTER_SLOTS),
-    .SRAM_SLOTS      (SRAM_SLOTS),
-    .EGRESS_SLOTS    (EGRESS_SLOTS),
-    .MERGE_SLOTS     (MERGE_SLOTS),
-    .REPLICATOR_SLOTS(REPLICATOR_SLOTS),
-    .SEQUENCER_SLOTS (SEQUENCER_SLOTS),
-    .UNDO_SLOTS      (UNDO_SLOTS),
-    .HOLD_SLOTS      (HOLD_SLOTS)
+    .VOTER_SLOTS     (voter_events.SLOTS),
+    .SRAM_SLOTS      (sram_events.SLOTS),
+    .EGRESS_SLOTS    (egress_events.SLOTS),
+    .MERGE_SLOTS     (merge_events.SLOTS),
+    .REPLICATOR_SLOTS(replicator_events.SLOTS),
+    .SEQUENCER_SLOTS (sequencer_events.SLOTS),
+    .UNDO_SLOTS      (undo_events.SLOTS),
+    .HOLD_SLOTS      (hold_events.SLOTS),
+    .WATCHDOG_SLOTS  (watchdog_events.SLOTS),
+    .OWN_SLOTS       (events.SLOTS)
 ) u_regfile_sva (
     .clk                   (clk),
     .rst_ni                (rst_ni),
@@ -356,10 +422,11 @@ bind cv_regfile cv_regfile_sva #(
     .log_count             (status.log_count),
     .held_writes           (status.held_writes),
     .last_recovery_cycles  (status.last_recovery_cycles),
-    .irq_status            (irq_status_q),
+    .irq_status            (irq_status),
     .irq_enable            (irq_enable_q),
+    .full_reset_req        (status.full_reset_req),
     .irq_error_o           (irq_error_o),
-    .counter               (counter_q),
+    .counter               (u_counters.counter_q),
     .voter_valid           (voter_events.valid),
     .voter_list            (voter_events.event_rec),
     .sram_valid            (sram_events.valid),
@@ -376,5 +443,15 @@ bind cv_regfile cv_regfile_sva #(
     .undo_list             (undo_events.event_rec),
     .hold_valid            (hold_events.valid),
     .hold_list             (hold_events.event_rec),
-    .last_event            (last_event_q)
+    .watchdog_valid        (watchdog_events.valid),
+    .watchdog_list         (watchdog_events.event_rec),
+    .own_valid             (events.valid),
+    .own_list              (events.event_rec),
+    .last_event            (u_counters.last_event_q),
+    .inject_unlocked       (u_inject.state_q.unlocked),
+    .beat_arm              (inject.beat_arm),
+    .sram_arm              (inject.sram_arm),
+    .undo_arm              (inject.undo_arm),
+    .heartbeat_start       (inject.heartbeat_start),
+    .tmr_flip              (tmr_flip)
 );

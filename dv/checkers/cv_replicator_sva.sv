@@ -69,6 +69,9 @@ module cv_replicator_sva
   logic [SYS_IRQ_W-1:0] sys_irq_prev_q;
   logic irq_error_prev_q;
   logic settled;
+  logic [LANES-1:0] upset_exempt;  // set by the testbench while an upset in a lane's delays passes
+
+  initial upset_exempt = '0;
 
   always_comb begin
     now = '0;
@@ -139,31 +142,31 @@ module cv_replicator_sva
     end
 
     a_rvalid :
-    assert property (@(posedge clk) disable iff (!rst_ni)
+    assert property (@(posedge clk) disable iff (!rst_ni || upset_exempt[lane])
       lane_rvalid_o[lane] == (expected.r_valid && expected.mask[lane]));
     a_r_fields :
-    assert property (@(posedge clk) disable iff (!rst_ni)
+    assert property (@(posedge clk) disable iff (!rst_ni || upset_exempt[lane])
       lane_rvalid_o[lane] |-> lane_rid_o[lane] == expected.r.id &&
           lane_rresp_o[lane] == expected.r.resp && lane_rlast_o[lane] == expected.r.last);
     a_r_data :
-    assert property (@(posedge clk) disable iff (!rst_ni)
+    assert property (@(posedge clk) disable iff (!rst_ni || upset_exempt[lane])
       lane_rvalid_o[lane] && (expected_check == expected.r.word.check) |->
           lane_rdata_o[lane] == expected.r.word.data);
     a_bvalid :
-    assert property (@(posedge clk) disable iff (!rst_ni)
+    assert property (@(posedge clk) disable iff (!rst_ni || upset_exempt[lane])
       lane_bvalid_o[lane] == (expected.b_valid && expected.mask[lane]));
     a_b_fields :
-    assert property (@(posedge clk) disable iff (!rst_ni)
+    assert property (@(posedge clk) disable iff (!rst_ni || upset_exempt[lane])
       lane_bvalid_o[lane] |-> lane_bid_o[lane] == expected.b.id &&
           lane_bresp_o[lane] == expected.b.resp);
     a_irq :
-    assert property (@(posedge clk) disable iff (!rst_ni)
+    assert property (@(posedge clk) disable iff (!rst_ni || upset_exempt[lane])
       lane_irq_o[lane] == (expected.mask[lane] ? expected.irq : '0));
     a_control :
-    assert property (@(posedge clk) disable iff (!rst_ni)
+    assert property (@(posedge clk) disable iff (!rst_ni || upset_exempt[lane])
       lane_halt_o[lane] == expected.halt && lane_reset_o[lane] == expected.lane_reset[lane]);
     a_state_req :
-    assert property (@(posedge clk) disable iff (!rst_ni)
+    assert property (@(posedge clk) disable iff (!rst_ni || upset_exempt[lane])
       lane_state_req_valid_o[lane] == (expected.state_valid && expected.state_lanes[lane]) &&
           (!lane_state_req_valid_o[lane] || (lane_state_req_op_o[lane] == expected.state_op &&
           lane_state_req_index_o[lane] == expected.state_index &&
@@ -172,7 +175,7 @@ module cv_replicator_sva
     a_held_in_reset :
     assert property (@(posedge clk) !rst_ni |-> lane_halt_o[lane] && lane_reset_o[lane]);
     a_rsp_low :
-    assert property (@(posedge clk) disable iff (!rst_ni || !settled)
+    assert property (@(posedge clk) disable iff (!rst_ni || !settled || upset_exempt[lane])
       event_valid[lane] == expected_low_q);
   end
 

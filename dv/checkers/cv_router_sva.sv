@@ -4,57 +4,67 @@ module cv_router_sva
 #(
     parameter int unsigned SRAM_BYTES = SRAM_BYTES_FULL
 ) (
-    input logic                                       clk,
-    input logic                                       rst_ni,
-    input logic    [AXI_ADDR_W-1:SRAM_WINDOW_ALIGN_W] sram_base,
-    input logic                                       voted_aw_valid,
-    input logic                                       voted_aw_ready,
-    input axi_ax_t [                       LANES-1:0] voted_aw_copy,
-    input logic                                       voted_w_valid,
-    input logic                                       voted_w_ready,
-    input axi_w_t  [                       LANES-1:0] voted_w_copy,
-    input logic                                       voted_ar_valid,
-    input logic                                       voted_ar_ready,
-    input axi_ax_t [                       LANES-1:0] voted_ar_copy,
-    input logic                                       device_aw_valid,
-    input logic                                       device_aw_ready,
-    input axi_ax_t [                       LANES-1:0] device_aw_copy,
-    input logic                                       device_w_valid,
-    input logic                                       device_w_ready,
-    input axi_w_t  [                       LANES-1:0] device_w_copy,
-    input logic                                       device_ar_valid,
-    input logic                                       device_ar_ready,
-    input axi_ax_t [                       LANES-1:0] device_ar_copy,
-    input logic                                       sram_ar_valid,
-    input logic                                       sram_ar_ready,
-    input axi_ax_t                                    sram_ar,
-    input logic    [                 ORDER_IDX_W-1:0] sram_ar_tag,
-    input logic                                       sram_aw_valid,
-    input logic                                       sram_aw_ready,
-    input axi_ax_t                                    sram_aw,
-    input logic    [                 ORDER_IDX_W-1:0] sram_aw_tag,
-    input logic                                       sram_w_valid,
-    input logic                                       sram_w_ready,
-    input axi_w_t                                     sram_w,
-    input logic    [              SRAM_W_COUNT_W-1:0] sram_w_count,
-    input dest_e                                      route_w_dest,
-    input logic                                       route_aw_passed,
-    input logic    [              DEVICE_COUNT_W-1:0] ar_queued,
-    input logic    [              DEVICE_COUNT_W-1:0] aw_queued,
-    input logic    [              DEVICE_COUNT_W-1:0] w_queued,
-    input logic                                       rd_alloc_valid,
-    input logic                                       rd_alloc_ready,
-    input dest_e                                      rd_alloc_dest,
-    input logic    [                    AXI_ID_W-1:0] rd_alloc_id,
-    input logic    [                 ORDER_IDX_W-1:0] rd_alloc_idx,
-    input logic                                       wr_alloc_valid,
-    input logic                                       wr_alloc_ready,
-    input dest_e                                      wr_alloc_dest,
-    input logic    [                    AXI_ID_W-1:0] wr_alloc_id,
-    input logic    [                 ORDER_IDX_W-1:0] wr_alloc_idx,
-    input logic                                       sram_rd_start_valid,
-    input logic    [                 ORDER_IDX_W-1:0] sram_rd_start_idx,
-    input logic                                       sram_rd_start_ack
+    input logic                                                     clk,
+    input logic                                                     rst_ni,
+    input logic    [AXI_ADDR_W-1:SRAM_WINDOW_ALIGN_W]               sram_base,
+    input logic                                                     voted_aw_valid,
+    input logic                                                     voted_aw_ready,
+    input axi_ax_t [                       LANES-1:0]               voted_aw_copy,
+    input logic                                                     voted_w_valid,
+    input logic                                                     voted_w_ready,
+    input axi_w_t  [                       LANES-1:0]               voted_w_copy,
+    input logic                                                     voted_ar_valid,
+    input logic                                                     voted_ar_ready,
+    input axi_ax_t [                       LANES-1:0]               voted_ar_copy,
+    input logic                                                     device_aw_valid,
+    input logic                                                     device_aw_ready,
+    input axi_ax_t [                       LANES-1:0]               device_aw_copy,
+    input logic                                                     device_w_valid,
+    input logic                                                     device_w_ready,
+    input axi_w_t  [                       LANES-1:0]               device_w_copy,
+    input logic                                                     device_ar_valid,
+    input logic                                                     device_ar_ready,
+    input axi_ax_t [                       LANES-1:0]               device_ar_copy,
+    input logic                                                     sram_ar_valid,
+    input logic                                                     sram_ar_ready,
+    input axi_ax_t                                                  sram_ar,
+    input logic    [                 ORDER_IDX_W-1:0]               sram_ar_tag,
+    input logic                                                     sram_aw_valid,
+    input logic                                                     sram_aw_ready,
+    input axi_ax_t                                                  sram_aw,
+    input logic    [                 ORDER_IDX_W-1:0]               sram_aw_tag,
+    input logic                                                     sram_w_valid,
+    input logic                                                     sram_w_ready,
+    input axi_w_t                                                   sram_w,
+    input logic    [              SRAM_W_COUNT_W-1:0]               sram_w_count,
+    input dest_e                                                    route_w_dest,
+    input logic                                                     route_aw_passed,
+    input logic    [              DEVICE_COUNT_W-1:0]               ar_queued,
+    input logic    [              DEVICE_COUNT_W-1:0]               aw_queued,
+    input logic    [              DEVICE_COUNT_W-1:0]               w_queued,
+    input logic                                                     rd_alloc_valid,
+    input logic                                                     rd_alloc_ready,
+    input dest_e                                                    rd_alloc_dest,
+    input logic    [                    AXI_ID_W-1:0]               rd_alloc_id,
+    input logic    [                 ORDER_IDX_W-1:0]               rd_alloc_idx,
+    input logic                                                     wr_alloc_valid,
+    input logic                                                     wr_alloc_ready,
+    input dest_e                                                    wr_alloc_dest,
+    input logic    [                    AXI_ID_W-1:0]               wr_alloc_id,
+    input logic    [                 ORDER_IDX_W-1:0]               wr_alloc_idx,
+    input logic                                                     sram_rd_start_valid,
+    input logic    [                 ORDER_IDX_W-1:0]               sram_rd_start_idx,
+    input logic                                                     sram_rd_start_ack,
+    input logic    [                       LANES-1:0]               lane_reset,
+    input logic    [                       LANES-1:0]               lane_arvalid,
+    input logic    [                       LANES-1:0]               lane_arready,
+    input logic    [                       LANES-1:0]               lane_rvalid,
+    input logic    [                       LANES-1:0]               lane_rlast,
+    input logic    [                       LANES-1:0]               lane_awvalid,
+    input logic    [                       LANES-1:0]               lane_awready,
+    input logic    [                       LANES-1:0]               lane_bvalid,
+    input logic    [                       LANES-1:0][OFFSET_W-1:0] offset,
+    input logic    [                    OFFSET_W-1:0]               skew
 );
 
   function automatic axi_ax_t majority_ax(input axi_ax_t [LANES-1:0] copies);
@@ -63,6 +73,13 @@ module cv_router_sva
 
   function automatic axi_w_t majority_w(input axi_w_t [LANES-1:0] copies);
     return (copies[0] & copies[1]) | (copies[0] & copies[2]) | (copies[1] & copies[2]);
+  endfunction
+
+  function automatic int unsigned next_open(input int unsigned open, input logic opened,
+                                            input logic closed);
+    int unsigned count;
+    count = open + 32'(opened);
+    return (closed && count != 0) ? count - 1 : count;
   endfunction
 
   // Window test written as a range compare, independent of the masked compare in the design.
@@ -98,6 +115,72 @@ module cv_router_sva
   assign device_ar_take = device_ar_valid && device_ar_ready;
   assign device_aw_take = device_aw_valid && device_aw_ready;
   assign device_w_take = device_w_valid && device_w_ready;
+
+  // OUTSTANDING AT THE LANE PORTS
+  // A read is open from its AR handshake to its last R beat and a write from its AW handshake to
+  // its B, counted per lane in absolute cycles. A response beat counts as delivered with READY low.
+  localparam int unsigned MAJORITY = LANES / 2 + 1;
+
+  int unsigned lane_reads[LANES];
+  int unsigned lane_writes[LANES];
+  logic [LANES-1:0] reads_over;
+  logic [LANES-1:0] writes_over;
+  logic [MAX_OFFSET-1:0][LANES-1:0] reads_over_q;  // entry k is reads_over of k + 1 cycles ago
+  logic [MAX_OFFSET-1:0][LANES-1:0] writes_over_q;
+  logic [LANES-1:0] reads_over_at_vote;
+  logic [LANES-1:0] writes_over_at_vote;
+  logic reads_within_limit;
+  logic writes_within_limit;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!rst_ni || lane_reset[lane]) begin
+        lane_reads[lane]  <= 0;
+        lane_writes[lane] <= 0;
+      end else begin
+        lane_reads[lane] <= next_open(
+            lane_reads[lane],
+            lane_arvalid[lane] && lane_arready[lane],
+            lane_rvalid[lane] && lane_rlast[lane]
+        );
+        lane_writes[lane] <= next_open(
+            lane_writes[lane], lane_awvalid[lane] && lane_awready[lane], lane_bvalid[lane]
+        );
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      reads_over[lane]  = lane_reads[lane] > MAX_OUTSTANDING;
+      writes_over[lane] = lane_writes[lane] > MAX_OUTSTANDING;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      reads_over_q  <= '0;
+      writes_over_q <= '0;
+    end else begin
+      reads_over_q  <= {reads_over_q[MAX_OFFSET-2:0], reads_over};
+      writes_over_q <= {writes_over_q[MAX_OFFSET-2:0], writes_over};
+    end
+  end
+
+  // A beat voted in common cycle v left each lane no later than its lane-relative v - S - 1, and
+  // every entry still held at v is open in that lane then too. The lane's count after that cycle
+  // is therefore read S - O_i cycles back.
+  always_comb begin
+    int unsigned lag;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lag = (skew >= offset[lane]) ? 32'(skew) - 32'(offset[lane]) : 0;
+      reads_over_at_vote[lane] = (lag == 0) ? reads_over[lane] : reads_over_q[lag-1][lane];
+      writes_over_at_vote[lane] = (lag == 0) ? writes_over[lane] : writes_over_q[lag-1][lane];
+    end
+  end
+
+  assign reads_within_limit  = 32'($countones(reads_over_at_vote)) < MAJORITY;
+  assign writes_within_limit = 32'($countones(writes_over_at_vote)) < MAJORITY;
 
   // REFERENCE RECORDS
   dest_e aw_dest_q[$];
@@ -187,21 +270,26 @@ module cv_router_sva
       aw_release |-> wr_alloc_dest == aw_dest && wr_alloc_id == aw_majority.id);
 
   // VOTED BEATS NEVER WAIT
-  // Order entries, the SRAM AW queue and the SRAM read table cannot fill while the lanes keep to
-  // MAX_OUTSTANDING, and the grants leave room in the device queues, so an AR or AW is taken in
-  // its vote cycle. The voter checker covers the W credits.
+  // Order entries, the SRAM AW queue and the SRAM read table cannot fill unless a majority of
+  // lanes keeps more than MAX_OUTSTANDING of the channel open, and the grants leave room in the
+  // device queues, so an AR or AW is taken in its vote cycle otherwise. Over the limit a voted
+  // beat may wait, which is not checked here. The voter checker covers the W credits.
   a_ar_taken_at_vote :
-  assert property (@(posedge clk) disable iff (!rst_ni) voted_ar_valid |-> voted_ar_ready);
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      voted_ar_valid && reads_within_limit |-> voted_ar_ready);
 
   a_aw_taken_at_vote :
-  assert property (@(posedge clk) disable iff (!rst_ni) voted_aw_valid |-> voted_aw_ready);
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      voted_aw_valid && writes_within_limit |-> voted_aw_ready);
 
   a_rd_alloc_room :
-  assert property (@(posedge clk) disable iff (!rst_ni) voted_ar_valid |-> rd_alloc_ready);
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      voted_ar_valid && reads_within_limit |-> rd_alloc_ready);
 
   a_wr_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      voted_aw_valid |-> wr_alloc_ready && (aw_dest == DEST_DEVICE || sram_aw_ready));
+      voted_aw_valid && writes_within_limit |->
+      wr_alloc_ready && (aw_dest == DEST_DEVICE || sram_aw_ready));
 
   a_sram_aw_only_released :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -347,5 +435,17 @@ bind cv_router cv_router_sva #(
     .wr_alloc_idx       (order.wr_alloc_idx),
     .sram_rd_start_valid(order.sram_rd_start_valid),
     .sram_rd_start_idx  (order.sram_rd_start_idx),
-    .sram_rd_start_ack  (order.sram_rd_start_ack)
+    .sram_rd_start_ack  (order.sram_rd_start_ack),
+    // The router sees neither the lane ports nor lane time, so they are taken from cv_top by an
+    // upward reference through its module name.
+    .lane_reset         (cv_top.lane_reset_o),
+    .lane_arvalid       (cv_top.lane_arvalid_i),
+    .lane_arready       (cv_top.lane_arready_o),
+    .lane_rvalid        (cv_top.lane_rvalid_o),
+    .lane_rlast         (cv_top.lane_rlast_o),
+    .lane_awvalid       (cv_top.lane_awvalid_i),
+    .lane_awready       (cv_top.lane_awready_o),
+    .lane_bvalid        (cv_top.lane_bvalid_o),
+    .offset             (cv_top.lanetime.offset),
+    .skew               (cv_top.lanetime.skew)
 );

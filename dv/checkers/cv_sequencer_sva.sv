@@ -2,37 +2,41 @@
 module cv_sequencer_sva
   import cv_pkg::*;
 (
-    input logic                                        clk,
-    input logic                                        rst_ni,
-    input logic      [        LANES-1:0]               lane_enable,
-    input logic      [        LANES-1:0][OFFSET_W-1:0] lane_offset,
-    input logic      [        LANES-1:0][OFFSET_W-1:0] offset,
-    input logic      [     OFFSET_W-1:0]               skew,
-    input logic      [        LANES-1:0]               vote_mask,
-    input logic                                        running,
-    input logic                                        restart,
-    input logic                                        grant_enable,
-    input logic                                        dmr,
-    input logic                                        halt,
-    input logic      [        LANES-1:0]               lane_reset,
-    input logic                                        state_req_valid,
-    input logic      [        LANES-1:0]               state_req_lanes,
-    input state_op_e                                   state_req_op,
-    input logic      [STATE_INDEX_W-1:0]               state_req_index,
-    input logic      [        LANES-1:0]               state_rsp_valid,
-    input logic      [        LANES-1:0]               halted,
-    input logic                                        engine_start,
-    input logic      [              1:0]               engine_mode,
-    input logic                                        slot_req_valid,
-    input logic                                        slot_req_ready,
-    input logic                                        slot_req_write,
-    input logic                                        slot_rsp_valid,
-    input logic                                        commit,
-    input logic                                        replay_start,
-    input logic                                        drained,
-    input logic                                        full_reset_req,
-    input logic      [        LANES-1:0]               step_missed,
-    input logic      [              1:0]               sup_fault
+    input logic                                            clk,
+    input logic                                            rst_ni,
+    input logic       [           LANES-1:0]               lane_enable,
+    input logic       [           LANES-1:0][OFFSET_W-1:0] lane_offset,
+    input logic       [           LANES-1:0][OFFSET_W-1:0] offset,
+    input logic       [        OFFSET_W-1:0]               skew,
+    input logic       [           LANES-1:0]               vote_mask,
+    input logic                                            running,
+    input logic                                            restart,
+    input logic                                            grant_enable,
+    input logic                                            dmr,
+    input logic                                            halt,
+    input logic       [           LANES-1:0]               lane_reset,
+    input logic                                            state_req_valid,
+    input logic       [           LANES-1:0]               state_req_lanes,
+    input state_op_e                                       state_req_op,
+    input logic       [   STATE_INDEX_W-1:0]               state_req_index,
+    input logic       [           LANES-1:0]               state_rsp_valid,
+    input logic       [           LANES-1:0]               halted,
+    input logic                                            engine_start,
+    input logic       [                 1:0]               engine_mode,
+    input logic                                            slot_req_valid,
+    input logic                                            slot_req_ready,
+    input logic                                            slot_req_write,
+    input logic                                            slot_rsp_valid,
+    input logic                                            commit,
+    input logic                                            replay_start,
+    input logic                                            drained,
+    input logic                                            full_reset_req,
+    input logic       [           LANES-1:0]               step_missed,
+    input logic       [                 1:0]               sup_fault,
+    input logic                                            fault_req,
+    input logic                                            stopping,
+    input seq_phase_e                                      phase,
+    input logic       [LANE_RESET_LEN_W-1:0]               lane_reset_len
 );
 
   localparam int unsigned AGE_W = 8;
@@ -46,6 +50,7 @@ module cv_sequencer_sva
   logic capture;
   int unsigned slot_writes;
   int unsigned slot_open;
+  logic [LANE_RESET_LEN_W:0] reset_run;  // cycles with every lane in reset, saturating
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
@@ -61,6 +66,16 @@ module cv_sequencer_sva
       if (vote_mask[lane] && offset[lane] > expected_skew) begin
         expected_skew = offset[lane];
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      reset_run <= '0;
+    end else if (lane_reset != '1) begin
+      reset_run <= '0;
+    end else if (reset_run != '1) begin
+      reset_run <= reset_run + 1'b1;
     end
   end
 
@@ -187,8 +202,30 @@ module cv_sequencer_sva
   fault_sticky :
   assert property (@(posedge clk) disable iff (!rst_ni) full_reset_req |=> full_reset_req);
 
-  fault_keeps_lanes_halted :
-  assert property (@(posedge clk) disable iff (!rst_ni) full_reset_req |-> halt && !restart);
+  stop_keeps_lanes_halted :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      phase == PHASE_STOPPED |-> halt && !restart && full_reset_req);
+
+  // Only a retirement by the ladder raises the rails while lanes run, and they run in DMR then.
+  fault_runs_in_dmr :
+  assert property (@(posedge clk) disable iff (!rst_ni) full_reset_req && running |-> dmr);
+
+  rails_on_request :
+  assert property (@(posedge clk) disable iff (!rst_ni) $past(
+      fault_req
+  ) || $past(
+      stopping
+  ) |-> full_reset_req);
+
+  // LANE RESETS INSIDE A SEQUENCE
+  // Every lane is reset together only at boot and in the reset step of a rollback.
+  rollback_reset_length :
+  assert property (@(posedge clk) disable iff (!rst_ni) $past(
+      lane_reset == '1
+  ) && lane_reset != '1 && $past(
+      phase
+  ) != PHASE_BOOT |-> 32'(reset_run) ==
+      ((32'(lane_reset_len) < LANE_RESET_LEN_MIN) ? LANE_RESET_LEN_MIN : 32'(lane_reset_len)));
 
 endmodule
 
@@ -223,5 +260,9 @@ bind cv_sequencer cv_sequencer_sva u_cv_sequencer_sva (
     .drained        (hold.drained),
     .full_reset_req (status.full_reset_req),
     .step_missed    (recover.step_missed),
-    .sup_fault      (sup_fault_o)
+    .sup_fault      (sup_fault_o),
+    .fault_req      (recover.fault_req),
+    .stopping       (control_d.state == SEQ_STOPPED),
+    .phase          (status.seq_phase),
+    .lane_reset_len (cfg.lane_reset_len)
 );

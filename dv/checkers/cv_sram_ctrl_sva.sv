@@ -128,9 +128,11 @@ module cv_sram_ctrl_sva
   assert property (disable iff (!rst_ni)
       s4_valid && s4_write && s2.valid && s2.ctrl.touches_row |->
       s2.ctrl.row_addr != s4_row_addr);
+  // A row in stage 4 that writes nothing (a lane write of null strobes) leaves the macro row
+  // current, so the younger operation reads it there.
   assert property (disable iff (!rst_ni)
-      s4_valid && s1.valid && s1.ctrl.touches_row && (s1.ctrl.row_addr == s4_row_addr) |->
-      s1.forward);
+      s4_valid && s4_write && s1.valid && s1.ctrl.touches_row && (s1.ctrl.row_addr == s4_row_addr)
+      |-> s1.forward);
   assert property (disable iff (!rst_ni) s1.valid && s1.forward |-> s4_valid);
 
   // STAGE 3 IS FREE WHEN STAGE 2 MOVES ON

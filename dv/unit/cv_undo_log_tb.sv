@@ -43,6 +43,7 @@ module cv_undo_log_tb;
   cv_sram_row_if handoff ();
   cv_sram_row_if replay ();
   cv_event_if #(.SLOTS(1)) events ();
+  cv_inject_if inject ();
   logic tmr_corrected;
 
   assign cfg.lane_enable = '1;
@@ -57,6 +58,28 @@ module cv_undo_log_tb;
   assign hold.drained = 1'b1;
   assign hold.empty = 1'b1;
 
+  // INJECTION REQUESTS
+  // The arm is dropped after the fired pulse, as the register file drops it.
+  logic inject_arm;
+  logic [INJECT_BIT_W-1:0] inject_bit0;
+  logic [INJECT_BIT_W-1:0] inject_bit1;
+  logic inject_two;
+  int unsigned fired_pulses;
+  int unsigned fired_entry;
+
+  assign inject.undo_arm  = inject_arm;
+  assign inject.flip_bit0 = inject_bit0;
+  assign inject.flip_bit1 = inject_bit1;
+  assign inject.flip_two  = inject_two;
+
+  always @(posedge clk) begin
+    if (rst_n && inject.undo_fired) begin
+      fired_pulses++;
+      fired_entry = reference_entries.size() - 1;
+      inject_arm <= 1'b0;
+    end
+  end
+
   cv_undo_log u_dut (
       .clk            (clk),
       .rst_ni         (rst_n),
@@ -66,6 +89,7 @@ module cv_undo_log_tb;
       .handoff        (handoff),
       .replay         (replay),
       .events         (events),
+      .inject         (inject),
       .tmr_corrected_o(tmr_corrected)
   );
 
@@ -276,6 +300,12 @@ module cv_undo_log_tb;
     done_pulses = 0;
     error_pulses = 0;
     errors = 0;
+    inject_arm = 1'b0;
+    inject_bit0 = '0;
+    inject_bit1 = '0;
+    inject_two = 1'b0;
+    fired_pulses = 0;
+    fired_entry = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -405,6 +435,72 @@ module cv_undo_log_tb;
   function automatic int unsigned row_bit(int unsigned word, int unsigned code_bit);
     return ROW_WORDS * code_bit + word;
   endfunction
+
+  // An armed injection flips the stored bits of the next entry only. One flipped bit is corrected
+  // by the replay, and two in one codeword stop it at that entry.
+  task automatic test_inject_entry(int unsigned seed);
+    event_t expected[$];
+    int unsigned cycles;
+    int unsigned code_bit;
+    int unsigned other_bit;
+    logic [HEAD_BITS-1:0] stored;
+    sram_row_t bad_row;
+    start_test(seed);
+    handoff_rows(10, 30, expected);
+    expect_value("no pulse while idle", fired_pulses, 0);
+
+    // One data bit of codeword 1 in entry 10
+    code_bit = random_below(ECC_DATA_W);
+    inject_bit0 = INJECT_BIT_W'(row_bit(1, code_bit));
+    inject_arm = 1'b1;
+    repeat (5) @(negedge clk);
+    expect_value("no pulse without a hand-off", fired_pulses, 0);
+    handoff_rows(6, 30, expected);
+    expect_value("fired pulses", fired_pulses, 1);
+    expect_value("fired at the first hand-off", fired_entry, 10);
+    stored = u_dut.u_head_ram.mem[10];
+    expect_value("stored bit flipped", stored[row_bit(1, code_bit)],
+                 !reference_entries[10].row[row_bit(1, code_bit)]);
+    stored[row_bit(1, code_bit)] = ~stored[row_bit(1, code_bit)];
+    expect_value("rest of the entry as handed over",
+                 stored == reference_entries[10].row[HEAD_BITS-1:0], 1);
+    expect_value("next entry untouched",
+                 u_dut.u_head_ram.mem[11] == reference_entries[11].row[HEAD_BITS-1:0], 1);
+    run_replay(cycles);
+    expect_replay("replay after one injected bit", 0);
+    expect_value("done pulses", done_pulses, 1);
+    expect_value("error pulses", error_pulses, 0);
+    after_full_replay();
+
+    // Two bits of codeword 3 in the next entry
+    commit_log();
+    handoff_rows(4, 0, expected);
+    code_bit = random_below(ECC_CODE_W);
+    other_bit = (code_bit + 1 + random_below(ECC_CODE_W - 1)) % ECC_CODE_W;
+    inject_bit0 = INJECT_BIT_W'(row_bit(3, code_bit));
+    inject_bit1 = INJECT_BIT_W'(row_bit(3, other_bit));
+    inject_two = 1'b1;
+    inject_arm = 1'b1;
+    handoff_rows(3, 0, expected);
+    expect_value("fired pulses after the second arm", fired_pulses, 2);
+    bad_row = reference_entries[4].row;
+    bad_row[row_bit(3, code_bit)] = ~bad_row[row_bit(3, code_bit)];
+    bad_row[row_bit(3, other_bit)] = ~bad_row[row_bit(3, other_bit)];
+    run_replay(cycles);
+    repeat (50) @(negedge clk);
+    expect_replay("replay stopped by two injected bits", 5);
+    expect_value("error pulses", error_pulses, 1);
+    expected.push_back(make_event(
+                       EVT_REPLAY_ERROR,
+                       row_offset(
+                           reference_entries[4].row_addr, 3
+                       ),
+                       reference_syndrome(
+                           row_word(bad_row, 3))
+                       ));
+    expect_events("replay stopped by two injected bits", expected);
+    finish_test("undo_inject_entry", seed, $sformatf("code bits %0d and %0d", code_bit, other_bit));
+  endtask
 
   // TESTS
   task automatic test_replay_order(int unsigned seed);
@@ -756,6 +852,7 @@ module cv_undo_log_tb;
     test_backpressure(10);
     test_empty_replay(11);
     test_reset_mid_replay(12);
+    test_inject_entry(13);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

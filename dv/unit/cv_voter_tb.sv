@@ -9,6 +9,8 @@ module cv_voter_tb;
   localparam int unsigned WATCHDOG_CYCLES = 20000;
   localparam int unsigned NO_FAULT = 32'hffff_ffff;
   localparam int unsigned SLOT_AR_INDEX = 2;
+  localparam int unsigned SLOT_AW_INDEX = 0;
+  localparam int unsigned SLOT_W_INDEX = 1;
 
   typedef struct packed {
     axi_ax_t    beat;
@@ -54,6 +56,42 @@ module cv_voter_tb;
   cv_route_if route ();
   cv_seq_ctl_if seq_ctl ();
   cv_event_if #(.SLOTS(LANES)) voter_events ();
+  cv_inject_if inject ();
+
+  // INJECTION REQUESTS
+  // The arm is dropped after a fired pulse, as the register file drops it.
+  logic beat_arm;
+  logic [LANE_W-1:0] beat_lane;
+  channel_e beat_channel;
+  logic [INJECT_WORD_W-1:0] beat_word;
+  logic [INJECT_MASK_W-1:0] beat_mask;
+  logic heartbeat_start;
+  logic [LANE_W-1:0] heartbeat_lane;
+  logic [INJECT_CYCLES_W-1:0] heartbeat_cycles;
+  int unsigned fired_pulses[LANES];
+  logic [LANES-1:0][HEARTBEAT_W-1:0] mon_heartbeat;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_mon_heartbeat
+    assign mon_heartbeat[lane] = lane_mon[lane].heartbeat;
+  end
+
+  assign inject.beat_arm = beat_arm;
+  assign inject.beat_lane = beat_lane;
+  assign inject.beat_channel = beat_channel;
+  assign inject.beat_word = beat_word;
+  assign inject.beat_mask = beat_mask;
+  assign inject.heartbeat_start = heartbeat_start;
+  assign inject.heartbeat_lane = heartbeat_lane;
+  assign inject.heartbeat_cycles = heartbeat_cycles;
+
+  always @(posedge clk) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (inject.beat_fired[lane]) begin
+        fired_pulses[lane]++;
+        beat_arm <= 1'b0;
+      end
+    end
+  end
 
   logic hold;
   logic voter_corrected;
@@ -89,6 +127,8 @@ module cv_voter_tb;
         .lanetime         (lanetime),
         .req              (lane_req[lane]),
         .mon              (lane_mon[lane]),
+        .inject           (inject),
+        .beat_fired_o     (inject.beat_fired[lane]),
         .awvalid_i        (awvalid[lane]),
         .awready_o        (awready[lane]),
         .awid_i           (aw[lane].id),
@@ -118,7 +158,7 @@ module cv_voter_tb;
         .arqos_i          (ar[lane].qos),
         .rready_i         (1'b1),
         .bready_i         (1'b1),
-        .heartbeat_i      ('0),
+        .heartbeat_i      (32'(cycle)),
         .halted_i         (halted[lane]),
         .state_rsp_valid_i(1'b0),
         .state_rsp_rdata_i('0)
@@ -543,6 +583,15 @@ module cv_voter_tb;
     check_latency = 1'b0;
     cfg.lane_enable = 3'b111;
     cfg.lane_offset = {2'd2, 2'd1, 2'd0};
+    beat_arm = 1'b0;
+    beat_lane = '0;
+    beat_channel = CHAN_AW;
+    beat_word = '0;
+    beat_mask = '0;
+    heartbeat_start = 1'b0;
+    heartbeat_lane = '0;
+    heartbeat_cycles = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) fired_pulses[lane] = 0;
 
     // Clean traffic, fixed latency and backpressure
     run_clean(11, {2'd2, 2'd1, 2'd0}, 1'b0);
@@ -625,9 +674,77 @@ module cv_voter_tb;
     expect_value("error events", error_events, 1);
     $display("DMR: %0d AR voted", ar_seen);
 
+    // Injected flips in one lane's beats are outvoted and name that lane
+    start_run(25, {2'd2, 2'd1, 2'd0}, 1'b0);
+    check_latency = 1'b0;
+    wait_cycles_or(WATCHDOG_CYCLES, ar_seen, 10);
+    inject_beat(2, CHAN_AW, 0, 32'h0000_0100);
+    inject_beat(0, CHAN_W, 3, 32'h8000_0001);
+    inject_beat(1, CHAN_AR, 2, 32'h0000_0020);
+    wait_cycles_or(WATCHDOG_CYCLES, ar_seen, AR_BEATS);
+    wait_cycles_or(WATCHDOG_CYCLES, w_seen, w_beats);
+    expect_value("voted AWs", aw_seen, AW_BURSTS);
+    expect_value("error events", error_events, 0);
+    expect_value("odd AW events on lane 2", odd_events[SLOT_AW_INDEX][2], 1);
+    expect_value("odd W events on lane 0", odd_events[SLOT_W_INDEX][0], 1);
+    expect_value("odd AR events on lane 1", odd_events[SLOT_AR_INDEX][1], 1);
+    expect_value("other odd AW events", odd_events[SLOT_AW_INDEX][0] + odd_events[SLOT_AW_INDEX][1],
+                 0);
+    expect_value("other odd W events", odd_events[SLOT_W_INDEX][1] + odd_events[SLOT_W_INDEX][2],
+                 0);
+    expect_value("other odd AR events", odd_events[SLOT_AR_INDEX][0] + odd_events[SLOT_AR_INDEX][2],
+                 0);
+    expect_value("fired pulses lane 0", fired_pulses[0], 1);
+    expect_value("fired pulses lane 1", fired_pulses[1], 1);
+    expect_value("fired pulses lane 2", fired_pulses[2], 1);
+    $display("injected beats: %0d AR, %0d AW, %0d W", ar_seen, aw_seen, w_seen);
+
+    // A held heartbeat keeps its value for the requested cycles after the start
+    test_heartbeat_hold(1, 20);
+    test_heartbeat_hold(2, 1);
+
     $display("%0d passed, %0d failed", (errors == 0) ? 1 : 0, (errors == 0) ? 0 : 1);
     $finish;
   end
+
+  // Arms one beat injection and waits until it has fired.
+  task automatic inject_beat(int unsigned lane, channel_e channel, int unsigned word,
+                             logic [INJECT_MASK_W-1:0] mask);
+    int unsigned fired_before;
+    int unsigned waited;
+    fired_before = fired_pulses[lane];
+    beat_lane = LANE_W'(lane);
+    beat_channel = channel;
+    beat_word = INJECT_WORD_W'(word);
+    beat_mask = mask;
+    beat_arm = 1'b1;
+    waited = 0;
+    while (fired_pulses[lane] == fired_before && waited < WATCHDOG_CYCLES) begin
+      @(negedge clk);
+      waited++;
+    end
+    expect_value("injection fired", fired_pulses[lane], fired_before + 1);
+    repeat (50) @(negedge clk);
+  endtask
+
+  task automatic test_heartbeat_hold(int unsigned lane, int unsigned cycles);
+    logic [HEARTBEAT_W-1:0] held;
+    logic [HEARTBEAT_W-1:0] other_start;
+    @(negedge clk);
+    heartbeat_lane = LANE_W'(lane);
+    heartbeat_cycles = INJECT_CYCLES_W'(cycles);
+    heartbeat_start = 1'b1;
+    held = mon_heartbeat[lane];
+    other_start = mon_heartbeat[(lane+1)%LANES];
+    @(negedge clk);
+    heartbeat_start = 1'b0;
+    for (int unsigned step = 0; step < cycles; step++) begin
+      expect_value("held heartbeat", mon_heartbeat[lane], held);
+      @(negedge clk);
+    end
+    expect_value("heartbeat moves after the hold", 32'(mon_heartbeat[lane] != held), 1);
+    expect_value("other lane not held", 32'(mon_heartbeat[(lane+1)%LANES] != other_start), 1);
+  endtask
 
   // CYCLE WATCHDOG
   initial begin
