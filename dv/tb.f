@@ -12,10 +12,14 @@ dv/checkers/cv_egress_sva.sv
 dv/checkers/cv_resp_merge_sva.sv
 dv/checkers/cv_replicator_sva.sv
 dv/checkers/cv_sequencer_sva.sv
+dv/checkers/cv_watchdog_sva.sv
 dv/checkers/cv_regfile_sva.sv
 dv/checkers/cv_sram_ctrl_sva.sv
 dv/checkers/cv_scrubber_sva.sv
 dv/checkers/cv_undo_log_sva.sv
+dv/checkers/cv_event_log_sva.sv
+dv/checkers/cv_word_arb_sva.sv
+dv/checkers/cv_cover_points.sv
 dv/tb/cv_recovery_check.sv
 dv/tb/cv_scoreboard.sv
 dv/tb/cv_lane_core.sv

@@ -90,7 +90,7 @@ def draw(args):
                          "kind": kind, "old": old.strip(), "new": new.strip(), "test": test})
         next_id += 1
     with open(args.table, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(existing)
     print(f"{len(existing)} rows in {args.table}")
@@ -109,8 +109,8 @@ def copy_tree(name, args):
 
 
 def build_env(args):
-    # Every copy compiles the same C++ but for the mutated module, so a shared compiler cache with
-    # paths taken relative to the mutant folder turns each rebuild into a few compiles.
+    # Verilator flattens the design, so a one-line fault changes most of its C++; the shared cache
+    # saves the runtime library and the C model, which are the same in every copy.
     env = dict(os.environ)
     if shutil.which("ccache"):
         env.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(ROOT, "build", "ccache"),
@@ -122,18 +122,46 @@ TARGETS = {
     "sram": "build/sram_tb/Vcv_sram_tb",
     "undo": "build/undo_tb/Vcv_undo_log_tb",
     "hold": "build/hold_tb/Vcv_hold_buffer_tb",
-    "top": "build/tb/Vcv_tb_top",
+    "wdt": "build/wdt_tb/Vcv_watchdog_tb",
+    "evlog": "build/evlog_tb/Vcv_event_log_tb",
+    "regfile": "build/regfile_tb/Vcv_regfile_tb",
+    "top": "build/tb_plain/Vcv_tb_top",
 }
+# A top-level mutant builds the bench with only the test area that holds its test.
+TOP_AREA_TARGET = "build/tb_area/Vcv_tb_top"
+AREA_FILE = re.compile(r"cv_tests_(\w+)\.svh$")
+
+
+def suite_of(row):
+    return row["test"].split(":")[0]
 
 
 def target_of(row):
-    return TARGETS[row["test"].split(":")[0]]
+    return TARGETS[suite_of(row)]
+
+
+def area_of(test):
+    """The test area whose dispatch task names the test: exactly one must."""
+    folder = os.path.join(ROOT, "dv", "tests")
+    areas = []
+    for name in sorted(os.listdir(folder)):
+        match = AREA_FILE.match(name)
+        if match and re.search(rf'"{re.escape(test)}"\s*:', open(os.path.join(folder, name)).read()):
+            areas.append(match.group(1).upper())
+    if len(areas) != 1:
+        raise SystemExit(f"mutants: test {test} is named by {len(areas)} test areas")
+    return areas[0]
 
 
 def passed(sim):
     # A bench may print one TEST line per test it runs: every one of them must pass.
     verdicts = [line for line in sim.stdout.splitlines() if line.startswith("TEST ")]
     return bool(verdicts) and sim.returncode == 0 and all(" PASS" in line for line in verdicts)
+
+
+def simulate(binary, test, seed, cwd, args):
+    return subprocess.run([binary, f"+test={test}", f"+seed={seed}", "+verilator+rand+reset+2"],
+                          capture_output=True, text=True, timeout=args.timeout, cwd=cwd)
 
 
 def run_one(row, args):
@@ -149,54 +177,77 @@ def run_one(row, args):
         handle.write("\n".join(lines))
     _, test, seed = row["test"].split(":")
     target = target_of(row)
+    make_args = [target]
+    if suite_of(row) == "top":
+        target = TOP_AREA_TARGET
+        make_args = [target, f"TB_AREA={area_of(test)}"]
     # A fault that slang rejects (an index out of bounds, say) does not build in this project.
     lint = subprocess.run(["slang", "-q", "-f", "rtl/cv_top.f", "--top", "cv_top"], cwd=work,
                           capture_output=True, text=True)
     if lint.returncode != 0:
         return row, "no-build", lint.stdout[-400:] + lint.stderr[-400:]
-    build = subprocess.run(["make", "-C", work, target, "JOBS=2"], capture_output=True, text=True,
-                           env=build_env(args))
+    # Mutant builds carry no coverage counters: they run faster and make coverage does not read them.
+    build = subprocess.run(["make", "-C", work] + make_args + [f"JOBS={args.build_jobs}", "COV_FLAGS="],
+                           capture_output=True, text=True, env=build_env(args))
     if build.returncode != 0:
         return row, "no-build", build.stdout[-400:] + build.stderr[-400:]
     try:
-        sim = subprocess.run([os.path.join(work, target), f"+test={test}", f"+seed={seed}",
-                              "+verilator+rand+reset+2"], capture_output=True, text=True,
-                             timeout=args.timeout, cwd=work)
+        sim = simulate(os.path.join(work, target), test, seed, work, args)
     except subprocess.TimeoutExpired:
         return row, "timeout", ""
+    # The area build holds one area: a test it does not know is a fault of this script, no kill.
+    if "unknown test" in sim.stdout:
+        return row, "no-verdict", f"{test} is not in area {area_of(test)}"
     verdict = [line for line in sim.stdout.splitlines() if line.startswith("TEST ")]
     if not verdict:
         return row, "killed" if sim.returncode != 0 else "no-verdict", sim.stdout[-300:]
     failing = [line for line in verdict if " PASS" not in line]
+    shutil.rmtree(os.path.join(work, "build"), ignore_errors=True)
     return row, "survived" if passed(sim) else "killed", (failing or verdict)[-1]
 
 
 def run(args):
     args.build = os.path.abspath(args.build)
     rows = [row for row in read_table(args.table) if not args.only or row["id"] in args.only]
-    base = copy_tree("base", args)
-    for target in sorted({target_of(row) for row in rows}):
-        warm = subprocess.run(["make", "-C", base, target, f"JOBS={args.jobs}"], capture_output=True,
-                              text=True, env=build_env(args))
-        if warm.returncode != 0:
-            print(f"mutants: unmutated build of {target} failed")
-            print("0 passed, 1 failed")
-            return 1
-    for suite_test in sorted({row["test"] for row in rows}):
+    # The unmutated benches are the project's own builds, made here if make test has not made them.
+    targets = sorted({target_of(row) for row in rows})
+    warm = subprocess.run(["make", "-C", ROOT] + targets + [f"JOBS={args.jobs}"],
+                          capture_output=True, text=True)
+    if warm.returncode != 0:
+        print(f"mutants: unmutated build of {' '.join(targets)} failed")
+        print(warm.stdout[-400:] + warm.stderr[-400:])
+        print("0 passed, 1 failed")
+        return 1
+    os.makedirs(args.build, exist_ok=True)
+
+    def check_base(suite_test):
         _, test, seed = suite_test.split(":")
         row = next(r for r in rows if r["test"] == suite_test)
-        sim = subprocess.run([os.path.join(base, target_of(row)), f"+test={test}", f"+seed={seed}",
-                              "+verilator+rand+reset+2"], capture_output=True, text=True,
-                             timeout=args.timeout, cwd=base)
-        if not passed(sim):
-            print(f"mutants: {suite_test} fails on the unmutated design, so it cannot judge a mutant")
-            print("0 passed, 1 failed")
-            return 1
-    results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        for row, status, detail in pool.map(lambda row: run_one(row, args), rows):
-            results.append(status)
+        if suite_of(row) == "top":
+            area_of(test)
+        try:
+            return suite_test, passed(simulate(os.path.join(ROOT, target_of(row)), test, seed,
+                                               args.build, args))
+        except subprocess.TimeoutExpired:
+            return suite_test, False
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for suite_test, ok in pool.map(check_base, sorted({row["test"] for row in rows})):
+            if not ok:
+                print(f"mutants: {suite_test} fails on the unmutated design, so it cannot judge a mutant")
+                print("0 passed, 1 failed")
+                return 1
+    # Top-level rows first: their builds are the longest.
+    order = sorted(range(len(rows)), key=lambda i: (suite_of(rows[i]) != "top", i))
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // args.build_jobs)) as pool:
+        futures = {pool.submit(run_one, rows[i], args): i for i in order}
+        for future in concurrent.futures.as_completed(futures):
+            row, status, detail = future.result()
+            results[futures[future]] = status
             print(f"MUTANT {row['id']} {row['unit']}:{row['line']} {status} {detail.strip()[:160]}")
+            sys.stdout.flush()
+    results = [results[i] for i in range(len(rows))]
     notes = read_notes(args.notes)
     waived = {key for key, (kind, _) in notes.items() if kind == "waived"}
     known = {key for key, (kind, _) in notes.items() if kind == "known-issue"}
@@ -242,6 +293,7 @@ def main():
     run_parser.add_argument("--table", default=os.path.join(ROOT, "dv/mutants.tsv"))
     run_parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants"))
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per mutant build")
     run_parser.add_argument("--timeout", type=int, default=600)
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--notes", default=os.path.join(ROOT, "dv/mutant_notes.tsv"))

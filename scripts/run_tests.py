@@ -5,10 +5,11 @@ import os
 import re
 import subprocess
 import sys
+import time
 
-TIME_LIMIT = 900
+TIME_LIMIT = 3600
 TEST_LINE = re.compile(r"^TEST (\S+) seed=(\d+) (PASS|FAIL)(.*)$")
-SUMMARY_LINES = ("EGRESS-LATENCY", "RECOVERY-CYCLES")
+SUMMARY_LINES = ("EGRESS-LATENCY", "RECOVERY-CYCLES", "CLASSIFICATION")
 
 
 def read_list(path):
@@ -27,9 +28,9 @@ def read_list(path):
     return tests
 
 
-def run_sim(binary, test):
+def run_sim(binary, test, extra_args):
     command = [binary, "+verilator+rand+reset+2", f"+verilator+seed+{test['seed']}",
-               f"+test={test['name']}", f"+seed={test['seed']}"] + test["args"]
+               f"+test={test['name']}", f"+seed={test['seed']}"] + test["args"] + extra_args
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=TIME_LIMIT)
     except subprocess.TimeoutExpired:
@@ -47,9 +48,10 @@ def run_sim(binary, test):
     return match.group(3), match.group(4).strip(), extra
 
 
-def run_selftest(executable):
+def run_selftest(executable, extra_args):
     try:
-        result = subprocess.run([executable], capture_output=True, text=True, timeout=TIME_LIMIT)
+        result = subprocess.run([executable] + extra_args, capture_output=True, text=True,
+                                timeout=TIME_LIMIT)
     except (subprocess.TimeoutExpired, OSError) as error:
         return "FAIL", str(error), ""
     if result.returncode != 0:
@@ -67,6 +69,13 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--suite", action="append", default=[])
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--coverage", metavar="DIR",
+                        help="write one Verilator coverage file per run into DIR")
+    parser.add_argument("--plain-suite", action="append", default=[],
+                        help="a suite whose binary holds no RTL and writes no coverage file")
+    parser.add_argument("--split-suite", action="append", default=[], metavar="COV:PLAIN:LIST",
+                        help="the first run of each test name on the coverage build COV, the "
+                        "other seeds on the build PLAIN without counters, which runs faster")
     parser.add_argument("binary", nargs="?")
     parser.add_argument("tests", nargs="?", default="dv/tests/tests.list")
     options = parser.parse_args()
@@ -74,37 +83,70 @@ def main():
     jobs = []
     if options.binary:
         options.suite.append(f"{options.binary}:{options.tests}")
-    if not options.suite:
+    if not options.suite and not options.split_suite:
         parser.error("no binary or suite given")
-    for suite in options.suite:
+    # Split suites go first: they hold the longest runs.
+    suites = [(suite, "first") for suite in options.split_suite]
+    suites += [(suite, True) for suite in options.suite]
+    suites += [(suite, False) for suite in options.plain_suite]
+    for suite, covered in suites:
         binary, _, listing = suite.partition(":")
+        plain = binary
+        if covered == "first":
+            plain, _, listing = listing.partition(":")
         if binary == "selftest":
-            jobs.append((os.path.basename(listing), None, listing))
+            jobs.append((os.path.basename(listing), None, listing, covered))
             continue
-        if not os.access(binary, os.X_OK):
-            jobs.append((f"{binary}", None, None))
+        missing = [b for b in {binary, plain} if not os.access(b, os.X_OK)]
+        if missing:
+            jobs.append((" ".join(missing), None, None, covered))
             continue
+        seen = set()
         for test in read_list(listing):
-            jobs.append((f"{test['name']} seed={test['seed']}", test, binary))
+            label = f"{test['name']} seed={test['seed']}"
+            if covered == "first":
+                first = test["name"] not in seen
+                seen.add(test["name"])
+                jobs.append((label + ("" if first else " (no coverage)"), test,
+                             binary if first else plain, first))
+            else:
+                jobs.append((label, test, binary, covered))
 
-    def run(job):
-        label, test, target = job
+    def run(index, job):
+        start = time.monotonic()
+        verdict, reason, extra = run_job(index, job)
+        return verdict, reason, f"{extra} [{time.monotonic() - start:.0f} s]"
+
+    def run_job(index, job):
+        label, test, target, covered = job
         if target is None:
             return "FAIL", "binary missing", ""
+        extra_args = []
+        covered = covered and options.coverage
+        if covered:
+            name = re.sub(r"[^A-Za-z0-9_.]+", "_", f"{os.path.basename(target)}_{label}")
+            data = os.path.join(options.coverage, f"{index:04d}_{name}.dat")
+            extra_args.append(f"+verilator+coverage+file+{data}")
         if test is None:
-            return run_selftest(target)
-        return run_sim(target, test)
+            result = run_selftest(target, extra_args)
+        else:
+            result = run_sim(target, test, extra_args)
+        # A run that passes without leaving its coverage data fails the coverage run.
+        if covered and result[0] == "PASS" and not os.path.exists(data):
+            return "FAIL", f"no coverage data in {data}", result[2]
+        return result
 
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max(options.jobs, 1)) as pool:
-        for (label, test, _), (verdict, reason, extra) in zip(jobs, pool.map(run, jobs)):
+        results = pool.map(run, range(len(jobs)), jobs)
+        for (label, test, _, _), (verdict, reason, extra) in zip(jobs, results):
             known = test and test["known"]
             if verdict == "PASS":
                 passed += 1
                 note = f" (listed as known issue: {known})" if known else ""
                 print(f"PASS  {label}{note}{extra}")
             elif known:
-                print(f"KNOWN {label}: {reason} (known issue: {known})")
+                print(f"KNOWN {label}: {reason} (known issue: {known}){extra}")
             else:
                 failed += 1
                 print(f"FAIL  {label}: {reason}{extra}")

@@ -37,7 +37,29 @@ module cv_sram_tb;
   cv_sram_row_if replay ();
   cv_sram_row_if handoff ();
   cv_event_if #(.SLOTS(2)) events ();
+  cv_inject_if inject ();
   logic tmr_corrected;
+
+  // Injection requests; the arm is dropped after the fired pulse, as the register file drops it.
+  logic inject_arm = 1'b0;
+  logic [SRAM_OFFSET_W-1:0] inject_addr = '0;
+  logic [INJECT_BIT_W-1:0] inject_bit0 = '0;
+  logic [INJECT_BIT_W-1:0] inject_bit1 = '0;
+  logic inject_two = 1'b0;
+  int inject_fired = 0;
+
+  assign inject.sram_arm = inject_arm;
+  assign inject.sram_addr = inject_addr;
+  assign inject.flip_bit0 = inject_bit0;
+  assign inject.flip_bit1 = inject_bit1;
+  assign inject.flip_two = inject_two;
+
+  always @(posedge clk) begin
+    if (inject.sram_fired) begin
+      inject_fired++;
+      inject_arm <= 1'b0;
+    end
+  end
 
   cv_sram_ctrl #(
       .SRAM_BYTES(SRAM_BYTES)
@@ -54,6 +76,7 @@ module cv_sram_tb;
       .events         (events),
       .status         (status),
       .idle           (idle),
+      .inject         (inject),
       .tmr_corrected_o(tmr_corrected)
   );
 
@@ -73,7 +96,8 @@ module cv_sram_tb;
       .STORE_W  (STORE_W)
   ) u_queue_probe (
       .clk      (clk),
-      .push_ok  (push_ok),
+      .slot_push(slot_push),
+      .head_load(head_load),
       .write_ptr(int'(pointers_q.write_ptr)),
       .read_ptr (int'(pointers_q.read_ptr)),
       .count    (int'(pointers_q.count))
@@ -1327,6 +1351,68 @@ module cv_sram_tb;
   endtask
 
   // Two bits in one codeword: SLVERR, an event and no write-back.
+  // An armed injection flips stored bits of the next row write to its row only.
+  task automatic test_inject_row();
+    for (int n = 0; n < 8; n++) begin
+      int row = $urandom_range(SYS_BASE / ROW_BYTES - 2);
+      int other_row = row + 1;
+      int k = $urandom_range(ROW_WORDS - 1);
+      int index = row * ROW_WORDS + k;
+      int first = $urandom_range(ECC_CODE_W - 1);
+      int second = (first + 1 + $urandom_range(ECC_CODE_W - 2)) % ECC_CODE_W;
+      bit two = n % 2;
+      int fired_before = inject_fired;
+      int state[ROW_WORDS];
+      logic [ECC_CODE_W-1:0] flips = '0;
+
+      inject_addr = SRAM_OFFSET_W'(row * ROW_BYTES + $urandom_range(ROW_BYTES - 1));
+      inject_bit0 = INJECT_BIT_W'(ROW_WORDS * first + k);
+      inject_bit1 = INJECT_BIT_W'(ROW_WORDS * second + k);
+      inject_two = two;
+      inject_arm = 1'b1;
+
+      // A write to the next row leaves it armed
+      void'(make_write(longint'(other_row) * ROW_BYTES, 3, 4, BURST_INCR, 100));
+      drain();
+      check(inject_fired == fired_before && inject_arm, $sformatf(
+            "injection for row 0x%0h fired on a write to row 0x%0h", row, other_row));
+
+      void'(make_write(longint'(row) * ROW_BYTES, 3, 4, BURST_INCR, 100));
+      drain();
+      check(inject_fired == fired_before + 1 && !inject_arm, $sformatf(
+            "%0d injection pulses for one write to row 0x%0h", inject_fired - fired_before, row));
+      flips[first] = 1'b1;
+      if (two) flips[second] = 1'b1;
+      planted[index] = flips;
+
+      row_state(row, state);
+      for (int word = 0; word < ROW_WORDS; word++) begin
+        int expected_state = (word != k) ? DECODE_CLEAN : two ? DECODE_UNCORRECTABLE : DECODE_CORRECTED;
+        check(state[word] == expected_state, $sformatf(
+              "row 0x%0h codeword %0d decodes as %0d after the injection, expected %0d", row, word,
+              state[word], expected_state));
+      end
+
+      // The read reports the flips at their position, and a single one is written back
+      void'(make_read(longint'(row) * ROW_BYTES, 3, 4, BURST_INCR));
+      drain();
+      if (two) begin
+        check(ue_events.exists(index), $sformatf("no SRAM_UE for injected codeword 0x%0h", index));
+        void'(make_write(longint'(index) * CODEWORD_BYTES, 0, 4, BURST_INCR, 100));
+        drain();
+      end else begin
+        check(ce_events.exists(index), $sformatf("no SRAM_CE for injected codeword 0x%0h", index));
+        wait_cycles(32);
+        row_state(row, state);
+        check(state[k] == DECODE_CLEAN, $sformatf("injected codeword 0x%0h not written back", index));
+      end
+      planted.delete(index);
+    end
+    inject_two = 1'b0;
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
   task automatic test_double_bit();
     cfg.scrub_interval = SCRUB_INTERVAL_W'(SCRUB_INTERVAL_MIN);
     for (int n = 0; n < 8; n++) begin
@@ -1696,6 +1782,119 @@ module cv_sram_tb;
     check_handoffs_done();
   endtask
 
+  // STROBE UPSETS
+  // One copy of a triplicated strobe is flipped at a time in the write-merge slots and the row
+  // pipeline stages. Only strobes of a codeword that is written in part and re-encoded are
+  // chosen, because those decide which bytes reach the RAM.
+  localparam int STROBE_TARGETS = 5;  // open slot, candidate slot, row stages 1 to 3
+  localparam int STAGE_STRB_W = ROW_WORDS * CODEWORD_BYTES;
+
+  int strobe_flips[STROBE_TARGETS];
+  int strobe_copy = -1;  // +upset_copy=N pins the flipped copy
+  int strobe_target = -1;  // +strobe_target=N flips in that target only
+
+  function automatic int pick_strobe(logic [ROW_WORDS-1:0] encode);
+    int words[$];
+    for (int word = 0; word < ROW_WORDS; word++) if (encode[word]) words.push_back(word);
+    if (words.size() == 0) return -1;
+    return words[$urandom_range(words.size() - 1)] * CODEWORD_BYTES +
+        $urandom_range(CODEWORD_BYTES - 1);
+  endfunction
+
+  function automatic void flip_strobe_copy(int target, int copy, int position);
+    case (target)
+      0:
+      case (copy)
+        0: dut.u_write_merge.u_open_strb.g_copy[0].u_copy.copy_q[position] ^= 1'b1;
+        1: dut.u_write_merge.u_open_strb.g_copy[1].u_copy.copy_q[position] ^= 1'b1;
+        default: dut.u_write_merge.u_open_strb.g_copy[2].u_copy.copy_q[position] ^= 1'b1;
+      endcase
+      1:
+      case (copy)
+        0: dut.u_write_merge.u_cand_strb.g_copy[0].u_copy.copy_q[position] ^= 1'b1;
+        1: dut.u_write_merge.u_cand_strb.g_copy[1].u_copy.copy_q[position] ^= 1'b1;
+        default: dut.u_write_merge.u_cand_strb.g_copy[2].u_copy.copy_q[position] ^= 1'b1;
+      endcase
+      default: begin
+        // strobes_t packs stage 1 highest and stage 3 lowest
+        int offset = (4 - target) * STAGE_STRB_W + position;
+        case (copy)
+          0: dut.u_row_pipe.u_strobes.g_copy[0].u_copy.copy_q[offset] ^= 1'b1;
+          1: dut.u_row_pipe.u_strobes.g_copy[1].u_copy.copy_q[offset] ^= 1'b1;
+          default: dut.u_row_pipe.u_strobes.g_copy[2].u_copy.copy_q[offset] ^= 1'b1;
+        endcase
+      end
+    endcase
+  endfunction
+
+  // Returns the strobe to flip in a target that holds a lane row write, or -1.
+  function automatic int live_strobe(int target);
+    case (target)
+      0:
+      if (dut.u_write_merge.open_q.valid) return pick_strobe(dut.u_write_merge.open_q.ctrl.encode);
+      1:
+      if (dut.u_write_merge.cand_q.valid) return pick_strobe(dut.u_write_merge.cand_q.ctrl.encode);
+      2:
+      if (dut.u_row_pipe.s1_q.valid && dut.u_row_pipe.s1_q.ctrl.kind == cv_row_pkg::OP_LANE_WRITE)
+        return pick_strobe(dut.u_row_pipe.s1_q.ctrl.encode);
+      3:
+      if (dut.u_row_pipe.s2_q.valid && dut.u_row_pipe.s2_q.ctrl.kind == cv_row_pkg::OP_LANE_WRITE)
+        return pick_strobe(dut.u_row_pipe.s2_q.ctrl.encode);
+      default:
+      if (dut.u_row_pipe.s3_q.valid && dut.u_row_pipe.s3_q.ctrl.kind == cv_row_pkg::OP_LANE_WRITE &&
+          dut.u_row_pipe.pending_q != '0)
+        return pick_strobe(dut.u_row_pipe.pending_q);
+    endcase
+    return -1;
+  endfunction
+
+  task automatic test_strobe_upsets();
+    bit done = 0;
+    if ($value$plusargs("upset_copy=%d", strobe_copy)) check(strobe_copy inside {[0 : 2]}, "upset_copy is 0, 1 or 2");
+    if ($value$plusargs("strobe_target=%d", strobe_target))
+      check(strobe_target inside {[0 : STROBE_TARGETS - 1]}, "strobe_target names a target");
+    upsets_planted = 1;
+    corrected_cycles = 0;
+    foreach (strobe_flips[i]) strobe_flips[i] = 0;
+    r_ready_pct = 50;
+    b_ready_pct = 70;
+    fork
+      begin
+        random_traffic(2500, 0, 0);
+        done = 1;
+      end
+      begin
+        // one copy flip at a time, round robin over the targets
+        int turn = 0;
+        while (!done) begin
+          int target = strobe_target >= 0 ? strobe_target : turn % STROBE_TARGETS;
+          int waited = 0;
+          int position = -1;
+          while (position < 0 && waited < 400 && !done) begin
+            @(negedge clk);
+            position = live_strobe(target);
+            waited++;
+          end
+          if (position >= 0) begin
+            flip_strobe_copy(target, strobe_copy >= 0 ? strobe_copy : $urandom_range(2), position);
+            strobe_flips[target]++;
+          end
+          turn++;
+          wait_cycles(2 + $urandom_range(6));
+        end
+      end
+    join
+    drain();
+    foreach (strobe_flips[i]) begin
+      $display("INFO %0d strobe copies flipped in target %0d", strobe_flips[i], i);
+      if (strobe_target < 0 || strobe_target == i)
+        check(strobe_flips[i] > 0, $sformatf("no strobe copy of target %0d was flipped", i));
+    end
+    check(corrected_cycles > 0, "tmr_corrected_o never rose for the strobe upsets");
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
   // PATROL TARGETS
   task automatic test_patrol_pass();
     longint start;
@@ -1814,9 +2013,11 @@ module cv_sram_tb;
       "replay_order": test_replay_order();
       "burst_ue_early": test_burst_ue_early();
       "queue_upsets": test_queue_upsets();
+      "strobe_upsets": test_strobe_upsets();
       "handoff_sources": test_handoff_sources();
       "interleave": test_interleave();
       "double_bit": test_double_bit();
+      "inject_row": test_inject_row();
       "triple_bit": test_triple_bit();
       "partial_on_ue": test_partial_on_ue();
       "replay": test_replay();

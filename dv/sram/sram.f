@@ -1,5 +1,6 @@
 dv/checkers/cv_sram_ctrl_sva.sv
 dv/checkers/cv_scrubber_sva.sv
+dv/checkers/cv_sram_queue_sva.sv
 dv/sram/cv_sram_tb_pkg.sv
 dv/sram/cv_sram_txn.sv
 dv/sram/cv_sram_ram_probe.sv

@@ -15,7 +15,7 @@ module cv_axi_fabric
     input logic [7:0] slverr_percent_i,
     input logic [2:0] freeze_i,  // READY low on AW, W, AR
     input logic b_hold_i,  // no new B from a write while set
-    input logic stray_b_i,  // present one B with nothing open, ID 5'h1f, at the next free cycle
+    input logic stray_b_i,  // present one B with nothing open, ID stray_id, at the next free cycle
     output logic stray_b_o,  // the B on the port is the stray one
     output logic landed_valid_o,  // one landed beat, oldest first
     output logic [AXI_ADDR_W-1:0] landed_addr_o,
@@ -71,8 +71,8 @@ module cv_axi_fabric
     return mix64(random_state);
   endfunction
 
-  function automatic logic [AXI_DATA_W-1:0] memory_init(input logic [AXI_ADDR_W-1:0] addr);
-    return {mix64({16'h0, addr[AXI_ADDR_W-1:4], 4'h1}), mix64({16'h0, addr[AXI_ADDR_W-1:4], 4'h2})};
+  function automatic logic [AXI_DATA_W-1:0] memory_init(input logic [AXI_ADDR_W-5:0] key);
+    return {mix64({16'h0, key, 4'h1}), mix64({16'h0, key, 4'h2})};
   endfunction
 
   function automatic logic is_device(input logic [AXI_ADDR_W-1:0] addr);
@@ -125,6 +125,9 @@ module cv_axi_fabric
   } hold_range_t;
 
   int write_latency;  // B latency in place of latency_i when not negative
+  int latency_override;  // +fabric_latency=N, in place of latency_i when not negative
+  int error_percent;  // transactions answered SLVERR or DECERR, half each
+  logic [EGRESS_ID_W-1:0] stray_id;  // ID of the B sent on stray_b_i
   error_range_t error_ranges[$];
   hold_range_t hold_ranges[$];
 
@@ -150,10 +153,17 @@ module cv_axi_fabric
     null_beats = 0;
     strays_sent = 0;
     write_latency = -1;
+    error_percent = 0;
+    if (!$value$plusargs("fabric_latency=%d", latency_override)) latency_override = -1;
+    stray_id = 5'h1f;
   end
 
   function automatic void set_write_latency(input int cycles);
     write_latency = cycles;
+  endfunction
+
+  function automatic void set_random_errors(input int percent);
+    error_percent = percent;
   endfunction
 
   // Reads or writes starting in [low, high] are answered with resp instead of OKAY.
@@ -299,15 +309,24 @@ module cv_axi_fabric
     int unsigned base;
     extra = 0;
     if (jitter_i != 0) extra = int'(next_random() % (64'(jitter_i) + 1));
-    base = (write && write_latency >= 0) ? 32'(write_latency) : 32'(latency_i);
+    base = latency_override >= 0 ? 32'(latency_override) : 32'(latency_i);
+    if (write && write_latency >= 0) base = 32'(write_latency);
     return cycle + base + extra + (is_device(addr) ? 32'(device_latency_i) : 0);
   endfunction
 
   function automatic logic [AXI_RESP_W-1:0] draw_resp(input logic [AXI_ADDR_W-1:0] addr,
                                                       input logic write);
     logic [AXI_RESP_W-1:0] resp;
+    logic [63:0] pick;
     resp = chosen_resp(addr, write);
     if (resp != RESP_OKAY) return resp;
+    if (error_percent != 0) begin
+      pick = next_random();
+      if (pick % 100 < 64'(error_percent)) begin
+        pick = next_random();
+        return pick[0] ? RESP_DECERR : RESP_SLVERR;
+      end
+    end
     if (slverr_percent_i == 0) return RESP_OKAY;
     return (next_random() % 100 < 64'(slverr_percent_i)) ? RESP_SLVERR : RESP_OKAY;
   endfunction
@@ -335,7 +354,7 @@ module cv_axi_fabric
                        resp: job.resp, serial: 0});
     if (job.resp != RESP_OKAY) return;
 
-    word = memory.exists(key) ? memory[key] : memory_init({key, 4'h0});
+    word = memory.exists(key) ? memory[key] : memory_init(key);
     for (int b = 0; b < AXI_STRB_W; b++) if (beat.strb[b]) word[b*8+:8] = beat.data[b*8+:8];
     memory[key] = word;
     landings.push_back('{addr: at, data: word});
@@ -486,7 +505,7 @@ module cv_axi_fabric
       if (!b_valid && stray_b_i) begin
         b_valid = 1'b1;
         b_stray = 1'b1;
-        b_id = 5'h1f;
+        b_id = stray_id;
         b_resp = RESP_OKAY;
         strays_sent++;
       end
@@ -522,7 +541,7 @@ module cv_axi_fabric
               mix64({16'h0, key, 4'h7}),
               32'(cycle)
             };
-          else r_data = memory.exists(key) ? memory[key] : memory_init({key, 4'h0});
+          else r_data = memory.exists(key) ? memory[key] : memory_init(key);
           if (r_last) r_jobs.delete(index);
           else r_jobs[index].beat++;
         end

@@ -174,6 +174,10 @@ module cv_lane_core
   int unsigned dirty_kib;
   logic dirty_in_sram;
 
+  // BANK FOCUS
+  int unsigned focus_percent;  // share of SRAM accesses sent to focus_bank
+  logic [2:0] focus_bank;
+
   // SCRIPT MODE
   op_t script[SCRIPT_DEPTH];
   int unsigned script_length;
@@ -350,6 +354,8 @@ module cv_lane_core
     script_length = 0;
     dirty_kib = 32;
     dirty_in_sram = 1'b0;
+    focus_percent = 0;
+    focus_bank = '0;
     sequence_reset = 1'b0;
     sequence_read = 1'b0;
     loaded = '0;
@@ -667,6 +673,22 @@ module cv_lane_core
     return count;
   endfunction
 
+  // BANK FOCUS
+  // Call before the lanes start, with the same arguments in every lane. Byte address bits 8:6
+  // select the SRAM bank.
+  function automatic void set_bank_focus(input int unsigned percent, input logic [2:0] bank);
+    focus_percent = percent;
+    focus_bank = bank;
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] focus(input logic [AXI_ADDR_W-1:0] offset,
+                                                  input logic [63:0] insn);
+    logic [63:0] pick;
+    pick = mix64(insn ^ 64'h6261_6e6b);
+    if (pick % 100 >= 64'(focus_percent)) return offset;
+    return {offset[AXI_ADDR_W-1:9], focus_bank, offset[5:0]};
+  endfunction
+
   // DECODE
   function automatic op_t decode(input logic [63:0] at);
     op_t op;
@@ -733,7 +755,7 @@ module cv_lane_core
     case (op.kind)
       OP_LOAD, OP_STORE: begin
         op.size = {1'b0, insn[42:41]};
-        if (insn[40]) op.addr = SRAM_BASE + (offset % SRAM_WINDOW);
+        if (insn[40]) op.addr = SRAM_BASE + focus(offset % SRAM_WINDOW, insn);
         else op.addr = MEM_BASE + (offset % MEM_WINDOW);
         op.addr = op.addr & ~((AXI_ADDR_W'(1) << op.size) - 1);
       end
@@ -758,11 +780,11 @@ module cv_lane_core
         if (op.kind == OP_NC_STORE && insn[40]) begin
           op.size = {1'b0, insn[42:41]};
           op.len  = '0;
-          op.addr = (offset % NC_WINDOW) & ~((AXI_ADDR_W'(1) << op.size) - 1);
+          op.addr = focus(offset % NC_WINDOW, insn) & ~((AXI_ADDR_W'(1) << op.size) - 1);
         end else begin
           op.size = 3'd4;
           op.len  = AXI_LEN_W'(beats - 1);
-          op.addr = (offset % NC_WINDOW) & ~AXI_ADDR_W'(15);
+          op.addr = focus(offset % NC_WINDOW, insn) & ~AXI_ADDR_W'(15);
           if ((op.addr & 48'hfff) + AXI_ADDR_W'(beats * 16) > 48'h1000)
             op.addr = (op.addr & ~AXI_ADDR_W'(48'hfff)) + AXI_ADDR_W'(4096 - beats * 16);
         end

@@ -36,6 +36,7 @@ module cv_recovery_check
   logic read_seen;
   logic [LANES-1:0] active;  // vote mask when the sequence began
   logic [LANES-1:0] reset_set;
+  logic [LANES-1:0] exempt;  // requests that an upset in the lane's outbound delay may have changed
   pending_t pending[LANES][$];
   logic [LANES-1:0] answered[STATE_WORDS];
   logic [STATE_DATA_W-1:0] answer[STATE_WORDS][LANES];
@@ -123,6 +124,12 @@ module cv_recovery_check
     end
   endfunction
 
+  // A lane retired through CTRL in a sequence leaves the sequence and gets no more requests.
+  function automatic void lane_retired(input int lane);
+    pending[lane].delete();
+    active[lane] = 1'b0;
+  endfunction
+
   // STATE PORT
   function automatic void request(input longint cycle, input int lane, input longint common);
     logic [1:0] op;
@@ -132,6 +139,13 @@ module cv_recovery_check
     op = lane_state_req_op_o[lane];
     index = lane_state_req_index_o[lane];
     wdata = lane_state_req_wdata_o[lane];
+
+    // Kept in flight unchecked, so the lane's answer still pairs with it
+    if (exempt[lane]) begin
+      pending[lane].push_back('{op: op, index: index});
+      if (op == STATE_WRITE) written[index][lane] = 1'b1;
+      return;
+    end
 
     expect_true(cycle, $sformatf("lane %0d state-port request while not halted", lane),
                 lane_halted_i[lane]);
@@ -185,7 +199,8 @@ module cv_recovery_check
                     wdata
                     ), wdata == committed_word[index]);
     end else begin
-      if (!reset_set[lane])
+      // A lane that rejoins has been in reset since its retirement and is only written
+      if (!reset_set[lane] && active[lane])
         expect_true(cycle, $sformatf("WRITE %0d to lane %0d before its READ answered", index, lane),
                     answered[index][lane]);
       cv_ref_dpi_state_vote(32'(answered[index]), answer[index][0], answer[index][1],

@@ -51,9 +51,13 @@ package cv_ref_pkg;
                                                     longint unsigned offset,
                                                     int unsigned phys_bit);
   import "DPI-C" function void cv_ref_dpi_lane_upset(chandle handle, longint cycle, int lane);
+  import "DPI-C" function void cv_ref_dpi_lane_port_upset(chandle handle, int lane,
+                                                         longint first_cycle,
+                                                         longint last_cycle);
   import "DPI-C" function int unsigned cv_ref_dpi_active_offset(chandle handle, int lane);
   import "DPI-C" function int unsigned cv_ref_dpi_skew(chandle handle);
   import "DPI-C" function int unsigned cv_ref_dpi_vote_mask(chandle handle);
+  import "DPI-C" function int unsigned cv_ref_dpi_run_mask(chandle handle);
 
   // RESULTS
   import "DPI-C" function void cv_ref_dpi_finish(chandle handle, longint cycle);
@@ -72,6 +76,7 @@ package cv_ref_pkg;
   // RECOVERY
   import "DPI-C" function void cv_ref_dpi_halt_rise(chandle handle, longint c);
   import "DPI-C" function void cv_ref_dpi_recovery_reset(chandle handle, int lane, longint cycle);
+  import "DPI-C" function void cv_ref_dpi_lane_retired(chandle handle, int lane, longint cycle);
   import "DPI-C" function void cv_ref_dpi_commit(chandle handle, longint cycle);
   import "DPI-C" function void cv_ref_dpi_rollback(chandle handle, longint cycle);
   import "DPI-C" function int cv_ref_dpi_sup_suspect(chandle handle);
@@ -104,6 +109,40 @@ package cv_ref_pkg;
   import "DPI-C" function int unsigned cv_ref_dpi_hold_released_serial(chandle hold,
                                                                        int unsigned index);
   import "DPI-C" function int cv_ref_dpi_hold_b(chandle hold, int unsigned id, int unsigned resp);
+
+  // ESCALATION LADDER
+  // Actions and strike outcomes as the model numbers them
+  typedef enum int {
+    LADDER_NONE       = 0,
+    LADDER_RESYNC     = 1,
+    LADDER_LANE_RESET = 2,
+    LADDER_RETIRE     = 3,
+    LADDER_ROLLBACK   = 4,
+    LADDER_FULL_RESET = 5
+  } ladder_action_e;
+
+  typedef enum int {
+    LADDER_OPENED  = 0,
+    LADDER_LOGGED  = 1,
+    LADDER_IGNORED = 2
+  } ladder_outcome_e;
+
+  import "DPI-C" function chandle cv_ref_dpi_ladder_new(int unsigned window);
+  import "DPI-C" function void cv_ref_dpi_ladder_free(chandle ladder);
+  import "DPI-C" function void cv_ref_dpi_ladder_set_window(chandle ladder, int unsigned window);
+  import "DPI-C" function void cv_ref_dpi_ladder_reset(chandle ladder, int unsigned enabled);
+  import "DPI-C" function int cv_ref_dpi_ladder_strike(chandle ladder, int lane, int unsigned cause,
+                                                       longint cycle, output int outcome,
+                                                       output int unsigned rung);
+  import "DPI-C" function int cv_ref_dpi_ladder_fault(chandle ladder, longint cycle, int allowed);
+  import "DPI-C" function void cv_ref_dpi_ladder_checkpoint(chandle ladder, longint cycle);
+  import "DPI-C" function void cv_ref_dpi_ladder_disable(chandle ladder, int lane);
+  import "DPI-C" function void cv_ref_dpi_ladder_restart(chandle ladder, longint cycle);
+  import "DPI-C" function int unsigned cv_ref_dpi_ladder_status(chandle ladder, longint cycle);
+  import "DPI-C" function int unsigned cv_ref_dpi_ladder_mask(chandle ladder);
+  import "DPI-C" function int cv_ref_dpi_ladder_full_reset(chandle ladder);
+  import "DPI-C" function int cv_ref_dpi_ladder_halted(chandle ladder);
+  import "DPI-C" function int cv_ref_dpi_ladder_busy(chandle ladder);
 
   // AX fields as {qos, prot, cache, lock, burst, size, len}
   function automatic int unsigned pack_ax(logic [7:0] len, logic [2:0] size, logic [1:0] burst,

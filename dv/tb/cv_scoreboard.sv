@@ -163,7 +163,10 @@ module cv_scoreboard
   logic [LANES-1:0] reset_q;
   logic sup_reset_seen = 1'b0;
   logic [LANES-1:0] recovery_rise;
-  logic por_seen = 1'b0;  // the state port means nothing before the first rst_ni
+  logic [LANES-1:0] retired_rise;
+  logic [LANES-1:0] leaving_rise;  // lanes retired through CTRL while halted
+  longint port_upset_until[LANES];  // last cycle in which an upset drives the lane's own outputs
+  logic por_seen;  // the state port means nothing before the first rst_ni
   longint unsigned error_count = 0;
   longint unsigned check_count = 0;
   longint unsigned local_errors = 0;
@@ -184,6 +187,8 @@ module cv_scoreboard
   initial begin
     model = cv_ref_dpi_new(64'(SRAM_BYTES), 0);
     cycle = 0;
+    por_seen = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) port_upset_until[lane] = -1;
   end
 
   function automatic void sync_offsets(longint from);
@@ -213,6 +218,10 @@ module cv_scoreboard
 
   // RESET AND SYSTEM EVENTS
   task automatic sample_system();
+    logic [LANES-1:0] upset_lanes;
+    logic [LANES-1:0] lane_halt;
+    logic [LANES-1:0] lane_reset;
+    logic [LANES-1:0] run_mask;
     cv_ref_dpi_cycle(model, cycle);
     cv_ref_dpi_por(model, cycle, int'(!rst_ni));
     cv_ref_dpi_sup_request(model, cycle, int'(sup_reset_req_i));
@@ -224,23 +233,53 @@ module cv_scoreboard
     cv_ref_dpi_sys_irq(model, cycle, int'(sys_irq_i));
     cv_ref_dpi_irq_error(model, cycle, int'(irq_error_o));
 
+    // A lane whose own outbound delay is upset shows halt and reset edges that are not the
+    // block's, so its last values are held while the upset passes through.
+    for (int lane = 0; lane < LANES; lane++) upset_lanes[lane] = cycle <= port_upset_until[lane];
+    lane_halt = (lane_halt_o & ~upset_lanes) | (halt_q & upset_lanes);
+    lane_reset = (lane_reset_o & ~upset_lanes) | (reset_q & upset_lanes);
+
     if (!rst_ni) begin
       u_recovery.power_on();
       u_recovery.power_reset(LANES'(cv_ref_dpi_vote_mask(model)));
     end
 
     // A lane reset that rises while the lane is halted and no supervisor request is pending
-    // belongs to a recovery sequence. Any other shows a supervisor reset.
+    // belongs to a recovery sequence. Any other shows a supervisor reset. A lane that software
+    // retired during the sequence has already left the model's run mask, so its rise is the
+    // retirement and not a lane reset of the sequence.
     recovery_rise = '0;
+    leaving_rise = '0;
+    run_mask = LANES'(cv_ref_dpi_run_mask(model));
     for (int lane = 0; lane < LANES; lane++) begin
-      if (rst_ni && lane_reset_o[lane] && !reset_q[lane] && halt_q[lane] &&
+      if (rst_ni && lane_reset[lane] && !reset_q[lane] && halt_q[lane] &&
           cv_ref_dpi_sup_suspect(model) == 0) begin
-        recovery_rise[lane] = 1'b1;
-        cv_ref_dpi_recovery_reset(model, lane, cycle);
-        u_recovery.lane_reset(lane);
+        if (run_mask[lane]) begin
+          recovery_rise[lane] = 1'b1;
+          cv_ref_dpi_recovery_reset(model, lane, cycle);
+          u_recovery.lane_reset(lane);
+        end else begin
+          leaving_rise[lane] = 1'b1;
+          u_recovery.lane_retired(lane);
+        end
       end
     end
-    if (rst_ni && !sup_reset_seen && |(lane_reset_o & ~reset_q & vote_mask & ~recovery_rise)) begin
+
+    // A lane reset that rises alone on a lane of the vote mask while the lane runs is a
+    // retirement by the watchdog. Entry to either reset raises every lane reset in one cycle, and a
+    // retirement through CTRL has already left the model's vote mask.
+    retired_rise = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (rst_ni && lane_reset[lane] && !reset_q[lane] && !halt_q[lane] && !lane_halt[lane] &&
+          (lane_reset & ~reset_q & vote_mask) == LANES'(1 << lane) && !sup_reset_req_i &&
+          cv_ref_dpi_sup_suspect(model) == 0) begin
+        retired_rise[lane] = 1'b1;
+        $display("SB-SEQUENCE cycle=%0d lane %0d retired by the watchdog", cycle, lane);
+        cv_ref_dpi_lane_retired(model, lane, cycle);
+      end
+    end
+    if (rst_ni && !sup_reset_seen &&
+        |(lane_reset & ~reset_q & vote_mask & ~(recovery_rise | retired_rise | leaving_rise))) begin
       cv_ref_dpi_lane_reset_rise(model, cycle);
       u_recovery.power_reset(vote_mask);
       sup_reset_seen = 1'b1;
@@ -250,16 +289,16 @@ module cv_scoreboard
     // step of a rollback, shows no rise. It is taken when the request is honored, a few cycles
     // before the reset itself, which is safe because the lanes are halted and drained then.
     if (rst_ni && !sup_reset_seen && recovery_rise == '0 && cv_ref_dpi_sup_honored(model) != 0 &&
-        vote_mask != '0 && (lane_reset_o & vote_mask) == vote_mask) begin
+        vote_mask != '0 && (lane_reset & vote_mask) == vote_mask) begin
       cv_ref_dpi_lane_reset_rise(model, cycle);
       u_recovery.power_reset(vote_mask);
       sup_reset_seen = 1'b1;
     end
-    if (!rst_ni || !(|(lane_reset_o & vote_mask & ~recovery_rise))) sup_reset_seen = 1'b0;
+    if (!rst_ni || !(|(lane_reset & vote_mask & ~recovery_rise))) sup_reset_seen = 1'b0;
 
     // halt rising at one common cycle opens a sequence
     for (int lane = 0; lane < LANES; lane++) begin
-      if (rst_ni && vote_mask[lane] && lane_halt_o[lane] && !halt_q[lane] && !lane_reset_o[lane]) begin
+      if (rst_ni && vote_mask[lane] && lane_halt[lane] && !halt_q[lane] && !lane_reset[lane]) begin
         if (!u_recovery.open) $display("SB-SEQUENCE cycle=%0d halt", cycle);
         cv_ref_dpi_halt_rise(model, cycle - longint'(active_offset[lane]));
         u_recovery.sequence_start(vote_mask);
@@ -269,7 +308,7 @@ module cv_scoreboard
 
     // restart
     for (int lane = 0; lane < LANES; lane++) begin
-      if (rst_ni && halt_q[lane] && !lane_halt_o[lane]) begin
+      if (rst_ni && halt_q[lane] && !lane_halt[lane]) begin
         longint restart;
         if (u_recovery.open)
           $display("SB-SEQUENCE cycle=%0d restart after commits=%0d rollbacks=%0d", cycle,
@@ -279,8 +318,8 @@ module cv_scoreboard
         if (restart >= 0) sync_offsets(restart);
       end
     end
-    halt_q = lane_halt_o;
-    reset_q = lane_reset_o;
+    halt_q = lane_halt;
+    reset_q = lane_reset;
   endtask
 
   // LANE REQUESTS AT LANE-RELATIVE t
@@ -383,7 +422,11 @@ module cv_scoreboard
     sample_egress();
     sample_lane_outputs();
     if (!rst_ni) por_seen = 1'b1;
-    else if (por_seen) u_recovery.sample(cycle, active_offset);
+    else if (por_seen) begin
+      for (int lane = 0; lane < LANES; lane++)
+        u_recovery.exempt[lane] = cycle <= port_upset_until[lane];
+      u_recovery.sample(cycle, active_offset);
+    end
     print_errors();
   end
   /* verilator lint_on BLKSEQ */
@@ -395,6 +438,14 @@ module cv_scoreboard
 
   function automatic void lane_upset(int lane);
     cv_ref_dpi_lane_upset(model, cycle, lane);
+  endfunction
+
+  // An upset in the lane's own outbound or READY delay reaches its outputs within the given
+  // cycles, so they are not compared then.
+  function automatic void port_upset(int lane, int unsigned cycles);
+    port_upset_until[lane] = cycle + longint'(cycles);
+    cv_ref_dpi_lane_port_upset(model, lane, cycle - longint'(MAX_OFFSET) - 1,
+                               cycle + longint'(cycles));
   endfunction
 
   function automatic longint unsigned device_writes(longint unsigned addr);

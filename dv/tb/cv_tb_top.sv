@@ -593,8 +593,12 @@ module cv_tb_top
 
   // PROTOCOL CHECKERS
   logic [LANES-1:0] lane_unchecked;  // program diverged after an upset, so stray responses are due
+  logic [LANES-1:0] port_upset;  // an upset in the lane's own outbound delay drives its outputs
   logic [LANES-1:0] vote_mask;
   logic [LANES-1:0] lanetime_mask;  // a lane reset inside a sequence leaves it until the restart
+  logic [LANES-1:0] lanetime_leaving;  // lanes a watchdog lane reset takes out from the halt on
+  logic [LANES-1:0] watchdog_leaving;  // the part of lanetime_leaving the harness set itself
+  logic watchdog_follow;  // off where a test follows the ladder through its own model
   logic [LANES-1:0][1:0] active_offsets;
   logic lanetime_enable;
 
@@ -1038,16 +1042,36 @@ module cv_tb_top
     vote_failed[index] = 1'b1;
   endfunction
 
+  // SEQUENCE OPEN
+  // A sequence opens on the halt of the lowest lane of the vote mask that no outbound upset
+  // drives. A lane's halt is remembered from its rise, so a halt that rose just before or
+  // inside a port window is still taken when the lane becomes the reference.
+  logic [LANES-1:0] halt_armed;  // halt rose outside a sequence and no sequence opened since
+  logic [LANES-1:0] halt_from_reset;  // that halt was already high when the lane reset fell
+  int unsigned halt_rise[LANES];
+
   always @(posedge clk) begin
     int ref_lane;
-    ref_lane = lowest_lane(vote_mask);
+    ref_lane = ((vote_mask & ~port_upset) != '0) ? lowest_lane(vote_mask & ~port_upset) :
+        lowest_lane(vote_mask);
     if (!rst_ni) begin
       seq_open = 1'b0;
       committed_valid = 1'b0;
       lane_image_valid = 1'b0;
       last_slot = -1;
+      halt_armed = '0;
       for (int lane = 0; lane < LANES; lane++) state_pending[lane].delete();
     end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (!lane_halt_o[lane] || lane_reset_o[lane]) begin
+          halt_armed[lane] = 1'b0;
+        end else if (!seq_open && (!halt_last[lane] || reset_last[lane])) begin
+          halt_armed[lane] = 1'b1;
+          halt_from_reset[lane] = reset_last[lane];
+          halt_rise[lane] = cycle;
+        end
+      end
+
       // A supervisor reset keeps the SRAM, so its contents become the image a rollback returns to
       if (seq_reset_pending && lane_reset_o == '1 && lane_halt_o == '1) begin
         seq_open = 1'b0;
@@ -1060,16 +1084,16 @@ module cv_tb_top
         g_lane[1].u_core.keep_image();
         g_lane[2].u_core.keep_image();
         for (int lane = 0; lane < LANES; lane++) state_pending[lane].delete();
-      end else if (!seq_open && lane_halt_o[ref_lane] && !lane_reset_o[ref_lane] &&
-                   (!halt_last[ref_lane] || reset_last[ref_lane])) begin
+      end else if (!seq_open && halt_armed[ref_lane] && !port_upset[ref_lane]) begin
         seq_open = 1'b1;
         seq_all_halted = 1'b0;
-        seq_boot = reset_last[ref_lane];
+        seq_boot = halt_from_reset[ref_lane];
         seq_ref = ref_lane;
         seq_active = vote_mask;
         seq_reset = '0;
         seq_missed = '0;
-        seq_halt = cycle - active_offsets[ref_lane];
+        seq_halt = halt_rise[ref_lane] - active_offsets[ref_lane];
+        halt_armed = '0;
         seq_opened++;
         for (int lane = 0; lane < LANES; lane++) begin
           seq_flushes[lane] = 0;
@@ -1081,8 +1105,10 @@ module cv_tb_top
         vote_failed = '0;
       end
       if (seq_open) begin
+        // A lane that software retires in the sequence leaves it, and its reset is not a step
+        seq_active = seq_active & ~(lane_reset_o & ~reset_last & ~vote_mask);
         seq_reset = seq_reset | (lane_reset_o & ~reset_last & seq_active);
-        lanetime_mask = vote_mask & ~seq_reset;
+        lanetime_mask = vote_mask & ~seq_reset & ~lanetime_leaving;
         if ((lane_halt_o & seq_active) == seq_active) seq_all_halted = 1'b1;
 
         // A lane silent past the answer limit leaves the vote, and its lane reset drops its requests
@@ -1100,7 +1126,13 @@ module cv_tb_top
 
       // State-port traffic; responses come back in request order
       for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_state_req_valid_o[lane]) begin
+        // A request changed by an upset in the lane's outbound delay is kept, so the lane's
+        // answer still pairs with it, and is not checked
+        if (lane_state_req_valid_o[lane] && port_upset[lane]) begin
+          state_pending[lane].push_back('{op: lane_state_req_op_o[lane],
+                                          index: lane_state_req_index_o[lane],
+                                          issued: cycle});
+        end else if (lane_state_req_valid_o[lane]) begin
           expect_true($sformatf("lane %0d state request while halted", lane), lane_halted_i[lane]);
           state_pending[lane].push_back('{op: lane_state_req_op_o[lane],
                                           index: lane_state_req_index_o[lane],
@@ -1334,6 +1366,12 @@ module cv_tb_top
           copy_shadow(lowest_lane(seq_active & ~seq_reset), seq_reset & seq_active);
         copy_lane_area();
       end
+      for (int lane = 0; lane < LANES; lane++)
+        if (watchdog_leaving[lane])
+          expect_true($sformatf("lane %0d that left at the halt is reset in the checkpoint", lane),
+                      seq_reset[lane]);
+      lanetime_leaving = lanetime_leaving & ~watchdog_leaving;
+      watchdog_leaving = '0;
       lanetime_mask = vote_mask;
       seq_open = 1'b0;
       seq_closed++;
@@ -1343,6 +1381,35 @@ module cv_tb_top
                  seq_last_restart, seq_reset, seq_flushes[0], seq_flushes[1], seq_flushes[2],
                  seq_reads[0], seq_reads[1], seq_reads[2]);
     end
+  end
+
+  // WATCHDOG LANE RESET
+  // A rung-2 episode still open when the halt of a checkpoint rises is a lane reset that the
+  // watchdog asked for while the lanes ran. The lane leaves the vote at that halt, so the
+  // lane-time checker and the model leave it out from there, as the ladder tests do for the
+  // lane resets they provoke. A rollback resets every lane and keeps the vote mask.
+  logic watchdog_halt_last;
+
+  always @(negedge clk) begin
+    logic halted;
+    halted = (lane_halt_o & vote_mask) != '0;
+    if (!rst_ni) begin
+      watchdog_leaving = '0;
+    end else if (watchdog_follow && halted && !watchdog_halt_last && !seq_open &&
+                 (lane_reset_o & vote_mask) == '0 &&
+                 u_dut.u_sequencer.control_q.state == cv_seq_pkg::SEQ_HALT) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (vote_mask[lane] && u_dut.u_watchdog.ladder_q.episode[lane] &&
+            u_dut.u_watchdog.ladder_q.rung[lane] == 2'd2) begin
+          $display("INFO cycle=%0d lane %0d leaves the vote at the halt for its watchdog lane reset",
+                   cycle, lane);
+          watchdog_leaving[lane] = 1'b1;
+          lanetime_leaving[lane] = 1'b1;
+          cv_ref_pkg::cv_ref_dpi_recovery_reset(u_scoreboard.model, lane, longint'(cycle));
+        end
+      end
+    end
+    watchdog_halt_last = halted;
   end
 
   // DEVICE WRITE ORDER
@@ -1510,7 +1577,6 @@ module cv_tb_top
   // Offsets are taken at the restart that follows a reset, so they are written before the
   // SRAM fill ends.
   task automatic configure_after_reset();
-    int unsigned waited;
     repeat (8) @(negedge clk);
     reg_expect("ID register", REG_ID, ID_VALUE);
     reg_write(REG_LANE_OFFSET, 32'(lane_offset));
@@ -1950,19 +2016,164 @@ module cv_tb_top
   `include "cv_tests_reset.svh"
   `include "cv_tests_sram.svh"
   `include "cv_tests_recovery.svh"
+  `include "cv_tests_ladder.svh"
+  `include "cv_tests_classify.svh"
+  `include "cv_tests_evlog.svh"
+  `include "cv_tests_mixed.svh"
 
   // STIMULUS DEFAULTS AND TEST TABLE
+  // Every test area looks up the test name in a process of its own. Verilator inlines a task into
+  // each process that calls it, and a single process that held every test took a quarter of an
+  // hour to build.
+  localparam int unsigned TEST_AREAS = 10;
+
+  // A build defined with CV_TB_ONLY holds only the areas it also defines as CV_TB_AREA_<NAME>:
+  // the mutant runs and the 32 KiB list need one area, and most of the build is test code.
+`ifndef CV_TB_ONLY
+`define CV_TB_AREA_TRAFFIC
+`define CV_TB_AREA_UPSET
+`define CV_TB_AREA_IRQ
+`define CV_TB_AREA_RESET
+`define CV_TB_AREA_SRAM
+`define CV_TB_AREA_RECOVERY
+`define CV_TB_AREA_LADDER
+`define CV_TB_AREA_CLASSIFY
+`define CV_TB_AREA_MIXED
+`define CV_TB_AREA_EVLOG
+`endif
+
+  logic test_start = 1'b0;  // static, so no area starts before the main process
+  logic [TEST_AREAS-1:0] area_found;
+  logic [TEST_AREAS-1:0] area_done;
+
   task automatic run_test();
-    logic found;
     lane_offset = 6'h24;
-    run_traffic_test(test_name, found);
-    if (!found) run_upset_test(test_name, found);
-    if (!found) run_irq_test(test_name, found);
-    if (!found) run_reset_test(test_name, found);
-    if (!found) run_sram_test(test_name, found);
-    if (!found) run_recovery_test(test_name, found);
-    if (!found) expect_true($sformatf("unknown test %s", test_name), 1'b0);
+    area_found = '0;
+    area_done = '0;
+    test_start = 1'b1;
+    wait (&area_done);
+    if (area_found == '0) expect_true($sformatf("unknown test %s", test_name), 1'b0);
   endtask
+
+  initial begin : g_area_traffic
+    logic found;
+    wait (test_start);
+`ifdef CV_TB_AREA_TRAFFIC
+    run_traffic_test(test_name, found);
+`else
+    found = 1'b0;
+`endif
+    area_found[0] = found;
+    area_done[0] = 1'b1;
+  end
+
+  initial begin : g_area_upset
+    logic found;
+    wait (test_start);
+`ifdef CV_TB_AREA_UPSET
+    run_upset_test(test_name, found);
+`else
+    found = 1'b0;
+`endif
+    area_found[1] = found;
+    area_done[1] = 1'b1;
+  end
+
+  initial begin : g_area_irq
+    logic found;
+    wait (test_start);
+`ifdef CV_TB_AREA_IRQ
+    run_irq_test(test_name, found);
+`else
+    found = 1'b0;
+`endif
+    area_found[2] = found;
+    area_done[2] = 1'b1;
+  end
+
+  initial begin : g_area_reset
+    logic found;
+    wait (test_start);
+`ifdef CV_TB_AREA_RESET
+    run_reset_test(test_name, found);
+`else
+    found = 1'b0;
+`endif
+    area_found[3] = found;
+    area_done[3] = 1'b1;
+  end
+
+  initial begin : g_area_sram
+    logic found;
+    wait (test_start);
+`ifdef CV_TB_AREA_SRAM
+    run_sram_test(test_name, found);
+`else
+    found = 1'b0;
+`endif
+    area_found[4] = found;
+    area_done[4] = 1'b1;
+  end
+
+  initial begin : g_area_recovery
+    logic found;
+    wait (test_start);
+`ifdef CV_TB_AREA_RECOVERY
+    run_recovery_test(test_name, found);
+`else
+    found = 1'b0;
+`endif
+    area_found[5] = found;
+    area_done[5] = 1'b1;
+  end
+
+  initial begin : g_area_ladder
+    logic found;
+    wait (test_start);
+`ifdef CV_TB_AREA_LADDER
+    run_ladder_test(test_name, found);
+`else
+    found = 1'b0;
+`endif
+    area_found[6] = found;
+    area_done[6] = 1'b1;
+  end
+
+  initial begin : g_area_classify
+    logic found;
+    wait (test_start);
+`ifdef CV_TB_AREA_CLASSIFY
+    run_classify_test(test_name, found);
+`else
+    found = 1'b0;
+`endif
+    area_found[7] = found;
+    area_done[7] = 1'b1;
+  end
+
+  initial begin : g_area_mixed
+    logic found;
+    wait (test_start);
+`ifdef CV_TB_AREA_MIXED
+    run_mixed_test(test_name, found);
+`else
+    found = 1'b0;
+`endif
+    area_found[8] = found;
+    area_done[8] = 1'b1;
+  end
+
+  initial begin : g_area_evlog
+    logic found;
+    wait (test_start);
+`ifdef CV_TB_AREA_EVLOG
+    run_evlog_test(test_name, found);
+`else
+    found = 1'b0;
+`endif
+    area_found[9] = found;
+    area_done[9] = 1'b1;
+  end
 
   // VERDICT
   logic reported;
@@ -2062,8 +2273,13 @@ module cv_tb_top
     end
     checked_lanes = '1;
     lane_unchecked = '0;
+    port_upset = '0;
     vote_mask = '1;
     lanetime_mask = '1;
+    lanetime_leaving = '0;
+    watchdog_leaving = '0;
+    watchdog_follow = 1'b1;
+    watchdog_halt_last = 1'b0;
     lanetime_enable = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "traffic_s2";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

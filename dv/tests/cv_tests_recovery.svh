@@ -406,7 +406,6 @@
   // One device write is released in TMR mode and its B held off. Lane 0 is retired and the lanes
   // fill the hold buffer and add one more write. The early release must wait for that B.
   task automatic test_held_write_after_retire();
-    int unsigned b_at;
     script_op(0, OP_DELAY, 0, 0, 0, 0, 16'd400);
     script_op(1, OP_DEV_STORE, 4'd1, DEVICE_D, 0, 3'd3, 0);
     script_op(2, OP_DELAY, 0, 0, 0, 0, 16'd800);
@@ -968,7 +967,6 @@
   // Lane 1's state-port answers are held off from the first READ of the boot checkpoint until its
   // lane reset, so it misses the state step and must be loaded from the spare slot.
   localparam int unsigned STATE_ANSWER_LIMIT = 256;
-  localparam int unsigned LANE_RESET_CYCLES = 16;
 
   logic [STATE_DATA_W-1:0] lane0_written[STATE_WORDS];
   logic [STATE_WORDS-1:0] lane0_written_seen;

@@ -1,7 +1,6 @@
   // RESETS IN MID-TRAFFIC
   // Power-on reset in mid-traffic, then an APB access right after it and a full second run.
   task automatic test_por_mid_traffic();
-    int unsigned waited;
     start_system(3'b111);
     repeat (1500) @(negedge clk);
     @(negedge clk);

@@ -18,7 +18,7 @@
     probe_on = 1'b1;
     wait (probe_presented != 0);
     expect_equal("probe AR presented at lane-relative handshake + S + 3", 64'(probe_presented),
-                 64'(probe_handshake - offset_of[0] + skew + 3));
+                 64'(probe_handshake) - 64'(offset_of[0]) + 64'(skew) + 3);
     finish_traffic(3'b111);
     expect_clean_counters();
   endtask
@@ -31,7 +31,7 @@
       expect_equal($sformatf("lane %0d %s stream beats", lane, channel.name()), 64'(own.beats),
                    64'(beats));
       expect_equal($sformatf("lane %0d %s stream cycles", lane, channel.name()),
-                   64'(own.last - own.first + 1), 64'(beats));
+                   64'(own.last) - 64'(own.first) + 1, 64'(beats));
       expect_equal($sformatf("lane %0d %s READY low inside the stream", lane, channel.name()),
                    64'(own.ready_low), 0);
       expect_equal($sformatf("lane %0d %s stream start against lane 0 (lane-relative)", lane,
@@ -43,7 +43,7 @@
     own = egress_stream[channel];
     expect_equal($sformatf("egress %s stream beats", channel.name()), 64'(own.beats), 64'(beats));
     expect_equal($sformatf("egress %s stream cycles, one beat per cycle", channel.name()),
-                 64'(own.last - own.first + 1), 64'(own.beats));
+                 64'(own.last) - 64'(own.first) + 1, 64'(own.beats));
     expect_equal($sformatf("egress %s beats away from t + S + 3", channel.name()),
                  64'(stream_misplaced[channel]), 0);
     expect_equal($sformatf("egress %s beats that met READY low", channel.name()),
@@ -77,6 +77,109 @@
              egress_stream[CHAN_AW].last - egress_stream[CHAN_AW].first + 1,
              egress_stream[CHAN_W].beats,
              egress_stream[CHAN_W].last - egress_stream[CHAN_W].first + 1);
+  endtask
+
+  // ERROR RESPONSES
+  // The interconnect answers a share of device reads and writes with SLVERR or DECERR. Each lane
+  // must see every such response at the same lane-relative cycle with the same ID and code, and
+  // the model checks each against the response taken on the egress port.
+  localparam int unsigned ERROR_PERCENT = 10;
+
+  typedef struct packed {
+    longint relative;
+    logic write;
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_RESP_W-1:0] resp;
+  } error_rsp_t;
+
+  error_rsp_t lane_error_rsp[LANES][$];
+  int unsigned egress_error_r[4];
+  int unsigned egress_error_b[4];
+  logic error_watch = 1'b0;
+  logic error_armed = 1'b0;  // the egress counts start from zero when this rises
+
+  always @(posedge clk) begin
+    if (!error_armed) begin
+      egress_error_r <= '{default: 0};
+      egress_error_b <= '{default: 0};
+    end else if (error_watch) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_rvalid_o[lane] && lane_rresp_o[lane] != RESP_OKAY)
+          lane_error_rsp[lane].push_back('{relative: longint'(cycle) - longint'(offset_of[lane]),
+                                           write: 1'b0, id: lane_rid_o[lane],
+                                           resp: lane_rresp_o[lane]});
+        if (lane_bvalid_o[lane] && lane_bresp_o[lane] != RESP_OKAY)
+          lane_error_rsp[lane].push_back('{relative: longint'(cycle) - longint'(offset_of[lane]),
+                                           write: 1'b1, id: lane_bid_o[lane],
+                                           resp: lane_bresp_o[lane]});
+      end
+      if (m_rvalid_i && m_rready_o && m_rresp_i != RESP_OKAY)
+        egress_error_r[m_rresp_i] <= egress_error_r[m_rresp_i] + 1;
+      if (m_bvalid_i && m_bready_o && m_bresp_i != RESP_OKAY)
+        egress_error_b[m_bresp_i] <= egress_error_b[m_bresp_i] + 1;
+    end
+  end
+
+  function automatic int unsigned error_count(ref error_rsp_t list[$], input logic write,
+                                              input logic [AXI_RESP_W-1:0] resp);
+    int unsigned count;
+    count = 0;
+    foreach (list[index]) if (list[index].write == write && list[index].resp == resp) count++;
+    return count;
+  endfunction
+
+  function automatic int unsigned lane_error_count(input logic [1:0] lane, input logic write,
+                                                   input logic [AXI_RESP_W-1:0] resp);
+    case (lane)
+      2'd0: return error_count(lane_error_rsp[0], write, resp);
+      2'd1: return error_count(lane_error_rsp[1], write, resp);
+      default: return error_count(lane_error_rsp[2], write, resp);
+    endcase
+  endfunction
+
+  task automatic test_egress_errors();
+    int unsigned misplaced;
+    u_fabric.set_random_errors(ERROR_PERCENT);
+    start_system(3'b111);
+    error_watch = 1'b1;
+    error_armed = 1'b1;
+    finish_traffic(3'b111);
+    repeat (8) @(negedge clk);
+    error_watch = 1'b0;
+
+    for (int lane = 1; lane < LANES; lane++) begin
+      misplaced = 0;
+      foreach (lane_error_rsp[0][index])
+        if (index >= lane_error_rsp[lane].size() ||
+            lane_error_rsp[lane][index] != lane_error_rsp[0][index])
+          misplaced++;
+      expect_equal($sformatf("lane %0d error responses", lane), 64'(lane_error_rsp[lane].size()),
+                   64'(lane_error_rsp[0].size()));
+      expect_equal($sformatf("lane %0d error responses away from lane 0 (lane-relative)", lane),
+                   64'(misplaced), 0);
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      expect_true($sformatf("lane %0d got SLVERR on reads", lane),
+                  lane_error_count(2'(lane), 1'b0, RESP_SLVERR) != 0);
+      expect_true($sformatf("lane %0d got SLVERR on writes", lane),
+                  lane_error_count(2'(lane), 1'b1, RESP_SLVERR) != 0);
+      expect_equal($sformatf("lane %0d DECERR on reads against the egress port", lane),
+                   64'(lane_error_count(2'(lane), 1'b0, RESP_DECERR)),
+                   64'(egress_error_r[RESP_DECERR]));
+      expect_equal($sformatf("lane %0d DECERR on writes against the egress port", lane),
+                   64'(lane_error_count(2'(lane), 1'b1, RESP_DECERR)),
+                   64'(egress_error_b[RESP_DECERR]));
+      expect_true($sformatf("lane %0d SLVERR on reads at least as on the egress port", lane),
+                  lane_error_count(2'(lane), 1'b0, RESP_SLVERR) >= egress_error_r[RESP_SLVERR]);
+      expect_true($sformatf("lane %0d SLVERR on writes at least as on the egress port", lane),
+                  lane_error_count(2'(lane), 1'b1, RESP_SLVERR) >= egress_error_b[RESP_SLVERR]);
+    end
+    expect_true("egress DECERR on reads", egress_error_r[RESP_DECERR] != 0);
+    expect_true("egress DECERR on writes", egress_error_b[RESP_DECERR] != 0);
+    $display("INFO error responses lane0 R SLVERR=%0d DECERR=%0d B SLVERR=%0d DECERR=%0d",
+             lane_error_count(2'd0, 1'b0, RESP_SLVERR), lane_error_count(2'd0, 1'b0, RESP_DECERR),
+             lane_error_count(2'd0, 1'b1, RESP_SLVERR), lane_error_count(2'd0, 1'b1, RESP_DECERR));
+    expect_clean_counters();
   endtask
 
   // SCRIPTS
@@ -137,6 +240,7 @@
         w_before_aw = 1'b1;
         test_traffic();
       end
+      "egress_errors": test_egress_errors();
       "sram_traffic": begin
         profile = PROFILE_SRAM;
         test_traffic();

@@ -173,6 +173,89 @@
     expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
+  // One copy of the ID, response and last bits of a buffered egress R beat or B response is
+  // flipped while the entry holds a response. +upset_copy=N pins the copy, and +egress_buffer=r
+  // or +egress_buffer=b flips in that buffer only.
+  localparam int unsigned EGRESS_R_TRIPLE_W = AXI_ID_W + AXI_RESP_W + 1;
+  localparam int unsigned EGRESS_B_TRIPLE_W = AXI_ID_W + AXI_RESP_W;
+
+  function automatic void flip_egress_entry(input bit write_rsp, input int entry, input int copy,
+                                            input int position);
+    case ({write_rsp, 1'(entry), 2'(copy)})
+      4'b0000: u_dut.u_egress.u_rsp.u_r_buffer.g_entry[0].u_triple.g_copy[0].u_copy.copy_q[position] ^= 1'b1;
+      4'b0001: u_dut.u_egress.u_rsp.u_r_buffer.g_entry[0].u_triple.g_copy[1].u_copy.copy_q[position] ^= 1'b1;
+      4'b0010: u_dut.u_egress.u_rsp.u_r_buffer.g_entry[0].u_triple.g_copy[2].u_copy.copy_q[position] ^= 1'b1;
+      4'b0100: u_dut.u_egress.u_rsp.u_r_buffer.g_entry[1].u_triple.g_copy[0].u_copy.copy_q[position] ^= 1'b1;
+      4'b0101: u_dut.u_egress.u_rsp.u_r_buffer.g_entry[1].u_triple.g_copy[1].u_copy.copy_q[position] ^= 1'b1;
+      4'b0110: u_dut.u_egress.u_rsp.u_r_buffer.g_entry[1].u_triple.g_copy[2].u_copy.copy_q[position] ^= 1'b1;
+      4'b1000: u_dut.u_egress.u_rsp.u_b_buffer.g_entry[0].u_triple.g_copy[0].u_copy.copy_q[position] ^= 1'b1;
+      4'b1001: u_dut.u_egress.u_rsp.u_b_buffer.g_entry[0].u_triple.g_copy[1].u_copy.copy_q[position] ^= 1'b1;
+      4'b1010: u_dut.u_egress.u_rsp.u_b_buffer.g_entry[0].u_triple.g_copy[2].u_copy.copy_q[position] ^= 1'b1;
+      4'b1100: u_dut.u_egress.u_rsp.u_b_buffer.g_entry[1].u_triple.g_copy[0].u_copy.copy_q[position] ^= 1'b1;
+      4'b1101: u_dut.u_egress.u_rsp.u_b_buffer.g_entry[1].u_triple.g_copy[1].u_copy.copy_q[position] ^= 1'b1;
+      default: u_dut.u_egress.u_rsp.u_b_buffer.g_entry[1].u_triple.g_copy[2].u_copy.copy_q[position] ^= 1'b1;
+    endcase
+  endfunction
+
+  // Returns a buffer entry that holds a response, or -1.
+  function automatic int live_egress_entry(input bit write_rsp);
+    logic [1:0] count;
+    logic head;
+    if (write_rsp) begin
+      count = u_dut.u_egress.u_rsp.u_b_buffer.state_q.count;
+      head  = u_dut.u_egress.u_rsp.u_b_buffer.state_q.head;
+    end else begin
+      count = u_dut.u_egress.u_rsp.u_r_buffer.state_q.count;
+      head  = u_dut.u_egress.u_rsp.u_r_buffer.state_q.head;
+    end
+    if (count == 2'd0) return -1;
+    if (count == 2'd2 && $urandom_range(1) == 1) return int'(!head);
+    return int'(head);
+  endfunction
+
+  task automatic test_egress_buffer_upset();
+    logic [APB_DATA_W-1:0] value;
+    int unsigned flips[2];
+    int copy_pin;
+    string only;
+    bit done;
+    if (!$value$plusargs("upset_copy=%d", copy_pin)) copy_pin = -1;
+    if (!$value$plusargs("egress_buffer=%s", only)) only = "";
+    flips = '{0, 0};
+    done = 1'b0;
+    start_system(3'b111);
+    reg_expect("CNT_TMR_CORRECTED before the upsets", REG_CNT_TMR_CORRECTED, 0);
+    fork
+      begin
+        finish_traffic(3'b111);
+        done = 1'b1;
+      end
+      begin
+        int unsigned turn = 0;
+        while (!done) begin
+          bit write_rsp = (only == "b") || (only != "r" && turn[0]);
+          int entry;
+          @(negedge clk);
+          entry = live_egress_entry(write_rsp);
+          if (entry >= 0) begin
+            flip_egress_entry(write_rsp, entry, copy_pin >= 0 ? copy_pin : $urandom_range(2),
+                              $urandom_range((write_rsp ? EGRESS_B_TRIPLE_W : EGRESS_R_TRIPLE_W) - 1));
+            flips[write_rsp]++;
+            turn++;
+            repeat (3 + $urandom_range(12)) @(negedge clk);
+          end
+        end
+      end
+    join
+    $display("INFO %0d R entry and %0d B entry copies flipped", flips[0], flips[1]);
+    if (only != "b") expect_true("R buffer entries flipped", flips[0] != 0);
+    if (only != "r") expect_true("B buffer entries flipped", flips[1] != 0);
+    reg_read(REG_CNT_TMR_CORRECTED, value);
+    expect_true("CNT_TMR_CORRECTED counts the upsets", value != 0);
+    reg_expect("CNT_RSP_DROPPED", REG_CNT_RSP_DROPPED, 0);
+    expect_clean_counters();
+  endtask
+
   // TEST TABLE
   task automatic run_upset_test(input string name, output logic found);
     found = 1'b1;
@@ -202,6 +285,7 @@
       end
       "reset_sync_upset": test_reset_sync_upset();
       "tmr_copy_upset": test_tmr_copy_upset();
+      "egress_buffer_upset": test_egress_buffer_upset();
       "fifo_pointer_upset": test_fifo_pointer_upset();
       default: found = 1'b0;
     endcase

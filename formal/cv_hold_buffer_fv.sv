@@ -1,0 +1,234 @@
+// Formal harness of the DMR hold buffer, watching one held write.
+module cv_hold_buffer_fv
+  import cv_pkg::*;
+#(
+    parameter int unsigned MAX_LEN = 3  // every write has the same length, at most this
+) (
+    input logic                       clk,
+    input logic                       rst_por_ni,
+    input logic                       rst_ni,
+    input logic                       watch,
+    input logic       [AXI_LEN_W-1:0] watch_beat,
+    input logic                       dmr,
+    input logic                       commit,
+    input logic                       discard,
+    input logic                       aw_valid,
+    input logic       [ AXI_ID_W-1:0] aw_id,
+    input logic       [          3:0] aw_addr,
+    input logic                       w_valid,
+    input ecc_check_t                 w_check,
+    input logic                       ar_valid,
+    input axi_ax_t                    ar,
+    input logic                       device_aw_ready,
+    input logic                       device_w_ready,
+    input logic                       device_ar_ready,
+    input logic                       b_valid,
+    input logic                       b_held,
+    input rsp_b_t                     b,
+    input logic                       merge_b_ready,
+    input logic                       merge_r_ready,
+    input logic                       merge_r_next_ready
+);
+
+  localparam int unsigned BURSTS = 2 * HOLD_WRITES;
+  localparam int unsigned BURST_IDX_W = $clog2(BURSTS);
+
+  logic first_cycle = 1'b1;
+  logic [AXI_LEN_W-1:0] len_q;  // never written, so a free constant
+  logic [AXI_LEN_W-1:0] beat_q;
+  axi_ax_t aw;
+  axi_w_t w_beat;
+  logic held_aw_out;
+  logic held_last_out;
+  logic held_b;
+  logic [BURST_IDX_W:0] sent_q;  // held AWs sent
+  logic [BURST_IDX_W:0] done_q;  // held bursts whose last beat left
+  logic [BURST_IDX_W:0] answered_q;  // held B responses
+  logic [BURSTS-1:0][AXI_ID_W-1:0] sent_id_q;
+  logic tmr_corrected;
+
+  cv_lanetime_if lanetime ();
+  cv_hold_ctl_if hold_ctl ();
+  cv_req_if voted ();
+  cv_req_if device ();
+  cv_egress_rsp_if egress_rsp ();
+  cv_egress_rsp_if merge_rsp ();
+  cv_status_if status ();
+  cv_event_if #(.SLOTS(1)) events ();
+
+  // RESETS AT THE START
+  always_ff @(posedge clk) begin
+    first_cycle <= 1'b0;
+    len_q <= len_q;
+  end
+
+  always_comb begin
+    if (first_cycle) begin
+      assume (!rst_por_ni && !rst_ni);
+    end else begin
+      assume (rst_por_ni);
+    end
+    assume (len_q <= AXI_LEN_W'(MAX_LEN));
+  end
+
+  // LANE SIDE
+  // The voter hands over three equal copies. Every write has the length len_q and every W burst
+  // has len_q + 1 beats. The buffer only carries the other AW fields, the data and the strobes, so
+  // they are narrowed to the ID, four address bits and the free check bits that tag each beat.
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+    end else if (voted.w_valid && voted.w_ready) begin
+      beat_q <= (beat_q == len_q) ? '0 : beat_q + 1'b1;
+    end
+  end
+
+  assign w_beat = '{check: w_check, data: '0, strb: '0, last: (beat_q == len_q)};
+
+  always_comb begin
+    aw = '0;
+    aw.id = aw_id;
+    aw.addr = AXI_ADDR_W'(aw_addr);
+    aw.len = len_q;
+  end
+
+  // A rollback discards only after its drain step, when every held write is wholly placed and its
+  // posted OKAY has gone.
+  always_comb begin
+    if (discard) begin
+      assume (u_hold.ring_q.placed == u_hold.ring_q.tail && u_hold.ring_q.posted == u_hold.ring_q.tail);
+    end
+  end
+
+  assign lanetime.offset = '0;
+  assign lanetime.skew = '0;
+  assign lanetime.vote_mask = '1;
+  assign lanetime.running = 1'b1;
+  assign lanetime.grant_enable = 1'b1;
+  assign lanetime.dmr = dmr;
+  assign lanetime.restart = 1'b0;
+  assign hold_ctl.commit = commit;
+  assign hold_ctl.discard = discard;
+
+  assign voted.aw_valid = aw_valid;
+  assign voted.aw_copy = {LANES{aw}};
+  assign voted.aw_held = 1'b0;
+  assign voted.w_valid = w_valid;
+  assign voted.w_copy = {LANES{w_beat}};
+  assign voted.ar_valid = ar_valid;
+  assign voted.ar_copy = {LANES{ar}};
+
+  // DEVICE SIDE
+  // B responses of held writes come in the order the writes were sent, each after its last beat.
+  assign device.aw_ready = device_aw_ready;
+  assign device.w_ready = device_w_ready;
+  assign device.ar_ready = device_ar_ready;
+
+  assign held_aw_out = device.aw_valid && device.aw_ready && device.aw_held;
+  assign held_last_out = device.w_valid && device.w_ready && u_hold.drain_w_valid
+      && device.w_copy[0].last;
+  assign held_b = b_valid && b_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_por_ni) begin
+      sent_q <= '0;
+      done_q <= '0;
+      answered_q <= '0;
+      sent_id_q <= '0;
+    end else begin
+      if (held_aw_out) begin
+        sent_id_q[sent_q[BURST_IDX_W-1:0]] <= device.aw_copy[0].id;
+      end
+      sent_q <= sent_q + (BURST_IDX_W + 1)'(held_aw_out);
+      done_q <= done_q + (BURST_IDX_W + 1)'(held_last_out);
+      answered_q <= answered_q + (BURST_IDX_W + 1)'(held_b);
+    end
+  end
+
+  always_comb begin
+    if (held_b) begin
+      assume (done_q != answered_q && b.id == sent_id_q[answered_q[BURST_IDX_W-1:0]]);
+    end
+  end
+
+  assign egress_rsp.b_valid = b_valid;
+  assign egress_rsp.b_held = b_held;
+  assign egress_rsp.b = b;
+  assign egress_rsp.r_valid = 1'b0;
+  assign egress_rsp.r = '0;
+  assign egress_rsp.r_next_valid = 1'b0;
+  assign egress_rsp.r_next = '0;
+  assign merge_rsp.b_ready = merge_b_ready;
+  assign merge_rsp.r_ready = merge_r_ready;
+  assign merge_rsp.r_next_ready = merge_r_next_ready;
+
+  cv_hold_buffer u_hold (
+      .clk            (clk),
+      .rst_por_ni     (rst_por_ni),
+      .rst_ni         (rst_ni),
+      .lanetime       (lanetime),
+      .ctl            (hold_ctl),
+      .voted          (voted),
+      .device         (device),
+      .egress_rsp     (egress_rsp),
+      .merge_rsp      (merge_rsp),
+      .status         (status),
+      .events         (events),
+      .tmr_corrected_o(tmr_corrected)
+  );
+
+  // WATCHED WRITE
+  cv_hold_release_sva u_release (
+      .clk            (clk),
+      .rst_por_ni     (rst_por_ni),
+      .rst_ni         (rst_ni),
+      .watch          (watch),
+      .watch_beat     (watch_beat),
+      .commit         (commit),
+      .discard        (discard),
+      .early          (u_hold.early),
+      .head           (u_hold.ring_q.head),
+      .aw_issue       (u_hold.ring_q.aw_issue),
+      .commit_ptr     (u_hold.ring_q.commit),
+      .placed         (u_hold.ring_q.placed),
+      .tail           (u_hold.ring_q.tail),
+      .hold_take      (u_hold.hold_take),
+      .voted_aw       (u_hold.aw_in),
+      .place_beat     (u_hold.w_place),
+      .voted_w        (u_hold.w_in),
+      .device_aw_valid(device.aw_valid),
+      .device_aw_ready(device.aw_ready),
+      .device_aw_held (device.aw_held),
+      .device_aw      (device.aw_copy),
+      .drain_w_valid  (u_hold.drain_w_valid),
+      .device_w_valid (device.w_valid),
+      .device_w_ready (device.w_ready),
+      .device_w       (device.w_copy),
+      .beat_clean     (1'b1)
+  );
+
+  // REACH
+  // Shows that the bounded depth holds a watched write's whole life and the cases around it.
+  watched_write_freed :
+  cover property (@(posedge clk) disable iff (!rst_por_ni) u_release.watching_q && !u_release.present
+      && u_release.aw_sent_q == 2'd1 && u_release.beats_done_q);
+
+  watched_beat_compared :
+  cover property (@(posedge clk) disable iff (!rst_por_ni) u_release.own_w_out && u_release.beat_kept_q
+      && u_release.sent_beats_q == (AXI_LEN_W + 1)'(u_release.beat_sel_q) && len_q != '0);
+
+  watched_behind_open_burst :
+  cover property (@(posedge clk) disable iff (!rst_por_ni) u_release.is_watched_aw && u_release.bursts_open_q != '0);
+
+  committed_write_through_reset :
+  cover property (@(posedge clk) disable iff (!rst_por_ni) u_release.watching_q && u_release.committed_q
+      && u_release.placed_q && u_release.aw_sent_q == '0 && rst_por_ni && !rst_ni);
+
+  committed_write_through_discard :
+  cover property (@(posedge clk) disable iff (!rst_por_ni) u_release.watching_q && u_release.committed_q && discard
+      && rst_ni && !commit);
+
+  uncommitted_write_dropped :
+  cover property (@(posedge clk) disable iff (!rst_por_ni) u_release.dropped);
+
+endmodule

@@ -1,0 +1,192 @@
+#!/usr/bin/env python3
+import argparse
+import csv
+import io
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+FORMAL = os.path.join(ROOT, "formal")
+TIME_LIMIT = 3600
+
+# Each proof names its SymbiYosys file, the sizes it runs at, and the package constants it
+# replaces where the shipped sizes are too large.
+PROOFS = [
+    {"name": "voter_channel", "sby": "voter_channel.sby", "sizes": {},
+     "note": "WIDTH=4, DEPTH=4"},
+    {"name": "voter_hold", "sby": "voter_hold.sby", "sizes": {}, "note": "shipped sizes"},
+    {"name": "egress_stage", "sby": "egress_stage.sby", "sizes": {}, "note": "WIDTH=4"},
+    {"name": "hold_release", "sby": "hold_release.sby",
+     "sizes": {"HOLD_WRITES": 4, "HOLD_BEATS": 8, "MAX_OUTSTANDING": 4}},
+    {"name": "hold_cover", "sby": "hold_cover.sby",
+     "sizes": {"HOLD_WRITES": 4, "HOLD_BEATS": 8, "MAX_OUTSTANDING": 4}},
+]
+
+
+def small_package(sizes, path):
+    """Write a copy of cv_pkg with the given constants replaced, each exactly once."""
+    with open(os.path.join(ROOT, "rtl", "pkg", "cv_pkg.sv")) as handle:
+        text = handle.read()
+    for name, value in sizes.items():
+        pattern = re.compile(r"(localparam int unsigned %s = )\d+;" % name)
+        text, count = pattern.subn(r"\g<1>%d;" % value, text)
+        if count != 1:
+            sys.exit(f"cv_pkg.sv: {name} found {count} times, expected once")
+    with open(path, "w") as handle:
+        handle.write(text)
+
+
+def prepare(proof, work):
+    """Copy the .sby file with absolute source paths, and the small package where asked."""
+    os.makedirs(work, exist_ok=True)
+    package = None
+    if proof["sizes"]:
+        package = os.path.join(work, "cv_pkg.sv")
+        small_package(proof["sizes"], package)
+    lines = []
+    section = None
+    with open(os.path.join(FORMAL, proof["sby"])) as handle:
+        for raw in handle:
+            line = raw.rstrip("\n")
+            if line.startswith("["):
+                section = line
+            elif section == "[files]" and line.strip():
+                source = os.path.normpath(os.path.join(FORMAL, line.strip()))
+                if package and os.path.basename(source) == "cv_pkg.sv":
+                    source = package
+                if not os.path.exists(source):
+                    sys.exit(f"{proof['sby']}: missing file {line.strip()}")
+                line = source
+            lines.append(line)
+    config = os.path.join(work, proof["sby"])
+    with open(config, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return config
+
+
+LABEL = re.compile(r"^\s*(\w+)\s*:\s*\n\s*(assert|cover)\s+property", re.MULTILINE)
+
+
+def labels(config, kind):
+    """Names of the labelled assertions or cover points in the source files of a proof."""
+    names = set()
+    section = None
+    with open(config) as handle:
+        for line in handle:
+            if line.startswith("["):
+                section = line.strip()
+            elif section == "[files]" and line.strip():
+                with open(line.strip()) as source:
+                    names.update(name for name, found in LABEL.findall(source.read())
+                                 if found == kind)
+    return names
+
+
+def options(config):
+    mode, depth = "prove", None
+    with open(config) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) == 2 and words[0] == "mode":
+                mode = words[1]
+            if len(words) == 2 and words[0] == "depth":
+                depth = int(words[1])
+    return mode, depth
+
+
+def run(proof, build):
+    work = os.path.join(build, proof["name"])
+    if os.path.isdir(work):
+        shutil.rmtree(work)
+    config = prepare(proof, work + "_cfg")
+    mode, depth = options(config)
+    start = time.time()
+    try:
+        result = subprocess.run(["sby", "-f", config, "-d", work], capture_output=True, text=True,
+                                timeout=TIME_LIMIT)
+        code = result.returncode
+        note = ""
+    except subprocess.TimeoutExpired:
+        code, note = None, f"wall-clock limit of {TIME_LIMIT} s"
+    seconds = time.time() - start
+
+    rows = []
+    if os.path.isdir(work):
+        status = subprocess.run(["sby", "--statusfmt", "csv", "--latest", work],
+                                capture_output=True, text=True)
+        rows = list(csv.DictReader(io.StringIO(status.stdout)))
+    properties = {}
+    for row in rows:
+        if row.get("kind") not in ("ASSERT", "COVER"):
+            continue
+        name = row["name"].split(".")[-1]
+        scope = row["name"].rsplit(".", 1)[0].split(".", 1)[-1].replace("\\", "")
+        properties[f"{scope}.{name}"] = row
+
+    verdicts = []
+    for name in sorted(properties):
+        row = properties[name]
+        if row["kind"] == "COVER":
+            if row["status"] == "PASS":
+                verdicts.append(("PASS", name, f"reached at step {row['depth']}"))
+            else:
+                verdicts.append(("FAIL", name, f"not reached within depth {depth}"))
+        elif row["status"] == "PASS" and code == 0:
+            result_text = "proved" if mode == "prove" else f"bounded, depth {depth}"
+            verdicts.append(("PASS", name, result_text))
+        elif row["status"] == "FAIL":
+            verdicts.append(("FAIL", name, f"counterexample at step {row['depth']}, "
+                                           f"trace {row['trace']}"))
+        else:
+            verdicts.append(("FAIL", name, f"undecided ({row['status']})"))
+    reported = {name.rsplit(".", 1)[-1] for name in properties}
+    for missing in sorted(labels(config, "cover" if mode == "cover" else "assert") - reported):
+        verdicts.append(("FAIL", missing, "not reported by sby"))
+    if not verdicts:
+        verdicts.append(("FAIL", "(no property)", note or f"sby exit code {code}, no status"))
+    elif code != 0 and all(verdict[0] == "PASS" for verdict in verdicts):
+        verdicts.append(("FAIL", "(run)", note or f"sby exit code {code}"))
+    return verdicts, seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run every SymbiYosys proof.")
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
+    parser.add_argument("proofs", nargs="*", help="proof names, all when none are given")
+    args = parser.parse_args()
+
+    chosen = [proof for proof in PROOFS if not args.proofs or proof["name"] in args.proofs]
+    unknown = set(args.proofs) - {proof["name"] for proof in PROOFS}
+    if unknown:
+        sys.exit(f"unknown proof: {' '.join(sorted(unknown))}")
+    if shutil.which("sby") is None:
+        print("FAIL sby not found")
+        return 1
+
+    os.makedirs(args.build, exist_ok=True)
+    failed = 0
+    passed = 0
+    total = 0.0
+    for proof in chosen:
+        verdicts, seconds = run(proof, os.path.abspath(args.build))
+        total += seconds
+        sizes = proof.get("note") or ", ".join(f"{key}={value}"
+                                               for key, value in proof["sizes"].items())
+        print(f"# {proof['name']} ({sizes}) {seconds:.0f} s", flush=True)
+        for verdict, name, text in verdicts:
+            print(f"{verdict} {proof['name']} {name} {text}", flush=True)
+            if verdict == "PASS":
+                passed += 1
+            else:
+                failed += 1
+    print(f"formal run time {total:.0f} s")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
