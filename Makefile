@@ -16,6 +16,8 @@ export CCACHE_NOHASHDIR := 1
 
 TB_BIN       := $(BUILD)/tb/Vcv_tb_top
 TB_L1_BIN    := $(BUILD)/tb_l1_32k/Vcv_tb_top
+TB_AREA_BIN  := $(BUILD)/tb_area/Vcv_tb_top
+TB_PLAIN_BIN := $(BUILD)/tb_plain/Vcv_tb_top
 SRAM_TB_BIN  := $(BUILD)/sram_tb/Vcv_sram_tb
 SRAM_FULL_BIN:= $(BUILD)/sram_tb_full/Vcv_sram_tb
 VOTER_TB_BIN := $(BUILD)/voter_tb/Vcv_voter_tb
@@ -23,22 +25,44 @@ QUEUE_TB_BIN := $(BUILD)/queue_tb/Vcv_router_queue_tb
 HOLD_TB_BIN  := $(BUILD)/hold_tb/Vcv_hold_buffer_tb
 UNDO_TB_BIN  := $(BUILD)/undo_tb/Vcv_undo_log_tb
 LANE_TB_BIN  := $(BUILD)/lane_tb/Vcv_lane_tb
+EVLOG_TB_BIN := $(BUILD)/evlog_tb/Vcv_event_log_tb
+REGFILE_TB_BIN := $(BUILD)/regfile_tb/Vcv_regfile_tb
+WDT_TB_BIN   := $(BUILD)/wdt_tb/Vcv_watchdog_tb
 MODEL_C      := dv/model/cv_ref.c dv/model/cv_ref_dpi.c dv/model/cv_secded.c
-SIM_FLAGS    := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
-                -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 -CFLAGS -I$(CURDIR)/dv/model \
-                --output-split 20000 -j $(JOBS)
+SIM_BASE     := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
+                -CFLAGS -O1 -CFLAGS -I$(CURDIR)/dv/model --output-split 20000 -j $(JOBS)
+# Every bench that holds RTL counts lines, branches and cover points, so make test leaves the
+# coverage data that make coverage merges.
+COV          := $(BUILD)/cov
+COV_FLAGS    := --coverage-line --coverage-user dv/coverage.vlt
+PLAIN_FLAGS  := $(SIM_BASE) -Wno-fatal -Wno-lint -Wno-style
+SIM_FLAGS    := $(PLAIN_FLAGS) $(COV_FLAGS)
+# The top-level testbench builds with every lint warning on, waivers in dv/tb.vlt
+TB_FLAGS     := $(SIM_BASE) $(COV_FLAGS) -Wall rtl/lint.vlt dv/tb.vlt
 RTL_SRC      := $(shell grep -hv '^[-+]' $(RTL_F))
 TB_SRC       := $(shell grep -hv '^[-+]' $(TB_F) $(SRAM_TB_F)) dv/unit/cv_voter_tb.sv \
                 dv/unit/cv_router_queue_tb.sv \
-                dv/unit/cv_undo_log_tb.sv dv/unit/cv_hold_buffer_tb.sv dv/unit/cv_lane_tb.sv $(MODEL_C) \
-                $(wildcard dv/tests/*.svh)
+                dv/unit/cv_undo_log_tb.sv dv/unit/cv_hold_buffer_tb.sv dv/unit/cv_lane_tb.sv \
+                dv/unit/cv_event_log_tb.sv dv/unit/cv_regfile_tb.sv dv/unit/cv_watchdog_tb.sv \
+                dv/sram/cv_sram_dpi.c $(MODEL_C) \
+                $(wildcard dv/tests/*.svh) $(wildcard dv/checkers/*.sv)
 SELFTESTS    := $(BUILD)/selftest/cv_secded_selftest $(BUILD)/selftest/cv_ref_selftest
+VOTER_TB_SRC := dv/checkers/cv_lane_ingress_sva.sv dv/checkers/cv_voter_sva.sv \
+                dv/checkers/cv_voter_channel_sva.sv dv/checkers/cv_voter_hold_sva.sv dv/unit/cv_voter_tb.sv
+QUEUE_TB_SRC := dv/checkers/cv_router_queue_sva.sv dv/unit/cv_router_queue_tb.sv
+UNDO_TB_SRC  := dv/checkers/cv_undo_log_sva.sv dv/unit/cv_undo_log_tb.sv
+HOLD_TB_SRC  := dv/checkers/cv_hold_buffer_sva.sv dv/checkers/cv_hold_release_sva.sv \
+                dv/checkers/cv_egress_sva.sv dv/checkers/cv_egress_stage_sva.sv dv/unit/cv_hold_buffer_tb.sv
+EVLOG_TB_SRC := dv/checkers/cv_event_log_sva.sv dv/checkers/cv_word_arb_sva.sv \
+                dv/unit/cv_event_log_tb.sv dv/sram/cv_sram_dpi.c dv/model/cv_secded.c
+REGFILE_TB_SRC := dv/checkers/cv_regfile_sva.sv dv/unit/cv_regfile_tb.sv
+WDT_TB_SRC   := dv/checkers/cv_watchdog_sva.sv dv/unit/cv_watchdog_tb.sv
 
-.PHONY: all ci lint test elab mutants model synth pnr clean
+.PHONY: all ci lint test elab coverage mutants formal model synth pnr clean
 
 all: lint test elab
 
-ci: lint test elab mutants
+ci: test formal mutants lint elab coverage
 
 # LINT
 lint:
@@ -48,50 +72,71 @@ lint:
 	slang -q -f $(RTL_F) --top cv_top -G SRAM_BYTES=$(SRAM_LAYOUT)
 
 # SIMULATION
-$(TB_BIN): $(RTL_SRC) $(TB_SRC)
+$(TB_BIN): $(RTL_SRC) $(TB_SRC) dv/tb.vlt dv/coverage.vlt
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -o $(notdir $@)
+	$(VERILATOR) $(TB_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -o $(notdir $@)
 
-# Recovery-time tests need 32 KiB of dirty lines in every lane L1
-$(TB_L1_BIN): $(RTL_SRC) $(TB_SRC)
+# The same bench without coverage counters runs about three times faster: make test runs the
+# first seed of each top-level test on the build above and the other seeds on this one.
+$(TB_PLAIN_BIN): $(RTL_SRC) $(TB_SRC)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top \
-	  -GL1_BYTES=32768 -o $(notdir $@)
+	$(VERILATOR) $(PLAIN_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -o $(notdir $@)
 
-$(SRAM_TB_BIN): $(RTL_SRC) $(TB_SRC)
+# Recovery-time tests need 32 KiB of dirty lines in every lane L1; they are all in the recovery
+# area, so this build holds that area only (the full build above carries the testbench lint).
+$(TB_L1_BIN): $(RTL_SRC) $(TB_SRC) dv/tb.vlt dv/coverage.vlt
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(SIM_FLAGS) +define+CV_TB_ONLY +define+CV_TB_AREA_RECOVERY -Mdir $(dir $@) \
+	  -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -GL1_BYTES=32768 -o $(notdir $@)
+
+# A mutant copy builds the top-level bench with the one test area its test sits in (TB_AREA) and
+# without coverage counters.
+TB_AREA      ?= TRAFFIC
+$(TB_AREA_BIN): $(RTL_SRC) $(TB_SRC)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(PLAIN_FLAGS) +define+CV_TB_ONLY +define+CV_TB_AREA_$(TB_AREA) -Mdir $(dir $@) \
+	  -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -o $(notdir $@)
+
+$(SRAM_TB_BIN): $(RTL_SRC) $(TB_SRC) dv/coverage.vlt
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(SRAM_TB_F) --top-module cv_sram_tb -o $(notdir $@)
 
-$(SRAM_FULL_BIN): $(RTL_SRC) $(TB_SRC)
+$(SRAM_FULL_BIN): $(RTL_SRC) $(TB_SRC) dv/coverage.vlt
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(SRAM_TB_F) --top-module cv_sram_tb \
 	  -GSRAM_BYTES=$(SRAM_FULL) -o $(notdir $@)
 
-$(VOTER_TB_BIN): $(RTL_SRC) $(TB_SRC)
+$(VOTER_TB_BIN): $(RTL_SRC) $(TB_SRC) dv/coverage.vlt
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) dv/checkers/cv_lane_ingress_sva.sv \
-	  dv/checkers/cv_voter_sva.sv dv/unit/cv_voter_tb.sv \
-	  --top-module cv_voter_tb -o $(notdir $@)
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(VOTER_TB_SRC) --top-module cv_voter_tb -o $(notdir $@)
 
-$(QUEUE_TB_BIN): $(RTL_SRC) $(TB_SRC)
+$(QUEUE_TB_BIN): $(RTL_SRC) $(TB_SRC) dv/coverage.vlt
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) dv/checkers/cv_router_queue_sva.sv \
-	  dv/unit/cv_router_queue_tb.sv --top-module cv_router_queue_tb -o $(notdir $@)
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(QUEUE_TB_SRC) --top-module cv_router_queue_tb -o $(notdir $@)
 
-$(UNDO_TB_BIN): $(RTL_SRC) $(TB_SRC)
+$(UNDO_TB_BIN): $(RTL_SRC) $(TB_SRC) dv/coverage.vlt
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) dv/checkers/cv_undo_log_sva.sv \
-	  dv/unit/cv_undo_log_tb.sv --top-module cv_undo_log_tb -o $(notdir $@)
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(UNDO_TB_SRC) --top-module cv_undo_log_tb -o $(notdir $@)
 
-$(HOLD_TB_BIN): $(RTL_SRC) $(TB_SRC)
+$(HOLD_TB_BIN): $(RTL_SRC) $(TB_SRC) dv/coverage.vlt
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) dv/checkers/cv_hold_buffer_sva.sv \
-	  dv/checkers/cv_egress_sva.sv dv/unit/cv_hold_buffer_tb.sv \
-	  --top-module cv_hold_buffer_tb -o $(notdir $@)
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(HOLD_TB_SRC) --top-module cv_hold_buffer_tb -o $(notdir $@)
+
+$(EVLOG_TB_BIN): $(RTL_SRC) $(TB_SRC) dv/coverage.vlt
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(EVLOG_TB_SRC) --top-module cv_event_log_tb -o $(notdir $@)
+
+$(REGFILE_TB_BIN): $(RTL_SRC) $(TB_SRC) dv/coverage.vlt
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(REGFILE_TB_SRC) --top-module cv_regfile_tb -o $(notdir $@)
+
+$(WDT_TB_BIN): $(RTL_SRC) $(TB_SRC) dv/coverage.vlt
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(WDT_TB_SRC) --top-module cv_watchdog_tb -o $(notdir $@)
 
 $(LANE_TB_BIN): $(TB_SRC)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) rtl/pkg/cv_pkg.sv dv/tb/cv_ref_pkg.sv dv/tb/cv_lane_core.sv dv/tb/cv_axi_fabric.sv \
+	$(VERILATOR) $(PLAIN_FLAGS) -Mdir $(dir $@) rtl/pkg/cv_pkg.sv dv/tb/cv_ref_pkg.sv dv/tb/cv_lane_core.sv dv/tb/cv_axi_fabric.sv \
 	  dv/unit/cv_lane_tb.sv $(MODEL_C) --top-module cv_lane_tb -o $(notdir $@)
 
 $(BUILD)/selftest/cv_secded_selftest: dv/model/cv_secded_selftest.c dv/model/cv_secded.c
@@ -102,15 +147,22 @@ $(BUILD)/selftest/cv_ref_selftest: dv/model/cv_ref_selftest.c dv/model/cv_ref.c 
 	@mkdir -p $(dir $@)
 	$(CC) -O2 -Wall -Wextra -Idv/model -o $@ $^
 
-test: $(SELFTESTS) $(VOTER_TB_BIN) $(QUEUE_TB_BIN) $(UNDO_TB_BIN) $(HOLD_TB_BIN) $(LANE_TB_BIN) \
-      $(SRAM_TB_BIN) $(SRAM_FULL_BIN) $(TB_BIN) $(TB_L1_BIN)
-	python3 scripts/run_tests.py --jobs $(JOBS) \
-	  $(foreach exe,$(SELFTESTS) $(VOTER_TB_BIN) $(QUEUE_TB_BIN) $(UNDO_TB_BIN) $(LANE_TB_BIN),--suite selftest:$(exe)) \
-	  --suite $(HOLD_TB_BIN):dv/unit/hold_buffer.list \
+# The top-level benches take longest to build, so make starts them first.
+test: $(TB_BIN) $(TB_PLAIN_BIN) $(TB_L1_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) \
+      $(SELFTESTS) $(VOTER_TB_BIN) $(QUEUE_TB_BIN) $(UNDO_TB_BIN) $(HOLD_TB_BIN) $(LANE_TB_BIN) $(EVLOG_TB_BIN) \
+      $(REGFILE_TB_BIN) $(WDT_TB_BIN)
+	rm -rf $(COV)/runs
+	@mkdir -p $(COV)/runs
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage $(COV)/runs \
+	  --suite $(TB_L1_BIN):dv/tests/tests_l1_32k.list \
+	  --split-suite $(TB_BIN):$(TB_PLAIN_BIN):dv/tests/tests.list \
 	  --suite $(SRAM_TB_BIN):dv/sram/tests.list \
 	  --suite $(SRAM_FULL_BIN):dv/sram/tests_full.list \
-	  --suite $(TB_BIN):dv/tests/tests.list \
-	  --suite $(TB_L1_BIN):dv/tests/tests_l1_32k.list
+	  --suite $(HOLD_TB_BIN):dv/unit/hold_buffer.list \
+	  --suite $(EVLOG_TB_BIN):dv/unit/event_log.list \
+	  --suite $(WDT_TB_BIN):dv/unit/watchdog.list \
+	  $(foreach exe,$(VOTER_TB_BIN) $(QUEUE_TB_BIN) $(UNDO_TB_BIN) $(REGFILE_TB_BIN),--suite selftest:$(exe)) \
+	  $(foreach exe,$(SELFTESTS) $(LANE_TB_BIN),--plain-suite selftest:$(exe))
 
 # ELABORATION CHECKS
 elab:
@@ -121,9 +173,23 @@ elab:
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr" || exit 1; \
 	done
 
+# COVERAGE
+# The counters come from the runs of make test. A failed test stops make before the merge, and
+# a run that leaves no data file fails make test.
+coverage: test
+	rm -rf $(COV)/annotated
+	verilator_coverage --write $(COV)/merged.dat $(COV)/runs/*.dat
+	verilator_coverage --annotate $(COV)/annotated --annotate-min 1 $(COV)/merged.dat > /dev/null
+	python3 scripts/coverage.py --exclusions dv/coverage_exclusions.txt $(COV)/merged.dat
+
 # MUTANTS
-mutants: $(TB_BIN) $(SRAM_TB_BIN)
+# Each row is judged on a copy; the unmutated benches it checks its tests on are the ones above.
+mutants: $(TB_PLAIN_BIN) $(SRAM_TB_BIN) $(UNDO_TB_BIN) $(HOLD_TB_BIN) $(WDT_TB_BIN) $(EVLOG_TB_BIN) $(REGFILE_TB_BIN)
 	python3 scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --build $(BUILD)/mutants
+
+# PROOFS
+formal:
+	python3 scripts/formal.py --build $(BUILD)/formal
 
 # PROTOCOL MODELS (outside CI)
 model:

@@ -1,12 +1,15 @@
-# Runs the OpenROAD flow on cv_top from config.mk.
+# Runs the OpenROAD flow on cv_top, or on one unit of it, from config.mk.
 
 FLOW_HOME  ?= $(error FLOW_HOME must name the OpenROAD flow scripts folder)
 BUILD      ?= $(CURDIR)/../build/syn
 SRAM_BYTES ?= 65536
 NPROC      ?= $(shell nproc)
+UNIT       ?=
 
-ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk SRAM_BYTES=$(SRAM_BYTES) \
-       WORK_HOME=$(BUILD) NUM_CORES=$(NPROC)
+# The flow's scripts cannot take brackets in a path, so g_ingress[0] works in g_ingress_0
+WORK       = $(BUILD)$(if $(UNIT),/$(subst [,_,$(subst ],,$(UNIT))))
+ORFS       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk SRAM_BYTES=$(SRAM_BYTES) \
+             WORK_HOME=$(WORK) NUM_CORES=$(NPROC)
 
 .PHONY: synth pnr
 
@@ -19,8 +22,19 @@ synth:
 	ODB=$(FLOORPLAN).odb SDC=$(FLOORPLAN).sdc \
 	  LIBS="$(wildcard $(NLDM)/asap7sc7p5t_*RVT_SS*.lib*) $(wildcard $(NLDM)/fakeram*.lib)" \
 	  openroad -no_init -exit data_paths.tcl > $(BUILD)/data_paths.rpt
+	python3 units.py $(BUILD) config.mk
 	python3 report.py $(BUILD) synth
 
+# Without UNIT the whole block is synthesized for its cell table, and then every unit is laid out
+# in turn, one at a time
 pnr:
+ifeq ($(UNIT),)
+	$(ORFS) synth
+	python3 units.py --limit $(BUILD) config.mk
+	for unit in $$(python3 units.py --list config.mk); do \
+	  $(MAKE) pnr UNIT="$$unit" || exit 1; \
+	done
+else
 	$(ORFS) finish
-	python3 report.py $(BUILD) pnr
+	python3 report.py $(WORK) pnr
+endif

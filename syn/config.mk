@@ -13,6 +13,45 @@ export SDC_FILE            = $(PROJECT_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 export SYNTH_HIERARCHICAL  = 1
+
+# TOP-LEVEL UNITS
+# Each entry is instance:module, with the parameters that cv_top passes to the instance. Every unit
+# keeps its module in the full synthesis, so its cells can be counted, and make pnr with
+# UNIT=<instance> lays it out alone from its own RTL, in a work folder of its own.
+UNITS                      = u_reset_ctrl:cv_reset_ctrl \
+                             g_ingress[0].u_ingress:cv_lane_ingress:LANE=0 \
+                             g_ingress[1].u_ingress:cv_lane_ingress:LANE=1 \
+                             g_ingress[2].u_ingress:cv_lane_ingress:LANE=2 \
+                             u_voter:cv_voter \
+                             u_router:cv_router:SRAM_BYTES=$(SRAM_BYTES) \
+                             u_hold_buffer:cv_hold_buffer \
+                             u_egress:cv_egress \
+                             u_resp_merge:cv_resp_merge \
+                             u_replicator:cv_replicator \
+                             u_sequencer:cv_sequencer:SRAM_BYTES=$(SRAM_BYTES) \
+                             u_sram_ctrl:cv_sram_ctrl:SRAM_BYTES=$(SRAM_BYTES) \
+                             u_undo_log:cv_undo_log \
+                             u_watchdog:cv_watchdog \
+                             u_word_arb:cv_word_arb \
+                             u_event_log:cv_event_log:SRAM_BYTES=$(SRAM_BYTES) \
+                             u_regfile:cv_regfile:FIX_UNITS=13:SRAM_BYTES=$(SRAM_BYTES)
+
+UNIT                      ?=
+
+ifeq ($(UNIT),)
+# The frontend names each module after its instance path
+export SYNTH_KEEP_MODULES  = $(foreach unit,$(UNITS),$(word 2,$(subst :, ,$(unit)))$$cv_top.$(word 1,$(subst :, ,$(unit))))
+else
+UNIT_ENTRY                 = $(filter $(UNIT):%,$(UNITS))
+ifneq ($(words $(UNIT_ENTRY)),1)
+$(error UNIT must name one instance of UNITS, not "$(UNIT)")
+endif
+UNIT_PARAMETER             = $(subst =, ,$(wordlist 3,9,$(subst :, ,$(UNIT_ENTRY))))
+export DESIGN_NAME         = $(word 2,$(subst :, ,$(UNIT_ENTRY)))
+export VERILOG_TOP_PARAMS  = $(UNIT_PARAMETER)
+# Interface ports of a unit become flat ports named after the interface signal
+export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports
+endif
 export ADDER_MAP_FILE      :=
 
 # One-port macros: 2048x39 for the full SRAM, 256x256 for the 64 KiB layout build, and the undo

@@ -9,4 +9,5 @@ read_sdc $env(SDC)
 set_false_path -from [get_cells -hierarchical *u_reset_ctrl*]
 report_worst_slack -max -digits 2
 report_tns -max -digits 2
-report_checks -group_path_count 20 -endpoint_path_count 1 -format end -path_delay max
+report_checks -group_path_count 100 -endpoint_path_count 1 -format end -path_delay max
+report_checks -path_delay max -digits 2 -fields {fanout}

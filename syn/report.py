@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
-"""Print cell count, area and slack of an ORFS run; fail when a figure is missing."""
+"""Print cell count, area, slack and route errors of an ORFS run; fail when a figure is missing."""
 
 import glob
+import json
 import re
 import sys
 
 
 def find(root, pattern):
-    hits = glob.glob(f"{root}/**/{pattern}", recursive=True)
+    hits = glob.glob(f"{glob.escape(root)}/**/{pattern}", recursive=True)
     if not hits:
         sys.exit(f"report: no {pattern} under {root}")
     return hits[0]
@@ -20,19 +21,34 @@ def number(text, pattern, what):
     return float(match.group(1))
 
 
+def metrics(root, name):
+    return json.load(open(find(root, name)))
+
+
+def metric(values, key):
+    if key not in values:
+        sys.exit(f"report: metric {key} not found")
+    return float(values[key])
+
+
 def main():
     root, stage = sys.argv[1], sys.argv[2]
     stat = open(find(root, "synth_stat.txt")).read()
-    cells = number(stat, r"^\s+(\d+)\s+\S+\s+cv_top$", "cell count of cv_top")
-    area = number(stat, r"Chip area for top module '\\cv_top':\s+([\d.]+)", "chip area")
-    print(f"cells={int(cells)} area_um2={area:.0f}")
+    top = re.search(r"^=== design hierarchy ===\n(?:.*\n)*?\s+\d+\s+\S+\s+(\S+)$", stat, re.MULTILINE)
+    if not top:
+        sys.exit("report: design hierarchy not found")
+    design = top.group(1)
+    cells = number(stat, rf"^\s+(\d+)\s+\S+\s+{re.escape(design)}$", f"cell count of {design}")
+    area = number(stat, rf"Chip area for top module '\\{re.escape(design)}':\s+([\d.]+)", "chip area")
+    print(f"design={design} cells={int(cells)} area_um2={area:.0f}")
     # Every triplicated register must keep three copies, each with its own flops.
     copies = re.findall(r"^=== (cv_tmr_copy\S*g_copy\[(\d)\]\.u_copy) ===\n(.*?)(?=^===|\Z)", stat,
                         re.MULTILINE | re.DOTALL)
     per_index = [sum(1 for _, index, _ in copies if index == str(k)) for k in range(3)]
     empty = [name for name, _, body in copies if "DFF" not in body]
     print(f"tmr_copies={per_index[0]}/{per_index[1]}/{per_index[2]} copies_without_flops={len(empty)}")
-    if not copies or len(set(per_index)) != 1 or empty:
+    # A unit may hold no triplicated register at all, cv_top always does.
+    if (design == "cv_top" and not copies) or len(set(per_index)) != 1 or empty:
         sys.exit("report: a triplicated register lost a copy")
     report = "2_floorplan_final.rpt" if stage == "synth" else "6_finish.rpt"
     timing = open(find(root, report)).read()
@@ -46,10 +62,15 @@ def main():
         tns = number(data, r"^tns max\s+(-?[\d.]+)", "data-path total negative slack")
         print(f"data_worst_slack_ps={worst:.1f} data_tns_ps={tns:.1f}")
     if stage == "pnr":
-        hold = number(timing, r"worst slack min\s+(-?[\d.]+)", "hold worst slack")
-        print(f"hold_worst_slack_ps={hold:.1f}")
+        finish = metrics(root, "6_report.json")
+        route = metrics(root, "5_2_route.json")
+        hold = metric(finish, "finish__timing__hold__ws")
+        drc = metric(route, "detailedroute__route__drc_errors")
+        print(f"hold_worst_slack_ps={hold:.1f} route_drc_errors={int(drc)}")
         if hold < 0:
             sys.exit("report: negative hold slack")
+        if drc != 0:
+            sys.exit("report: router DRC violations left")
     if worst < 0:
         sys.exit("report: negative setup slack")
 

@@ -1,0 +1,161 @@
+#!/usr/bin/env python3
+"""Print the cells of every top-level unit of cv_top from the synthesis statistics."""
+
+import glob
+import re
+import sys
+
+SECTION = re.compile(r"^=== (.+) ===$")
+COUNT = re.compile(r"^\s+(\d+)\s+(\S+)\s+(\S+)$")
+AREA = re.compile(r"^\s+Chip area for (?:top )?module '\\(\S+)': ([\d.]+)$")
+LAYOUT_LIMIT = 40000
+TOTAL = re.compile(r"^\s+(\d+)\s+\S+\s+cv_top$", re.MULTILINE)
+
+
+def read_modules(text):
+    """Local cell count, flops, macros and area of every module section."""
+    modules = {}
+    name = None
+    for line in text.splitlines():
+        header = SECTION.match(line)
+        if header and header.group(1) == "design hierarchy":
+            break
+        if header:
+            name = header.group(1)
+            modules[name] = {"cells": None, "flops": 0, "macros": 0, "area": None, "in_cells": False}
+            continue
+        if name is None:
+            continue
+        entry = modules[name]
+        area_line = AREA.match(line)
+        if area_line and area_line.group(1) == name:
+            entry["area"] = float(area_line.group(2))
+            continue
+        match = COUNT.match(line)
+        if not match:
+            continue
+        count, kind = int(match.group(1)), match.group(3)
+        if kind == "cells":
+            entry["cells"] = count
+            entry["in_cells"] = True
+        elif kind == "submodules":
+            entry["in_cells"] = False
+        elif entry["in_cells"]:
+            if kind.startswith("fakeram"):
+                entry["macros"] += count
+            elif "DFF" in kind:
+                entry["flops"] += count
+    # A module made only of submodules (cv_top once its glue logic is gone) prints no cell line.
+    for entry in modules.values():
+        if entry["cells"] is None and entry["area"] == 0.0:
+            entry["cells"] = 0
+    missing = [module for module, entry in modules.items()
+               if entry["cells"] is None or entry["area"] is None]
+    if missing:
+        sys.exit(f"units: no cell count or area for {missing[0]}")
+    return modules
+
+
+def instance_path(module):
+    return "cv_top" if module == "cv_top" else module.partition("$")[2]
+
+
+def inside(module, prefix):
+    path = instance_path(module)
+    return path == prefix or path.startswith(prefix + ".")
+
+
+def child_of(relative):
+    """First instance below a unit, with the generate scopes in front of it."""
+    if not relative:
+        return None
+    parts = []
+    for part in relative.split("."):
+        parts.append(part)
+        if not part.startswith("g_"):
+            break
+    return ".".join(parts)
+
+
+def sums(entries):
+    cells = sum(entry["cells"] for entry in entries)
+    macros = sum(entry["macros"] for entry in entries)
+    flops = sum(entry["flops"] for entry in entries)
+    area = sum(entry["area"] for entry in entries)
+    return cells - macros, flops, macros, area
+
+
+def read_units(config):
+    """Instance names of the units listed in the flow configuration."""
+    text = open(config).read().replace("\\\n", " ")
+    match = re.search(r"^UNITS\s*=(.*)$", text, re.MULTILINE)
+    if not match:
+        sys.exit(f"units: no UNITS list in {config}")
+    return [pair.split(":")[0] for pair in match.group(1).split()]
+
+
+def main():
+    if sys.argv[1] == "--list":
+        print(" ".join(read_units(sys.argv[2])))
+        return
+    enforce_limit = sys.argv[1] == "--limit"
+    root, config = sys.argv[2:4] if enforce_limit else sys.argv[1:3]
+    units = read_units(config)
+    hits = glob.glob(f"{glob.escape(root)}/**/synth_stat.txt", recursive=True)
+    if not hits:
+        sys.exit(f"units: no synth_stat.txt under {root}")
+    text = open(hits[0]).read()
+    modules = read_modules(text)
+    total = TOTAL.search(text)
+    if "cv_top" not in modules or not total:
+        sys.exit("units: cv_top statistics not found")
+
+    rows = []
+    counted = set()
+    for unit in units:
+        prefix = f"cv_top.{unit}"
+        members = [module for module in modules if inside(module, prefix)]
+        top = [module for module in members if instance_path(module) == prefix]
+        if len(top) != 1:
+            sys.exit(f"units: {prefix} is not a module of its own in the netlist (flattened?)")
+        counted.update(members)
+        rows.append((unit, top[0].partition("$")[0], [modules[module] for module in members]))
+    rest = [module for module in modules if module not in counted]
+    rows.append(("(top level and anything not listed)", "cv_top", [modules[module] for module in rest]))
+
+    print("| unit instance | module | standard cells | flops | macros | area um2 |")
+    print("|---|---|---|---|---|---|")
+    grand = [0, 0, 0, 0.0]
+    for unit, module, entries in rows:
+        figures = sums(entries)
+        grand = [a + b for a, b in zip(grand, figures)]
+        print(f"| {unit} | {module} | {figures[0]:,} | {figures[1]:,} | {figures[2]} | {figures[3]:,.0f} |")
+    print(f"| total | | {grand[0]:,} | {grand[1]:,} | {grand[2]} | {grand[3]:,.0f} |")
+    if grand[0] + grand[2] != int(total.group(1)):
+        sys.exit(f"units: unit sums give {grand[0] + grand[2]} cells, the hierarchy {total.group(1)}")
+
+    # Units too large to lay out alone, by child instance
+    too_large = []
+    for unit, _, entries in rows[:-1]:
+        if sums(entries)[0] <= LAYOUT_LIMIT:
+            continue
+        too_large.append(unit)
+        prefix = f"cv_top.{unit}"
+        children = {}
+        for module in modules:
+            if not inside(module, prefix):
+                continue
+            child = child_of(instance_path(module)[len(prefix) + 1:])
+            children.setdefault(child or "(own logic)", []).append(modules[module])
+        print()
+        print(f"| {unit} child instance | standard cells | flops | macros |")
+        print("|---|---|---|---|")
+        for child, child_entries in sorted(children.items(), key=lambda item: -sums(item[1])[0]):
+            figures = sums(child_entries)
+            print(f"| {child} | {figures[0]:,} | {figures[1]:,} | {figures[2]} |")
+    if enforce_limit and too_large:
+        sys.exit(f"units: above {LAYOUT_LIMIT:,} standard cells, no layout split: {' '.join(too_large)}")
+
+
+if __name__ == "__main__":
+    main()
