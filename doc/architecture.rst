@@ -14,6 +14,7 @@ SystemVerilog interfaces with modports, and ``cv_top`` has flat ports.
       lanes ◄── cv_replicator ◄── cv_resp_merge ◄─────────┴──────────┘
                   ▲     ▲
           cv_sequencer  interrupts            cv_regfile (APB4)     cv_reset_ctrl
+          cv_watchdog   cv_event_log ──► cv_word_arb ──► SRAM word port (shared with cv_sequencer)
 
 Request path
 ------------
@@ -100,7 +101,9 @@ payload copies, copy k loaded by its own majority voter, and a triplicated valid
 driven by the majority of the output copies, so no decode sits on the egress path and an upset in
 one copy or voter never reaches the port. Together with the FIFO write these stages give the
 fixed latency of S + 3 cycles. The output stage and the counts of owed W beats and open
-transactions are reset only by the power-on reset.
+transactions are reset only by the power-on reset. Open transactions are counted per ID and
+channel (reads, direct writes and held writes), so a response is judged stray by its own ID even
+while other IDs are owed.
 
 Response path
 -------------
@@ -149,8 +152,9 @@ write waits in the last stage until the undo-log hand-off is taken.
 
 The macro output is undefined after a cycle without an access, so a row read in stage 1 is
 copied into a register in the first cycle of a stall. The address, strobe, ID and control fields
-of the SRAM request and response queues carry check bits of their own, encoded on push and
-corrected at the head. A replay row is taken only while the write merge is empty, so it can never
+of the SRAM request and response queues carry check bits of their own while an entry waits in a
+slot. They are corrected on the way into the head register, which holds them in three copies, so
+the bank address is taken from a voter and not from a decoder. A replay row is taken only while the write merge is empty, so it can never
 pass a lane write that is still being merged.
 
 Undo log
@@ -232,6 +236,10 @@ bit 4 return to the buffer, and each frees the oldest sent slot of its ID. Poste
 go to the response merge once the last beat is placed, behind any older direct write of the same
 ID, because the merge pairs B responses with writes in order per ID.
 
+The egress takes a held write's W beats only once its AW has reached the output stage, so a
+stalled AW channel cannot let held data onto the port ahead of its address. Direct W beats do not
+wait, which keeps their fixed latency.
+
 A supervisor reset keeps committed writes that are wholly placed, because the interconnect is not
 reset with it. Their slots and the drain state are reset only by the power-on reset.
 
@@ -243,9 +251,90 @@ reloaded every cycle from its own majority voter. Per-lane logic is not protecte
 upset there corrupts one lane's copy and the vote masks it. The reset synchronizers and the
 supervisor filter are triplicated, and the reset is their majority.
 
-Known limits
-------------
+Shared fields that steer data are triplicated the same way, because an upset there reaches every
+lane alike or writes the wrong SRAM bytes under fresh check bits:
 
-- Checkpoint, resync, rollback, the DMR hold buffer, the watchdog, the event log and error
-  injection are not built yet. HOLD lasts until a reset. Nothing commits or replays the undo log
-  yet, so it fills after 256 logged writes and the epoch stays unrecoverable.
+- the ID, response and last bits of the two-entry egress R buffer, and every bit of the egress B
+  buffer (R data keeps the SECDED check bits it gains on entry);
+- the merged byte strobes of the open and candidate slots of the SRAM write merge;
+- the byte strobes of row pipeline stages 1 to 3, whose address and control already sit in
+  ``cv_tmr_reg``.
+
+The strobe vote in stage 3 runs beside the SECDED correction, so it does not lengthen the merge
+and encode path. Two single-copy paths remain, and an upset in either is written into the SRAM
+under valid check bits:
+
+- data bytes of a partly written codeword, held in plain flops in the write merge and row stages
+  1 to 3 with no check bits until stage 3 encodes them;
+- the old row in stage 3, whose syndromes are taken in stage 2, so a flop that flips there after
+  its syndrome is carried into the re-encoded bytes of a partly written codeword.
+
+SEFI watchdog
+-------------
+
+``cv_watchdog`` registers its inputs once per cycle in one ``cv_tmr_reg``: the re-aligned
+heartbeats with a changed flag per lane, the lanes that run in the vote mask, the ``ODD_LANE`` and
+``LANE_RSP_LOW`` slots of the voter and the replicator, and the missed steps and ``STATE_ODD``
+reports of the sequencer. The heartbeat compare, the strike causes and the ladder work on that
+sample, and the resync, lane-reset and rollback requests leave from a second ``cv_tmr_reg``. A
+strike therefore reaches the sequencer two cycles after its cause reaches the watchdog. The ladder
+state (open episodes, rungs, retired lanes and the fault and full-reset flags) sits in a third.
+HOLD is passed to the sequencer as a level, because the sequencer clears it with its own rollback.
+
+The progress timeouts, the recovery windows of the three lanes and the rollback window are
+``cv_wdt_countdown`` instances. Each is a triplicated 32-bit down counter split into two 16-bit
+halves, and the upper half steps when the lower half is zero, so no borrow runs through 32 bits.
+A timeout counter is loaded from ``WDT_TIMEOUT`` in every cycle in which its lane does not run or
+its heartbeat changes, and the lane times out on the running cycle that takes the count from 1 to
+0. A window counter is loaded from ``RECOVERY_WINDOW`` at the restart that closes an episode, at a
+retirement, and for the rollback window at the restart of a rollback.
+
+At most one lane is retired in a cycle. A strike on another lane in that cycle is already a DMR
+strike and raises the full-reset request. The records are registered, one slot per lane, and a
+``WDT_TIMEOUT`` record waits in a flag until a slot is free.
+
+Event log
+---------
+
+``cv_event_log`` keeps ``TIME`` as two 32-bit halves. The high half steps on a flag registered one
+cycle ahead when the low half is about to wrap, so no 64-bit carry chain is needed. ``TIME`` and
+the ring head, wrap count and drop count sit in ``cv_tmr_reg`` instances reset only by the
+power-on reset.
+
+``cv_evlog_stage`` registers the 20 event slots with the timestamp. The valid bits are
+triplicated, while payloads and timestamp are plain flops with one parity bit each. The stage picks
+the first two valid slots in rank order against the free entries of the queue, counts the rest as
+dropped, and encodes the records. A parity mismatch on the way to the encoder inverts check bits
+c0 and c1, so a corrupt record is never written under valid check bits. ``cv_evlog_queue`` holds
+8 encoded records, takes two a cycle, and offers its head to the SRAM record port outside reset.
+
+``cv_evlog_ring_read`` serves a ring read from the register file with two word reads. The word
+port of the SRAM controller is shared with the sequencer through ``cv_word_arb``. The sequencer's
+request passes straight through, and the event log gets the cycles the sequencer leaves idle. An
+8-entry tag queue in ``cv_tmr_reg`` records the owner of every word access in flight, so each
+response goes back to its requester in order, and both requesters wait while 8 are in flight.
+
+Register file and error injection
+---------------------------------
+
+``cv_regfile`` holds the configuration registers in ``cv_tmr_reg_flip``, a ``cv_tmr_reg`` with a
+flip input per copy that only the TMR injection drives. The counters, ``IRQ_STATUS`` and the last
+event sit in ``cv_reg_counters``, the ring-read and ``TIME`` registers in ``cv_reg_ring``, and the
+injection registers in ``cv_reg_inject``. Each block decodes its own offsets and returns zero for
+the others, and the read data is the OR of the blocks, which keeps the map decode off the counter
+clear path. The corrected-copy flags of the 13 other units and the register file's own are
+registered before they reach the counter adder and the edge detection, because some come from deep
+decode logic such as the checked SRAM queue heads.
+
+``cv_reg_inject`` holds the lock, the armed state and the target. The flips are applied in the
+units, and every flip mask is zero while nothing is armed:
+
+- the lane ingress XORs the mask into the chosen word of the beat as it is taken, and flips W data
+  before the lane's check bits are computed;
+- the SRAM controller XORs one or two bits into a row write of the chosen row, after encoding;
+- the undo log XORs one or two bits into the next entry it writes;
+- the lane ingress holds the re-aligned heartbeat of the chosen lane, which only the watchdog
+  reads.
+
+The beat, SRAM and undo units report the firing back, and the TMR and heartbeat kinds fire in the
+cycle after the arming write.

@@ -7,12 +7,11 @@ reported only faults that could be shown with a failing case.
 The table keeps every finding, the fix now in the design, and the test or run that covers it.
 Test names refer to ``dv/tests/tests.list`` (top level, with the seed),
 ``dv/tests/tests_l1_32k.list`` (top level with a 32 KiB lane L1), ``dv/sram/tests.list``
-(SRAM unit, marked "SRAM"), ``dv/unit/hold_buffer.list`` (hold buffer unit, marked "hold") and the
-protocol models run by ``make model``. A test that fails and stands in the known-issues list is
-marked "known issue", and a finding that no test reaches says "not covered". Every top-level
-known issue below is an error of the reference cycle model, which has no DMR hold buffer on its
-egress path. The test plan maps every rule of the specification, these findings
-included, to its tests and cover points.
+(SRAM unit, marked "SRAM"), ``dv/unit/hold_buffer.list`` (hold buffer unit, marked "hold"),
+``dv/unit/watchdog.list`` (watchdog unit, marked "watchdog") and the protocol models run by
+``make model``. A test that stands in its list with a known-issue comment is marked "known
+issue", and a finding that no test reaches says "not covered". The test plan maps every rule of
+the specification, these findings included, to its tests and cover points.
 
 First review
 ------------
@@ -83,32 +82,32 @@ First review
        halt.
      - high
      - Strikes count per episode.
-     - recovery model; not covered in RTL (watchdog not built)
+     - recovery model; watchdog ``one_episode``; ``ladder_pc_upset`` 705, 1705, 2705
    * - DR-10
      - A supervisor reset in mid-burst left the interconnect expecting W beats and delivered an
        old R as new data.
      - high
      - Owed W beats and open transactions are counted by logic reset only by ``rst_ni``. The cut
        burst is finished with null strobes and owed responses are dropped.
-     - ``reset_sup_burst`` 73, ``reset_sup_read`` 74 (the README lists a remaining weakness in
-       how stray responses are counted during the drain)
+     - ``reset_sup_burst`` 73, ``reset_sup_read`` 74; the per-ID judgment of a stray response
+       during the drain in ``stray_per_id`` 404
    * - DR-11
      - Rollback dropped committed DMR device writes that had not drained.
      - high
      - Commit marks held writes. Rollback discards only uncommitted ones.
-     - recovery model; hold ``discard``; ``dr11_rollback_draining`` 274, known issue
+     - recovery model; hold ``discard``; ``dr11_rollback_draining`` 274
    * - DR-12
      - Retiring a lane changed S in mid-traffic and skipped or doubled a slot.
      - high
      - Retiring masks the lane at once. S changes only at restart.
-     - ``retire_lane`` 81, known issue
+     - ``retire_lane`` 81 (software); ``ladder_retire_offsets`` 710, 1710, 2710 (ladder)
    * - DR-13
      - A posted OKAY for a held DMR write is not the final destination's response, and a
        device read-back before commit returns older data.
      - medium
      - No fix. Holding device writes in DMR mode is a requirement, and the specification states
        both effects with the hold buffer.
-     - ``dr13_posted_okay`` 275, known issue
+     - ``dr13_posted_okay`` 275
    * - DR-14
      - Patrol due times taken from the last read let a starved bank stretch its pass to 9.3 ms.
      - medium
@@ -158,7 +157,7 @@ Second review
      - At a checkpoint that returns to TMR the lanes stay halted until every committed held write
        has been sent and its B received.
      - recovery model; hold ``tmr_after_commit``, ``sup_reset_tmr``; ``dmr_to_tmr_drain`` 262
-       and ``dmr_to_tmr_register`` 276, known issue
+       and ``dmr_to_tmr_register`` 276
    * - SR-5
      - A partial write re-encoded an uncorrectable codeword with fresh check bits, so corrupt data
        read back with OKAY. Random power-up contents made the first partial writes fail the same
@@ -207,17 +206,17 @@ The change that moved the device backlog behind the vote was reviewed before its
      - The router accepts a voted beat only with a free order entry and room in the SRAM AW queue
        or the device queue, and the voter only with room in its burst queue, all from registered
        state. For lanes that keep the rules these gates never bind.
-     - router checker (AR and AW taken in the vote cycle) in every top-level run, voter checker (a
-       full burst queue holds the AW) in the voter unit bench, whose lanes exceed the limit; not
-       covered by a top-level test with a majority of lanes over the limit
+     - router checker (AR and AW taken in the vote cycle while no majority of lanes is over the
+       limit) in every top-level run, voter checker (a full burst queue holds the AW) in the voter
+       unit bench, whose lanes exceed the limit; ``reads_over_limit`` 422 keeps every lane over
+       the limit on reads at the top level, and no top-level test does so on writes
    * - RP-3
      - The proposed egress timing text named no exception for device writes held in DMR mode,
        which wait for their commit.
      - medium
      - Held device writes are listed as an exception, and in DMR mode an AW counts as passed to
        the egress when the hold buffer takes it.
-     - specification text; ``retire_lane`` 81 stays a known issue (reference model without a
-       DMR hold buffer)
+     - specification text; ``retire_lane`` 81
    * - RP-4
      - "At most 8 beats ahead of the egress port" left out the release and output stages, and the
        W-before-AW row still said the AW only had to be voted.

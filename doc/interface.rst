@@ -58,7 +58,8 @@ lane i are valid at lane i's lane-relative cycles.
    * - ``sup_fault_o``
      - out
      - 2
-     - two-rail fault indication: 01 healthy, 10 full-reset request; 00 and 11 never occur
+     - two-rail fault indication, 01 healthy and 10 full-reset request (see Error interrupt and
+       fault indication)
 
 .. list-table:: Lane AXI4 subordinate ports, one per lane
    :header-rows: 1
@@ -181,8 +182,9 @@ lane i are valid at lane i's lane-relative cycles.
      - read data
 
 The egress ID is the lane ID with a fifth bit. Bit 4 is 1 only on writes released from the DMR
-hold buffer, and their B responses never reach the lanes. A B with bit 4 set while no held write
-is open is a stray response.
+hold buffer, and their B responses never reach the lanes. A response is a stray response when
+no transaction of its ID is open on its channel. For a B with bit 4 set, only held writes of that
+ID count as open.
 
 .. list-table:: APB4, interrupts
    :header-rows: 1
@@ -214,7 +216,7 @@ is open is a stray response.
    * - ``irq_error_o``
      - out
      - 1
-     - error-event interrupt, level: any bit set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``
+     - error-event interrupt, a level (see Error interrupt and fault indication)
 
 What a lane must do
 -------------------
@@ -472,14 +474,12 @@ A checkpoint starts, while the lanes run, on any of these:
 - ``CKPT_INTERVAL`` cycles since the last restart (0 turns the timer off);
 - a write of 1 to ``SEQ_CMD.CHECKPOINT``;
 - the undo log holding more than ``LOG_HIGH_WATER`` entries;
-- a resync request. In this build an ``ODD_LANE`` vote on any channel, made while no sequence
-  is under way, asks for a resync of the odd lane. Odd votes during a sequence belong to the
-  fault being repaired and ask for nothing. The watchdog and its escalation ladder are not built
-  yet.
+- a resync or lane-reset request from the SEFI watchdog.
 
-A rollback starts on HOLD (``NO_MAJORITY`` or ``DMR_MISMATCH``), on a failed state vote, and on a
-write of 1 to ``SEQ_CMD.ROLLBACK``. A request that arrives during a sequence is taken after its
-restart, except that a failed state vote turns the running checkpoint into a rollback at once.
+A rollback starts on HOLD (``NO_MAJORITY`` or ``DMR_MISMATCH``), on a failed state vote, on a
+watchdog fault that names no lane, and on a write of 1 to ``SEQ_CMD.ROLLBACK``. A request that
+arrives during a sequence is taken after its restart, except that a failed state vote turns the
+running checkpoint into a rollback at once.
 
 Checkpoint sequence
 ~~~~~~~~~~~~~~~~~~~
@@ -491,9 +491,10 @@ unless a lane is reset within the sequence.
 1. Halt. ``lane_halt_o`` rises in every lane, and interrupts stop being delivered (they stay
    pending). The sequencer waits until every active lane reports halted. A lane that does not
    within 4,096 cycles has missed the step.
-2. Lane reset, only when a lane missed a step. That lane's ``lane_reset_o`` is high for 16 cycles
-   from the second cycle of the step, after the last grant, and the lane leaves the vote mask
-   until the restart. The lane must then report halted.
+2. Lane reset, only when a lane missed a step or the watchdog asks for it. That lane's
+   ``lane_reset_o`` is high for ``LANE_RESET_LEN`` cycles from the second cycle of the step,
+   after the last grant, and the lane leaves the vote mask until the restart. The lane must then
+   report halted.
 3. Flush. FLUSH goes to every active lane outside the reset set, and the AXI grants stay open so
    the write-back streams are voted like any other traffic. With a lane in the reset set the
    remaining two are compared as in DMR. The step ends when every flushed lane has answered,
@@ -537,18 +538,19 @@ only 10 cycles after halt rises or a lane reset falls, so a stale flag is never 
 Rollback sequence
 ~~~~~~~~~~~~~~~~~
 
-A rollback is performed only in an epoch that is neither unrecoverable nor output-committed.
-Otherwise the sequencer raises the full-reset request and leaves the lanes halted. The epoch
-flags are judged when the drain step ends, so the request follows the halt and drain steps and
-comes at most 8,192 cycles and a few more after the rollback was asked for.
+A rollback is performed only in an epoch that is neither unrecoverable nor output-committed, and
+only when the watchdog does not refuse it (see SEFI watchdog). Otherwise the sequencer raises the
+full-reset request and leaves the lanes halted. The epoch flags and the refusal are judged when
+the drain step ends, so the request follows the halt and drain steps and comes at most 8,192
+cycles and a few more after the rollback was asked for.
 
 1. Halt, as above. A lane that does not report halted within 4,096 cycles is not waited for.
 2. Drain. The sequencer waits until the egress port has nothing presented, owed or open, the
    response merge has no open transaction, and the SRAM controller is idle. After 4,096 cycles
    it raises the full-reset request instead. Committed held writes are never discarded. Those not
    yet sent when the drain ends keep draining, and the restart waits for them as usual.
-3. Reset. ``lane_reset_o`` is high for 16 cycles in every active lane, which drops their L1
-   contents. The lanes stay in the vote mask through this reset.
+3. Reset. ``lane_reset_o`` is high for ``LANE_RESET_LEN`` cycles in every active lane, which
+   drops their L1 contents. The lanes stay in the vote mask through this reset.
 4. Replay. The undo log writes every entry back whole, newest first, so memory equals its image
    at the last commit. A correctable error in an entry is corrected. An uncorrectable one posts
    ``REPLAY_ERROR``, stops the replay and raises the full-reset request.
@@ -574,6 +576,134 @@ every lane halted until a reset. A ``FULL_RESET`` event is posted. The vote mask
 The sequencer posts lane events (``RESYNC``, ``LANE_RESET``, ``STATE_ODD``) in the slot of the lane
 they name, and ``CHECKPOINT``, ``ROLLBACK`` and ``FULL_RESET`` with lane 0. ``LAST_RECOVERY`` of the
 boot sequence counts from the end of the reset.
+
+SEFI watchdog
+~~~~~~~~~~~~~
+
+The watchdog strikes single lanes, groups the strikes on a lane into episodes, and climbs an
+escalation ladder per lane. It also turns faults that name no lane into rollback requests. A
+lane is struck for any of the causes below. Heartbeats are compared at common time, so the three
+copies of one lane-relative cycle meet, and only lanes in the vote mask take part, and only while
+the lanes run (from the restart cycle to the rise of halt).
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - cause
+     - lane i is struck when
+   * - 1
+     - ODD_VOTE
+     - an ``ODD_LANE`` event names it (AW, W or AR)
+   * - 2
+     - HEARTBEAT
+     - with three lanes in the vote mask, its heartbeat differs from the two others, which agree.
+       With two lanes a difference strikes both
+   * - 3
+     - TIMEOUT
+     - its heartbeat has not changed in ``WDT_TIMEOUT`` consecutive running cycles, and not every
+       lane in the vote mask times out in the same cycle
+   * - 4
+     - STEP
+     - it misses a step of a sequence. A step that every lane in the vote mask misses in the same
+       cycle names no lane and strikes none
+   * - 5
+     - RSP_LOW
+     - a ``LANE_RSP_LOW`` event names it
+   * - 6
+     - STATE_ODD
+     - a ``STATE_ODD`` event names it
+
+The timeout count starts again at every heartbeat change and in every cycle in which the lanes do
+not run, and a lane times out once per count. ``WDT_TIMEOUT`` = 0 turns the timeout off. A new
+``WDT_TIMEOUT`` value is taken when the count next starts, and a new ``RECOVERY_WINDOW`` value when
+a window next starts. In TMR a
+lane that stops alone differs from the two others at once, so it is struck for its heartbeat
+first, and the timeout cause names lanes that stop together.
+
+A strike takes effect two cycles after its cause reaches the watchdog, and its request to the
+sequencer is issued in that cycle. A lane whose re-aligned heartbeat last changed in common cycle
+h is therefore struck in cycle h + ``WDT_TIMEOUT`` + 2. A lane retired by the ladder or by
+``CTRL.LANE_ENABLE`` is never struck.
+
+Episodes and the ladder
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The first strike on a lane opens an episode and is counted. Further strikes on that lane are
+logged but not counted until the restart that ends the recovery, which closes every open episode.
+A fault that strikes in every cycle, such as a PC upset that gives a heartbeat mismatch in every
+cycle, therefore makes one episode. The restart also starts the lane's recovery window of
+``RECOVERY_WINDOW`` cycles, counted from the cycle after the restart. An episode opened while the
+window runs is one rung above the lane's last episode, and any other episode is at rung 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rung
+     - action
+   * - 1
+     - resync of the lane (a checkpoint sequence)
+   * - 2
+     - lane reset of the lane within a checkpoint sequence, then resync
+   * - 3
+     - the lane is retired. It leaves the vote mask in the cycle after its ``STRIKE`` record,
+       DMR compare and hold and the hold buffer take over, and the skew and alignment change only at the next restart. The
+       fault indication asks the supervisor for a full reset (``sup_fault_o`` goes to 10, and
+       ``STATUS.FULL_RESET`` and ``IRQ_STATUS`` bit 7 are set), but no sequence starts and the two
+       remaining lanes keep running in DMR. A rung-3 episode closes at once, and its window starts
+       in the next cycle
+
+A lane reset asked for while the lanes run takes the lane out of the vote mask in the cycle in
+which halt rises. From then on it gets no R, B or interrupt, and the halt step does not wait for
+it. An episode opened while a sequence is under way asks for no resync of its own, because that
+sequence writes the voted state into every lane. At rung 2 the lane reset is applied within a
+checkpoint under way and dropped during a rollback, which resets every lane anyway. A struck lane
+that misses a step of its own resync is reset within the same sequence.
+
+In DMR mode every strike raises the full-reset request and halts the lanes. This holds whether
+the lane was retired by the ladder or by software, and for strikes on another lane in the cycle
+in which the ladder retires one.
+
+Faults that name no lane
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+HOLD, three different heartbeats, every lane in the vote mask timing out in the same cycle, and a
+failed state vote call for a rollback. The restart of every rollback, whatever asked for it,
+starts a rollback window of ``RECOVERY_WINDOW`` cycles. A rollback that starts while that window
+runs is refused: the sequencer raises the full-reset request when the drain step ends, as for an
+unrecoverable epoch, and the lanes stay halted.
+
+Events and status
+^^^^^^^^^^^^^^^^^
+
+The watchdog posts one record per lane and cycle in the slot of that lane, and a ``WDT_TIMEOUT``
+record in the lowest slot that no lane uses (later if every slot is in use).
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - lane
+     - fields
+   * - ``STRIKE`` (26)
+     - struck lane
+     - syndrome [3:0] cause code, [4] 1 when the strike opened an episode; address [1:0] rung of
+       the episode. Several causes in one cycle give one record with the lowest cause code
+   * - ``WDT_TIMEOUT`` (18)
+     - 0
+     - every lane in the vote mask timed out in the same cycle
+   * - ``LANE_RETIRED`` (16)
+     - retired lane
+     - in the first cycle in which the lane is out of the vote mask, after a rung-3 episode or
+       after software cleared its bit of ``CTRL.LANE_ENABLE``
+
+``WDT_STATUS`` holds the rung of each lane (lane 0 at [1:0], lane 1 at [3:2], lane 2 at [5:4]) and
+one bit per lane at [10:8] that is set while an episode is open on it. A lane's rung reads the
+rung of its last episode from the strike that opened it until its window expires, and 0 after.
+
+``LANE_RESET_LEN`` sets the length of every lane reset issued inside a sequence, in steps 2 of the
+checkpoint sequence and 3 of the rollback sequence, and values below 4 act as 4. The lane reset
+on entry to either reset stays 16 cycles.
 
 Undo log
 ~~~~~~~~
@@ -752,9 +882,9 @@ exceptions, because the interconnect is not reset with it:
 - the egress port's counts of owed W beats and open transactions are kept. After the reset it
   finishes a cut lane burst with null strobes and the right ``WLAST``, accepts and drops every
   owed lane response, and issues nothing new until all are back. Each dropped R beat and each
-  dropped B posts one ``RSP_DROPPED`` event, and each response with nothing open posts one
-  ``STRAY_RSP`` event. Bursts and B responses of held writes are not cut or dropped (see the DMR
-  hold buffer).
+  dropped B posts one ``RSP_DROPPED`` event, and each response whose ID has nothing open posts
+  one ``STRAY_RSP`` event, even while other IDs are still owed. Bursts and B responses of held
+  writes are not cut or dropped (see the DMR hold buffer).
 
 Voted beats still waiting in the device queues behind the vote are dropped, like the beats in the
 lane FIFOs. No W beat of a device burst is passed toward the port before its AW, so a dropped AW
@@ -787,13 +917,253 @@ Clearing a bit of ``CTRL.LANE_ENABLE`` retires the lane at once: it leaves the v
 restart. A write that would leave fewer than two lanes enabled is ignored and answered with
 PSLVERR. Setting a bit takes effect at the next restart.
 
+A lane retired during a sequence leaves that sequence in the same way. It gets no further
+state-port requests, so the state step neither reads nor writes it, and its reset is not a lane
+reset of step 2, so no ``LANE_RESET`` event is posted for it.
+
+Event log
+---------
+
+Units post events to the event log, which writes each one as a 128-bit record into the event ring.
+The ring is the top 8 KiB of the SRAM and holds 512 records. Record i is one SECDED(137,128)
+codeword at SRAM offset SRAM size - 8 KiB + 16 i, so bytes 0 to 7 of the codeword hold record bits
+63:0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 63:0
+     - timestamp: ``TIME`` in the cycle the unit posted the event
+   * - 68:64
+     - event code (see Event codes)
+   * - 70:69
+     - lane
+   * - 118:71
+     - address
+   * - 127:119
+     - syndrome
+
+``TIME`` is a 64-bit count of clock cycles. It is 0 in the first cycle after the power-on reset
+and steps by one every cycle. Events posted in one cycle carry the same timestamp.
+
+Sources
+~~~~~~~
+
+Up to 20 events can be posted in one cycle. The slots are ranked in the order below, and within a
+source by slot number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rank
+     - source
+     - slots
+   * - 1
+     - voter
+     - 3
+   * - 2
+     - SRAM controller
+     - 2
+   * - 3
+     - egress port
+     - 1
+   * - 4
+     - response merge
+     - 1
+   * - 5
+     - replicator
+     - 3
+   * - 6
+     - sequencer
+     - 3
+   * - 7
+     - undo log
+     - 1
+   * - 8
+     - DMR hold buffer
+     - 1
+   * - 9
+     - SEFI watchdog
+     - 3
+   * - 10
+     - register file
+     - 2
+
+Event codes
+~~~~~~~~~~~
+
+Code 0 is never posted. The rules for each event are given with the unit that posts it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - event
+     - posted by
+   * - 1
+     - ``ODD_LANE``
+     - voter
+   * - 2
+     - ``NO_MAJORITY``
+     - voter
+   * - 3
+     - ``DMR_MISMATCH``
+     - voter
+   * - 4
+     - ``SRAM_CE``
+     - SRAM controller, slot 0
+   * - 5
+     - ``SRAM_UE``
+     - SRAM controller, slot 0
+   * - 6
+     - ``PATROL_CE``
+     - SRAM controller, slot 1
+   * - 7
+     - ``PATROL_UE``
+     - SRAM controller, slot 1
+   * - 8
+     - ``MBU``
+     - SRAM controller, slot 1
+   * - 9
+     - ``LOG_OVERFLOW``
+     - undo log
+   * - 10
+     - ``OUTPUT_COMMIT``
+     - undo log
+   * - 11
+     - ``REPLAY_ERROR``
+     - undo log
+   * - 12
+     - ``CHECKPOINT``
+     - sequencer
+   * - 13
+     - ``RESYNC``
+     - sequencer
+   * - 14
+     - ``ROLLBACK``
+     - sequencer
+   * - 15
+     - ``LANE_RESET``
+     - sequencer
+   * - 16
+     - ``LANE_RETIRED``
+     - SEFI watchdog
+   * - 17
+     - ``FULL_RESET``
+     - sequencer
+   * - 18
+     - ``WDT_TIMEOUT``
+     - SEFI watchdog
+   * - 19
+     - ``TMR_CORRECTED``
+     - register file, slot 0
+   * - 20
+     - ``INJECTION``
+     - register file, slot 1
+   * - 21
+     - ``STRAY_RSP``
+     - egress port and response merge
+   * - 22
+     - ``LANE_RSP_LOW``
+     - replicator
+   * - 23
+     - ``RSP_DROPPED``
+     - egress port
+   * - 24
+     - ``HELD_B_ERROR``
+     - DMR hold buffer
+   * - 25
+     - ``STATE_ODD``
+     - sequencer
+   * - 26
+     - ``STRIKE``
+     - SEFI watchdog
+
+Queue and ring
+~~~~~~~~~~~~~~
+
+Let an event be posted in cycle c. It is staged in cycle c + 1, together with every other event of
+cycle c, and the rules below decide its fate in that cycle.
+
+- The first two staged events in rank order are taken, as far as there is room. Room is 8 less the
+  records in the queue at the start of cycle c + 1 and less the records taken in cycle c. A record
+  that leaves the queue in cycle c + 1 frees its entry from cycle c + 2.
+- Every other staged event is dropped and counted in ``RING_DROPS``, which includes it from cycle
+  c + 4.
+- A taken record is encoded in cycle c + 2 and enters the queue at the end of that cycle. It can
+  be handed to the SRAM controller from cycle c + 3.
+
+The queue holds 8 records and hands the oldest to the SRAM controller's record port, one per
+handshake. Ring order is the order in which records leave the queue, which is rank order within a
+cycle and posting order between cycles. ``RING_HEAD`` is the index of the next record to be written
+and steps by one, from 511 back to 0, in the cycle after each handshake. The record lands in the
+SRAM a few cycles later. ``RING_WRAPS`` counts the steps from 511 to 0, so once it is non-zero the
+record at ``RING_HEAD`` is the oldest in the ring. ``RING_WRAPS`` and ``RING_DROPS`` saturate at
+2^32 - 1. The controller takes no record before its power-on fill ends, so events posted earlier
+wait in the queue or are dropped.
+
+A queued record keeps its own check bits, so an upset queue entry reaches the ring as a
+correctable error. Staged events and the staged timestamp carry one parity bit each, and a
+record whose parity fails on its way to the encoder is written with check bits c0 and c1
+inverted. It then reads back as uncorrectable, from a ring read or a patrol read.
+
+Ring reads
+~~~~~~~~~~
+
+The register file asks for record i with a one-cycle request in cycle r. The event log is busy
+from cycle r + 1, reads the two 64-bit words of the record at offsets 0 and 8 through the SRAM
+word port, and delivers the 128 corrected bits in the cycle the second word arrives, together with
+an error flag that is set when either codeword was uncorrectable (the data is then undefined). It
+is no longer busy from the next cycle. A request while the log is busy is ignored. Like any SRAM
+read, a ring read corrects a single-bit error, writes the corrected row back and posts
+``SRAM_CE``, or posts ``SRAM_UE``.
+
+The sequencer's checkpoint-slot accesses and the ring reads share the controller's word port. A
+sequencer request passes to the controller in the cycle it is made, and a ring-read word goes only
+in a cycle with no sequencer request. At most 8 word accesses are in flight, and while 8 are,
+both requesters wait. Responses return to their requester in request order.
+
+Resets
+~~~~~~
+
+``TIME``, ``RING_HEAD``, ``RING_WRAPS`` and ``RING_DROPS`` are reset only by ``rst_ni``. A
+supervisor reset keeps them, as it keeps the ring in the SRAM, so software can read what happened
+before it. Either reset discards the staged, encoding and queued records without counting them,
+ends a ring read without a response, and hands no record to the SRAM controller while it lasts.
+The controller clears its record slot on a supervisor reset, so a record handed over in the last
+few cycles before it can be lost. Its index then keeps its previous record and ``RING_HEAD`` has
+still stepped past it.
+
+Where events meet
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - more than two events, or more than the room, in one cycle
+     - the first in rank order are taken and the rest are dropped and counted
+   * - a ring read of the record being written
+     - returns the old or the new record; which one is free
+   * - a ring read while the sequencer streams slot words
+     - the ring read waits for cycles without a sequencer request
+   * - a ring read of a record written with poisoned check bits
+     - returns the error flag and posts ``SRAM_UE``
+
 Registers
 ---------
 
-Registers are 32 bits wide. Configuration and counters are held in three copies with self-voting
-refresh. ``pready_o`` is high in every access phase outside reset, so transfers take two cycles.
-An access to an unmapped offset returns zero with PSLVERR. Writes to read-only registers are
-ignored. Byte strobes are honored.
+Registers are 32 bits wide. Configuration, control state and counters are held in three copies
+with self-voting refresh, so an upset copy is reloaded from the other two in the next cycle.
+``pready_o`` is high in every access phase outside reset, so transfers take two cycles. Byte
+strobes are honored. PSLVERR is returned in three cases, and in each the access changes nothing:
+
+- an access to an unmapped offset, which also reads zero;
+- a write to a read-only register (RO);
+- a write of a value the register refuses. The refused values are named in the table.
 
 .. list-table::
    :header-rows: 1
@@ -846,8 +1216,8 @@ ignored. Byte strobes are honored.
      - 0
      - [0] ODD_LANE, [1] NO_MAJORITY or DMR_MISMATCH, [2] SRAM_CE or PATROL_CE, [3] SRAM_UE or
        PATROL_UE, [4] MBU, [5] LANE_RSP_LOW, [6] RSP_DROPPED or STRAY_RSP, [7] full-reset request,
-       [8] TMR copy corrected, [9] RESYNC, ROLLBACK, LANE_RESET or REPLAY_ERROR, [10] LOG_OVERFLOW
-       or HELD_B_ERROR
+       [8] TMR copy corrected, [9] RESYNC, ROLLBACK, LANE_RESET, REPLAY_ERROR, WDT_TIMEOUT or
+       LANE_RETIRED, [10] LOG_OVERFLOW or HELD_B_ERROR
    * - 0x024
      - IRQ_ENABLE
      - RW
@@ -925,23 +1295,249 @@ ignored. Byte strobes are honored.
      - RO
      - 0
      - cycles from the halt to the restart of the last completed sequence
+   * - 0x0C8
+     - WDT_TIMEOUT
+     - RW
+     - 65536
+     - [31:0] cycles without a heartbeat change before the watchdog strikes a running lane; 0
+       turns the check off
+   * - 0x0CC
+     - RECOVERY_WINDOW
+     - RW
+     - 1048576
+     - [31:0] cycles after a recovery's restart in which a new episode on the same lane climbs one
+       rung, and after a rollback's restart in which a new rollback is refused
+   * - 0x0D0
+     - LANE_RESET_LEN
+     - RW
+     - 16
+     - [7:0] cycles of every lane reset issued inside a sequence; values below 4 read back and act
+       as 4
+   * - 0x0D4
+     - WDT_STATUS
+     - RO
+     - 0
+     - [1:0] rung of lane 0, [3:2] lane 1, [5:4] lane 2, [10:8] an episode is open on lane 2..0
+   * - 0x0D8 to 0x0E0
+     - CNT_STRIKE_LANE0..2
+     - RC
+     - 0
+     - STRIKE events per lane
+   * - 0x0E4
+     - CNT_WDT_TIMEOUT
+     - RC
+     - 0
+     - WDT_TIMEOUT events
+   * - 0x0E8
+     - CNT_RETIRED
+     - RC
+     - 0
+     - LANE_RETIRED events
+   * - 0x100
+     - RING_BASE
+     - RO
+     - SRAM size - 8 KiB
+     - byte offset of the event ring in the SRAM window (0xFE000 in the product build, 0xE000 in the
+       layout build)
+   * - 0x104
+     - RING_HEAD
+     - RO
+     - 0
+     - [8:0] index of the next record to be written
+   * - 0x108
+     - RING_WRAPS
+     - RO
+     - 0
+     - times the ring has wrapped
+   * - 0x10C
+     - RING_DROPS
+     - RO
+     - 0
+     - staged events that were dropped and not written to the ring (see Queue and ring)
+   * - 0x110, 0x114
+     - TIME_LO, TIME_HI
+     - RO
+     - 0
+     - timestamp bits 31:0 and 63:32. A read of TIME_LO keeps bits 63:32 of the same cycle for the
+       next read of TIME_HI, which returns that kept value
+   * - 0x118
+     - RING_READ
+     - RW
+     - 0
+     - [8:0] record index. A write starts a read of that record. Refused while a read is busy
+   * - 0x11C
+     - RING_READ_STATUS
+     - RO
+     - 0
+     - [0] busy, from the write until the record is returned, [1] the record had an uncorrectable
+       codeword, [2] data valid. Bits 1 and 2 are cleared by the write that starts a read
+   * - 0x120 to 0x12C
+     - RING_DATA0..3
+     - RO
+     - 0
+     - record bits 31:0, 63:32, 95:64 and 127:96 of the last completed read, corrected
+   * - 0x140
+     - INJECT_KEY
+     - RW
+     - 0
+     - a write of 0x1C0DE5A5 unlocks injection, any other value locks it and cancels an armed
+       injection; reads [0] unlocked
+   * - 0x144
+     - INJECT_CTRL
+     - RW
+     - 0
+     - [2:0] kind, [5:4] lane, [9:8] channel, [13:12] word, [31] armed (read only). Refused while
+       locked or armed, and for a kind or target that is not valid (see Error injection)
+   * - 0x148
+     - INJECT_MASK
+     - RW
+     - 0
+     - [31:0] bits to flip in the chosen word of a beat. Refused while armed
+   * - 0x14C
+     - INJECT_ADDR
+     - RW
+     - 0
+     - SRAM byte offset, or for the TMR kind [11:0] register offset, [17:16] copy, [28:24] bit.
+       Refused while armed
+   * - 0x150
+     - INJECT_BITS
+     - RW
+     - 0
+     - [9:0] first bit, [25:16] second bit, [31] flip the second bit too. For the heartbeat kind
+       [15:0] is the cycle count. Refused while armed
+   * - 0x154
+     - CNT_INJECTION
+     - RC
+     - 0
+     - INJECTION events
 
-Counters (RC) saturate at 2^32 - 1 and are cleared by any write access, whatever its strobes. Events posted in one
+Counters (RC) saturate at 2^32 - 1 and are cleared by any write access, whatever its strobes.
+Events posted in the cycle of the clearing write are counted after the clear. Events posted in one
 cycle by several units all count. When several events arrive in one cycle, ``LAST_EVENT_*`` keeps
 the one from the first source in this order: voter, SRAM, egress, response merge, replicator,
-sequencer, undo log, hold buffer. Which of several events from one source in one cycle is kept is
-free.
+sequencer, undo log, hold buffer, watchdog, register file. Which of several events from one
+source in one cycle is kept is free.
 
-Event codes are those of the event record: 1 ODD_LANE, 2 NO_MAJORITY, 3 DMR_MISMATCH, 4 SRAM_CE,
-5 SRAM_UE, 6 PATROL_CE, 7 PATROL_UE, 8 MBU, 9 LOG_OVERFLOW, 10 OUTPUT_COMMIT, 11 REPLAY_ERROR,
-12 CHECKPOINT, 13 RESYNC, 14 ROLLBACK, 15 LANE_RESET, 17 FULL_RESET, 21 STRAY_RSP,
-22 LANE_RSP_LOW, 23 RSP_DROPPED, 24 HELD_B_ERROR, 25 STATE_ODD. The others belong to units not
-yet built.
+The register file posts two kinds of event of its own. ``TMR_CORRECTED`` is posted once for each
+rising edge of a unit's corrected-copy flag, with the unit number as the address, lane 0 and
+syndrome 0. The units are numbered 0 voter, 1 router, 2 egress, 3 response merge, 4 replicator,
+5 sequencer, 6 SRAM, 7 undo log, 8 hold buffer, 9 reset control, 10 watchdog, 11 event log,
+12 word arbiter and 13 register file. Edges of several units in one cycle are posted one per
+cycle, lowest unit first. A flag that rises again before its record has left makes one record.
+The flags are registered before use. A flag high in cycle c is counted in
+``CNT_TMR_CORRECTED`` and sets ``IRQ_STATUS`` bit 8 at the end of cycle c + 1, and its record is
+posted in cycle c + 3 at the earliest. ``INJECTION`` is described under Error injection.
 
 The phase field of ``SEQ_STATUS`` reads 0 boot, 1 run, 2 halt, 3 lane reset, 4 flush, 5 state,
 6 commit, 7 drain, 8 replay, 9 load, 10 restart, 11 stopped after a full-reset request. The
 one-cycle discard of a rollback reads as commit, and the load of a lane reset after the state
 step reads as state.
+
+Error interrupt and fault indication
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``irq_error_o`` is high while a bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``, and while the
+full-reset request is raised, whatever ``IRQ_ENABLE`` holds. An event posted in cycle c sets its
+``IRQ_STATUS`` bit at the end of cycle c, so ``irq_error_o`` rises in cycle c + 1 when the bit is
+enabled. A write of 1 clears a bit at the end of the write cycle, and either reset clears every
+bit. ``irq_error_o`` falls in the cycle after the last enabled bit is cleared or disabled, unless
+the full-reset request is raised.
+
+The full-reset request is raised when the sequencer stops (see Rollback sequence) and when the
+ladder retires a lane at rung 3. In the cycle it is raised ``sup_fault_o`` goes from 01 to 10,
+``STATUS.FULL_RESET`` is set and ``irq_error_o`` rises. ``IRQ_STATUS`` bit 7 is set at the end of
+that cycle. Only ``rst_ni`` or a supervisor reset clears the request and returns ``sup_fault_o``
+to 01. Clearing bit 7 therefore does not lower ``irq_error_o`` while the request stands. The two
+rails are separate triplicated flops, so one upset can neither raise nor clear the
+request. The values 00 and 11 do not occur unless the indication itself has failed.
+
+Error injection
+---------------
+
+Flight software can inject one fault at a time to test the detection and recovery paths. The
+injection registers are locked after reset. A write of 0x1C0DE5A5 to ``INJECT_KEY`` unlocks them,
+and a write of any other value locks them again and cancels an armed injection. While they are
+locked no injection fires.
+
+An injection is set up in ``INJECT_MASK``, ``INJECT_ADDR`` and ``INJECT_BITS`` and then armed by
+a write of a kind to ``INJECT_CTRL``. It fires once. Firing locks the registers again, clears
+``INJECT_CTRL.ARMED``, and posts an ``INJECTION`` event in the next cycle. A write of kind 0 stores
+the fields and arms nothing. With no injection armed every flip mask is zero, so the datapath is
+the one without injection.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - target
+     - fires
+     - what is flipped
+   * - 1 beat
+     - lane, channel (0 AW, 1 W, 2 AR) and word of ``INJECT_CTRL``, mask ``INJECT_MASK``
+     - at the next handshake of that lane on that channel
+     - the mask bits of the chosen 32-bit word of the beat as it is taken into the lane's channel
+       FIFO
+   * - 2 SRAM
+     - byte offset ``INJECT_ADDR``, bits ``INJECT_BITS``
+     - at the next row write to the row that holds the offset
+     - one or two bits of the stored row, after encoding
+   * - 3 TMR
+     - configuration register, copy and bit in ``INJECT_ADDR``
+     - in the cycle after the arming write
+     - one bit of one copy of the register
+   * - 4 undo
+     - bits ``INJECT_BITS``
+     - at the next entry written into the undo log
+     - one or two bits of the stored entry
+   * - 5 heartbeat
+     - lane of ``INJECT_CTRL``, cycles ``INJECT_BITS[15:0]``
+     - in the cycle after the arming write
+     - no bit, the lane's re-aligned heartbeat is held instead
+
+The beat word of W is data word 0 to 3 (data bits 32w + 31 to 32w). For AW and AR, word 0 is
+address bits 31:0, word 1 is address bits 47:32 (mask bits 15:0), word 2 is
+{len, size, burst} (mask bits 12:0, burst in bits 1:0) and word 3 is the ID (mask bits 3:0). Mask
+bits beyond the field are ignored. W data is flipped before the lane's check bits are computed, so
+the voter sees a lane that differs from the other two and not a corrupted codeword. A beat that is
+flipped in an enabled lane is outvoted like any other single-lane upset.
+
+The SRAM kind counts every row write of the row pipeline: lane writes, word and record writes,
+correction and patrol write-backs and replay rows. The power-on fill does not count. Bits are
+physical row bits 0 to 547, where bit 4b + k is bit b of codeword k. One flipped bit is corrected
+on the next read of the row. Two flipped bits in one codeword make it uncorrectable, and two in
+different codewords are two correctable errors.
+
+The TMR kind reaches the configuration registers only: ``CTRL``, ``LANE_OFFSET``, ``SRAM_BASE``,
+``SCRUB_INTERVAL``, ``IRQ_ENABLE``, ``CKPT_INTERVAL``, ``LOG_HIGH_WATER``, ``WDT_TIMEOUT``,
+``RECOVERY_WINDOW`` and ``LANE_RESET_LEN``. The flipped copy is outvoted, so the register value
+never changes, and it is reloaded in the next cycle. The correction sets ``IRQ_STATUS`` bit 8,
+counts one cycle in ``CNT_TMR_CORRECTED`` and posts a ``TMR_CORRECTED`` event for unit 13.
+
+The undo kind uses entry bits 0 to 567. Bits 0 to 547 are the stored row (physical row bits as
+above), bits 548 to 561 the row address and bits 562 to 567 its check bits. The flip is seen when
+the entry is replayed.
+
+The heartbeat kind holds the lane's heartbeat, as re-aligned to common time, at the value it had
+in the firing cycle for the given number of cycles after it. A count of 0 holds nothing. Only the
+watchdog sees the held value.
+
+A write to ``INJECT_CTRL`` is refused with PSLVERR when the registers are locked, when an
+injection is armed, for kind 6 or 7, for lane 3, and when the target is not valid:
+
+- beat: channel 3;
+- SRAM: an offset at or above the SRAM size, or a bit above 547;
+- TMR: an offset that is not one of the configuration registers, copy 3, or a bit at or above the
+  register's width;
+- undo: a bit above 567.
+
+The second bit is checked only when ``INJECT_BITS[31]`` is set. Writes to ``INJECT_MASK``,
+``INJECT_ADDR`` and ``INJECT_BITS`` are refused while an injection is armed, so an armed injection
+keeps its target. An armed beat, SRAM or undo injection waits until its target comes, and a write
+to ``INJECT_KEY`` other than the key cancels it.
+
+The ``INJECTION`` event carries the kind in syndrome bits 2:0. Its lane is the lane of
+``INJECT_CTRL``, or the copy for the TMR kind. Its address is the SRAM byte offset for the SRAM
+kind, the register offset for the TMR kind and 0 otherwise. ``CNT_INJECTION`` counts the events.
 
 SECDED(137,128)
 ---------------
@@ -960,30 +1556,11 @@ syndrome reported in events is {p, position}.
 
 In a row, bit b of codeword k (bits 0 to 127 data, 128 to 136 check) is physical bit 4b + k.
 
-Not yet built
--------------
-
-The following outputs and behaviors are held at the values given, and each stands in the
-known-issues list of the README.
-
-.. list-table::
-   :header-rows: 1
-
-   * - item
-     - held behavior
-   * - SEFI watchdog
-     - heartbeats are re-aligned and not checked; an ``ODD_LANE`` vote asks for a resync and HOLD
-       for a rollback, with no escalation
-   * - event log
-     - events are counted in registers and not written to the ring
-   * - error injection registers
-     - not mapped
-
 Rules fixed for the recovery units
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+----------------------------------
 
 The recovery protocol was model-checked before its RTL (see the protocol models note). The
-following rules came out of it and bind the units still to be built.
+following rules came out of it and bind the recovery units.
 
 - Every restart into TMR mode, after a commit, a rollback or the boot checkpoint, waits until
   every committed held write has been sent and its B received.

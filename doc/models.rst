@@ -264,6 +264,77 @@ slot writes. Replay starts only after lane traffic ends. Each lane write sets
 its own bytes, so the model checks order through the arrival record rather
 than through overwritten data.
 
+Escalation ladder in the reference model
+----------------------------------------
+
+The C reference model (``dv/model/cv_ref.c``) carries its own model of the
+escalation ladder, written from the SEFI watchdog rules of the interface
+specification and not from the RTL. It is a small state machine that the
+top-level ladder tests drive over DPI. A test tells it of every strike and
+fault that the test provokes and of every restart it sees at the lane ports,
+and it answers with the outcome, the rung and the action. The test then
+checks that action at the ports and in the registers.
+
+The model keeps, for each lane, whether an episode is open, the rung of the
+last episode, the cycle of the strike that opened it and the recovery window
+that the next restart starts. It also keeps the vote mask, the rollback
+window, whether a sequence is under way and whether it is a rollback, and
+the full-reset request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - model outcome and action
+   * - strike on a lane with no open episode
+     - opens an episode at one rung above the last when the strike falls in
+       the lane's window, otherwise at rung 1. Rung 1 asks for a resync and
+       rung 2 for a lane reset and resync, unless a sequence is under way.
+       Rung 3 retires the lane and raises the full-reset request at once
+   * - strike on a lane with an open episode
+     - logged only, with the rung of the open episode
+   * - missed step during a checkpoint
+     - lane reset within the same sequence, and a rollback for a second
+       missed step of that lane
+   * - strike while a sequence is under way
+     - no resync of its own. A rung-2 lane reset joins a checkpoint and is
+       dropped during a rollback
+   * - any strike with two lanes in the vote mask
+     - full-reset request with the lanes halted
+   * - fault that names no lane
+     - rollback. A full-reset request with the lanes halted when the
+       rollback is not allowed, when it falls in the rollback window, or
+       when a lane has already been retired by the ladder
+   * - restart
+     - closes every open episode and starts each such lane's window of
+       ``RECOVERY_WINDOW`` cycles from the next cycle, and the rollback
+       window after a rollback
+   * - either reset
+     - clears every episode, rung and window
+
+``WDT_STATUS`` is predicted from the same state. A lane's rung reads from the
+strike that opened its episode to the last cycle of the window that follows
+it, and 0 after.
+
+The model self-test ``cv_ref_selftest``, run by ``make test``, takes the ladder
+through the cases of the top-level tests: a climb to retirement with a
+strike in DMR after it, the window boundary in its last cycle and one cycle
+later, a strike in every cycle of one episode, a missed step of a lane's own
+resync, faults that name no lane inside and outside the rollback window, a
+refused rollback, a DMR mismatch after a retirement, and a reset in
+mid-escalation.
+
+Three rules are the model's reading where the specification leaves a choice.
+
+- A DMR mismatch after a retirement by the ladder raises the full-reset
+  request and leaves the lanes halted, because the request is already
+  raised. The specification names HOLD among the faults that roll back and
+  states no exception for this case.
+- In DMR mode a strike still opens an episode and reports the rung it would
+  have, although the lanes stop whatever the rung.
+- ``CNT_STRIKE_LANE0..2`` count every ``STRIKE`` event, the logged strikes
+  of an open episode included.
+
 Test cases
 ----------
 
@@ -286,9 +357,7 @@ reason. The status is that of the latest full run of its suite.
        is full, then one more. The early release must wait for the first B,
        and the device must see the writes in program order.
      - ``held_write_after_retire`` 261
-     - known issue: the reference cycle model has no DMR hold buffer on its
-       egress path. After the retire it expects every device write at once,
-       with egress ID bit 4 clear, and each lane B straight from the device.
+     - passes
    * - ``dmr_to_tmr_drain``
      - Software retires lane 0 and the lanes write the device in DMR mode.
        Software re-enables lane 0, a checkpoint commits the held writes, and
@@ -296,11 +365,7 @@ reason. The status is that of the latest full run of its suite.
        the last B, and the first voted write must reach the device after
        the held writes.
      - ``dmr_to_tmr_drain`` 262
-     - known issue: the reference cycle model has no DMR hold buffer on its
-       egress path. After the retire it expects every device write at once,
-       with egress ID bit 4 clear, and each lane B straight from the device.
-       It also expects a read before each state write to lane 0, which
-       rejoins through a lane reset and is only written.
+     - passes
    * - ``rollback_restart_drain``
      - DMR mode with a committed held write whose B is held off. A hung lane
        raises the full-reset request and the supervisor resets. During the
@@ -313,10 +378,7 @@ reason. The status is that of the latest full run of its suite.
        request instead of a rollback. The test checks that the committed
        held write still drains and is answered, and that no voted write
        reaches the device after the supervisor reset.
-     - known issue: the reference cycle model has no DMR hold buffer on its
-       egress path. After the retire it expects every device write at once,
-       with egress ID bit 4 clear, and each lane B straight from the device.
-       The test's own checks pass.
+     - passes
    * - ``supervisor_reset_keeps_held``
      - DMR mode. A held write is released early and a second is committed,
        both with B held off. A supervisor reset follows. Both writes must
@@ -326,11 +388,7 @@ reason. The status is that of the latest full run of its suite.
        the checkpoint's state step. With B held from the start, the
        early-released write keeps its slot until its B, the next write is
        never placed and the lanes cannot halt.
-     - known issue: the reference cycle model has no DMR hold buffer on its
-       egress path. After the retire it expects every device write at once,
-       with egress ID bit 4 clear, and each lane B straight from the device.
-       After the supervisor reset it also flags the committed held writes
-       that still drain as beats without a vote. The test's own checks pass.
+     - passes
    * - ``same_row_back_to_back``
      - Two single-beat lane writes to one row on consecutive cycles. The
        row must contain both writes, and the log must hold both old rows.

@@ -20,9 +20,11 @@ Every top-level run also checks the following, whatever the test:
 Tests are named as in their lists: top-level tests by name and seed from ``dv/tests/tests.list``
 and, for the recovery-time tests built with a 32 KiB lane L1, ``dv/tests/tests_l1_32k.list``. The
 unit benches are named as "SRAM" (``dv/sram/tests.list`` and ``tests_full.list``), "hold"
-(``dv/unit/hold_buffer.list``) and "undo" (the undo-log bench, which runs its twelve tests in
-one binary). The voter bench, the router queue bench and the lane model bench each run once, and
-we name the part of the run that covers a rule.
+(``dv/unit/hold_buffer.list``), "watchdog" (``dv/unit/watchdog.list``) and "undo" (the undo-log
+bench, which runs its twelve tests in one binary). The voter bench, the router queue bench and
+the lane model bench each run once, and we name the part of the run that covers a rule. The
+event-log bench (``dv/unit/event_log.list``) and the register-file bench also run in
+``make test``, and no row below cites them yet.
 
 The status column uses five words.
 
@@ -35,14 +37,14 @@ The status column uses five words.
 - **partial** means that part of the rule is checked, and the cell names the part that is not.
 - **not covered** means that nothing checks the rule.
 
-Top-level statuses are those of the latest full top-level run and of the latest run of the
-32 KiB list. Every top-level known issue is an error of the reference cycle model, which has no
-DMR hold buffer on its egress path. Unit statuses are from runs of the hold, undo, SRAM, voter,
-router queue and lane model benches, all of which passed. SRAM ``patrol_pass`` runs on the 1 MiB
-build and the other SRAM tests on the 64 KiB build.
+Top-level statuses are those of the latest full top-level run, in which every test passed, and
+of the latest run of the 32 KiB list. No top-level test stands as a known issue.
+Unit statuses are from runs of the hold, undo, SRAM, voter, router queue, event log, register
+file, watchdog and lane model benches, all of which passed. SRAM
+``patrol_pass`` runs on the 1 MiB build and the other SRAM tests on the 64 KiB build.
 
-The cover points are named here for the coverage run. None of them is measured yet, because no
-coverage run exists, so nothing below claims that a cover point is hit.
+The cover points are named here for the coverage run. Those that are written and the ones that
+were hit are listed under Code coverage. The status column does not rest on them.
 
 Invariants and targets
 ----------------------
@@ -59,15 +61,16 @@ Invariants and targets
    * - IV-1
      - No transaction leaves unless two lanes agree bit for bit.
      - voter checker (release needs agreement) and scoreboard in every run; ``upset_aw_l0`` 31 to
-       ``upset_ar_l2`` 39; voter bench (corrupt AR, HOLD and DMR runs). The SymbiYosys proof is not
-       written.
+       ``upset_ar_l2`` 39; voter bench (corrupt AR, HOLD and DMR runs); proved unbounded for one
+       channel and for the whole voter (see Formal proofs)
      - pass
      - ``cp_vote_odd_lane`` (2-of-3 release on each channel and lane), ``cp_vote_no_majority``
        (three different copies)
    * - IV-2
      - Voted egress latency is exactly S + 3 on an idle channel and P otherwise, with zero
        variation over 100,000 random transactions with backpressure.
-     - ``egress_latency`` 93 (208,026 beats, deviation 0); every run prints its deviation
+     - ``egress_latency`` 93 (208,026 beats, deviation 0); every run prints its deviation, also
+       ``traffic_s2`` 4013 to 4015 with a 40-cycle interconnect (``+fabric_latency=40``)
      - pass
      - ``cp_latency_idle`` (beat at t + S + 3 for each S), ``cp_latency_behind_stall`` (beat at
        A + 1)
@@ -86,8 +89,9 @@ Invariants and targets
    * - IV-5
      - No non-idempotent device write is released twice or lost.
      - scoreboard and write-order monitor in every run; hold ``dmr_random`` 12 to 16,
-       ``retire_mid_burst`` 18 and 19; the top-level DMR cases are known issues (see the DMR hold
-       buffer). The SymbiYosys proof is not written.
+       ``retire_mid_burst`` 18 and 19; the top-level DMR cases (see the DMR hold buffer); a bounded
+       proof on the hold buffer at reduced sizes and an unbounded one on the egress stage (see
+       Formal proofs)
      - pass
      - ``cp_device_write_held`` (write held, committed and drained), ``cp_device_write_direct``
    * - IV-6
@@ -105,9 +109,8 @@ Invariants and targets
      - ``cp_patrol_wrap`` (row pointer wraps in every bank)
    * - IV-8
      - At least 99% of injected single-lane upsets masked without rollback, with misses printed.
-     - not covered, because no classification run exists. The upset tests check single
-       cases only.
-     - not covered
+     - ``classify`` 401 to 408, 1,024 upsets (see Single-lane upset classification)
+     - pass
      - ``cp_classify_upset_site`` (upset per lane and per site kind)
 
 Lane time
@@ -167,7 +170,7 @@ Ports
      - Egress ID bit 4 is set only on writes released from the hold buffer, and their B
        responses never reach the lanes.
      - egress checker; hold ``commit_drain`` 4, ``dmr_random`` 12 to 16;
-       ``held_write_after_retire`` 261 (known issue)
+       ``held_write_after_retire`` 261
      - pass
      - ``cp_held_b_taken`` (B with bit 4 taken by the buffer)
    * - PT-2
@@ -335,20 +338,22 @@ Request path
      - The exceptions to P: HOLD, the drain after a supervisor reset, held DMR writes, and write
        beats while the hold buffer owes committed writes.
      - hold ``tmr_after_commit`` 20, ``sup_reset_tmr`` 17; ``reset_sup_burst`` 73; ``three_differ``
-       51 (HOLD); top-level DMR cases are known issues
+       51 (HOLD); ``retire_lane`` 81 and ``dr13_posted_okay`` 275 (held writes)
      - pass
      - ``cp_latency_exception_held``
    * - RQ-14
      - Every voted AR and AW holds an order entry until its last response, so the order tables,
        SRAM read table, SRAM AW queue and burst records never fill for lanes that keep 16
        outstanding.
-     - router checker (voted beats never wait) in every run; voter bench lanes exceed the limit
+     - router checker (voted beats never wait while no majority of lanes has more than 16 open,
+       counted at the lane ports) in every run; voter bench lanes exceed the limit
      - checker
      - ``cp_order_table_16`` (16 entries held on one channel)
    * - RQ-15
      - A majority of lanes with more than 16 outstanding makes a voted beat wait.
-     - voter bench (burst queue full holds the AW); not covered at the top level
-     - partial (unit level only)
+     - voter bench (burst queue full holds the AW); ``reads_over_limit`` 422 at the top level,
+       which checks that AR READY falls and every read is answered, not the wait itself
+     - partial
      - ``cp_over_limit_wait``
    * - RQ-16
      - Addresses in the SRAM window go to the SRAM, every other address to the egress port, and
@@ -373,6 +378,40 @@ Request path
      - ``deadlock_merge`` 91 (slow device); response merge checker
      - checker
      - ``cp_r_buffer_both_wait``, ``cp_r_buffer_pass``
+   * - RQ-20
+     - P holds for every device beat in mixed traffic: SRAM and device bursts on AW, W and AR,
+       backpressure on every egress channel, partial SRAM writes, most SRAM requests in one bank
+       and the patrol at ``SCRUB_INTERVAL`` 64.
+     - ``mixed_traffic`` 401 to 403 (every device beat timed by the test against lane 0's
+       handshakes, including the beats the model excuses while it takes an SRAM queue as full)
+     - pass
+     - ``cp_device_beat_beside_sram``, ``cp_bank_conflict`` (SRAM request to a busy bank)
+   * - RQ-21
+     - A W ``ODD_LANE`` event carries the start address of the burst.
+     - ``odd_w_address`` 411 (third beat of the third of four 4-beat bursts, lane 1)
+     - pass
+     - none
+   * - RQ-22
+     - An AR ``ODD_LANE`` event whose odd lane has no beat carries the address the majority
+       agreed on.
+     - ``odd_ar_drop_address`` 412 (lane 2 drops a device AR)
+     - pass
+     - ``cp_vote_majority_no_beat``
+   * - RQ-23
+     - With the egress port frozen a channel takes at most 8 beats in front of the egress release
+       stage and the 2 beats of the port, and the traffic finishes once the port moves again.
+     - ``egress_frozen`` 421 (AR and W reach exactly 10 beats; AW is not filled, because the lane
+       model does not run ahead with write addresses)
+     - pass
+     - ``cp_grant_full_boundary``
+   * - RQ-24
+     - Lanes over the outstanding limit: the voted beat waits for room, READY falls, and every
+       read is still answered.
+     - ``reads_over_limit`` 422, 1422 and 2422 (32 read bursts of 256 beats beyond every lane
+       model's own traffic, AR READY low for 2,029 cycles). The stimulus does not depend on the
+       seed, and the three runs are the same.
+     - pass
+     - ``cp_over_limit_wait``
 
 Response and interrupt path
 ---------------------------
@@ -388,7 +427,9 @@ Response and interrupt path
      - cover points
    * - RP-1
      - One R beat and one B per common cycle, to every lane in the vote mask.
-     - replicator and response merge checkers in every run
+     - replicator and response merge checkers in every run; ``egress_errors`` 131 to 133
+       (SLVERR and DECERR on device reads and writes, compared lane by lane at lane-relative
+       cycles and with the egress port)
      - pass
      - ``cp_issue_r_b_same_cycle``
    * - RP-2
@@ -451,7 +492,7 @@ Response and interrupt path
    * - RP-12
      - Inside a sequence ``lane_reset_o`` rises only with halt high. The only rise with halt low
        outside a reset is a retirement.
-     - sequencer checker; ``dr2_cold_cache`` 271 to 273; ``retire_lane`` 81 (known issue)
+     - sequencer checker; ``dr2_cold_cache`` 271 to 273; ``retire_lane`` 81
      - pass
      - ``cp_lane_reset_in_sequence``, ``cp_lane_reset_retire``
 
@@ -632,8 +673,9 @@ Triggers and the checkpoint sequence
      - pass
      - ``cp_trigger_high_water``
    * - CK-5
-     - An ``ODD_LANE`` vote with no sequence under way asks for a resync of the odd lane, and odd
-       votes during a sequence ask for nothing.
+     - An ``ODD_LANE`` vote strikes the odd lane. The episode it opens with no sequence under
+       way asks the sequencer for a resync at rung 1, and an episode opened during a sequence
+       asks for none.
      - upset tests 31 to 46 (``CNT_RESYNC``); ``fifo_pointer_upset`` 113; the second half is not
        checked by a test
      - partial (odd vote inside a sequence)
@@ -652,8 +694,8 @@ Triggers and the checkpoint sequence
      - pass
      - ``cp_missed_halt``
    * - CK-8
-     - Lane reset step: ``lane_reset_o`` high for 16 cycles from the second cycle of the step,
-       after the last grant.
+     - Lane reset step: ``lane_reset_o`` high for ``LANE_RESET_LEN`` cycles (16 from reset) from
+       the second cycle of the step, after the last grant.
      - sequencer checker; ``dr2_cold_cache`` 271 to 273
      - pass
      - none
@@ -684,7 +726,7 @@ Triggers and the checkpoint sequence
      - A word with no majority, or a DMR mismatch, turns the sequence into a rollback without a
        second halt.
      - ``log_flush_unrecoverable`` 282 (failed vote in an unrecoverable epoch, full-reset request
-       instead); ``rollback_restart_drain`` 263 (failed vote in the boot checkpoint, known issue).
+       instead); ``rollback_restart_drain`` 263 (failed vote in the boot checkpoint).
        No test rolls back after a failed vote.
      - partial (rollback after a failed vote)
      - ``cp_state_vote_fail``
@@ -714,9 +756,9 @@ Triggers and the checkpoint sequence
      - none
    * - CK-18
      - A restart into TMR mode waits until every committed held write is sent and answered.
-     - ``dmr_to_tmr_drain`` 262, ``dmr_to_tmr_register`` 276 (known issues); hold
-       ``tmr_after_commit`` 20, ``sup_reset_tmr`` 17
-     - partial (top level only in known issues)
+     - ``dmr_to_tmr_drain`` 262, ``dmr_to_tmr_register`` 276; hold ``tmr_after_commit`` 20,
+       ``sup_reset_tmr`` 17
+     - pass
      - ``cp_tmr_restart_waits``
    * - CK-19
      - A second missed step, or missed steps by two lanes, turn the sequence into a rollback. A
@@ -736,8 +778,8 @@ Triggers and the checkpoint sequence
      - ``cp_slot_write_error``
    * - CK-22
      - A lane re-enabled by software joins at the next checkpoint through a lane reset.
-     - ``dmr_to_tmr_drain`` 262, ``dmr_to_tmr_register`` 276 (known issues)
-     - known issue
+     - ``dmr_to_tmr_drain`` 262, ``dmr_to_tmr_register`` 276
+     - pass
      - ``cp_rejoin``
    * - CK-23
      - Lanes take no AXI transfer while halted outside the halt and flush steps, and the first
@@ -748,8 +790,8 @@ Triggers and the checkpoint sequence
    * - CK-24
      - A failure that would roll back during the boot checkpoint raises the full-reset request.
      - ``rollback_restart_drain`` 263 (failed state vote in the boot checkpoint after a supervisor
-       reset, full-reset request and no rollback; known issue, its own checks pass)
-     - known issue
+       reset, full-reset request and no rollback)
+     - pass
      - ``cp_boot_failure``
    * - CK-25
      - Halted flags are trusted only 10 cycles after halt rises or a lane reset falls.
@@ -786,7 +828,7 @@ Rollback sequence
      - partial (time-out not tested on purpose)
      - ``cp_drain_timeout``
    * - RB-4
-     - Reset step: 16 cycles in every active lane.
+     - Reset step: ``LANE_RESET_LEN`` cycles (16 from reset) in every active lane.
      - sequencer checker; ``replay_log_ce`` 241
      - pass
      - none
@@ -812,7 +854,7 @@ Rollback sequence
    * - RB-8
      - Discard: uncommitted held writes dropped, epoch flags cleared, interrupts delivered since
        the commit set pending again.
-     - hold ``discard`` 5; ``dr11_rollback_draining`` 274 (known issue); replicator checker for
+     - hold ``discard`` 5; ``dr11_rollback_draining`` 274; replicator checker for
        the interrupts, with no test that drives an interrupt before a rollback
      - partial (interrupt replay)
      - ``cp_irq_replayed``
@@ -980,7 +1022,7 @@ DMR hold buffer and the order on the egress port
    * - HB-1
      - With one lane retired, device writes are held, 16 writes and 64 beats. The posted OKAY
        comes when the last beat is placed, and a write keeps its slot until its B returns.
-     - hold ``dmr_hold`` 3, ``dmr_random`` 12 to 16; ``dr13_posted_okay`` 275 (known issue)
+     - hold ``dmr_hold`` 3, ``dmr_random`` 12 to 16; ``dr13_posted_okay`` 275
      - pass
      - ``cp_hold_16_writes``, ``cp_hold_64_beats``
    * - HB-2
@@ -990,8 +1032,8 @@ DMR hold buffer and the order on the egress port
      - none
    * - HB-3
      - Device reads are not held, so a read can return data older than a held write.
-     - ``dr13_posted_okay`` 275 (known issue)
-     - known issue
+     - ``dr13_posted_okay`` 275
+     - pass
      - ``cp_read_passes_held``
    * - HB-4
      - Commit marks held writes committed, and they leave in order with ID bit 4 while the next
@@ -1002,7 +1044,7 @@ DMR hold buffer and the order on the egress port
      - ``cp_held_b_error``
    * - HB-5
      - A rollback discards uncommitted writes only, after its drain.
-     - hold ``discard`` 5; ``dr11_rollback_draining`` 274 (known issue)
+     - hold ``discard`` 5; ``dr11_rollback_draining`` 274
      - pass
      - ``cp_discard_with_committed``
    * - HB-6
@@ -1014,8 +1056,8 @@ DMR hold buffer and the order on the egress port
    * - HB-7
      - A buffer full of uncommitted writes releases its oldest early, one at a time, each after
        the B of the one before. The epoch becomes output-committed.
-     - hold ``early_full_writes`` 6, ``early_full_beats`` 7; ``held_write_after_retire`` 261
-       (known issue)
+     - hold ``early_full_writes`` 6, ``early_full_beats`` 7; ``held_write_after_retire`` 261,
+       ``supervisor_reset_keeps_held`` 264
      - pass
      - ``cp_early_release_slots``, ``cp_early_release_beats``
    * - HB-8
@@ -1031,25 +1073,25 @@ DMR hold buffer and the order on the egress port
      - pass
      - ``cp_posted_okay_waits``
    * - HB-10
-     - Device reads pass held writes. Held writes leave in placement order, and the next AW may
-       go before the last W beats of the one ahead.
-     - hold ``commit_drain`` 4, ``dmr_random`` 12 to 16; reads only in ``dr13_posted_okay`` 275
-       (known issue)
-     - partial (reads)
+     - Device reads pass held writes. Held writes leave in placement order, each AW ahead of its
+       W beats on the port, and the next AW may go before the last W beats of the one ahead.
+     - hold ``commit_drain`` 4, ``dmr_random`` 12 to 16; ``dr13_posted_okay`` 275 (reads);
+       ``a_held_w_after_aw`` in every run, reached with the AW channel stalled by hold
+       ``dmr_random`` 13 and 16 and by ``evlog_held_b_error`` 542
+     - pass
      - ``cp_held_aw_ahead_of_w``
    * - HB-11
      - A held write leaves only when no direct device write waits for its B, and in TMR a direct
        write passes only when no committed or released held write waits.
      - hold ``retire_mid_burst`` 18 and 19, ``tmr_after_commit`` 20; ``held_write_after_retire``
-       261 (known issue)
+       261
      - pass
      - ``cp_held_waits_direct_b``, ``cp_direct_waits_held``
    * - HB-12
      - A supervisor reset discards uncommitted held writes and their owed OKAYs. Committed writes
        and their drain are reset only by ``rst_ni``, a cut held write keeps sending its beats,
        and its B is taken without ``RSP_DROPPED`` or ``STRAY_RSP``.
-     - hold ``sup_reset`` 8, ``sup_reset_tmr`` 17; ``supervisor_reset_keeps_held`` 264 (known
-       issue)
+     - hold ``sup_reset`` 8, ``sup_reset_tmr`` 17; ``supervisor_reset_keeps_held`` 264
      - pass
      - ``cp_sup_reset_cuts_held``
 
@@ -1161,10 +1203,19 @@ Resets
      - Clearing an enable bit retires the lane at once, and the skew holds until the restart. A
        write leaving fewer than two lanes is ignored with PSLVERR, and a set bit acts at the next
        restart.
-     - voter bench DMR run (mask and reset at once); ``retire_lane`` 81, ``dmr_to_tmr_drain``
-       262 (known issues)
-     - partial (skew, PSLVERR and re-enable in known issues)
+     - voter bench DMR run (mask and reset at once); ``retire_lane`` 81 (skew, PSLVERR),
+       ``dmr_to_tmr_drain`` 262 (re-enable)
+     - pass
      - ``cp_retire_mid_burst``, ``cp_ctrl_one_lane``
+   * - RS-11
+     - During the supervisor-reset drain a response is judged per ID. A response for an ID with
+       nothing open posts ``STRAY_RSP`` while another ID is still owed, and the drain lasts until
+       every owed response is back.
+     - ``stray_per_id`` 404 (ID 1 owed a B, a B for ID 3 arrives; counters, ``LAST_EVENT_INFO``
+       for the stray B, the ``RSP_DROPPED`` record of the owed B in the ring, and the egress port
+       are checked)
+     - pass
+     - ``cp_sup_reset_stray_other_id``
 
 Registers
 ---------
@@ -1185,14 +1236,15 @@ Registers
      - none
    * - RG-2
      - An unmapped offset returns zero with PSLVERR.
-     - not covered. The register-file checker asserts it, but no test reads an unmapped
-       offset.
-     - not covered
+     - ``evlog_inject_refusals`` 461 (nine unmapped offsets, read and written)
+     - pass
      - ``cp_apb_unmapped``
    * - RG-3
-     - Writes to read-only registers are ignored, and byte strobes are honored.
-     - not covered
-     - not covered
+     - A write to a read-only register answers PSLVERR and changes nothing, and byte strobes are
+       honored.
+     - ``evlog_inject_refusals`` 461 (every read-only register written with its inverted value);
+       byte strobes not covered
+     - partial (strobes)
      - ``cp_apb_ro_write``, ``cp_apb_partial_strobe``
    * - RG-4
      - Reset values and the ``ID`` register.
@@ -1208,8 +1260,9 @@ Registers
    * - RG-6
      - ``STATUS`` fields: vote mask, skew, HOLD, running, SRAM_READY, full-reset request, DMR.
      - every boot (mask, skew, running, SRAM_READY); HOLD in ``three_differ`` 51 and 52; full-reset
-       request in the full-reset tests; DMR only in ``retire_lane`` 81 (known issue)
-     - partial (DMR)
+       request in the full-reset tests; DMR in ``retire_lane`` 81, and DMR low with a lane left out
+       inside the boot checkpoint in ``boot_missed_step`` 321 to 323
+     - pass
      - none
    * - RG-7
      - ``RESET_CAUSE`` bits and their clear.
@@ -1219,7 +1272,7 @@ Registers
      - none
    * - RG-8
      - ``IRQ_STATUS`` bits set by their events, W1C, and ``irq_error_o`` as their level with
-       ``IRQ_ENABLE``.
+       ``IRQ_ENABLE`` or the full-reset request.
      - bits 0 to 3 and 6 to 10, the clear and ``irq_error_o`` in passing tests; bits 4 and 5 not
        covered
      - partial (bits 4 and 5)
@@ -1241,14 +1294,170 @@ Registers
      - ``SEQ_STATUS`` phase, slot, flags, log entries and held writes.
      - ``boot_checkpoint`` 301 to 303 (run phase, flags); ``log_high_water`` 281 (entries);
        ``seq_registers`` 311 (phases, slot, output-committed flag); ``log_flush_unrecoverable`` 282
-       (unrecoverable flag); held writes only in ``dr13_posted_okay`` 275 (known issue)
-     - partial (held writes)
+       (unrecoverable flag); ``dr13_posted_okay`` 275 (held writes)
+     - pass
      - ``cp_phase_seen`` (each phase read while busy)
    * - RG-12
      - Configuration and counters are held in three copies with self-voting refresh.
      - ``tmr_copy_upset`` 112 upsets the voter and egress copies, not the register file
      - not covered
      - ``cp_regfile_copy_upset``
+   * - RG-13
+     - An upset of one TMR copy in the response merge is counted in ``CNT_TMR_CORRECTED``.
+     - ``merge_copy_upset`` 413 (one copy of the R issue register, then one of the B issue
+       register)
+     - pass
+     - none
+
+Event log and error injection
+-----------------------------
+
+The event-log tests predict every record from what the test did or saw at the ports: the
+injections it armed, the lane handshakes it watched, the sequences it saw at the lane ports and
+the ring reads it made. A record must match a prediction in code, lane and, where the
+specification gives them, address and syndrome, with a timestamp inside the cycles in which its
+event can have been posted. TIME is compared with the testbench's cycle count, with 8 cycles of
+slack for the reset synchronizer. Where the specification does not give an address or syndrome
+(``CHECKPOINT``, ``RESYNC``, ``ROLLBACK``, ``FULL_RESET``, ``STATE_ODD``, ``NO_MAJORITY``), only
+code, lane and time are checked. The address of an SRAM error is taken as the codeword's or the
+row's byte offset or window address, and one or two events are taken for the two word reads of
+one ring record. An ``MBU`` may name either upset codeword, and a row with two correctable
+codewords may also post ``PATROL_CE`` for them. The statuses of this section come from a run of
+the ``evlog_`` tests alone on a build with the register file, not from a full top-level run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - rule
+     - covered by
+     - status
+     - cover points
+   * - EL-1
+     - Record i is the codeword at SRAM size - 8 KiB + 16 i with timestamp, code, lane, address
+       and syndrome in their fields, and ``RING_BASE`` gives the offset.
+     - every ``evlog_`` test; ``evlog_selftest`` 401 to 403 matches every record of the run
+     - pass
+     - none
+   * - EL-2
+     - A record for every event type.
+     - ``ODD_LANE``, ``SRAM_CE``, ``SRAM_UE``, ``CHECKPOINT``, ``RESYNC``, ``ROLLBACK``,
+       ``TMR_CORRECTED`` and ``INJECTION`` in ``evlog_selftest`` 401 to 403; ``STATE_ODD``,
+       ``NO_MAJORITY``, ``OUTPUT_COMMIT``, ``REPLAY_ERROR`` and ``FULL_RESET`` in
+       ``evlog_event_types`` 471 to 473; ``PATROL_CE``, ``PATROL_UE`` and ``MBU`` in
+       ``evlog_patrol`` 481 to 483; ``RSP_DROPPED`` and ``STRAY_RSP`` in ``evlog_dropped_rsp``
+       491 to 493; ``LANE_RSP_LOW`` and ``DMR_MISMATCH`` in ``evlog_dmr_rsp_low`` 511 to 513;
+       ``LANE_RESET`` in ``evlog_lane_reset`` 521 to 523; ``LOG_OVERFLOW`` in
+       ``evlog_log_overflow`` 531; ``HELD_B_ERROR`` in ``evlog_held_b_error`` 541 to 543;
+       ``STRIKE`` with its cause at rung 1 in ``evlog_selftest`` 401 to 403 (odd vote),
+       ``evlog_event_types`` 471 to 473 (``STATE_ODD``), ``evlog_lane_reset`` 521 to 523
+       (missed step) and ``evlog_dmr_rsp_low`` 511 to 513 (RSP_LOW);
+       ``LANE_RETIRED`` after a software retirement in
+       ``evlog_held_b_error`` 541 to 543. ``WDT_TIMEOUT`` is not read from the ring
+     - partial
+     - ``cp_record_code`` (each code written)
+   * - EL-3
+     - ``TIME`` is 0 after the power-on reset and steps every cycle. A ``TIME_LO`` read keeps the
+       high half for ``TIME_HI``.
+     - every ``evlog_`` test reads ``TIME`` against the cycle count; the high half is never
+       non-zero in a run
+     - partial (high half)
+     - none
+   * - EL-4
+     - Ring order is posting order, and events of one cycle share a timestamp.
+     - timestamps never decrease in ring order in every ``evlog_`` test, and strictly increase
+       where every event has its own cycle (``evlog_ring_wrap`` 411 to 413, ``evlog_drop_burst``
+       421 to 423, ``evlog_reset_por`` 441 to 443); same-cycle events not covered
+     - partial (same cycle)
+     - ``cp_events_same_cycle``
+   * - EL-5
+     - ``RING_HEAD`` steps after each record and wraps from 511 to 0, ``RING_WRAPS`` counts the
+       wraps, and the record at ``RING_HEAD`` is then the oldest.
+     - ``evlog_ring_wrap`` 411 to 413 (541 to 579 records, all 512 read oldest first, the
+       overwritten ones absent); saturation not covered
+     - partial (saturation)
+     - ``cp_ring_wrap``
+   * - EL-6
+     - The queue holds 8 records, every other staged event is dropped and counted in
+       ``RING_DROPS``, and the controller takes no record before its power-on fill ends.
+     - ``evlog_drop_burst`` 421 to 423 (12 to 19 injections during the fill: exactly the first 8
+       records reach the ring, ``RING_DROPS`` is the rest and the counters count all);
+       ``evlog_dropped_rsp`` 491 to 493 (64 dropped R beats on consecutive cycles: 28 to 31
+       records reach the ring and ``RING_DROPS`` counts the rest, because the ring takes fewer
+       than one record a cycle); more than two events in one cycle not covered
+     - partial (more than two in one cycle)
+     - ``cp_queue_full``, ``cp_drop_same_cycle``
+   * - EL-7
+     - ``RING_READ`` starts a read, ``RING_READ_STATUS`` shows busy, uncorrectable and valid,
+       ``RING_DATA0..3`` hold the record, and a write while busy answers PSLVERR.
+     - ``evlog_inject_refusals`` 461 (second read while busy); every ring read of the
+       ``evlog_`` tests
+     - pass
+     - ``cp_ring_read_busy``
+   * - EL-8
+     - A ring read corrects a single-bit error, writes the row back and posts ``SRAM_CE``, and an
+       uncorrectable record sets the flag and posts ``SRAM_UE``.
+     - ``evlog_ring_upset`` 431 to 433 (bit flipped in the bank model, data as before, bit
+       written back, no second correction); ``evlog_selftest`` 401 to 403 (one and two injected
+       bits)
+     - pass
+     - none
+   * - EL-9
+     - ``TIME``, ``RING_HEAD``, ``RING_WRAPS`` and ``RING_DROPS`` are reset only by ``rst_ni``. Either
+       reset discards staged and queued records without counting them, and an access in the
+       first cycle after the reset is served.
+     - ``evlog_reset_por`` 441 to 443 and ``evlog_reset_sup`` 451 to 453 (reset 0 to 11 cycles
+       after the last injection, ``RING_HEAD`` and ``TIME_LO`` read in the first cycle after it,
+       older records kept through the supervisor reset, at most four lost)
+     - pass
+     - ``cp_reset_with_records``
+   * - EL-10
+     - Injection is locked after reset, the key unlocks it, any other value locks it and cancels
+       an armed injection, firing locks it, and nothing fires while it is locked.
+     - ``evlog_inject_refusals`` 461; the relock after every firing in ``evlog_selftest`` 401 to
+       403
+     - pass
+     - none
+   * - EL-11
+     - ``INJECT_CTRL`` refuses writes while locked or armed, kinds 6 and 7, lane 3 and invalid
+       targets, and the target registers refuse writes while armed.
+     - ``evlog_inject_refusals`` 461 (each case once)
+     - pass
+     - none
+   * - EL-12
+     - A beat injection flips the next handshake of the lane on the channel, which is outvoted
+       (``ODD_LANE`` with the beat's address) and resynced.
+     - ``evlog_selftest`` 401 to 403 (AW, W and AR with a random lane, word and mask)
+     - pass
+     - ``cp_inject_beat`` (channel and word)
+   * - EL-13
+     - An SRAM injection flips one or two bits of the next row write to its row.
+     - ``evlog_selftest`` 401 to 403 (the next ring record, read back corrected or
+       uncorrectable)
+     - pass
+     - none
+   * - EL-14
+     - A TMR injection flips one copy, the value is kept, one cycle is counted, ``IRQ_STATUS``
+       bit 8 is set, and ``INJECTION`` and ``TMR_CORRECTED`` (unit 13) are posted.
+     - ``evlog_selftest`` 401 to 403, ``evlog_ring_wrap`` 411 to 413 (about 280 injections of
+       random registers, copies and bits)
+     - pass
+     - ``cp_inject_tmr_register``
+   * - EL-15
+     - An undo injection flips the next entry. One bit is corrected in the replay, two bits of a
+       codeword stop it with ``REPLAY_ERROR`` and the full-reset request, which raises
+       ``irq_error_o``.
+     - ``evlog_selftest`` 401 to 403 (one bit, lane area against its image after the rollback);
+       ``evlog_event_types`` 471 to 473 (two bits)
+     - pass
+     - none
+   * - EL-16
+     - A heartbeat injection holds the lane's heartbeat for the given cycles.
+     - ``evlog_selftest`` 401 to 403 (the ``INJECTION`` record only); no test checks the held
+       heartbeat as the watchdog sees it
+     - partial
+     - none
 
 SECDED(137,128)
 ---------------
@@ -1279,12 +1488,14 @@ SECDED(137,128)
      - pass
      - none
 
-Not yet built
--------------
+SEFI watchdog and escalation ladder
+-----------------------------------
 
-The SEFI watchdog and its ladder, the event-log ring and the error-injection registers are not
-built, so none of their rules is covered. The rules fixed for the recovery units are covered as
-follows.
+Expected actions come from the reference model's ladder, which the tests drive with every strike
+and fault they provoke and every restart they see. The tests provoke odd votes by flipping an AW
+address bit in one lane, stalls by holding lane heartbeats, and missed steps by holding a lane's
+halted flag low. The ladder model self-test in ``cv_ref_selftest`` runs the same cases without the
+design.
 
 .. list-table::
    :header-rows: 1
@@ -1295,52 +1506,416 @@ follows.
      - covered by
      - status
      - cover points
-   * - NB-1
-     - SEFI watchdog, escalation ladder, event ring and error injection.
-     - not built
+   * - WD-1
+     - Three episodes on one lane inside ``RECOVERY_WINDOW`` climb resync, lane reset and resync,
+       and retirement. The lane reset lasts ``LANE_RESET_LEN`` cycles (values below 4 act as 4).
+       Retirement masks the lane at once, sets DMR, raises the full-reset request on
+       ``sup_fault_o``, ``STATUS`` and ``irq_error_o``, and the two lanes keep running.
+       ``CNT_STRIKE_LANE*``, ``CNT_RESYNC``, ``CNT_LANE_RESET``, ``CNT_RETIRED`` and
+       ``WDT_STATUS`` follow each step.
+     - ``ladder_climb_l0`` 701, 1701, 2701, ``ladder_climb_l1`` 702, 1702, 2702,
+       ``ladder_climb_l2`` 703, 1703, 2703
+     - pass
+     - ``cp_rung`` (each rung on each lane)
+   * - WD-2
+     - A lane's rung reads in ``WDT_STATUS`` until its window runs out and 0 after, and the next
+       episode is at rung 1. An episode inside the new window climbs again.
+     - ``ladder_window`` 704, 1704, 2704 (window of 30,000 cycles, read 2,000 cycles either side
+       of its end)
+     - pass
+     - ``cp_window_expired``
+   * - WD-3
+     - A fault that strikes in every cycle makes one episode and one recovery, and the lane stays
+       at rung 1. ``CNT_STRIKE_LANE1`` counts the logged strikes too.
+     - ``ladder_pc_upset`` 705, 1705, 2705 (PC and retired count of lane 1 flipped; the lane model's
+       heartbeat does not follow the PC alone)
+     - pass
+     - ``cp_logged_strike``
+   * - WD-4
+     - A frozen heartbeat in one lane strikes that lane alone and resyncs it, with no
+       ``WDT_TIMEOUT`` event.
+     - ``ladder_heartbeat_freeze`` 706, 1706, 2706
+     - pass
+     - none
+   * - WD-5
+     - Every lane stalled at one lane-relative cycle times out in one cycle, posts
+       ``WDT_TIMEOUT``, strikes no lane and rolls back. A second stall inside the rollback window
+       raises the full-reset request with the lanes halted.
+     - ``ladder_all_stalled`` 707, 1707, 2707, ``ladder_stall_twice`` 708, 1708, 2708
+     - pass
+     - ``cp_rollback_refused``
+   * - WD-6
+     - A DMR mismatch after a retirement by the ladder stops the lanes with the full-reset request.
+     - ``ladder_dmr_mismatch`` 709, 1709, 2709
+     - pass
+     - none
+   * - WD-7
+     - Retiring lane 2 with offsets 0, 1 and 2 in mid-traffic changes the vote mask at once and the
+       skew at the next restart, and every device write the lanes were told of reaches the device
+       once and in order.
+     - ``ladder_retire_offsets`` 710, 1710, 2710 (device profile, checkpoint after the program)
+     - pass
+     - none
+   * - WD-8
+     - A struck lane that misses the halt step of its own resync is reset within the same sequence.
+     - ``ladder_missed_step`` 711, 1711, 2711
+     - pass
+     - none
+   * - WD-9
+     - ``rst_ni`` or a supervisor reset alone, with a rung-2 lane reset under way, clears every
+       episode, rung, window and counter. A ``WDT_STATUS`` read started inside the reset completes
+       in its first cycle after with 0, and the next episode is at rung 1.
+     - ``ladder_reset_por`` 712, 1712, 2712, ``ladder_reset_sup`` 713, 1713, 2713
+     - pass
+     - none
+   * - WD-10
+     - Strike causes other than an odd vote, a heartbeat and a missed step (TIMEOUT of one lane,
+       RSP_LOW, STATE_ODD), the cause and rung fields of ``STRIKE`` records, ``LANE_RETIRED``
+       records, and a rung-2 episode opened inside a checkpoint or a rollback.
+     - ladder model self-test; watchdog ``timeout_lane`` (TIMEOUT of two lanes), ``ladder``
+       (RSP_LOW, cause and rung of the rung-2 and rung-3 records, ``LANE_RETIRED`` after rung 3),
+       ``busy`` (STATE_ODD, rung 2 during a sequence, against a behavioral sequencer); at the top
+       level ``STRIKE`` records at rung 1 and ``LANE_RETIRED`` after a software retirement (see
+       EL-2)
      - not covered
-     - none until built
-   * - NB-2
+     - none
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``formal/`` and prints one line per property
+with its result, then ``N passed, N failed``. It fails when a property fails, is undecided or was
+not reported, and when a cover point is not reached. It is not part of ``ci``. The properties live
+in the checkers ``cv_voter_channel_sva``, ``cv_voter_hold_sva``, ``cv_egress_stage_sva`` and
+``cv_hold_release_sva``. Each is one clocked expression, because the Yosys front end takes no
+implication or sequence, so SymbiYosys and Verilator read the same text. The voter bench binds the
+two voter checkers and the hold bench binds the other two, and both benches passed with them. A
+harness drives the unit's inputs from free signals, holds reset in the first cycle and adds only
+the assumptions and narrowings named below.
+
+The voter rule is proved with ``abc pdr`` on one channel with 4-bit payloads and a 4-deep token
+queue, and on the whole voter at its shipped sizes, where it is proved for the AW, W and AR
+channels. The rule binds with two or three lanes in the vote mask. With one lane the channel
+passes that lane's beat by design, so the properties exclude such a mask.
+
+The hold buffer gets a bounded proof. At its shipped sizes and with full payloads a bounded run
+reached 10 cycles in 8 minutes, and ``abc pdr`` did not finish even at reduced sizes. The proof
+therefore runs at 4 writes, 8 beats and 4 open writes, from a copy of the package that the runner
+writes with only these three constants changed. One held write is watched, chosen freely at intake.
+It is found on the device side by counting the held AWs and bursts that must leave ahead of it, and
+the ring pointers are read only at intake, to tell a dropped write from a freed one, and to catch a
+second AW from its slot. The harness abstracts the traffic as follows.
+
+- Every write has the same length L, from 0 to 3, chosen at the start, and every W burst has
+  L + 1 beats. Writes longer than the buffer, which go direct, are therefore not in the proof.
+- The three voter copies are equal. AW fields other than the ID, the length and four address
+  bits are zero, and W data and strobes are zero. The lane check bits are free and tag each beat,
+  so the SECDED decoder is outside the proof.
+- The device returns held B responses in the order the writes were sent, each after the last
+  beat of its write. This is narrower than AXI, which allows IDs to be answered out of order.
+- A discard comes only when every held write is wholly placed and its posted OKAY has gone, as a
+  rollback does after its drain step. The hold-buffer checker asserts the same in simulation.
+  Without this assumption a discard that meets a burst still arriving lets the burst's last beat
+  advance the placed pointer onto the next write, which is then sent before its beats are placed.
+- Commit, supervisor reset, DMR mode and all ready signals are free. The R channel, which the
+  buffer only passes on, is tied off.
+
+The egress stage is proved with a 4-bit payload. The proofs stop at the device side of the hold
+buffer and at one egress stage. Their combination in ``cv_egress``, with the null beats of its
+drain, is not proved, and neither is the claim that a committed write is eventually sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 12 14 10 10
+
+   * - property
+     - unit
+     - engine
+     - depth
+     - result
+     - run time
+   * - ``release_two_agree``: a released beat equals the heads of two active lanes, and the three
+       copies are equal
+     - voter channel, voter
+     - abc pdr
+     - unbounded
+     - proved
+     - 1 s, 3 s
+   * - ``release_dmr_both_agree``: in DMR both active lanes hold the released beat
+     - voter channel, voter
+     - abc pdr
+     - unbounded
+     - proved
+     - 1 s, 3 s
+   * - ``release_pops_agreeing_lanes``: a taken beat pops every lane that voted for it
+     - voter channel, voter
+     - abc pdr
+     - unbounded
+     - proved
+     - 1 s, 3 s
+   * - ``pop_only_valid_heads``
+     - voter channel, voter
+     - abc pdr
+     - unbounded
+     - proved
+     - 1 s, 3 s
+   * - ``no_majority_no_release``: without a majority nothing is released or popped
+     - voter channel, voter
+     - abc pdr
+     - unbounded
+     - proved
+     - 1 s, 3 s
+   * - ``no_majority_reported``: a slot without a majority raises the channel error
+     - voter channel, voter
+     - abc pdr
+     - unbounded
+     - proved
+     - 1 s, 3 s
+   * - ``error_only_without_majority``
+     - voter channel, voter
+     - abc pdr
+     - unbounded
+     - proved
+     - 1 s, 3 s
+   * - ``hold_stops_channel``: in HOLD no grant, pop, release or error
+     - voter channel, voter
+     - abc pdr
+     - unbounded
+     - proved
+     - 1 s, 3 s
+   * - ``voted_aw_agreed``, ``voted_w_agreed``, ``voted_ar_agreed``: the voted outputs carry a
+       beat that two active lanes hold, outside HOLD for W
+     - voter
+     - abc pdr
+     - unbounded
+     - proved
+     - 3 s
+   * - ``no_majority_holds``: HOLD follows a channel error unless a restart comes
+     - voter
+     - abc pdr
+     - unbounded
+     - proved
+     - 3 s
+   * - ``hold_kept_until_restart``
+     - voter
+     - abc pdr
+     - unbounded
+     - proved
+     - 3 s
+   * - ``hold_releases_nothing``: in HOLD only null W beats leave
+     - voter
+     - abc pdr
+     - unbounded
+     - proved
+     - 3 s
+   * - ``nothing_given_unless_taken``, ``never_over_full``
+     - egress stage
+     - abc pdr
+     - unbounded
+     - proved
+     - 1 s
+   * - ``watched_beat_intact``: a watched beat is the next one given after the older beats, with
+       its voted value
+     - egress stage
+     - abc pdr
+     - unbounded
+     - proved
+     - 1 s
+   * - ``watched_beat_in_bound``: it leaves within one READY cycle per older beat, plus one
+     - egress stage
+     - abc pdr
+     - unbounded
+     - proved
+     - 1 s
+   * - ``watched_aw_once``: no second held AW from the watched write's slot
+     - hold buffer
+     - smtbmc bitwuzla
+     - 14 cycles
+     - no failure
+     - 9 min
+   * - ``watched_aw_in_turn``, ``watched_aw_intact``, ``watched_aw_committed``: the watched AW
+       leaves after every older held AW, unchanged, committed and wholly placed
+     - hold buffer
+     - smtbmc bitwuzla
+     - 14 cycles
+     - no failure
+     - 9 min
+   * - ``watched_w_once_each``, ``watched_w_intact``, ``watched_w_after_aw``: its L + 1 beats leave
+       once each, in order, with WLAST on the last, the chosen beat unchanged
+     - hold buffer
+     - smtbmc bitwuzla
+     - 14 cycles
+     - no failure
+     - 9 min
+   * - ``committed_write_kept``: a committed, wholly placed write is never dropped, by a discard or
+       a supervisor reset
+     - hold buffer
+     - smtbmc bitwuzla
+     - 14 cycles
+     - no failure
+     - 9 min
+   * - ``freed_after_beats``: its slot is freed only after all its beats left
+     - hold buffer
+     - smtbmc bitwuzla
+     - 14 cycles
+     - no failure
+     - 9 min
+
+A bounded result says that no counterexample exists in the first 14 cycles, the reset cycle
+included. A cover run at depth 15 shows that the bound holds a watched write's whole life and
+the cases around it: the write is freed after its B (reached at step 10), its chosen beat is
+compared with L above 0, its AW leaves while an older burst still sends beats, it is committed when
+a supervisor reset or a discard comes, and an uncommitted watched write is dropped. The cover run
+takes 13 s alone and 81 s in a CI run. The hold-buffer run costs several times more with every
+cycle added. At depth 15 it did not finish within the one-hour limit of ``make formal`` in a CI
+run, its last cycle alone running past 45 minutes, so the depth is 14. That run took 547 s alone
+on a machine shared with simulation jobs.
+
+We planted faults in copies of the units to see the proofs fail. In the hold buffer, a discard that
+also drops committed writes not yet sent, an AW pointer that does not advance when a beat read is
+issued in the same cycle, and a beat read twice were each caught within 12 cycles. A voter channel
+that takes lanes 0 and 1 as agreeing whatever their payloads, a voter that leaves W errors out of
+HOLD and an egress stage that keeps its output after a handshake were caught by the unbounded
+proofs. The voter fault also fails ``no_majority_holds`` in the voter bench.
+
+Rules fixed for the recovery units
+----------------------------------
+
+The rules that the protocol models fixed for the recovery units are covered as follows. The
+watchdog and its ladder are covered by WD-1 to WD-10, and the event log and error injection by
+EL-1 to EL-16.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 32 9 23
+
+   * - id
+     - rule
+     - covered by
+     - status
+     - cover points
+   * - RU-1
      - Every restart into TMR mode waits for committed held writes.
      - see CK-18
      - partial
      - ``cp_tmr_restart_waits``
-   * - NB-3
+   * - RU-2
      - A held write leaves only when no voted device write waits for its B.
      - see HB-11
      - pass
      - ``cp_held_waits_direct_b``
-   * - NB-4
+   * - RU-3
      - A lane reports halted only after the B of every device write it issued.
      - lane bench (held B responses keep the lanes from reporting halted)
      - pass
      - none
-   * - NB-5
+   * - RU-4
      - A full buffer of uncommitted writes releases its oldest early, and the new write waits.
      - see HB-7
      - pass
      - ``cp_early_release_slots``
-   * - NB-6
+   * - RU-5
      - A supervisor reset discards uncommitted held writes only.
      - see HB-12
      - pass
      - ``cp_sup_reset_cuts_held``
-   * - NB-7
+   * - RU-6
      - In DMR mode any strike raises the full-reset request.
-     - not covered (no strike source in DMR mode without the watchdog)
-     - not covered
+     - see WD-6; a strike after a software retirement in watchdog ``dmr_heartbeat`` and the
+       ladder model self-test
+     - partial
      - ``cp_missed_in_dmr``
-   * - NB-8
+   * - RU-7
      - A lane reset asked for by the ladder during a recovery is applied at once.
-     - not covered (ladder not built); the same path for a missed step is CK-7
-     - not covered
+     - see WD-1 and WD-9 for a ladder lane reset asked for while the lanes run; for a rung-2
+       episode opened inside a checkpoint, watchdog ``busy`` checks only the request, and the
+       ladder model self-test the rest
+     - partial
      - none
-   * - NB-9
+   * - RU-8
      - A state vote with fewer than two voting lanes raises the full-reset request, and a failed
        vote turns into a rollback without a second halt.
      - see CK-13 and CK-15
      - partial
      - ``cp_state_vote_fail``
+
+Single-lane upset classification
+--------------------------------
+
+The ``classify`` test puts 128 single-lane upsets into one running system, and seeds 401 to 408
+make 1,024. For each upset a generator seeded by the test seed picks a lane, one of 17 target
+kinds and a site (bit, word, line, slot or tap). The upset is applied between two clock edges at a
+random cycle up to 511 cycles after a quiet gap, while the lanes run the mixed random program
+without end.
+
+Upsets are kept independent. The test writes 512 to ``RECOVERY_WINDOW``, and each upset waits
+for the recovery of the one before, its closing checkpoint and a gap of 612 cycles, so two upsets
+never meet in one episode of the escalation ladder. After its recovery an upset must leave the
+lanes 600 cycles in lockstep, and a closing checkpoint then votes out any difference left in the
+upset lane's state.
+
+Each upset is classified once, by the worst outcome seen:
+
+- data corruption: a lane-area row or an external-memory beat unlike the memory image of a lane
+  that ran clean, compared in the state step of every sequence; a read by a clean lane unlike its
+  image; a device write repeated or out of serial order; any reference-model error;
+- hang: a sequence not ended within 150,000 cycles, a clean lane whose retired count stands still
+  through the settle period, or more than four recoveries for one upset;
+- full reset: ``sup_fault_o`` at 10 or ``STATUS.FULL_RESET`` set;
+- rollback: ``CNT_ROLLBACK`` moved or a rollback seen at the lane ports;
+- masked without rollback: none of these, with or without odd votes, resyncs or lane resets.
+
+Every miss prints a ``MISS`` line with its target, lane, cycle and outcome, and each part prints a
+``CLASSIFICATION`` line. A part fails below 99% masked or on any corruption, so the eight parts
+cannot pass together below 99%. At the end of a part the program is cut at one retired count, a
+last checkpoint is taken, the lane area is compared with the model's committed image, and every
+device write acknowledged to the lanes must have landed exactly once.
+
+An upset in a stage of one lane's READY or outbound delay changes that lane's outputs for a few
+cycles, which is the very rule that the lane-time, ingress and replicator checkers and the model
+compare. For that lane alone these comparisons are suspended for 10 cycles. An upset FIFO pointer
+or count keeps that lane's FIFO checks off until the restart clears the FIFO, and the upset lane's
+AXI checker and read checks stay off until the closing checkpoint. Everything the lanes hand over
+is still voted and checked.
+
+In the latest run every part passed and all 1,024 upsets were masked without rollback, with no
+full reset, corruption or hang, and the memory-image and device-write checks found no mismatch.
+An upset can leave a lane diverging after its resync, so the watchdog opens a second episode on
+that lane within the window and asks for a lane reset. The harness follows such a reset outside
+the ladder tests, taking the lane out of the lane-time checker and the model at the halt. It also
+opens a sequence on the halt of a lane that no outbound-delay upset drives, because an upset of a
+lane's presented halt can move that lane's halt edge. Many masked upsets move no counter. They include flops that held no
+live value (an empty FIFO slot, a delay stage beyond the lane's offset, an unused state word) and
+differences outvoted in the state vote of the closing checkpoint, which has no counter. The test
+does not count these cases apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - target group
+     - covered by
+     - status
+   * - PC, registers and state words of the lane (``pc``, ``register``, ``state_word``)
+     - ``classify`` 401 to 408
+     - pass
+   * - L1 data and tags (``l1_data``, ``l1_tag``)
+     - ``classify`` 401 to 408
+     - pass
+   * - heartbeat output (``heartbeat``)
+     - ``classify`` 401 to 408
+     - pass
+   * - ingress channel FIFO slots, pointers and counts, and the handshake register (``aw_fifo``,
+       ``w_fifo``, ``ar_fifo``, ``fifo_pointer``, ``handshake``)
+     - ``classify`` 401 to 408
+     - pass
+   * - inbound delays (``arrive_delay``, ``monitor_delay``)
+     - ``classify`` 401 to 408
+     - pass
+   * - READY and outbound delays (``ready_delay``, ``traffic_delay``, ``control_delay``,
+       ``presented_delay``)
+     - ``classify`` 401 to 408
+     - pass
 
 Required corner cases
 ---------------------
@@ -1385,16 +1960,16 @@ models note.
      - status
    * - no drain before a TMR restart (``dmr_to_tmr_drain``)
      - ``dmr_to_tmr_drain`` 262, ``dmr_to_tmr_register`` 276; hold ``tmr_after_commit`` 20
-     - known issue at top level
+     - pass
    * - rollback restart skips the drain (``rollback_restart_drain``)
      - ``rollback_restart_drain`` 263
-     - known issue
+     - pass
    * - held write passes voted write (``held_write_after_retire``)
      - ``held_write_after_retire`` 261; hold ``retire_mid_burst`` 18 and 19
-     - known issue at top level
+     - pass
    * - supervisor reset clears held writes (``supervisor_reset_keeps_held``)
      - ``supervisor_reset_keeps_held`` 264; hold ``sup_reset`` 8, ``sup_reset_tmr`` 17
-     - known issue at top level
+     - pass
    * - bank pipeline without forwarding (``same_row_back_to_back``)
      - SRAM ``scrub_race`` (single-beat writes to one row, 0 to 4 cycles apart, every hand-off
        checked), ``random_traffic`` (hot rows); no test forces two lane writes on consecutive
@@ -1411,7 +1986,7 @@ models note.
 Summary
 -------
 
-The tables hold 176 rules and cases, not counting the rows of the recovery-unit rules that
+The tables hold 231 rows of rules and cases, counting the recovery-unit rules, seven of which
 point to another row.
 
 .. list-table::
@@ -1420,18 +1995,190 @@ point to another row.
    * - status
      - rows
    * - pass
-     - 105
+     - 160
+   * - pass at unit level
+     - 1
    * - checker
      - 7
    * - partial
-     - 29
+     - 36
    * - known issue
-     - 3
+     - 0
    * - not covered
-     - 32
+     - 27
 
 Of the five required corner cases, four pass at the top level, and the scrubber racing a lane
 write passes only in unit testbenches. Of the seven protocol-model cases, the four recovery cases
-are known issues at the top level, because the reference cycle model has no DMR hold buffer on
-its egress path, and three of them have a passing counterpart in the hold buffer testbench. Two
-bank cases pass and one is partial. No cover point has been measured.
+pass at the top level, and three of them also pass in the hold buffer testbench. Two bank cases
+pass and one is partial. The cover points are measured under Code coverage.
+
+Code coverage
+-------------
+
+``make test`` builds every bench that holds RTL with Verilator's line and user coverage
+(``--coverage-line --coverage-user``) and writes one coverage file per run, and ``make coverage``
+merges the files with ``verilator_coverage`` and prints one table per RTL file. The lane model
+bench and the C self-tests hold no RTL and write none. The counters make the top-level bench
+about three times slower, so only the first seed of each top-level test name in
+``dv/tests/tests.list`` runs on the counting build; its other seeds run on a build without
+counters and count nothing. Every unit list and the 32 KiB list run on counting builds. Testbench and checker code carries no
+counters (``dv/coverage.vlt``), apart from the cover points. We count as follows:
+
+- A line is a source line under ``rtl/`` that Verilator places in a statement block or in one arm
+  of an ``if``, ``case`` or ``?:``. It is hit when that block or arm ran at least once, in any
+  instance and any bench. Declarations and continuous assignments outside a ``?:`` carry no
+  counter, so they are not lines. The RTL holds 1,866 such lines.
+- A branch is one arm of an ``if`` (the ``else`` arm counts even where it is not written), one
+  ``case`` item or ``default``, or one arm of a ``?:``, summed over every instance and parameter
+  set.
+- A cover point is one ``cover property`` in ``dv/checkers/cv_cover_points.sv``, bound into
+  ``cv_top``, so only top-level runs count it.
+
+The target fails when lines or branches fall below 90% after the exclusions, when a test fails,
+when a run leaves no coverage file, or when an exclusion matches no counted point. Cover points
+that were not hit are listed by name and do not fail the target.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclusions.txt`` holds one line range of an RTL file per line, with its reason. The
+three ranges are the bodies of register-map functions whose counters Verilator never increments:
+``counter_offset`` and ``counts_event`` in ``cv_reg_counters`` and ``config_offset`` in
+``cv_regfile`` are called only with an unrolled loop index and fold to constants, and
+``config_width`` in ``cv_reg_inject`` is called from a continuous assignment, where its ``default``
+arm reads zero although it is taken from reset on. They remove 58 lines and 8 branches.
+
+Results
+~~~~~~~
+
+The figures come from ``make coverage`` after a full ``make test`` in a CI run on a clean clone,
+in which all 329 benches, lists and tests passed. That run was made on the testbench before the
+two harness changes that follow a watchdog lane reset and open a sequence on the halt of a lane
+under no outbound upset. The RTL is the same.
+
+.. list-table::
+   :header-rows: 1
+
+   * - measure
+     - hit
+     - total
+     - percent
+     - target
+   * - lines, after exclusions
+     - 1,922
+     - 1,943
+     - 98.9
+     - 90
+   * - branches, after exclusions
+     - 739
+     - 754
+     - 98.0
+     - 90
+   * - lines, no exclusions
+     - 1,930
+     - 2,001
+     - 96.5
+     -
+   * - branches, no exclusions
+     - 743
+     - 762
+     - 97.5
+     -
+   * - cover points
+     - 93
+     - 128
+     - 72.7
+     - all
+
+Every other RTL file reaches 100% of its lines and branches. The files below miss the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 54
+
+   * - file
+     - lines
+     - branches
+     - what is missed
+   * - ``cv_sequencer``
+     - 207/224
+     - 82/92
+     - error paths: a lane reset due but not halted in a resync, fewer than two voting lanes, a
+       spare-slot write error, the drain and restart-wait time-outs, and a fatal missed step
+       inside a checkpoint
+   * - ``cv_seq_counter``
+     - 6/8
+     - 3/4
+     - the carry into the upper half of the 64-bit counter, which needs 2^32 cycles
+   * - ``cv_regfile``
+     - 69/70
+     - 13/14
+     - the read of ``SRAM_BASE``
+   * - ``cv_seq_state_engine``
+     - 178/179
+     - 56/56
+     - the ``default`` arm of the issue mode, which no mode reaches
+   * - ``cv_egress_rsp``
+     - 23/23
+     - 8/10
+     - not analysed; no written line is at zero, so the two arms are unwritten ``else`` arms
+   * - ``cv_event_log``
+     - 10/10
+     - 7/8
+     - not analysed; no written line is at zero, so the arm is an unwritten ``else`` arm
+
+Cover points
+~~~~~~~~~~~~
+
+Of the 151 cover point names in the tables above, 68 are written, as 128 points, because the
+per-lane, per-channel, per-kind and per-value names are split into one point per case (for example
+``cp_vote_odd_lane_w_l1``). The 35 points that no run hit are the following.
+
+- Rules the tables already list as not covered or partial: five of the six ``cp_lane_rsp_low``
+  points (all but R in lane 2), ``cp_offset_write_running``, ``cp_offset_change_at_restart``,
+  ``cp_sram_base_write``, ``cp_apb_partial_strobe``, ``cp_scrub_floor``, ``cp_sup_pulse_3`` and
+  ``_4``, ``cp_request_during_sequence``, ``cp_request_during_rollback``,
+  ``cp_rollback_in_checkpoint``, ``cp_hold_in_checkpoint`` and ``cp_handoff_in_replay``.
+- Cases that only a unit bench reaches: ``cp_long_write``, ``cp_handoff_not_ready``, four of the
+  six ``cp_burst_kind_len`` cases (FIXED of 1 and 16 beats, WRAP of 2 and 16) and
+  ``cp_exclusive``. The cover points see lane 0 of the top level only.
+- Cases no test reaches: ``cp_vote_no_majority_aw`` and ``_w`` (only AR was hit),
+  ``cp_hold_null_beat`` at the egress port, ``cp_state_eight_in_flight``,
+  ``cp_read_ce_check_bit_code`` and ``_c8``, ``cp_decode_outcome_position``,
+  ``cp_phase_seen_commit``, ``_drain`` and ``_load``, and ``cp_access_first_cycle_b_sup`` (a B in
+  the first cycle after a supervisor reset).
+
+The 83 names that are not written need state that the top-level ports, event records and status
+do not show. They are listed here by what they need.
+
+- The internal queues, counts and arbitration of one unit, best written in that unit's checker:
+  ``cp_grant_full_boundary``, ``cp_grant_w_sram_boundary``, ``cp_order_table_16``,
+  ``cp_over_limit_wait``, ``cp_hold_null_at_full_queue``, ``cp_vote_check_bits_only``,
+  ``cp_vote_majority_no_beat``, ``cp_route_window_edge``, ``cp_r_contest``, ``cp_r_buffer_pass``,
+  ``cp_b_two_ready``, ``cp_outbound_r_corrected``, ``cp_held_aw_ahead_of_w``,
+  ``cp_held_waits_direct_b``, ``cp_direct_waits_held``, ``cp_posted_okay_waits``,
+  ``cp_early_release_slots``, ``cp_early_release_beats``, ``cp_hold_64_beats``,
+  ``cp_held_beat_ue``, ``cp_discard_with_committed``, ``cp_device_write_held``,
+  ``cp_patrol_overdue``, ``cp_patrol_same_row``, ``cp_patrol_wrap``, ``cp_idle_with_patrol``,
+  ``cp_same_row_back_to_back``, ``cp_writeback_dropped``, ``cp_read_write_overlap``,
+  ``cp_system_area_write``, ``cp_partial_on_ue``, ``cp_full_write_on_ue``, ``cp_mbu_with_ue``,
+  ``cp_read_ue_in_burst``, ``cp_handoff_two_banks``, ``cp_replay_behind_lane_write``,
+  ``cp_row_logged_twice``, ``cp_wrap_reenters_row``, ``cp_zero_strobe_row``, ``cp_log_old_ue``,
+  ``cp_log_events_same_cycle``, ``cp_replay_ce``, ``cp_counter_saturate``,
+  ``cp_counter_write_with_event``, ``cp_events_same_cycle``, ``cp_irq_clear_with_event``,
+  ``cp_last_event_two_sources``.
+- The sequencer's timers, step records and slot checks: ``cp_ckpt_timer``, ``cp_drain_timeout``,
+  ``cp_restart_wait_timeout``, ``cp_slot_ue``, ``cp_slot_write_error``, ``cp_state_too_few``,
+  ``cp_stale_halted``, ``cp_missed_twice``, ``cp_rollback_lane_lost``, ``cp_rollback_refused``,
+  ``cp_boot_failure``, ``cp_flush_with_reset_lane``, ``cp_rejoin``, ``cp_retire_mid_burst``,
+  ``cp_sup_reset_mid_burst``, ``cp_sup_reset_reads_open``, ``cp_sup_reset_queue_full``.
+- Cycle arithmetic against t, S, A or R, which the scoreboard and the lane-time checker hold:
+  ``cp_latency_idle``, ``cp_latency_behind_stall``, ``cp_latency_exception_held``,
+  ``cp_device_beat_beside_sram``, ``cp_grant_r_plus_2``, ``cp_grant_first_cycle_after_flush``,
+  ``cp_w_grant_at_t_s_2``, ``cp_w_grant_after_aw_stall``, ``cp_irq_d_equals_h``,
+  ``cp_irq_edges_merged``, ``cp_irq_replayed``.
+- Transactions followed by ID or by lane program, which a monitor and not a property holds:
+  ``cp_same_id_sram_then_device``, ``cp_r_interleave``, ``cp_lane_outstanding_16``,
+  ``cp_w_before_aw``, ``cp_recovery_dirty_32k``.
+- An upset placed by the testbench or a run that does not exist: ``cp_irq_sync_upset``,
+  ``cp_sup_filter_upset``, ``cp_classify_upset_site``.

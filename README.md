@@ -31,7 +31,7 @@ hold buffer keeps device writes until commit while one lane is retired. The bloc
 | per-ID response order across SRAM and device, no internal wait on device beats | built |
 | device queues behind the vote and grants against destination room, so an SRAM beat never delays a device beat | built |
 | replication of R, B and interrupt pulses at one lane-relative cycle | built |
-| supervisor reset that keeps the egress port legal (owed beats and responses) | built |
+| supervisor reset that keeps the egress port legal (owed beats and responses, judged per ID) | built |
 | SECDED SRAM, 8 banks, 4-way interleave, correct on read with write-back, power-on fill | built |
 | patrol scrubber with multi-bit upset detection | built |
 | triplicated configuration and counters with self-voting refresh, APB4 | built |
@@ -40,16 +40,19 @@ hold buffer keeps device writes until commit while one lane is retired. The bloc
 | rollback (drain, lane reset, undo-log replay, slot load, interrupt redelivery) | built |
 | 16 KiB undo log with checked row addresses, correction on replay | built |
 | DMR hold buffer with posted OKAY, commit, ordered drain and early release | built |
-| recovery registers (CKPT_INTERVAL, LOG_HIGH_WATER, SEQ_CMD, SEQ_STATUS, counters) | built |
-| SEFI watchdog and escalation ladder | not built; an odd-lane vote asks for a resync and HOLD for a rollback directly |
-| event log ring, error injection | not built |
+| SEFI watchdog: strikes from odd-lane votes, heartbeats, timeouts, missed steps and low RREADY or BREADY | built |
+| escalation ladder (resync, lane reset, retirement to DMR and full-reset request) within RECOVERY_WINDOW | built |
+| event log: 128-bit records into an 8 KiB ring in the SRAM system area, drop and wrap counts | built |
+| error injection behind an unlock key (lane beats, SRAM writes, TMR registers, undo entries, heartbeats) | built |
+| register file with every counter, status and configuration register of the map, `sw/cv_regs.h` | built |
 
 ## Layout
 
 | folder | content |
 |---|---|
 | `rtl/` | RTL, file list `rtl/cv_top.f`, lint waivers `rtl/lint.vlt` |
-| `dv/` | testbench, C reference model, checkers, SRAM unit testbench, test lists, mutant table |
+| `dv/` | testbench, C reference model, checkers and cover points, unit benches, test lists, mutant table |
+| `formal/` | SymbiYosys harnesses and their `.sby` files |
 | `doc/` | interface specification, architecture, design review, protocol models, test plan |
 | `model/` | Murphi models of the recovery protocol and the bank pipeline |
 | `syn/` | OpenROAD flow configuration and constraints |
@@ -57,19 +60,22 @@ hold buffer keeps device writes until commit while one lane is retired. The bloc
 
 ## Use
 
-The test command is `make -j3 ci`, which runs `lint`, `test`, `elab` and `mutants`. `.ci/run`
-installs the system packages and calls it. Verilator 5.052, slang, Yosys with `read_slang`, gcc
-and Python 3 must be on the path.
+The test command is `make -j$(nproc) ci`, which runs `lint`, `test`, `elab`, `mutants`, `formal` and
+`coverage`. `.ci/run` installs the system packages and calls it. Verilator 5.052 with
+`verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla and ABC, gcc and
+Python 3 must be on the path.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the 1 MiB and the 64 KiB build |
-| `make test` | model self-tests, unit benches (voter, undo log, hold buffer, router queue, lane model), SRAM unit tests (64 KiB and 1 MiB), top-level tests with 4 KiB and 32 KiB lane caches; closes with `N passed, N failed` |
+| `make test` | model self-tests, unit benches (voter, router queue, undo log, hold buffer, event log, register file, watchdog, lane model), SRAM unit tests (64 KiB and 1 MiB), top-level tests with 4 KiB and 32 KiB lane caches; every RTL bench counts coverage, the top-level list on its first seed of each test only (the other seeds run on a build without counters, which is about three times faster); closes with `N passed, N failed` |
 | `make elab` | Yosys reads both builds and finds no latch, loop, undriven or multiply driven net |
-| `make mutants` | applies each row of `dv/mutants.tsv` to a copy and runs its test |
+| `make mutants` | applies each row of `dv/mutants.tsv` to a copy and runs its test; a top-level row builds the bench with only the test area that holds its test |
+| `make formal` | SymbiYosys on the voter, egress stage and hold buffer properties |
+| `make coverage` | runs `make test` and merges its line, branch and cover-point counts; fails below 90 % of lines or branches |
 | `make model` | rumur on both protocol models and on their planted faults (outside CI) |
 | `make synth` | full-size (1 MiB) synthesis on ASAP7 and post-synthesis timing (outside CI, needs `FLOW_HOME`) |
-| `make pnr` | layout of the 64 KiB build from the same configuration (outside CI) |
+| `make pnr` | layout of the 64 KiB build, unit by unit, from the same configuration (outside CI, needs `FLOW_HOME`); `UNIT=<instance>` lays out one unit |
 
 The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 
@@ -77,21 +83,83 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| egress latency variation over 100,000 random transactions with backpressure | 0 cycles | 0 cycles over 208,026 device beats of at least 100,000 transactions; every beat presented at its presentation cycle | `make test` (`egress_latency`) |
+| egress latency variation over 100,000 random transactions with backpressure | 0 cycles | 0 cycles over 209,321, 208,531 and 207,980 device beats on three seeds of at least 100,000 transactions each; every beat presented at its presentation cycle | `make test` (`egress_latency`) |
 | sustained throughput with no backpressure | one beat per cycle on AW, W and AR | 96 AR in 96 cycles, 16 AW in 16, 64 W in 64 | `make test` (`throughput`) |
-| recovery, one lane diverged, 32 KiB dirty per lane in external memory, 40-cycle interconnect | 8,000 cycles | 3,614 cycles from the first divergent lane request to the restart | `make test` (`recovery_ext`, 32 KiB list) |
-| recovery, as above with the dirty lines in the shared SRAM | 8,000 cycles | 3,577 cycles | `make test` (`recovery_sram`, 32 KiB list) |
+| recovery, one lane diverged, 32 KiB dirty per lane in external memory, 40-cycle interconnect | 8,000 cycles | 3,614 cycles from the first divergent lane request to the restart (last run of the 32 KiB list, not repeated on this design) | `make test` (`recovery_ext`, 32 KiB list) |
+| recovery, as above with the dirty lines in the shared SRAM | 8,000 cycles | 3,577 cycles (as above) | `make test` (`recovery_sram`, 32 KiB list) |
 | full 1 MiB patrol pass at SCRUB_INTERVAL 1024 | 10 ms | 2,096,436 cycles, 4.66 ms | `make test` (SRAM `patrol_pass`) |
 | patrol share of bank cycles at SCRUB_INTERVAL 1024 | at most 1/64 | 1/1024 | `make test` (SRAM `patrol_share`) |
 | undo-log replay of 256 entries | | 517 cycles through the SRAM replay slot | `make test` (undo-log bench) |
-| single-lane upsets masked without rollback | 99 % | not measured, classification run not built | |
-| cells, 1 MiB build | | 387,581 cells, 462,707 um2 with the macros; three copies of every triplicated register (172 each) | `make synth` |
-| clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | missed: worst setup slack -306.3 ps (total -79.8 ns), on the SRAM bank address behind the corrected AR queue head; -684.3 ps with the unbuffered reset tree included | `make synth` |
-| layout of the 64 KiB build | every net routed, no DRC or slack violation | not run | `make pnr` |
-| mutants | 30 drawn, at most 2 waived | 38 rows: 30 killed, 2 waived (M17, M36), 6 survive and stand as known issues | `make mutants` |
+| single-lane upsets masked without rollback, 1,024 upsets on fixed seeds | 99 %, no data corruption | 1,024 of 1,024 (100 %) masked, no rollback, full reset, corruption or hang, no memory-image or device-write mismatch; every part passes (run on the bench without coverage counters) | `make test` (`classify` 401 to 408) |
+| RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 98.9 % (1,922 of 1,943), branches 98.0 % (739 of 754); without the exclusions 96.5 % and 97.5 %; 93 of 128 cover points hit. From the coverage data of a CI run on a clean clone whose `make test` passed (329 runs), merged after the run because its `make formal` failed; the testbench has since changed in two harness rules, the RTL has not | `make coverage` |
+| formal proofs | ordering, ownership, nothing lost or duplicated | 57 properties and cover points pass: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, the hold buffer's single release bounded at depth 14 and reduced sizes (547 s alone on a loaded machine; at depth 15 it ran past the one-hour limit in a CI run) | `make formal` |
+| mutants | 30 drawn, at most 2 waived | 46 rows, half in control logic: 43 killed, M17 and M36 waived, M18 survives (known issue), in the `make mutants` of a CI run on a clean clone | `make mutants` |
+| CI run (`.ci/run` on a clean clone) | about 30 minutes | missed: 83 minutes on this machine (eight cores) while other jobs used up to four cores. `lint`, `test`, `elab` and `mutants` passed and `formal` failed on the depth-15 proof, which is now at depth 14. The order of builds and runs has changed since, and the run was not repeated | `.ci/run` |
+| cells, 1 MiB build | | 417,544 cells (124 of them macros), 467,802 um2 with the macros; three copies of every triplicated register (220 each); by unit below | `make synth` |
+| clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +228.3 ps, no negative slack, on the APB read path from `paddr_i` to `prdata_o`; -2,526.7 ps with the unbuffered reset tree included | `make synth` |
+| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | from runs on earlier RTL, not repeated on this design: `u_reset_ctrl` 71 cells, 0 DRC errors, setup +1,156.8 ps, hold +16.1 ps; `u_resp_merge` 13,717 cells, 0 DRC errors, setup +15.2 ps, hold +42.3 ps; `u_voter` 10,669 cells, 0 DRC errors, setup +28.4 ps, hold +44.7 ps; `g_ingress[0].u_ingress` 16,342 cells, 0 DRC errors, setup +256.2 ps, hold +19.9 ps. Every other unit not run | `make pnr UNIT=...` |
 
 The recovery figures are the same on the three seeds of each test, because the scripted program
 that dirties the lines does not depend on the seed.
+
+## Synthesis and layout
+
+Synthesis keeps every top-level instance of `cv_top` as a module of its own, and `make synth`
+prints its cells from the flow's statistics. Cells inside a unit may be flattened into it, except
+the three copies of every triplicated register, which keep their own modules. The figures below
+are standard cells without the macros, from `make synth` of the 1 MiB build.
+
+| unit instance | module | cells | flops | macros |
+|---|---|---|---|---|
+| `u_reset_ctrl` | `cv_reset_ctrl` | 71 | 21 | 0 |
+| `g_ingress[0].u_ingress` | `cv_lane_ingress` | 16,244 | 2,863 | 0 |
+| `g_ingress[1].u_ingress` | `cv_lane_ingress` | 16,178 | 2,863 | 0 |
+| `g_ingress[2].u_ingress` | `cv_lane_ingress` | 16,234 | 2,863 | 0 |
+| `u_voter` | `cv_voter` | 15,155 | 1,897 | 0 |
+| `u_router` | `cv_router` | 50,772 | 8,951 | 0 |
+| `u_hold_buffer` | `cv_hold_buffer` | 43,781 | 5,337 | 1 |
+| `u_egress` | `cv_egress` | 24,353 | 3,520 | 0 |
+| `u_resp_merge` | `cv_resp_merge` | 12,862 | 1,676 | 0 |
+| `u_replicator` | `cv_replicator` | 10,348 | 1,143 | 0 |
+| `u_sequencer` | `cv_sequencer` | 32,688 | 5,655 | 0 |
+| `u_sram_ctrl` | `cv_sram_ctrl` | 112,680 | 16,108 | 120 |
+| `u_undo_log` | `cv_undo_log` | 12,401 | 1,961 | 3 |
+| `u_watchdog` | `cv_watchdog` | 6,628 | 1,139 | 0 |
+| `u_word_arb` | `cv_word_arb` | 652 | 54 | 0 |
+| `u_event_log` | `cv_event_log` | 16,157 | 3,474 | 0 |
+| `u_regfile` | `cv_regfile` | 30,216 | 3,645 | 0 |
+| total | | 417,420 | 63,170 | 124 |
+
+The 64 KiB build differs only in the SRAM controller and its macros (24 instead of 120); its
+table is printed by the synthesis step of `make pnr` and was not run again for this design.
+
+The 64 KiB build is about ten times the 40,000 cells that one layout takes here, so `make pnr`
+lays it out unit by unit. Every unit is synthesized again from its own RTL as the top, with the
+parameter that `cv_top` passes to it (`LANE`, `SRAM_BYTES` or `FIX_UNITS`), and then placed and
+routed alone. The flow configuration (`syn/config.mk`) and the constraints (`syn/constraint.sdc`)
+are the ones of the whole block. `make pnr UNIT=u_voter` runs one unit in
+`build/pnr/u_voter`, and `make pnr` without `UNIT` synthesizes the block, prints the table, and
+lays out every unit in turn.
+
+- Laid out alone: `u_reset_ctrl`, the three `u_ingress`, `u_voter`, `u_egress`, `u_resp_merge`,
+  `u_replicator`, `u_sequencer`, `u_undo_log` (with its three macros), `u_watchdog`,
+  `u_word_arb`, `u_event_log` and `u_regfile`. Of these, `u_reset_ctrl`, `u_resp_merge`,
+  `u_voter` and `g_ingress[0].u_ingress` have been run (see Measured results).
+- Above the limit: `u_router` (50,772), `u_hold_buffer` (43,781) and `u_sram_ctrl` (112,680 at
+  1 MiB). They must be split below the unit, for example the router along its device queues
+  and AR table and the SRAM controller along its row pipeline, write merge and read pipeline.
+  `make synth` prints their children, but most of their cells are flattened into the parent
+  (97,719 of the SRAM controller's and 50,064 of the router's), so no split is measured, and
+  laying out a parent around its children's layouts is not set up. `make pnr` stops after the
+  table while any unit is above the limit.
+
+Every port of a unit has the same delays as a port of the block: a 2,220 ps clock with 20 ps of
+uncertainty, and input and output delays of at most 666 ps (30 % of the period) and at least
+111 ps (5 %). Only pins that feed two-flop synchronizers are untimed (`sup_reset_req_i`,
+`sys_irq_i`, and `rst_ni` at `cv_top` and at the reset controller). Inside `cv_top` a unit's
+`rst_ni` is the synchronized reset, so a unit laid out alone times it. Note that two units on one
+path may each use 70 % of the period, so the unit layouts do not time the paths between units.
+Those are timed only by `make synth`, on the whole netlist and before placement.
 
 ## Known issues
 
@@ -99,20 +167,18 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 
 | item | reason |
 |---|---|
-| SEFI watchdog and escalation ladder | not built. Heartbeats are re-aligned and not checked, an odd-lane vote asks for a resync of its lane and HOLD for a rollback, with no episode count or rung |
-| event log ring and error-injection registers | not built. Events are counted in registers only |
-| classification target (99 % masked) | not measured, because the campaign needs the watchdog |
-| top-level tests that fail on the reference model | `retire_lane`, `held_write_after_retire`, `dmr_to_tmr_drain`, `rollback_restart_drain`, `supervisor_reset_keeps_held`, `dr11_rollback_draining`, `dr13_posted_okay` and `dmr_to_tmr_register`: the cycle model has no DMR hold buffer on its egress path, so it expects held device writes at P with egress ID bit 4 clear. Each test's own checks pass; the reason of each is in `dv/tests/tests.list` |
-| `boot_missed_step` (three seeds) | the reference model expects STATUS.DMR set while a lane is left out of the vote inside the boot checkpoint; the specification now says DMR marks a retired lane only. The test's own checks (lane reset, load of the 512 voted words, commit, lockstep run) pass |
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
-| `make pnr` not run | the 64 KiB build is far above the 40,000 cells a whole-block layout takes here, and the unit-by-unit layout configuration is not written |
-| cell count | far above the 55,000 planned. Most sit in the lane FIFOs, the three copies of the egress stages and control state, the device queues, and the SRAM queues and row pipeline |
-| clock target missed | the SRAM bank address path fails by 306 ps at the slow corner, because the check bits added to the SRAM request queues are corrected at the queue head in the same cycle that arbitrates and drives the macro address. Registering the corrected head costs a cycle of SRAM latency and is not done. The corrected-copy counter path that failed by 418 ps before is fixed |
-| synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no layout timing exists |
-| formal proofs and coverage | the 2-of-3 release and single-release proofs (SymbiYosys) and the coverage target are not written yet. `doc/testplan.rst` names the cover points, none measured |
-| stray responses during the supervisor-reset drain | the egress judges "nothing open" from total counts, not per ID, so a response of an ID with nothing open is counted as dropped while another ID is owed |
-| single-copy logic | the ID, response and last fields of buffered egress R beats, the merged strobes in the write-merge slots and the row pipeline's data stages are single copies |
-| testbench reach | the mixed SRAM and device random test with egress backpressure that measures every device beat, HOLD with full device and SRAM W queues, and lanes past 16 outstanding have no test; the testbench is compiled without Verilator's lint warnings |
-| state-word throughput | checkpoint-slot writes take about 2.9 cycles each on the SRAM word port, so the state step takes about 1,480 cycles instead of about 1,040 |
+| CI run time | the aim of about half an hour is missed (83 minutes in the last timed run). The top-level tests alone take about 200 core-minutes although most seeds run without coverage counters, every top-level mutant builds its bench again (with one test area), and the hold-buffer proof takes about ten minutes |
+| `make pnr` | only `u_reset_ctrl`, `u_resp_merge`, `u_voter` and `g_ingress[0].u_ingress` are laid out, from earlier RTL. `u_router`, `u_hold_buffer` and `u_sram_ctrl` are above 40,000 cells and have no split, the layouts of the units are not assembled under `cv_top`, and paths between units are timed only before placement |
+| cell count | far above the 55,000 planned. The SRAM controller (about 113,000), the router (51,000) and the hold buffer (44,000) hold most of them, then the regfile (30,000) and the three lane ingresses (16,000 each) |
+| synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no layout timing exists. The synthesis figures come from the RTL before the held-write W hold-off in the egress |
 | gate-level simulation | the synthesized netlist has not been simulated, so the reset-from-X check of the netlist in Icarus is not done |
-| surviving mutants | M08, M10, M18, M19, M25, M42 are killed by no test; each gap is named in `dv/mutant_notes.tsv` |
+| formal proofs | the hold-buffer release proof is bounded at depth 14 and runs at 4 writes, 8 beats and 4 open writes; the egress as a whole, the held-write order at its port and the eventual release of a committed write are not proved |
+| coverage | 35 of the 128 written cover points were not hit and 83 of the 151 cover point names in `doc/testplan.rst` are not written; the coverage figures predate the last two harness changes |
+| single-copy logic | the data bytes of the SRAM row stage are one copy (their check bits cover them only after the merge) |
+| event records on a supervisor reset | a record waiting in the SRAM controller's record slot when a supervisor reset arrives is lost, and neither the drop count nor the ring shows it |
+| `TIME_HI` after a supervisor reset | the upper half of `TIME` latched by a `TIME_LO` read is held in the register file and cleared by a supervisor reset, while `TIME` itself runs on |
+| state-word throughput | checkpoint-slot writes take about 2.9 cycles each on the SRAM word port, so the state step takes about 1,480 cycles instead of about 1,040 |
+| surviving mutants | M18 is killed by no test; the gap is named in `dv/mutant_notes.tsv` |
+| testbench reach | outside the ladder tests the harness follows the watchdog's own decision to reset a lane (a rung-2 episode open at the halt), so a wrong climb there is followed, not flagged; only the ladder tests check the rung against the reference model; the router checker's write-side gate for lanes over 16 outstanding writes is never closed by a test; the held-write W hold-off at the egress has an assertion but no cover point; the 32 KiB list was not run again on this design; the slot of the first commit after a reset is not checked (the boot checkpoint must write slot 0); the harness closes a sequence on a halt fall without leaving out a lane under an outbound upset, which a control-delay upset inside a sequence could close early (found by reading, not seen in a run) |
+| repeated code | `cv_tmr_reg_flip` repeats the body of `cv_tmr_reg` with one flip term; they are not folded into one module because the testbenches reach the copies of `cv_tmr_reg` by hierarchical path |
