@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
 import csv
 import io
 import os
@@ -171,9 +172,11 @@ def main():
     failed = 0
     passed = 0
     total = 0.0
-    for proof in chosen:
-        verdicts, seconds = run(proof, os.path.abspath(args.build))
-        total += seconds
+    # The proofs are independent, so they run side by side and the longest sets the wall time.
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(chosen)) as pool:
+        results = list(pool.map(lambda proof: run(proof, os.path.abspath(args.build)), chosen))
+    for proof, (verdicts, seconds) in zip(chosen, results):
+        total = max(total, seconds)
         sizes = proof.get("note") or ", ".join(f"{key}={value}"
                                                for key, value in proof["sizes"].items())
         print(f"# {proof['name']} ({sizes}) {seconds:.0f} s", flush=True)
@@ -183,7 +186,7 @@ def main():
                 passed += 1
             else:
                 failed += 1
-    print(f"formal run time {total:.0f} s")
+    print(f"formal wall time {total:.0f} s")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
