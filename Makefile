@@ -37,8 +37,14 @@ COV          := $(BUILD)/cov
 COV_FLAGS    := --coverage-line --coverage-user dv/coverage.vlt
 PLAIN_FLAGS  := $(SIM_BASE) -Wno-fatal -Wno-lint -Wno-style
 SIM_FLAGS    := $(PLAIN_FLAGS) $(COV_FLAGS)
-# The top-level testbench builds with every lint warning on, waivers in dv/tb.vlt
+# The top-level testbench builds with every lint warning on, waivers in dv/tb.vlt, and so do the
+# unit and SRAM benches with their own waivers added.
 TB_FLAGS     := $(SIM_BASE) $(COV_FLAGS) -Wall rtl/lint.vlt dv/tb.vlt
+UNIT_LINT    := -Wall rtl/lint.vlt dv/tb.vlt dv/unit/unit.vlt
+UNIT_FLAGS   := $(SIM_BASE) $(COV_FLAGS) $(UNIT_LINT)
+SRAM_FLAGS   := $(SIM_BASE) $(COV_FLAGS) -Wall rtl/lint.vlt dv/tb.vlt dv/sram/sram.vlt
+UNIT_VLT     := dv/tb.vlt dv/unit/unit.vlt dv/coverage.vlt
+SRAM_VLT     := dv/tb.vlt dv/sram/sram.vlt dv/coverage.vlt
 RTL_SRC      := $(shell grep -hv '^[-+]' $(RTL_F))
 TB_SRC       := $(shell grep -hv '^[-+]' $(TB_F) $(SRAM_TB_F)) dv/unit/cv_voter_tb.sv \
                 dv/unit/cv_router_queue_tb.sv \
@@ -97,46 +103,46 @@ $(TB_AREA_BIN): $(RTL_SRC) $(TB_SRC)
 	$(VERILATOR) $(PLAIN_FLAGS) +define+CV_TB_ONLY +define+CV_TB_AREA_$(TB_AREA) -Mdir $(dir $@) \
 	  -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -o $(notdir $@)
 
-$(SRAM_TB_BIN): $(RTL_SRC) $(TB_SRC) dv/coverage.vlt
+$(SRAM_TB_BIN): $(RTL_SRC) $(TB_SRC) $(SRAM_VLT)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(SRAM_TB_F) --top-module cv_sram_tb -o $(notdir $@)
+	$(VERILATOR) $(SRAM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(SRAM_TB_F) --top-module cv_sram_tb -o $(notdir $@)
 
-$(SRAM_FULL_BIN): $(RTL_SRC) $(TB_SRC) dv/coverage.vlt
+$(SRAM_FULL_BIN): $(RTL_SRC) $(TB_SRC) $(SRAM_VLT)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(SRAM_TB_F) --top-module cv_sram_tb \
+	$(VERILATOR) $(SRAM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(SRAM_TB_F) --top-module cv_sram_tb \
 	  -GSRAM_BYTES=$(SRAM_FULL) -o $(notdir $@)
 
-$(VOTER_TB_BIN): $(RTL_SRC) $(TB_SRC) dv/coverage.vlt
+$(VOTER_TB_BIN): $(RTL_SRC) $(TB_SRC) $(UNIT_VLT)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(VOTER_TB_SRC) --top-module cv_voter_tb -o $(notdir $@)
+	$(VERILATOR) $(UNIT_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(VOTER_TB_SRC) --top-module cv_voter_tb -o $(notdir $@)
 
-$(QUEUE_TB_BIN): $(RTL_SRC) $(TB_SRC) dv/coverage.vlt
+$(QUEUE_TB_BIN): $(RTL_SRC) $(TB_SRC) $(UNIT_VLT)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(QUEUE_TB_SRC) --top-module cv_router_queue_tb -o $(notdir $@)
+	$(VERILATOR) $(UNIT_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(QUEUE_TB_SRC) --top-module cv_router_queue_tb -o $(notdir $@)
 
-$(UNDO_TB_BIN): $(RTL_SRC) $(TB_SRC) dv/coverage.vlt
+$(UNDO_TB_BIN): $(RTL_SRC) $(TB_SRC) $(UNIT_VLT)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(UNDO_TB_SRC) --top-module cv_undo_log_tb -o $(notdir $@)
+	$(VERILATOR) $(UNIT_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(UNDO_TB_SRC) --top-module cv_undo_log_tb -o $(notdir $@)
 
-$(HOLD_TB_BIN): $(RTL_SRC) $(TB_SRC) dv/coverage.vlt
+$(HOLD_TB_BIN): $(RTL_SRC) $(TB_SRC) $(UNIT_VLT)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(HOLD_TB_SRC) --top-module cv_hold_buffer_tb -o $(notdir $@)
+	$(VERILATOR) $(UNIT_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(HOLD_TB_SRC) --top-module cv_hold_buffer_tb -o $(notdir $@)
 
-$(EVLOG_TB_BIN): $(RTL_SRC) $(TB_SRC) dv/coverage.vlt
+$(EVLOG_TB_BIN): $(RTL_SRC) $(TB_SRC) $(UNIT_VLT)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(EVLOG_TB_SRC) --top-module cv_event_log_tb -o $(notdir $@)
+	$(VERILATOR) $(UNIT_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(EVLOG_TB_SRC) --top-module cv_event_log_tb -o $(notdir $@)
 
-$(REGFILE_TB_BIN): $(RTL_SRC) $(TB_SRC) dv/coverage.vlt
+$(REGFILE_TB_BIN): $(RTL_SRC) $(TB_SRC) $(UNIT_VLT)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(REGFILE_TB_SRC) --top-module cv_regfile_tb -o $(notdir $@)
+	$(VERILATOR) $(UNIT_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(REGFILE_TB_SRC) --top-module cv_regfile_tb -o $(notdir $@)
 
-$(WDT_TB_BIN): $(RTL_SRC) $(TB_SRC) dv/coverage.vlt
+$(WDT_TB_BIN): $(RTL_SRC) $(TB_SRC) $(UNIT_VLT)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(WDT_TB_SRC) --top-module cv_watchdog_tb -o $(notdir $@)
+	$(VERILATOR) $(UNIT_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(WDT_TB_SRC) --top-module cv_watchdog_tb -o $(notdir $@)
 
-$(LANE_TB_BIN): $(TB_SRC)
+$(LANE_TB_BIN): $(TB_SRC) $(UNIT_VLT)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(PLAIN_FLAGS) -Mdir $(dir $@) rtl/pkg/cv_pkg.sv dv/tb/cv_ref_pkg.sv dv/tb/cv_lane_core.sv dv/tb/cv_axi_fabric.sv \
+	$(VERILATOR) $(SIM_BASE) $(UNIT_LINT) -Mdir $(dir $@) rtl/pkg/cv_pkg.sv dv/tb/cv_ref_pkg.sv dv/tb/cv_lane_core.sv dv/tb/cv_axi_fabric.sv \
 	  dv/unit/cv_lane_tb.sv $(MODEL_C) --top-module cv_lane_tb -o $(notdir $@)
 
 $(BUILD)/selftest/cv_secded_selftest: dv/model/cv_secded_selftest.c dv/model/cv_secded.c

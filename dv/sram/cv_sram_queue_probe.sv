@@ -91,14 +91,12 @@ module cv_sram_queue_probe #(
       if (entry == 0 && !head_flipped) begin
         flip_head(queue_flip_bit);
         head_flipped = 1;
-        queue_flip_slot = -1;
         queue_flip_pending = 0;
       end else if (entry != 0) begin
         automatic int slot = (read_ptr + entry - 1) % SLOTS;
         if (!slot_flipped[slot]) begin
           g_slot_flip.flip(slot, queue_flip_bit);
           slot_flipped[slot] = 1;
-          queue_flip_slot = slot;
           queue_flip_pending = 0;
         end
       end

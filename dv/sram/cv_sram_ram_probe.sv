@@ -12,7 +12,7 @@ module cv_sram_ram_probe #(
   int id;
 
   initial begin
-    id = register_probe(WIDTH, DEPTH, $sformatf("%m"));
+    id = register_probe(WIDTH);
   end
 
   // ENABLE COUNTS

@@ -8,7 +8,6 @@ module cv_sram_tb;
 
   localparam int ROWS = SRAM_BYTES / ROW_BYTES;
   localparam int ROWS_PER_BANK = ROWS / SRAM_BANKS;
-  localparam int CODEWORDS = SRAM_BYTES / AXI_STRB_W;
   localparam longint SYS_BASE = SRAM_BYTES - SYS_AREA_BYTES;
   localparam longint SLOT1_BASE = SYS_BASE + CKPT_SLOT_BYTES;
   localparam longint RING_BASE = SYS_BASE + 2 * CKPT_SLOT_BYTES;
@@ -247,7 +246,7 @@ module cv_sram_tb;
     bit group_applied = 0;
     write.ax = '0;
     write.ax.id = AXI_ID_W'($urandom);
-    write.ax.addr = WINDOW_BASE | AXI_ADDR_W'(offset);
+    write.ax.addr = AXI_ADDR_W'(WINDOW_BASE | offset);
     write.ax.len = AXI_LEN_W'(len);
     write.ax.size = AXI_SIZE_W'(size);
     write.ax.burst = burst;
@@ -332,7 +331,7 @@ module cv_sram_tb;
     sram_read read = new();
     read.ax = '0;
     read.ax.id = AXI_ID_W'($urandom);
-    read.ax.addr = WINDOW_BASE | AXI_ADDR_W'(offset);
+    read.ax.addr = AXI_ADDR_W'(WINDOW_BASE | offset);
     read.ax.len = AXI_LEN_W'(len);
     read.ax.size = AXI_SIZE_W'(size);
     read.ax.burst = burst;
@@ -628,26 +627,26 @@ module cv_sram_tb;
 
   event_seen_t event_log[$];
 
-  function automatic void check_event(int slot, event_t rec);
-    int index = int'(rec.addr / CODEWORD_BYTES);
-    int row = int'(rec.addr / ROW_BYTES);
+  function automatic void check_event(int slot, event_t record);
+    int index = int'(record.addr / CODEWORD_BYTES);
+    int row = int'(record.addr / ROW_BYTES);
     event_seen_t seen;
     seen.cycle = cycle;
     seen.slot = slot;
-    seen.rec = rec;
+    seen.rec = record;
     event_log.push_back(seen);
     if (ignore_row.exists(row)) return;
-    check(rec.lane == '0, "event with a non-zero lane");
-    check(rec.addr < SRAM_BYTES, $sformatf("event address 0x%0h beyond the SRAM", rec.addr));
+    check(record.lane == '0, "event with a non-zero lane");
+    check(record.addr < SRAM_BYTES, $sformatf("event address 0x%0h beyond the SRAM", record.addr));
     if (slot == 0) begin
-      check(rec.kind inside {EVT_SRAM_CE, EVT_SRAM_UE}, $sformatf(
-            "access slot carries %s", rec.kind.name()));
+      check(record.kind inside {EVT_SRAM_CE, EVT_SRAM_UE}, $sformatf(
+            "access slot carries %s", record.kind.name()));
     end else begin
-      check(rec.kind inside {EVT_PATROL_CE, EVT_PATROL_UE, EVT_MBU}, $sformatf(
-            "patrol slot carries %s", rec.kind.name()));
+      check(record.kind inside {EVT_PATROL_CE, EVT_PATROL_UE, EVT_MBU}, $sformatf(
+            "patrol slot carries %s", record.kind.name()));
     end
 
-    if (rec.kind == EVT_MBU) begin
+    if (record.kind == EVT_MBU) begin
       int dirty = 0;
       for (int k = 0; k < ROW_WORDS; k++) begin
         if (planted.exists(row * ROW_WORDS + k) || retired.exists(row * ROW_WORDS + k)) dirty++;
@@ -657,28 +656,28 @@ module cv_sram_tb;
       return;
     end
 
-    check(rec.addr % CODEWORD_BYTES == 0, $sformatf(
-          "%s address 0x%0h not codeword aligned", rec.kind.name(), rec.addr));
+    check(record.addr % CODEWORD_BYTES == 0, $sformatf(
+          "%s address 0x%0h not codeword aligned", record.kind.name(), record.addr));
     if (!planted.exists(index) && !retired.exists(index)) begin
-      check(0, $sformatf("%s on clean codeword 0x%0h", rec.kind.name(), rec.addr));
+      check(0, $sformatf("%s on clean codeword 0x%0h", record.kind.name(), record.addr));
       return;
     end
     if (planted.exists(index)) begin
       bit correctable = flip_count(planted[index]) == 1;
-      check(rec.syndrome == flip_syndrome(planted[index]), $sformatf(
-            "%s at 0x%0h syndrome 0x%0h, expected 0x%0h", rec.kind.name(), rec.addr, rec.syndrome,
+      check(record.syndrome == flip_syndrome(planted[index]), $sformatf(
+            "%s at 0x%0h syndrome 0x%0h, expected 0x%0h", record.kind.name(), record.addr, record.syndrome,
             flip_syndrome(planted[index])));
-      check(correctable == (rec.kind inside {EVT_SRAM_CE, EVT_PATROL_CE}), $sformatf(
-            "%s at 0x%0h with %0d planted flips", rec.kind.name(), rec.addr, flip_count(
+      check(correctable == (record.kind inside {EVT_SRAM_CE, EVT_PATROL_CE}), $sformatf(
+            "%s at 0x%0h with %0d planted flips", record.kind.name(), record.addr, flip_count(
             planted[index])));
     end
-    if (rec.kind inside {EVT_SRAM_CE, EVT_PATROL_CE}) begin
+    if (record.kind inside {EVT_SRAM_CE, EVT_PATROL_CE}) begin
       ce_events[index] = ce_events.exists(index) ? ce_events[index] + 1 : 1;
     end else begin
       ue_events[index] = ue_events.exists(index) ? ue_events[index] + 1 : 1;
     end
-    if (rec.kind == EVT_SRAM_CE) access_ce_total++;
-    if (rec.kind == EVT_PATROL_CE) patrol_ce_total++;
+    if (record.kind == EVT_SRAM_CE) access_ce_total++;
+    if (record.kind == EVT_PATROL_CE) patrol_ce_total++;
     if (slot == 1 && !patrol_first.exists(row)) patrol_first[row] = cycle;
   endfunction
 
@@ -889,7 +888,7 @@ module cv_sram_tb;
       ignore_row[row] = 1;
       for (int pattern = 0; pattern < DISCOVERY_PATTERNS; pattern++) begin
         sram_row_t value;
-        for (int b = 0; b < ROW_BITS; b++) value[b] = ((b + 1) >> pattern) & 1;
+        for (int b = 0; b < ROW_BITS; b++) value[b] = 1'(((b + 1) >> pattern) & 1);
         replay_request(row, value);
         wait_cycles(24);
         for (int p = 0; p < probe_count; p++) begin
@@ -1052,7 +1051,7 @@ module cv_sram_tb;
   function automatic void check_handoffs_done();
     check(handoff_expect.size() == 0, $sformatf(
           "%0d logged RMWs never handed off, first row 0x%0h", handoff_expect.size(),
-          handoff_expect.size() ? handoff_expect[0].row : 0));
+          handoff_expect.size() != 0 ? handoff_expect[0].row : 0));
   endfunction
 
   // DIRECTED TESTS
@@ -1098,8 +1097,8 @@ module cv_sram_tb;
     // Writes without a B may land in part. Their bytes become unknown.
     foreach (b_expect[i]) begin
       longint addr;
-      if (b_expect[i].bytes.first(addr)) begin
-        do known[addr] = 0; while (b_expect[i].bytes.next(addr));
+      if (b_expect[i].bytes.first(addr) != 0) begin
+        do known[addr] = 0; while (b_expect[i].bytes.next(addr) != 0);
       end
       foreach (b_expect[i].rows[j]) pending_rows[b_expect[i].rows[j]]--;
     end
@@ -1360,7 +1359,7 @@ module cv_sram_tb;
       int index = row * ROW_WORDS + k;
       int first = $urandom_range(ECC_CODE_W - 1);
       int second = (first + 1 + $urandom_range(ECC_CODE_W - 2)) % ECC_CODE_W;
-      bit two = n % 2;
+      bit two = (n % 2) == 1;
       int fired_before = inject_fired;
       int state[ROW_WORDS];
       logic [ECC_CODE_W-1:0] flips = '0;
@@ -1386,11 +1385,11 @@ module cv_sram_tb;
       planted[index] = flips;
 
       row_state(row, state);
-      for (int word = 0; word < ROW_WORDS; word++) begin
-        int expected_state = (word != k) ? DECODE_CLEAN : two ? DECODE_UNCORRECTABLE : DECODE_CORRECTED;
-        check(state[word] == expected_state, $sformatf(
-              "row 0x%0h codeword %0d decodes as %0d after the injection, expected %0d", row, word,
-              state[word], expected_state));
+      for (int codeword = 0; codeword < ROW_WORDS; codeword++) begin
+        int expected_state = (codeword != k) ? DECODE_CLEAN : two ? DECODE_UNCORRECTABLE : DECODE_CORRECTED;
+        check(state[codeword] == expected_state, $sformatf(
+              "row 0x%0h codeword %0d decodes as %0d after the injection, expected %0d", row, codeword,
+              state[codeword], expected_state));
       end
 
       // The read reports the flips at their position, and a single one is written back
@@ -1525,10 +1524,10 @@ module cv_sram_tb;
       random_traffic(300, 0, 0);
       begin
         for (int n = 0; n < 40; n++) begin
-          int row = SYS_BASE / ROW_BYTES - 1 - $urandom_range(15);
+          int row = int'(SYS_BASE / ROW_BYTES - 1 - $urandom_range(15));
           sram_row_t value;
           ecc_word_t [ROW_WORDS-1:0] words;
-          if (n % 2 == 0) row = SYS_BASE / ROW_BYTES + $urandom_range(SYS_AREA_BYTES / ROW_BYTES - 1);
+          if (n % 2 == 0) row = int'(SYS_BASE / ROW_BYTES + $urandom_range(SYS_AREA_BYTES / ROW_BYTES - 1));
           for (int k = 0; k < ROW_WORDS; k++) words[k] = encode({$urandom, $urandom, $urandom, $urandom});
           value = interleave(words);
           replay_request(row, value);
@@ -1633,8 +1632,8 @@ module cv_sram_tb;
 
     // replay rows, in the lane area and the system area
     for (int i = 0; i < 16; i++) begin
-      int row = (i % 2 == 0) ? $urandom_range(SYS_BASE / ROW_BYTES - 1) :
-          SYS_BASE / ROW_BYTES + $urandom_range(SYS_AREA_BYTES / ROW_BYTES - 1);
+      int row = int'((i % 2 == 0) ? $urandom_range(SYS_BASE / ROW_BYTES - 1) :
+          SYS_BASE / ROW_BYTES + $urandom_range(SYS_AREA_BYTES / ROW_BYTES - 1));
       sram_row_t value;
       ecc_word_t [ROW_WORDS-1:0] words;
       for (int k = 0; k < ROW_WORDS; k++) words[k] = encode({$urandom, $urandom, $urandom, $urandom});
@@ -1793,9 +1792,9 @@ module cv_sram_tb;
   int strobe_copy = -1;  // +upset_copy=N pins the flipped copy
   int strobe_target = -1;  // +strobe_target=N flips in that target only
 
-  function automatic int pick_strobe(logic [ROW_WORDS-1:0] encode);
+  function automatic int pick_strobe(logic [ROW_WORDS-1:0] written);
     int words[$];
-    for (int word = 0; word < ROW_WORDS; word++) if (encode[word]) words.push_back(word);
+    for (int codeword = 0; codeword < ROW_WORDS; codeword++) if (written[codeword]) words.push_back(codeword);
     if (words.size() == 0) return -1;
     return words[$urandom_range(words.size() - 1)] * CODEWORD_BYTES +
         $urandom_range(CODEWORD_BYTES - 1);
@@ -1945,7 +1944,6 @@ module cv_sram_tb;
 
   // MAIN
   initial begin
-    string reason;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random_traffic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 2_000_000;

@@ -36,8 +36,6 @@ package cv_sram_tb_pkg;
 
   int probe_count = 0;
   int probe_width[MAX_PROBES];
-  int probe_depth[MAX_PROBES];
-  string probe_path[MAX_PROBES];
   longint probe_enables[MAX_PROBES];
   longint probe_writes[MAX_PROBES];
   longint probe_write_time[MAX_PROBES];
@@ -49,11 +47,9 @@ package cv_sram_tb_pkg;
   bit [PROBE_DATA_W-1:0] probe_data;
   int probe_result;
 
-  function automatic int register_probe(int width, int depth, string path);
+  function automatic int register_probe(int width);
     int id = probe_count;
     probe_width[id] = width;
-    probe_depth[id] = depth;
-    probe_path[id] = path;
     probe_count++;
     return id;
   endfunction
@@ -71,7 +67,6 @@ package cv_sram_tb_pkg;
   bit queue_flip_pending = 0;
   int queue_flip_target;
   int queue_flip_bit;
-  int queue_flip_slot;
 
   function automatic int register_queue(int store_w, int width, int checked_w, string path);
     int id = queue_count;

@@ -227,7 +227,7 @@ module cv_event_log_tb;
     event_t value;
     value.kind = event_e'(1 + ($urandom % 26));
     value.lane = LANE_W'($urandom % LANES);
-    value.addr = {$urandom, $urandom};
+    value.addr = AXI_ADDR_W'({$urandom, $urandom});
     value.syndrome = ECC_SYND_W'($urandom);
     return value;
   endfunction
@@ -302,7 +302,7 @@ module cv_event_log_tb;
              ));
       end
       checks += 2;
-      ring_mem[(rec.req_addr-RING_BASE)/RECORD_BYTES] = rec.req_word;
+      ring_mem[(32'(rec.req_addr)-RING_BASE)/RECORD_BYTES] = rec.req_word;
       ring_model[model_head] = front;
       ring_written[model_head] = 1'b1;
       ring_flips[model_head] = 0;
@@ -325,7 +325,7 @@ module cv_event_log_tb;
     end
 
     // Drops reach the register three cycles after the staging cycle
-    model_drops = saturate(longint'(model_drops) + drop_late);
+    model_drops = saturate(longint'(model_drops) + longint'(drop_late));
     drop_late = rst_n ? drop_pending : 0;
     drop_pending = dropped;
 
@@ -389,7 +389,7 @@ module cv_event_log_tb;
         fail($sformatf("word access outside the system area at %0h", offset));
       end
       latency = latency_min + ($urandom % (latency_max - latency_min + 1));
-      answer.due = (cycle + latency > last_due) ? cycle + latency : last_due + 1;
+      answer.due = (cycle + longint'(latency) > last_due) ? cycle + longint'(latency) : last_due + 1;
       last_due = answer.due;
       word_rsp.push_back(answer);
     end
@@ -448,7 +448,7 @@ module cv_event_log_tb;
       seq_word.req_valid <= 1'b0;
     end else if ((taken || !seq_word.req_valid) && posting && chance(seq_rate)) begin
       seq_word.req_valid <= 1'b1;
-      seq_word.req_write <= $urandom % 2;
+      seq_word.req_write <= 1'($urandom % 2);
       seq_word.req_addr  <= SRAM_OFFSET_W'(SLOT_AREA + 8 * ($urandom % 64));
       seq_word.req_wdata <= {$urandom, $urandom};
     end else if (taken) begin

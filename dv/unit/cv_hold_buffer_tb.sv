@@ -398,6 +398,11 @@ module cv_hold_buffer_tb;
     merge_rsp.r_next_ready = 1'b0;
   end
 
+  // The lanes issue no reads in this bench
+  always @(posedge clk) begin
+    if (rst_n && m_arvalid) fail($sformatf("AR id %0h addr %h reached the device", m_arid, m_ar.addr));
+  end
+
   // REFERENCE MODEL AND CHECKS AT THE RISING EDGE
   always @(posedge clk) begin
     int unsigned index;
@@ -915,14 +920,18 @@ module cv_hold_buffer_tb;
 
   task automatic test_ram_upset();
     int unsigned slot;
+    int unsigned position;
     lanetime.dmr = 1'b1;
     add_write(2, 3, RESP_OKAY);
     add_write(3, 3, RESP_OKAY);
     take_all("upset writes");
     repeat (10) @(negedge clk);
+
+    // Draw the bit first, because Verilator expands ^= and would draw a random index twice
     for (int unsigned beat = 0; beat < 8; beat++) begin
       slot = beat;
-      u_hold_buffer.u_beats.u_ram.mem[slot][$urandom_range(0, AXI_DATA_W+AXI_STRB_W+8)] ^= 1'b1;
+      position = $urandom_range(0, AXI_DATA_W+AXI_STRB_W+8);
+      u_hold_buffer.u_beats.u_ram.mem[slot][position] ^= 1'b1;
     end
     pulse_commit();
     settle("upset writes");

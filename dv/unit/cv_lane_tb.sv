@@ -90,7 +90,6 @@ module cv_lane_tb
     logic [AXI_DATA_W-1:0] rdata;
     logic [AXI_RESP_W-1:0] rresp;
     logic rlast;
-    logic [31:0] fabric_checks;
     logic [31:0] fabric_errors;
     logic landed_valid;
     logic [AXI_ADDR_W-1:0] landed_addr;
@@ -209,7 +208,7 @@ module cv_lane_tb
         .m_rdata_i       (rdata),
         .m_rresp_i       (rresp),
         .m_rlast_i       (rlast),
-        .checks_o        (fabric_checks),
+        .checks_o        (),
         .errors_o        (fabric_errors)
     );
     /* verilator lint_on PINCONNECTEMPTY */
@@ -252,6 +251,14 @@ module cv_lane_tb
       0: return g_lane[0].u_core.errors;
       1: return g_lane[1].u_core.errors;
       default: return g_lane[2].u_core.errors;
+    endcase
+  endfunction
+
+  function automatic int unsigned interconnect_errors(input int lane);
+    case (lane)
+      0: return g_lane[0].fabric_errors;
+      1: return g_lane[1].fabric_errors;
+      default: return g_lane[2].fabric_errors;
     endcase
   endfunction
 
@@ -554,6 +561,8 @@ module cv_lane_tb
     expect_true("halted never reported with a write open", halted_early == '0);
     for (int lane = 0; lane < LANES; lane++)
     expect_true($sformatf("lane %0d own read checks clean", lane), lane_errors(lane) == 0);
+    for (int lane = 0; lane < LANES; lane++)
+    expect_true($sformatf("lane %0d interconnect checks clean", lane), interconnect_errors(lane) == 0);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -187,6 +187,7 @@ module cv_regfile_tb;
     @(negedge clk);
     penable = 1'b1;
     #0.5;
+    expect_equal($sformatf("PREADY in the access phase of %03h", addr), pready, 1);
     rdata = prdata;
     error = pslverr;
     @(negedge clk);

@@ -39,7 +39,7 @@ module cv_voter_tb;
   // FAULT KNOBS
   int unsigned corrupt_ar_lane;
   int unsigned corrupt_ar_index;
-  int unsigned corrupt_w_lanes;  // bit per lane
+  logic [LANES-1:0] corrupt_w_lanes;
   int unsigned corrupt_w_index;
   int unsigned skip_ar_lane;
   int unsigned skip_ar_index;
@@ -367,7 +367,6 @@ module cv_voter_tb;
   int unsigned aw_seen;
   int unsigned w_seen;
   int unsigned w_null_seen;
-  int unsigned w_owed;  // beats still owed by the voted AWs
   int unsigned odd_events[LANES][LANES];
   int unsigned error_events;
   int unsigned latency_errors;
@@ -509,7 +508,7 @@ module cv_voter_tb;
     sink_stall = 1'b0;
     ready_seed = seed * 32'd2654435761;
     corrupt_ar_lane = NO_FAULT;
-    corrupt_w_lanes = 0;
+    corrupt_w_lanes = '0;
     skip_ar_lane = NO_FAULT;
     check_latency = !backpressure;
     aw_lens.delete();
@@ -548,11 +547,13 @@ module cv_voter_tb;
 
   task automatic run_clean(int unsigned seed, logic [LANES-1:0][OFFSET_W-1:0] offsets,
                            logic backpressure);
+    int unsigned widest;
     start_run(seed, offsets, backpressure);
-    expect_value("skew", 32'(lanetime.skew),
-                 32'(offsets[0] > offsets[1] ?
-                 (offsets[0] > offsets[2] ? offsets[0] : offsets[2]) :
-                 (offsets[1] > offsets[2] ? offsets[1] : offsets[2])));
+    widest = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (32'(offsets[lane]) > widest) widest = 32'(offsets[lane]);
+    end
+    expect_value("skew", 32'(lanetime.skew), widest);
     wait_cycles_or(WATCHDOG_CYCLES, ar_seen, AR_BEATS);
     wait_cycles_or(WATCHDOG_CYCLES, w_seen, w_beats);
     expect_value("voted AWs", aw_seen, AW_BURSTS);
@@ -576,7 +577,7 @@ module cv_voter_tb;
     ready_seed = 1;
     corrupt_ar_lane = NO_FAULT;
     corrupt_ar_index = 0;
-    corrupt_w_lanes = 0;
+    corrupt_w_lanes = '0;
     corrupt_w_index = 0;
     skip_ar_lane = NO_FAULT;
     skip_ar_index = 0;
