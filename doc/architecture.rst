@@ -131,7 +131,7 @@ and one write pipeline that decodes, merges and re-encodes one partly written co
 Fully written codewords keep the check bits computed in the lanes. Requests to one row take effect
 in arrival order with the row forwarded from the write stage, and a correction or scrub write-back
 is dropped when a write to its row lies between its read and its write. At most one logged
-read-modify-write starts per cycle, and its corrected old row leaves on the undo-log hand-off. The
+read-modify-write starts per cycle, and its old row leaves on the undo-log hand-off. The
 patrol scrubber reads one row per bank every ``SCRUB_INTERVAL`` cycles on due times fixed to the
 interval. After the power-on reset the controller fills every row with zero codewords.
 
@@ -150,6 +150,15 @@ forwarding as writes. A correction write-back re-reads its row in order with the
 repairs only the codeword that was reported, so it can never land over newer data. A logged row
 write waits in the last stage until the undo-log hand-off is taken.
 
+The old row on the hand-off is corrected, unless it holds an uncorrectable codeword. Such a row
+is handed over as read, because a correction next to an uncorrectable codeword may be false. A
+2-bit mark per codeword (``word_mark_e``) gives the log its syndrome class. Stage 3 forms the
+marks from its uncorrectable and single-error flags and the parity bit of the registered
+syndrome, and they are loaded into a stage-4 register beside the old row. The only logic on the
+way is the OR of the four uncorrectable flags that selects the raw row, and it is off the merge
+path. The mark register is plain flops like the old row. A flip in it has the effect of a flip of
+the stored mark, which the replay checks as described for the undo log.
+
 The macro output is undefined after a cycle without an access, so a row read in stage 1 is
 copied into a register in the first cycle of a stall. The address, strobe, ID and control fields
 of the SRAM request and response queues carry check bits of their own while an entry waits in a
@@ -160,8 +169,8 @@ pass a lane write that is still being merged.
 Undo log
 --------
 
-The log RAM has 256 entries of 568 bits behind two RAM wrappers. Bits 511:0 sit in two 256x256
-macros and bits 567:512 in one 256x64 macro, whose top 8 bits are unused.
+The log RAM has 256 entries of 576 bits behind two RAM wrappers. Bits 511:0 sit in two 256x256
+macros and bits 575:512 in one 256x64 macro.
 
 .. list-table::
    :header-rows: 1
@@ -169,11 +178,14 @@ macros and bits 567:512 in one 256x64 macro, whose top 8 bits are unused.
    * - bits
      - field
    * - 547:0
-     - old row, four interleaved codewords with single-bit errors corrected
+     - old row, four interleaved codewords, corrected unless the row holds an uncorrectable
+       codeword
    * - 561:548
      - row address
    * - 567:562
      - check bits of the row address
+   * - 575:568
+     - mark of codeword k in bits 569 + 2k and 568 + 2k, as handed over
 
 A hand-off is written at the entry count and the count goes up by one. The hand-off is always
 taken, because a low ready would stall the bank pipeline. The replay reads from the newest entry
@@ -182,6 +194,13 @@ syndromes and the address syndrome) and a correction stage that drives the repla
 replay port holds every stage. The macro output is not kept while the macro is idle, so the entry
 on it is read again in every stalled cycle. The stage that finds an uncorrectable entry clears
 the stages behind it, which hold older entries.
+
+The marks are checked in the syndrome stage, after the syndrome trees. For a codeword with a mark
+other than 0 that stage compares the new syndrome with the class of the mark, registers a mark
+error bit when they differ, and registers a zero syndrome in place of the real one. The
+correction stage then passes the codeword through unchanged and only ORs the four registered
+mark error bits into its uncorrectable flags. A mark error therefore stops the replay like an
+uncorrectable codeword and is reported with syndrome 0.
 
 The sequencer sees the replay as follows. ``replay_busy`` is high from the cycle after
 ``replay_start`` until ``replay_done`` or ``replay_error`` pulses, and it is low in that cycle.

@@ -1,14 +1,15 @@
 Design review
 =============
 
-The architecture plan was reviewed twice before the RTL was written, and the change to the
-request path once before its RTL. Each reviewer worked concrete cases through the plan and
+The architecture plan was reviewed twice before the RTL was written, and the changes to the
+request path and to the undo-log entry once each before their RTL. Each reviewer worked concrete cases through the plan and
 reported only faults that could be shown with a failing case.
 The table keeps every finding, the fix now in the design, and the test or run that covers it.
 Test names refer to ``dv/tests/tests.list`` (top level, with the seed),
 ``dv/tests/tests_l1_32k.list`` (top level with a 32 KiB lane L1), ``dv/sram/tests.list``
 (SRAM unit, marked "SRAM"), ``dv/unit/hold_buffer.list`` (hold buffer unit, marked "hold"),
-``dv/unit/watchdog.list`` (watchdog unit, marked "watchdog") and the protocol models run by
+``dv/unit/watchdog.list`` (watchdog unit, marked "watchdog"), the undo-log unit bench (marked
+"undo") and the protocol models run by
 ``make model``. A test that stands in its list with a known-issue comment is marked "known
 issue", and a finding that no test reaches says "not covered". The test plan maps every rule of
 the specification, these findings included, to its tests and cover points.
@@ -230,3 +231,60 @@ The change that moved the device backlog behind the vote was reviewed before its
      - low
      - The empty flag sits in ``cv_tmr_reg`` with the pointers and the count.
      - not covered (no upset test targets the device queues)
+
+Undo-log mark review
+--------------------
+
+The change that logs a row holding an uncorrectable codeword as read, with a mark per codeword,
+was reviewed before its RTL was written. Before it, such a row stopped the replay like an upset
+in the log and raised the full-reset request, although the entry held the committed image. The
+reviewed plan had a flag and a parity bit per codeword, and the findings led to the 2-bit
+syndrome class that the design now uses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - UM-1
+     - Two log upsets in a flagged double-error codeword (four flipped positions that XOR to
+       zero) passed the parity check and wrote a valid codeword with wrong data, read with OKAY.
+       An odd-parity copy could likewise become a false correction.
+     - high
+     - A marked codeword is written back only while its syndrome keeps the class it was logged
+       with. A mark 3 copy with a zero syndrome and a mark 2 copy with a position of 136 or less
+       stop the replay.
+     - undo ``undo_marked_upset`` (both cases); undo-log checker (class of every replayed
+       codeword)
+   * - UM-2
+     - One upset of a flag or parity bit of a clean codeword, in any entry, stopped the replay
+       and raised the full-reset request.
+     - medium
+     - Mark 0 becomes 1 or 2 after one upset, and both accept a zero syndrome, so the clean
+       codeword is written and the replay goes on.
+     - undo ``undo_marked_codeword``, ``undo_inject_entry`` (mark upsets on clean codewords)
+   * - UM-3
+     - A flag flop upset in SRAM stage 4 turned a clean codeword into a valid flagged one, which
+       lost its SECDED protection in the log.
+     - low
+     - The SRAM registers the mark itself and the log stores it unchanged, so a flop upset acts
+       like an upset of the stored mark.
+     - not covered (no upset test targets the stage-4 mark register)
+   * - UM-4
+     - A false correction of a codeword beside an uncorrectable one was logged as clean and
+       written by the replay, so memory differed from the committed image and the ``MBU`` and
+       ``SRAM_CE`` evidence was lost.
+     - low
+     - A row that holds an uncorrectable codeword is logged as read, its single-error codewords
+       with mark 1.
+     - SRAM ``handoff_ue``, SRAM hand-off check in every SRAM test; undo
+       ``undo_marked_codeword``
+   * - UM-5
+     - The undo injection kind could not reach the mark bits, so no self-test exercised them.
+     - low
+     - The undo kind accepts entry bits 0 to 575.
+     - regfile unit bench (``regfile_inject_refusals``); undo ``undo_inject_entry``

@@ -708,9 +708,9 @@ on entry to either reset stays 16 cycles.
 Undo log
 ~~~~~~~~
 
-Every lane write into the lane area of the SRAM logs the whole old row, corrected, before the row
-is written. The log holds 256 rows (16 KiB). A write into a row that is already logged in this
-epoch is logged again, so a row may take several entries. The beats of one burst that follow each
+Every lane write into the lane area of the SRAM logs the whole old row before the row is
+written. The log holds 256 rows (16 KiB). A write into a row that is already logged in this epoch
+is logged again, so a row may take several entries. The beats of one burst that follow each
 other within one row are merged into one row write and make one entry, so a 4-beat write of
 16-byte beats into one row makes one entry. A burst that leaves a row and comes back to it, which
 only a WRAP burst can do, makes a second entry for that row. A row that a burst reaches only with
@@ -726,18 +726,56 @@ write waits in the controller, so replay rows and lane writes take effect in the
 arrive. The log must keep taking hand-offs while it offers a replay row.
 
 The log takes the old row in the cycle the row is written. An entry holds the row as the bank
-read it, with single-bit errors corrected, and the row address under six check bits of its own.
-The address code is built like SECDED(137,128): address bit j sits at the j-th position that is
-not a power of two, counting from 3, the five Hamming bits cover positions 1 to 19, and the sixth
-bit is the parity of the address and the five Hamming bits.
+read it, with single-bit errors corrected unless the row holds an uncorrectable codeword, and the
+row address under six check bits of its own. The address code is built like SECDED(137,128):
+address bit j sits at the j-th position that is not a power of two, counting from 3, the five
+Hamming bits cover positions 1 to 19, and the sixth bit is the parity of the address and the five
+Hamming bits.
+
+A row that holds an uncorrectable codeword cannot be corrected safely, so the entry holds such a
+row exactly as the bank read it. Each codeword carries a 2-bit mark, its syndrome class as
+logged:
+
+.. list-table::
+   :header-rows: 1
+
+   * - mark
+     - codeword as stored
+   * - 0
+     - clean: every codeword of a row without an uncorrectable codeword, corrected, and a clean
+       codeword of a row with one
+   * - 1
+     - as read with a single-bit error (p = 1, position 0 to 136), in a row that holds an
+       uncorrectable codeword
+   * - 2
+     - as read, uncorrectable with odd parity (p = 1, position above 136)
+   * - 3
+     - as read, uncorrectable with even parity (p = 0, position not 0)
 
 A replay writes the entries back newest first, each row whole through the SRAM controller, which
 does not log them. A row leaves every cycle that the controller takes one. The controller's replay
 slot takes a row every other cycle, so a full log replays in at most 520 cycles from the replay
-request to its end. A single-bit error in any codeword of an entry, or in its address, is
-corrected on the way out. An entry with an uncorrectable codeword or address stops the replay.
-The rows of newer entries are then written, and no row of that entry or an older one is written.
-A finished replay leaves the log empty, and the epoch flags are cleared only by a commit.
+request to its end. A single-bit error in a codeword with mark 0, or in the address, is
+corrected on the way out. A codeword with another mark is written back exactly as it is stored,
+without correction, when the syndrome of the stored bits is still of its class:
+
+- mark 1: syndrome 0, or p = 1 and a position of 136 or less;
+- mark 2: syndrome 0, or p = 1 and a position above 136;
+- mark 3: p = 0 and a position other than 0.
+
+A row logged as read therefore comes back bit for bit, and its uncorrectable codewords read as
+uncorrectable again. The replay stops at an entry with an uncorrectable address, an uncorrectable
+codeword with mark 0, or a codeword with another mark whose syndrome is not of its class. The
+rows of newer entries are then written, and no row of that entry or an older one is written. A
+finished replay leaves the log empty, and the epoch flags are cleared only by a commit.
+
+One upset in an entry, in a codeword, its mark or the address, is either corrected, harmless or
+stops the replay. A mark that changes from 0 to 1 or 2 is harmless, because a clean codeword has
+syndrome 0, and a mark 1 that becomes 0 has its single error corrected. Two upsets in one codeword
+with mark 1, 2 or 3 can go unnoticed when the result keeps the class. The codeword is then
+written back with them: a mark 2 or 3 codeword is still uncorrectable, and a mark 1 codeword reads
+with its single error at another position. The log keeps the bank interleave (entry bit 4b + k is
+bit b of codeword k), so one cluster of upsets in the log RAM can hit one codeword twice.
 
 .. list-table::
    :header-rows: 1
@@ -755,13 +793,20 @@ A finished replay leaves the log empty, and the epoch flags are cleared only by 
      - treated as a row that finds the log full (the lanes are halted, so it cannot happen)
    * - the first device write released in an epoch
      - ``OUTPUT_COMMIT`` with address 0
-   * - an uncorrectable codeword in an entry
-     - ``REPLAY_ERROR`` with the byte offset of the first such codeword and its syndrome
+   * - an uncorrectable codeword with mark 0 in an entry
+     - ``REPLAY_ERROR`` with the byte offset of the lowest failing codeword and its syndrome
+   * - a codeword with mark 1, 2 or 3 whose syndrome is not of its class
+     - ``REPLAY_ERROR`` with the byte offset of the lowest failing codeword and syndrome 0
    * - an uncorrectable row address in an entry
      - ``REPLAY_ERROR`` with the offset of codeword 0 at the address as stored, and the address
        code's syndrome {p, position} in bits 5:0
-   * - an old row that already held an uncorrectable codeword
-     - logged as read, so its replay stops like an upset in the log
+   * - an old row that holds an uncorrectable codeword, whichever codewords the write covers
+     - the row is logged as read with its marks, and the replay writes it back unchanged, with no
+       event. Afterwards a read of the codeword answers SLVERR with ``SRAM_UE`` and the patrol
+       reports it again, as before the write
+   * - a partial write into an uncorrectable codeword and a whole write of another codeword of
+       the row, in one row write
+     - the row is logged as read, and the partly written codeword keeps its old bits (SLVERR)
 
 Events raised in one cycle leave one per cycle, ``REPLAY_ERROR`` first, then ``LOG_OVERFLOW``,
 then ``OUTPUT_COMMIT``.
@@ -1513,9 +1558,9 @@ The TMR kind reaches the configuration registers only: ``CTRL``, ``LANE_OFFSET``
 never changes, and it is reloaded in the next cycle. The correction sets ``IRQ_STATUS`` bit 8,
 counts one cycle in ``CNT_TMR_CORRECTED`` and posts a ``TMR_CORRECTED`` event for unit 13.
 
-The undo kind uses entry bits 0 to 567. Bits 0 to 547 are the stored row (physical row bits as
-above), bits 548 to 561 the row address and bits 562 to 567 its check bits. The flip is seen when
-the entry is replayed.
+The undo kind uses entry bits 0 to 575. Bits 0 to 547 are the stored row (physical row bits as
+above), bits 548 to 561 the row address, bits 562 to 567 its check bits and bits 568 + 2k and
+569 + 2k the mark of codeword k. The flip is seen when the entry is replayed.
 
 The heartbeat kind holds the lane's heartbeat, as re-aligned to common time, at the value it had
 in the firing cycle for the given number of cycles after it. A count of 0 holds nothing. Only the
@@ -1528,7 +1573,7 @@ injection is armed, for kind 6 or 7, for lane 3, and when the target is not vali
 - SRAM: an offset at or above the SRAM size, or a bit above 547;
 - TMR: an offset that is not one of the configuration registers, copy 3, or a bit at or above the
   register's width;
-- undo: a bit above 567.
+- undo: a bit above 575.
 
 The second bit is checked only when ``INJECT_BITS[31]`` is set. Writes to ``INJECT_MASK``,
 ``INJECT_ADDR`` and ``INJECT_BITS`` are refused while an injection is armed, so an armed injection

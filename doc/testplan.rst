@@ -21,7 +21,7 @@ Tests are named as in their lists: top-level tests by name and seed from ``dv/te
 and, for the recovery-time tests built with a 32 KiB lane L1, ``dv/tests/tests_l1_32k.list``. The
 unit benches are named as "SRAM" (``dv/sram/tests.list`` and ``tests_full.list``), "hold"
 (``dv/unit/hold_buffer.list``), "watchdog" (``dv/unit/watchdog.list``) and "undo" (the undo-log
-bench, which runs its twelve tests in one binary). The voter bench, the router queue bench and
+bench, which runs its fifteen tests in one binary). The voter bench, the router queue bench and
 the lane model bench each run once, and we name the part of the run that covers a rule. The
 event-log bench (``dv/unit/event_log.list``) and the register-file bench also run in
 ``make test``, and no row below cites them yet.
@@ -980,15 +980,17 @@ Undo log
      - not covered
      - ``cp_handoff_in_replay``
    * - UL-14
-     - ``REPLAY_ERROR`` carries the offset of the first uncorrectable codeword and its syndrome,
-       or the address code's syndrome for a bad address.
-     - undo ``undo_uncorrectable_entry``, ``undo_uncorrectable_address``
+     - ``REPLAY_ERROR`` carries the offset of the lowest failing codeword and its syndrome, or 0
+       for a marked codeword, or the address code's syndrome for a bad address.
+     - undo ``undo_uncorrectable_entry``, ``undo_uncorrectable_address``, ``undo_marked_upset``
      - pass
      - none
    * - UL-15
-     - An old row that already held an uncorrectable codeword is logged as read.
-     - not covered
-     - not covered
+     - An old row that holds an uncorrectable codeword is logged as read with the syndrome class
+       of each codeword, and the replay writes it back unchanged without an error.
+     - SRAM ``handoff_ue`` and the hand-off check of every SRAM test; undo
+       ``undo_marked_codeword``; SRAM and undo-log checkers
+     - partial (no top-level test)
      - ``cp_log_old_ue``
    * - UL-16
      - Events of one cycle leave one per cycle in the order ``REPLAY_ERROR``, ``LOG_OVERFLOW``,
@@ -1004,6 +1006,17 @@ Undo log
    * - UL-18
      - A reset in mid-replay empties the log.
      - undo ``undo_reset_mid_replay``; ``reset_sup_replay`` 294
+     - pass
+     - none
+   * - UL-19
+     - A marked codeword whose syndrome is no longer of its class stops the replay, two log
+       upsets that make a valid or a correctable codeword included.
+     - undo ``undo_marked_upset``
+     - pass
+     - none
+   * - UL-20
+     - One upset of the mark of a clean codeword leaves the replay unchanged.
+     - undo ``undo_marked_codeword``, ``undo_inject_entry``
      - pass
      - none
 

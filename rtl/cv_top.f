@@ -17,6 +17,7 @@ rtl/if/cv_seq_ctl_if.sv
 rtl/if/cv_sram_if.sv
 rtl/if/cv_sram_rec_if.sv
 rtl/if/cv_sram_row_if.sv
+rtl/if/cv_undo_handoff_if.sv
 rtl/if/cv_sram_word_if.sv
 rtl/if/cv_status_if.sv
 rtl/if/cv_drain_if.sv

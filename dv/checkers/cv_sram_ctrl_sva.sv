@@ -47,21 +47,22 @@ module cv_sram_ctrl_sva
     input logic b_full,
 
     // Row pipeline
-    input logic       issue,
-    input logic       issue_logged,
-    input logic       handoff_ready,
-    input logic       handoff_valid,
-    input row_addr_t  handoff_row_addr,
-    input sram_row_t  handoff_row,
-    input row_stage_t s1,
-    input row_stage_t s2,
-    input row_stage_t s3,
-    input logic       s3_last,
-    input logic       s4_valid,
-    input logic       s4_write,
-    input row_addr_t  s4_row_addr,
-    input logic       row_write,
-    input row_addr_t  row_write_addr,
+    input logic                       issue,
+    input logic                       issue_logged,
+    input logic                       handoff_ready,
+    input logic                       handoff_valid,
+    input row_addr_t                  handoff_row_addr,
+    input sram_row_t                  handoff_row,
+    input word_mark_e [ROW_WORDS-1:0] handoff_mark,
+    input row_stage_t                 s1,
+    input row_stage_t                 s2,
+    input row_stage_t                 s3,
+    input logic                       s3_last,
+    input logic                       s4_valid,
+    input logic                       s4_write,
+    input row_addr_t                  s4_row_addr,
+    input logic                       row_write,
+    input row_addr_t                  row_write_addr,
 
     // Bank arbitration
     input logic                   row_grant,
@@ -118,6 +119,47 @@ module cv_sram_ctrl_sva
   ) && $stable(
       handoff_row
   ));
+
+  // HAND-OFF MARKS
+  // Every old codeword leaves clean or with the syndrome class its mark names, and codewords
+  // with a single error leave as read only beside an uncorrectable one.
+  localparam int unsigned LAST_POSITION = ECC_CODE_W - 1;
+
+  row_words_t handoff_words;
+  logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] handoff_syndrome;
+  logic [ROW_WORDS-1:0] handoff_class_ok;
+  logic [ROW_WORDS-1:0] handoff_single;
+  logic [ROW_WORDS-1:0] handoff_ue;
+
+  assign handoff_words = row_split(handoff_row);
+
+  for (genvar word = 0; word < ROW_WORDS; word++) begin : g_handoff_syndrome
+    cv_sram_syndrome u_syndrome (
+        .word_i    (handoff_words[word]),
+        .syndrome_o(handoff_syndrome[word])
+    );
+  end
+
+  always_comb begin
+    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
+      automatic logic odd = handoff_syndrome[word][ECC_SYND_W-1];
+      automatic logic [ECC_SYND_W-2:0] position = handoff_syndrome[word][ECC_SYND_W-2:0];
+      unique case (handoff_mark[word])
+        MARK_SINGLE: handoff_class_ok[word] = odd && (32'(position) <= LAST_POSITION);
+        MARK_UE_ODD: handoff_class_ok[word] = odd && (32'(position) > LAST_POSITION);
+        MARK_UE_EVEN: handoff_class_ok[word] = !odd && (position != '0);
+        default: handoff_class_ok[word] = (handoff_syndrome[word] == '0);
+      endcase
+      handoff_single[word] = (handoff_mark[word] == MARK_SINGLE);
+      handoff_ue[word] = (handoff_mark[word] == MARK_UE_ODD) ||
+          (handoff_mark[word] == MARK_UE_EVEN);
+    end
+  end
+
+  assert property (disable iff (!rst_ni) handoff_valid |-> handoff_class_ok == '1);
+  assert property (disable iff (!rst_ni) handoff_valid && (handoff_single != '0) |->
+      handoff_ue != '0);
+  assert property (disable iff (!rst_ni) handoff_valid && !handoff_ready |=> $stable(handoff_mark));
 
   // SAME-ROW ORDER
   // A row being written is never held by a younger operation that read it before the write,
@@ -200,6 +242,7 @@ bind cv_sram_ctrl cv_sram_ctrl_sva u_sram_ctrl_sva (
     .handoff_valid   (handoff.valid),
     .handoff_row_addr(handoff.row_addr),
     .handoff_row     (handoff.row),
+    .handoff_mark    (handoff.mark),
     .s1              (u_row_pipe.s1_q),
     .s2              (u_row_pipe.s2_q),
     .s3              (u_row_pipe.s3_q),

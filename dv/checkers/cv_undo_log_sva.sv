@@ -1,17 +1,19 @@
 // Assertions on the undo log's count, epoch flags, replay order and replay port.
 module cv_undo_log_sva
   import cv_pkg::*;
+  import cv_row_pkg::*;
 (
     input logic clk,
     input logic rst_ni,
 
     // Hand-off and log RAM
-    input logic                       handoff_valid,
-    input logic                       handoff_ready,
-    input logic [SRAM_ROW_ADDR_W-1:0] handoff_row_addr,
-    input logic                       log_write,
-    input logic                       replay_read,
-    input logic [     UNDO_IDX_W-1:0] ram_index,
+    input logic                             handoff_valid,
+    input logic                             handoff_ready,
+    input logic       [SRAM_ROW_ADDR_W-1:0] handoff_row_addr,
+    input word_mark_e [      ROW_WORDS-1:0] handoff_mark,
+    input logic                             log_write,
+    input logic                             replay_read,
+    input logic       [     UNDO_IDX_W-1:0] ram_index,
 
     // Sequencer
     input logic                    commit,
@@ -95,6 +97,7 @@ module cv_undo_log_sva
   // A shadow of the logged row addresses gives the row expected at each replay write, newest
   // entry first, and the number of rows still owed by the replay.
   logic [SRAM_ROW_ADDR_W-1:0] shadow[UNDO_ENTRIES];
+  word_mark_e [ROW_WORDS-1:0] shadow_mark[UNDO_ENTRIES];
   logic [UNDO_COUNT_W-1:0] owed;
   logic [UNDO_IDX_W-1:0] expected_index;
   logic [UNDO_IDX_W-1:0] expected_read;
@@ -103,6 +106,7 @@ module cv_undo_log_sva
   always_ff @(posedge clk) begin
     if (log_write) begin
       shadow[ram_index] <= handoff_row_addr;
+      shadow_mark[ram_index] <= handoff_mark;
     end
   end
 
@@ -141,6 +145,42 @@ module cv_undo_log_sva
   assert property (disable iff (!rst_ni) stopped |-> !replay_valid);
   assert property (disable iff (!rst_ni) replay_error |-> !replay_valid);
 
+  // REPLAY ROW CONTENTS
+  // A replay row holds clean codewords, except where its entry marked a codeword as read. A
+  // marked codeword keeps the syndrome class it was logged with, or is clean.
+  localparam int unsigned LAST_POSITION = ECC_CODE_W - 1;
+
+  row_words_t replay_words;
+  logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] replay_syndrome;
+  logic [ROW_WORDS-1:0] replay_class_ok;
+  word_mark_e [ROW_WORDS-1:0] replay_mark;
+
+  assign replay_words = row_split(replay_row);
+  assign replay_mark  = shadow_mark[expected_index];
+
+  for (genvar word = 0; word < ROW_WORDS; word++) begin : g_replay_syndrome
+    cv_sram_syndrome u_syndrome (
+        .word_i    (replay_words[word]),
+        .syndrome_o(replay_syndrome[word])
+    );
+  end
+
+  always_comb begin
+    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
+      automatic logic zero = (replay_syndrome[word] == '0);
+      automatic logic odd = replay_syndrome[word][ECC_SYND_W-1];
+      automatic logic [ECC_SYND_W-2:0] position = replay_syndrome[word][ECC_SYND_W-2:0];
+      unique case (replay_mark[word])
+        MARK_SINGLE: replay_class_ok[word] = zero || (odd && (32'(position) <= LAST_POSITION));
+        MARK_UE_ODD: replay_class_ok[word] = zero || (odd && (32'(position) > LAST_POSITION));
+        MARK_UE_EVEN: replay_class_ok[word] = !odd && (position != '0);
+        default: replay_class_ok[word] = zero;
+      endcase
+    end
+  end
+
+  assert property (disable iff (!rst_ni) handshake |-> replay_class_ok == '1);
+
   // EVENTS
   assert property (disable iff (!rst_ni) events_valid |->
       (event_rec.kind == EVT_LOG_OVERFLOW) || (event_rec.kind == EVT_OUTPUT_COMMIT) ||
@@ -154,6 +194,7 @@ bind cv_undo_log cv_undo_log_sva u_undo_log_sva (
     .handoff_valid   (handoff.valid),
     .handoff_ready   (handoff.ready),
     .handoff_row_addr(handoff.row_addr),
+    .handoff_mark    (handoff.mark),
     .log_write       (log_write),
     .replay_read     (replay_read),
     .ram_index       (ram_index),

@@ -35,7 +35,7 @@ module cv_sram_tb;
   cv_sram_word_if word ();
   cv_sram_rec_if rec ();
   cv_sram_row_if replay ();
-  cv_sram_row_if handoff ();
+  cv_undo_handoff_if handoff ();
   cv_event_if #(.SLOTS(2)) events ();
   cv_inject_if inject ();
   logic tmr_corrected;
@@ -208,10 +208,12 @@ module cv_sram_tb;
     logic [ROW_DATA_W-1:0] data;
     logic [ROW_WORDS-1:0] care;
     logic [ROW_BYTES-1:0] known_bytes;
+    logic [ROW_WORDS-1:0][ECC_CODE_W-1:0] flips;  // planted flips
   } handoff_expect_t;
 
   handoff_expect_t handoff_expect[$];
   int handoffs_seen = 0;
+  int marked_handoffs = 0;
 
   function automatic void expect_handoff(int row);
     handoff_expect_t entry;
@@ -219,9 +221,18 @@ module cv_sram_tb;
     for (int k = 0; k < ROW_WORDS; k++) begin
       entry.data[k*ECC_DATA_W+:ECC_DATA_W] = image_codeword(row * ROW_BYTES + k * CODEWORD_BYTES);
       entry.care[k] = !codeword_uncorrectable(row * ROW_WORDS + k);
+      entry.flips[k] = planted.exists(row * ROW_WORDS + k) ? planted[row*ROW_WORDS+k] : '0;
     end
     for (int i = 0; i < ROW_BYTES; i++) entry.known_bytes[i] = known[row*ROW_BYTES+i];
     handoff_expect.push_back(entry);
+  endfunction
+
+  // Syndrome class of an old codeword from its planted flips. A single flip is handed over as
+  // read only in a row that holds an uncorrectable codeword.
+  function automatic word_mark_e expected_mark(handoff_expect_t entry, int k);
+    if (!entry.care[k]) return (^entry.flips[k]) ? MARK_UE_ODD : MARK_UE_EVEN;
+    if (entry.flips[k] != '0 && entry.care != '1) return MARK_SINGLE;
+    return MARK_NONE;
   endfunction
 
   // A row whose beats were all refused may or may not be rewritten and handed off.
@@ -569,6 +580,19 @@ module cv_sram_tb;
             automatic bit [ECC_CODE_W-1:0] fixed;
             automatic int syndrome;
             automatic int result = cv_dpi_decode(words[k], fixed, syndrome);
+            automatic bit data_known = (entry.known_bytes[k*CODEWORD_BYTES+:CODEWORD_BYTES] == '1);
+            check(handoff.mark[k] == expected_mark(entry, k), $sformatf(
+                  "hand-off row 0x%0h codeword %0d: mark %s, expected %s", row, k,
+                  handoff.mark[k].name(), expected_mark(entry, k).name()));
+            // A row with an uncorrectable codeword leaves as read: the encoded image with the
+            // planted flips.
+            if (entry.care != '1) begin
+              if (!entry.care[k]) marked_handoffs++;
+              if (data_known) begin
+                check(words[k] == (encode(entry.data[k*ECC_DATA_W+:ECC_DATA_W]) ^ entry.flips[k]),
+                      $sformatf("hand-off row 0x%0h codeword %0d not as read", row, k));
+              end
+            end
             if (entry.care[k]) begin
               automatic logic [ECC_DATA_W-1:0] mask;
               for (int i = 0; i < CODEWORD_BYTES; i++) mask[8*i+:8] = {8{entry.known_bytes[k*CODEWORD_BYTES+i]}};
@@ -1497,6 +1521,44 @@ module cv_sram_tb;
     check_handoffs_done();
   endtask
 
+  // Rows that hold an uncorrectable codeword, written whole over it, in another codeword only,
+  // and partly over it beside a codeword written whole. Each hand-off carries the codeword as
+  // read and marked.
+  task automatic test_handoff_ue();
+    for (int n = 0; n < 12; n++) begin
+      int row = $urandom_range(SYS_BASE / ROW_BYTES - 1);
+      int k = $urandom_range(ROW_WORDS - 2);
+      int index = row * ROW_WORDS + k;
+      int first = $urandom_range(ECC_CODE_W - 1);
+      int marked_before = marked_handoffs;
+      sram_write write;
+      // Even rounds plant a double error, odd rounds three check bits whose positions XOR to 137
+      if (n % 2 == 0) begin
+        plant(index, first);
+        plant(index, (first + 1 + $urandom_range(ECC_CODE_W - 2)) % ECC_CODE_W);
+      end else begin
+        plant(index, ECC_DATA_W + 0);
+        plant(index, ECC_DATA_W + 3);
+        plant(index, ECC_DATA_W + 7);
+      end
+      case (n % 3)
+        0: write = make_write(longint'(index) * CODEWORD_BYTES, 0, 4, BURST_INCR, 100);
+        1: write = make_write(longint'(index + 1) * CODEWORD_BYTES, 0, 4, BURST_INCR, 100);
+        default: begin
+          write = make_write(longint'(index) * CODEWORD_BYTES + 8, 2, 3, BURST_INCR, 100);
+          check(write.resp == RESP_SLVERR, "reference expects SLVERR for the partial beat");
+        end
+      endcase
+      drain();
+      check(marked_handoffs > marked_before, $sformatf(
+            "round %0d: no marked hand-off for row 0x%0h", n, row));
+      void'(make_write(longint'(index) * CODEWORD_BYTES, 0, 4, BURST_INCR, 100));
+      drain();
+    end
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
   // A burst over several rows with an uncorrectable codeword in an early row answers SLVERR.
   task automatic test_burst_ue_early();
     for (int n = 0; n < 8; n++) begin
@@ -2020,6 +2082,7 @@ module cv_sram_tb;
       "inject_row": test_inject_row();
       "triple_bit": test_triple_bit();
       "partial_on_ue": test_partial_on_ue();
+      "handoff_ue": test_handoff_ue();
       "replay": test_replay();
       "patrol_pass": test_patrol_pass();
       "patrol_share": test_patrol_share();

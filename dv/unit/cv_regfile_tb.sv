@@ -420,7 +420,7 @@ module cv_regfile_tb;
     reg_write(REG_INJECT_CTRL, ctrl_word(2, 0, 0, 0), 1'b1);
     reg_write(REG_INJECT_BITS, 32'h8000_0000 | (32'd548 << 16));
     reg_write(REG_INJECT_CTRL, ctrl_word(2, 0, 0, 0), 1'b1);
-    reg_write(REG_INJECT_BITS, 32'd568);
+    reg_write(REG_INJECT_BITS, 32'd576);
     reg_write(REG_INJECT_CTRL, ctrl_word(4, 0, 0, 0), 1'b1);
     reg_write(REG_INJECT_ADDR, 32'(REG_STATUS));
     reg_write(REG_INJECT_CTRL, ctrl_word(3, 0, 0, 0), 1'b1);
@@ -436,7 +436,7 @@ module cv_regfile_tb;
     reg_expect(REG_INJECT_CTRL, ctrl_word(0, 2, 1, 3));
 
     // The last valid bits are taken, and a wrong key cancels the armed injection
-    reg_write(REG_INJECT_BITS, 32'd567);
+    reg_write(REG_INJECT_BITS, 32'd575);
     reg_write(REG_INJECT_CTRL, ctrl_word(4, 0, 0, 0));
     expect_equal("undo armed", inject.undo_arm, 1);
     reg_write(REG_INJECT_KEY, 32'h0);

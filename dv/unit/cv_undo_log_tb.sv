@@ -9,6 +9,9 @@ module cv_undo_log_tb;
   localparam int unsigned ADDR_HAMMING = 5;
   localparam int unsigned ROW_ADDR_LSB = ROW_BITS;
   localparam int unsigned ADDR_CHECK_LSB = ROW_BITS + ADDR_BITS;
+  localparam int unsigned MARK_LSB = ADDR_CHECK_LSB + ADDR_HAMMING + 1;
+  localparam int unsigned MARK_BITS = 2;
+  localparam int unsigned LAST_POSITION = ECC_DATA_W + ECC_CHECK_W - 1;
 
   // Cycles for a full log: one row per cycle plus the read and decode latency.
   localparam int unsigned FULL_REPLAY_OPEN = UNDO_ENTRIES + 8;
@@ -17,7 +20,10 @@ module cv_undo_log_tb;
 
   typedef logic [SRAM_ROW_ADDR_W-1:0] row_addr_t;
 
+  typedef word_mark_e [ROW_WORDS-1:0] marks_t;
+
   typedef struct packed {
+    marks_t    mark;
     row_addr_t row_addr;
     sram_row_t row;
   } entry_t;
@@ -40,7 +46,7 @@ module cv_undo_log_tb;
   cv_cfg_if cfg ();
   cv_undo_ctl_if ctl ();
   cv_hold_ctl_if hold ();
-  cv_sram_row_if handoff ();
+  cv_undo_handoff_if handoff ();
   cv_sram_row_if replay ();
   cv_event_if #(.SLOTS(1)) events ();
   cv_inject_if inject ();
@@ -200,7 +206,7 @@ module cv_undo_log_tb;
 
   always_ff @(posedge clk) begin
     if (replay.valid && replay.ready) begin
-      written.push_back('{row_addr: replay.row_addr, row: replay.row});
+      written.push_back('{mark: '0, row_addr: replay.row_addr, row: replay.row});
     end
     slot_full <= replay.valid && replay.ready;
   end
@@ -288,6 +294,7 @@ module cv_undo_log_tb;
     handoff.valid = 1'b0;
     handoff.row_addr = '0;
     handoff.row = '0;
+    handoff.mark = '0;
     ctl.commit = 1'b0;
     ctl.replay_start = 1'b0;
     hold.output_commit = 1'b0;
@@ -322,7 +329,8 @@ module cv_undo_log_tb;
   endtask
 
   // The reference decides, from the entry count before the row, whether it is logged.
-  function automatic logic reference_handoff(row_addr_t row_addr, sram_row_t row, logic commit);
+  function automatic logic reference_handoff(row_addr_t row_addr, sram_row_t row, marks_t mark,
+                                             logic commit);
     logic raised;
     raised = 1'b0;
     if (commit) begin
@@ -331,7 +339,7 @@ module cv_undo_log_tb;
       reference_output_committed = 1'b0;
     end
     if (reference_entries.size() < UNDO_ENTRIES) begin
-      reference_entries.push_back('{row_addr: row_addr, row: row});
+      reference_entries.push_back('{mark: mark, row_addr: row_addr, row: row});
     end else begin
       raised = !reference_unrecoverable;
       reference_unrecoverable = 1'b1;
@@ -339,19 +347,27 @@ module cv_undo_log_tb;
     return raised;
   endfunction
 
-  // Hands one row over in the next cycle, with or without a commit in the same cycle.
-  task automatic handoff_row(row_addr_t row_addr, sram_row_t row, logic commit,
-                             ref event_t expected[$]);
+  // Hands one row over in the next cycle, with or without a commit in the same cycle, with the
+  // given marks.
+  task automatic handoff_marked_row(row_addr_t row_addr, sram_row_t row, marks_t mark,
+                                    logic commit, ref event_t expected[$]);
     handoff.valid = 1'b1;
     handoff.row_addr = row_addr;
     handoff.row = row;
+    handoff.mark = mark;
     ctl.commit = commit;
-    if (reference_handoff(row_addr, row, commit)) begin
+    if (reference_handoff(row_addr, row, mark, commit)) begin
       expected.push_back(make_event(EVT_LOG_OVERFLOW, row_offset(row_addr, 0), '0));
     end
     @(negedge clk);
     handoff.valid = 1'b0;
+    handoff.mark = '0;
     ctl.commit = 1'b0;
+  endtask
+
+  task automatic handoff_row(row_addr_t row_addr, sram_row_t row, logic commit,
+                             ref event_t expected[$]);
+    handoff_marked_row(row_addr, row, '{default: MARK_NONE}, commit, expected);
   endtask
 
   task automatic handoff_rows(int unsigned rows, int unsigned gap_percent, ref event_t expected[$]);
@@ -407,7 +423,8 @@ module cv_undo_log_tb;
     rows = reference_entries.size() - stop_index;
     expect_value({where, ": rows written"}, written.size(), rows);
     for (int unsigned index = 0; index < rows && index < written.size(); index++) begin
-      if (written[index] != reference_entries[reference_entries.size()-1-index]) begin
+      if (written[index].row_addr != reference_entries[reference_entries.size()-1-index].row_addr ||
+          written[index].row != reference_entries[reference_entries.size()-1-index].row) begin
         $display("ERROR: %s: row %0d of the replay is address 0x%0h, expected entry %0d at 0x%0h",
                  where, index, written[index].row_addr, reference_entries.size() - 1 - index,
                  reference_entries[reference_entries.size()-1-index].row_addr);
@@ -421,8 +438,9 @@ module cv_undo_log_tb;
   endtask
 
   // LOG RAM UPSETS
-  // Entry bit e is row bit e below 548, then the row address, then its six check bits. The first
-  // 512 bits are in the head RAM and the rest in the tail RAM.
+  // Entry bit e is row bit e below 548, then the row address, its six check bits, the four UE
+  // marks and their four check bits. The first 512 bits are in the head RAM and the rest in the
+  // tail RAM.
   task automatic flip_entry_bit(int unsigned index, int unsigned entry_bit);
     if (entry_bit < HEAD_BITS) begin
       u_dut.u_head_ram.mem[index][entry_bit] = ~u_dut.u_head_ram.mem[index][entry_bit];
@@ -435,6 +453,94 @@ module cv_undo_log_tb;
   function automatic int unsigned row_bit(int unsigned word, int unsigned code_bit);
     return ROW_WORDS * code_bit + word;
   endfunction
+
+  // UNCORRECTABLE CODEWORDS
+  function automatic logic reference_uncorrectable(logic [ECC_SYND_W-1:0] syndrome);
+    logic parity;
+    logic [ECC_SYND_W-2:0] position;
+    {parity, position} = syndrome;
+    return parity ? (32'(position) > LAST_POSITION) : (position != '0);
+  endfunction
+
+  function automatic sram_row_t flip_row_bit(sram_row_t row, int unsigned word,
+                                             int unsigned code_bit);
+    row[row_bit(word, code_bit)] = ~row[row_bit(word, code_bit)];
+    return row;
+  endfunction
+
+  // Two distinct flips give a double error with even parity.
+  function automatic sram_row_t make_double(sram_row_t row, int unsigned word);
+    int unsigned first_bit;
+    int unsigned second_bit;
+    first_bit  = random_below(ECC_CODE_W);
+    second_bit = (first_bit + 1 + random_below(ECC_CODE_W - 1)) % ECC_CODE_W;
+    return flip_row_bit(flip_row_bit(row, word, first_bit), word, second_bit);
+  endfunction
+
+  // Three flips whose position syndrome lies past the last codeword bit: odd parity and
+  // uncorrectable.
+  function automatic sram_row_t make_triple(sram_row_t row, int unsigned word);
+    sram_row_t trial;
+    logic [ECC_SYND_W-1:0] syndrome;
+    int unsigned bits[3];
+    forever begin
+      bits[0] = random_below(ECC_CODE_W);
+      bits[1] = random_below(ECC_CODE_W);
+      bits[2] = random_below(ECC_CODE_W);
+      if (bits[0] == bits[1] || bits[0] == bits[2] || bits[1] == bits[2]) continue;
+      trial = flip_row_bit(flip_row_bit(flip_row_bit(row, word, bits[0]), word, bits[1]), word,
+                           bits[2]);
+      syndrome = reference_syndrome(row_word(trial, word));
+      if (syndrome[ECC_SYND_W-1] && reference_uncorrectable(syndrome)) return trial;
+    end
+  endfunction
+
+  // Marks of a row logged as read, as the SRAM gives them: the syndrome class of each codeword.
+  // A codeword with one flip is logged as read only beside an uncorrectable one.
+  function automatic marks_t reference_marks(sram_row_t row);
+    marks_t mark;
+    logic [ECC_SYND_W-1:0] syndrome;
+    logic bad_row;
+    bad_row = 1'b0;
+    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
+      bad_row |= reference_uncorrectable(reference_syndrome(row_word(row, word)));
+    end
+    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
+      syndrome = reference_syndrome(row_word(row, word));
+      if (syndrome == '0) begin
+        mark[word] = MARK_NONE;
+      end else if (reference_uncorrectable(syndrome)) begin
+        mark[word] = syndrome[ECC_SYND_W-1] ? MARK_UE_ODD : MARK_UE_EVEN;
+      end else begin
+        if (!bad_row) begin
+          $display("ERROR: bench row with a single error and no uncorrectable codeword");
+          errors++;
+        end
+        mark[word] = MARK_SINGLE;
+      end
+    end
+    return mark;
+  endfunction
+
+  // Mark of codeword k in entry bits 569 + 2k and 568 + 2k
+  function automatic logic [MARK_BITS*ROW_WORDS-1:0] stored_marks(int unsigned index);
+    return u_dut.u_tail_ram.mem[index][MARK_LSB-HEAD_BITS+:MARK_BITS*ROW_WORDS];
+  endfunction
+
+  function automatic int unsigned mark_bit(int unsigned word, int unsigned mark_index);
+    return MARK_LSB + MARK_BITS * word + mark_index;
+  endfunction
+
+  // Hamming position of a code bit: data bits as placed, check bit k at 2^k and c8 at 0.
+  function automatic int unsigned code_position(int unsigned code_bit);
+    if (code_bit < ECC_DATA_W) return data_position(code_bit);
+    if (code_bit < ECC_CODE_W - 1) return 1 << (code_bit - ECC_DATA_W);
+    return 0;
+  endfunction
+
+  task automatic handoff_as_read(row_addr_t row_addr, sram_row_t row, ref event_t expected[$]);
+    handoff_marked_row(row_addr, row, reference_marks(row), 1'b0, expected);
+  endtask
 
   // An armed injection flips the stored bits of the next entry only. One flipped bit is corrected
   // by the replay, and two in one codeword stop it at that entry.
@@ -499,6 +605,21 @@ module cv_undo_log_tb;
                            row_word(bad_row, 3))
                        ));
     expect_events("replay stopped by two injected bits", expected);
+
+    // One mark bit of a clean codeword: the entry still replays whole
+    commit_log();
+    handoff_rows(3, 0, expected);
+    inject_bit0 = INJECT_BIT_W'(mark_bit(2, 1));
+    inject_two = 1'b0;
+    inject_arm = 1'b1;
+    handoff_rows(2, 0, expected);
+    expect_value("fired pulses after the third arm", fired_pulses, 3);
+    expect_value("stored mark flipped", 64'(stored_marks(3)), 64'(MARK_UE_ODD) << (MARK_BITS * 2));
+    run_replay(cycles);
+    expect_replay("replay after a mark bit", 0);
+    expect_value("error pulses after a mark bit", error_pulses, 1);
+    after_full_replay();
+    expect_events("mark bit", expected);
     finish_test("undo_inject_entry", seed, $sformatf("code bits %0d and %0d", code_bit, other_bit));
   endtask
 
@@ -826,6 +947,233 @@ module cv_undo_log_tb;
     finish_test("undo_reset_mid_replay", seed, "");
   endtask
 
+  // MARKED CODEWORDS
+  // Rows logged as read are replayed exactly as logged, next to codewords that take a
+  // correctable upset in the log, and the replay ends without an error. A mark flipped on a
+  // clean codeword changes nothing.
+  task automatic test_marked_codeword(int unsigned seed);
+    event_t expected[$];
+    int unsigned cycles;
+    int unsigned first;
+    int unsigned single_bit;
+    int unsigned marked_words;
+    sram_row_t row;
+    row_addr_t repeated_addr;
+    start_test(seed);
+    ready_mode = READY_RANDOM;
+    ready_percent = 60;
+    handoff_rows(12, 30, expected);
+
+    // Entry 12: codeword 2 with a double error
+    first = reference_entries.size();
+    handoff_as_read(row_addr_t'(next_random()), make_double(random_row(), 2), expected);
+
+    // Entry 13: every codeword uncorrectable, two of them with odd parity
+    row = random_row();
+    row = make_double(row, 0);
+    row = make_triple(row, 1);
+    row = make_double(row, 2);
+    row = make_triple(row, 3);
+    handoff_as_read(row_addr_t'(next_random()), row, expected);
+
+    // Entry 14: codeword 1 with odd parity
+    handoff_as_read(row_addr_t'(next_random()), make_triple(random_row(), 1), expected);
+
+    // Entry 15: a double error in codeword 3 beside single errors in codewords 0 and 2
+    single_bit = random_below(ECC_CODE_W);
+    row = make_double(random_row(), 3);
+    row = flip_row_bit(row, 0, single_bit);
+    row = flip_row_bit(row, 2, random_below(ECC_CODE_W));
+    handoff_as_read(row_addr_t'(next_random()), row, expected);
+
+    // Entry 16: single error in codeword 1 beside a double error in codeword 0
+    row = make_double(random_row(), 0);
+    row = flip_row_bit(row, 1, random_below(ECC_CODE_W));
+    handoff_as_read(row_addr_t'(next_random()), row, expected);
+    handoff_rows(3, 30, expected);
+
+    // Entries 20 and 21: a row logged with its uncorrectable codeword, then logged again after
+    // the codeword was written whole
+    repeated_addr = row_addr_t'(next_random());
+    handoff_as_read(repeated_addr, make_double(random_row(), 0), expected);
+    handoff_row(repeated_addr, random_row(), 1'b0, expected);
+    handoff_rows(6, 30, expected);
+    expect_flags("after the marked rows");
+
+    foreach (reference_entries[index]) begin
+      expect_value($sformatf("stored marks of entry %0d", index), 64'(stored_marks(index)),
+                   64'(reference_entries[index].mark));
+    end
+    expect_value("mark classes", 64'(reference_entries[first+3].mark),
+                 64'({MARK_UE_EVEN, MARK_SINGLE, MARK_NONE, MARK_SINGLE}));
+
+    // Correctable upsets in the log beside marked codewords and in a plain entry
+    flip_entry_bit(first, row_bit(0, random_below(ECC_CODE_W)));
+    flip_entry_bit(first + 2, row_bit(3, random_below(ECC_CODE_W)));
+    flip_entry_bit(first + 3, row_bit(1, random_below(ECC_CODE_W)));
+    flip_entry_bit(first + 5, row_bit(1, random_below(ECC_CODE_W)));
+
+    // A log upset that undoes the single error of a marked codeword leaves it clean.
+    flip_entry_bit(first + 3, row_bit(0, single_bit));
+    reference_entries[first+3].row = flip_row_bit(reference_entries[first+3].row, 0, single_bit);
+
+    // Marks set on clean codewords of plain entries
+    flip_entry_bit(3, mark_bit(0, 0));
+    flip_entry_bit(4, mark_bit(1, 1));
+    flip_entry_bit(first + 6, mark_bit(3, 0));
+
+    run_replay(cycles);
+    expect_replay("replay with marked codewords", 0);
+    expect_value("done pulses", done_pulses, 1);
+    expect_value("error pulses", error_pulses, 0);
+
+    // Each codeword logged as uncorrectable reads as uncorrectable again
+    marked_words = 0;
+    for (int unsigned index = 0; index < written.size(); index++) begin
+      automatic entry_t entry = reference_entries[reference_entries.size()-1-index];
+      for (int unsigned word = 0; word < ROW_WORDS; word++) begin
+        if (entry.mark[word] == MARK_UE_ODD || entry.mark[word] == MARK_UE_EVEN) begin
+          marked_words++;
+          expect_value($sformatf("row %0d codeword %0d uncorrectable after the replay", index, word),
+                       64'(reference_uncorrectable(reference_syndrome(row_word(written[index].row,
+                                                                                word)))), 1);
+        end
+      end
+    end
+    expect_value("uncorrectable codewords replayed", marked_words, 9);
+    after_full_replay();
+    expect_flags("after the replay");
+    expect_events("marked codewords", expected);
+    finish_test("undo_marked_codeword", seed, $sformatf("28 rows in %0d cycles", cycles));
+  endtask
+
+  // One entry at index 8 of 14 holds the given row logged as read, and the given entry bits
+  // are then flipped in the log. The replay must write the five newer rows and stop at that
+  // entry, with the offset of the given codeword and either syndrome 0 (a marked codeword) or
+  // the codeword's own.
+  task automatic marked_stop_case(string where, sram_row_t row, int unsigned flips[$],
+                                  int unsigned word, logic mark_error, ref event_t expected[$]);
+    int unsigned cycles;
+    int unsigned errors_before;
+    sram_row_t stored;
+    commit_log();
+    handoff_rows(8, 20, expected);
+    handoff_as_read(row_addr_t'(next_random()), row, expected);
+    handoff_rows(5, 20, expected);
+    stored = row;
+    foreach (flips[index]) begin
+      flip_entry_bit(8, flips[index]);
+      if (flips[index] < ROW_BITS) stored[flips[index]] = ~stored[flips[index]];
+    end
+    errors_before = error_pulses;
+    run_replay(cycles);
+    repeat (20) @(negedge clk);
+    expect_replay(where, 9);
+    expect_value({where, ": error pulses"}, error_pulses, errors_before + 1);
+    expected.push_back(make_event(EVT_REPLAY_ERROR, row_offset(reference_entries[8].row_addr, word),
+                                  mark_error ? '0 : reference_syndrome(row_word(stored, word))));
+    expect_events(where, expected);
+  endtask
+
+  task automatic test_marked_upset(int unsigned seed);
+    event_t expected[$];
+    int unsigned flips[$];
+    int unsigned first_bit;
+    int unsigned second_bit;
+    int unsigned third_bit;
+    int unsigned fourth_bit;
+    sram_row_t row;
+    sram_row_t trial;
+    start_test(seed);
+    ready_mode = READY_RANDOM;
+    ready_percent = 70;
+
+    flips = '{row_bit(2, random_below(ECC_CODE_W))};
+    marked_stop_case("one upset in an even uncorrectable codeword", make_double(random_row(), 2),
+                     flips, 2, 1'b1, expected);
+
+    flips = '{row_bit(1, random_below(ECC_CODE_W))};
+    marked_stop_case("one upset in an odd uncorrectable codeword", make_triple(random_row(), 1),
+                     flips, 1, 1'b1, expected);
+
+    // Two log upsets that turn a double error into a valid codeword: the four flipped positions
+    // XOR to zero.
+    forever begin
+      first_bit  = random_below(ECC_CODE_W);
+      second_bit = random_below(ECC_CODE_W);
+      third_bit  = random_below(ECC_CODE_W);
+      fourth_bit = ECC_CODE_W;
+      for (int unsigned code_bit = 0; code_bit < ECC_CODE_W; code_bit++) begin
+        if ((code_position(code_bit) ^ code_position(first_bit) ^ code_position(second_bit) ^
+             code_position(third_bit)) == 0) begin
+          fourth_bit = code_bit;
+        end
+      end
+      if (first_bit != second_bit && first_bit != third_bit && second_bit != third_bit &&
+          fourth_bit < ECC_CODE_W && fourth_bit != first_bit && fourth_bit != second_bit &&
+          fourth_bit != third_bit) begin
+        break;
+      end
+    end
+    row = flip_row_bit(flip_row_bit(random_row(), 0, first_bit), 0, second_bit);
+    flips = '{row_bit(0, third_bit), row_bit(0, fourth_bit)};
+    trial = flip_row_bit(flip_row_bit(row, 0, third_bit), 0, fourth_bit);
+    expect_value("bench: four flips give a valid codeword",
+                 64'(reference_syndrome(row_word(trial, 0))), 0);
+    marked_stop_case("two upsets that make a valid codeword", row, flips, 0, 1'b1, expected);
+
+    // Two log upsets that make an odd uncorrectable codeword look correctable
+    row = make_triple(random_row(), 3);
+    forever begin
+      first_bit  = random_below(ECC_CODE_W);
+      second_bit = random_below(ECC_CODE_W);
+      trial = flip_row_bit(flip_row_bit(row, 3, first_bit), 3, second_bit);
+      if (first_bit != second_bit &&
+          !reference_uncorrectable(reference_syndrome(row_word(trial, 3)))) begin
+        break;
+      end
+    end
+    flips = '{row_bit(3, first_bit), row_bit(3, second_bit)};
+    marked_stop_case("two upsets that make a correctable codeword", row, flips, 3, 1'b1, expected);
+
+    // A log upset beside the single error of a marked codeword
+    row = make_double(random_row(), 1);
+    first_bit = random_below(ECC_CODE_W);
+    row = flip_row_bit(row, 2, first_bit);
+    flips = '{row_bit(2, (first_bit + 1 + random_below(ECC_CODE_W - 1)) % ECC_CODE_W)};
+    marked_stop_case("one upset in a codeword with one error", row, flips, 2, 1'b1, expected);
+
+    // Mark upsets of an uncorrectable codeword
+    flips = '{mark_bit(1, 1)};
+    marked_stop_case("even mark read as single", make_double(random_row(), 1), flips, 1, 1'b1,
+                     expected);
+    flips = '{mark_bit(0, 0)};
+    marked_stop_case("even mark read as odd", make_double(random_row(), 0), flips, 0, 1'b1,
+                     expected);
+    flips = '{mark_bit(3, 1)};
+    marked_stop_case("odd mark lost", make_triple(random_row(), 3), flips, 3, 1'b0, expected);
+    flips = '{mark_bit(2, 0)};
+    marked_stop_case("odd mark read as even", make_triple(random_row(), 2), flips, 2, 1'b1,
+                     expected);
+
+    // A double upset in an unmarked codeword beside a marked one
+    first_bit = random_below(ECC_CODE_W);
+    flips = '{row_bit(3, first_bit), row_bit(3, (first_bit + 5) % ECC_CODE_W)};
+    marked_stop_case("two upsets beside a marked codeword", make_double(random_row(), 1), flips,
+                     3, 1'b0, expected);
+
+    // The first failing codeword is reported, here the marked one.
+    row = make_double(random_row(), 0);
+    row = make_double(row, 3);
+    first_bit = random_below(ECC_CODE_W);
+    flips = '{row_bit(0, random_below(ECC_CODE_W)), row_bit(2, first_bit),
+              row_bit(2, (first_bit + 9) % ECC_CODE_W)};
+    marked_stop_case("marked and unmarked codewords both failing", row, flips, 0, 1'b1,
+                     expected);
+
+    finish_test("undo_marked_upset", seed, "");
+  endtask
+
   // SEQUENCE
   initial begin
     cycle = 0;
@@ -853,6 +1201,8 @@ module cv_undo_log_tb;
     test_empty_replay(11);
     test_reset_mid_replay(12);
     test_inject_entry(13);
+    test_marked_codeword(14);
+    test_marked_upset(15);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

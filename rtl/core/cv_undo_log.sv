@@ -4,16 +4,16 @@ module cv_undo_log
   import cv_row_pkg::*;
   import cv_undo_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_ni,
-           cv_cfg_if.unit        cfg,
-           cv_undo_ctl_if.log    ctl,
-           cv_hold_ctl_if.log    hold,
-           cv_sram_row_if.sink   handoff,
-           cv_sram_row_if.source replay,
-           cv_event_if.source    events,
-           cv_inject_if.undo     inject,
-    output logic                 tmr_corrected_o
+    input  logic                   clk,
+    input  logic                   rst_ni,
+           cv_cfg_if.unit          cfg,
+           cv_undo_ctl_if.log      ctl,
+           cv_hold_ctl_if.log      hold,
+           cv_undo_handoff_if.sink handoff,
+           cv_sram_row_if.source   replay,
+           cv_event_if.source      events,
+           cv_inject_if.undo       inject,
+    output logic                   tmr_corrected_o
 );
 
   typedef struct packed {
@@ -112,7 +112,12 @@ module cv_undo_log
 
   assign ram_enable = log_write || replay_read;
   assign ram_index = log_write ? UNDO_IDX_W'(base_count) : replay_index;
-  assign handoff_entry = '{addr_check: addr_check, row_addr: handoff.row_addr, row: handoff.row};
+  assign handoff_entry = '{
+          mark: handoff.mark,
+          addr_check: addr_check,
+          row_addr: handoff.row_addr,
+          row: handoff.row
+      };
   assign write_entry = handoff_entry ^ inject_flip;
 
   // INJECTED FLIPS

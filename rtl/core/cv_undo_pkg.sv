@@ -33,9 +33,10 @@ package cv_undo_pkg;
 
   // ENTRY
   typedef struct packed {
-    addr_check_t addr_check;
-    row_index_t  row_addr;
-    sram_row_t   row;
+    word_mark_e [ROW_WORDS-1:0] mark;
+    addr_check_t                addr_check;
+    row_index_t                 row_addr;
+    sram_row_t                  row;
   } entry_t;
 
   localparam int unsigned ENTRY_W = $bits(entry_t);

@@ -20,6 +20,8 @@ module cv_undo_replay
     output logic                                    tmr_corrected_o
 );
 
+  localparam int unsigned LAST_POSITION = ECC_CODE_W - 1;
+
   typedef struct packed {
     logic valid;
     logic last;
@@ -74,7 +76,10 @@ module cv_undo_replay
   entry_t s2_entry_q;
   row_words_t s1_words;
   logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] s1_syndrome;
+  logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] s1_kept_syndrome;
+  logic [ROW_WORDS-1:0] s1_mark_error;
   logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] s2_syndrome_q;
+  logic [ROW_WORDS-1:0] s2_mark_error_q;
 
   assign s1_words = row_split(s1_entry_q.row);
 
@@ -85,10 +90,36 @@ module cv_undo_replay
     );
   end
 
+  // MARKED CODEWORDS
+  // A marked codeword was logged as read. It goes out without correction while its syndrome
+  // still has the class it was logged with, and any other syndrome stops the replay. Its
+  // syndrome is cleared here, so the correction stage passes it through and reports 0.
+  logic [ROW_WORDS-1:0] zero;
+  logic [ROW_WORDS-1:0] odd;
+  logic [ROW_WORDS-1:0] beyond;
+  logic [ROW_WORDS-1:0] class_kept;
+
+  always_comb begin
+    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
+      zero[word] = (s1_syndrome[word] == '0);
+      odd[word] = s1_syndrome[word][ECC_SYND_W-1];
+      beyond[word] = (32'(s1_syndrome[word][ECC_SYND_W-2:0]) > LAST_POSITION);
+      unique case (s1_entry_q.mark[word])
+        MARK_SINGLE: class_kept[word] = zero[word] || (odd[word] && !beyond[word]);
+        MARK_UE_ODD: class_kept[word] = zero[word] || (odd[word] && beyond[word]);
+        MARK_UE_EVEN: class_kept[word] = !odd[word] && !zero[word];
+        default: class_kept[word] = 1'b1;
+      endcase
+      s1_mark_error[word] = !class_kept[word];
+      s1_kept_syndrome[word] = (s1_entry_q.mark[word] == MARK_NONE) ? s1_syndrome[word] : '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!stall && state_q.s1.valid) begin
       s2_entry_q <= s1_entry_q;
-      s2_syndrome_q <= s1_syndrome;
+      s2_syndrome_q <= s1_kept_syndrome;
+      s2_mark_error_q <= s1_mark_error;
     end
   end
 
@@ -97,6 +128,7 @@ module cv_undo_replay
   row_words_t fixed_words;
   logic [ROW_WORDS-1:0] word_corrected;
   logic [ROW_WORDS-1:0] word_error;
+  logic [ROW_WORDS-1:0] word_failed;
   row_index_t fixed_row_addr;
   logic [ADDR_SYND_W-1:0] addr_syndrome;
   logic unused_addr_corrected;
@@ -124,7 +156,8 @@ module cv_undo_replay
       .uncorrectable_o(addr_error)
   );
 
-  assign entry_error = addr_error || (word_error != '0);
+  assign word_failed = word_error | s2_mark_error_q;
+  assign entry_error = addr_error || (word_failed != '0);
 
   // ERROR REPORT
   // A bad address is reported ahead of a bad codeword, with codeword 0 of the stored row.
@@ -133,13 +166,15 @@ module cv_undo_replay
   logic [AXI_ADDR_W-1:0] error_addr_q;
   logic [ECC_SYND_W-1:0] error_syndrome_q;
   logic unused_word_corrected;
+  logic unused_marks;
 
   assign unused_word_corrected = ^word_corrected;
+  assign unused_marks = ^s2_entry_q.mark;
 
   always_comb begin
     error_word = '0;
     for (int word = ROW_WORDS - 1; word >= 0; word--) begin
-      if (word_error[word]) begin
+      if (word_failed[word]) begin
         error_word = WORD_SEL_W'(word);
       end
     end

@@ -1,4 +1,4 @@
-// Whole raw rows with their row address: undo-log hand-off and replay writes.
+// Whole raw rows with their row address: undo-log replay writes.
 interface cv_sram_row_if;
   import cv_pkg::*;
 

@@ -157,6 +157,15 @@ package cv_pkg;
   localparam int unsigned UNDO_COUNT_W = UNDO_IDX_W + 1;
   localparam int unsigned LOG_HIGH_WATER_RESET = 192;
 
+  // Syndrome class of an old codeword as the log stores it. Every class but MARK_NONE is stored
+  // as read and written back without correction.
+  typedef enum logic [1:0] {
+    MARK_NONE    = 2'd0,  // corrected
+    MARK_SINGLE  = 2'd1,  // one flip, in a row that holds an uncorrectable codeword
+    MARK_UE_ODD  = 2'd2,  // uncorrectable, odd parity
+    MARK_UE_EVEN = 2'd3   // uncorrectable, even parity
+  } word_mark_e;
+
   // DMR HOLD BUFFER
   localparam int unsigned HOLD_WRITES = 16;
   localparam int unsigned HOLD_BEATS = 64;

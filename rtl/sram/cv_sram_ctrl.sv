@@ -5,20 +5,20 @@ module cv_sram_ctrl
 #(
     parameter int unsigned SRAM_BYTES = SRAM_BYTES_FULL
 ) (
-    input  logic                 clk,
-    input  logic                 rst_por_ni,
-    input  logic                 rst_ni,
-           cv_cfg_if.unit        cfg,
-           cv_sram_if.ctrl       lane,
-           cv_sram_word_if.ctrl  word,
-           cv_sram_rec_if.ctrl   rec,
-           cv_sram_row_if.sink   replay,
-           cv_sram_row_if.source handoff,
-           cv_event_if.source    events,
-           cv_status_if.sram     status,
-           cv_drain_if.sram      idle,
-           cv_inject_if.sram     inject,
-    output logic                 tmr_corrected_o
+    input  logic                     clk,
+    input  logic                     rst_por_ni,
+    input  logic                     rst_ni,
+           cv_cfg_if.unit            cfg,
+           cv_sram_if.ctrl           lane,
+           cv_sram_word_if.ctrl      word,
+           cv_sram_rec_if.ctrl       rec,
+           cv_sram_row_if.sink       replay,
+           cv_undo_handoff_if.source handoff,
+           cv_event_if.source        events,
+           cv_status_if.sram         status,
+           cv_drain_if.sram          idle,
+           cv_inject_if.sram         inject,
+    output logic                     tmr_corrected_o
 );
 
   localparam int unsigned ROWS = SRAM_BYTES / ROW_BYTES / SRAM_BANKS;
@@ -343,6 +343,7 @@ module cv_sram_ctrl
       .handoff_valid_o   (handoff.valid),
       .handoff_row_addr_o(handoff.row_addr),
       .handoff_row_o     (handoff.row),
+      .handoff_mark_o    (handoff.mark),
       .b_valid_o         (lane.b_valid),
       .b_ready_i         (lane.b_ready),
       .b_o               (lane.b),

@@ -25,10 +25,11 @@ module cv_sram_row_pipe
     output sram_row_t                  write_data_o,
 
     // Undo-log hand-off
-    input  logic      handoff_ready_i,
-    output logic      handoff_valid_o,
-    output row_addr_t handoff_row_addr_o,
-    output sram_row_t handoff_row_o,
+    input  logic                       handoff_ready_i,
+    output logic                       handoff_valid_o,
+    output row_addr_t                  handoff_row_addr_o,
+    output sram_row_t                  handoff_row_o,
+    output word_mark_e [ROW_WORDS-1:0] handoff_mark_o,
 
     // Lane write responses
     output logic                     b_valid_o,
@@ -119,6 +120,7 @@ module cv_sram_row_pipe
   logic [ROW_WORDS-1:0][ECC_CHECK_W-1:0] encoded_q;
   sram_row_t s4_new_q;
   sram_row_t s4_old_q;
+  word_mark_e [ROW_WORDS-1:0] s4_mark_q;
   logic [STATE_DATA_W-1:0] s4_rdata_q;
 
   logic s3_last;
@@ -352,9 +354,27 @@ module cv_sram_row_pipe
     end
   end
 
+  // OLD ROW FOR THE LOG
+  // A row that holds an uncorrectable codeword is logged as read, so its replay restores it bit
+  // for bit and never lands a correction that may be false. Each codeword is marked with its
+  // syndrome class, which the replay checks in place of the correction.
+  word_mark_e [ROW_WORDS-1:0] old_mark;
+
   always_comb begin
     for (int unsigned word = 0; word < ROW_WORDS; word++) begin
-      old_words[word] = double_error[word] ? raw_words[word] : fixed_words[word];
+      if (double_error[word]) begin
+        old_mark[word] = syndrome_q[word][ECC_SYND_W-1] ? MARK_UE_ODD : MARK_UE_EVEN;
+      end else if (row_bad && single_error[word]) begin
+        old_mark[word] = MARK_SINGLE;
+      end else begin
+        old_mark[word] = MARK_NONE;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
+      old_words[word] = row_bad ? raw_words[word] : fixed_words[word];
       if (s3_q.ctrl.full[word]) begin
         new_words[word] = '{check: s3_data_q.check[word], data: s3_data_q.data[word]};
       end else if (s3_q.ctrl.encode[word]) begin
@@ -459,6 +479,7 @@ module cv_sram_row_pipe
     if (!stall && s3_q.valid && s3_last) begin
       s4_new_q   <= row_join(new_words);
       s4_old_q   <= row_join(old_words);
+      s4_mark_q  <= old_mark;
       s4_rdata_q <= s3_q.ctrl.half_sel ? read_data[ECC_DATA_W-1:HALF_W] : read_data[HALF_W-1:0];
     end
   end
@@ -506,6 +527,7 @@ module cv_sram_row_pipe
   assign handoff_valid_o = s4_q.valid && s4_q.handoff;
   assign handoff_row_addr_o = s4_q.row_addr;
   assign handoff_row_o = s4_old_q;
+  assign handoff_mark_o = s4_mark_q;
 
   assign rsp_valid_o = s4_done && s4_q.rsp;
   assign rsp_rdata_o = s4_rdata_q;

@@ -167,7 +167,7 @@ module cv_top
   cv_sram_rec_if event_rec ();
   cv_inject_if inject ();
   cv_ring_read_if ring_read ();
-  cv_sram_row_if undo_handoff ();
+  cv_undo_handoff_if undo_handoff ();
   cv_sram_row_if undo_replay ();
   cv_event_if #(.SLOTS(LANES)) voter_events ();
   cv_event_if #(.SLOTS(2)) sram_events ();

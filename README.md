@@ -38,7 +38,7 @@ hold buffer keeps device writes until commit while one lane is retired. The bloc
 | triplicated reset synchronizers and supervisor filter | built |
 | boot checkpoint, checkpoint and resync (halt, flush, state vote, commit, restart on one cycle) | built |
 | rollback (drain, lane reset, undo-log replay, slot load, interrupt redelivery) | built |
-| 16 KiB undo log with checked row addresses, correction on replay | built |
+| 16 KiB undo log with checked row addresses, correction on replay, rows with an uncorrectable codeword logged as read with per-codeword syndrome marks | built |
 | DMR hold buffer with posted OKAY, commit, ordered drain and early release | built |
 | SEFI watchdog: strikes from odd-lane votes, heartbeats, timeouts, missed steps and low RREADY or BREADY | built |
 | escalation ladder (resync, lane reset, retirement to DMR and full-reset request) within RECOVERY_WINDOW | built |
