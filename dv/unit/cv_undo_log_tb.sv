@@ -349,8 +349,8 @@ module cv_undo_log_tb;
 
   // Hands one row over in the next cycle, with or without a commit in the same cycle, with the
   // given marks.
-  task automatic handoff_marked_row(row_addr_t row_addr, sram_row_t row, marks_t mark,
-                                    logic commit, ref event_t expected[$]);
+  task automatic handoff_marked_row(row_addr_t row_addr, sram_row_t row, marks_t mark, logic commit,
+                                    ref event_t expected[$]);
     handoff.valid = 1'b1;
     handoff.row_addr = row_addr;
     handoff.row = row;
@@ -610,8 +610,8 @@ module cv_undo_log_tb;
     commit_log();
     handoff_rows(3, 0, expected);
     inject_bit0 = INJECT_BIT_W'(mark_bit(2, 1));
-    inject_two = 1'b0;
-    inject_arm = 1'b1;
+    inject_two  = 1'b0;
+    inject_arm  = 1'b1;
     handoff_rows(2, 0, expected);
     expect_value("fired pulses after the third arm", fired_pulses, 3);
     expect_value("stored mark flipped", 64'(stored_marks(3)), 64'(MARK_UE_ODD) << (MARK_BITS * 2));
@@ -1004,8 +1004,8 @@ module cv_undo_log_tb;
       expect_value($sformatf("stored marks of entry %0d", index), 64'(stored_marks(index)),
                    64'(reference_entries[index].mark));
     end
-    expect_value("mark classes", 64'(reference_entries[first+3].mark),
-                 64'({MARK_UE_EVEN, MARK_SINGLE, MARK_NONE, MARK_SINGLE}));
+    expect_value("mark classes", 64'(reference_entries[first+3].mark), 64'({
+                 MARK_UE_EVEN, MARK_SINGLE, MARK_NONE, MARK_SINGLE}));
 
     // Correctable upsets in the log beside marked codewords and in a plain entry
     flip_entry_bit(first, row_bit(0, random_below(ECC_CODE_W)));
@@ -1034,9 +1034,9 @@ module cv_undo_log_tb;
       for (int unsigned word = 0; word < ROW_WORDS; word++) begin
         if (entry.mark[word] == MARK_UE_ODD || entry.mark[word] == MARK_UE_EVEN) begin
           marked_words++;
-          expect_value($sformatf("row %0d codeword %0d uncorrectable after the replay", index, word),
-                       64'(reference_uncorrectable(reference_syndrome(row_word(written[index].row,
-                                                                                word)))), 1);
+          expect_value($sformatf("row %0d codeword %0d uncorrectable after the replay", index, word
+                       ), 64'(reference_uncorrectable(
+                       reference_syndrome(row_word(written[index].row, word)))), 1);
         end
       end
     end
@@ -1055,7 +1055,7 @@ module cv_undo_log_tb;
                                   int unsigned word, logic mark_error, ref event_t expected[$]);
     int unsigned cycles;
     int unsigned errors_before;
-    sram_row_t stored;
+    sram_row_t   stored;
     commit_log();
     handoff_rows(8, 20, expected);
     handoff_as_read(row_addr_t'(next_random()), row, expected);
@@ -1070,8 +1070,14 @@ module cv_undo_log_tb;
     repeat (20) @(negedge clk);
     expect_replay(where, 9);
     expect_value({where, ": error pulses"}, error_pulses, errors_before + 1);
-    expected.push_back(make_event(EVT_REPLAY_ERROR, row_offset(reference_entries[8].row_addr, word),
-                                  mark_error ? '0 : reference_syndrome(row_word(stored, word))));
+    expected.push_back(make_event(
+                       EVT_REPLAY_ERROR,
+                       row_offset(
+                           reference_entries[8].row_addr, word
+                       ),
+                       mark_error ? '0 : reference_syndrome(
+                           row_word(stored, word))
+                       ));
     expect_events(where, expected);
   endtask
 
@@ -1104,8 +1110,15 @@ module cv_undo_log_tb;
       third_bit  = random_below(ECC_CODE_W);
       fourth_bit = ECC_CODE_W;
       for (int unsigned code_bit = 0; code_bit < ECC_CODE_W; code_bit++) begin
-        if ((code_position(code_bit) ^ code_position(first_bit) ^ code_position(second_bit) ^
-             code_position(third_bit)) == 0) begin
+        if ((code_position(
+                code_bit
+            ) ^ code_position(
+                first_bit
+            ) ^ code_position(
+                second_bit
+            ) ^ code_position(
+                third_bit
+            )) == 0) begin
           fourth_bit = code_bit;
         end
       end
@@ -1115,21 +1128,22 @@ module cv_undo_log_tb;
         break;
       end
     end
-    row = flip_row_bit(flip_row_bit(random_row(), 0, first_bit), 0, second_bit);
+    row   = flip_row_bit(flip_row_bit(random_row(), 0, first_bit), 0, second_bit);
     flips = '{row_bit(0, third_bit), row_bit(0, fourth_bit)};
     trial = flip_row_bit(flip_row_bit(row, 0, third_bit), 0, fourth_bit);
-    expect_value("bench: four flips give a valid codeword",
-                 64'(reference_syndrome(row_word(trial, 0))), 0);
+    expect_value("bench: four flips give a valid codeword", 64'(reference_syndrome(
+                 row_word(trial, 0))), 0);
     marked_stop_case("two upsets that make a valid codeword", row, flips, 0, 1'b1, expected);
 
     // Two log upsets that make an odd uncorrectable codeword look correctable
     row = make_triple(random_row(), 3);
     forever begin
-      first_bit  = random_below(ECC_CODE_W);
+      first_bit = random_below(ECC_CODE_W);
       second_bit = random_below(ECC_CODE_W);
       trial = flip_row_bit(flip_row_bit(row, 3, first_bit), 3, second_bit);
-      if (first_bit != second_bit &&
-          !reference_uncorrectable(reference_syndrome(row_word(trial, 3)))) begin
+      if (first_bit != second_bit && !reference_uncorrectable(
+              reference_syndrome(row_word(trial, 3))
+          )) begin
         break;
       end
     end
@@ -1159,17 +1173,19 @@ module cv_undo_log_tb;
     // A double upset in an unmarked codeword beside a marked one
     first_bit = random_below(ECC_CODE_W);
     flips = '{row_bit(3, first_bit), row_bit(3, (first_bit + 5) % ECC_CODE_W)};
-    marked_stop_case("two upsets beside a marked codeword", make_double(random_row(), 1), flips,
-                     3, 1'b0, expected);
+    marked_stop_case("two upsets beside a marked codeword", make_double(random_row(), 1), flips, 3,
+                     1'b0, expected);
 
     // The first failing codeword is reported, here the marked one.
     row = make_double(random_row(), 0);
     row = make_double(row, 3);
     first_bit = random_below(ECC_CODE_W);
-    flips = '{row_bit(0, random_below(ECC_CODE_W)), row_bit(2, first_bit),
-              row_bit(2, (first_bit + 9) % ECC_CODE_W)};
-    marked_stop_case("marked and unmarked codewords both failing", row, flips, 0, 1'b1,
-                     expected);
+    flips = '{
+        row_bit(0, random_below(ECC_CODE_W)),
+        row_bit(2, first_bit),
+        row_bit(2, (first_bit + 9) % ECC_CODE_W)
+    };
+    marked_stop_case("marked and unmarked codewords both failing", row, flips, 0, 1'b1, expected);
 
     finish_test("undo_marked_upset", seed, "");
   endtask
