@@ -151,11 +151,30 @@ repairs only the codeword that was reported, so it can never land over newer dat
 write waits in the last stage until the undo-log hand-off is taken.
 
 The macro output is undefined after a cycle without an access, so a row read in stage 1 is
-copied into a register in the first cycle of a stall. The address, strobe, ID and control fields
-of the SRAM request and response queues carry check bits of their own while an entry waits in a
-slot. They are corrected on the way into the head register, which holds them in three copies, so
-the bank address is taken from a voter and not from a decoder. A replay row is taken only while the write merge is empty, so it can never
-pass a lane write that is still being merged.
+copied into a register in the first cycle of a stall. A replay row is taken only while the write
+merge is empty, so it can never pass a lane write that is still being merged.
+
+The address, strobe, ID and control fields of the SRAM request and response queues carry check
+bits of their own while an entry waits in a slot. They are corrected on the way into the head
+register, which holds them in three copies, so the bank address is taken from a voter and not
+from a decoder. The decoder's uncorrectable flag is loaded into a triplicated poisoned bit of the
+head in the same cycle, so a consumer gates its valid with a register and never waits for the
+decoder:
+
+- a poisoned AR or AW head starts no new burst (a burst already under way finishes), and a
+  poisoned R or B head is never presented. Each of them sets a sticky triplicated flag that the
+  sequencer takes as a full-reset request;
+- a poisoned W head is refused like a beat whose data does not decode, and a one-cycle report of
+  either asks the sequencer for a rollback;
+- a poisoned correction write-back is popped without a row operation.
+
+Each queue's report sets a pending bit, and the lowest pending queue posts ``QUEUE_UE`` in a cycle
+without a row-pipeline access event, ahead of the read pipeline's queued events. A replay row
+reads no bank, so stage 2 takes the row itself in place of the macro row, and stage 3 writes the
+copy whose syndromes it holds. A replay row with an uncorrectable codeword raises the same flag.
+The word, record and replay slots have depth one, so their entries sit only in the triplicated
+head. After issue the word-port data travels like lane data, in the single-copy stage flops listed
+under Self-protection.
 
 Undo log
 --------
@@ -264,8 +283,8 @@ The strobe vote in stage 3 runs beside the SECDED correction, so it does not len
 and encode path. Two single-copy paths remain, and an upset in either is written into the SRAM
 under valid check bits:
 
-- data bytes of a partly written codeword, held in plain flops in the write merge and row stages
-  1 to 3 with no check bits until stage 3 encodes them;
+- data bytes of a partly written codeword, lane or word-port write alike, held in plain flops in
+  the write merge and row stages 1 to 3 with no check bits until stage 3 encodes them;
 - the old row in stage 3, whose syndromes are taken in stage 2, so a flop that flips there after
   its syndrome is carried into the re-encoded bytes of a partly written codeword.
 

@@ -1,8 +1,8 @@
 Design review
 =============
 
-The architecture plan was reviewed twice before the RTL was written, and the change to the
-request path once before its RTL. Each reviewer worked concrete cases through the plan and
+The architecture plan was reviewed twice before the RTL was written, and the changes to the
+request path and to the handling of uncorrectable SRAM queue entries once each before their RTL. Each reviewer worked concrete cases through the plan and
 reported only faults that could be shown with a failing case.
 The table keeps every finding, the fix now in the design, and the test or run that covers it.
 Test names refer to ``dv/tests/tests.list`` (top level, with the seed),
@@ -230,3 +230,55 @@ The change that moved the device backlog behind the vote was reviewed before its
      - low
      - The empty flag sits in ``cv_tmr_reg`` with the pointers and the count.
      - not covered (no upset test targets the device queues)
+
+SRAM queue entry review
+-----------------------
+
+The change that acts on uncorrectable entries of the SRAM controller queues was reviewed before
+its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - QU-1
+     - A W beat refused for an uncorrectable queue entry lost 16 bytes of a lane write-back with
+       only SLVERR. The lanes answered FLUSH anyway and the checkpoint committed the loss in all
+       three lanes.
+     - high
+     - A refused W beat, for bad strobes or bad data, also asks for a rollback, which turns a
+       running checkpoint into a rollback at once, as HOLD does.
+     - SRAM ``queue_ue_w`` (one rollback request); the top-level rollback is not yet covered
+   * - QU-2
+     - Two flipped bits in a replay row, which the controller wrote without a decode, left memory
+       unlike its checkpoint image after a rollback reported as successful.
+     - medium
+     - Stage 2 takes the replay row itself, stage 3 writes the copy it checked, and an
+       uncorrectable codeword raises the full-reset request with ``QUEUE_UE`` 6.
+     - SRAM ``queue_ue_replay``
+   * - QU-3
+     - After issue, a word-port write travels in plain stage flops and is encoded afresh in stage
+       3, so one upset commits a wrong state word. The plan presented the word slot as covered.
+     - medium
+     - None in this change. The text no longer claims coverage, and the single-copy path is listed
+       under Self-protection in the architecture note. Closing it needs check bits carried through
+       the row stages, a change of its own.
+     - not covered
+   * - QU-4
+     - Gating every AR beat with the poisoned head stalled an older burst that was already issuing.
+     - low
+     - Only a new burst waits for a poisoned head.
+     - SRAM ``queue_ue_ar`` (four-beat bursts); controller checker
+   * - QU-5
+     - The specification fixed the cycle and order of ``QUEUE_UE`` against ``SRAM_CE`` and
+       ``SRAM_UE``, mixed one record per entry with coalescing, and left out the device responses
+       that wait behind a lost entry.
+     - low
+     - The cycle and order are free, only the coalescing rule is kept, and the waiting device
+       responses and ``m_rready_o`` are stated.
+     - specification text

@@ -429,6 +429,70 @@ word response is left to deliver. Patrol reads do not count. They keep the same-
 row pipeline, so a patrol write-back either lands before a replay row of its row or rewrites the
 replayed contents. Queued events do not count either.
 
+Queue entries
+~~~~~~~~~~~~~
+
+The lane request and response queues and the correction write-back queue of the controller keep
+check bits over the address, strobe, ID and control fields of an entry while it waits behind the
+queue head. A single-bit error there is corrected on the way to the head. An entry that cannot be
+corrected is never used. It posts a ``QUEUE_UE`` event whose address names the queue, and the
+controller acts as below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - queue
+     - address
+     - outcome
+   * - AR
+     - 0
+     - the read is not performed, and the full-reset request is raised
+   * - R
+     - 1
+     - the beat is not delivered, and the full-reset request is raised
+   * - correction write-back
+     - 2
+     - the write-back is dropped, and the codeword keeps its error until a later read or patrol
+       read finds it
+   * - AW
+     - 3
+     - no byte of the burst is written, and the full-reset request is raised
+   * - W
+     - 4
+     - the beat writes no byte, the B of its burst is SLVERR, and a rollback is requested
+   * - B
+     - 5
+     - the B is not delivered, and the full-reset request is raised
+   * - replay row
+     - 6
+     - the full-reset request is raised
+
+An AR, R, AW or B entry carries the order-table entry that routes its response, so once the entry
+is lost the response cannot be routed. Without it the lanes cannot halt and a rollback cannot
+drain, so the full-reset request is raised at once. The sequencer takes it in every state, as
+described under Rollback sequence. Responses ahead of the lost entry in its queue are delivered,
+and nothing behind it in that queue is served. Responses of the lost transaction's ID that are
+younger wait too, device responses included, and once both beats of the egress R buffer wait
+this way ``m_rready_o`` stays low. The word port, the record port and the patrol keep working, so
+the event records still reach the ring.
+
+The other beats of a W burst with a refused beat are written as usual, and the SLVERR B keeps its
+place in the order of its ID. A beat whose data does not decode is refused and reported the same
+way. The lanes may already have dropped the bytes of the refused beat from their caches, so the
+controller asks for a rollback, which the sequencer takes like HOLD (see Triggers).
+
+A replay row never holds an uncorrectable codeword, because the undo log stops the replay before
+such an entry. The controller decodes every replay row on its way to the bank. A row with an
+uncorrectable codeword is written as it arrived, posts ``QUEUE_UE`` with address 6 and raises the
+full-reset request.
+
+The word, record and replay slots hold one entry each, in three copies rather than under check
+bits, so an upset copy is outvoted.
+
+``QUEUE_UE`` is posted in slot 0 with lane 0 and syndrome 0. A queue that reports again before its
+record is posted makes one record. The cycle of the record, and its order against ``SRAM_CE`` and
+``SRAM_UE`` records, are free. Either reset clears the queues and the controller's request.
+
 Where requests meet
 -------------------
 
@@ -477,9 +541,11 @@ A checkpoint starts, while the lanes run, on any of these:
 - a resync or lane-reset request from the SEFI watchdog.
 
 A rollback starts on HOLD (``NO_MAJORITY`` or ``DMR_MISMATCH``), on a failed state vote, on a
-watchdog fault that names no lane, and on a write of 1 to ``SEQ_CMD.ROLLBACK``. A request that
-arrives during a sequence is taken after its restart, except that a failed state vote turns the
-running checkpoint into a rollback at once.
+watchdog fault that names no lane, on a W beat that the SRAM controller refuses because its queue
+entry cannot be corrected (see Queue entries), and on a write of 1 to ``SEQ_CMD.ROLLBACK``. A
+request that arrives during a sequence is taken after its restart, except that HOLD, a refused W
+beat or a failed state vote before the commit turns the running checkpoint into a rollback at
+once.
 
 Checkpoint sequence
 ~~~~~~~~~~~~~~~~~~~
@@ -857,8 +923,8 @@ Where recovery meets traffic
    * - resync request during a sequence
      - taken after the restart; a request for the lane being reset is dropped
    * - rollback request during a checkpoint
-     - taken after the restart, except HOLD or a failed state vote before the commit, which
-       becomes the rollback at once
+     - taken after the restart, except HOLD, a refused SRAM W beat or a failed state vote before
+       the commit, which becomes the rollback at once
    * - lane write to a row during replay
      - cannot happen, because the lanes are halted and reset
    * - two logged writes to one row in one epoch
@@ -1080,6 +1146,9 @@ Code 0 is never posted. The rules for each event are given with the unit that po
    * - 26
      - ``STRIKE``
      - SEFI watchdog
+   * - 27
+     - ``QUEUE_UE``
+     - SRAM controller, slot 0
 
 Queue and ring
 ~~~~~~~~~~~~~~
@@ -1214,8 +1283,8 @@ strobes are honored. PSLVERR is returned in three cases, and in each the access 
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] ODD_LANE, [1] NO_MAJORITY or DMR_MISMATCH, [2] SRAM_CE or PATROL_CE, [3] SRAM_UE or
-       PATROL_UE, [4] MBU, [5] LANE_RSP_LOW, [6] RSP_DROPPED or STRAY_RSP, [7] full-reset request,
+     - [0] ODD_LANE, [1] NO_MAJORITY or DMR_MISMATCH, [2] SRAM_CE or PATROL_CE, [3] SRAM_UE,
+       PATROL_UE or QUEUE_UE, [4] MBU, [5] LANE_RSP_LOW, [6] RSP_DROPPED or STRAY_RSP, [7] full-reset request,
        [8] TMR copy corrected, [9] RESYNC, ROLLBACK, LANE_RESET, REPLAY_ERROR, WDT_TIMEOUT or
        LANE_RETIRED, [10] LOG_OVERFLOW or HELD_B_ERROR
    * - 0x024
@@ -1443,8 +1512,8 @@ enabled. A write of 1 clears a bit at the end of the write cycle, and either res
 bit. ``irq_error_o`` falls in the cycle after the last enabled bit is cleared or disabled, unless
 the full-reset request is raised.
 
-The full-reset request is raised when the sequencer stops (see Rollback sequence) and when the
-ladder retires a lane at rung 3. In the cycle it is raised ``sup_fault_o`` goes from 01 to 10,
+The full-reset request is raised when the sequencer stops (see Rollback sequence and, for the SRAM
+controller's request, Queue entries) and when the ladder retires a lane at rung 3. In the cycle it is raised ``sup_fault_o`` goes from 01 to 10,
 ``STATUS.FULL_RESET`` is set and ``irq_error_o`` rises. ``IRQ_STATUS`` bit 7 is set at the end of
 that cycle. Only ``rst_ni`` or a supervisor reset clears the request and returns ``sup_fault_o``
 to 01. Clearing bit 7 therefore does not lower ``irq_error_o`` while the request stands. The two

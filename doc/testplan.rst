@@ -579,6 +579,15 @@ Shared SRAM
      - SRAM ``scrub_race``; controller checker (same-row order)
      - pass
      - ``cp_patrol_same_row``
+   * - SM-13
+     - An uncorrectable queue entry is never used and posts ``QUEUE_UE`` with its queue. A lost
+       AR, R, AW or B entry and a replay row that does not decode raise the full-reset request, a
+       refused W beat answers SLVERR and requests a rollback, and a lost write-back is dropped.
+     - SRAM ``queue_ue_ar``, ``queue_ue_r``, ``queue_ue_fix``, ``queue_ue_aw``, ``queue_ue_w``,
+       ``queue_ue_b``, ``queue_ue_replay``, ``queue_ue_slots``; queue and controller checkers. No
+       top-level test yet
+     - partial (no top-level test of the full-reset request or of the rollback)
+     - none
 
 Where requests meet
 -------------------

@@ -132,7 +132,7 @@
 #define CV_IRQ_ODD_LANE            (1u << 0)
 #define CV_IRQ_NO_MAJORITY         (1u << 1)
 #define CV_IRQ_SRAM_CE             (1u << 2)
-#define CV_IRQ_SRAM_UE             (1u << 3)
+#define CV_IRQ_SRAM_UE             (1u << 3)  /* SRAM_UE, PATROL_UE or QUEUE_UE */
 #define CV_IRQ_MBU                 (1u << 4)
 #define CV_IRQ_LANE_RSP_LOW        (1u << 5)
 #define CV_IRQ_RSP_DROPPED         (1u << 6)
@@ -326,5 +326,6 @@
 #define CV_EVT_HELD_B_ERROR        24u
 #define CV_EVT_STATE_ODD           25u
 #define CV_EVT_STRIKE              26u
+#define CV_EVT_QUEUE_UE            27u
 
 #endif

@@ -70,7 +70,28 @@ module cv_sram_ctrl_sva
     input logic                   row_overdue,
     input logic                   read_req,
     input logic                   read_grant,
-    input logic [SRAM_BANK_W-1:0] read_bank
+    input logic [SRAM_BANK_W-1:0] read_bank,
+
+    // Entries that failed their queue check
+    input logic ar_lost,
+    input logic ar_burst_active,
+    input logic ar_pop,
+    input logic r_lost,
+    input logic fix_lost,
+    input logic fix_valid,
+    input logic fix_pop,
+    input logic aw_lost,
+    input logic aw_burst_active,
+    input logic aw_pop,
+    input logic w_lost,
+    input logic beat_take,
+    input logic beat_refused,
+    input logic b_lost,
+    input logic replay_error,
+    input logic fatal,
+    input logic queue_post,
+    input logic event_valid,
+    input event_t event_rec
 );
 
   default clocking cb @(posedge clk);
@@ -134,6 +155,27 @@ module cv_sram_ctrl_sva
       s4_valid && s4_write && s1.valid && s1.ctrl.touches_row && (s1.ctrl.row_addr == s4_row_addr)
       |-> s1.forward);
   assert property (disable iff (!rst_ni) s1.valid && s1.forward |-> s4_valid);
+
+  // LOST QUEUE ENTRIES
+  // A head that failed its check is never served, and only a W beat or a write-back leaves.
+  assert property (disable iff (!rst_ni) ar_lost && !ar_burst_active |-> !ar_pop);
+  assert property (disable iff (!rst_ni) aw_lost && !aw_burst_active |-> !aw_pop);
+  assert property (disable iff (!rst_ni) r_lost |-> !r_valid);
+  assert property (disable iff (!rst_ni) b_lost |-> !b_valid);
+  assert property (disable iff (!rst_ni) fix_lost |-> !fix_valid && fix_pop);
+  assert property (disable iff (!rst_ni) w_lost && beat_take |-> beat_refused);
+
+  // The full-reset request rises only on a lost entry and stands until a reset.
+  assert property (disable iff (!rst_ni) fatal |=> fatal);
+  assert property (disable iff (!rst_ni)
+      !fatal && !(ar_lost || r_lost || aw_lost || b_lost || replay_error) |=> !fatal);
+  assert property (disable iff (!rst_ni) ar_lost || r_lost || aw_lost || b_lost |=> fatal);
+
+  // A QUEUE_UE record leaves only from a pending report.
+  assert property (disable iff (!rst_ni)
+      event_valid && (event_rec.kind == EVT_QUEUE_UE) |-> $past(
+      queue_post
+  ));
 
   // STAGE 3 IS FREE WHEN STAGE 2 MOVES ON
   assert property (disable iff (!rst_ni) s2.valid && s3.valid |-> s3_last);
@@ -215,5 +257,24 @@ bind cv_sram_ctrl cv_sram_ctrl_sva u_sram_ctrl_sva (
     .row_overdue     (row_overdue),
     .read_req        (read_req),
     .read_grant      (read_grant),
-    .read_bank       (read_addr[SRAM_BANK_W-1:0])
+    .read_bank       (read_addr[SRAM_BANK_W-1:0]),
+    .ar_lost         (u_read_pipe.ar_lost),
+    .ar_burst_active (u_read_pipe.burst_q.active),
+    .ar_pop          (u_read_pipe.ar_pop),
+    .r_lost          (u_read_pipe.r_lost),
+    .fix_lost        (u_read_pipe.fix_lost),
+    .fix_valid       (u_read_pipe.fix_valid_o),
+    .fix_pop         (u_read_pipe.u_fix_queue.pop_i),
+    .aw_lost         (u_write_merge.aw_lost),
+    .aw_burst_active (u_write_merge.burst_q.active),
+    .aw_pop          (u_write_merge.aw_pop),
+    .w_lost          (u_write_merge.w_lost),
+    .beat_take       (u_write_merge.beat_take),
+    .beat_refused    (u_write_merge.beat_refused),
+    .b_lost          (u_row_pipe.b_lost),
+    .replay_error    (queue_error[QUEUE_REPLAY]),
+    .fatal           (fatal_q),
+    .queue_post      (queue_post),
+    .event_valid     (events.valid[0]),
+    .event_rec       (events.event_rec[0])
 );

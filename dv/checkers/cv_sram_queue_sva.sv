@@ -12,7 +12,11 @@ module cv_sram_queue_sva #(
     input logic [  WIDTH-1:0] head_o,
     input logic               empty_o,
     input logic               full_o,
-    input logic [COUNT_W-1:0] count_o
+    input logic [COUNT_W-1:0] count_o,
+    input logic               head_load,
+    input logic               slot_uncorrectable,
+    input logic               uncorrectable_o,
+    input logic               uncorrectable_new_o
 );
 
   default clocking cb @(posedge clk);
@@ -40,6 +44,22 @@ module cv_sram_queue_sva #(
     ));
   end
 
+  // POISONED HEAD
+  // The decoder's verdict moves into the head with its entry and leaves with it.
+  assert property (disable iff (!rst_ni) uncorrectable_o |-> !empty_o);
+  assert property (disable iff (!rst_ni) uncorrectable_new_o |-> uncorrectable_o);
+  assert property (disable iff (!rst_ni) head_load |=> uncorrectable_o == $past(
+      slot_uncorrectable
+  ));
+  assert property (disable iff (!rst_ni) head_load |=> uncorrectable_new_o == $past(
+      slot_uncorrectable
+  ));
+  assert property (disable iff (!rst_ni)
+      uncorrectable_o && !head_load && !pop_i |=> uncorrectable_o && !uncorrectable_new_o);
+  if (CHECKED_W == 0 || DEPTH < 2) begin : g_never
+    assert property (disable iff (!rst_ni) !uncorrectable_o);
+  end
+
 endmodule
 
 bind cv_sram_queue cv_sram_queue_sva #(
@@ -54,5 +74,9 @@ bind cv_sram_queue cv_sram_queue_sva #(
     .head_o (head_o),
     .empty_o(empty_o),
     .full_o (full_o),
-    .count_o(count_o)
+    .count_o(count_o),
+    .head_load(head_load),
+    .slot_uncorrectable(slot_uncorrectable),
+    .uncorrectable_o(uncorrectable_o),
+    .uncorrectable_new_o(uncorrectable_new_o)
 );

@@ -31,10 +31,18 @@ module cv_sram_queue_probe #(
     task automatic flip(int slot, int bit_index);
       cv_sram_queue.g_slots.slot_q[slot][bit_index] = ~cv_sram_queue.g_slots.slot_q[slot][bit_index];
     endtask
+
+    function automatic bit peek(int slot, int bit_index);
+      return cv_sram_queue.g_slots.slot_q[slot][bit_index];
+    endfunction
   end else begin : g_slot_flip
     task automatic flip(int slot, int bit_index);
       $fatal(1, "%m: queue of depth one has no slots (slot %0d bit %0d)", slot, bit_index);
     endtask
+
+    function automatic bit peek(int slot, int bit_index);
+      return 1'b0;
+    endfunction
   end
 
   if (CHECKED_W > 0) begin : g_copy_flip
@@ -77,6 +85,29 @@ module cv_sram_queue_probe #(
       g_plain_flip.flip(bit_index);
     end
   endtask
+
+  // FLIP PAIRS
+  always @(negedge clk) begin
+    if (queue_pair_pending && queue_pair_target == id) begin
+      if (SLOTS > 0 && count >= 2) begin
+        queue_pair_value = '0;
+        for (int b = 0; b < int'(STORE_W); b++) begin
+          queue_pair_value[b] = g_slot_flip.peek(read_ptr, b);
+        end
+        g_slot_flip.flip(read_ptr, queue_pair_bit[0]);
+        g_slot_flip.flip(read_ptr, queue_pair_bit[1]);
+        queue_pair_pending = 0;
+      end else if (SLOTS == 0 && count == 1 && queue_pair_plain) begin
+        g_plain_flip.flip(queue_pair_bit[0]);
+        g_plain_flip.flip(queue_pair_bit[1]);
+        queue_pair_pending = 0;
+      end else if (SLOTS == 0 && count == 1) begin
+        g_copy_flip.flip(queue_pair_copy[0], queue_pair_bit[0]);
+        g_copy_flip.flip(queue_pair_copy[1], queue_pair_bit[1]);
+        queue_pair_pending = 0;
+      end
+    end
+  end
 
   // A place takes at most one upset until it is loaded again, so every entry sees one flop flip
   // per place it passes through.

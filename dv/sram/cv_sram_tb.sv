@@ -627,6 +627,20 @@ module cv_sram_tb;
   } event_seen_t;
 
   event_seen_t event_log[$];
+  int queue_ue_seen[$];
+
+  // The full-reset and rollback requests are raised only where a test loses an entry on purpose.
+  bit fatal_expected = 0;
+  bit fatal_reported = 0;
+  int rollback_requests = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !finished && idle.sram_fatal && !fatal_expected && !fatal_reported) begin
+      check(0, "full-reset request from the controller without a lost queue entry");
+      fatal_reported = 1;
+    end
+    if (rst_n && idle.sram_rollback) rollback_requests++;
+  end
 
   function automatic void check_event(int slot, event_t rec);
     int index = int'(rec.addr / CODEWORD_BYTES);
@@ -636,6 +650,13 @@ module cv_sram_tb;
     seen.slot = slot;
     seen.rec = rec;
     event_log.push_back(seen);
+    if (rec.kind == EVT_QUEUE_UE) begin
+      check(slot == 0 && rec.lane == '0 && rec.syndrome == '0 && rec.addr <= 6, $sformatf(
+            "QUEUE_UE in slot %0d, lane %0d, address 0x%0h, syndrome 0x%0h", slot, rec.lane,
+            rec.addr, rec.syndrome));
+      queue_ue_seen.push_back(int'(rec.addr));
+      return;
+    end
     if (ignore_row.exists(row)) return;
     check(rec.lane == '0, "event with a non-zero lane");
     check(rec.addr < SRAM_BYTES, $sformatf("event address 0x%0h beyond the SRAM", rec.addr));
@@ -880,10 +901,12 @@ module cv_sram_tb;
     end
   endtask
 
-  // Finds each row bit in the RAMs by replaying rows that spell the bit index.
+  // Finds each row bit in the RAMs by replaying rows that spell the bit index. Those rows do not
+  // decode, so the controller raises its full-reset request, and a supervisor reset clears it.
   task automatic discover_map();
     bit [PROBE_DATA_W-1:0] codes[MAX_PROBES][DISCOVERY_PATTERNS];
     int found[SRAM_BANKS];
+    fatal_expected = 1;
     for (int bank = 0; bank < SRAM_BANKS; bank++) begin
       int row = (ROWS_PER_BANK - 1) * SRAM_BANKS + bank;
       ignore_row[row] = 1;
@@ -916,6 +939,16 @@ module cv_sram_tb;
       wait_cycles(24);
       ignore_row.delete(row);
     end
+    check(idle.sram_fatal, "replay rows that do not decode raised no full-reset request");
+    check(queue_ue_seen.size() != 0, "replay rows that do not decode posted no QUEUE_UE");
+    foreach (queue_ue_seen[i]) check(queue_ue_seen[i] == 6, "discovery QUEUE_UE names another queue");
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_cycles(6);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    fatal_expected = 0;
+    queue_ue_seen.delete();
     for (int bank = 0; bank < SRAM_BANKS; bank++) begin
       if (found[bank] != ROW_BITS) finish_test($sformatf("RAM map of bank %0d found %0d of %0d bits",
                                                          bank, found[bank], ROW_BITS));
@@ -1943,6 +1976,445 @@ module cv_sram_tb;
     check(share <= 1.0 / 64.0, "patrol share above 1/64 with an interval below the minimum");
   endtask
 
+  // UNCORRECTABLE QUEUE ENTRIES
+  // Two bits of one waiting entry are flipped, both in the checked field or its check bits, so
+  // the entry cannot be corrected on its way to the head. Queue numbers are those of QUEUE_UE.
+  localparam int QUEUE_AR = 0;
+  localparam int QUEUE_R = 1;
+  localparam int QUEUE_FIX = 2;
+  localparam int QUEUE_AW = 3;
+  localparam int QUEUE_W = 4;
+  localparam int QUEUE_B = 5;
+  localparam int QUEUE_REPLAY = 6;
+
+  logic [7:0] image_before[SRAM_BYTES];
+  bit known_before[SRAM_BYTES];
+
+  function automatic void snapshot_image();
+    for (int a = 0; a < SRAM_BYTES; a++) begin
+      image_before[a] = image[a];
+      known_before[a] = known[a];
+    end
+  endfunction
+
+  // Two distinct bits of the coded part of an entry, as store bit positions.
+  function automatic void pick_pair(int id, output int first, output int second);
+    int checked = queue_checked_w[id];
+    int coded = checked + (queue_store_w[id] - queue_width[id]);
+    int a = $urandom_range(coded - 1);
+    int b = $urandom_range(coded - 2);
+    if (b >= a) b++;
+    first = a < checked ? a : queue_width[id] + a - checked;
+    second = b < checked ? b : queue_width[id] + b - checked;
+  endfunction
+
+  task automatic flip_pair(string name, output bit [PROBE_DATA_W-1:0] value);
+    int id = find_queue(name);
+    int waited = 0;
+    if (id < 0) finish_test($sformatf("no queue probe for %s", name));
+    pick_pair(id, queue_pair_bit[0], queue_pair_bit[1]);
+    queue_pair_target = id;
+    queue_pair_pending = 1;
+    while (queue_pair_pending && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (queue_pair_pending) finish_test($sformatf("no entry waited behind the head of %s", name));
+    $display("INFO bits %0d and %0d flipped in a waiting entry of %s", queue_pair_bit[0],
+             queue_pair_bit[1], name);
+    value = queue_pair_value;
+  endtask
+
+  // A logged lane write that reaches the hand-off with READY low stalls the whole row pipeline.
+  bit hold_after_logged = 0;
+
+  always @(posedge clk) begin
+    if (hold_after_logged && dut.u_row_pipe.issue && dut.u_row_pipe.next_op.logged) begin
+      handoff_hold = 1;
+      hold_after_logged = 0;
+    end
+  end
+
+  task automatic stall_row_pipe(longint offset);
+    hold_after_logged = 1;
+    void'(make_write(offset, 0, 4, BURST_INCR, 100));
+    while (!handoff_hold) @(posedge clk);
+    wait_cycles(8);
+    check(dut.u_row_pipe.stall, "row pipeline not stalled by a held hand-off");
+  endtask
+
+  // A write that the controller never performs leaves the image and the expectations.
+  function automatic void withdraw_write(sram_write write);
+    longint addr;
+    if (write.bytes.first(addr)) begin
+      do begin
+        image[addr] = image_before[addr];
+        known[addr] = known_before[addr];
+      end while (write.bytes.next(addr));
+    end
+    foreach (write.rows[i]) begin
+      pending_rows[write.rows[i]]--;
+      refuse_handoff(write.rows[i]);
+    end
+    foreach (b_expect[i]) begin
+      if (b_expect[i] == write) begin
+        b_expect.delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  function automatic void check_queue_events(int expected[$]);
+    check(queue_ue_seen.size() == expected.size(), $sformatf(
+          "%0d QUEUE_UE records, expected %0d", queue_ue_seen.size(), expected.size()));
+    foreach (expected[i]) begin
+      if (i < queue_ue_seen.size()) begin
+        check(queue_ue_seen[i] == expected[i], $sformatf(
+              "QUEUE_UE record %0d names queue %0d, expected %0d", i, queue_ue_seen[i], expected[i]));
+      end
+    end
+  endfunction
+
+  // A word write and its read back through the word port.
+  task automatic word_round_trip(longint offset);
+    logic [STATE_DATA_W-1:0] value = {$urandom, $urandom};
+    int waited = 0;
+    word_rsp_data.delete();
+    word_rsp_error.delete();
+    word_request(1, offset, value);
+    for (int b = 0; b < 8; b++) image[offset+b] = value[8*b+:8];
+    word_request(0, offset, '0);
+    word.req_valid <= 1'b0;
+    while (word_rsp_data.size() < 2 && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(word_rsp_data.size() == 2, $sformatf("%0d word responses for a write and a read",
+                                               word_rsp_data.size()));
+    if (word_rsp_data.size() == 2) begin
+      check(word_rsp_data[1] == value && !word_rsp_error[1], $sformatf(
+            "word read 0x%0h: 0x%016h err %0b, expected 0x%016h", offset, word_rsp_data[1],
+            word_rsp_error[1], value));
+    end
+    word_rsp_data.delete();
+    word_rsp_error.delete();
+  endtask
+
+  // The full-reset request stands until a supervisor reset, which drops every open transaction.
+  task automatic reset_after_fatal(bit lane_queue = 1);
+    check(idle.sram_fatal, "full-reset request not raised");
+    if (lane_queue) check(!idle.sram_idle, "controller idle with a lost queue entry");
+    word_round_trip(SLOT1_BASE + 8 * $urandom_range(CKPT_SLOT_BYTES / 8 - 1));
+    wait_cycles(50);
+    check(idle.sram_fatal, "full-reset request fell before a reset");
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_cycles(6);
+    foreach (b_expect[i]) begin
+      longint addr;
+      if (b_expect[i].bytes.first(addr)) begin
+        do known[addr] = 0; while (b_expect[i].bytes.next(addr));
+      end
+      foreach (b_expect[i].rows[j]) pending_rows[b_expect[i].rows[j]]--;
+      foreach (b_expect[i].rows[j]) handoff_lenient[b_expect[i].rows[j]] = 1;
+    end
+    aw_queue.delete();
+    w_queue.delete();
+    ar_queue.delete();
+    r_expect.delete();
+    b_expect.delete();
+    handoff_expect.delete();
+    wait_cycles(4);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    fatal_expected = 0;
+    check(!idle.sram_fatal, "full-reset request kept through a supervisor reset");
+  endtask
+
+  task automatic later_traffic();
+    r_ready_pct = 70;
+    b_ready_pct = 100;
+    handoff_hold = 0;
+    random_traffic(300, 0, 0);
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
+  task automatic test_queue_ue_ar();
+    sram_read reads[$];
+    bit [PROBE_DATA_W-1:0] value;
+    int lost = -1;
+    r_ready_pct = 0;
+    // Four-beat bursts, so the burst at the head is still issuing when the lost entry arrives.
+    for (int i = 0; i < 12; i++) reads.push_back(make_read(longint'(i) * 3 * ROW_BYTES, 3, 4, BURST_INCR));
+    flip_pair("u_read_pipe.u_ar_queue", value);
+    foreach (reads[i]) if (lost < 0 && reads[i].tag == ORDER_IDX_W'(value)) lost = i;
+    if (lost < 0) finish_test("flipped AR entry matches no read");
+    fatal_expected = 1;
+    r_ready_pct = 100;
+    wait_cycles(1000);
+    check(r_expect.size() == reads.size() - lost, $sformatf(
+          "%0d reads answered, expected the %0d ahead of the lost one", reads.size() - r_expect.size(), lost));
+    check(rollback_requests == 0, "rollback request for a lost AR");
+    check(r_expect.size() != 0 && r_expect[0] == reads[lost] && r_expect[0].beat == 0,
+          "the lost read got an R beat");
+    check_queue_events('{QUEUE_AR});
+    reset_after_fatal();
+    later_traffic();
+  endtask
+
+  task automatic test_queue_ue_r();
+    sram_read reads[$];
+    bit [PROBE_DATA_W-1:0] value;
+    int lost = -1;
+    r_ready_pct = 0;
+    for (int i = 0; i < 10; i++) reads.push_back(make_read(longint'(i) * 3 * ROW_BYTES + 32, 0, 4, BURST_INCR));
+    flip_pair("u_read_pipe.u_r_queue", value);
+    foreach (reads[i]) if (lost < 0 && reads[i].tag == ORDER_IDX_W'(value)) lost = i;
+    if (lost < 0) finish_test("flipped R entry matches no read");
+    fatal_expected = 1;
+    r_ready_pct = 100;
+    wait_cycles(1000);
+    check(r_expect.size() == reads.size() - lost, $sformatf(
+          "%0d reads answered, expected the %0d ahead of the lost beat", reads.size() - r_expect.size(), lost));
+    check(r_expect.size() != 0 && r_expect[0] == reads[lost] && r_expect[0].beat == 0,
+          "the lost R beat was delivered");
+    check_queue_events('{QUEUE_R});
+    reset_after_fatal();
+    later_traffic();
+  endtask
+
+  task automatic test_queue_ue_b();
+    sram_write writes[$];
+    bit [PROBE_DATA_W-1:0] value;
+    int lost = -1;
+    b_ready_pct = 0;
+    snapshot_image();
+    for (int i = 0; i < 12; i++) writes.push_back(make_write(longint'(i) * 3 * ROW_BYTES + 16, 0, 4, BURST_INCR, 100));
+    flip_pair("u_row_pipe.u_b_queue", value);
+    foreach (writes[i]) if (lost < 0 && writes[i].tag == ORDER_IDX_W'(value)) lost = i;
+    if (lost < 0) finish_test("flipped B entry matches no write");
+    fatal_expected = 1;
+    b_ready_pct = 100;
+    wait_cycles(1000);
+    check(b_expect.size() == writes.size() - lost, $sformatf(
+          "%0d writes answered, expected the %0d ahead of the lost B", writes.size() - b_expect.size(), lost));
+    check(b_expect.size() != 0 && b_expect[0] == writes[lost], "the lost B was delivered");
+    check_queue_events('{QUEUE_B});
+    // The lost B's write has been performed, so its bytes stay known.
+    if (b_expect.size() != 0 && b_expect[0] == writes[lost]) begin
+      foreach (writes[lost].rows[i]) pending_rows[writes[lost].rows[i]]--;
+      void'(b_expect.pop_front());
+    end
+    reset_after_fatal();
+    later_traffic();
+  endtask
+
+  task automatic test_queue_ue_aw();
+    sram_write writes[$];
+    bit [PROBE_DATA_W-1:0] value;
+    int lost = -1;
+    snapshot_image();
+    handoff_hold = 1;
+    for (int i = 0; i < 12; i++) writes.push_back(make_write(longint'(i) * 3 * ROW_BYTES + 48, 0, 4, BURST_INCR, 100));
+    flip_pair("u_write_merge.u_aw_queue", value);
+    foreach (writes[i]) if (lost < 0 && writes[i].tag == ORDER_IDX_W'(value)) lost = i;
+    if (lost < 0) finish_test("flipped AW entry matches no write");
+    fatal_expected = 1;
+    handoff_hold = 0;
+    wait_cycles(1000);
+    check(b_expect.size() == writes.size() - lost, $sformatf(
+          "%0d writes answered, expected the %0d ahead of the lost AW", writes.size() - b_expect.size(), lost));
+    check(b_expect.size() != 0 && b_expect[0] == writes[lost], "the lost write got a B");
+    check_queue_events('{QUEUE_AW});
+    // Nothing behind the lost AW starts, so none of these writes reaches the RAM.
+    for (int i = lost; i < writes.size(); i++) withdraw_write(writes[i]);
+    reset_after_fatal();
+    later_traffic();
+  endtask
+
+  task automatic test_queue_ue_w();
+    sram_write writes[$];
+    bit [PROBE_DATA_W-1:0] value;
+    logic [AXI_DATA_W-1:0] data;
+    int lost = -1;
+    int lost_beat = -1;
+    snapshot_image();
+    handoff_hold = 1;
+    // Four beats fill one row, so a refused beat leaves the row written in part.
+    for (int i = 0; i < 6; i++) writes.push_back(make_write(longint'(i) * 3 * ROW_BYTES, 3, 4, BURST_INCR, 100));
+    flip_pair("u_write_merge.u_w_queue", value);
+    data = value[AXI_STRB_W+1+:AXI_DATA_W];
+    foreach (writes[i]) begin
+      foreach (writes[i].beats[j]) begin
+        if (lost < 0 && writes[i].beats[j].data == data) begin
+          lost = i;
+          lost_beat = j;
+        end
+      end
+    end
+    if (lost < 0) finish_test("flipped W entry matches no beat");
+    handoff_hold = 0;
+    begin
+      longint base = longint'(writes[lost].ax.addr[SRAM_OFFSET_W-1:0]) + 16 * lost_beat;
+      for (longint a = base; a < base + 16; a++) begin
+        image[a] = image_before[a];
+        known[a] = known_before[a];
+        writes[lost].bytes.delete(a);
+      end
+      writes[lost].resp = RESP_SLVERR;
+    end
+    drain();
+    check_queue_events('{QUEUE_W});
+    check(!idle.sram_fatal, "full-reset request for a refused W beat");
+    check(rollback_requests == 1, $sformatf("%0d rollback requests for one refused W beat",
+                                            rollback_requests));
+    later_traffic();
+  endtask
+
+  task automatic test_queue_ue_fix();
+    bit [PROBE_DATA_W-1:0] value;
+    int dropped;
+    int indices[$];
+    snapshot_image();
+    stall_row_pipe(0);
+    for (int i = 0; i < 4; i++) begin
+      int index = (5 + 3 * i) * ROW_WORDS + i % ROW_WORDS;
+      plant(index, $urandom_range(ECC_CODE_W - 1));
+      indices.push_back(index);
+    end
+    foreach (indices[i]) void'(make_read(longint'(indices[i]) * CODEWORD_BYTES, 0, 4, BURST_INCR));
+    flip_pair("u_read_pipe.u_fix_queue", value);
+    dropped = int'((value >> (ECC_SYND_W + cv_row_pkg::WORD_SEL_W)) & ((1 << SRAM_ROW_ADDR_W) - 1)) * ROW_WORDS +
+        int'(value >> ECC_SYND_W) % ROW_WORDS;
+    check(dropped inside {indices}, $sformatf("flipped write-back entry names codeword 0x%0h",
+                                              dropped * CODEWORD_BYTES));
+    handoff_hold = 0;
+    drain();
+    wait_cycles(64);
+    check_queue_events('{QUEUE_FIX});
+    check(!idle.sram_fatal, "full-reset request for a dropped write-back");
+    check(rollback_requests == 0, "rollback request for a dropped write-back");
+    foreach (indices[i]) begin
+      int state[ROW_WORDS];
+      row_state(indices[i] / ROW_WORDS, state);
+      check(state[indices[i]%ROW_WORDS] == (indices[i] == dropped ? DECODE_CORRECTED : DECODE_CLEAN),
+            $sformatf("codeword 0x%0h decodes as %0d after its write-back%s",
+                      indices[i] * CODEWORD_BYTES, state[indices[i] % ROW_WORDS],
+                      indices[i] == dropped ? " was dropped" : ""));
+      if (indices[i] != dropped) planted.delete(indices[i]);
+    end
+    sweep_planted();
+    later_traffic();
+  endtask
+
+  // Depth-one slots hold their entry only in the triplicated head, so two flipped bits are
+  // outvoted unless they hit one bit in two copies.
+  task automatic slot_pair(string name, int copy0, int copy1);
+    int id = find_queue(name);
+    int waited = 0;
+    int checked = queue_checked_w[id];
+    queue_pair_bit[0] = $urandom_range(checked - 1);
+    queue_pair_bit[1] = $urandom_range(checked - 2);
+    if (queue_pair_bit[1] >= queue_pair_bit[0]) queue_pair_bit[1]++;
+    queue_pair_copy[0] = copy0;
+    queue_pair_copy[1] = copy1;
+    queue_pair_target = id;
+    queue_pair_pending = 1;
+    while (queue_pair_pending && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (queue_pair_pending) finish_test($sformatf("%s held no entry", name));
+  endtask
+
+  task automatic test_queue_ue_slots();
+    upsets_planted = 1;
+    for (int round = 0; round < 6; round++) begin
+      int copy0 = $urandom_range(2);
+      int copy1 = (round % 2 == 0) ? copy0 : (copy0 + 1 + $urandom_range(1)) % 3;
+      stall_row_pipe(longint'(round) * 5 * ROW_BYTES);
+      fork
+        begin
+          case (round / 2)
+            0: begin
+              longint offset = SYS_BASE + 8 * $urandom_range(2 * CKPT_SLOT_BYTES / 8 - 1);
+              logic [STATE_DATA_W-1:0] data = {$urandom, $urandom};
+              word_request(1, offset, data);
+              word.req_valid <= 1'b0;
+              for (int b = 0; b < 8; b++) image[offset+b] = data[8*b+:8];
+            end
+            1: begin
+              longint offset = RING_BASE + 16 * $urandom_range((SRAM_BYTES - RING_BASE) / 16 - 1);
+              ecc_word_t data = encode({$urandom, $urandom, $urandom, $urandom});
+              rec_request(offset, data);
+              rec.req_valid <= 1'b0;
+              for (int b = 0; b < CODEWORD_BYTES; b++) image[offset+b] = data.data[8*b+:8];
+            end
+            default: begin
+              int row = int'((SYS_BASE - 4096) / ROW_BYTES) + $urandom_range(4096 / ROW_BYTES - 1);
+              ecc_word_t [ROW_WORDS-1:0] words;
+              sram_row_t data;
+              for (int k = 0; k < ROW_WORDS; k++) words[k] = encode({$urandom, $urandom, $urandom, $urandom});
+              data = interleave(words);
+              replay_request(row, data);
+              replay.valid <= 1'b0;
+              image_replay(row, data);
+            end
+          endcase
+        end
+        slot_pair(round < 2 ? "u_word_slot" : round < 4 ? "u_rec_slot" : "u_replay_slot", copy0, copy1);
+      join
+      handoff_hold = 0;
+      drain();
+    end
+    wait_cycles(64);
+    check_queue_events('{});
+    check(!idle.sram_fatal, "full-reset request for an outvoted slot upset");
+    check(rollback_requests == 0, "rollback request for an outvoted slot upset");
+    lane_limit = SYS_BASE - 4096;
+    later_traffic();
+  endtask
+
+  // A replay row with two flipped bits in one codeword is found in the row pipeline.
+  task automatic test_queue_ue_replay();
+    int id = find_queue("u_replay_slot");
+    int row = int'((SYS_BASE - 4096) / ROW_BYTES) + $urandom_range(4096 / ROW_BYTES - 1);
+    int k = $urandom_range(ROW_WORDS - 1);
+    int first = $urandom_range(ECC_CODE_W - 1);
+    int second = $urandom_range(ECC_CODE_W - 2);
+    int base = queue_width[id] - ROW_BITS;
+    ecc_word_t [ROW_WORDS-1:0] words;
+    sram_row_t data;
+    logic [ECC_CODE_W-1:0] flips = '0;
+    if (second >= first) second++;
+    flips[first] = 1'b1;
+    flips[second] = 1'b1;
+    for (int w = 0; w < ROW_WORDS; w++) words[w] = encode({$urandom, $urandom, $urandom, $urandom});
+    data = interleave(words);
+    stall_row_pipe(64);
+    queue_pair_bit[0] = base + ROW_WORDS * first + k;
+    queue_pair_bit[1] = base + ROW_WORDS * second + k;
+    queue_pair_plain = 1;
+    queue_pair_target = id;
+    queue_pair_pending = 1;
+    fatal_expected = 1;
+    replay_request(row, data);
+    replay.valid <= 1'b0;
+    wait_cycles(2);
+    check(!queue_pair_pending, "replay row not flipped in its slot");
+    queue_pair_plain = 0;
+    image_replay(row, data);
+    planted[row*ROW_WORDS+k] = flips;
+    handoff_hold = 0;
+    drain();
+    wait_cycles(32);
+    check_queue_events('{QUEUE_REPLAY});
+    check(rollback_requests == 0, "rollback request for a replay row");
+    reset_after_fatal(0);
+    later_traffic();
+  endtask
+
   // MAIN
   initial begin
     string reason;
@@ -2015,6 +2487,14 @@ module cv_sram_tb;
       "queue_upsets": test_queue_upsets();
       "strobe_upsets": test_strobe_upsets();
       "handoff_sources": test_handoff_sources();
+      "queue_ue_ar": test_queue_ue_ar();
+      "queue_ue_r": test_queue_ue_r();
+      "queue_ue_fix": test_queue_ue_fix();
+      "queue_ue_aw": test_queue_ue_aw();
+      "queue_ue_w": test_queue_ue_w();
+      "queue_ue_b": test_queue_ue_b();
+      "queue_ue_slots": test_queue_ue_slots();
+      "queue_ue_replay": test_queue_ue_replay();
       "interleave": test_interleave();
       "double_bit": test_double_bit();
       "inject_row": test_inject_row();

@@ -73,6 +73,15 @@ package cv_sram_tb_pkg;
   int queue_flip_bit;
   int queue_flip_slot;
 
+  // One pending pair of flips in one entry. A deep queue takes it in the slot entry next behind
+  // the head, and a queue of depth one in its head copies, with both bits in one copy or in two.
+  bit queue_pair_pending = 0;
+  int queue_pair_target;
+  int queue_pair_bit[2];
+  int queue_pair_copy[2];
+  bit queue_pair_plain = 0;  // depth one: flip unchecked head bits instead of copies
+  bit [PROBE_DATA_W-1:0] queue_pair_value;  // entry bits before the flips
+
   function automatic int register_queue(int store_w, int width, int checked_w, string path);
     int id = queue_count;
     queue_store_w[id] = store_w;

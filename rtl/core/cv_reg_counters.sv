@@ -231,7 +231,7 @@ module cv_reg_counters
           EVT_ODD_LANE: irq_set[IRQ_ODD_LANE] = 1'b1;
           EVT_NO_MAJORITY, EVT_DMR_MISMATCH: irq_set[IRQ_NO_MAJORITY] = 1'b1;
           EVT_SRAM_CE, EVT_PATROL_CE: irq_set[IRQ_SRAM_CE] = 1'b1;
-          EVT_SRAM_UE, EVT_PATROL_UE: irq_set[IRQ_SRAM_UE] = 1'b1;
+          EVT_SRAM_UE, EVT_PATROL_UE, EVT_QUEUE_UE: irq_set[IRQ_SRAM_UE] = 1'b1;
           EVT_MBU: irq_set[IRQ_MBU] = 1'b1;
           EVT_LANE_RSP_LOW: irq_set[IRQ_LANE_RSP] = 1'b1;
           EVT_RSP_DROPPED, EVT_STRAY_RSP: irq_set[IRQ_RSP_DROPPED] = 1'b1;

@@ -198,6 +198,10 @@ module cv_sequencer
   logic dmr;
   logic timer_due;
 
+  // A W beat that the SRAM controller refused lost lane data, which only a rollback restores.
+  logic rollback_req;
+
+  assign rollback_req = recover.rollback_req || drain.sram_rollback;
   assign running = (control_q.state == SEQ_RUN);
   assign in_rollback = control_q.rollback && !running;
   assign in_checkpoint = !control_q.rollback && !running && (control_q.state != SEQ_STOPPED) &&
@@ -220,7 +224,7 @@ module cv_sequencer
       .resync_req_i(recover.resync_req),
       .lane_reset_req_i(recover.lane_reset_req),
       .retire_req_i(recover.retire_req),
-      .rollback_req_i(recover.rollback_req),
+      .rollback_req_i(rollback_req),
       .sw_checkpoint_i(cfg.sw_checkpoint),
       .sw_rollback_i(cfg.sw_rollback),
       .ckpt_interval_i(cfg.ckpt_interval),
@@ -312,7 +316,7 @@ module cv_sequencer
         end else if (dmr && (((recover.resync_req | recover.lane_reset_req | pending_q.resync |
                                 pending_q.lane_reset) & control_q.members) != '0)) begin
           control_d.state = SEQ_STOPPED;
-        end else if (pending_q.rollback || (recover.rollback_req && !control_q.restart)) begin
+        end else if (pending_q.rollback || (rollback_req && !control_q.restart)) begin
           control_d.state = SEQ_RB_HALT;
           control_d.rollback = 1'b1;
         end else if (checkpoint_due) begin
@@ -485,7 +489,8 @@ module cv_sequencer
     end
 
     // HOLD cannot end while the grants are low, so it turns a checkpoint into a rollback at once.
-    if (in_checkpoint && recover.rollback_req && (control_q.state != SEQ_BOOT_RESET) &&
+    // A refused W beat does too, because the flush would otherwise commit the lost bytes.
+    if (in_checkpoint && rollback_req && (control_q.state != SEQ_BOOT_RESET) &&
         (control_q.state != SEQ_BOOT_WAIT) && (control_d.state != SEQ_STOPPED)) begin
       control_d.state = (control_q.state == SEQ_HALT) ? SEQ_RB_HALT : SEQ_RB_DRAIN;
       control_d.rollback = 1'b1;
@@ -496,7 +501,7 @@ module cv_sequencer
       control_d.refused = recover.rollback_refused;
     end
 
-    if (recover.full_reset_req) begin
+    if (recover.full_reset_req || drain.sram_fatal) begin
       control_d.state = SEQ_STOPPED;
     end
 

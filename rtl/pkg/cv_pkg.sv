@@ -261,7 +261,8 @@ package cv_pkg;
     EVT_RSP_DROPPED   = 5'd23,
     EVT_HELD_B_ERROR  = 5'd24,
     EVT_STATE_ODD     = 5'd25,
-    EVT_STRIKE        = 5'd26
+    EVT_STRIKE        = 5'd26,
+    EVT_QUEUE_UE      = 5'd27
   } event_e;
 
   typedef struct packed {

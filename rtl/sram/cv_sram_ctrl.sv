@@ -48,7 +48,23 @@ module cv_sram_ctrl
     row_addr_t row_addr;
   } replay_entry_t;
 
-  logic [9:0] corrected;
+  // Queue numbers of the QUEUE_UE event
+  localparam int unsigned QUEUE_AR = 0;
+  localparam int unsigned QUEUE_R = 1;
+  localparam int unsigned QUEUE_FIX = 2;
+  localparam int unsigned QUEUE_AW = 3;
+  localparam int unsigned QUEUE_W = 4;
+  localparam int unsigned QUEUE_B = 5;
+  localparam int unsigned QUEUE_REPLAY = 6;
+  localparam int unsigned QUEUES = 7;
+
+  logic [11:0] corrected;
+
+  // LOST QUEUE ENTRIES
+  logic read_lost;
+  logic merge_lost;
+  logic b_lost;
+  logic [QUEUES-1:0] queue_error;
 
   // POWER-ON FILL
   logic enable;
@@ -123,6 +139,8 @@ module cv_sram_ctrl
       .event_valid_o  (read_event_valid),
       .event_o        (read_event),
       .event_take_i   (read_event_take),
+      .lost_o         (read_lost),
+      .queue_error_o  ({queue_error[QUEUE_FIX], queue_error[QUEUE_R], queue_error[QUEUE_AR]}),
       .idle_o         (read_idle),
       .tmr_corrected_o(corrected[1])
   );
@@ -148,6 +166,8 @@ module cv_sram_ctrl
       .op_ctrl_o      (cand_ctrl[CAND_LANE]),
       .op_data_o      (cand_data[CAND_LANE]),
       .op_take_i      (cand_take[CAND_LANE]),
+      .lost_o         (merge_lost),
+      .queue_error_o  ({queue_error[QUEUE_W], queue_error[QUEUE_AW]}),
       .idle_o         (merge_idle),
       .tmr_corrected_o(corrected[2])
   );
@@ -164,6 +184,7 @@ module cv_sram_ctrl
   logic replay_full;
 
   logic unused_word_slot_count;
+  logic [1:0] unused_word_slot_check;
 
   cv_sram_queue #(
       .WIDTH    ($bits(word_entry_t)),
@@ -179,10 +200,13 @@ module cv_sram_ctrl
       .empty_o        (word_empty),
       .full_o         (word_full),
       .count_o        (unused_word_slot_count),
+      .uncorrectable_o    (unused_word_slot_check[0]),
+      .uncorrectable_new_o(unused_word_slot_check[1]),
       .tmr_corrected_o(corrected[3])
   );
 
   logic unused_rec_slot_count;
+  logic [1:0] unused_rec_slot_check;
 
   cv_sram_queue #(
       .WIDTH    ($bits(rec_entry_t)),
@@ -198,10 +222,13 @@ module cv_sram_ctrl
       .empty_o        (rec_empty),
       .full_o         (rec_full),
       .count_o        (unused_rec_slot_count),
+      .uncorrectable_o    (unused_rec_slot_check[0]),
+      .uncorrectable_new_o(unused_rec_slot_check[1]),
       .tmr_corrected_o(corrected[4])
   );
 
   logic unused_replay_slot_count;
+  logic [1:0] unused_replay_slot_check;
 
   cv_sram_queue #(
       .WIDTH    ($bits(replay_entry_t)),
@@ -217,6 +244,8 @@ module cv_sram_ctrl
       .empty_o        (replay_empty),
       .full_o         (replay_full),
       .count_o        (unused_replay_slot_count),
+      .uncorrectable_o    (unused_replay_slot_check[0]),
+      .uncorrectable_new_o(unused_replay_slot_check[1]),
       .tmr_corrected_o(corrected[5])
   );
 
@@ -347,6 +376,9 @@ module cv_sram_ctrl
       .b_ready_i         (lane.b_ready),
       .b_o               (lane.b),
       .b_tag_o           (lane.b_tag),
+      .b_lost_o          (b_lost),
+      .b_error_o         (queue_error[QUEUE_B]),
+      .replay_error_o    (queue_error[QUEUE_REPLAY]),
       .rsp_valid_o       (word.rsp_valid),
       .rsp_rdata_o       (word.rsp_rdata),
       .rsp_error_o       (word.rsp_error),
@@ -430,15 +462,75 @@ module cv_sram_ctrl
     );
   end
 
+  // FULL-RESET AND ROLLBACK REQUESTS
+  // A lost AR, R, AW or B entry carried the order tag that routes its response, so the lanes
+  // would wait for it for ever. A replay row that does not decode leaves memory unlike its
+  // checkpoint image. The full-reset request stands until a reset. A refused W beat lost lane
+  // data that a rollback restores.
+  logic fatal_q;
+
+  cv_tmr_reg #(
+      .WIDTH(1)
+  ) u_fatal (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (fatal_q || read_lost || merge_lost || b_lost || queue_error[QUEUE_REPLAY]),
+      .q_o        (fatal_q),
+      .corrected_o(corrected[10])
+  );
+
+  assign idle.sram_fatal = fatal_q;
+  assign idle.sram_rollback = queue_error[QUEUE_W];
+
+  // QUEUE ERROR REPORTS
+  logic [QUEUES-1:0] queue_pending_q;
+  logic [QUEUES-1:0] queue_pending_d;
+  logic [QUEUES-1:0] queue_pick;
+  logic [$clog2(QUEUES)-1:0] queue_number;
+  logic queue_post;
+  event_t queue_event;
+
+  always_comb begin
+    queue_pick   = '0;
+    queue_number = '0;
+    for (int queue = QUEUES - 1; queue >= 0; queue--) begin
+      if (queue_pending_q[queue]) begin
+        queue_pick   = QUEUES'(1) << queue;
+        queue_number = $clog2(QUEUES)'(queue);
+      end
+    end
+  end
+
+  assign queue_post = (queue_pending_q != '0) && !access_valid;
+  assign queue_pending_d = (queue_pending_q & ~(queue_post ? queue_pick : '0)) | queue_error;
+  assign queue_event = '{
+          kind: EVT_QUEUE_UE,
+          lane: '0,
+          addr: AXI_ADDR_W'(queue_number),
+          syndrome: '0
+      };
+
+  cv_tmr_reg #(
+      .WIDTH(QUEUES)
+  ) u_queue_pending (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (queue_pending_d),
+      .q_o        (queue_pending_q),
+      .corrected_o(corrected[11])
+  );
+
   // EVENTS
-  // Row-pipeline access events go first. Read-pipeline events wait in their queue, which the
-  // read pipeline keeps from overflowing.
+  // Row-pipeline access events go first, then queue error reports. Read-pipeline events wait in
+  // their queue, which the read pipeline keeps from overflowing.
   logic   [1:0] event_valid_q;
   logic   [1:0] event_valid_d;
   event_t [1:0] event_rec_q;
 
-  assign read_event_take = read_event_valid && !access_valid;
-  assign event_valid_d   = {patrol_valid, access_valid || read_event_valid};
+  assign read_event_take = read_event_valid && !access_valid && !queue_post;
+  assign event_valid_d   = {patrol_valid, access_valid || queue_post || read_event_valid};
 
   cv_tmr_reg #(
       .WIDTH(2)
@@ -452,7 +544,13 @@ module cv_sram_ctrl
   );
 
   always_ff @(posedge clk) begin
-    event_rec_q[0] <= access_valid ? access_event : read_event;
+    if (access_valid) begin
+      event_rec_q[0] <= access_event;
+    end else if (queue_post) begin
+      event_rec_q[0] <= queue_event;
+    end else begin
+      event_rec_q[0] <= read_event;
+    end
     event_rec_q[1] <= patrol_event;
   end
 

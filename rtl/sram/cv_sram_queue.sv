@@ -16,6 +16,8 @@ module cv_sram_queue
     output logic               empty_o,
     output logic               full_o,
     output logic [COUNT_W-1:0] count_o,
+    output logic               uncorrectable_o,      // the head failed its check on the way in
+    output logic               uncorrectable_new_o,  // first cycle of such a head
     output logic               tmr_corrected_o
 );
 
@@ -51,7 +53,9 @@ module cv_sram_queue
   logic [WIDTH-1:0] head_d;
   logic pointers_corrected;
   logic slot_corrected;
+  logic slot_uncorrectable;
   logic head_corrected;
+  logic poison_corrected;
 
   assign push_ok = push_i && (pointers_q.count != COUNT_W'(DEPTH));
   assign pop_ok = pop_i && (pointers_q.count != '0);
@@ -111,8 +115,8 @@ module cv_sram_queue
       ecc_word_t read_word;
       logic [ECC_DATA_W-1:0] read_fixed;
       logic read_single_error;
+      logic read_double_error;
       logic [ECC_SYND_W-1:0] unused_syndrome;
-      logic unused_double_error;
 
       cv_secded_enc u_enc (
           .data_i (ECC_DATA_W'(push_data_i[CHECKED_W-1:0])),
@@ -130,7 +134,7 @@ module cv_sram_queue
           .data_o         (read_fixed),
           .syndrome_o     (unused_syndrome),
           .corrected_o    (read_single_error),
-          .uncorrectable_o(unused_double_error)
+          .uncorrectable_o(read_double_error)
       );
 
       always_comb begin
@@ -139,6 +143,7 @@ module cv_sram_queue
       end
 
       assign slot_corrected = read_single_error && slots_busy;
+      assign slot_uncorrectable = read_double_error && slots_busy;
 
       if (CHECKED_W < ECC_DATA_W) begin : g_pad
         logic unused_pad;
@@ -148,6 +153,7 @@ module cv_sram_queue
       assign push_store = push_data_i;
       assign slot_head = read_store;
       assign slot_corrected = 1'b0;
+      assign slot_uncorrectable = 1'b0;
     end
   end else begin : g_no_slots
     logic unused_pointers;
@@ -155,6 +161,7 @@ module cv_sram_queue
     assign slots_busy = 1'b0;
     assign slot_head = '0;
     assign slot_corrected = 1'b0;
+    assign slot_uncorrectable = 1'b0;
     assign unused_pointers = ^{pointers_q.read_ptr, pointers_q.write_ptr};
   end
 
@@ -188,9 +195,53 @@ module cv_sram_queue
     assign head_o[WIDTH-1:CHECKED_W] = head_q;
   end
 
+  // POISONED HEAD
+  // The decoder's verdict is loaded with the entry, so the consumer gates its valid with a
+  // register and never waits for the decoder.
+  if (CHECKED_W > 0 && SLOTS > 0) begin : g_poison
+    typedef struct packed {
+      logic poisoned;
+      logic fresh;
+    } poison_t;
+
+    poison_t poison_q;
+    poison_t poison_d;
+
+    always_comb begin
+      poison_d.poisoned = poison_q.poisoned && !pop_ok;
+      poison_d.fresh = 1'b0;
+      if (head_load) begin
+        poison_d.poisoned = slot_uncorrectable;
+        poison_d.fresh = slot_uncorrectable;
+      end
+    end
+
+    cv_tmr_reg #(
+        .WIDTH($bits(poison_t))
+    ) u_poison (
+        .clk        (clk),
+        .rst_ni     (rst_ni),
+        .en_i       (1'b1),
+        .d_i        (poison_d),
+        .q_o        (poison_q),
+        .corrected_o(poison_corrected)
+    );
+
+    assign uncorrectable_o = poison_q.poisoned;
+    assign uncorrectable_new_o = poison_q.fresh;
+  end else begin : g_no_poison
+    logic unused_slot_uncorrectable;
+
+    assign unused_slot_uncorrectable = slot_uncorrectable;
+    assign uncorrectable_o = 1'b0;
+    assign uncorrectable_new_o = 1'b0;
+    assign poison_corrected = 1'b0;
+  end
+
   assign empty_o = (pointers_q.count == '0);
   assign full_o = (pointers_q.count == COUNT_W'(DEPTH));
   assign count_o = pointers_q.count;
-  assign tmr_corrected_o = pointers_corrected || slot_corrected || head_corrected;
+  assign tmr_corrected_o = pointers_corrected || slot_corrected || head_corrected ||
+      poison_corrected;
 
 endmodule

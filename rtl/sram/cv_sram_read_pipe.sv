@@ -39,6 +39,10 @@ module cv_sram_read_pipe
     output event_t event_o,
     input  logic   event_take_i,
 
+    // Entries that failed their queue check: AR and R heads lost, and one pulse per queue
+    output logic       lost_o,
+    output logic [2:0] queue_error_o,
+
     output logic idle_o,
     output logic tmr_corrected_o
 );
@@ -113,6 +117,7 @@ module cv_sram_read_pipe
   logic ar_pop;
 
   logic [$clog2(AR_DEPTH + 1)-1:0] unused_ar_queue_count;
+  logic ar_lost;
 
   cv_sram_queue #(
       .WIDTH    ($bits(ar_entry_t)),
@@ -128,6 +133,8 @@ module cv_sram_read_pipe
       .empty_o        (ar_empty),
       .full_o         (ar_full),
       .count_o        (unused_ar_queue_count),
+      .uncorrectable_o    (ar_lost),
+      .uncorrectable_new_o(queue_error_o[0]),
       .tmr_corrected_o(corrected[0])
   );
 
@@ -177,7 +184,7 @@ module cv_sram_read_pipe
       .next_o (next_addr)
   );
 
-  assign beat_valid = enable_i && (burst_q.active || !ar_empty);
+  assign beat_valid = enable_i && (burst_q.active || (!ar_empty && !ar_lost));
   assign read_req_o = beat_valid && credit_ok;
   assign read_row_addr_o = beat_addr[SRAM_OFFSET_W-1:BANK_SEL_LSB];
   assign issue = read_req_o && read_grant_i;
@@ -294,6 +301,7 @@ module cv_sram_read_pipe
       };
 
   logic unused_r_queue_full;
+  logic r_lost;
 
   cv_sram_queue #(
       .WIDTH    ($bits(r_entry_t)),
@@ -309,10 +317,12 @@ module cv_sram_read_pipe
       .empty_o        (r_empty),
       .full_o         (unused_r_queue_full),
       .count_o        (r_count),
+      .uncorrectable_o    (r_lost),
+      .uncorrectable_new_o(queue_error_o[1]),
       .tmr_corrected_o(corrected[3])
   );
 
-  assign r_valid_o = !r_empty;
+  assign r_valid_o = !r_empty && !r_lost;
   assign r_o = '{id: r_head.id, word: r_head.word, resp: r_head.resp, last: r_head.last};
   assign r_tag_o = r_head.tag;
 
@@ -333,6 +343,7 @@ module cv_sram_read_pipe
       };
 
   logic unused_fix_queue_full;
+  logic fix_lost;
 
   cv_sram_queue #(
       .WIDTH    ($bits(fix_entry_t)),
@@ -343,15 +354,19 @@ module cv_sram_read_pipe
       .rst_ni         (rst_ni),
       .push_i         (fix_push),
       .push_data_i    (fix_push_data),
-      .pop_i          (fix_take_i),
+      .pop_i          (fix_take_i || fix_lost),
       .head_o         (fix_head),
       .empty_o        (fix_empty),
       .full_o         (unused_fix_queue_full),
       .count_o        (fix_count),
+      .uncorrectable_o    (fix_lost),
+      .uncorrectable_new_o(queue_error_o[2]),
       .tmr_corrected_o(corrected[4])
   );
 
-  assign fix_valid_o = !fix_empty;
+  // A write-back request that failed its check is dropped. The codeword keeps its error until the
+  // next read or patrol pass finds it again.
+  assign fix_valid_o = !fix_empty && !fix_lost;
   assign fix_row_addr_o = fix_head.row_addr;
   assign fix_word_o = fix_head.word_sel;
   assign fix_syndrome_o = fix_head.syndrome;
@@ -369,6 +384,7 @@ module cv_sram_read_pipe
       };
 
   logic unused_event_queue_full;
+  logic [1:0] unused_event_queue_check;
 
   cv_sram_queue #(
       .WIDTH($bits(event_entry_t)),
@@ -383,6 +399,8 @@ module cv_sram_read_pipe
       .empty_o        (event_empty),
       .full_o         (unused_event_queue_full),
       .count_o        (event_count),
+      .uncorrectable_o    (unused_event_queue_check[0]),
+      .uncorrectable_new_o(unused_event_queue_check[1]),
       .tmr_corrected_o(corrected[5])
   );
 
@@ -406,6 +424,7 @@ module cv_sram_read_pipe
   // Events still queued do not count, as they neither touch the RAM nor answer a lane.
   assign idle_o = ar_empty && !burst_q.active && (inflight == '0) && r_empty && fix_empty;
 
+  assign lost_o = ar_lost || r_lost;
   assign tmr_corrected_o = |corrected;
 
 endmodule

@@ -35,6 +35,11 @@ module cv_sram_row_pipe
     input  logic                     b_ready_i,
     output rsp_b_t                   b_o,
     output logic   [ORDER_IDX_W-1:0] b_tag_o,
+    output logic                     b_lost_o,   // the B head failed its queue check
+    output logic                     b_error_o,  // first cycle of such a head
+
+    // A replay row that does not decode
+    output logic replay_error_o,
 
     // Word port responses
     output logic                    rsp_valid_o,
@@ -91,7 +96,7 @@ module cv_sram_row_pipe
     logic [ROW_STRB_W-1:0] s3;
   } strobes_t;
 
-  logic [3:0] corrected;
+  logic [4:0] corrected;
 
   row_stage_t s1_q;
   row_stage_t s2_q;
@@ -238,10 +243,20 @@ module cv_sram_row_pipe
   // STAGE 2, SYNDROMES
   assign s2_d = stall ? s2_q : s1_q;
 
+  // A replay row reads no bank, so stage 2 takes the row itself. Its syndromes then check the
+  // copy that stage 3 writes.
+  row_words_t s1_replay_words;
+
+  always_comb begin
+    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
+      s1_replay_words[word] = '{check: s1_data_q.check[word], data: s1_data_q.data[word]};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!stall) begin
       s2_data_q <= s1_data_q;
-      s2_raw_q  <= s1_row;
+      s2_raw_q  <= (s1_q.ctrl.kind == OP_REPLAY) ? row_join(s1_replay_words) : s1_row;
     end
   end
 
@@ -355,7 +370,9 @@ module cv_sram_row_pipe
   always_comb begin
     for (int unsigned word = 0; word < ROW_WORDS; word++) begin
       old_words[word] = double_error[word] ? raw_words[word] : fixed_words[word];
-      if (s3_q.ctrl.full[word]) begin
+      if (s3_q.ctrl.kind == OP_REPLAY) begin
+        new_words[word] = raw_words[word];
+      end else if (s3_q.ctrl.full[word]) begin
         new_words[word] = '{check: s3_data_q.check[word], data: s3_data_q.data[word]};
       end else if (s3_q.ctrl.encode[word]) begin
         if (kept[word]) begin
@@ -522,6 +539,7 @@ module cv_sram_row_pipe
       };
 
   logic unused_b_queue_full;
+  logic b_lost;
 
   cv_sram_queue #(
       .WIDTH    ($bits(b_entry_t)),
@@ -537,10 +555,13 @@ module cv_sram_row_pipe
       .empty_o        (b_empty),
       .full_o         (unused_b_queue_full),
       .count_o        (b_count),
+      .uncorrectable_o    (b_lost),
+      .uncorrectable_new_o(b_error_o),
       .tmr_corrected_o(corrected[2])
   );
 
-  assign b_valid_o = !b_empty;
+  assign b_valid_o = !b_empty && !b_lost;
+  assign b_lost_o  = b_lost;
   assign b_o = b_head.b;
   assign b_tag_o = b_head.tag;
 
@@ -592,6 +613,23 @@ module cv_sram_row_pipe
           addr: AXI_ADDR_W'(codeword_offset(s3_q.ctrl.row_addr, patrol_word)),
           syndrome: syndrome_q[patrol_word]
       };
+
+  // REPLAY ROW CHECK
+  // The undo log never sends an uncorrectable codeword, so one found here was upset on its way.
+  logic replay_bad;
+
+  cv_tmr_reg #(
+      .WIDTH(1)
+  ) u_replay_bad (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (!stall && s3_q.valid && s3_last && (s3_q.ctrl.kind == OP_REPLAY) && row_bad),
+      .q_o        (replay_bad),
+      .corrected_o(corrected[4])
+  );
+
+  assign replay_error_o = replay_bad;
 
   // IDLE
   // Patrol rows do not count. They keep same-row order with replay rows, so a patrol write-back

@@ -27,6 +27,10 @@ module cv_sram_write_merge
     output op_data_t op_data_o,
     input  logic     op_take_i,
 
+    // Entries that failed their check: AW head lost, and one pulse per AW or refused W beat
+    output logic       lost_o,
+    output logic [1:0] queue_error_o,
+
     output logic idle_o,
     output logic tmr_corrected_o
 );
@@ -63,7 +67,7 @@ module cv_sram_write_merge
     logic [ROW_WORDS-1:0][ECC_DATA_W-1:0]  data;
   } slot_data_t;
 
-  logic [5:0] corrected;
+  logic [6:0] corrected;
 
   // INPUT QUEUES
   aw_entry_t aw_head;
@@ -76,6 +80,9 @@ module cv_sram_write_merge
   logic beat_take;
 
   logic [$clog2(SRAM_W_QUEUE_DEPTH + 1)-1:0] unused_aw_queue_count;
+  logic aw_lost;
+  logic w_lost;
+  logic unused_w_lost_new;
 
   cv_sram_queue #(
       .WIDTH    ($bits(aw_entry_t)),
@@ -91,6 +98,8 @@ module cv_sram_write_merge
       .empty_o        (aw_empty),
       .full_o         (aw_full),
       .count_o        (unused_aw_queue_count),
+      .uncorrectable_o    (aw_lost),
+      .uncorrectable_new_o(queue_error_o[0]),
       .tmr_corrected_o(corrected[0])
   );
 
@@ -108,6 +117,8 @@ module cv_sram_write_merge
       .empty_o        (w_empty),
       .full_o         (w_full),
       .count_o        (w_count_o),
+      .uncorrectable_o    (w_lost),
+      .uncorrectable_new_o(unused_w_lost_new),
       .tmr_corrected_o(corrected[1])
   );
 
@@ -116,7 +127,8 @@ module cv_sram_write_merge
 
   // BEAT DATA CHECK
   // Queued W data still carries the lane check bits, so a queue upset is corrected here before
-  // the bytes are merged. A beat that does not decode is refused like a system-area beat.
+  // the bytes are merged. A beat whose data or strobes do not decode is refused like a
+  // system-area beat.
   logic [ECC_DATA_W-1:0] beat_data;
   logic beat_single_error;
   logic beat_double_error;
@@ -175,7 +187,7 @@ module cv_sram_write_merge
       .next_o (next_addr)
   );
 
-  assign beat_valid = enable_i && !w_empty && (burst_q.active || !aw_empty);
+  assign beat_valid = enable_i && !w_empty && (burst_q.active || (!aw_empty && !aw_lost));
   assign aw_pop = beat_take && !burst_q.active;
 
   always_comb begin
@@ -232,7 +244,7 @@ module cv_sram_write_merge
 
   assign beat_row = beat_addr[SRAM_OFFSET_W-1:BANK_SEL_LSB];
   assign beat_word = beat_addr[BANK_SEL_LSB-1:WORD_SEL_LSB];
-  assign beat_refused = (beat_addr >= SYSTEM_BASE) || beat_double_error;
+  assign beat_refused = (beat_addr >= SYSTEM_BASE) || beat_double_error || w_lost;
 
   assign same_row = open_q.valid && !open_q.closed && (open_q.ctrl.row_addr == beat_row);
   assign cand_free = !cand_q.valid || op_take_i;
@@ -363,6 +375,23 @@ module cv_sram_write_merge
 
   assign op_valid_o = cand_q.valid;
   assign op_data_o = '{strb: cand_strb, check: cand_data_q.check, data: cand_data_q.data};
+
+  // REFUSED BEAT REPORT
+  logic beat_lost;
+
+  cv_tmr_reg #(
+      .WIDTH(1)
+  ) u_beat_lost (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (beat_take && (beat_double_error || w_lost)),
+      .q_o        (beat_lost),
+      .corrected_o(corrected[6])
+  );
+
+  assign queue_error_o[1] = beat_lost;
+  assign lost_o = aw_lost;
 
   // IDLE
   assign idle_o = aw_empty && w_empty && !burst_q.active && !open_q.valid && !cand_q.valid;
