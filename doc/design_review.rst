@@ -75,8 +75,8 @@ First review
      - The recovery budget counted 550 cycles for the state phase instead of 1,024 requests.
      - medium
      - Budget corrected to about 3,300 cycles against 8,000.
-     - ``recovery_ext`` 201 to 203 (3,614 cycles) and ``recovery_sram`` 211 to 213 (3,577
-       cycles) with a 32 KiB lane L1, against the 8,000-cycle target
+     - ``recovery_ext`` 201 to 203 (3,652 cycles at worst) and ``recovery_sram`` 211 to 213
+       (3,579 cycles at worst) with a 32 KiB lane L1, against the 8,000-cycle target
    * - DR-9
      - One PC upset gave three strikes inside the window and retired the lane before the first
        halt.

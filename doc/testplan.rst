@@ -97,9 +97,11 @@ Invariants and targets
    * - IV-6
      - Recovery from lane divergence to lockstep within 8,000 cycles, 32 KiB dirty per lane,
        40-cycle memory latency.
-     - ``recovery_ext`` 201 to 203 (3,614 cycles) and ``recovery_sram`` 211 to 213 (3,577 cycles),
-       built with a 32 KiB lane L1 and a 40-cycle memory latency; lane bench (32 KiB flush, vote
-       and load of the lane model only)
+     - ``recovery_ext`` 201 to 203 (3,652, 3,616 and 3,616 cycles) and ``recovery_sram`` 211 to
+       213 (3,579 cycles each), built with a 32 KiB lane L1 and a 40-cycle memory latency. The
+       seed chooses the line addresses and order, the upset line, word and bit and the uncached
+       and device traffic around the stores, and the upset lane is the seed modulo 3, so each test
+       upsets every lane once; lane bench (32 KiB flush, vote and load of the lane model only)
      - pass
      - ``cp_recovery_dirty_32k`` (resync with 512 dirty lines per lane)
    * - IV-7

@@ -196,6 +196,20 @@ module cv_upset
     end
   endtask
 
+  // Flips one bit of the valid dirty L1 line that holds addr, at the next negative edge. Nothing
+  // fires when no such line is found, so fired_addr tells the caller.
+  task automatic flip_l1_at(input logic [AXI_ADDR_W-1:0] addr, input int unsigned bit_index);
+    @(negedge clk);
+    for (int line = 0; line < u_core.L1_LINES; line++) begin
+      if (u_core.l1_valid[line] && u_core.l1_dirty[line] && u_core.l1_tag[line] == addr) begin
+        u_core.l1_data[line][bit_index/AXI_DATA_W][bit_index%AXI_DATA_W] ^= 1'b1;
+        fired++;
+        fired_cycle = lane_cycle_i;
+        fired_addr = u_core.l1_tag[line];
+      end
+    end
+  endtask
+
   task automatic release_state();
     release u_core.pc;
   endtask

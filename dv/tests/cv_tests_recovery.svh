@@ -121,25 +121,121 @@
   endtask
 
   // RECOVERY TIME
-  // Every lane stores into 512 lines, so 32 KiB is dirty in each L1 when lane 1's copy of the
-  // first line is upset. The load that follows carries the bad word into a register and the
-  // uncached store after it shows it on lane 1's W channel. The count runs from that first
-  // lane-relative cycle in which lane 1's request ports differ from the others to the
+  // Every lane stores into 512 lines, one per L1 index, so 32 KiB is dirty in each L1 when one
+  // lane's copy of a line is upset. The load that follows carries the bad word into a register and
+  // the uncached store after it shows it on that lane's W channel. The count runs from that first
+  // lane-relative cycle in which the lane's request ports differ from the others to the
   // lane-relative restart cycle R of the resync that follows.
-  task automatic load_dirty_script(input logic [AXI_ADDR_W-1:0] base);
+  // The seed chooses the line addresses and their order, the upset line, word and bit, and the
+  // uncached and device traffic among the stores and after the divergence. The lane is the seed
+  // modulo 3, so three consecutive seeds upset every lane once.
+  localparam int unsigned RECOVERY_LINES = RECOVERY_DIRTY_BYTES / 64;
+  localparam int unsigned BACKGROUND_ROWS = 64;  // ROW_AREA rows 1 to 64
+  localparam int unsigned DEVICE_WORDS = 64;
+  localparam int unsigned RECOVERY_EXT_TAGS = 16;  // 512 KiB of external memory
+  localparam int unsigned RECOVERY_SRAM_TAGS = 4;  // 128 KiB of SRAM, below ROW_AREA
+
+  logic [AXI_ADDR_W-1:0] recovery_lines[RECOVERY_LINES];  // in store order
+  logic [AXI_ADDR_W-1:0] recovery_target;
+  int unsigned recovery_lane;
+  int unsigned recovery_word;
+  int unsigned recovery_bit;
+  int unsigned recovery_ops;  // operations before the delay that takes the upset
+
+  // One uncached or device operation, or a short delay, appended to the script
+  task automatic background_op(inout int unsigned op, inout string text);
+    int unsigned row;
+    int unsigned beats;
+    logic [AXI_ADDR_W-1:0] device;
+    row = 1 + $urandom % BACKGROUND_ROWS;
+    beats = 1 + $urandom % 4;
+    device = DEV_BASE + AXI_ADDR_W'(($urandom % DEVICE_WORDS) * 8);
+    case ($urandom % 5)
+      0: begin
+        script_op(op++, OP_NC_STORE, 4'($urandom), ROW_AREA + AXI_ADDR_W'(row * 64), 8'(beats - 1),
+                  3'd4, 0);
+        text = {text, $sformatf(" st%0d:%0d", row, beats)};
+      end
+      1: begin
+        script_op(op++, OP_NC_LOAD, 4'($urandom), ROW_AREA + AXI_ADDR_W'(row * 64), 8'(beats - 1),
+                  3'd4, 0);
+        text = {text, $sformatf(" ld%0d:%0d", row, beats)};
+      end
+      2: begin
+        script_op(op++, OP_DEV_STORE, 4'($urandom), device, 0, 3'd3, 0);
+        text = {text, $sformatf(" dst%h", device[11:0])};
+      end
+      3: begin
+        script_op(op++, OP_DEV_LOAD, 4'($urandom), device, 0, 3'd3, 0);
+        text = {text, $sformatf(" dld%h", device[11:0])};
+      end
+      default: begin
+        beats = 1 + $urandom % 60;
+        script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'(beats));
+        text = {text, $sformatf(" d%0d", beats)};
+      end
+    endcase
+  endtask
+
+  task automatic load_dirty_script(input logic [AXI_ADDR_W-1:0] base, input int unsigned tags);
+    int unsigned order[RECOVERY_LINES];
     int unsigned op;
-    op = 0;
-    for (int unsigned line = 0; line < RECOVERY_DIRTY_BYTES / 64; line++)
-      script_op(op++, OP_STORE, 4'(line % 16), base + AXI_ADDR_W'(line * 64), 0, 3'd3, 0);
-    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd400);
-    script_op(op++, OP_LOAD, 4'd1, base, 0, 3'd3, 0);
-    script_op(op++, OP_NC_STORE, 4'd2, ROW_AREA, 8'd0, 3'd4, 0);
-    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
-    for (int unsigned row = 1; row < 9; row++) begin
-      script_op(op++, OP_NC_STORE, 4'(row), ROW_AREA + AXI_ADDR_W'(row * 64), 8'd3, 3'd4, 0);
-      script_op(op++, OP_NC_LOAD, 4'(row), ROW_AREA + AXI_ADDR_W'(row * 64), 8'd3, 3'd4, 0);
+    int unsigned lead;
+    int unsigned tail;
+    int unsigned position;
+    string lead_text;
+    string tail_text;
+    logic [AXI_ADDR_W-1:0] load_addr;
+
+    // Lines, order and upset
+    for (int unsigned index = 0; index < RECOVERY_LINES; index++) order[index] = index;
+    for (int unsigned index = RECOVERY_LINES - 1; index > 0; index--) begin
+      int unsigned other;
+      int unsigned swap;
+      other = $urandom % (index + 1);
+      swap = order[index];
+      order[index] = order[other];
+      order[other] = swap;
     end
+    for (int unsigned index = 0; index < RECOVERY_LINES; index++)
+      recovery_lines[index] = base + AXI_ADDR_W'(($urandom % tags) * RECOVERY_DIRTY_BYTES) +
+                              AXI_ADDR_W'(order[index] * 64);
+    recovery_lane = seed % LANES;
+    position = $urandom % RECOVERY_LINES;
+    recovery_target = recovery_lines[position];
+    recovery_word = $urandom % 4;
+    recovery_bit = $urandom % AXI_DATA_W;
+    load_addr = recovery_target + AXI_ADDR_W'(recovery_word * 16) +
+                AXI_ADDR_W'(recovery_bit >= 64 ? 8 : 0);
+
+    // Stores with background traffic among them
+    lead = $urandom % 25;
+    tail = 4 + $urandom % 17;
+    lead_text = "";
+    tail_text = "";
+    op = 0;
+    for (int unsigned line = 0; line < RECOVERY_LINES; line++) begin
+      if ($urandom % RECOVERY_LINES < lead) background_op(op, lead_text);
+      script_op(op++, OP_STORE, 4'($urandom), recovery_lines[line], 0, 3'd3, 0);
+    end
+    recovery_ops = op;
+
+    // Upset window, the load of the bad word, the store that shows it, and traffic behind it
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd400);
+    script_op(op++, OP_LOAD, 4'd1, load_addr, 0, 3'd3, 0);
+    script_op(op++, OP_NC_STORE, 4'd2, ROW_AREA, 8'd0, 3'd4, 0);
+    for (int unsigned step = 0; step < tail; step++) background_op(op, tail_text);
     script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+
+    $display("INFO recovery choices: lane %0d, upset line %h (store %0d of %0d) word %0d bit %0d, load at %h",
+             recovery_lane, recovery_target, position, RECOVERY_LINES, recovery_word,
+             recovery_bit, load_addr);
+    $display("INFO recovery choices: lines in %0d tag(s) of 32 KiB from %h, stores begin %h %h %h %h",
+             tags, base, recovery_lines[0], recovery_lines[1], recovery_lines[2],
+             recovery_lines[3]);
+    $display("INFO recovery choices: %0d operations before the upset, background among the stores:%s",
+             recovery_ops, lead_text);
+    $display("INFO recovery choices: background after the divergence:%s", tail_text);
   endtask
 
   function automatic int unsigned dirty_lines(input int lane);
@@ -156,28 +252,38 @@
     return count;
   endfunction
 
-  task automatic test_recovery_time(input logic [AXI_ADDR_W-1:0] base);
+  task automatic test_recovery_time(input logic [AXI_ADDR_W-1:0] base, input int unsigned tags);
     logic [APB_DATA_W-1:0] value;
     int unsigned restart;
     int unsigned recovery;
-    load_dirty_script(base);
+    int unsigned fired;
+    void'($urandom(seed));
+    load_dirty_script(base, tags);
     start_system(3'b111);
     if (L1_BYTES < RECOVERY_DIRTY_BYTES) begin
       expect_true($sformatf("lane L1 of %0d bytes holds 32 KiB of dirty lines", L1_BYTES), 1'b0);
       return;
     end
     divergence_on = 1'b1;
-    checked_lanes[1] = 1'b0;
-    wait_retired(3'b111, RECOVERY_DIRTY_BYTES / 64, 200_000);
+    checked_lanes[recovery_lane] = 1'b0;
+    wait_retired(3'b111, recovery_ops, 200_000);
     for (int lane = 0; lane < LANES; lane++)
       expect_equal($sformatf("lane %0d dirty bytes before the upset", lane),
                    64'(dirty_lines(lane) * 64), 64'(RECOVERY_DIRTY_BYTES));
-    g_lane[1].u_upset.flip_l1(0, 5, 0);
-    expect_equal("upset in the line the load reads", 64'(g_lane[1].u_upset.fired_addr), 64'(base));
+    fired = upsets_fired(recovery_lane);
+    case (recovery_lane)
+      0: g_lane[0].u_upset.flip_l1_at(recovery_target, recovery_word * AXI_DATA_W + recovery_bit);
+      1: g_lane[1].u_upset.flip_l1_at(recovery_target, recovery_word * AXI_DATA_W + recovery_bit);
+      default: g_lane[2].u_upset.flip_l1_at(recovery_target, recovery_word * AXI_DATA_W + recovery_bit);
+    endcase
+    expect_equal("upsets placed", 64'(upsets_fired(recovery_lane) - fired), 1);
+    expect_true("upset placed before the load retired",
+                lane_retired_count(recovery_lane) <= recovery_ops);
 
     wait (divergence_at != 0 || cycle > cycle_limit - 20_000);
     expect_true("lane divergence seen at the ports", divergence_at != 0);
-    expect_equal("lanes that differ", 64'(divergence_lanes & 3'b010), 64'(3'b010));
+    expect_true($sformatf("lane %0d among the lanes that differ", recovery_lane),
+                divergence_lanes[recovery_lane]);
     while (seq_restarts.size() == 0 || seq_restarts[$] <= divergence_at) begin
       @(negedge clk);
       if (cycle > cycle_limit - 10_000) break;
@@ -188,8 +294,8 @@
     expect_true("restart after the divergence", restart != 0);
     recovery = restart - divergence_at;
     if (restart != 0)
-      $display("RECOVERY-CYCLES %0d from lane-relative %0d to R=%0d", recovery, divergence_at,
-               restart);
+      $display("RECOVERY-CYCLES %0d from lane-relative %0d to R=%0d (seed %0d, lane %0d)", recovery,
+               divergence_at, restart, seed, recovery_lane);
     expect_true($sformatf("recovery within %0d cycles", RECOVERY_BUDGET),
                 restart != 0 && recovery <= RECOVERY_BUDGET);
     reg_read(REG_LAST_RECOVERY, value);
@@ -197,7 +303,14 @@
 
     finish_traffic(3'b111);
     reg_read(REG_CNT_RESYNC, value);
-    expect_true("CNT_RESYNC counts the resync of lane 1", value != 0);
+    expect_true($sformatf("CNT_RESYNC counts the resync of lane %0d", recovery_lane), value != 0);
+    for (int lane = 0; lane < LANES; lane++) begin
+      reg_read(odd_counter(lane), value);
+      if (lane == recovery_lane)
+        expect_true($sformatf("CNT_ODD_LANE%0d names the upset lane", lane), value != 0);
+      else expect_equal($sformatf("CNT_ODD_LANE%0d", lane), 64'(value), 0);
+    end
+    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
     reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 0);
     expect_lockstep(3'b111);
     expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
@@ -1100,7 +1213,8 @@
         fabric_latency = 16'(RECOVERY_LATENCY);
         fabric_jitter = 0;
         cycle_limit = 600_000;
-        test_recovery_time(name == "recovery_ext" ? MEM_BASE : SRAM_BASE);
+        if (name == "recovery_ext") test_recovery_time(MEM_BASE, RECOVERY_EXT_TAGS);
+        else test_recovery_time(SRAM_BASE, RECOVERY_SRAM_TAGS);
       end
       "resync_state_upset": test_resync_state_upset();
       "resync_flush_upset": test_resync_flush_upset();

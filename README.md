@@ -85,8 +85,8 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 |---|---|---|---|
 | egress latency variation over 100,000 random transactions with backpressure | 0 cycles | 0 cycles over 209,321, 208,531 and 207,980 device beats on three seeds of at least 100,000 transactions each; every beat presented at its presentation cycle | `make test` (`egress_latency`) |
 | sustained throughput with no backpressure | one beat per cycle on AW, W and AR | 96 AR in 96 cycles, 16 AW in 16, 64 W in 64 | `make test` (`throughput`) |
-| recovery, one lane diverged, 32 KiB dirty per lane in external memory, 40-cycle interconnect | 8,000 cycles | 3,614 cycles from the first divergent lane request to the restart (last run of the 32 KiB list, not repeated on this design) | `make test` (`recovery_ext`, 32 KiB list) |
-| recovery, as above with the dirty lines in the shared SRAM | 8,000 cycles | 3,577 cycles (as above) | `make test` (`recovery_sram`, 32 KiB list) |
+| recovery, one lane diverged, 32 KiB dirty per lane in external memory, 40-cycle interconnect | 8,000 cycles | 3,652 cycles at worst from the first divergent lane request to the restart, over seeds 201, 202 and 203 (3,652, 3,616 and 3,616 cycles). Each seed chooses the line addresses and their order, the upset line, word and bit and the background traffic, and the upset lane is the seed modulo 3 | `make test`, which builds `build/tb_l1_32k/Vcv_tb_top` and runs `recovery_ext` 201 to 203 from `dv/tests/tests_l1_32k.list` |
+| recovery, as above with the dirty lines in the shared SRAM | 8,000 cycles | 3,579 cycles at worst, over seeds 211, 212 and 213 (3,579 cycles on each) | `make test`, as above (`recovery_sram` 211 to 213) |
 | full 1 MiB patrol pass at SCRUB_INTERVAL 1024 | 10 ms | 2,096,436 cycles, 4.66 ms | `make test` (SRAM `patrol_pass`) |
 | patrol share of bank cycles at SCRUB_INTERVAL 1024 | at most 1/64 | 1/1024 | `make test` (SRAM `patrol_share`) |
 | undo-log replay of 256 entries | | 517 cycles through the SRAM replay slot | `make test` (undo-log bench) |
@@ -98,9 +98,6 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | cells, 1 MiB build | | 417,544 cells (124 of them macros), 467,802 um2 with the macros; three copies of every triplicated register (220 each); by unit below | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +228.3 ps, no negative slack, on the APB read path from `paddr_i` to `prdata_o`; -2,526.7 ps with the unbuffered reset tree included | `make synth` |
 | layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | from runs on earlier RTL, not repeated on this design: `u_reset_ctrl` 71 cells, 0 DRC errors, setup +1,156.8 ps, hold +16.1 ps; `u_resp_merge` 13,717 cells, 0 DRC errors, setup +15.2 ps, hold +42.3 ps; `u_voter` 10,669 cells, 0 DRC errors, setup +28.4 ps, hold +44.7 ps; `g_ingress[0].u_ingress` 16,342 cells, 0 DRC errors, setup +256.2 ps, hold +19.9 ps. Every other unit not run | `make pnr UNIT=...` |
-
-The recovery figures are the same on the three seeds of each test, because the scripted program
-that dirties the lines does not depend on the seed.
 
 ## Synthesis and layout
 
