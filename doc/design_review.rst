@@ -196,8 +196,13 @@ The change that moved the device backlog behind the vote was reviewed before its
      - The router takes a W beat, voted or null, only while the registered count of its
        destination queue shows room, and a queue slot is written only when the queue is not full.
      - router queue unit bench (beats held at a full queue against a reference queue, with the
-       queue checker bound); router checker in every top-level run; not covered by a top-level
-       test that fills the queues in HOLD
+       queue checker bound); router checker in every top-level run; ``hold_full_w_queues`` 601 to
+       603. There HOLD starts with an open SRAM burst and the SRAM W queue full, and the rollback
+       completes. A second HOLD starts with the egress W channel stalled and the device W queue
+       full of voted beats, with an open device burst in 601 and 602 and both W queues full at
+       once in 603, and ends in the full-reset request after the drain, because the device AW
+       made the epoch output-committed. The test fills the SRAM W queue by forcing the write
+       merge's request to the row pipeline low, which stands for a long write stall
    * - RP-2
      - A majority of lanes kept 17 SRAM writes open. The 17th AW got no order entry, was refused
        by the full SRAM AW queue without notice, and its W beats were merged under the next AW, so
@@ -208,8 +213,8 @@ The change that moved the device backlog behind the vote was reviewed before its
        state. For lanes that keep the rules these gates never bind.
      - router checker (AR and AW taken in the vote cycle while no majority of lanes is over the
        limit) in every top-level run, voter checker (a full burst queue holds the AW) in the voter
-       unit bench, whose lanes exceed the limit; ``reads_over_limit`` 422 keeps every lane over
-       the limit on reads at the top level, and no top-level test does so on writes
+       unit bench, whose lanes exceed the limit; at the top level ``reads_over_limit`` 422 keeps
+       every lane over the limit on reads and ``writes_over_limit`` 423, 1423 and 2423 on writes
    * - RP-3
      - The proposed egress timing text named no exception for device writes held in DMR mode,
        which wait for their commit.
@@ -229,4 +234,5 @@ The change that moved the device backlog behind the vote was reviewed before its
        device queue, so a stale slot was released and the voted beat lost.
      - low
      - The empty flag sits in ``cv_tmr_reg`` with the pointers and the count.
-     - not covered (no upset test targets the device queues)
+     - ``device_queue_upset`` 115, 1115 and 2115 (one copy of the empty flag, a read pointer bit,
+       a write pointer bit and a count bit, each flipped while its queue is stalled)

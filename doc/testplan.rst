@@ -38,7 +38,9 @@ The status column uses five words.
 - **not covered** means that nothing checks the rule.
 
 Top-level statuses are those of the latest full top-level run, in which every test passed, and
-of the latest run of the 32 KiB list. No top-level test stands as a known issue.
+of the latest run of the 32 KiB list. ``hold_full_w_queues``, ``writes_over_limit`` and
+``device_queue_upset`` were added after that run and have been run on their own, on the bench
+without coverage counters. No top-level test stands as a known issue.
 Unit statuses are from runs of the hold, undo, SRAM, voter, router queue, event log, register
 file, watchdog and lane model benches, all of which passed. SRAM
 ``patrol_pass`` runs on the 1 MiB build and the other SRAM tests on the 64 KiB build.
@@ -319,8 +321,11 @@ Request path
        WLAST. A null beat waits while its destination queue is full. HOLD ends at the rollback's
        restart.
      - voter bench HOLD run (no open burst left, HOLD kept); router queue bench (beats held at a
-       full queue); ``three_differ`` 51 (HOLD ends at the rollback's restart)
-     - partial (no top-level test fills a queue in HOLD)
+       full queue); ``three_differ`` 51 (HOLD ends at the rollback's restart);
+       ``hold_full_w_queues`` 601 to 603 (null beats wait at a full SRAM W queue and at a full
+       device W queue, voted device beats leave intact and in order, then the null beats with
+       WLAST on the last, and null beats change no SRAM byte)
+     - pass
      - ``cp_hold_null_beat``, ``cp_hold_null_at_full_queue``
    * - RQ-11
      - Two copies agree when both have no beat or every payload bit is equal, W check bits
@@ -353,8 +358,9 @@ Request path
      - ``cp_order_table_16`` (16 entries held on one channel)
    * - RQ-15
      - A majority of lanes with more than 16 outstanding makes a voted beat wait.
-     - voter bench (burst queue full holds the AW); ``reads_over_limit`` 422 at the top level,
-       which checks that AR READY falls and every read is answered, not the wait itself
+     - voter bench (burst queue full holds the AW); ``reads_over_limit`` 422 and
+       ``writes_over_limit`` 423 at the top level, which check that READY falls and every request
+       is answered, not the wait itself
      - partial
      - ``cp_over_limit_wait``
    * - RQ-16
@@ -411,7 +417,11 @@ Request path
        read is still answered.
      - ``reads_over_limit`` 422, 1422 and 2422 (32 read bursts of 256 beats beyond every lane
        model's own traffic, AR READY low for 2,029 cycles). The stimulus does not depend on the
-       seed, and the three runs are the same.
+       seed, and the three runs are the same. ``writes_over_limit`` 423, 1423 and 2423 (24 to 40
+       SRAM write bursts of 1 to 8 beats, with IDs and slots chosen by the seed, AW ahead of W;
+       up to 24 writes open at lane 0, AW READY low for 30, 46 and 58 cycles, one OKAY B per burst
+       in every lane, and every burst read back from its own slot with the rest of the slot
+       unwritten)
      - pass
      - ``cp_over_limit_wait``
 
@@ -1308,6 +1318,13 @@ Registers
      - An upset of one TMR copy in the response merge is counted in ``CNT_TMR_CORRECTED``.
      - ``merge_copy_upset`` 413 (one copy of the R issue register, then one of the B issue
        register)
+     - pass
+     - none
+   * - RG-14
+     - An upset of one copy of a device queue's empty flag, pointers or count changes no beat
+       and is counted in ``CNT_TMR_CORRECTED`` with a ``TMR_CORRECTED`` record for the router.
+     - ``device_queue_upset`` 115, 1115 and 2115 (four upsets a run, each while the egress holds
+       the queue's channel)
      - pass
      - none
 

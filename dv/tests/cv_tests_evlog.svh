@@ -355,6 +355,20 @@
     expect_equal($sformatf("record %0d timestamp of an empty record", index), record.stamp, 0);
   endtask
 
+  // Looks for a record of one code and address among the last depth records of the ring.
+  task automatic ev_find_recent(input event_e code, input logic [AXI_ADDR_W-1:0] addr,
+                                input int unsigned depth, output logic found);
+    int unsigned head;
+    ev_record_t record;
+    logic uncorrectable;
+    ev_read_head(head);
+    found = 1'b0;
+    for (int unsigned back = 1; back <= depth && !found; back++) begin
+      ev_ring_read((head + RING_RECORDS - back) % RING_RECORDS, record, uncorrectable);
+      if (!uncorrectable && record.code == code && record.addr == addr) found = 1'b1;
+    end
+  endtask
+
   task automatic ev_read_head(output int unsigned head);
     logic [APB_DATA_W-1:0] value;
     reg_read(REG_RING_HEAD, value);

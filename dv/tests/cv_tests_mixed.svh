@@ -654,6 +654,293 @@
   endtask
 
 
+  // WRITES OVER THE OUTSTANDING LIMIT
+  // Every lane hands over SRAM write bursts that its own model never issued, with the AW stream
+  // running ahead of the W beats, in the same lane-relative cycles, so a full majority keeps
+  // more than 16 writes open. A voted AW must then wait for room, AW READY falls, and every
+  // burst must still be written into its own slot and answered with one OKAY B. The seed chooses
+  // the number of bursts, their lengths, IDs and slots.
+  localparam int unsigned EXTRA_WRITES_MAX = 40;
+  localparam int unsigned EXTRA_WRITE_SLOTS = 64;
+  localparam int unsigned EXTRA_SLOT_BYTES = 256;  // a burst fills at most half its slot
+  localparam logic [AXI_ADDR_W-1:0] EXTRA_WRITE_BASE = SRAM_BASE + 48'h1_0000;
+
+  int unsigned extra_writes;
+  logic [AXI_ID_W-1:0] extra_write_id[EXTRA_WRITES_MAX];
+  int unsigned extra_write_beats[EXTRA_WRITES_MAX];
+  int unsigned extra_write_slot[EXTRA_WRITES_MAX];
+  int unsigned extra_aw_ready_low;  // cycles lane 0 waited for AW READY with an extra AW shown
+  int unsigned extra_b_okay[LANES];
+  int unsigned extra_b_other[LANES];
+  int unsigned extra_open;  // lane 0 AW handshakes less B responses
+  int unsigned extra_open_most;
+
+  function automatic logic [AXI_DATA_W-1:0] extra_write_data(input int unsigned burst,
+                                                             input int unsigned beat);
+    return {32'h5752_4c4d ^ seed, 32'(burst), 32'(beat), ~32'(burst * 16 + beat)};
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] extra_write_addr(input int unsigned burst);
+    return EXTRA_WRITE_BASE + AXI_ADDR_W'(extra_write_slot[burst] * EXTRA_SLOT_BYTES);
+  endfunction
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_bvalid_o[lane] && lane_bready_i[lane]) begin
+        if (lane_bresp_o[lane] == RESP_OKAY) extra_b_okay[lane] <= extra_b_okay[lane] + 1;
+        else extra_b_other[lane] <= extra_b_other[lane] + 1;
+      end
+    end
+    if (lane_awvalid_i[0] && lane_awready_o[0] && !(lane_bvalid_o[0] && lane_bready_i[0])) begin
+      extra_open <= extra_open + 1;
+      if (extra_open + 1 > extra_open_most) extra_open_most <= extra_open + 1;
+    end else if (!(lane_awvalid_i[0] && lane_awready_o[0]) && lane_bvalid_o[0] && lane_bready_i[0] &&
+                 extra_open != 0) begin
+      extra_open <= extra_open - 1;
+    end
+  end
+
+  task automatic force_extra_aw(input int lane, input int unsigned burst);
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0] len;
+    id = extra_write_id[burst];
+    addr = extra_write_addr(burst);
+    len = AXI_LEN_W'(extra_write_beats[burst] - 1);
+    case (lane)
+      0: begin
+        force g_lane[0].u_core.awvalid_o = 1'b1;
+        force g_lane[0].u_core.awid_o = id;
+        force g_lane[0].u_core.awaddr_o = addr;
+        force g_lane[0].u_core.awlen_o = len;
+        force g_lane[0].u_core.awsize_o = 3'd4;
+        force g_lane[0].u_core.awburst_o = BURST_INCR;
+      end
+      1: begin
+        force g_lane[1].u_core.awvalid_o = 1'b1;
+        force g_lane[1].u_core.awid_o = id;
+        force g_lane[1].u_core.awaddr_o = addr;
+        force g_lane[1].u_core.awlen_o = len;
+        force g_lane[1].u_core.awsize_o = 3'd4;
+        force g_lane[1].u_core.awburst_o = BURST_INCR;
+      end
+      default: begin
+        force g_lane[2].u_core.awvalid_o = 1'b1;
+        force g_lane[2].u_core.awid_o = id;
+        force g_lane[2].u_core.awaddr_o = addr;
+        force g_lane[2].u_core.awlen_o = len;
+        force g_lane[2].u_core.awsize_o = 3'd4;
+        force g_lane[2].u_core.awburst_o = BURST_INCR;
+      end
+    endcase
+  endtask
+
+  task automatic release_extra_aw(input int lane);
+    case (lane)
+      0: begin
+        force g_lane[0].u_core.awvalid_o = 1'b0;
+        release g_lane[0].u_core.awvalid_o;
+        release g_lane[0].u_core.awid_o;
+        release g_lane[0].u_core.awaddr_o;
+        release g_lane[0].u_core.awlen_o;
+        release g_lane[0].u_core.awsize_o;
+        release g_lane[0].u_core.awburst_o;
+      end
+      1: begin
+        force g_lane[1].u_core.awvalid_o = 1'b0;
+        release g_lane[1].u_core.awvalid_o;
+        release g_lane[1].u_core.awid_o;
+        release g_lane[1].u_core.awaddr_o;
+        release g_lane[1].u_core.awlen_o;
+        release g_lane[1].u_core.awsize_o;
+        release g_lane[1].u_core.awburst_o;
+      end
+      default: begin
+        force g_lane[2].u_core.awvalid_o = 1'b0;
+        release g_lane[2].u_core.awvalid_o;
+        release g_lane[2].u_core.awid_o;
+        release g_lane[2].u_core.awaddr_o;
+        release g_lane[2].u_core.awlen_o;
+        release g_lane[2].u_core.awsize_o;
+        release g_lane[2].u_core.awburst_o;
+      end
+    endcase
+  endtask
+
+  task automatic force_extra_w(input int lane, input logic [AXI_DATA_W-1:0] data,
+                               input logic last);
+    case (lane)
+      0: begin
+        force g_lane[0].u_core.wvalid_o = 1'b1;
+        force g_lane[0].u_core.wdata_o = data;
+        force g_lane[0].u_core.wstrb_o = '1;
+        force g_lane[0].u_core.wlast_o = last;
+      end
+      1: begin
+        force g_lane[1].u_core.wvalid_o = 1'b1;
+        force g_lane[1].u_core.wdata_o = data;
+        force g_lane[1].u_core.wstrb_o = '1;
+        force g_lane[1].u_core.wlast_o = last;
+      end
+      default: begin
+        force g_lane[2].u_core.wvalid_o = 1'b1;
+        force g_lane[2].u_core.wdata_o = data;
+        force g_lane[2].u_core.wstrb_o = '1;
+        force g_lane[2].u_core.wlast_o = last;
+      end
+    endcase
+  endtask
+
+  task automatic release_extra_w(input int lane);
+    case (lane)
+      0: begin
+        force g_lane[0].u_core.wvalid_o = 1'b0;
+        release g_lane[0].u_core.wvalid_o;
+        release g_lane[0].u_core.wdata_o;
+        release g_lane[0].u_core.wstrb_o;
+        release g_lane[0].u_core.wlast_o;
+      end
+      1: begin
+        force g_lane[1].u_core.wvalid_o = 1'b0;
+        release g_lane[1].u_core.wvalid_o;
+        release g_lane[1].u_core.wdata_o;
+        release g_lane[1].u_core.wstrb_o;
+        release g_lane[1].u_core.wlast_o;
+      end
+      default: begin
+        force g_lane[2].u_core.wvalid_o = 1'b0;
+        release g_lane[2].u_core.wvalid_o;
+        release g_lane[2].u_core.wdata_o;
+        release g_lane[2].u_core.wstrb_o;
+        release g_lane[2].u_core.wlast_o;
+      end
+    endcase
+  endtask
+
+  task automatic inject_extra_aw(input int lane, input int unsigned start);
+    int unsigned burst;
+    burst = 0;
+    while (cycle < start + offset_of[lane]) @(negedge clk);
+    while (burst < extra_writes) begin
+      force_extra_aw(lane, burst);
+      if (lane_awready_o[lane]) burst++;
+      else if (lane == 0) extra_aw_ready_low++;
+      @(negedge clk);
+    end
+    release_extra_aw(lane);
+  endtask
+
+  task automatic inject_extra_w(input int lane, input int unsigned start);
+    int unsigned burst;
+    int unsigned beat;
+    burst = 0;
+    beat = 0;
+    while (cycle < start + offset_of[lane]) @(negedge clk);
+    while (burst < extra_writes) begin
+      force_extra_w(lane, extra_write_data(burst, beat), beat + 1 == extra_write_beats[burst]);
+      if (lane_wready_o[lane]) begin
+        beat++;
+        if (beat == extra_write_beats[burst]) begin
+          burst++;
+          beat = 0;
+        end
+      end
+      @(negedge clk);
+    end
+    release_extra_w(lane);
+  endtask
+
+  // Every beat of a slot up to the burst length holds the burst's data, and the rest of the
+  // slot keeps the zero codewords of the power-on fill.
+  function automatic int unsigned extra_slot_mismatches(input int unsigned burst);
+    int unsigned mismatches;
+    mismatches = 0;
+    for (int unsigned beat = 0; beat < EXTRA_SLOT_BYTES / 16; beat++) begin
+      logic [AXI_DATA_W-1:0] expected;
+      logic [AXI_DATA_W-1:0] seen;
+      logic [AXI_ADDR_W-1:0] addr;
+      addr = extra_write_addr(burst) + AXI_ADDR_W'(beat * 16);
+      expected = beat < extra_write_beats[burst] ? extra_write_data(burst, beat) : '0;
+      for (int unsigned data_bit = 0; data_bit < AXI_DATA_W; data_bit++)
+        seen[data_bit] = sram_bit(addr, data_bit);
+      if (seen != expected) begin
+        mismatches++;
+        if (mismatches <= 2)
+          $display("INFO burst %0d beat %0d at %h: expected %h seen %h", burst, beat, addr,
+                   expected, seen);
+      end
+    end
+    return mismatches;
+  endfunction
+
+  task automatic test_writes_over_limit();
+    int unsigned slots[EXTRA_WRITE_SLOTS];
+    int unsigned start;
+    int unsigned mismatches;
+    int unsigned beats;
+    void'($urandom(seed));
+    extra_writes = 24 + $urandom % (EXTRA_WRITES_MAX - 24 + 1);
+    for (int unsigned slot = 0; slot < EXTRA_WRITE_SLOTS; slot++) slots[slot] = slot;
+    for (int unsigned slot = EXTRA_WRITE_SLOTS - 1; slot > 0; slot--) begin
+      int unsigned other;
+      int unsigned swap;
+      other = $urandom % (slot + 1);
+      swap = slots[slot];
+      slots[slot] = slots[other];
+      slots[other] = swap;
+    end
+    beats = 0;
+    for (int unsigned burst = 0; burst < extra_writes; burst++) begin
+      extra_write_id[burst] = AXI_ID_W'($urandom);
+      extra_write_beats[burst] = 1 + $urandom % 8;
+      extra_write_slot[burst] = slots[burst];
+      beats += extra_write_beats[burst];
+    end
+    $display("INFO extra writes: %0d bursts, %0d beats, first bursts id/beats/slot %0d/%0d/%0d %0d/%0d/%0d %0d/%0d/%0d",
+             extra_writes, beats, extra_write_id[0], extra_write_beats[0], extra_write_slot[0],
+             extra_write_id[1], extra_write_beats[1], extra_write_slot[1], extra_write_id[2],
+             extra_write_beats[2], extra_write_slot[2]);
+
+    extra_aw_ready_low = 0;
+    extra_open = 0;
+    extra_open_most = 0;
+    start_system(3'b111);
+    checked_lanes = '0;
+    repeat (20) @(negedge clk);
+    for (int lane = 0; lane < LANES; lane++) begin
+      extra_b_okay[lane] = 0;
+      extra_b_other[lane] = 0;
+    end
+    start = cycle;
+    fork
+      inject_extra_aw(0, start);
+      inject_extra_aw(1, start);
+      inject_extra_aw(2, start);
+      inject_extra_w(0, start);
+      inject_extra_w(1, start);
+      inject_extra_w(2, start);
+    join
+    while (extra_b_okay[2] + extra_b_other[2] < extra_writes && cycle < start + 40_000)
+      @(negedge clk);
+    repeat (200) @(negedge clk);
+    $display("INFO lane 0 kept up to %0d writes open and waited %0d cycles for AW READY",
+             extra_open_most, extra_aw_ready_low);
+    expect_true("a majority of lanes over 16 open writes", extra_open_most > MAX_OUTSTANDING);
+    expect_true("AW READY low while over the limit", extra_aw_ready_low != 0);
+    for (int lane = 0; lane < LANES; lane++) begin
+      expect_equal($sformatf("lane %0d OKAY B responses", lane), 64'(extra_b_okay[lane]),
+                   64'(extra_writes));
+      expect_equal($sformatf("lane %0d other B responses", lane), 64'(extra_b_other[lane]), 0);
+    end
+    mismatches = 0;
+    for (int unsigned burst = 0; burst < extra_writes; burst++)
+      mismatches += extra_slot_mismatches(burst);
+    expect_equal("SRAM beats unlike the bursts written", 64'(mismatches), 0);
+    finish_traffic(3'b111);
+    expect_clean_counters();
+  endtask
+
+
   // TEST TABLE
   task automatic run_mixed_test(input string name, output logic found);
     found = 1'b1;
@@ -685,6 +972,12 @@
         script_op(0, OP_DELAY, 0, 0, 0, 0, 16'd30000);
         script_op(1, OP_FENCE, 0, 0, 0, 0, 0);
         test_over_limit();
+      end
+      "writes_over_limit": begin
+        profile = PROFILE_SCRIPT;
+        script_op(0, OP_DELAY, 0, 0, 0, 0, 16'd30000);
+        script_op(1, OP_FENCE, 0, 0, 0, 0, 0);
+        test_writes_over_limit();
       end
       "egress_frozen": begin
         profile = PROFILE_DEVICE;

@@ -256,6 +256,335 @@
     expect_clean_counters();
   endtask
 
+  // HOLD WITH FULL W QUEUES
+  // The egress W channel is held and the SRAM write merge is kept from handing its rows on, which
+  // stands for a long write stall, so the device and SRAM W queues fill. Three different AR
+  // address upsets then start HOLD while an open burst still owes beats. Every owed beat must be
+  // finished with null strobes once its queue has room, and the voted beats must leave intact.
+  // In the first epoch only the SRAM is written, so the rollback completes. The program then runs
+  // again up to a device burst, whose AW makes the epoch output-committed, so the second HOLD
+  // ends in the full-reset request once the drain is over. The rows of the second SRAM burst are
+  // written before it, so a null beat that wrote a byte would show.
+  localparam logic [AXI_ADDR_W-1:0] HOLD_ROWS_FIRST = SRAM_BASE + 48'h2_0000;
+  localparam logic [AXI_ADDR_W-1:0] HOLD_ROWS_SECOND = SRAM_BASE + 48'h2_1000;
+  localparam logic [AXI_ADDR_W-1:0] HOLD_DEVICE_BURST = DEV_BASE + 48'h1000;
+  localparam int unsigned HOLD_ROWS = 16;  // rows of the second burst, written in advance
+
+  logic full_watch = 1'b0;
+  logic full_clear = 1'b0;
+  int unsigned device_w_most;
+  int unsigned sram_w_most;
+  logic both_full_seen;
+  logic [AXI_STRB_W-1:0] egress_w_strb[$];
+  logic egress_w_last[$];
+  logic [31:0] egress_w_serial[$];
+
+  always @(posedge clk) begin
+    if (full_clear) begin
+      device_w_most <= 0;
+      sram_w_most <= 0;
+      both_full_seen <= 1'b0;
+    end else if (full_watch) begin
+      if (u_dut.u_router.u_w_queue.count_o > device_w_most)
+        device_w_most <= u_dut.u_router.u_w_queue.count_o;
+      if (u_dut.sram.w_count > sram_w_most) sram_w_most <= u_dut.sram.w_count;
+      if (u_dut.u_router.u_w_queue.count_o == DEVICE_QUEUE_DEPTH &&
+          u_dut.sram.w_count == SRAM_W_QUEUE_DEPTH)
+        both_full_seen <= 1'b1;
+    end
+  end
+
+  // Clears the maxima at the next rising edge and starts watching
+  task automatic watch_queues();
+    full_clear = 1'b1;
+    @(negedge clk);
+    full_clear = 1'b0;
+    full_watch = 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_ni && m_wvalid_o && m_wready_i) begin
+      int first;
+      first = 0;
+      while (first < AXI_STRB_W - 1 && !m_wstrb_o[first]) first++;
+      egress_w_strb.push_back(m_wstrb_o);
+      egress_w_last.push_back(m_wlast_o);
+      egress_w_serial.push_back(m_wdata_o[first*8+:32]);
+    end
+  end
+
+  task automatic hold_merge(input logic hold);
+    if (hold) force u_dut.u_sram_ctrl.u_write_merge.op_valid_o = 1'b0;
+    else release u_dut.u_sram_ctrl.u_write_merge.op_valid_o;
+  endtask
+
+  // Three different single-bit flips of the next clean AR in the three lanes
+  task automatic ar_no_majority(input int unsigned start, input int unsigned address_bits[3]);
+    fork
+      g_lane[0].u_upset.beat_upset(UPSET_FLIP, CHAN_AR, start,
+                                   AXI_DATA_W'(1) << address_bits[0]);
+      g_lane[1].u_upset.beat_upset(UPSET_FLIP, CHAN_AR, start,
+                                   AXI_DATA_W'(1) << address_bits[1]);
+      g_lane[2].u_upset.beat_upset(UPSET_FLIP, CHAN_AR, start,
+                                   AXI_DATA_W'(1) << address_bits[2]);
+    join
+  endtask
+
+  function automatic sram_row_t hold_row(input logic [AXI_ADDR_W-1:0] addr);
+    int unsigned offset;
+    offset = int'(addr - SRAM_BASE);
+    return sram_row((offset >> BANK_SEL_LSB) % SRAM_BANKS, offset >> ROW_SEL_LSB);
+  endfunction
+
+  task automatic test_hold_full_w_queues();
+    logic [APB_DATA_W-1:0] value;
+    int unsigned first_beats;
+    int unsigned second_beats;
+    int unsigned device_beats;
+    int unsigned first_hold;
+    int unsigned second_hold;
+    int unsigned address_bits[3];
+    int unsigned aw_before;
+    int unsigned voted;
+    int unsigned start;
+    int unsigned op;
+    sram_row_t rows_before[HOLD_ROWS];
+
+    // Choices of the seed
+    void'($urandom(seed));
+    first_beats = 32 + $urandom % 33;
+    second_beats = 32 + $urandom % 33;
+    device_beats = 10 + 2 * (seed % 3);
+    first_hold = 200 + $urandom % 1300;
+    second_hold = 200 + $urandom % 1300;
+    address_bits[0] = 4 + $urandom % 8;
+    address_bits[1] = 4 + (address_bits[0] - 4 + 1 + $urandom % 7) % 8;
+    do address_bits[2] = 4 + $urandom % 8;
+    while (address_bits[2] == address_bits[0] || address_bits[2] == address_bits[1]);
+    $display("INFO HOLD choices: SRAM bursts of %0d and %0d beats, device burst of %0d beats, queues held %0d and %0d cycles, AR bits %0d %0d %0d",
+             first_beats, second_beats, device_beats, first_hold, second_hold, address_bits[0],
+             address_bits[1], address_bits[2]);
+
+    op = 0;
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd600);
+    script_op(op++, OP_NC_STORE, 4'd1, HOLD_ROWS_FIRST, 8'(first_beats - 1), 3'd4, 0);
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd300);
+    script_op(op++, OP_DEV_LOAD, 4'd3, DEV_BASE + 48'h100, 0, 3'd3, 0);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(op++, OP_NC_STORE, 4'd7, HOLD_ROWS_SECOND, 8'(HOLD_ROWS * 4 - 1), 3'd4, 0);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd2000);
+    script_op(op++, OP_DEV_BURST_WR, 4'd4, HOLD_DEVICE_BURST, 8'(device_beats - 1), 3'd4, 0);
+    script_op(op++, OP_NC_STORE, 4'd5, HOLD_ROWS_SECOND, 8'(second_beats - 1), 3'd4, 0);
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd300);
+    script_op(op++, OP_DEV_LOAD, 4'd6, DEV_BASE + 48'h140, 0, 3'd3, 0);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    start_system(3'b111);
+
+    // First epoch: SRAM W queue full, open SRAM burst, HOLD and a rollback
+    fabric_freeze = 3'b010;
+    hold_merge(1'b1);
+    watch_queues();
+    ar_no_majority(0, address_bits);
+    repeat (20) @(negedge clk);
+    reg_read(REG_STATUS, value);
+    expect_true("HOLD after the first three-way AR", value[STATUS_HOLD_BIT]);
+    repeat (first_hold) @(negedge clk);
+    full_watch = 1'b0;
+    $display("INFO first HOLD: SRAM W queue up to %0d, device W queue up to %0d", sram_w_most,
+             device_w_most);
+    expect_equal("SRAM W queue full in the first HOLD", 64'(sram_w_most),
+                 64'(SRAM_W_QUEUE_DEPTH));
+    hold_merge(1'b0);
+    fabric_freeze = '0;
+    wait_sequences(1, 40_000);
+    expect_true("the first HOLD ends in a rollback", seq_last_rollback);
+    expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 1);
+    reg_expect("CNT_ROLLBACK after the first HOLD", REG_CNT_ROLLBACK, 1);
+    reg_read(REG_STATUS, value);
+    expect_true("STATUS HOLD cleared by the restart", !value[STATUS_HOLD_BIT]);
+    expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
+    expect_equal("two-rail fault indication after the rollback", 64'(sup_fault_o),
+                 64'(RAIL_HEALTHY));
+
+    expect_equal("egress W beats in the first epoch", 64'(egress_w_strb.size()), 0);
+
+    // Second epoch: device W queue full with voted beats, then the SRAM W queue with null beats
+    fabric_freeze = 3'b010;
+    aw_before = egress_aw_count;
+    start = cycle;
+    while (egress_aw_count == aw_before && cycle < start + 20_000) @(negedge clk);
+    expect_true("device burst AW on the egress port", egress_aw_count != aw_before);
+    for (int row = 0; row < HOLD_ROWS; row++)
+      rows_before[row] = hold_row(HOLD_ROWS_SECOND + AXI_ADDR_W'(row * ROW_BYTES));
+    hold_merge(1'b1);
+    watch_queues();
+    ar_no_majority(g_lane[0].u_core.lane_cycle, address_bits);
+    repeat (20) @(negedge clk);
+    reg_read(REG_STATUS, value);
+    expect_true("HOLD after the second three-way AR", value[STATUS_HOLD_BIT]);
+    repeat (second_hold) @(negedge clk);
+    expect_equal("device W queue full in the second HOLD", 64'(device_w_most),
+                 64'(DEVICE_QUEUE_DEPTH));
+    fabric_freeze = '0;
+    start = cycle;
+    while (sram_w_most < SRAM_W_QUEUE_DEPTH && cycle < start + 2000) @(negedge clk);
+    repeat (20) @(negedge clk);
+    full_watch = 1'b0;
+    $display("INFO second HOLD: device W queue up to %0d, SRAM W queue up to %0d, both full at once: %0d",
+             device_w_most, sram_w_most, both_full_seen);
+    expect_equal("SRAM W queue full with null beats in the second HOLD", 64'(sram_w_most),
+                 64'(SRAM_W_QUEUE_DEPTH));
+    hold_merge(1'b0);
+
+    // The output-committed epoch cannot roll back
+    wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 4000);
+    expect_full_reset_stop(3'b111);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_true("SEQ_STATUS output-committed", value[SEQ_STATUS_OUTPUT_COMMITTED_BIT]);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 1);
+    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 2);
+
+    // The lanes agreed on every beat from the rollback's restart to the second HOLD
+    reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
+    reg_expect("CNT_ODD_LANE1", REG_CNT_ODD_LANE1, 0);
+    reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
+
+    // The device burst: voted beats in serial order, then null beats, WLAST on the last only
+    expect_equal("egress W beats of the device burst", 64'(egress_w_strb.size()),
+                 64'(device_beats));
+    voted = 0;
+    while (voted < egress_w_strb.size() && egress_w_strb[voted] != '0) voted++;
+    $display("INFO device burst: %0d voted beats and %0d null beats on the egress port", voted,
+             egress_w_strb.size() - voted);
+    expect_true("voted beats of the held burst fill the device queue and the port",
+                voted >= DEVICE_QUEUE_DEPTH && voted <= DEVICE_QUEUE_DEPTH + 2);
+    foreach (egress_w_strb[beat]) begin
+      if (beat >= voted)
+        expect_equal($sformatf("device burst beat %0d null strobes", beat),
+                     64'(egress_w_strb[beat]), 0);
+      else if (beat != 0)
+        expect_equal($sformatf("device burst beat %0d serial", beat), 64'(egress_w_serial[beat]),
+                     64'(egress_w_serial[beat-1] + 1));
+      expect_equal($sformatf("device burst beat %0d WLAST", beat), 64'(egress_w_last[beat]),
+                   64'(beat + 1 == egress_w_strb.size()));
+    end
+
+    // Null beats write no SRAM byte over the rows written in advance
+    for (int row = 0; row < HOLD_ROWS; row++)
+      expect_true($sformatf("SRAM row %0d of the second burst unchanged", row),
+                  hold_row(HOLD_ROWS_SECOND + AXI_ADDR_W'(row * ROW_BYTES)) == rows_before[row]);
+  endtask
+
+  // DEVICE QUEUE STATE UPSETS
+  // The egress holds one channel off so that its device queue fills, and one copy of the queue's
+  // state is flipped: the empty flag, then a read pointer bit, a write pointer bit and a count bit,
+  // each at its own time. The copy is outvoted and reloaded, so the traffic must finish as if
+  // nothing had happened. The seed chooses the channel, copy, bit and timing of every upset.
+  localparam int unsigned QUEUE_PTR_W = $clog2(DEVICE_QUEUE_DEPTH);
+  localparam int unsigned QUEUE_STATE_W = 1 + 2 * QUEUE_PTR_W + DEVICE_COUNT_W;
+  localparam int unsigned QUEUE_FIELDS = 4;
+
+  function automatic void flip_queue_state(input channel_e channel, input int copy,
+                                           input int position);
+    case ({channel, 2'(copy)})
+      {CHAN_AW, 2'd0}: u_dut.u_router.u_aw_queue.u_state.g_copy[0].u_copy.copy_q[position] ^= 1'b1;
+      {CHAN_AW, 2'd1}: u_dut.u_router.u_aw_queue.u_state.g_copy[1].u_copy.copy_q[position] ^= 1'b1;
+      {CHAN_AW, 2'd2}: u_dut.u_router.u_aw_queue.u_state.g_copy[2].u_copy.copy_q[position] ^= 1'b1;
+      {CHAN_W, 2'd0}: u_dut.u_router.u_w_queue.u_state.g_copy[0].u_copy.copy_q[position] ^= 1'b1;
+      {CHAN_W, 2'd1}: u_dut.u_router.u_w_queue.u_state.g_copy[1].u_copy.copy_q[position] ^= 1'b1;
+      {CHAN_W, 2'd2}: u_dut.u_router.u_w_queue.u_state.g_copy[2].u_copy.copy_q[position] ^= 1'b1;
+      {CHAN_AR, 2'd0}: u_dut.u_router.u_ar_queue.u_state.g_copy[0].u_copy.copy_q[position] ^= 1'b1;
+      {CHAN_AR, 2'd1}: u_dut.u_router.u_ar_queue.u_state.g_copy[1].u_copy.copy_q[position] ^= 1'b1;
+      default: u_dut.u_router.u_ar_queue.u_state.g_copy[2].u_copy.copy_q[position] ^= 1'b1;
+    endcase
+  endfunction
+
+  function automatic int unsigned device_queue_count(input channel_e channel);
+    case (channel)
+      CHAN_AW: return int'(u_dut.u_router.u_aw_queue.count_o);
+      CHAN_W: return int'(u_dut.u_router.u_w_queue.count_o);
+      default: return int'(u_dut.u_router.u_ar_queue.count_o);
+    endcase
+  endfunction
+
+  // Fields from the top bit down: empty flag, read pointer, write pointer, count
+  function automatic string queue_state_field(input int position);
+    if (position == QUEUE_STATE_W - 1) return "empty flag";
+    if (position >= DEVICE_COUNT_W + QUEUE_PTR_W)
+      return $sformatf("read pointer bit %0d", position - DEVICE_COUNT_W - QUEUE_PTR_W);
+    if (position >= DEVICE_COUNT_W)
+      return $sformatf("write pointer bit %0d", position - DEVICE_COUNT_W);
+    return $sformatf("count bit %0d", position);
+  endfunction
+
+  // Position of a random bit of one field: 0 empty flag, 1 read pointer, 2 write pointer, 3 count
+  function automatic int field_bit(input int unsigned field);
+    case (field)
+      0: return QUEUE_STATE_W - 1;
+      1: return DEVICE_COUNT_W + QUEUE_PTR_W + $urandom % QUEUE_PTR_W;
+      2: return DEVICE_COUNT_W + $urandom % QUEUE_PTR_W;
+      default: return $urandom % DEVICE_COUNT_W;
+    endcase
+  endfunction
+
+  task automatic test_device_queue_upset();
+    logic [APB_DATA_W-1:0] value;
+    channel_e channel;
+    int copy;
+    int position;
+    int unsigned held;
+    int unsigned queued;
+    int unsigned start;
+    logic found;
+    void'($urandom(seed));
+    start_system(3'b111);
+    repeat (300 + $urandom % 1000) @(negedge clk);
+    reg_expect("CNT_TMR_CORRECTED before the upsets", REG_CNT_TMR_CORRECTED, 0);
+
+    // Hold a channel until its queue has beats, flip, and hold a little longer. A channel that
+    // gets no beat within 2,000 cycles is let go, and another is drawn.
+    for (int unsigned field = 0; field < QUEUE_FIELDS; field++) begin
+      int unsigned tries;
+      copy = $urandom % 3;
+      position = field_bit(field);
+      held = 10 + $urandom % 300;
+      tries = 0;
+      do begin
+        if (tries != 0) begin
+          fabric_freeze = '0;
+          repeat (200) @(negedge clk);
+        end
+        channel = channel_e'($urandom % CHANNELS);
+        fabric_freeze = 3'(1 << channel);
+        start = cycle;
+        while (device_queue_count(channel) == 0 && cycle < start + 2000) @(negedge clk);
+        tries++;
+      end while (device_queue_count(channel) == 0 && tries < 8);
+      repeat ($urandom % 8) @(negedge clk);
+      queued = device_queue_count(channel);
+      flip_queue_state(channel, copy, position);
+      $display("INFO device queue upset: %s queue, copy %0d, %s, %0d beats queued, %0d cycles into the stall, held %0d more",
+               channel.name(), copy, queue_state_field(position), queued, cycle - start, held);
+      expect_true("device queue held beats at the upset", queued != 0);
+      repeat (held) @(negedge clk);
+      fabric_freeze = '0;
+      repeat (100 + $urandom % 500) @(negedge clk);
+    end
+
+    finish_traffic(3'b111);
+    reg_read(REG_CNT_TMR_CORRECTED, value);
+    expect_true($sformatf("CNT_TMR_CORRECTED counts the %0d upsets", QUEUE_FIELDS),
+                value >= QUEUE_FIELDS);
+    reg_read(REG_IRQ_STATUS, value);
+    expect_true("IRQ_STATUS TMR copy corrected", value[IRQ_TMR]);
+    ev_find_recent(EVT_TMR_CORRECTED, AXI_ADDR_W'(1), 16, found);
+    expect_true("TMR_CORRECTED record of the router among the last 16 in the ring", found);
+    expect_equal("device writes out of program order", 64'(order_errors), 0);
+    expect_lockstep(3'b111);
+    expect_clean_counters();
+  endtask
+
   // TEST TABLE
   task automatic run_upset_test(input string name, output logic found);
     found = 1'b1;
@@ -283,10 +612,18 @@
         profile = PROFILE_SCRIPT;
         test_three_differ(1'b1);
       end
+      "hold_full_w_queues": begin
+        profile = PROFILE_SCRIPT;
+        test_hold_full_w_queues();
+      end
       "reset_sync_upset": test_reset_sync_upset();
       "tmr_copy_upset": test_tmr_copy_upset();
       "egress_buffer_upset": test_egress_buffer_upset();
       "fifo_pointer_upset": test_fifo_pointer_upset();
+      "device_queue_upset": begin
+        profile = PROFILE_DEVICE;
+        test_device_queue_upset();
+      end
       default: found = 1'b0;
     endcase
   endtask
