@@ -167,7 +167,6 @@ typedef struct {
   cv_egress_req_t shown;
   held_t *shown_held; /* the presented beat belongs to this held write */
   int held_path;      /* the presented beat came from the hold buffer */
-  int sram_full;
   int sram_incomplete;
 } egress_chan_t;
 
@@ -1866,7 +1865,6 @@ static void drop_all_transactions(cv_ref_t *ref) {
     if (!ref->chan[ch].held_path) {
       ref->chan[ch].presenting = 0;
     }
-    ref->chan[ch].sram_full = 0;
     ref->chan[ch].sram_incomplete = 0;
   }
   for (size_t i = 0; i < ref->wlog_count; i++) {
@@ -2077,7 +2075,6 @@ void cv_ref_lane_reset_rise(cv_ref_t *ref, int64_t cycle) {
     while (chan->queue.count > keep) {
       equeue_remove(&chan->queue, chan->queue.count - 1);
     }
-    chan->sram_full = 0;
     chan->sram_incomplete = 0;
   }
 
@@ -2986,15 +2983,12 @@ static ebeat_t *ebeat_new(cv_ref_t *ref, int ch, int64_t t, txn_t *txn) {
 static void sram_queue_vote(cv_ref_t *ref, int ch) {
   egress_chan_t *chan = &ref->chan[ch];
   chan->sram_incomplete++;
-  if (chan->sram_incomplete > CV_SRAM_QUEUE_DEPTH) {
-    chan->sram_full = 1;
-  }
 }
 
-static void device_excuse(cv_ref_t *ref, int ch, ebeat_t *beat) {
-  egress_chan_t *chan = &ref->chan[ch];
-  beat->excuse = chan->sram_full || ref->drain;
-  chan->sram_full = chan->sram_incomplete > CV_SRAM_QUEUE_DEPTH;
+/* Device beats queue behind the vote and are granted against destination room, so a full SRAM
+   queue never delays them. Only the drain after a supervisor reset is excused here. */
+static void device_excuse(cv_ref_t *ref, ebeat_t *beat) {
+  beat->excuse = ref->drain;
 }
 
 static void release_ax(cv_ref_t *ref, int ch, int64_t t, const cv_ax_t *ax, int odd_counter, long odd_event) {
@@ -3052,7 +3046,7 @@ static void release_ax(cv_ref_t *ref, int ch, int64_t t, const cv_ax_t *ax, int 
   beat->egress_id = ax->id & 0xfu;
   beat->event_counter = odd_counter;
   beat->event = odd_event;
-  device_excuse(ref, ch, beat);
+  device_excuse(ref, beat);
   beat->maybe_held = txn->maybe_held;
   beat->excuse |= txn->maybe_held || txn->long_direct;
   equeue_push(&ref->chan[ch].queue, beat);
@@ -3093,7 +3087,7 @@ static void release_w(cv_ref_t *ref, int64_t t, const cv_w_t *w, int odd_counter
     beat->w = *w;
     beat->event_counter = odd_counter;
     beat->event = odd_event;
-    device_excuse(ref, CV_W, beat);
+    device_excuse(ref, beat);
     beat->maybe_held = txn->maybe_held;
     beat->excuse |= txn->maybe_held || txn->long_direct;
     equeue_push(&ref->chan[CV_W].queue, beat);
@@ -4041,3 +4035,539 @@ uint64_t cv_ref_count(const cv_ref_t *ref, unsigned reg) {
   int index = counter_of(reg & 0xffcu);
   return index < 0 ? 0 : ref->counter[index].count;
 }
+
+/* EVENT LOG */
+
+/* The record port latency is not specified. A record at the head of the queue is taken within
+   this many cycles once the port is open; the bound only decides which outcomes the model calls
+   certain. */
+#define EVENT_DRAIN_BOUND 64
+#define EVENT_LOSS_WINDOW 16 /* cycles before a supervisor reset in which a posted record can be lost */
+#define EVENT_LABEL 48
+
+enum { FATE_TAKEN = 0, FATE_DROPPED = 1, FATE_EITHER = 2, FATE_LOST = 3 };
+
+typedef struct {
+  int64_t lo;
+  int64_t hi;
+  unsigned slot;
+  unsigned code;
+  int lane;
+  unsigned addr_count;
+  uint64_t addr[CV_EVENT_ADDRS];
+  unsigned syndrome;
+  unsigned syndrome_mask;
+  int optional;
+  int maybe_lost;
+  int fate;
+  int64_t leave_min;
+  int64_t leave_max;
+  unsigned seq_min;
+  unsigned seq_max;
+  int matched;
+  char label[EVENT_LABEL];
+} ev_pred_t;
+
+struct cv_evlog {
+  ev_pred_t *pred;
+  size_t count;
+  size_t cap;
+  size_t *order;
+  int64_t origin;
+  int64_t open_lo;
+  int64_t open_hi;
+  cv_evlog_counts_t counts;
+  int resolved; /* RING_DROPS showed that no open fate was a drop */
+  int last_match;
+  char message[ERROR_TEXT];
+};
+
+cv_record_t cv_record_unpack(const uint64_t bits[2]) {
+  cv_record_t record;
+  record.stamp = bits[0];
+  record.code = (unsigned)(bits[1] & 0x1fu);
+  record.lane = (unsigned)((bits[1] >> 5) & 0x3u);
+  record.addr = (bits[1] >> 7) & 0xffffffffffffull;
+  record.syndrome = (unsigned)((bits[1] >> 55) & 0x1ffu);
+  return record;
+}
+
+unsigned cv_evlog_syndrome(unsigned count, const unsigned code_bit[]) {
+  cv_codeword_t word;
+  uint16_t syndrome = 0;
+  word.data[0] = 0;
+  word.data[1] = 0;
+  word.check = cv_secded_check(word.data);
+  for (unsigned i = 0; i < count; i++) {
+    unsigned bit = code_bit[i];
+    if (bit < 128) {
+      word.data[bit / 64] ^= 1ull << (bit % 64);
+    } else {
+      word.check ^= (uint16_t)(1u << (bit - 128));
+    }
+  }
+  (void)cv_secded_decode(&word, &syndrome);
+  return syndrome & 0x1ffu;
+}
+
+cv_evlog_t *cv_evlog_new(void) {
+  cv_evlog_t *log = (cv_evlog_t *)calloc(1, sizeof(*log));
+  log->open_lo = CV_NEVER;
+  log->open_hi = CV_NEVER;
+  log->last_match = -1;
+  return log;
+}
+
+void cv_evlog_free(cv_evlog_t *log) {
+  if (!log) {
+    return;
+  }
+  free(log->pred);
+  free(log->order);
+  free(log);
+}
+
+void cv_evlog_power_on(cv_evlog_t *log, int64_t first_cycle) {
+  log->count = 0;
+  log->resolved = 0;
+  log->origin = first_cycle;
+  log->open_lo = CV_NEVER;
+  log->open_hi = CV_NEVER;
+  log->last_match = -1;
+}
+
+void cv_evlog_origin(cv_evlog_t *log, int64_t first_cycle) { log->origin = first_cycle; }
+
+void cv_evlog_port_open(cv_evlog_t *log, int64_t lo, int64_t hi) {
+  log->open_lo = lo;
+  log->open_hi = hi;
+}
+
+void cv_evlog_supervisor_reset(cv_evlog_t *log, int64_t from, int64_t to) {
+  for (size_t i = 0; i < log->count; i++) {
+    ev_pred_t *pred = &log->pred[i];
+    if (pred->hi >= from - EVENT_LOSS_WINDOW && pred->lo <= to) {
+      pred->maybe_lost = 1;
+    }
+  }
+}
+
+int cv_evlog_post(cv_evlog_t *log, int64_t lo, int64_t hi, unsigned slot, unsigned code, int lane, const char *label) {
+  if (log->count == log->cap) {
+    log->cap = log->cap ? log->cap * 2 : 256;
+    log->pred = (ev_pred_t *)realloc(log->pred, log->cap * sizeof(*log->pred));
+    log->order = (size_t *)realloc(log->order, log->cap * sizeof(*log->order));
+  }
+  ev_pred_t *pred = &log->pred[log->count];
+  log->resolved = 0;
+  memset(pred, 0, sizeof(*pred));
+  pred->lo = lo;
+  pred->hi = hi < lo ? lo : hi;
+  pred->slot = slot;
+  pred->code = code;
+  pred->lane = lane;
+  snprintf(pred->label, sizeof(pred->label), "%s", label ? label : "");
+  return (int)log->count++;
+}
+
+void cv_evlog_addr(cv_evlog_t *log, int handle, uint64_t addr) {
+  ev_pred_t *pred = &log->pred[handle];
+  if (pred->addr_count < CV_EVENT_ADDRS) {
+    pred->addr[pred->addr_count++] = addr & 0xffffffffffffull;
+  }
+}
+
+void cv_evlog_syndrome_is(cv_evlog_t *log, int handle, unsigned value, unsigned mask) {
+  log->pred[handle].syndrome = value & 0x1ffu;
+  log->pred[handle].syndrome_mask = mask & 0x1ffu;
+}
+
+void cv_evlog_optional(cv_evlog_t *log, int handle) { log->pred[handle].optional = 1; }
+
+/* ACTIONS */
+
+/* Firing locks the registers and posts INJECTION in the next cycle, kind in syndrome bits 2:0 */
+void cv_evlog_injection(cv_evlog_t *log, int64_t fired_lo, int64_t fired_hi, unsigned kind, int lane, uint64_t addr) {
+  int handle = cv_evlog_post(log, fired_lo + 1, fired_hi + 1, CV_SLOT_REGFILE + 1, CV_EVT_INJECTION, lane, "injection");
+  cv_evlog_addr(log, handle, addr);
+  cv_evlog_syndrome_is(log, handle, kind, 0x7u);
+}
+
+/* The TMR kind fires in the cycle after the arming write. The flipped copy raises the register
+   file's corrected flag once the copy differs, and the flag is registered before use, so it is
+   high from write + 3; its record follows 3 cycles after that at the earliest. */
+void cv_evlog_tmr_injection(cv_evlog_t *log, int64_t write_cycle, unsigned offset, unsigned copy) {
+  cv_evlog_injection(log, write_cycle + 1, write_cycle + 1, 3u, (int)copy, offset);
+  int handle = cv_evlog_post(log, write_cycle + 4, write_cycle + 16, CV_SLOT_REGFILE, CV_EVT_TMR_CORRECTED, 0,
+                             "register file copy corrected");
+  cv_evlog_addr(log, handle, 13u);
+  cv_evlog_syndrome_is(log, handle, 0u, 0x1ffu);
+}
+
+/* A strike takes effect two cycles after its cause reaches the watchdog */
+void cv_evlog_strike(cv_evlog_t *log, int64_t cause_lo, int64_t cause_hi, int lane, unsigned cause, int opened,
+                     unsigned rung) {
+  int handle = cv_evlog_post(log, cause_lo + 2, cause_hi + 2, CV_SLOT_WATCHDOG + (unsigned)lane, CV_EVT_STRIKE, lane,
+                             "strike");
+  cv_evlog_addr(log, handle, rung & 0x3u);
+  cv_evlog_syndrome_is(log, handle, (cause & 0xfu) | (opened ? 0x10u : 0u), 0x1fu);
+}
+
+/* Every lane times out together in changed + timeout + 2, which strikes no lane, so the record
+   takes watchdog slot 0. Address and syndrome are not specified. */
+void cv_evlog_wdt_timeout(cv_evlog_t *log, int64_t changed, uint32_t timeout) {
+  int64_t at = changed + (int64_t)timeout + 2;
+  (void)cv_evlog_post(log, at, at, CV_SLOT_WATCHDOG, CV_EVT_WDT_TIMEOUT, 0, "every lane timed out");
+}
+
+/* A ring or word read of a codeword with code bits flipped. The address may name the codeword
+   or its 64-bit word, as an offset or a window address. */
+void cv_evlog_sram_read_error(cv_evlog_t *log, int64_t lo, int64_t hi, uint64_t offset, uint64_t window,
+                              unsigned count, const unsigned code_bit[], int second_word) {
+  unsigned syndrome = cv_evlog_syndrome(count, code_bit);
+  unsigned code = (syndrome & 0x100u) ? CV_EVT_SRAM_CE : CV_EVT_SRAM_UE;
+  int handle = cv_evlog_post(log, lo, hi, CV_SLOT_SRAM, code, -1, second_word ? "second word of a read" : "SRAM read");
+  cv_evlog_addr(log, handle, offset);
+  cv_evlog_addr(log, handle, offset + 8);
+  cv_evlog_addr(log, handle, window);
+  cv_evlog_addr(log, handle, window + 8);
+  cv_evlog_syndrome_is(log, handle, syndrome, 0x1ffu);
+  if (second_word) {
+    cv_evlog_optional(log, handle);
+  }
+}
+
+/* PREDICTION */
+
+static int ev_before(const ev_pred_t *a, size_t ia, const ev_pred_t *b, size_t ib) {
+  if (a->lo != b->lo) {
+    return a->lo < b->lo;
+  }
+  if (a->slot != b->slot) {
+    return a->slot < b->slot;
+  }
+  return ia < ib;
+}
+
+/* a surely reaches the queue ahead of b */
+static int ev_surely_before(const ev_pred_t *a, const ev_pred_t *b) {
+  if (a->hi < b->lo) {
+    return 1;
+  }
+  return a->lo == a->hi && b->lo == b->hi && a->lo == b->lo && a->slot < b->slot;
+}
+
+static int ev_may_share(const ev_pred_t *a, const ev_pred_t *b) { return a->lo <= b->hi && b->lo <= a->hi; }
+
+/* Records possibly in the queue at the start of staging cycle s */
+static unsigned ev_occupancy(const cv_evlog_t *log, size_t upto, int64_t s, int most) {
+  unsigned occupied = 0;
+  for (size_t k = 0; k < upto; k++) {
+    const ev_pred_t *pred = &log->pred[log->order[k]];
+    if (most) {
+      if ((pred->fate == FATE_TAKEN || pred->fate == FATE_EITHER || pred->fate == FATE_LOST) && pred->lo + 1 < s &&
+          pred->leave_max >= s) {
+        occupied++;
+      }
+    } else if (pred->fate == FATE_TAKEN && pred->hi + 1 < s && pred->leave_min >= s) {
+      occupied++;
+    }
+  }
+  return occupied;
+}
+
+static int64_t ev_later(int64_t a, int64_t b) { return a > b ? a : b; }
+
+static void ev_predict(cv_evlog_t *log) {
+  cv_evlog_counts_t counts = {0, 0, 0, 0, 0};
+  int64_t chain_min = INT64_MIN;
+  int64_t chain_max = INT64_MIN;
+
+  for (size_t i = 0; i < log->count; i++) {
+    size_t k = i;
+    while (k > 0 && ev_before(&log->pred[i], i, &log->pred[log->order[k - 1]], log->order[k - 1])) {
+      log->order[k] = log->order[k - 1];
+      k--;
+    }
+    log->order[k] = i;
+  }
+
+  for (size_t k = 0; k < log->count; k++) {
+    ev_pred_t *pred = &log->pred[log->order[k]];
+    unsigned rank_min = 0;
+    unsigned rank_max = 0;
+
+    /* Position among the events staged with it, in rank order: the better-ranked events that
+       can all share one of its cycles */
+    for (size_t j = 0; j < log->count; j++) {
+      const ev_pred_t *other = &log->pred[j];
+      if (other == pred || other->slot >= pred->slot || !ev_may_share(other, pred)) {
+        continue;
+      }
+      int64_t point = other->lo > pred->lo ? other->lo : pred->lo;
+      unsigned cover = 0;
+      for (size_t m = 0; m < log->count; m++) {
+        const ev_pred_t *third = &log->pred[m];
+        if (third != pred && third->slot < pred->slot && third->lo <= point && third->hi >= point) {
+          cover++;
+        }
+      }
+      rank_max = cover > rank_max ? cover : rank_max;
+      if (other->lo == other->hi && pred->lo == pred->hi && other->lo == pred->lo) {
+        rank_min++;
+      }
+    }
+
+    /* Room over the staging cycles it may have. The most records in the queue peak where one
+       may enter, and the fewest dip where one may leave. */
+    unsigned room_min = CV_EVENT_QUEUE_DEPTH;
+    unsigned room_max = 0;
+    for (size_t j = 0; j <= k; j++) {
+      int64_t point[3];
+      if (j == k) {
+        point[0] = pred->lo + 1;
+        point[1] = pred->hi + 1;
+        point[2] = pred->lo + 1;
+      } else {
+        const ev_pred_t *other = &log->pred[log->order[j]];
+        if (other->fate == FATE_DROPPED) {
+          continue;
+        }
+        point[0] = other->lo + 2;
+        point[1] = other->leave_min + 1;
+        point[2] = other->leave_max + 1;
+      }
+      for (int n = 0; n < 3; n++) {
+        int64_t at = point[n];
+        if (at < pred->lo + 1 || at > pred->hi + 1) {
+          continue;
+        }
+        unsigned most = ev_occupancy(log, k, at, 1);
+        unsigned least = ev_occupancy(log, k, at, 0);
+        unsigned low = most >= CV_EVENT_QUEUE_DEPTH ? 0 : CV_EVENT_QUEUE_DEPTH - most;
+        unsigned high = least >= CV_EVENT_QUEUE_DEPTH ? 0 : CV_EVENT_QUEUE_DEPTH - least;
+        room_min = low < room_min ? low : room_min;
+        room_max = high > room_max ? high : room_max;
+      }
+    }
+    unsigned limit_min = room_min < CV_EVENT_TAKEN_PER_CYCLE ? room_min : CV_EVENT_TAKEN_PER_CYCLE;
+    unsigned limit_max = room_max < CV_EVENT_TAKEN_PER_CYCLE ? room_max : CV_EVENT_TAKEN_PER_CYCLE;
+
+    if (rank_max < limit_min) {
+      pred->fate = FATE_TAKEN;
+    } else if (rank_min >= limit_max) {
+      pred->fate = FATE_DROPPED;
+    } else {
+      pred->fate = FATE_EITHER;
+    }
+    if (pred->maybe_lost && pred->fate != FATE_DROPPED) {
+      pred->fate = FATE_LOST;
+    }
+
+    /* Leaving the queue: from c + 3, one a cycle, not before the port opens */
+    if (pred->fate != FATE_DROPPED) {
+      int64_t earliest = ev_later(ev_later(pred->lo + 3, log->open_lo), chain_min + 1);
+      int64_t latest = ev_later(ev_later(pred->hi + 3, log->open_hi), chain_max + 1);
+      pred->leave_min = earliest;
+      pred->leave_max = latest >= CV_NEVER - EVENT_DRAIN_BOUND ? CV_NEVER : latest + EVENT_DRAIN_BOUND;
+      if (pred->fate == FATE_TAKEN) {
+        chain_min = earliest;
+      }
+      chain_max = pred->leave_max == CV_NEVER ? chain_max : ev_later(chain_max, latest);
+    }
+
+    switch (pred->fate) {
+      case FATE_TAKEN:
+        counts.records_min++;
+        counts.records_max++;
+        break;
+      case FATE_DROPPED:
+        counts.drops_min++;
+        counts.drops_max++;
+        break;
+      case FATE_EITHER:
+        counts.records_max++;
+        counts.drops_max++;
+        counts.uncertain++;
+        break;
+      default:
+        counts.records_max++;
+        break;
+    }
+  }
+
+  /* Ring positions */
+  for (size_t k = 0; k < log->count; k++) {
+    ev_pred_t *pred = &log->pred[log->order[k]];
+    pred->seq_min = 0;
+    pred->seq_max = 0;
+    if (pred->fate == FATE_DROPPED) {
+      continue;
+    }
+    for (size_t j = 0; j < log->count; j++) {
+      const ev_pred_t *other = &log->pred[j];
+      if (other == pred || other->fate == FATE_DROPPED) {
+        continue;
+      }
+      if (ev_surely_before(other, pred)) {
+        pred->seq_max++;
+        if (other->fate == FATE_TAKEN) {
+          pred->seq_min++;
+        }
+      } else if (!ev_surely_before(pred, other)) {
+        pred->seq_max++;
+      }
+    }
+  }
+  log->counts = counts;
+}
+
+/* A record counts in RING_HEAD once it has left the queue, and a dropped one in RING_DROPS from
+   c + 4 */
+cv_evlog_counts_t cv_evlog_counts(cv_evlog_t *log, int64_t at) {
+  cv_evlog_counts_t counts = {0, 0, 0, 0, 0};
+  ev_predict(log);
+  for (size_t i = 0; i < log->count; i++) {
+    const ev_pred_t *pred = &log->pred[i];
+    switch (pred->fate) {
+      case FATE_TAKEN:
+        counts.records_min += pred->leave_max < at;
+        counts.records_max += pred->leave_min < at;
+        break;
+      case FATE_DROPPED:
+        counts.drops_min += pred->hi + 4 <= at;
+        counts.drops_max += pred->lo + 4 <= at;
+        break;
+      case FATE_EITHER:
+        counts.records_max += pred->leave_min < at;
+        counts.drops_max += pred->lo + 4 <= at;
+        counts.uncertain++;
+        break;
+      default:
+        counts.records_max += pred->leave_min < at;
+        counts.uncertain++;
+        break;
+    }
+  }
+  return counts;
+}
+
+/* CHECK */
+
+static int ev_overwritten(const cv_evlog_t *log, const ev_pred_t *pred, int surely) {
+  if (surely) {
+    return pred->seq_max + CV_RING_RECORDS < log->counts.records_min;
+  }
+  return pred->seq_min + CV_RING_RECORDS < log->counts.records_max;
+}
+
+static int ev_required(const cv_evlog_t *log, const ev_pred_t *pred) {
+  int taken = pred->fate == FATE_TAKEN || (pred->fate == FATE_EITHER && log->resolved);
+  return taken && !pred->optional && !ev_overwritten(log, pred, 0);
+}
+
+void cv_evlog_drops_seen(cv_evlog_t *log, unsigned drops) {
+  ev_predict(log);
+  log->resolved = drops == log->counts.drops_min;
+}
+
+int64_t cv_evlog_time(const cv_evlog_t *log, int64_t cycle) { return cycle - log->origin; }
+
+static int ev_fits(const cv_evlog_t *log, const ev_pred_t *pred, const cv_record_t *record) {
+  int addr_ok = pred->addr_count == 0;
+  if (record->code != pred->code || (pred->lane >= 0 && record->lane != (unsigned)pred->lane)) {
+    return 0;
+  }
+  if (((record->syndrome ^ pred->syndrome) & pred->syndrome_mask) != 0) {
+    return 0;
+  }
+  for (unsigned i = 0; i < pred->addr_count; i++) {
+    addr_ok |= record->addr == pred->addr[i];
+  }
+  if (!addr_ok) {
+    return 0;
+  }
+  return (int64_t)record->stamp >= cv_evlog_time(log, pred->lo) && (int64_t)record->stamp <= cv_evlog_time(log, pred->hi);
+}
+
+void cv_evlog_check_start(cv_evlog_t *log) {
+  ev_predict(log);
+  for (size_t i = 0; i < log->count; i++) {
+    log->pred[i].matched = 0;
+  }
+  log->last_match = -1;
+}
+
+const char *cv_evlog_check_record(cv_evlog_t *log, unsigned index, const cv_record_t *record) {
+  int pick = -1;
+
+  log->last_match = -1;
+
+  /* A record lost at a supervisor reset leaves its index with the empty record of the fill */
+  if (record->code == CV_EVT_NONE && record->stamp == 0 && record->lane == 0 && record->addr == 0 &&
+      record->syndrome == 0) {
+    for (size_t k = 0; k < log->count; k++) {
+      ev_pred_t *pred = &log->pred[log->order[k]];
+      if (!pred->matched && pred->fate == FATE_LOST) {
+        pred->matched = 1;
+        log->last_match = (int)log->order[k];
+        return NULL;
+      }
+    }
+    snprintf(log->message, sizeof(log->message), "record %u empty, and no record can have been lost there", index);
+    return log->message;
+  }
+
+  for (size_t k = 0; k < log->count && pick < 0; k++) {
+    ev_pred_t *pred = &log->pred[log->order[k]];
+    if (!pred->matched && pred->fate != FATE_DROPPED && !ev_overwritten(log, pred, 1) && ev_fits(log, pred, record)) {
+      pick = (int)log->order[k];
+    }
+  }
+  if (pick < 0) {
+    snprintf(log->message, sizeof(log->message),
+             "record %u not predicted: code=%u lane=%u addr=%llx syndrome=%03x time=%llu", index, record->code,
+             record->lane, (unsigned long long)record->addr, record->syndrome, (unsigned long long)record->stamp);
+    return log->message;
+  }
+
+  /* Ring order is posting order */
+  ev_pred_t *chosen = &log->pred[pick];
+  chosen->matched = 1;
+  log->last_match = pick;
+  for (size_t k = 0; k < log->count; k++) {
+    const ev_pred_t *pred = &log->pred[log->order[k]];
+    if (!pred->matched && ev_required(log, pred) && ev_surely_before(pred, chosen) && !ev_overwritten(log, pred, 0) &&
+        pred->seq_min + CV_RING_RECORDS >= log->counts.records_max) {
+      snprintf(log->message, sizeof(log->message),
+               "record %u (%s, code %u) read where %s (code %u, cycles %lld..%lld) was due", index, chosen->label,
+               chosen->code, pred->label, pred->code, (long long)pred->lo, (long long)pred->hi);
+      return log->message;
+    }
+  }
+  return NULL;
+}
+
+const char *cv_evlog_check_end(cv_evlog_t *log) {
+  unsigned missing = 0;
+  const ev_pred_t *first = NULL;
+  for (size_t k = 0; k < log->count; k++) {
+    const ev_pred_t *pred = &log->pred[log->order[k]];
+    if (!pred->matched && ev_required(log, pred)) {
+      missing++;
+      first = first ? first : pred;
+    }
+  }
+  if (!missing) {
+    return NULL;
+  }
+  snprintf(log->message, sizeof(log->message), "%u predicted record(s) missing, first %s code=%u lane=%d cycles %lld..%lld",
+           missing, first->label, first->code, first->lane, (long long)first->lo, (long long)first->hi);
+  return log->message;
+}
+
+const char *cv_evlog_last_label(const cv_evlog_t *log) {
+  return log->last_match < 0 ? "" : log->pred[log->last_match].label;
+}
+
+int cv_evlog_last_match(const cv_evlog_t *log) { return log->last_match; }

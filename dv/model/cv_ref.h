@@ -285,6 +285,122 @@ int cv_ladder_full_reset(const cv_ladder_t *ladder);
 int cv_ladder_halted(const cv_ladder_t *ladder); /* full-reset request with the lanes stopped */
 int cv_ladder_busy(const cv_ladder_t *ladder);   /* a sequence is under way */
 
+/* EVENT LOG */
+#define CV_RING_RECORDS 512
+#define CV_EVENT_QUEUE_DEPTH 8
+#define CV_EVENT_TAKEN_PER_CYCLE 2
+#define CV_EVENT_ADDRS 8
+
+enum cv_event_code {
+  CV_EVT_NONE = 0,
+  CV_EVT_ODD_LANE = 1,
+  CV_EVT_NO_MAJORITY = 2,
+  CV_EVT_DMR_MISMATCH = 3,
+  CV_EVT_SRAM_CE = 4,
+  CV_EVT_SRAM_UE = 5,
+  CV_EVT_PATROL_CE = 6,
+  CV_EVT_PATROL_UE = 7,
+  CV_EVT_MBU = 8,
+  CV_EVT_LOG_OVERFLOW = 9,
+  CV_EVT_OUTPUT_COMMIT = 10,
+  CV_EVT_REPLAY_ERROR = 11,
+  CV_EVT_CHECKPOINT = 12,
+  CV_EVT_RESYNC = 13,
+  CV_EVT_ROLLBACK = 14,
+  CV_EVT_LANE_RESET = 15,
+  CV_EVT_LANE_RETIRED = 16,
+  CV_EVT_FULL_RESET = 17,
+  CV_EVT_WDT_TIMEOUT = 18,
+  CV_EVT_TMR_CORRECTED = 19,
+  CV_EVT_INJECTION = 20,
+  CV_EVT_STRAY_RSP = 21,
+  CV_EVT_LANE_RSP_LOW = 22,
+  CV_EVT_RSP_DROPPED = 23,
+  CV_EVT_HELD_B_ERROR = 24,
+  CV_EVT_STATE_ODD = 25,
+  CV_EVT_STRIKE = 26
+};
+
+/* First slot of each source in rank order; a source with several slots uses the ones after it */
+enum cv_event_slot {
+  CV_SLOT_VOTER = 0,
+  CV_SLOT_SRAM = 3,
+  CV_SLOT_EGRESS = 5,
+  CV_SLOT_MERGE = 6,
+  CV_SLOT_REPLICATOR = 7,
+  CV_SLOT_SEQUENCER = 10,
+  CV_SLOT_UNDO = 13,
+  CV_SLOT_HOLD = 14,
+  CV_SLOT_WATCHDOG = 15,
+  CV_SLOT_REGFILE = 18,
+  CV_EVENT_SLOTS = 20
+};
+
+typedef struct {
+  uint64_t stamp;
+  unsigned code;
+  unsigned lane;
+  uint64_t addr;
+  unsigned syndrome;
+} cv_record_t;
+
+typedef struct {
+  unsigned records_min; /* records handed to the ring since the power-on reset */
+  unsigned records_max;
+  unsigned drops_min;
+  unsigned drops_max;
+  unsigned uncertain;   /* events whose fate depends on timing the specification leaves open */
+} cv_evlog_counts_t;
+
+typedef struct cv_evlog cv_evlog_t;
+
+/* bits[0] holds record bits 63:0 */
+cv_record_t cv_record_unpack(const uint64_t bits[2]);
+/* {p, position} of a codeword with the given code bits flipped (bit 128 + k is check bit k) */
+unsigned cv_evlog_syndrome(unsigned count, const unsigned code_bit[]);
+
+cv_evlog_t *cv_evlog_new(void);
+void cv_evlog_free(cv_evlog_t *log);
+/* first_cycle is the first cycle after the power-on reset, in which TIME is 0 */
+void cv_evlog_power_on(cv_evlog_t *log, int64_t first_cycle);
+/* The first cycle after the power-on reset, once it is known */
+void cv_evlog_origin(cv_evlog_t *log, int64_t first_cycle);
+/* The power-on fill ends, so the record port opens, in a cycle of [lo, hi] */
+void cv_evlog_port_open(cv_evlog_t *log, int64_t lo, int64_t hi);
+/* A supervisor reset over [from, to]: records on their way may be discarded or lost */
+void cv_evlog_supervisor_reset(cv_evlog_t *log, int64_t from, int64_t to);
+
+/* One event posted in a cycle of [lo, hi]. lane -1 and no address take any value. Returns a
+   handle for the calls below. */
+int cv_evlog_post(cv_evlog_t *log, int64_t lo, int64_t hi, unsigned slot, unsigned code, int lane, const char *label);
+void cv_evlog_addr(cv_evlog_t *log, int handle, uint64_t addr);
+void cv_evlog_syndrome_is(cv_evlog_t *log, int handle, unsigned value, unsigned mask);
+void cv_evlog_optional(cv_evlog_t *log, int handle);
+
+/* Actions and the events the specification has them post */
+void cv_evlog_injection(cv_evlog_t *log, int64_t fired_lo, int64_t fired_hi, unsigned kind, int lane, uint64_t addr);
+void cv_evlog_tmr_injection(cv_evlog_t *log, int64_t write_cycle, unsigned offset, unsigned copy);
+void cv_evlog_strike(cv_evlog_t *log, int64_t cause_lo, int64_t cause_hi, int lane, unsigned cause, int opened,
+                     unsigned rung);
+/* heartbeat of every lane last changed in common cycle changed; timeout is WDT_TIMEOUT */
+void cv_evlog_wdt_timeout(cv_evlog_t *log, int64_t changed, uint32_t timeout);
+void cv_evlog_sram_read_error(cv_evlog_t *log, int64_t lo, int64_t hi, uint64_t offset, uint64_t window,
+                              unsigned count, const unsigned code_bit[], int second_word);
+
+/* Records handed to the ring and records dropped, as seen by a register read in cycle at */
+cv_evlog_counts_t cv_evlog_counts(cv_evlog_t *log, int64_t at);
+/* RING_DROPS as read: when it equals the drops the model is sure of, every event whose fate it
+   left open was taken. */
+void cv_evlog_drops_seen(cv_evlog_t *log, unsigned drops);
+/* Reads in ring order; each returns NULL or what is wrong with the record */
+void cv_evlog_check_start(cv_evlog_t *log);
+const char *cv_evlog_check_record(cv_evlog_t *log, unsigned index, const cv_record_t *record);
+const char *cv_evlog_check_end(cv_evlog_t *log);
+const char *cv_evlog_last_label(const cv_evlog_t *log);
+/* Handle of the prediction the last checked record matched, or -1 */
+int cv_evlog_last_match(const cv_evlog_t *log);
+int64_t cv_evlog_time(const cv_evlog_t *log, int64_t cycle);
+
 /* MODEL */
 typedef struct cv_ref cv_ref_t;
 

@@ -328,6 +328,91 @@ int cv_ref_dpi_ladder_halted(void *ladder) { return cv_ladder_halted((cv_ladder_
 
 int cv_ref_dpi_ladder_busy(void *ladder) { return cv_ladder_busy((cv_ladder_t *)ladder); }
 
+/* EVENT LOG */
+static cv_evlog_t *evlog(void *handle) { return (cv_evlog_t *)handle; }
+
+static const char *text_or_empty(const char *text) { return text ? text : ""; }
+
+void *cv_ref_dpi_evlog_new(void) { return cv_evlog_new(); }
+
+void cv_ref_dpi_evlog_free(void *log) { cv_evlog_free(evlog(log)); }
+
+void cv_ref_dpi_evlog_power_on(void *log, int64_t first_cycle) { cv_evlog_power_on(evlog(log), first_cycle); }
+
+void cv_ref_dpi_evlog_origin(void *log, int64_t first_cycle) { cv_evlog_origin(evlog(log), first_cycle); }
+
+void cv_ref_dpi_evlog_port_open(void *log, int64_t lo, int64_t hi) { cv_evlog_port_open(evlog(log), lo, hi); }
+
+void cv_ref_dpi_evlog_supervisor_reset(void *log, int64_t from, int64_t to) {
+  cv_evlog_supervisor_reset(evlog(log), from, to);
+}
+
+int cv_ref_dpi_evlog_post(void *log, int64_t lo, int64_t hi, unsigned slot, unsigned code, int lane, const char *label) {
+  return cv_evlog_post(evlog(log), lo, hi, slot, code, lane, label);
+}
+
+void cv_ref_dpi_evlog_addr(void *log, int handle, uint64_t addr) { cv_evlog_addr(evlog(log), handle, addr); }
+
+void cv_ref_dpi_evlog_syndrome_is(void *log, int handle, unsigned value, unsigned mask) {
+  cv_evlog_syndrome_is(evlog(log), handle, value, mask);
+}
+
+void cv_ref_dpi_evlog_optional(void *log, int handle) { cv_evlog_optional(evlog(log), handle); }
+
+void cv_ref_dpi_evlog_injection(void *log, int64_t fired_lo, int64_t fired_hi, unsigned kind, int lane, uint64_t addr) {
+  cv_evlog_injection(evlog(log), fired_lo, fired_hi, kind, lane, addr);
+}
+
+void cv_ref_dpi_evlog_tmr_injection(void *log, int64_t write_cycle, unsigned offset, unsigned copy) {
+  cv_evlog_tmr_injection(evlog(log), write_cycle, offset, copy);
+}
+
+void cv_ref_dpi_evlog_strike(void *log, int64_t cause_lo, int64_t cause_hi, int lane, unsigned cause, int opened,
+                             unsigned rung) {
+  cv_evlog_strike(evlog(log), cause_lo, cause_hi, lane, cause, opened, rung);
+}
+
+void cv_ref_dpi_evlog_wdt_timeout(void *log, int64_t changed, unsigned timeout) {
+  cv_evlog_wdt_timeout(evlog(log), changed, timeout);
+}
+
+void cv_ref_dpi_evlog_sram_read_error(void *log, int64_t lo, int64_t hi, uint64_t offset, uint64_t window,
+                                      unsigned count, unsigned bit0, unsigned bit1, int second_word) {
+  unsigned bits[2] = {bit0, bit1};
+  cv_evlog_sram_read_error(evlog(log), lo, hi, offset, window, count, bits, second_word);
+}
+
+unsigned cv_ref_dpi_evlog_syndrome(unsigned count, unsigned bit0, unsigned bit1) {
+  unsigned bits[2] = {bit0, bit1};
+  return cv_evlog_syndrome(count, bits);
+}
+
+void cv_ref_dpi_evlog_counts(void *log, int64_t at, unsigned *records_min, unsigned *records_max, unsigned *drops_min,
+                             unsigned *drops_max, unsigned *uncertain) {
+  cv_evlog_counts_t counts = cv_evlog_counts(evlog(log), at);
+  *records_min = counts.records_min;
+  *records_max = counts.records_max;
+  *drops_min = counts.drops_min;
+  *drops_max = counts.drops_max;
+  *uncertain = counts.uncertain;
+}
+
+void cv_ref_dpi_evlog_drops_seen(void *log, unsigned drops) { cv_evlog_drops_seen(evlog(log), drops); }
+
+void cv_ref_dpi_evlog_check_start(void *log) { cv_evlog_check_start(evlog(log)); }
+
+const char *cv_ref_dpi_evlog_check_record(void *log, unsigned index, uint64_t lo, uint64_t hi) {
+  uint64_t bits[2] = {lo, hi};
+  cv_record_t record = cv_record_unpack(bits);
+  return text_or_empty(cv_evlog_check_record(evlog(log), index, &record));
+}
+
+const char *cv_ref_dpi_evlog_check_end(void *log) { return text_or_empty(cv_evlog_check_end(evlog(log))); }
+
+const char *cv_ref_dpi_evlog_last_label(void *log) { return cv_evlog_last_label(evlog(log)); }
+
+int cv_ref_dpi_evlog_last_match(void *log) { return cv_evlog_last_match(evlog(log)); }
+
 #ifdef __cplusplus
 }
 #endif

@@ -1072,6 +1072,137 @@ static uint64_t scenario_rollback(int variant, uint64_t compare_value, int show)
   return errors;
 }
 
+/* EVENT LOG */
+
+static cv_record_t record_of(uint64_t stamp, unsigned code, unsigned lane, uint64_t addr, unsigned syndrome) {
+  cv_record_t record;
+  record.stamp = stamp;
+  record.code = code;
+  record.lane = lane;
+  record.addr = addr;
+  record.syndrome = syndrome;
+  return record;
+}
+
+static int ring_ok(cv_evlog_t *log, unsigned index, cv_record_t record) {
+  return cv_evlog_check_record(log, index, &record) == NULL;
+}
+
+static void test_evlog_records(void) {
+  cv_evlog_t *log = cv_evlog_new();
+  cv_evlog_counts_t counts;
+  uint64_t bits[2] = {0x1234ull, 20ull | (2ull << 5) | (0x3000ull << 7) | (0x1a5ull << 55)};
+  cv_record_t record = cv_record_unpack(bits);
+  expect(record.stamp == 0x1234u && record.code == 20u && record.lane == 2u && record.addr == 0x3000u &&
+             record.syndrome == 0x1a5u,
+         "evlog: record fields unpacked");
+
+  /* Data bit 0 sits at Hamming position 3 */
+  unsigned one[1] = {0};
+  unsigned two[2] = {0, 1};
+  expect(cv_evlog_syndrome(1, one) == 0x103u, "evlog: one flipped data bit gives {1, 3}");
+  expect(cv_evlog_syndrome(2, two) == (3u ^ 5u), "evlog: two flipped bits give {0, 3 ^ 5}");
+
+  /* A TMR injection: INJECTION two cycles after the write, TMR_CORRECTED later */
+  cv_evlog_power_on(log, 100);
+  cv_evlog_port_open(log, 150, 160);
+  cv_evlog_tmr_injection(log, 1000, 0x24u, 2u);
+  cv_evlog_wdt_timeout(log, 2000, 50);
+  counts = cv_evlog_counts(log, 1000000);
+  expect(counts.records_min == 3 && counts.records_max == 3 && counts.drops_max == 0, "evlog: three records, none dropped");
+  cv_evlog_check_start(log);
+  expect(ring_ok(log, 0, record_of(902, CV_EVT_INJECTION, 2, 0x24, 3)), "evlog: injection record at write + 2");
+  expect(!ring_ok(log, 1, record_of(903, CV_EVT_TMR_CORRECTED, 0, 13, 0)), "evlog: correction before write + 4 is caught");
+  expect(ring_ok(log, 1, record_of(906, CV_EVT_TMR_CORRECTED, 0, 13, 0)), "evlog: correction record for unit 13");
+  expect(!ring_ok(log, 2, record_of(1951, CV_EVT_WDT_TIMEOUT, 0, 0, 0)), "evlog: early timeout record is caught");
+  expect(ring_ok(log, 2, record_of(1952, CV_EVT_WDT_TIMEOUT, 0, 0, 0)), "evlog: timeout record at h + timeout + 2");
+  expect(cv_evlog_check_end(log) == NULL, "evlog: every record found");
+
+  /* Ring order is posting order, and a skipped record is missing */
+  cv_evlog_check_start(log);
+  expect(!ring_ok(log, 0, record_of(1952, CV_EVT_WDT_TIMEOUT, 0, 0, 0)), "evlog: a record ahead of older ones is caught");
+  cv_evlog_check_start(log);
+  expect(ring_ok(log, 0, record_of(902, CV_EVT_INJECTION, 2, 0x24, 3)), "evlog: first record again");
+  expect(cv_evlog_check_end(log) != NULL, "evlog: missing records are caught");
+
+  /* The port stays closed through a burst: the first 8 are queued and the rest dropped */
+  cv_evlog_power_on(log, 0);
+  cv_evlog_port_open(log, 5000, 6000);
+  for (unsigned i = 0; i < 12; i++) {
+    (void)cv_evlog_post(log, 100 + 10 * i, 100 + 10 * i, CV_SLOT_REGFILE, CV_EVT_TMR_CORRECTED, 0, "burst");
+  }
+  counts = cv_evlog_counts(log, 1000000);
+  expect(counts.records_min == 8 && counts.records_max == 8 && counts.drops_min == 4 && counts.drops_max == 4,
+         "evlog: a closed port queues 8 and drops the rest");
+  counts = cv_evlog_counts(log, 4000);
+  expect(counts.records_max == 0 && counts.drops_min == 4, "evlog: RING_HEAD stays while the port is closed");
+  cv_evlog_check_start(log);
+  expect(!ring_ok(log, 0, record_of(180, CV_EVT_TMR_CORRECTED, 0, 0, 0)), "evlog: a dropped record in the ring is caught");
+
+  /* Three events in one cycle: the lowest rank is dropped */
+  cv_evlog_power_on(log, 0);
+  cv_evlog_port_open(log, 10, 10);
+  (void)cv_evlog_post(log, 500, 500, CV_SLOT_WATCHDOG, CV_EVT_STRIKE, 1, "strike");
+  (void)cv_evlog_post(log, 500, 500, CV_SLOT_VOTER + 1, CV_EVT_ODD_LANE, 1, "odd");
+  (void)cv_evlog_post(log, 500, 500, CV_SLOT_SEQUENCER, CV_EVT_CHECKPOINT, 0, "checkpoint");
+  counts = cv_evlog_counts(log, 1000000);
+  expect(counts.records_min == 2 && counts.drops_min == 1 && counts.drops_max == 1, "evlog: two of three taken in one cycle");
+  cv_evlog_check_start(log);
+  expect(ring_ok(log, 0, record_of(500, CV_EVT_ODD_LANE, 1, 0, 0)), "evlog: voter first in rank order");
+  expect(ring_ok(log, 1, record_of(500, CV_EVT_CHECKPOINT, 0, 0, 0)), "evlog: sequencer second");
+  expect(cv_evlog_check_end(log) == NULL, "evlog: the watchdog record is the dropped one");
+
+  /* An event that may share its cycle with two better-ranked ones is left open until RING_DROPS
+     shows that nothing was dropped */
+  cv_evlog_power_on(log, 0);
+  cv_evlog_port_open(log, 10, 10);
+  (void)cv_evlog_post(log, 500, 520, CV_SLOT_VOTER, CV_EVT_ODD_LANE, 1, "odd");
+  (void)cv_evlog_post(log, 510, 530, CV_SLOT_SEQUENCER, CV_EVT_RESYNC, 1, "resync");
+  (void)cv_evlog_post(log, 505, 525, CV_SLOT_WATCHDOG + 1, CV_EVT_STRIKE, 1, "strike");
+  counts = cv_evlog_counts(log, 1000000);
+  expect(counts.uncertain == 1 && counts.drops_min == 0 && counts.drops_max == 1, "evlog: a possible third event is open");
+  cv_evlog_check_start(log);
+  expect(ring_ok(log, 0, record_of(501, CV_EVT_ODD_LANE, 1, 0, 0)) && ring_ok(log, 1, record_of(512, CV_EVT_RESYNC, 1, 0, 0)) &&
+             cv_evlog_check_end(log) == NULL,
+         "evlog: the open event may be missing");
+  cv_evlog_drops_seen(log, 0);
+  cv_evlog_check_start(log);
+  expect(ring_ok(log, 0, record_of(501, CV_EVT_ODD_LANE, 1, 0, 0)) && ring_ok(log, 1, record_of(512, CV_EVT_RESYNC, 1, 0, 0)) &&
+             cv_evlog_check_end(log) != NULL,
+         "evlog: with no drop seen the open event is required");
+
+  /* 520 records wrap the ring; the 8 oldest are overwritten */
+  cv_evlog_power_on(log, 0);
+  cv_evlog_port_open(log, 10, 10);
+  for (unsigned i = 0; i < 520; i++) {
+    cv_evlog_injection(log, 100 + 20 * i, 100 + 20 * i, 5u, 1, 0);
+  }
+  counts = cv_evlog_counts(log, 1000000);
+  expect(counts.records_min == 520 && counts.records_max == 520 && counts.drops_max == 0, "evlog: 520 records");
+  cv_evlog_check_start(log);
+  int all = 1;
+  for (unsigned i = 8; i < 520; i++) {
+    all &= ring_ok(log, i % CV_RING_RECORDS, record_of(101 + 20 * i, CV_EVT_INJECTION, 1, 0, 5));
+  }
+  expect(all && cv_evlog_check_end(log) == NULL, "evlog: the last 512 read from RING_HEAD on");
+  cv_evlog_check_start(log);
+  expect(!ring_ok(log, 0, record_of(101, CV_EVT_INJECTION, 1, 0, 5)), "evlog: an overwritten record is caught");
+
+  /* A supervisor reset may lose a record on its way, leaving the empty record */
+  cv_evlog_power_on(log, 0);
+  cv_evlog_port_open(log, 10, 10);
+  (void)cv_evlog_post(log, 100, 100, CV_SLOT_SEQUENCER, CV_EVT_CHECKPOINT, 0, "checkpoint");
+  (void)cv_evlog_post(log, 300, 300, CV_SLOT_REGFILE, CV_EVT_TMR_CORRECTED, 0, "corrected");
+  cv_evlog_supervisor_reset(log, 305, 320);
+  counts = cv_evlog_counts(log, 1000000);
+  expect(counts.records_min == 1 && counts.records_max == 2 && counts.drops_max == 0, "evlog: one record may be lost");
+  cv_evlog_check_start(log);
+  expect(ring_ok(log, 0, record_of(100, CV_EVT_CHECKPOINT, 0, 0, 0)), "evlog: the older record is kept");
+  expect(ring_ok(log, 1, record_of(0, CV_EVT_NONE, 0, 0, 0)), "evlog: the lost record leaves an empty one");
+  expect(!ring_ok(log, 2, record_of(0, CV_EVT_NONE, 0, 0, 0)), "evlog: a second empty record is caught");
+  cv_evlog_free(log);
+}
+
 int main(int argc, char **argv) {
   int show = argc > 1 && strcmp(argv[1], "-v") == 0;
 
@@ -1133,6 +1264,7 @@ int main(int argc, char **argv) {
   test_ladder_episode();
   test_ladder_faults();
   test_ladder_reset();
+  test_evlog_records();
   expect(scenario_rollback(0, 0x1111111111111111ull, show) == 0, "rollback restores the committed SRAM word");
   expect(scenario_rollback(0, 0x2222222222222222ull, show) > 0, "an SRAM word left from the rolled-back epoch is caught");
   expect(scenario_rollback(2, 0x1111111111111111ull, show) > 0, "rollback after a device write is caught");

@@ -144,6 +144,72 @@ package cv_ref_pkg;
   import "DPI-C" function int cv_ref_dpi_ladder_halted(chandle ladder);
   import "DPI-C" function int cv_ref_dpi_ladder_busy(chandle ladder);
 
+  // EVENT LOG
+  // First slot of each source in rank order, as the model numbers them
+  localparam int unsigned EVENT_SLOT_VOTER = 0;
+  localparam int unsigned EVENT_SLOT_SRAM = 3;
+  localparam int unsigned EVENT_SLOT_EGRESS = 5;
+  localparam int unsigned EVENT_SLOT_REPLICATOR = 7;
+  localparam int unsigned EVENT_SLOT_SEQUENCER = 10;
+  localparam int unsigned EVENT_SLOT_UNDO = 13;
+  localparam int unsigned EVENT_SLOT_HOLD = 14;
+  localparam int unsigned EVENT_SLOT_WATCHDOG = 15;
+  localparam int unsigned EVENT_SLOT_REGFILE = 18;
+
+  import "DPI-C" function chandle cv_ref_dpi_evlog_new();
+  import "DPI-C" function void cv_ref_dpi_evlog_free(chandle log);
+  import "DPI-C" function void cv_ref_dpi_evlog_power_on(chandle log, longint first_cycle);
+  import "DPI-C" function void cv_ref_dpi_evlog_origin(chandle log, longint first_cycle);
+  import "DPI-C" function void cv_ref_dpi_evlog_port_open(chandle log, longint lo, longint hi);
+  import "DPI-C" function void cv_ref_dpi_evlog_supervisor_reset(chandle log, longint from_cycle,
+                                                                 longint to_cycle);
+  import "DPI-C" function int cv_ref_dpi_evlog_post(chandle log, longint lo, longint hi,
+                                                    int unsigned slot, int unsigned code, int lane,
+                                                    string label);
+  import "DPI-C" function void cv_ref_dpi_evlog_addr(chandle log, int handle,
+                                                     longint unsigned addr);
+  import "DPI-C" function void cv_ref_dpi_evlog_syndrome_is(chandle log, int handle,
+                                                            int unsigned value,
+                                                            int unsigned mask);
+  import "DPI-C" function void cv_ref_dpi_evlog_optional(chandle log, int handle);
+  import "DPI-C" function void cv_ref_dpi_evlog_injection(chandle log, longint fired_lo,
+                                                          longint fired_hi, int unsigned kind,
+                                                          int lane, longint unsigned addr);
+  import "DPI-C" function void cv_ref_dpi_evlog_tmr_injection(chandle log, longint write_cycle,
+                                                              int unsigned offset,
+                                                              int unsigned copy);
+  import "DPI-C" function void cv_ref_dpi_evlog_strike(chandle log, longint cause_lo,
+                                                       longint cause_hi, int lane,
+                                                       int unsigned cause, int opened,
+                                                       int unsigned rung);
+  import "DPI-C" function void cv_ref_dpi_evlog_wdt_timeout(chandle log, longint changed,
+                                                            int unsigned timeout);
+  import "DPI-C" function void cv_ref_dpi_evlog_sram_read_error(chandle log, longint lo,
+                                                                longint hi,
+                                                                longint unsigned offset,
+                                                                longint unsigned window,
+                                                                int unsigned count,
+                                                                int unsigned bit0,
+                                                                int unsigned bit1,
+                                                                int second_word);
+  import "DPI-C" function int unsigned cv_ref_dpi_evlog_syndrome(int unsigned count,
+                                                                 int unsigned bit0,
+                                                                 int unsigned bit1);
+  import "DPI-C" function void cv_ref_dpi_evlog_counts(chandle log, longint at,
+                                                       output int unsigned records_min,
+                                                       output int unsigned records_max,
+                                                       output int unsigned drops_min,
+                                                       output int unsigned drops_max,
+                                                       output int unsigned uncertain);
+  import "DPI-C" function void cv_ref_dpi_evlog_drops_seen(chandle log, int unsigned drops);
+  import "DPI-C" function void cv_ref_dpi_evlog_check_start(chandle log);
+  import "DPI-C" function string cv_ref_dpi_evlog_check_record(chandle log, int unsigned index,
+                                                               longint unsigned lo,
+                                                               longint unsigned hi);
+  import "DPI-C" function string cv_ref_dpi_evlog_check_end(chandle log);
+  import "DPI-C" function string cv_ref_dpi_evlog_last_label(chandle log);
+  import "DPI-C" function int cv_ref_dpi_evlog_last_match(chandle log);
+
   // AX fields as {qos, prot, cache, lock, burst, size, len}
   function automatic int unsigned pack_ax(logic [7:0] len, logic [2:0] size, logic [1:0] burst,
                                           logic lock, logic [3:0] cache, logic [2:0] prot,

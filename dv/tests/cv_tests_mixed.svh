@@ -241,6 +241,7 @@
     expect_equal("device beats timed against lane 0's handshakes", 64'(mixed_timed), 64'(total));
     expect_equal("device beats away from P", 64'(mixed_misplaced), 0);
     expect_equal("device beats timed by the model", 64'(beats + excused), 64'(total));
+    expect_equal("device beats the model excuses", 64'(excused), 0);
     expect_equal("latest presentation against P (model)", 64'(dev_max), 0);
     expect_equal("earliest presentation against P (model)", 64'(dev_min), 0);
   endtask
