@@ -1839,6 +1839,142 @@ module cv_tb_top
     reset_last <= lane_reset_o;
   end
 
+  // RESET EXIT
+  // Lane 0's reset falls 16 cycles after either reset ends, at the reset value of its offset
+  // (0), so its fall gives the first cycle after the reset. The settle times are the cycles from
+  // the release of rst_ni or of the supervisor request to that cycle.
+  int unsigned por_release;  // first cycle with rst_ni high
+  int unsigned sup_release;  // first cycle with the request low again
+  int unsigned reset_exit;  // first cycle after the last reset
+  int unsigned por_exit;  // first cycle after the last power-on reset
+  int unsigned por_settle;
+  int unsigned sup_settle;
+  logic reset_exit_por;
+  logic reset_exit_open;
+  logic rst_seen;
+  logic sup_seen;
+  logic lane0_reset_seen;
+  int unsigned apb_setup_cycle;
+  int unsigned apb_done_cycle;
+
+  initial begin
+    por_release = 0;
+    sup_release = 0;
+    reset_exit = 0;
+    por_exit = 0;
+    por_settle = 0;
+    sup_settle = 0;
+    reset_exit_por = 1'b0;
+    reset_exit_open = 1'b0;
+    rst_seen = 1'b0;
+    sup_seen = 1'b0;
+    lane0_reset_seen = 1'b0;
+    apb_setup_cycle = 0;
+    apb_done_cycle = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_ni && !rst_seen) begin
+      por_release <= cycle;
+      reset_exit_por <= 1'b1;
+      reset_exit_open <= 1'b1;
+    end else if (rst_ni && !sup_reset_req_i && sup_seen) begin
+      sup_release <= cycle;
+      reset_exit_por <= 1'b0;
+      reset_exit_open <= 1'b1;
+    end else if (rst_ni && reset_exit_open && lane0_reset_seen && !lane_reset_o[0]) begin
+      reset_exit <= cycle - LANE_RESET_CYCLES;
+      if (reset_exit_por) begin
+        por_exit <= cycle - LANE_RESET_CYCLES;
+        por_settle <= cycle - LANE_RESET_CYCLES - por_release;
+      end else begin
+        sup_settle <= cycle - LANE_RESET_CYCLES - sup_release;
+      end
+      reset_exit_open <= 1'b0;
+    end
+    rst_seen <= rst_ni;
+    sup_seen <= sup_reset_req_i;
+    lane0_reset_seen <= lane_reset_o[0];
+    if (psel_i && !penable_i) apb_setup_cycle <= cycle;
+    if (psel_i && penable_i && pready_o) apb_done_cycle <= cycle;
+  end
+
+  // The reset under test is applied with the settle time of an earlier reset of the same kind in
+  // hand, so the setup phase of one APB read falls in the first cycle after the reset. The read
+  // must complete in the next cycle, and lane 0's reset confirms afterwards which cycle was the
+  // first. After rst_ni, RREADY must also rise exactly in that cycle.
+  task automatic access_after_reset(input logic power_on, input int unsigned length,
+                                    input logic [APB_ADDR_W-1:0] addr,
+                                    output logic [APB_DATA_W-1:0] data, output logic slverr);
+    int unsigned settle;
+    int unsigned first;
+    int unsigned timeouts;
+    logic rready_before;
+    logic rready_first;
+    settle = power_on ? por_settle : sup_settle;
+    $display("INFO %s reset ends %0d cycles after its release", power_on ? "power-on" : "supervisor",
+             settle);
+    expect_true($sformatf("%s settle time known from an earlier reset (%0d)",
+                          power_on ? "power-on" : "supervisor", settle), settle >= 2);
+    timeouts = u_apb.timeouts;
+    @(negedge clk);
+    if (power_on) begin
+      rst_ni = 1'b0;
+    end else begin
+      seq_reset_pending = 1'b1;
+      sup_reset_req_i = 1'b1;
+    end
+    repeat (length) @(negedge clk);
+    if (power_on) begin
+      for (int lane = 0; lane < LANES; lane++) irq_due[lane].delete();
+      g_lane[0].u_core.forget_sram();
+      g_lane[1].u_core.forget_sram();
+      g_lane[2].u_core.forget_sram();
+      rst_ni = 1'b1;
+    end else begin
+      sup_reset_req_i = 1'b0;
+    end
+    first = cycle + settle;
+    while (cycle + 1 < first) @(negedge clk);
+    rready_before = m_rready_o;
+    rready_first = 1'b0;
+    fork
+      u_apb.read(addr, data, slverr);
+      begin
+        @(negedge clk);
+        rready_first = m_rready_o;
+      end
+    join
+    while (reset_exit_open && cycle < first + 200) @(negedge clk);
+    expect_equal("first cycle after the reset, from lane 0's reset", 64'(reset_exit), 64'(first));
+    expect_equal("APB setup phase in the first cycle after the reset", 64'(apb_setup_cycle),
+                 64'(first));
+    expect_equal("APB access completes in the next cycle", 64'(apb_done_cycle), 64'(first + 1));
+    expect_equal("APB access served without a wait", 64'(u_apb.timeouts), 64'(timeouts));
+    if (power_on) begin
+      expect_true("m_rready_o low in the last cycle of rst_ni", !rready_before);
+      expect_true("m_rready_o high in the first cycle after rst_ni", rready_first);
+    end
+  endtask
+
+  // A supervisor reset while the lanes run, followed by the restart, measures its settle time.
+  task automatic measure_supervisor_settle();
+    lanetime_enable = 1'b0;
+    supervisor_reset(12);
+
+    // The monitor takes the release at the next edge
+    @(negedge clk);
+    expect_true("supervisor request release seen", reset_exit_open);
+    while (reset_exit_open && cycle < sup_release + 200) @(negedge clk);
+    expect_true("supervisor reset exit seen", !reset_exit_open);
+    $display("INFO supervisor reset ends %0d cycles after the request falls", sup_settle);
+    repeat (40) @(negedge clk);
+    lanetime_enable = 1'b1;
+    restart_checked = 1'b0;
+    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
+    wait_running(3'b111);
+  endtask
+
   // COMMON TEST STEPS
   task automatic start_system(input logic [2:0] mask);
     power_on_reset(10);

@@ -1,14 +1,14 @@
   // EVENT LOG, ERROR INJECTION AND RING READS
-  // Every record read from the ring is matched with a record predicted here from what the
-  // testbench did or saw at the ports. A prediction names the event code, the lane, the allowed
-  // addresses and syndrome bits, and the cycles in which the event can have been posted.
+  // The testbench tells the reference model what it did or saw at the ports: the injections it
+  // armed, the lane handshakes it watched, the sequences it saw at the lane ports and the ring
+  // reads it made, each with the cycles in which its event can have been posted. The model
+  // predicts the ring from them, and every record read back is checked against it. The list
+  // below mirrors the model's predictions so that tests can name them.
   localparam int unsigned EV_RING_BASE = SRAM_BYTES - EVENT_RING_BYTES;
-  localparam int unsigned EV_TIME_SLACK = 8;  // reset synchronizer stages, not specified
   localparam int unsigned EV_ADDRS = 6;
   localparam logic [AXI_ADDR_W-1:0] EV_STORE_AREA = SRAM_BASE + 48'h3000;
   localparam int unsigned EV_STORE_ROWS = 64;
   localparam int unsigned EV_RING_POLLS = 2000;
-  localparam int unsigned EV_TMR_UNIT_REGFILE = 13;
 
   typedef struct {
     event_e kind;
@@ -23,6 +23,8 @@
     logic matched;
     string label;
   } ev_expect_t;
+
+  chandle ev_model;
 
   typedef struct packed {
     logic [ECC_SYND_W-1:0] syndrome;
@@ -49,6 +51,7 @@
   logic ev_output_committed;
 
   initial begin
+    ev_model = cv_ref_pkg::cv_ref_dpi_evlog_new();
     ev_on = 1'b0;
     ev_show_ring = $test$plusargs("evlog_show");
     ev_time_zero = 0;
@@ -65,15 +68,49 @@
   end
 
   // TIMESTAMP ORIGIN
-  // TIME is 0 in the first cycle after the power-on reset, which ends inside the subsystem a
-  // few synchronizer stages after rst_ni rises.
+  // TIME is 0 in the first cycle after the power-on reset, found from lane 0's reset.
   always @(posedge clk) begin
     if (rst_ni && !ev_rst_last) ev_time_zero <= cycle;
+    if (!reset_exit_open && reset_exit_por) ev_time_zero <= por_exit;
     ev_rst_last <= rst_ni;
   end
 
   function automatic logic [TIMESTAMP_W-1:0] ev_time_lo(input int unsigned at);
-    return (at > ev_time_zero + EV_TIME_SLACK) ? TIMESTAMP_W'(at - ev_time_zero - EV_TIME_SLACK) : '0;
+    return (at > ev_time_zero) ? TIMESTAMP_W'(at - ev_time_zero) : '0;
+  endfunction
+
+  // RECORD PORT
+  // The power-on fill ends, and the record port opens, after the last STATUS read that shows
+  // SRAM_READY low and no later than the first that shows it high.
+  int unsigned ev_fill_lo;
+  int unsigned ev_fill_hi;
+
+  initial begin
+    ev_fill_lo = 0;
+    ev_fill_hi = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      ev_fill_lo <= cycle;
+      ev_fill_hi <= 0;
+    end else if (psel_i && penable_i && pready_o && !pwrite_i && paddr_i == REG_STATUS) begin
+      if (!prdata_o[STATUS_SRAM_READY_BIT]) ev_fill_lo <= cycle;
+      else if (ev_fill_hi == 0) ev_fill_hi <= cycle;
+    end
+  end
+
+  function automatic void ev_model_sync();
+    cv_ref_pkg::cv_ref_dpi_evlog_origin(ev_model, longint'(ev_time_zero));
+    cv_ref_pkg::cv_ref_dpi_evlog_port_open(ev_model, longint'(ev_fill_lo),
+                                           ev_fill_hi == 0 ? 64'h7fff_ffff_ffff_ffff :
+                                                             longint'(ev_fill_hi));
+  endfunction
+
+  // Predictions and their mirror are cleared together, before the power-on reset of a test
+  function automatic void ev_clear();
+    ev_expected.delete();
+    cv_ref_pkg::cv_ref_dpi_evlog_power_on(ev_model, 0);
   endfunction
 
   function automatic logic [TIMESTAMP_W-1:0] ev_time_hi(input int unsigned at);
@@ -81,7 +118,29 @@
   endfunction
 
   // PREDICTIONS
-  function automatic void ev_expect(input event_e kind, input int lane, input int unsigned lo,
+  // Slot of a source as ranked in the specification; lane events take the slot of their lane
+  function automatic int unsigned ev_slot(input event_e kind, input int lane);
+    int unsigned own;
+    own = lane < 0 ? 0 : lane;
+    case (kind)
+      EVT_ODD_LANE, EVT_NO_MAJORITY, EVT_DMR_MISMATCH: return cv_ref_pkg::EVENT_SLOT_VOTER;
+      EVT_SRAM_CE, EVT_SRAM_UE: return cv_ref_pkg::EVENT_SLOT_SRAM;
+      EVT_PATROL_CE, EVT_PATROL_UE, EVT_MBU: return cv_ref_pkg::EVENT_SLOT_SRAM + 1;
+      EVT_STRAY_RSP, EVT_RSP_DROPPED: return cv_ref_pkg::EVENT_SLOT_EGRESS;
+      EVT_LANE_RSP_LOW: return cv_ref_pkg::EVENT_SLOT_REPLICATOR + own;
+      EVT_RESYNC, EVT_LANE_RESET, EVT_STATE_ODD: return cv_ref_pkg::EVENT_SLOT_SEQUENCER + own;
+      EVT_CHECKPOINT, EVT_ROLLBACK, EVT_FULL_RESET: return cv_ref_pkg::EVENT_SLOT_SEQUENCER;
+      EVT_LOG_OVERFLOW, EVT_OUTPUT_COMMIT, EVT_REPLAY_ERROR: return cv_ref_pkg::EVENT_SLOT_UNDO;
+      EVT_HELD_B_ERROR: return cv_ref_pkg::EVENT_SLOT_HOLD;
+      EVT_STRIKE, EVT_LANE_RETIRED: return cv_ref_pkg::EVENT_SLOT_WATCHDOG + own;
+      EVT_WDT_TIMEOUT: return cv_ref_pkg::EVENT_SLOT_WATCHDOG;
+      EVT_TMR_CORRECTED: return cv_ref_pkg::EVENT_SLOT_REGFILE;
+      default: return cv_ref_pkg::EVENT_SLOT_REGFILE + 1;
+    endcase
+  endfunction
+
+  // An entry for an event that the model was told about through one of its actions
+  function automatic void ev_mirror(input event_e kind, input int lane, input int unsigned lo,
                                     input int unsigned hi, input string label);
     ev_expect_t entry;
     entry.kind = kind;
@@ -98,9 +157,17 @@
     ev_expected.push_back(entry);
   endfunction
 
+  function automatic void ev_expect(input event_e kind, input int lane, input int unsigned lo,
+                                    input int unsigned hi, input string label);
+    void'(cv_ref_pkg::cv_ref_dpi_evlog_post(ev_model, longint'(lo), longint'(hi),
+                                            ev_slot(kind, lane), int'(kind), lane, label));
+    ev_mirror(kind, lane, lo, hi, label);
+  endfunction
+
   function automatic void ev_last_addr(input logic [AXI_ADDR_W-1:0] addr);
     int unsigned last;
     last = ev_expected.size() - 1;
+    cv_ref_pkg::cv_ref_dpi_evlog_addr(ev_model, int'(last), longint'(addr));
     if (ev_expected[last].addr_count < EV_ADDRS) begin
       ev_expected[last].addr[ev_expected[last].addr_count] = addr;
       ev_expected[last].addr_count++;
@@ -109,18 +176,15 @@
 
   function automatic void ev_last_syndrome(input logic [ECC_SYND_W-1:0] value,
                                            input logic [ECC_SYND_W-1:0] mask);
+    cv_ref_pkg::cv_ref_dpi_evlog_syndrome_is(ev_model, ev_expected.size() - 1, int'(value),
+                                             int'(mask));
     ev_expected[ev_expected.size()-1].syndrome = value;
     ev_expected[ev_expected.size()-1].syndrome_mask = mask;
   endfunction
 
   function automatic void ev_last_optional();
+    cv_ref_pkg::cv_ref_dpi_evlog_optional(ev_model, ev_expected.size() - 1);
     ev_expected[ev_expected.size()-1].optional = 1'b1;
-  endfunction
-
-  // Every predicted event posted in [from, to] may have been discarded by a reset.
-  function automatic void ev_optional_between(input int unsigned from, input int unsigned to);
-    foreach (ev_expected[i])
-      if (ev_expected[i].hi >= from && ev_expected[i].lo <= to) ev_expected[i].optional = 1'b1;
   endfunction
 
   // Sequences seen at the lane ports. A commit posts CHECKPOINT, or RESYNC for the lane whose
@@ -204,12 +268,16 @@
     end
   end
 
-  // SECDED POSITIONS
-  // Codeword bit b is data bit b below 128, check bit c(b - 128) above.
-  function automatic logic [7:0] ev_position(input int unsigned code_bit);
-    if (code_bit < ECC_DATA_W) return 8'(data_position(code_bit));
-    if (code_bit == ECC_CODE_W - 1) return 8'd0;
-    return 8'(1 << (code_bit - ECC_DATA_W));
+  // SYNDROMES
+  // Codeword bit b is data bit b below 128 and check bit c(b - 128) above, as the model numbers
+  // them.
+  function automatic logic [ECC_SYND_W-1:0] ev_syndrome1(input int unsigned code_bit);
+    return ECC_SYND_W'(cv_ref_pkg::cv_ref_dpi_evlog_syndrome(1, code_bit, 0));
+  endfunction
+
+  function automatic logic [ECC_SYND_W-1:0] ev_syndrome2(input int unsigned bit0,
+                                                         input int unsigned bit1);
+    return ECC_SYND_W'(cv_ref_pkg::cv_ref_dpi_evlog_syndrome(2, bit0, bit1));
   endfunction
 
   // APB HELPERS
@@ -266,26 +334,25 @@
                      record.addr, record.syndrome, record.stamp);
   endfunction
 
-  function automatic logic ev_fits(input ev_expect_t entry, input ev_record_t record);
-    logic addr_ok;
-    if (record.code != entry.kind) return 1'b0;
-    if (entry.lane >= 0 && int'(record.lane) != entry.lane) return 1'b0;
-    if (((record.syndrome ^ entry.syndrome) & entry.syndrome_mask) != '0) return 1'b0;
-    addr_ok = entry.addr_count == 0;
-    for (int i = 0; i < int'(entry.addr_count); i++) if (record.addr == entry.addr[i]) addr_ok = 1'b1;
-    if (!addr_ok) return 1'b0;
-    return record.stamp >= ev_time_lo(entry.lo) && record.stamp <= ev_time_hi(entry.hi);
+  // The model checks the record against its prediction for the ring, and the mirror entry it
+  // matched is marked.
+  function automatic string ev_model_check(input int unsigned index, input ev_record_t record);
+    string problem;
+    int hit;
+    problem = cv_ref_pkg::cv_ref_dpi_evlog_check_record(ev_model, index, record[63:0],
+                                                        record[127:64]);
+    hit = cv_ref_pkg::cv_ref_dpi_evlog_last_match(ev_model);
+    if (hit >= 0 && hit < ev_expected.size()) ev_expected[hit].matched = 1'b1;
+    if (ev_show_ring)
+      $display("EVLOG record %0d %s: %s", index, cv_ref_pkg::cv_ref_dpi_evlog_last_label(ev_model),
+               ev_show(record));
+    return problem;
   endfunction
 
-  // The oldest unmatched prediction that fits takes the record.
-  function automatic int ev_match(input ev_record_t record);
-    foreach (ev_expected[i]) begin
-      if (!ev_expected[i].matched && ev_fits(ev_expected[i], record)) begin
-        ev_expected[i].matched = 1'b1;
-        return i;
-      end
-    end
-    return -1;
+  function automatic void ev_model_start();
+    ev_model_sync();
+    cv_ref_pkg::cv_ref_dpi_evlog_check_start(ev_model);
+    foreach (ev_expected[i]) ev_expected[i].matched = 1'b0;
   endfunction
 
   // Reads count records from first on in ring order and matches each. Records in skip are not
@@ -301,9 +368,10 @@
     equal_stamps = 0;
     last_stamp = '0;
     ev_ring.delete();
+    ev_model_start();
     for (int unsigned k = 0; k < count; k++) begin
       int unsigned index;
-      int hit;
+      string problem;
       index = (first + k) % RING_RECORDS;
       ev_ring_read(index, record, uncorrectable);
       if (int'(index) == skip) begin
@@ -318,31 +386,22 @@
         if (record.stamp == last_stamp) equal_stamps++;
       end
       last_stamp = record.stamp;
-      hit = ev_match(record);
-      if (hit < 0) begin
+      problem = ev_model_check(index, record);
+      if (problem != "") begin
         unmatched++;
-        $display("EVLOG record %0d not predicted: %s", index, ev_show(record));
-      end else if (ev_show_ring) begin
-        $display("EVLOG record %0d %s: %s", index, ev_expected[hit].label, ev_show(record));
+        $display("EVLOG %s", problem);
       end
     end
-    expect_equal("ring records with no prediction", 64'(unmatched), 0);
+    expect_equal("ring records unlike the model's prediction", 64'(unmatched), 0);
     if (strict) expect_equal("ring neighbours with equal timestamps", 64'(equal_stamps), 0);
   endtask
 
-  // Every prediction that must be in the ring was found there.
+  // Every record that the model has in the ring was found there.
   function automatic void ev_expect_all_matched();
-    int unsigned missing;
-    missing = 0;
-    foreach (ev_expected[i]) begin
-      if (!ev_expected[i].matched && !ev_expected[i].optional) begin
-        missing++;
-        $display("EVLOG predicted record missing: %s code=%0d lane=%0d cycles %0d..%0d",
-                 ev_expected[i].label, ev_expected[i].kind, ev_expected[i].lane, ev_expected[i].lo,
-                 ev_expected[i].hi);
-      end
-    end
-    expect_equal("predicted records missing from the ring", 64'(missing), 0);
+    string problem;
+    problem = cv_ref_pkg::cv_ref_dpi_evlog_check_end(ev_model);
+    if (problem != "") $display("EVLOG %s", problem);
+    expect_true("every record the model predicts found in the ring", problem == "");
   endfunction
 
   // An empty record is a zero codeword left by the power-on fill.
@@ -361,15 +420,40 @@
     head = value;
   endtask
 
+  // RING_HEAD with RING_WRAPS counts the records handed to the ring, and RING_DROPS the
+  // dropped ones, each within the bounds the model gives for the read cycles.
   task automatic ev_ring_state(output int unsigned head, output int unsigned wraps,
                                output int unsigned drops);
     logic [APB_DATA_W-1:0] value;
+    int unsigned from;
+    int unsigned records_min;
+    int unsigned records_max;
+    int unsigned drops_min;
+    int unsigned drops_max;
+    int unsigned uncertain;
+    int unsigned unused_min;
+    int unsigned unused_max;
+    from = cycle;
     reg_read(REG_RING_HEAD, value);
     head = value;
     reg_read(REG_RING_WRAPS, value);
     wraps = value;
     reg_read(REG_RING_DROPS, value);
     drops = value;
+    ev_model_sync();
+    cv_ref_pkg::cv_ref_dpi_evlog_counts(ev_model, longint'(from), records_min, unused_max,
+                                        drops_min, unused_max, uncertain);
+    cv_ref_pkg::cv_ref_dpi_evlog_counts(ev_model, longint'(cycle), unused_min, records_max,
+                                        unused_min, drops_max, uncertain);
+    if (uncertain != 0)
+      $display("INFO %0d event(s) whose fate the model leaves open", uncertain);
+    expect_true($sformatf("records handed to the ring (%0d) within the model's %0d..%0d",
+                          head + wraps * RING_RECORDS, records_min, records_max),
+                head + wraps * RING_RECORDS >= records_min &&
+                head + wraps * RING_RECORDS <= records_max);
+    expect_true($sformatf("RING_DROPS %0d within the model's %0d..%0d", drops, drops_min,
+                          drops_max), drops >= drops_min && drops <= drops_max);
+    cv_ref_pkg::cv_ref_dpi_evlog_drops_seen(ev_model, drops);
   endtask
 
   // Every episode is kept at rung 1 (a resync), since the recovery window is one cycle long
@@ -404,9 +488,9 @@
                                      input logic [AXI_ADDR_W-1:0] addr, input int unsigned lo,
                                      input int unsigned hi);
     ev_injections++;
-    ev_expect(EVT_INJECTION, lane, lo, hi, $sformatf("injection kind %0d", kind));
-    ev_last_addr(addr);
-    ev_last_syndrome(ECC_SYND_W'(kind), ECC_SYND_W'(7));
+    cv_ref_pkg::cv_ref_dpi_evlog_injection(ev_model, longint'(lo), longint'(hi), int'(kind), lane,
+                                           longint'(addr));
+    ev_mirror(EVT_INJECTION, lane, lo + 1, hi + 1, $sformatf("injection kind %0d", kind));
   endtask
 
   // Configuration registers that the TMR kind reaches, with their widths
@@ -439,10 +523,12 @@
                                (APB_DATA_W'(bit_index) << 24));
     armed_at = cycle;
     reg_write(REG_INJECT_CTRL, ev_ctrl(INJECT_TMR, 0, 0, 0));
-    ev_expect_injection(INJECT_TMR, int'(copy), AXI_ADDR_W'(offset), armed_at, cycle + 4);
-    ev_expect(EVT_TMR_CORRECTED, 0, armed_at, cycle + 12, "corrected copy after an injection");
-    ev_last_addr(AXI_ADDR_W'(EV_TMR_UNIT_REGFILE));
-    ev_last_syndrome('0, '1);
+    ev_injections++;
+    cv_ref_pkg::cv_ref_dpi_evlog_tmr_injection(ev_model, longint'(apb_done_cycle), int'(offset),
+                                               copy);
+    ev_mirror(EVT_INJECTION, int'(copy), apb_done_cycle + 2, apb_done_cycle + 2, "TMR injection");
+    ev_mirror(EVT_TMR_CORRECTED, 0, apb_done_cycle + 4, apb_done_cycle + 16,
+              "corrected copy after an injection");
     if (check) begin
       int unsigned fired_by;
       ev_wait_fired(64, fired_by);
@@ -503,8 +589,10 @@
       ev_expect(EVT_ODD_LANE, lane, ev_watch_cycle[first], ev_watch_cycle[last] + 24,
                 $sformatf("odd %s beat of lane %0d", channel.name(), lane));
       for (int unsigned i = first; i <= last; i++) ev_last_addr(ev_watch_addr[i]);
-      ev_expect_strike(lane, 1, ev_watch_cycle[first], ev_watch_cycle[last] + 30,
-                       "strike for the odd vote");
+      cv_ref_pkg::cv_ref_dpi_evlog_strike(ev_model, longint'(ev_watch_cycle[first]),
+                                          longint'(ev_watch_cycle[last] + 28), lane, 1, 1, 1);
+      ev_mirror(EVT_STRIKE, lane, ev_watch_cycle[first] + 2, ev_watch_cycle[last] + 30,
+                "strike for the odd vote, opening rung 1");
     end
     while (seq_commits == commits && cycle < fired_by + 40_000) @(negedge clk);
     expect_true($sformatf("resync of lane %0d after its odd beat", lane), seq_commits != commits);
@@ -561,10 +649,13 @@
                           input int device_at = -1);
     profile = PROFILE_SCRIPT;
     ev_load_script(iterations, gap, device_at);
-    ev_expected.delete();
+    ev_clear();
     ev_on = 1'b1;
     start_system(3'b111);
+    ev_configure();
+  endtask
 
+  task automatic ev_configure();
     // Patrol reads are slowed down so that they do not meet the rows the tests upset. The
     // heartbeat timeout is off, because idle lanes would time out, and the one-cycle recovery
     // window keeps every watchdog episode at rung 1.
@@ -652,18 +743,17 @@
       expect_true("single injected bit corrected on the ring read", !uncorrectable);
       expect_equal("corrected record is the checkpoint", 64'(record.code), 64'(EVT_CHECKPOINT));
       ce_reads++;
-      ev_expect(EVT_SRAM_CE, -1, read_from, cycle + 8, "ring read of a one-bit row injection");
-      ev_last_addr(AXI_ADDR_W'(EV_RING_BASE + head * RECORD_BYTES));
-      ev_last_addr(AXI_ADDR_W'(EV_RING_BASE + head * RECORD_BYTES + 8));
-      ev_last_addr(SRAM_BASE + AXI_ADDR_W'(EV_RING_BASE + head * RECORD_BYTES));
-      ev_last_addr(SRAM_BASE + AXI_ADDR_W'(EV_RING_BASE + head * RECORD_BYTES + 8));
-      ev_last_syndrome({1'b1, ev_position(bit0)}, '1);
 
-      // Both words of the record sit in one codeword, and the spec does not say whether the
-      // second word read still sees the error before the write-back lands.
-      ev_expect(EVT_SRAM_CE, -1, read_from, cycle + 8, "second word of the same read");
-      ev_last_syndrome({1'b1, ev_position(bit0)}, '1);
-      ev_last_optional();
+      // Both words of the record sit in one codeword, and the specification does not say
+      // whether the second word read still sees the error before the write-back lands.
+      for (int second = 0; second < 2; second++) begin
+        cv_ref_pkg::cv_ref_dpi_evlog_sram_read_error(
+            ev_model, longint'(read_from), longint'(cycle + 8),
+            longint'(EV_RING_BASE + head * RECORD_BYTES),
+            longint'(SRAM_BASE + AXI_ADDR_W'(EV_RING_BASE + head * RECORD_BYTES)), 1, bit0, 0,
+            second);
+        ev_mirror(EVT_SRAM_CE, -1, read_from, cycle + 8, "ring read of a one-bit row injection");
+      end
     end
 
     // SRAM row, two bits of one codeword: uncorrectable on the ring read
@@ -688,14 +778,13 @@
       expect_true("two injected bits of one codeword uncorrectable on the ring read", uncorrectable);
       ue_reads++;
       ue_index = head;
-      for (int copy = 0; copy < 2; copy++) begin
-        ev_expect(EVT_SRAM_UE, -1, read_from, cycle + 8, "ring read of a two-bit row injection");
-        ev_last_addr(AXI_ADDR_W'(EV_RING_BASE + head * RECORD_BYTES));
-        ev_last_addr(AXI_ADDR_W'(EV_RING_BASE + head * RECORD_BYTES + 8));
-        ev_last_addr(SRAM_BASE + AXI_ADDR_W'(EV_RING_BASE + head * RECORD_BYTES));
-        ev_last_addr(SRAM_BASE + AXI_ADDR_W'(EV_RING_BASE + head * RECORD_BYTES + 8));
-        ev_last_syndrome({1'b0, ev_position(bit0) ^ ev_position(bit1)}, '1);
-        if (copy != 0) ev_last_optional();
+      for (int second = 0; second < 2; second++) begin
+        cv_ref_pkg::cv_ref_dpi_evlog_sram_read_error(
+            ev_model, longint'(read_from), longint'(cycle + 8),
+            longint'(EV_RING_BASE + head * RECORD_BYTES),
+            longint'(SRAM_BASE + AXI_ADDR_W'(EV_RING_BASE + head * RECORD_BYTES)), 2, bit0, bit1,
+            second);
+        ev_mirror(EVT_SRAM_UE, -1, read_from, cycle + 8, "ring read of a two-bit row injection");
       end
     end
 
@@ -799,7 +888,7 @@
     logic [APB_DATA_W-1:0] status;
     void'($urandom(seed));
     profile = PROFILE_SCRIPT;
-    ev_expected.delete();
+    ev_clear();
     ev_on = 1'b1;
     power_on_reset(10);
     configure_after_reset();
@@ -888,9 +977,9 @@
     ev_last_addr(AXI_ADDR_W'(EV_RING_BASE + index * RECORD_BYTES + 8));
     ev_last_addr(addr);
     ev_last_addr(addr + 8);
-    ev_last_syndrome({1'b1, ev_position(code_bit)}, '1);
+    ev_last_syndrome(ev_syndrome1(code_bit), '1);
     ev_expect(EVT_SRAM_CE, -1, cycle - 300, cycle, "second word of the same read");
-    ev_last_syndrome({1'b1, ev_position(code_bit)}, '1);
+    ev_last_syndrome(ev_syndrome1(code_bit), '1);
     ev_last_optional();
     reg_read(REG_CNT_SRAM_CE, value);
     expect_true($sformatf("CNT_SRAM_CE %0d after one corrected ring read", value),
@@ -898,7 +987,7 @@
     reg_read(REG_LAST_EVENT_INFO, value);
     expect_equal("LAST_EVENT_INFO type", 64'(value[4:0]), 64'(EVT_SRAM_CE));
     expect_equal("LAST_EVENT_INFO syndrome {p, position}", 64'(value[24:16]),
-                 64'({1'b1, ev_position(code_bit)}));
+                 64'(ev_syndrome1(code_bit)));
     repeat (20) @(negedge clk);
     ev_ring_state(head, wraps, drops);
     ev_check_ring(0, head, 1'b0, -1);
@@ -909,8 +998,8 @@
   endtask
 
   // RESETS WHILE RECORDS ARE WRITTEN
-  // TMR injections keep records flowing while a reset is applied. An APB read started in the
-  // reset completes in the first cycle after it.
+  // TMR injections keep records flowing while a reset is applied. An APB read of RING_HEAD is
+  // presented in the first cycle after the reset and completes in the next.
   task automatic ev_stream(input int unsigned count);
     for (int unsigned i = 0; i < count; i++) begin
       logic [APB_ADDR_W-1:0] offset;
@@ -921,16 +1010,6 @@
     end
   endtask
 
-  task automatic ev_first_reads(output logic [APB_DATA_W-1:0] head,
-                                output logic [APB_DATA_W-1:0] time_low, output int unsigned at);
-    logic error;
-    u_apb.read(REG_RING_HEAD, head, error);
-    expect_equal("no PSLVERR on the first access after the reset", 64'(error), 0);
-    expect_true("APB served after the reset", u_apb.timeouts == 0);
-    u_apb.read(REG_TIME_LO, time_low, error);
-    at = cycle;
-    expect_equal("no PSLVERR on TIME_LO after the reset", 64'(error), 0);
-  endtask
 
   task automatic test_evlog_reset(input logic power_on);
     int unsigned head_before;
@@ -944,8 +1023,13 @@
     logic [APB_DATA_W-1:0] time_low;
     logic [TIMESTAMP_W-1:0] time_before;
     int unsigned time_before_at;
+    logic error;
     void'($urandom(seed));
     ev_start(0, 0);
+    if (!power_on) begin
+      measure_supervisor_settle();
+      ev_configure();
+    end
     ev_stream(20);
     repeat (40) @(negedge clk);
     ev_ring_state(head_before, wraps, drops);
@@ -959,22 +1043,26 @@
     repeat ($urandom % 12) @(negedge clk);
     reset_from = cycle;
     lanetime_enable = 1'b0;
-    if (power_on) power_on_reset(10);
-    else supervisor_reset(12);
-    reset_to = cycle + 30;
-    ev_first_reads(first_head, time_low, at);
+    access_after_reset(power_on, power_on ? 10 : 12, REG_RING_HEAD, first_head, error);
+    expect_equal("no PSLVERR on the first access after the reset", 64'(error), 0);
+    reset_to = cycle;
+    u_apb.read(REG_TIME_LO, time_low, error);
+    at = cycle;
+    expect_equal("no PSLVERR on TIME_LO after the reset", 64'(error), 0);
     repeat (40) @(negedge clk);
     lanetime_enable = 1'b1;
     restart_checked = 1'b0;
     reg_write(REG_LANE_OFFSET, 32'(lane_offset));
 
     // Records on their way when the reset came may be lost, and are not counted as dropped
-    ev_optional_between(reset_from - 16, reset_to);
+    if (!power_on)
+      cv_ref_pkg::cv_ref_dpi_evlog_supervisor_reset(ev_model, longint'(reset_from),
+                                                    longint'(reset_to));
     if (power_on) begin
       expect_equal("RING_HEAD in the first cycle after rst_ni", 64'(first_head), 0);
       expect_true($sformatf("TIME_LO %0d restarted by rst_ni", time_low),
                   64'(time_low) >= ev_time_lo(at - 2) && 64'(time_low) <= ev_time_hi(at));
-      ev_expected.delete();
+      ev_clear();
     end else begin
       expect_true($sformatf("RING_HEAD %0d kept through the supervisor reset (was %0d)",
                             first_head, head_before), first_head >= head_before);
@@ -1003,12 +1091,15 @@
       // A record handed to the controller just before the reset may be lost, and its index then
       // keeps the empty record of the fill.
       lost = 0;
+      ev_model_start();
       for (int unsigned index = 0; index < head; index++) begin
+        string problem;
         ev_ring_read(index, record, uncorrectable);
         expect_true($sformatf("record %0d correctable", index), !uncorrectable);
         if (record.code == EVT_NONE && index + 4 >= first_head && index < first_head) lost++;
-        else if (ev_match(record) < 0)
-          expect_true($sformatf("record %0d predicted: %s", index, ev_show(record)), 1'b0);
+        problem = ev_model_check(index, record);
+        if (problem != "") $display("EVLOG %s", problem);
+        expect_true($sformatf("record %0d as the model predicts", index), problem == "");
       end
       expect_true($sformatf("at most a few records lost at the reset (%0d)", lost), lost <= 4);
       ev_expect_all_matched();
@@ -1252,7 +1343,7 @@
       for (int unsigned i = first; i < ev_watch_cycle.size() && i < first + EV_ADDRS; i++)
         ev_last_addr(AXI_ADDR_W'(((ev_watch_addr[i] - SRAM_BASE) & ~AXI_ADDR_W'(ROW_BYTES - 1)) +
                                  AXI_ADDR_W'(codeword * 16)));
-      ev_last_syndrome({1'b0, ev_position(bit0) ^ ev_position(bit1)}, '1);
+      ev_last_syndrome(ev_syndrome2(bit0, bit1), '1);
       ev_expect(EVT_FULL_RESET, 0, requested_at, cycle, "full-reset request after the replay");
       ev_expect_counter("CNT_ROLLBACK", REG_CNT_ROLLBACK, 1);
     end
@@ -1354,10 +1445,10 @@
     // is not, so a second pass may report it again. Whether the MBU row also posts PATROL_CE
     // for its codewords is not specified.
     ev_expect_patrol(EVT_PATROL_CE, ce_addr, flipped_at, "patrol of a one-bit codeword");
-    ev_last_syndrome({1'b1, ev_position(code_bit[0])}, '1);
+    ev_last_syndrome(ev_syndrome1(code_bit[0]), '1);
     for (int pass = 0; pass < 2; pass++) begin
       ev_expect_patrol(EVT_PATROL_UE, ue_addr, flipped_at, "patrol of a two-bit codeword");
-      ev_last_syndrome({1'b0, ev_position(code_bit[1]) ^ ev_position(code_bit[2])}, '1);
+      ev_last_syndrome(ev_syndrome2(code_bit[1], code_bit[2]), '1);
       if (pass != 0) ev_last_optional();
     end
     ev_expect_patrol(EVT_MBU, mbu_addr[0], flipped_at, "patrol of a row with two upset codewords");
@@ -1365,7 +1456,7 @@
     ev_last_addr(mbu_addr[1]);
     for (int i = 0; i < 2; i++) begin
       ev_expect_patrol(EVT_PATROL_CE, mbu_addr[i], flipped_at, "codeword of the MBU row");
-      ev_last_syndrome({1'b1, ev_position(code_bit[3+i])}, '1);
+      ev_last_syndrome(ev_syndrome1(code_bit[3+i]), '1);
       ev_last_optional();
     end
     expect_equal("patrol wrote the correctable row back", 64'(sram_bit(ce_addr, code_bit[0])),
@@ -1411,7 +1502,7 @@
     for (int unsigned i = 0; i < 120; i++)
       script_op(op++, OP_DEV_BURST_RD, 4'(i % 16), DEV_BASE + 48'h1000 + AXI_ADDR_W'((i % 32) * 64),
                 8'd3, 3'd4, 0);
-    ev_expected.delete();
+    ev_clear();
     ev_on = 1'b1;
     start_system(3'b111);
     reg_write(REG_SCRUB_INTERVAL, 32'hffff);
@@ -1610,7 +1701,7 @@
                 8'd0, 3'd4, 0);
       script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd4);
     end
-    ev_expected.delete();
+    ev_clear();
     ev_on = 1'b1;
     power_on_reset(10);
     configure_after_reset();
@@ -1692,7 +1783,7 @@
                   8'd0, 3'd4, 0);
       script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd100);
     end
-    ev_expected.delete();
+    ev_clear();
     ev_on = 1'b1;
     ev_output_on = 1'b1;
     start_system(3'b111);
@@ -1728,6 +1819,100 @@
     ev_expect_all_matched();
   endtask
 
+  // WDT_TIMEOUT
+  // Every heartbeat is frozen at one lane-relative cycle, so every lane in the vote mask times
+  // out in one cycle, h + WDT_TIMEOUT + 2 with h the common cycle of the last change. That names
+  // no lane: the record carries lane 0 and the rollback it asks for follows.
+  int unsigned ev_beat_change[LANES];
+  logic [HEARTBEAT_W-1:0] ev_beat_last[LANES];
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_heartbeat_i[lane] != ev_beat_last[lane]) ev_beat_change[lane] <= cycle;
+      ev_beat_last[lane] <= lane_heartbeat_i[lane];
+    end
+  end
+
+  task automatic test_evlog_wdt_timeout();
+    int unsigned timeout;
+    int unsigned rollbacks;
+    int unsigned at;
+    int unsigned changed;
+    int unsigned struck;
+    int unsigned halt_at;
+    int unsigned head;
+    int unsigned wraps;
+    int unsigned drops;
+    int found;
+    void'($urandom(seed));
+    ev_start(150, 30);
+    timeout = 300 + $urandom % 400;
+    reg_write(REG_WDT_TIMEOUT, APB_DATA_W'(timeout));
+    repeat (200 + $urandom % 200) @(negedge clk);
+    rollbacks = seq_rollbacks;
+
+    // Frozen at lane-relative cycle at in every lane
+    at = cycle + 8;
+    fork
+      begin
+        while (cycle < at + 32'(offset_of[0])) @(negedge clk);
+        freeze_heartbeat(0);
+      end
+      begin
+        while (cycle < at + 32'(offset_of[1])) @(negedge clk);
+        freeze_heartbeat(1);
+      end
+      begin
+        while (cycle < at + 32'(offset_of[2])) @(negedge clk);
+        freeze_heartbeat(2);
+      end
+    join
+    @(negedge clk);
+    changed = ev_beat_change[0] - 32'(offset_of[0]);
+    for (int lane = 1; lane < LANES; lane++)
+      expect_equal($sformatf("lane %0d heartbeat last changed at the lane-relative cycle of lane 0",
+                             lane), 64'(ev_beat_change[lane] - 32'(offset_of[lane])),
+                   64'(changed));
+    changed += 32'(skew_of(lane_offset, 3'b111));
+    struck = changed + timeout + 2;
+    while ((lane_halt_o & 3'b111) == '0 && cycle < struck + 20_000) @(negedge clk);
+    halt_at = cycle;
+    expect_true("halt after every heartbeat stopped", (lane_halt_o & 3'b111) != '0);
+    expect_true($sformatf("halt at %0d not before the timeout in %0d", halt_at, struck),
+                halt_at > struck);
+
+    // The timeout is turned off while the lanes are halted, so it is taken before the restart
+    reg_write(REG_WDT_TIMEOUT, 32'd0);
+    thaw_heartbeats();
+    while (seq_rollbacks == rollbacks && cycle < halt_at + 40_000) @(negedge clk);
+    expect_equal("rollbacks after the timeout of every lane", 64'(seq_rollbacks - rollbacks), 1);
+    cv_ref_pkg::cv_ref_dpi_evlog_wdt_timeout(ev_model, longint'(changed), timeout);
+    ev_mirror(EVT_WDT_TIMEOUT, 0, struck, struck, "every lane timed out");
+    finish_traffic(3'b111);
+    ev_expect_counter("CNT_WDT_TIMEOUT", REG_CNT_WDT_TIMEOUT, 1);
+    ev_expect_counter("CNT_ROLLBACK", REG_CNT_ROLLBACK, 1);
+    for (int lane = 0; lane < LANES; lane++)
+      ev_expect_counter($sformatf("CNT_STRIKE_LANE%0d", lane),
+                        REG_CNT_STRIKE_LANE0 + APB_ADDR_W'(4 * lane), 0);
+
+    // RING
+    ev_ring_state(head, wraps, drops);
+    expect_equal("RING_WRAPS", 64'(wraps), 0);
+    expect_equal("RING_DROPS", 64'(drops), 0);
+    ev_check_ring(0, head, 1'b1, -1);
+    ev_expect_all_matched();
+    found = -1;
+    foreach (ev_ring[i]) if (ev_ring[i].code == EVT_WDT_TIMEOUT) found = i;
+    expect_true("WDT_TIMEOUT record read from the ring", found >= 0);
+    if (found >= 0) begin
+      expect_equal("WDT_TIMEOUT record lane", 64'(ev_ring[found].lane), 0);
+      expect_equal("WDT_TIMEOUT record timestamp, TIME of h + WDT_TIMEOUT + 2",
+                   64'(ev_ring[found].stamp), 64'(ev_time_lo(struck)));
+      expect_true("ROLLBACK record after the WDT_TIMEOUT record",
+                  found + 1 < ev_ring.size() && ev_ring[found+1].code == EVT_ROLLBACK);
+    end
+  endtask
+
   task automatic run_evlog_test(input string name, output logic found);
     found = 1'b1;
     case (name)
@@ -1747,6 +1932,7 @@
       "evlog_lane_reset": test_evlog_lane_reset();
       "evlog_log_overflow": test_evlog_log_overflow();
       "evlog_held_b_error": test_evlog_held_b_error();
+      "evlog_wdt_timeout": test_evlog_wdt_timeout();
       "evlog_patrol": begin
         cycle_limit = 800_000;
         test_evlog_patrol();

@@ -87,6 +87,71 @@
     expect_clean_counters();
   endtask
 
+  // SYNCHRONIZER UPSET
+  // One flop of one copy of the sys_irq_i synchronizer is flipped at a random cycle from 4
+  // before to 5 after an edge, on the edge's line or on another one. The two other copies
+  // outvote it, so every edge is delivered once at c + 4 + O_i and no pulse is added.
+  task automatic irq_sync_flip(input int unsigned copy, input int unsigned stage,
+                               input int unsigned line);
+    case (copy)
+      0: u_dut.u_replicator.g_irq_sync[0].u_irq_sync.stage_q[stage][line] =
+          !u_dut.u_replicator.g_irq_sync[0].u_irq_sync.stage_q[stage][line];
+      1: u_dut.u_replicator.g_irq_sync[1].u_irq_sync.stage_q[stage][line] =
+          !u_dut.u_replicator.g_irq_sync[1].u_irq_sync.stage_q[stage][line];
+      default: u_dut.u_replicator.g_irq_sync[2].u_irq_sync.stage_q[stage][line] =
+          !u_dut.u_replicator.g_irq_sync[2].u_irq_sync.stage_q[stage][line];
+    endcase
+  endtask
+
+  task automatic test_irq_sync_upset();
+    int unsigned stages;
+    int unsigned edges;
+    int unsigned same_line;
+    void'($urandom(seed));
+    stages = $bits(u_dut.u_replicator.g_irq_sync[0].u_irq_sync.stage_q) / SYS_IRQ_W;
+    start_system(3'b111);
+    irq_timing_on = 1'b1;
+    edges = 0;
+    same_line = 0;
+    for (int round = 0; round < 60; round++) begin
+      int unsigned line;
+      int unsigned flip_line;
+      int unsigned copy;
+      int unsigned stage;
+      int unsigned wait_flip;
+      repeat (12 + $urandom % 30) @(negedge clk);
+      line = $urandom % SYS_IRQ_W;
+      flip_line = ($urandom % 2 == 0) ? line : $urandom % SYS_IRQ_W;
+      copy = $urandom % 3;
+      stage = $urandom % stages;
+      wait_flip = 1 + $urandom % 10;
+      if (flip_line == line) same_line++;
+
+      // The edge is driven high in cycle T + 5 and the flip made in cycle T + wait_flip
+      fork
+        begin
+          repeat (4) @(negedge clk);
+          drive_edge(line);
+        end
+        begin
+          repeat (wait_flip) @(negedge clk);
+          irq_sync_flip(copy, stage, flip_line);
+        end
+      join
+      edges++;
+    end
+    $display("INFO %0d synchronizer flips, %0d on the line of the edge, %0d stages", edges,
+             same_line, stages);
+    finish_traffic(3'b111);
+    for (int lane = 0; lane < LANES; lane++) begin
+      expect_equal($sformatf("lane %0d interrupt pulses", lane), 64'(irq_pulses_seen[lane]),
+                   64'(edges));
+      expect_equal($sformatf("lane %0d interrupts not delivered", lane), 64'(irq_due[lane].size()),
+                   0);
+    end
+    expect_clean_counters();
+  endtask
+
   // TEST TABLE
   task automatic run_irq_test(input string name, output logic found);
     found = 1'b1;
@@ -94,6 +159,7 @@
       "irq_same_cycle": test_irq(0);
       "irq_skew_window": test_irq(1);
       "irq_halted": test_irq_halted();
+      "irq_sync_upset": test_irq_sync_upset();
       default: found = 1'b0;
     endcase
   endtask

@@ -542,22 +542,13 @@
 
   // RESETS IN MID-ESCALATION
   // Lane 0 is at rung 1 and its second episode is under way when the reset comes. A read of
-  // WDT_STATUS is started inside the reset, so it completes in the first cycle after it. After
+  // WDT_STATUS is presented in the first cycle after the reset and completes in the next. After
   // the reset the next episode starts again at rung 1.
-  task automatic read_status_through_reset();
-    int unsigned start;
-    start = cycle;
-    u_apb.read(REG_WDT_STATUS, apb_data, apb_error);
-    expect_equal("WDT_STATUS read in the first cycle after the reset", 64'(apb_data[10:0]), 0);
-    expect_equal("no PSLVERR on the first access", 64'(apb_error), 0);
-    expect_true("APB access held by the reset", cycle > start + 3);
-    expect_true("APB served after the reset", u_apb.timeouts == 0);
-  endtask
-
   task automatic test_ladder_reset(input logic power_on);
     ladder_counts_t zero;
     int action;
     start_system(3'b111);
+    if (!power_on) measure_supervisor_settle();
     ladder_start_after_boot();
     checked_lanes[0] = 1'b0;
     repeat (300) @(negedge clk);
@@ -571,33 +562,10 @@
 
     lanetime_enable = 1'b0;
     ladder_watch = 1'b0;
-    if (power_on) begin
-      fork
-        begin
-          @(negedge clk);
-          rst_ni = 1'b0;
-          repeat (6) @(negedge clk);
-          for (int lane = 0; lane < LANES; lane++) irq_due[lane].delete();
-          g_lane[0].u_core.forget_sram();
-          g_lane[1].u_core.forget_sram();
-          g_lane[2].u_core.forget_sram();
-          rst_ni = 1'b1;
-        end
-        begin
-          repeat (3) @(negedge clk);
-          read_status_through_reset();
-        end
-      join
-    end else begin
-      fork
-        supervisor_reset(12);
-        begin
-          repeat (8) @(negedge clk);
-          read_status_through_reset();
-        end
-      join
-      repeat (40) @(negedge clk);
-    end
+    access_after_reset(power_on, power_on ? 6 : 12, REG_WDT_STATUS, apb_data, apb_error);
+    expect_equal("WDT_STATUS read in the first cycle after the reset", 64'(apb_data[10:0]), 0);
+    expect_equal("no PSLVERR on the first access", 64'(apb_error), 0);
+    if (!power_on) repeat (40) @(negedge clk);
     cv_ref_pkg::cv_ref_dpi_ladder_reset(ladder, 32'b111);
     lanetime_leaving = '0;
     vote_mask = 3'b111;
