@@ -349,7 +349,7 @@ typedef struct {
   unsigned records_max;
   unsigned drops_min;
   unsigned drops_max;
-  unsigned uncertain;   /* events whose fate depends on timing the specification leaves open */
+  unsigned uncertain;   /* events whose fate depends on the record-port latency */
 } cv_evlog_counts_t;
 
 typedef struct cv_evlog cv_evlog_t;
@@ -377,7 +377,7 @@ void cv_evlog_addr(cv_evlog_t *log, int handle, uint64_t addr);
 void cv_evlog_syndrome_is(cv_evlog_t *log, int handle, unsigned value, unsigned mask);
 void cv_evlog_optional(cv_evlog_t *log, int handle);
 
-/* Actions and the events the specification has them post */
+/* Actions and the events they post */
 void cv_evlog_injection(cv_evlog_t *log, int64_t fired_lo, int64_t fired_hi, unsigned kind, int lane, uint64_t addr);
 void cv_evlog_tmr_injection(cv_evlog_t *log, int64_t write_cycle, unsigned offset, unsigned copy);
 void cv_evlog_strike(cv_evlog_t *log, int64_t cause_lo, int64_t cause_hi, int lane, unsigned cause, int opened,

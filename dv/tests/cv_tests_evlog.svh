@@ -118,7 +118,7 @@
   endfunction
 
   // PREDICTIONS
-  // Slot of a source as ranked in the specification; lane events take the slot of their lane
+  // Slot of each source in rank order; lane events take the slot of their lane
   function automatic int unsigned ev_slot(input event_e kind, input int lane);
     int unsigned own;
     own = lane < 0 ? 0 : lane;
