@@ -383,7 +383,8 @@ Request path
        backpressure on every egress channel, partial SRAM writes, most SRAM requests in one bank
        and the patrol at ``SCRUB_INTERVAL`` 64.
      - ``mixed_traffic`` 401 to 403 (every device beat timed by the test against lane 0's
-       handshakes, including the beats the model excuses while it takes an SRAM queue as full)
+       handshakes and by the model; 401, run after the model stopped excusing beats behind a
+       full SRAM queue, has none excused)
      - pass
      - ``cp_device_beat_beside_sram``, ``cp_bank_conflict`` (SRAM request to a busy bank)
    * - RQ-21
@@ -473,8 +474,10 @@ Response and interrupt path
    * - RP-9
      - ``sys_irq_i`` is synchronized in three copies, so one upset neither makes nor loses an
        edge.
-     - not covered, because no test upsets the synchronizer.
-     - not covered
+     - ``irq_sync_upset`` 64, 1064, 2064 (60 edges, each with one flop of one copy flipped from
+       4 cycles before to 5 cycles after it, on its own line or another; every pulse at
+       c + 4 + O_i in every lane as the model predicts, none added or lost)
+     - pass
      - ``cp_irq_sync_upset``
    * - RP-10
      - Around a halt, an edge with d no later than H is delivered at d, a later one at the later
@@ -1189,8 +1192,12 @@ Resets
    * - RS-8
      - In reset no port takes a transfer, and an access in the first cycle after a reset is
        served normally.
-     - ``reset_por_mid`` 71, ``reset_por_flush`` 291 to 293, ``reset_sup_stray`` 77; APB
-       checker; SRAM ``fill_reset``, ``supervisor_mid_traffic``
+     - ``evlog_reset_por`` 441 to 443, ``evlog_reset_sup`` 451 to 453, ``ladder_reset_por``
+       712, 1712, 2712 and ``ladder_reset_sup`` 713, 1713, 2713 (an APB read with its setup phase
+       in the first cycle after the reset, which the fall of lane 0's reset confirms, completes in
+       the next cycle; after ``rst_ni``, ``m_rready_o`` is low in the last reset cycle and high in
+       the first one after); ``reset_por_mid`` 71, ``reset_por_flush`` 291 to 293,
+       ``reset_sup_stray`` 77; APB checker; SRAM ``fill_reset``, ``supervisor_mid_traffic``
      - pass
      - ``cp_access_first_cycle`` (per reset and port)
    * - RS-9
@@ -1312,18 +1319,28 @@ Registers
 Event log and error injection
 -----------------------------
 
-The event-log tests predict every record from what the test did or saw at the ports: the
-injections it armed, the lane handshakes it watched, the sequences it saw at the lane ports and
-the ring reads it made. A record must match a prediction in code, lane and, where the
-specification gives them, address and syndrome, with a timestamp inside the cycles in which its
-event can have been posted. TIME is compared with the testbench's cycle count, with 8 cycles of
-slack for the reset synchronizer. Where the specification does not give an address or syndrome
-(``CHECKPOINT``, ``RESYNC``, ``ROLLBACK``, ``FULL_RESET``, ``STATE_ODD``, ``NO_MAJORITY``), only
-code, lane and time are checked. The address of an SRAM error is taken as the codeword's or the
-row's byte offset or window address, and one or two events are taken for the two word reads of
-one ring record. An ``MBU`` may name either upset codeword, and a row with two correctable
-codewords may also post ``PATROL_CE`` for them. The statuses of this section come from a run of
-the ``evlog_`` tests alone on a build with the register file, not from a full top-level run.
+The event-log tests tell the reference model what they did or saw at the ports: the injections
+they armed, the lane handshakes they watched, the sequences seen at the lane ports and the ring
+reads they made, each with the cycles in which its event can have been posted. Where the
+specification gives the cycle, the model takes it exactly: ``INJECTION`` in the cycle after the
+firing, a TMR injection firing in the cycle after its arming write, and ``WDT_TIMEOUT`` at
+h + ``WDT_TIMEOUT`` + 2. The model applies the rank order, the two-a-cycle and queue-room rules,
+the closed record port during the fill, and the ring size, and predicts the ring in order
+together with ``RING_HEAD``, ``RING_WRAPS`` and ``RING_DROPS``. Every record read back must be
+the model's next record in code, lane and, where the specification gives them, address and
+syndrome, and its timestamp must be ``TIME`` of a cycle in which the event can have been posted.
+``TIME`` is counted from the first cycle after the power-on reset, which the tests take from the
+fall of lane 0's reset 16 cycles later. The record port's latency is not specified, so the model
+assumes that a record at the head of the queue leaves within 64 cycles, and an event whose fate
+depends on it stays open until ``RING_DROPS`` shows that nothing was dropped. Where the
+specification does not give an address or syndrome
+(``CHECKPOINT``, ``RESYNC``, ``ROLLBACK``, ``FULL_RESET``, ``STATE_ODD``, ``NO_MAJORITY``,
+``WDT_TIMEOUT``), only code, lane and time are checked. The address of an SRAM error is taken as
+the codeword's or the row's byte offset or window address, and one or two events are taken for
+the two word reads of one ring record. An ``MBU`` may name either upset codeword, and a row with
+two correctable codewords may also post ``PATROL_CE`` for them. The statuses of this section
+come from a run of the ``evlog_`` tests alone on the top-level build without coverage counters,
+not from a full top-level run.
 
 .. list-table::
    :header-rows: 1
@@ -1354,8 +1371,10 @@ the ``evlog_`` tests alone on a build with the register file, not from a full to
        ``evlog_event_types`` 471 to 473 (``STATE_ODD``), ``evlog_lane_reset`` 521 to 523
        (missed step) and ``evlog_dmr_rsp_low`` 511 to 513 (RSP_LOW);
        ``LANE_RETIRED`` after a software retirement in
-       ``evlog_held_b_error`` 541 to 543. ``WDT_TIMEOUT`` is not read from the ring
-     - partial
+       ``evlog_held_b_error`` 541 to 543; ``WDT_TIMEOUT`` in ``evlog_wdt_timeout`` 551 to 553
+       (every heartbeat frozen at one lane-relative cycle, the record with lane 0 and the
+       timestamp of h + ``WDT_TIMEOUT`` + 2, followed by ``ROLLBACK``)
+     - pass
      - ``cp_record_code`` (each code written)
    * - EL-3
      - ``TIME`` is 0 after the power-on reset and steps every cycle. A ``TIME_LO`` read keeps the
@@ -1408,8 +1427,9 @@ the ``evlog_`` tests alone on a build with the register file, not from a full to
        reset discards staged and queued records without counting them, and an access in the
        first cycle after the reset is served.
      - ``evlog_reset_por`` 441 to 443 and ``evlog_reset_sup`` 451 to 453 (reset 0 to 11 cycles
-       after the last injection, ``RING_HEAD`` and ``TIME_LO`` read in the first cycle after it,
-       older records kept through the supervisor reset, at most four lost)
+       after the last injection, the ``RING_HEAD`` read presented in the first cycle after it and
+       completing in the next, ``TIME_LO`` read after it, older records kept through the
+       supervisor reset, at most four lost)
      - pass
      - ``cp_reset_with_records``
    * - EL-10
@@ -1563,8 +1583,8 @@ design.
      - none
    * - WD-9
      - ``rst_ni`` or a supervisor reset alone, with a rung-2 lane reset under way, clears every
-       episode, rung, window and counter. A ``WDT_STATUS`` read started inside the reset completes
-       in its first cycle after with 0, and the next episode is at rung 1.
+       episode, rung, window and counter. A ``WDT_STATUS`` read presented in the first cycle after
+       the reset completes in the next cycle with 0, and the next episode is at rung 1.
      - ``ladder_reset_por`` 712, 1712, 2712, ``ladder_reset_sup`` 713, 1713, 2713
      - pass
      - none
