@@ -119,9 +119,23 @@ struct held {
 };
 
 typedef struct {
+  uint8_t present;
+  uint64_t mask[3]; /* error pattern over 137 bits */
+  int64_t first;
+  int64_t last;
+} flip_t;
+
+/* Error patterns of the four codewords of a row as a logged write finds it */
+typedef struct {
+  flip_t word[4];
+  int marked; /* a codeword was uncorrectable, so the log keeps the row as read */
+} row_flips_t;
+
+typedef struct {
   uint64_t addr;
   uint8_t data[CV_STRB_BYTES];
   uint16_t strb;
+  row_flips_t before;
 } wlog_beat_t;
 
 struct wlog {
@@ -195,13 +209,6 @@ typedef struct {
   int halted_count;
 } irq_line_t;
 
-typedef struct {
-  uint8_t present;
-  uint64_t mask[3]; /* error pattern over 137 bits */
-  int64_t first;
-  int64_t last;
-} flip_t;
-
 typedef struct hash_entry {
   uint64_t addr;
   uint64_t voted;
@@ -268,6 +275,7 @@ struct cv_ref {
   int64_t hold_t;
   int hold_fault_reported;
   int full_reset_seen; /* a full-reset request taken as legal, held until a reset */
+  int64_t queue_lost_at; /* an SRAM queue entry was lost, which raises the full-reset request */
   int64_t full_reset_at;
   int ladder_retired;           /* the watchdog retired a lane, so two lanes run with the request up */
   unsigned ladder_out;          /* lanes retired by the watchdog, kept out until a reset */
@@ -321,6 +329,7 @@ struct cv_ref {
   uint8_t *image;        /* SRAM at the last commit */
   uint8_t *image_unknown;
   cv_undo_t *undo;
+  row_flips_t undo_flips[CV_UNDO_ENTRIES]; /* per undo entry, as the row was logged */
 
   /* RESULTS */
   char error[ERROR_RING][ERROR_TEXT];
@@ -626,6 +635,9 @@ long cv_undo_rollback(cv_undo_t *undo) {
 }
 
 unsigned cv_undo_entries(const cv_undo_t *undo) { return undo->count; }
+uint64_t cv_undo_row(const cv_undo_t *undo, unsigned index) {
+  return index < undo->count ? undo->entry[index].row * CV_ROW_BYTES : 0;
+}
 int cv_undo_unrecoverable(const cv_undo_t *undo) { return undo->unrecoverable; }
 uint8_t cv_undo_shadow(const cv_undo_t *undo, uint64_t offset) { return offset < undo->bytes ? undo->shadow[offset] : 0; }
 uint8_t cv_undo_image(const cv_undo_t *undo, uint64_t offset) { return offset < undo->bytes ? undo->image[offset] : 0; }
@@ -1215,9 +1227,47 @@ static void wlog_free(wlog_t *log) {
   free(log);
 }
 
+/* The row's error patterns before a voted SRAM beat changes them */
+static void row_flips_take(const cv_ref_t *ref, uint64_t offset, row_flips_t *out) {
+  uint64_t row = offset & ~(uint64_t)63;
+  uint64_t residual[2];
+
+  memset(out, 0, sizeof(*out));
+  for (int k = 0; k < 4; k++) {
+    const flip_t *flip = ref->flip[(row >> 4) + (uint64_t)k];
+    if (flip && flip->present) {
+      out->word[k] = *flip;
+    }
+    int state = codeword_state(ref, row + 16u * (unsigned)k, residual, CV_NEVER);
+    if (state == CW_UE || state == CW_AMBIGUOUS) {
+      out->marked = 1;
+    }
+  }
+}
+
+/* A replayed entry writes its row whole. A row logged with an uncorrectable codeword comes back
+   bit for bit as it was read, and any other row comes back corrected. */
+static void row_flips_replay(cv_ref_t *ref, uint64_t row, const row_flips_t *before) {
+  for (int k = 0; k < 4; k++) {
+    uint64_t index = (row >> 4) + (uint64_t)k;
+    if (before->marked && before->word[k].present) {
+      if (!ref->flip[index]) {
+        ref->flip[index] = (flip_t *)calloc(1, sizeof(flip_t));
+      }
+      *ref->flip[index] = before->word[k];
+    } else if (ref->flip[index]) {
+      memset(ref->flip[index], 0, sizeof(flip_t));
+    }
+  }
+}
+
 static void wlog_apply(cv_ref_t *ref, const wlog_t *log) {
   for (unsigned i = 0; i < log->count; i++) {
+    unsigned entries = cv_undo_entries(ref->undo);
     cv_undo_beat(ref->undo, (uint64_t)(uintptr_t)log, log->beat[i].addr, log->beat[i].data, log->beat[i].strb);
+    if (cv_undo_entries(ref->undo) > entries) {
+      ref->undo_flips[entries] = log->beat[i].before;
+    }
     for (unsigned byte = 0; byte < CV_STRB_BYTES; byte++) {
       if (log->beat[i].strb & (1u << byte)) {
         uint64_t offset = (log->beat[i].addr & ~(uint64_t)15) + byte;
@@ -1808,6 +1858,7 @@ static void held_posted_okay(cv_ref_t *ref, int64_t c, txn_t *txn, const cv_b_t 
 static void clear_requests(cv_ref_t *ref) {
   ref->full_reset_seen = 0;
   ref->ladder_retired = 0;
+  ref->queue_lost_at = CV_NEVER;
   ref->fault_unexplained_at = CV_NEVER;
   memset(ref->slot, 0, sizeof(ref->slot));
   for (int i = 0; i < SLOT_RING; i++) {
@@ -2352,6 +2403,9 @@ void cv_ref_rollback(cv_ref_t *ref, int64_t cycle) {
     }
   }
   ref->epoch++;
+  for (unsigned i = cv_undo_entries(ref->undo); i-- > 0;) {
+    row_flips_replay(ref, cv_undo_row(ref->undo, i), &ref->undo_flips[i]);
+  }
   differ = cv_undo_rollback(ref->undo);
   if (differ > 0 && !check(ref, 0)) {
     fail(ref, cycle, "undo-log replay misses the committed image", "0 bytes", fmt(seen, TEXT, "%ld bytes", differ));
@@ -2580,14 +2634,15 @@ void cv_ref_fault(cv_ref_t *ref, int64_t cycle, unsigned rails, int in_sequence)
      watchdog raises it when it retires a lane. The retirement reaches the lane ports a few cycles
      apart from the rails, so the model waits for it. */
   if (rails == 2u && !ref->full_reset_seen) {
-    if (!(ref->hold || ref->sup_suspect || in_sequence || ref->ladder_retired)) {
+    if (!(ref->hold || ref->sup_suspect || in_sequence || ref->ladder_retired ||
+          ref->queue_lost_at != CV_NEVER)) {
       ref->fault_unexplained_at = cycle;
     }
     ref->full_reset_seen = 1;
     ref->full_reset_at = cycle;
   }
   if (ref->fault_unexplained_at != CV_NEVER) {
-    if (ref->ladder_retired || in_sequence || ref->hold) {
+    if (ref->ladder_retired || in_sequence || ref->hold || ref->queue_lost_at != CV_NEVER) {
       ref->fault_unexplained_at = CV_NEVER;
     } else if (cycle > ref->fault_unexplained_at + RETIRE_SHOW) {
       check(ref, 0);
@@ -3111,6 +3166,7 @@ static void release_w(cv_ref_t *ref, int64_t t, const cv_w_t *w, int odd_counter
   uint64_t residual[2];
   int state = codeword_state(ref, offset, residual, CV_NEVER);
 
+  row_flips_take(ref, offset, &beat->before);
   beat->addr = offset;
   beat->strb = w->strb;
   memcpy(beat->data, w->data, 16);
@@ -4026,6 +4082,42 @@ const char *cv_ref_next_error(cv_ref_t *ref) {
 uint64_t cv_ref_errors(const cv_ref_t *ref) { return ref->errors; }
 uint64_t cv_ref_checks(const cv_ref_t *ref) { return ref->checks; }
 cv_latency_t cv_ref_latency(const cv_ref_t *ref) { return ref->latency; }
+
+void cv_ref_sram_queue_upset(cv_ref_t *ref, int64_t cycle, unsigned queue, const uint64_t w_data[2]) {
+  char expected[TEXT];
+
+  if (queue != CV_QUEUE_W) {
+    if (queue != CV_QUEUE_FIX && ref->queue_lost_at == CV_NEVER) {
+      ref->queue_lost_at = cycle;
+    }
+    return;
+  }
+
+  /* the W beat still waits in the controller, so its write is open in the log */
+  for (size_t i = 0; i < ref->wlog_count; i++) {
+    wlog_t *log = ref->wlog[i];
+    for (unsigned k = 0; k < log->count; k++) {
+      wlog_beat_t *beat = &log->beat[k];
+      uint64_t lo = 0;
+      uint64_t hi = 0;
+      for (int byte = 0; byte < 8; byte++) {
+        lo |= (uint64_t)beat->data[byte] << (8 * byte);
+        hi |= (uint64_t)beat->data[8 + byte] << (8 * byte);
+      }
+      if (beat->strb && lo == w_data[0] && hi == w_data[1]) {
+        beat->strb = 0;
+        if (log->txn) {
+          log->txn->bresp_expect = CV_SLVERR;
+        }
+        return;
+      }
+    }
+  }
+  check(ref, 0);
+  fail(ref, cycle, "uncorrectable W queue entry among the open SRAM writes",
+       fmt(expected, TEXT, "data=%016llx%016llx", (unsigned long long)w_data[1], (unsigned long long)w_data[0]),
+       "none");
+}
 
 void cv_ref_lane_upset(cv_ref_t *ref, int64_t cycle, int lane) {
   ref->counter[CNT_ODD0 + lane].open_from = cycle;

@@ -188,6 +188,8 @@ void cv_undo_commit(cv_undo_t *undo);
    -1 when the epoch is unrecoverable. The shadow equals the image afterwards in either case. */
 long cv_undo_rollback(cv_undo_t *undo);
 unsigned cv_undo_entries(const cv_undo_t *undo);
+/* Byte offset of the row that entry index holds, oldest first */
+uint64_t cv_undo_row(const cv_undo_t *undo, unsigned index);
 int cv_undo_unrecoverable(const cv_undo_t *undo);
 uint8_t cv_undo_shadow(const cv_undo_t *undo, uint64_t offset);
 uint8_t cv_undo_image(const cv_undo_t *undo, uint64_t offset);
@@ -324,6 +326,20 @@ void cv_ref_common_end(cv_ref_t *ref, int64_t c);
 
 /* SRAM upsets injected by the testbench (offset into the window, physical bit of the row) */
 void cv_ref_sram_flip(cv_ref_t *ref, int64_t cycle, uint64_t offset, unsigned phys_bit);
+
+/* An uncorrectable entry planted in one queue of the SRAM controller, numbered as its QUEUE_UE
+   event. The lost AR, R, AW, B or replay entry raises the full-reset request. A W beat, named by
+   its data, writes no byte and its burst answers SLVERR. */
+enum cv_sram_queue {
+  CV_QUEUE_AR = 0,
+  CV_QUEUE_R = 1,
+  CV_QUEUE_FIX = 2,
+  CV_QUEUE_AW = 3,
+  CV_QUEUE_W = 4,
+  CV_QUEUE_B = 5,
+  CV_QUEUE_REPLAY = 6
+};
+void cv_ref_sram_queue_upset(cv_ref_t *ref, int64_t cycle, unsigned queue, const uint64_t w_data[2]);
 
 /* Upset inside one lane's own logic: its odd-lane votes can no longer be predicted */
 void cv_ref_lane_upset(cv_ref_t *ref, int64_t cycle, int lane);

@@ -146,6 +146,11 @@ void cv_ref_dpi_sram_flip(void *handle, int64_t cycle, uint64_t offset, unsigned
   cv_ref_sram_flip(model(handle), cycle, offset, phys_bit);
 }
 
+void cv_ref_dpi_sram_queue_upset(void *handle, int64_t cycle, unsigned queue, uint64_t w_lo, uint64_t w_hi) {
+  uint64_t data[2] = {w_lo, w_hi};
+  cv_ref_sram_queue_upset(model(handle), cycle, queue, data);
+}
+
 void cv_ref_dpi_lane_upset(void *handle, int64_t cycle, int lane) { cv_ref_lane_upset(model(handle), cycle, lane); }
 
 void cv_ref_dpi_lane_port_upset(void *handle, int lane, int64_t from, int64_t until) {

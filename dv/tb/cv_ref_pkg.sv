@@ -50,6 +50,10 @@ package cv_ref_pkg;
   import "DPI-C" function void cv_ref_dpi_sram_flip(chandle handle, longint cycle,
                                                     longint unsigned offset,
                                                     int unsigned phys_bit);
+  import "DPI-C" function void cv_ref_dpi_sram_queue_upset(chandle handle, longint cycle,
+                                                          int unsigned queue_number,
+                                                          longint unsigned w_lo,
+                                                          longint unsigned w_hi);
   import "DPI-C" function void cv_ref_dpi_lane_upset(chandle handle, longint cycle, int lane);
   import "DPI-C" function void cv_ref_dpi_lane_port_upset(chandle handle, int lane,
                                                          longint first_cycle,

@@ -436,6 +436,10 @@ module cv_scoreboard
     cv_ref_dpi_sram_flip(model, cycle, offset, phys_bit);
   endfunction
 
+  function automatic void sram_queue_upset(int unsigned queue, logic [AXI_DATA_W-1:0] w_data);
+    cv_ref_dpi_sram_queue_upset(model, cycle, queue, w_data[63:0], w_data[127:64]);
+  endfunction
+
   function automatic void lane_upset(int lane);
     cv_ref_dpi_lane_upset(model, cycle, lane);
   endfunction

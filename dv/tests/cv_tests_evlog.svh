@@ -706,7 +706,7 @@
       int unsigned rollbacks;
       lane = $urandom % 3;
       ev_unlock();
-      reg_write(REG_INJECT_BITS, APB_DATA_W'($urandom % 568));
+      reg_write(REG_INJECT_BITS, APB_DATA_W'($urandom % 576));
       armed_at = cycle;
       reg_write(REG_INJECT_CTRL, ev_ctrl(INJECT_UNDO, lane, 0, 0));
       ev_wait_fired(20_000, fired_by);
@@ -1074,8 +1074,8 @@
     ev_refused("TMR copy 3", REG_INJECT_CTRL, ev_ctrl(INJECT_TMR, 0, 0, 0));
     reg_write(REG_INJECT_ADDR, APB_DATA_W'(REG_CTRL) | (32'd3 << 24));
     ev_refused("TMR bit 3 of the 3-bit CTRL", REG_INJECT_CTRL, ev_ctrl(INJECT_TMR, 0, 0, 0));
-    reg_write(REG_INJECT_BITS, 32'd568);
-    ev_refused("undo bit 568", REG_INJECT_CTRL, ev_ctrl(INJECT_UNDO, 0, 0, 0));
+    reg_write(REG_INJECT_BITS, 32'd576);
+    ev_refused("undo bit 576", REG_INJECT_CTRL, ev_ctrl(INJECT_UNDO, 0, 0, 0));
     reg_expect("INJECT_KEY still unlocked after refusals", REG_INJECT_KEY, 1);
     ev_expect_counter("CNT_INJECTION after refusals", REG_CNT_INJECTION, 0);
 
@@ -1640,6 +1640,32 @@
     expect_equal("RING_DROPS", 64'(drops), 0);
     ev_check_ring(0, head, 1'b0, -1);
     ev_expect_all_matched();
+  endtask
+
+  // Records of one event code among those written since the power-on reset
+  task automatic ev_find_records(input logic [4:0] code, output int unsigned found,
+                                output logic [AXI_ADDR_W-1:0] addr,
+                                output logic [ECC_SYND_W-1:0] syndrome);
+    ev_record_t record;
+    logic uncorrectable;
+    logic [APB_DATA_W-1:0] head;
+    logic [APB_DATA_W-1:0] wraps;
+    found = 0;
+    addr = '0;
+    syndrome = '0;
+    reg_read(REG_RING_HEAD, head);
+    reg_read(REG_RING_WRAPS, wraps);
+    expect_equal("RING_WRAPS", 64'(wraps), 0);
+    for (int unsigned index = 0; index < head; index++) begin
+      ev_ring_read(index, record, uncorrectable);
+      expect_true($sformatf("record %0d correctable", index), !uncorrectable);
+      if (record.code != code) continue;
+      if (found == 0) begin
+        addr = record.addr;
+        syndrome = record.syndrome;
+      end
+      found++;
+    end
   endtask
 
   // HELD_B_ERROR

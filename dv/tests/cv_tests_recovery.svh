@@ -1084,6 +1084,215 @@
     load_watch = 1'b0;
   endtask
 
+  // UNCORRECTABLE CODEWORDS UNDER LOGGED WRITES
+  // Rows A, B and C each hold one uncorrectable codeword at the commit, and row B a correctable
+  // one beside it. After the commit the lanes read the three bad codewords, then write row A
+  // whole, one other codeword of row B whole and part of one other codeword of row C. The
+  // rollback must put every row back bit for bit, so the bad codewords read as uncorrectable again
+  // when the lanes repeat their reads.
+  localparam logic [AXI_ADDR_W-1:0] MARK_AREA = SRAM_BASE + 48'h2_4000;
+  localparam int unsigned MARK_ROWS = 3;
+  localparam int unsigned MARK_SCRIPT_WRITES = 10;  // operations retired once the writes are done
+
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] row;
+    int unsigned bad_word;  // codeword with two flipped bits
+    int unsigned other_word;  // codeword the lanes write after the commit
+    int unsigned bits[2];
+  } mark_row_t;
+
+  mark_row_t mark_rows[MARK_ROWS];
+  sram_row_t mark_committed[MARK_ROWS];
+  int unsigned mark_ce_word;
+  int unsigned mark_ce_bit;
+
+  function automatic sram_row_t row_at(input logic [AXI_ADDR_W-1:0] addr);
+    int unsigned offset;
+    offset = int'(addr - SRAM_BASE);
+    return sram_row((offset >> BANK_SEL_LSB) % SRAM_BANKS, offset >> ROW_SEL_LSB);
+  endfunction
+
+  // Codeword k alone, with the other three left as zero codewords, decoded by the model
+  function automatic logic codeword_uncorrectable(input sram_row_t row, input int unsigned word);
+    logic [9*64-1:0] wide;
+    longint unsigned phys[9];
+    /* verilator lint_off UNUSEDSIGNAL */
+    longint unsigned data[8];
+    /* verilator lint_on UNUSEDSIGNAL */
+    int bad;
+    wide = '0;
+    for (int b = 0; b < ECC_CODE_W; b++) wide[b*ROW_WORDS+word] = row[b*ROW_WORDS+word];
+    for (int part = 0; part < 9; part++) phys[part] = wide[part*64+:64];
+    cv_ref_pkg::cv_ref_dpi_decode_row(phys, data, bad);
+    return bad != 0;
+  endfunction
+
+  function automatic void mark_pick();
+    for (int index = 0; index < MARK_ROWS; index++) begin
+      mark_rows[index].row = MARK_AREA + AXI_ADDR_W'(index * ROW_BYTES);
+      mark_rows[index].bad_word = $urandom % ROW_WORDS;
+      mark_rows[index].other_word = (mark_rows[index].bad_word + 1 + $urandom % (ROW_WORDS - 1)) %
+          ROW_WORDS;
+      mark_rows[index].bits[0] = $urandom % ECC_CODE_W;
+      mark_rows[index].bits[1] = (mark_rows[index].bits[0] + 1 + $urandom % (ECC_CODE_W - 1)) %
+          ECC_CODE_W;
+      $display("INFO row %h: codeword %0d bits %0d and %0d flipped, codeword %0d written",
+               mark_rows[index].row, mark_rows[index].bad_word, mark_rows[index].bits[0],
+               mark_rows[index].bits[1], mark_rows[index].other_word);
+    end
+    mark_ce_word = mark_rows[1].other_word;
+    while (mark_ce_word == mark_rows[1].bad_word || mark_ce_word == mark_rows[1].other_word)
+      mark_ce_word = (mark_ce_word + 1) % ROW_WORDS;
+    mark_ce_bit = $urandom % ECC_CODE_W;
+    $display("INFO row %h: codeword %0d bit %0d flipped", mark_rows[1].row, mark_ce_word,
+             mark_ce_bit);
+  endfunction
+
+  // Each store takes its data from its own register, so every row gets new data
+  task automatic script_store(input int unsigned index, input logic [AXI_ID_W-1:0] id,
+                              input logic [AXI_ADDR_W-1:0] addr, input logic [AXI_LEN_W-1:0] len,
+                              input logic [AXI_SIZE_W-1:0] size, input logic [3:0] source);
+    script_op(index, OP_NC_STORE, id, addr, len, size, 0);
+    g_lane[0].u_core.script[index].rt = source;
+    g_lane[1].u_core.script[index].rt = source;
+    g_lane[2].u_core.script[index].rt = source;
+  endtask
+
+  task automatic load_mark_script();
+    int unsigned op;
+    op = 0;
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd600);
+    for (int index = 0; index < MARK_ROWS; index++)
+      script_store(op++, 4'(1 + index), mark_rows[index].row, 8'd3, 3'd4, 4'(1 + index));
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd8000);
+    for (int index = 0; index < MARK_ROWS; index++)
+      script_op(op++, OP_NC_LOAD, 4'(4 + index),
+                mark_rows[index].row + AXI_ADDR_W'(mark_rows[index].bad_word * 16), 8'd0, 3'd4, 0);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+
+    // Row A whole, one whole codeword of row B, eight bytes of one codeword of row C
+    script_store(op++, 4'd7, mark_rows[0].row, 8'd3, 3'd4, 4'd7);
+    script_store(op++, 4'd8, mark_rows[1].row + AXI_ADDR_W'(mark_rows[1].other_word * 16), 8'd0,
+                 3'd4, 4'd8);
+    script_store(op++, 4'd9, mark_rows[2].row + AXI_ADDR_W'(mark_rows[2].other_word * 16 + 8),
+                 8'd0, 3'd3, 4'd9);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd8000);
+  endtask
+
+  task automatic test_replay_marked(input logic log_upset);
+    logic [APB_DATA_W-1:0] value;
+    int unsigned slverr_before;
+    int unsigned found;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [ECC_SYND_W-1:0] syndrome;
+    int unsigned entry;
+    logic ce_before;
+    mark_pick();
+    load_mark_script();
+    start_system(3'b111);
+    wait_retired(3'b111, MARK_ROWS + 2, 40_000);
+
+    // Bad codewords, then the commit that takes them into the image
+    for (int index = 0; index < MARK_ROWS; index++) begin
+      sram_flip(mark_rows[index].row + AXI_ADDR_W'(mark_rows[index].bad_word * 16),
+                mark_rows[index].bits[0]);
+      sram_flip(mark_rows[index].row + AXI_ADDR_W'(mark_rows[index].bad_word * 16),
+                mark_rows[index].bits[1]);
+    end
+    ce_before = sram_bit(mark_rows[1].row + AXI_ADDR_W'(mark_ce_word * 16), mark_ce_bit);
+    sram_flip(mark_rows[1].row + AXI_ADDR_W'(mark_ce_word * 16), mark_ce_bit);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_sequences(1, 60_000);
+    expect_true("the sequence was a checkpoint", !seq_last_rollback);
+    for (int index = 0; index < MARK_ROWS; index++) begin
+      mark_committed[index] = row_at(mark_rows[index].row);
+      expect_true($sformatf("row %0d codeword %0d uncorrectable at the commit", index,
+                            mark_rows[index].bad_word),
+                  codeword_uncorrectable(mark_committed[index], mark_rows[index].bad_word));
+    end
+    expect_true("row B correctable codeword still flipped at the commit",
+                !codeword_uncorrectable(mark_committed[1], mark_ce_word) &&
+                sram_bit(mark_rows[1].row + AXI_ADDR_W'(mark_ce_word * 16), mark_ce_bit) !=
+                ce_before);
+
+    // Reads of the bad codewords, then the three logged writes
+    slverr_before = g_lane[0].u_core.slverr_reads;
+    wait_retired(3'b111, MARK_ROWS + 2 + MARK_SCRIPT_WRITES, 60_000);
+    repeat (100) @(negedge clk);
+    expect_equal("reads of the uncorrectable codewords refused before the rollback",
+                 64'(g_lane[0].u_core.slverr_reads - slverr_before), MARK_ROWS);
+    expect_equal("logged writes refused", 64'(g_lane[0].u_core.slverr_writes), 0);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_equal("undo-log entries of the three writes", 64'(value[SEQ_STATUS_LOG_COUNT_LSB+:9]),
+                 MARK_ROWS);
+    expect_true("row A written whole", row_at(mark_rows[0].row) != mark_committed[0] &&
+                !codeword_uncorrectable(row_at(mark_rows[0].row), mark_rows[0].bad_word));
+    for (int index = 1; index < MARK_ROWS; index++)
+      expect_true($sformatf("row %0d written beside its uncorrectable codeword", index),
+                  row_at(mark_rows[index].row) != mark_committed[index] &&
+                  codeword_uncorrectable(row_at(mark_rows[index].row), mark_rows[index].bad_word));
+
+    // A second upset in the log copy of row B's bad codeword. Entry bit 4b + k is bit b of
+    // codeword k, and row B was the second row logged.
+    if (log_upset) begin
+      entry = 1;
+      undo_log_flip(entry, ROW_WORDS * ((mark_rows[1].bits[0] + 60) % ECC_DATA_W) +
+                    mark_rows[1].bad_word);
+    end
+    slverr_before = g_lane[0].u_core.slverr_reads;
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+
+    if (log_upset) begin
+      wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 4000);
+      expect_full_reset_stop(3'b111);
+      expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+      reg_read(REG_IRQ_STATUS, value);
+      expect_true("IRQ_STATUS recovery event", value[IRQ_RECOVERY]);
+      ev_find_records(EVT_REPLAY_ERROR, found, addr, syndrome);
+      expect_equal("REPLAY_ERROR records", 64'(found), 1);
+      expect_true("REPLAY_ERROR names the codeword upset in the log",
+                  found != 0 && (addr == mark_rows[1].row - SRAM_BASE +
+                                 AXI_ADDR_W'(mark_rows[1].bad_word * 16) ||
+                                 addr == mark_rows[1].row + AXI_ADDR_W'(mark_rows[1].bad_word * 16)));
+      expect_equal("REPLAY_ERROR syndrome of a marked codeword", 64'(syndrome), 0);
+
+      // Row C's newer entry is written back, rows B and A are not
+      expect_true("row C written back", row_at(mark_rows[2].row) == mark_committed[2]);
+      expect_true("row B of the upset entry not written back",
+                  row_at(mark_rows[1].row) != mark_committed[1]);
+      expect_true("row A of the older entry not written back",
+                  row_at(mark_rows[0].row) != mark_committed[0]);
+    end else begin
+      wait_sequences(1, 60_000);
+      expect_true("rollback completed", seq_last_rollback);
+      for (int index = 0; index < MARK_ROWS; index++) begin
+        expect_true($sformatf("row %0d bit for bit as committed", index),
+                    row_at(mark_rows[index].row) == mark_committed[index]);
+        expect_true($sformatf("row %0d codeword %0d uncorrectable after the replay", index,
+                              mark_rows[index].bad_word),
+                    codeword_uncorrectable(row_at(mark_rows[index].row),
+                                           mark_rows[index].bad_word));
+      end
+      reg_read(REG_STATUS, value);
+      expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
+      expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+      reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 1);
+
+      // The lanes repeat the reads from the commit on and find the codewords bad again
+      finish_traffic(3'b111);
+      expect_equal("reads of the uncorrectable codewords refused after the rollback",
+                   64'(g_lane[0].u_core.slverr_reads - slverr_before), MARK_ROWS);
+      ev_find_records(EVT_REPLAY_ERROR, found, addr, syndrome);
+      expect_equal("REPLAY_ERROR records", 64'(found), 0);
+      ev_find_records(EVT_ROLLBACK, found, addr, syndrome);
+      expect_equal("ROLLBACK records", 64'(found), 1);
+      expect_lockstep(3'b111);
+      expect_equal("two-rail fault indication at the end", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+    end
+  endtask
+
   // TEST TABLE
   task automatic run_recovery_test(input string name, output logic found);
     found = 1'b1;
@@ -1104,6 +1313,11 @@
       end
       "resync_state_upset": test_resync_state_upset();
       "resync_flush_upset": test_resync_flush_upset();
+      "replay_marked_ue", "replay_marked_upset": begin
+        profile = PROFILE_SCRIPT;
+        cycle_limit = 600_000;
+        test_replay_marked(name == "replay_marked_upset");
+      end
       "replay_log_ce", "replay_log_ue": begin
         profile = PROFILE_SCRIPT;
         test_replay_upset(name == "replay_log_ue");
