@@ -1092,7 +1092,7 @@
   // when the lanes repeat their reads.
   localparam logic [AXI_ADDR_W-1:0] MARK_AREA = SRAM_BASE + 48'h2_4000;
   localparam int unsigned MARK_ROWS = 3;
-  localparam int unsigned MARK_SCRIPT_WRITES = 10;  // operations retired once the writes are done
+  localparam int unsigned MARK_SCRIPT_WRITES = 9;  // operations from the commit to the writes' fence
 
   typedef struct {
     logic [AXI_ADDR_W-1:0] row;
@@ -1105,6 +1105,18 @@
   sram_row_t mark_committed[MARK_ROWS];
   int unsigned mark_ce_word;
   int unsigned mark_ce_bit;
+
+  // The next sequence end, or the full-reset request in its place
+  task automatic wait_sequence_or_fault(input int unsigned limit);
+    int unsigned target;
+    int unsigned start;
+    target = seq_closed + 1;
+    start = cycle;
+    while (seq_closed < target && sup_fault_o != RAIL_FAULT && cycle < start + limit) @(negedge clk);
+    expect_true($sformatf("a sequence ended within %0d cycles", limit),
+                seq_closed >= target || sup_fault_o == RAIL_FAULT);
+    if (sup_fault_o == RAIL_FAULT) show_sequencer();
+  endtask
 
   function automatic sram_row_t row_at(input logic [AXI_ADDR_W-1:0] addr);
     int unsigned offset;
@@ -1245,7 +1257,7 @@
     request_sequence(SEQ_CMD_ROLLBACK_BIT);
 
     if (log_upset) begin
-      wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 4000);
+      wait_sequence_or_fault(60_000);
       expect_full_reset_stop(3'b111);
       expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
       reg_read(REG_IRQ_STATUS, value);
@@ -1265,8 +1277,8 @@
       expect_true("row A of the older entry not written back",
                   row_at(mark_rows[0].row) != mark_committed[0]);
     end else begin
-      wait_sequences(1, 60_000);
-      expect_true("rollback completed", seq_last_rollback);
+      wait_sequence_or_fault(60_000);
+      expect_true("rollback completed", seq_last_rollback && sup_fault_o == RAIL_HEALTHY);
       for (int index = 0; index < MARK_ROWS; index++) begin
         expect_true($sformatf("row %0d bit for bit as committed", index),
                     row_at(mark_rows[index].row) == mark_committed[index]);
@@ -1279,6 +1291,7 @@
       expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
       expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
       reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 1);
+      if (!seq_last_rollback || sup_fault_o != RAIL_HEALTHY) return;
 
       // The lanes repeat the reads from the commit on and find the codewords bad again
       finish_traffic(3'b111);
