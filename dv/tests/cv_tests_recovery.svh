@@ -1269,6 +1269,9 @@
                                  AXI_ADDR_W'(mark_rows[1].bad_word * 16) ||
                                  addr == mark_rows[1].row + AXI_ADDR_W'(mark_rows[1].bad_word * 16)));
       expect_equal("REPLAY_ERROR syndrome of a marked codeword", 64'(syndrome), 0);
+      ev_find_records(EVENT_QUEUE_UE, found, addr, syndrome);
+      expect_equal("QUEUE_UE records from the replay of row C", 64'(found), 0);
+      if (found != 0) $display("INFO QUEUE_UE record address %0h", addr);
 
       // Row C's newer entry is written back, rows B and A are not
       expect_true("row C written back", row_at(mark_rows[2].row) == mark_committed[2]);
@@ -1291,14 +1294,17 @@
       expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
       expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
       reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 1);
+      ev_find_records(EVT_REPLAY_ERROR, found, addr, syndrome);
+      expect_equal("REPLAY_ERROR records", 64'(found), 0);
+      ev_find_records(EVENT_QUEUE_UE, found, addr, syndrome);
+      expect_equal("QUEUE_UE records", 64'(found), 0);
+      if (found != 0) $display("INFO QUEUE_UE record address %0h", addr);
       if (!seq_last_rollback || sup_fault_o != RAIL_HEALTHY) return;
 
       // The lanes repeat the reads from the commit on and find the codewords bad again
       finish_traffic(3'b111);
       expect_equal("reads of the uncorrectable codewords refused after the rollback",
                    64'(g_lane[0].u_core.slverr_reads - slverr_before), MARK_ROWS);
-      ev_find_records(EVT_REPLAY_ERROR, found, addr, syndrome);
-      expect_equal("REPLAY_ERROR records", 64'(found), 0);
       ev_find_records(EVT_ROLLBACK, found, addr, syndrome);
       expect_equal("ROLLBACK records", 64'(found), 1);
       expect_lockstep(3'b111);
