@@ -1269,7 +1269,7 @@
                                  AXI_ADDR_W'(mark_rows[1].bad_word * 16) ||
                                  addr == mark_rows[1].row + AXI_ADDR_W'(mark_rows[1].bad_word * 16)));
       expect_equal("REPLAY_ERROR syndrome of a marked codeword", 64'(syndrome), 0);
-      ev_find_records(EVENT_QUEUE_UE, found, addr, syndrome);
+      ev_find_records(EVT_QUEUE_UE, found, addr, syndrome);
       expect_equal("QUEUE_UE records from the replay of row C", 64'(found), 0);
       if (found != 0) $display("INFO QUEUE_UE record address %0h", addr);
 
@@ -1296,7 +1296,7 @@
       reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 1);
       ev_find_records(EVT_REPLAY_ERROR, found, addr, syndrome);
       expect_equal("REPLAY_ERROR records", 64'(found), 0);
-      ev_find_records(EVENT_QUEUE_UE, found, addr, syndrome);
+      ev_find_records(EVT_QUEUE_UE, found, addr, syndrome);
       expect_equal("QUEUE_UE records", 64'(found), 0);
       if (found != 0) $display("INFO QUEUE_UE record address %0h", addr);
       if (!seq_last_rollback || sup_fault_o != RAIL_HEALTHY) return;

@@ -110,7 +110,6 @@
   localparam int unsigned QUEUE_AR = 0;
   localparam int unsigned QUEUE_AW = 3;
   localparam int unsigned QUEUE_W = 4;
-  localparam logic [4:0] EVENT_QUEUE_UE = 5'd27;
   localparam logic [AXI_ADDR_W-1:0] QUEUE_AREA = SRAM_BASE + 48'h2_8000;
   localparam logic [AXI_ADDR_W-1:0] QUEUE_READ_AREA = SRAM_BASE + 48'h3_0000;
   localparam int unsigned QUEUE_BURSTS = 8;
@@ -219,7 +218,7 @@
     int unsigned found;
     logic [AXI_ADDR_W-1:0] addr;
     logic [ECC_SYND_W-1:0] syndrome;
-    ev_find_records(EVENT_QUEUE_UE, found, addr, syndrome);
+    ev_find_records(EVT_QUEUE_UE, found, addr, syndrome);
     expect_equal("QUEUE_UE records", 64'(found), 1);
     expect_equal("QUEUE_UE queue number", 64'(addr), 64'(queue));
     expect_equal("QUEUE_UE syndrome", 64'(syndrome), 0);
