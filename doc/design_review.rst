@@ -311,7 +311,8 @@ its RTL was written.
      - high
      - A refused W beat, for bad strobes or bad data, also asks for a rollback, which turns a
        running checkpoint into a rollback at once, as HOLD does.
-     - SRAM ``queue_ue_w`` (one rollback request); the top-level rollback is not yet covered
+     - SRAM ``queue_ue_w`` (one rollback request); ``sram_queue_ue_w`` 106 (rollback to the
+       committed image)
    * - QU-2
      - Two flipped bits in a replay row, which the controller wrote without a decode, left memory
        unlike its checkpoint image after a rollback reported as successful.

@@ -37,8 +37,9 @@ The status column uses five words.
 - **partial** means that part of the rule is checked, and the cell names the part that is not.
 - **not covered** means that nothing checks the rule.
 
-Top-level statuses are those of the latest full top-level run, in which every test passed, and
-of the latest run of the 32 KiB list. No top-level test stands as a known issue.
+Top-level statuses are those of the latest full top-level run and of the latest run of the 32
+KiB list. The top-level tests of a replayed marked codeword, ``replay_marked_ue`` and
+``replay_marked_upset``, stand as known issues, and every other top-level test passed.
 Unit statuses are from runs of the hold, undo, SRAM, voter, router queue, event log, register
 file, watchdog and lane model benches, all of which passed. SRAM
 ``patrol_pass`` runs on the 1 MiB build and the other SRAM tests on the 64 KiB build.
@@ -584,9 +585,11 @@ Shared SRAM
        AR, R, AW or B entry and a replay row that does not decode raise the full-reset request, a
        refused W beat answers SLVERR and requests a rollback, and a lost write-back is dropped.
      - SRAM ``queue_ue_ar``, ``queue_ue_r``, ``queue_ue_fix``, ``queue_ue_aw``, ``queue_ue_w``,
-       ``queue_ue_b``, ``queue_ue_replay``, ``queue_ue_slots``; queue and controller checkers. No
-       top-level test yet
-     - partial (no top-level test of the full-reset request or of the rollback)
+       ``queue_ue_b``, ``queue_ue_replay``, ``queue_ue_slots``; queue and controller checkers;
+       ``sram_queue_ue_ar`` 104, ``sram_queue_ue_aw`` 105 (full-reset request, then a supervisor
+       reset and the program again) and ``sram_queue_ue_w`` 106 (SLVERR B, rollback to the
+       committed image)
+     - partial (no top-level test of an R, B, write-back or replay-row entry)
      - none
 
 Where requests meet
@@ -998,8 +1001,10 @@ Undo log
      - An old row that holds an uncorrectable codeword is logged as read with the syndrome class
        of each codeword, and the replay writes it back unchanged without an error.
      - SRAM ``handoff_ue`` and the hand-off check of every SRAM test; undo
-       ``undo_marked_codeword``; SRAM and undo-log checkers
-     - partial (no top-level test)
+       ``undo_marked_codeword``; SRAM and undo-log checkers; ``replay_marked_ue`` 243, a known
+       issue, in which the rows come back bit for bit but the controller posts ``QUEUE_UE`` 6 and
+       raises the full-reset request for the replayed marked codewords
+     - partial (the top-level rollback is a known issue)
      - ``cp_log_old_ue``
    * - UL-16
      - Events of one cycle leave one per cycle in the order ``REPLAY_ERROR``, ``LOG_OVERFLOW``,
@@ -1020,7 +1025,8 @@ Undo log
    * - UL-19
      - A marked codeword whose syndrome is no longer of its class stops the replay, two log
        upsets that make a valid or a correctable codeword included.
-     - undo ``undo_marked_upset``
+     - undo ``undo_marked_upset``; ``replay_marked_upset`` 244 (one log upset, known issue for the
+       ``QUEUE_UE`` 6 of the newer marked row)
      - pass
      - none
    * - UL-20
