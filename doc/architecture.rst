@@ -180,7 +180,12 @@ decoder:
 Each queue's report sets a pending bit, and the lowest pending queue posts ``QUEUE_UE`` in a cycle
 without a row-pipeline access event, ahead of the read pipeline's queued events. A replay row
 reads no bank, so stage 2 takes the row itself in place of the macro row, and stage 3 writes the
-copy whose syndromes it holds. A replay row with an uncorrectable codeword raises the same flag.
+copy whose syndromes it holds. The marks of a replay row come with it from the undo log. They
+sit in the replay slot's checked field beside the row address, which the slot holds in three
+copies, and travel in the stage control in ``cv_tmr_reg``. Stage 3 compares each codeword's
+registered syndrome and uncorrectable flag with the class of its mark (for mark 0 or 1 only the
+uncorrectable flag counts), and a codeword out of its class raises the same flag. The compare
+sits on registered values, so no decoder is added to the stage-3 path.
 The word, record and replay slots have depth one, so their entries sit only in the triplicated
 head. After issue the word-port data travels like lane data, in the single-copy stage flops listed
 under Self-protection.
@@ -229,8 +234,8 @@ checker asserts it. The epoch flags are cleared only by ``commit``, so the disca
 rollback pulses it.
 
 The count, the epoch flags, the pending events, the replay pointer, the stage valid bits and the
-row address on the replay port sit in ``cv_tmr_reg``. Row data sits in plain flops, because its
-check bits travel with it into the SRAM. The single event slot is fed from pending bits.
+row address and marks on the replay port sit in ``cv_tmr_reg``. Row data sits in plain flops,
+because its check bits travel with it into the SRAM. The single event slot is fed from pending bits.
 
 Recovery sequencer
 ------------------

@@ -317,8 +317,9 @@ its RTL was written.
      - Two flipped bits in a replay row, which the controller wrote without a decode, left memory
        unlike its checkpoint image after a rollback reported as successful.
      - medium
-     - Stage 2 takes the replay row itself, stage 3 writes the copy it checked, and an
-       uncorrectable codeword raises the full-reset request with ``QUEUE_UE`` 6.
+     - Stage 2 takes the replay row itself, stage 3 writes the copy it checked, and a codeword
+       out of the class of its undo-log mark raises the full-reset request with ``QUEUE_UE`` 6.
+       A codeword logged as uncorrectable passes under its mark.
      - SRAM ``queue_ue_replay``
    * - QU-3
      - After issue, a word-port write travels in plain stage flops and is encoded afresh in stage

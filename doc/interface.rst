@@ -481,10 +481,20 @@ place in the order of its ID. A beat whose data does not decode is refused and r
 way. The lanes may already have dropped the bytes of the refused beat from their caches, so the
 controller asks for a rollback, which the sequencer takes like HOLD (see Triggers).
 
-A replay row never holds an uncorrectable codeword, because the undo log stops the replay before
-such an entry. The controller decodes every replay row on its way to the bank. A row with an
-uncorrectable codeword is written as it arrived, posts ``QUEUE_UE`` with address 6 and raises the
-full-reset request.
+A replay row arrives with the mark of each codeword as logged (see Undo log). It holds an
+uncorrectable codeword only under mark 2 or 3, and the undo log has checked the class of such a
+codeword before it sends the row. The controller decodes every replay row on its way to the bank
+and checks each codeword against its mark:
+
+- mark 0 or 1: not uncorrectable;
+- mark 2: syndrome 0, or p = 1 and a position above 136;
+- mark 3: p = 0 and a position other than 0.
+
+A codeword that fails this check was upset after the log checked it. Its row is written as it
+arrived, posts ``QUEUE_UE`` with address 6 and raises the full-reset request. A row whose
+codewords all pass is written as it arrived with no event, so a codeword logged as uncorrectable
+reads as uncorrectable again. A single-bit error in a codeword with mark 0 or 1 is left for a
+later read or patrol read.
 
 The word, record and replay slots hold one entry each, in three copies rather than under check
 bits, so an upset copy is outvoted.
@@ -819,7 +829,8 @@ logged:
      - as read, uncorrectable with even parity (p = 0, position not 0)
 
 A replay writes the entries back newest first, each row whole through the SRAM controller, which
-does not log them. A row leaves every cycle that the controller takes one. The controller's replay
+does not log them. The replay port carries the row address, the row and the four marks of the
+entry. A row leaves every cycle that the controller takes one. The controller's replay
 slot takes a row every other cycle, so a full log replays in at most 520 cycles from the replay
 request to its end. A single-bit error in a codeword with mark 0, or in the address, is
 corrected on the way out. A codeword with another mark is written back exactly as it is stored,

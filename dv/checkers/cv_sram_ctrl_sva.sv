@@ -58,6 +58,8 @@ module cv_sram_ctrl_sva
     input row_stage_t                 s2,
     input row_stage_t                 s3,
     input logic                       s3_last,
+    input logic                       stall,
+    input logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] s3_syndrome,
     input logic                       s4_valid,
     input logic                       s4_write,
     input row_addr_t                  s4_row_addr,
@@ -219,6 +221,34 @@ module cv_sram_ctrl_sva
       queue_post
   ));
 
+  // REPLAY ROW CHECK
+  // A replay row fails when a codeword has left the class of its mark. An unmarked codeword may
+  // carry one flip.
+  logic [ROW_WORDS-1:0] replay_class_ok;
+
+  always_comb begin
+    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
+      automatic logic zero = (s3_syndrome[word] == '0);
+      automatic logic odd = s3_syndrome[word][ECC_SYND_W-1];
+      automatic logic [ECC_SYND_W-2:0] position = s3_syndrome[word][ECC_SYND_W-2:0];
+      unique case (s3.ctrl.mark[word])
+        MARK_UE_ODD: replay_class_ok[word] = zero || (odd && (32'(position) > LAST_POSITION));
+        MARK_UE_EVEN: replay_class_ok[word] = !odd && (position != '0);
+        default: replay_class_ok[word] = zero || (odd && (32'(position) <= LAST_POSITION));
+      endcase
+    end
+  end
+
+  assert property (disable iff (!rst_ni)
+      s3.valid && s3_last && !stall && (s3.ctrl.kind == OP_REPLAY) |=>
+      replay_error == $past(
+      replay_class_ok != '1
+  ));
+  assert property (disable iff (!rst_ni)
+      !(s3.valid && s3_last && !stall && (s3.ctrl.kind == OP_REPLAY)) |=> !replay_error);
+  assert property (disable iff (!rst_ni) s1.valid && (s1.ctrl.kind != OP_REPLAY) |->
+      s1.ctrl.mark == '0);
+
   // STAGE 3 IS FREE WHEN STAGE 2 MOVES ON
   assert property (disable iff (!rst_ni) s2.valid && s3.valid |-> s3_last);
 
@@ -289,6 +319,8 @@ bind cv_sram_ctrl cv_sram_ctrl_sva u_sram_ctrl_sva (
     .s2              (u_row_pipe.s2_q),
     .s3              (u_row_pipe.s3_q),
     .s3_last         (u_row_pipe.s3_last),
+    .stall           (u_row_pipe.stall),
+    .s3_syndrome     (u_row_pipe.syndrome_q),
     .s4_valid        (u_row_pipe.s4_q.valid),
     .s4_write        (u_row_pipe.s4_q.write),
     .s4_row_addr     (u_row_pipe.s4_q.row_addr),

@@ -33,6 +33,7 @@ module cv_undo_log_sva
     input logic                            replay_ready,
     input logic      [SRAM_ROW_ADDR_W-1:0] replay_row_addr,
     input sram_row_t                       replay_row,
+    input word_mark_e [     ROW_WORDS-1:0] replay_mark_port,
 
     // Events
     input logic   events_valid,
@@ -91,6 +92,8 @@ module cv_undo_log_sva
       replay_row_addr
   ) && $stable(
       replay_row
+  ) && $stable(
+      replay_mark_port
   ));
 
   // REPLAY ORDER
@@ -181,6 +184,25 @@ module cv_undo_log_sva
 
   assert property (disable iff (!rst_ni) handshake |-> replay_class_ok == '1);
 
+  // The port carries the marks as stored, so one upset in the log may change a mark. The row
+  // must still pass the SRAM's check against the marks it carries.
+  logic [ROW_WORDS-1:0] port_class_ok;
+
+  always_comb begin
+    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
+      automatic logic zero = (replay_syndrome[word] == '0);
+      automatic logic odd = replay_syndrome[word][ECC_SYND_W-1];
+      automatic logic [ECC_SYND_W-2:0] position = replay_syndrome[word][ECC_SYND_W-2:0];
+      unique case (replay_mark_port[word])
+        MARK_UE_ODD: port_class_ok[word] = zero || (odd && (32'(position) > LAST_POSITION));
+        MARK_UE_EVEN: port_class_ok[word] = !odd && (position != '0);
+        default: port_class_ok[word] = zero || (odd && (32'(position) <= LAST_POSITION));
+      endcase
+    end
+  end
+
+  assert property (disable iff (!rst_ni) handshake |-> port_class_ok == '1);
+
   // EVENTS
   assert property (disable iff (!rst_ni) events_valid |->
       (event_rec.kind == EVT_LOG_OVERFLOW) || (event_rec.kind == EVT_OUTPUT_COMMIT) ||
@@ -213,6 +235,7 @@ bind cv_undo_log cv_undo_log_sva u_undo_log_sva (
     .replay_ready    (replay.ready),
     .replay_row_addr (replay.row_addr),
     .replay_row      (replay.row),
+    .replay_mark_port(replay.mark),
     .events_valid    (events.valid),
     .event_rec       (events.event_rec)
 );

@@ -41,6 +41,7 @@ module cv_sram_queue_probe #(
     endtask
 
     function automatic bit peek(int slot, int bit_index);
+      $fatal(1, "%m: queue of depth one has no slots (slot %0d bit %0d)", slot, bit_index);
       return 1'b0;
     endfunction
   end

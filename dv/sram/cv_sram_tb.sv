@@ -673,11 +673,11 @@ module cv_sram_tb;
     seen.slot = slot;
     seen.rec = record;
     event_log.push_back(seen);
-    if (rec.kind == EVT_QUEUE_UE) begin
-      check(slot == 0 && rec.lane == '0 && rec.syndrome == '0 && rec.addr <= 6, $sformatf(
-            "QUEUE_UE in slot %0d, lane %0d, address 0x%0h, syndrome 0x%0h", slot, rec.lane,
-            rec.addr, rec.syndrome));
-      queue_ue_seen.push_back(int'(rec.addr));
+    if (record.kind == EVT_QUEUE_UE) begin
+      check(slot == 0 && record.lane == '0 && record.syndrome == '0 && record.addr <= 6, $sformatf(
+            "QUEUE_UE in slot %0d, lane %0d, address 0x%0h, syndrome 0x%0h", slot, record.lane,
+            record.addr, record.syndrome));
+      queue_ue_seen.push_back(int'(record.addr));
       return;
     end
     if (ignore_row.exists(row)) return;
@@ -844,11 +844,12 @@ module cv_sram_tb;
     rec_drop = 1;
   endtask
 
-  task automatic replay_request(int row, sram_row_t value);
+  task automatic replay_request(int row, sram_row_t value, word_mark_e [ROW_WORDS-1:0] mark = '0);
     replay_drop = 0;
     replay.valid <= 1'b1;
     replay.row_addr <= SRAM_ROW_ADDR_W'(row);
     replay.row <= value;
+    replay.mark <= mark;
     do @(posedge clk); while (!replay.ready);
     replay_drop = 1;
   endtask
@@ -1625,8 +1626,12 @@ module cv_sram_tb;
           if (n % 2 == 0) row = int'(SYS_BASE / ROW_BYTES + $urandom_range(SYS_AREA_BYTES / ROW_BYTES - 1));
           for (int k = 0; k < ROW_WORDS; k++) words[k] = encode({$urandom, $urandom, $urandom, $urandom});
           value = interleave(words);
-          replay_request(row, value);
-          image_replay(row, value);
+          if (n % 4 == 1) begin
+            replay_marked_row(row, words);
+          end else begin
+            replay_request(row, value);
+            image_replay(row, value);
+          end
           wait_cycles($urandom_range(30));
         end
       end
@@ -2107,11 +2112,11 @@ module cv_sram_tb;
   // A write that the controller never performs leaves the image and the expectations.
   function automatic void withdraw_write(sram_write write);
     longint addr;
-    if (write.bytes.first(addr)) begin
+    if (write.bytes.first(addr) != 0) begin
       do begin
         image[addr] = image_before[addr];
         known[addr] = known_before[addr];
-      end while (write.bytes.next(addr));
+      end while (write.bytes.next(addr) != 0);
     end
     foreach (write.rows[i]) begin
       pending_rows[write.rows[i]]--;
@@ -2173,8 +2178,8 @@ module cv_sram_tb;
     wait_cycles(6);
     foreach (b_expect[i]) begin
       longint addr;
-      if (b_expect[i].bytes.first(addr)) begin
-        do known[addr] = 0; while (b_expect[i].bytes.next(addr));
+      if (b_expect[i].bytes.first(addr) != 0) begin
+        do known[addr] = 0; while (b_expect[i].bytes.next(addr) != 0);
       end
       foreach (b_expect[i].rows[j]) pending_rows[b_expect[i].rows[j]]--;
       foreach (b_expect[i].rows[j]) handoff_lenient[b_expect[i].rows[j]] = 1;
@@ -2437,10 +2442,59 @@ module cv_sram_tb;
     later_traffic();
   endtask
 
-  // A replay row with two flipped bits in one codeword is found in the row pipeline.
+  // Flips that give a syndrome with odd parity, above or up to the last codeword position.
+  function automatic logic [ECC_CODE_W-1:0] odd_flips(int count, bit beyond);
+    for (int attempt = 0; attempt < 1000; attempt++) begin
+      logic [ECC_CODE_W-1:0] flips = '0;
+      logic [ECC_SYND_W-1:0] syndrome;
+      while (flip_count(flips) < count) flips[$urandom_range(ECC_CODE_W - 1)] = 1'b1;
+      syndrome = flip_syndrome(flips);
+      if (syndrome[ECC_SYND_W-1] && ((int'(syndrome[ECC_SYND_W-2:0]) > ECC_CODE_W - 1) == beyond)) return flips;
+    end
+    check(0, "no flip pattern found for the wanted syndrome class");
+    return '0;
+  endfunction
+
+  // A replay row holding two uncorrectable codewords under their UE marks, one of even parity and
+  // one of odd. It must be written as stored, with no QUEUE_UE and no full-reset request.
+  task automatic replay_marked_row(int row, ecc_word_t [ROW_WORDS-1:0] words);
+    int even_word = $urandom_range(ROW_WORDS - 1);
+    int odd_word = (even_word + 1 + $urandom_range(ROW_WORDS - 2)) % ROW_WORDS;
+    int first = $urandom_range(ECC_CODE_W - 1);
+    int second = $urandom_range(ECC_CODE_W - 2);
+    logic [ECC_CODE_W-1:0] even_flips = '0;
+    logic [ECC_CODE_W-1:0] odd_pattern = odd_flips(3, 1);
+    ecc_word_t [ROW_WORDS-1:0] stored = words;
+    word_mark_e [ROW_WORDS-1:0] mark = '0;
+    if (second >= first) second++;
+    even_flips[first] = 1'b1;
+    even_flips[second] = 1'b1;
+    stored[even_word] = words[even_word] ^ even_flips;
+    stored[odd_word] = words[odd_word] ^ odd_pattern;
+    mark[even_word] = MARK_UE_EVEN;
+    mark[odd_word] = MARK_UE_ODD;
+    replay_request(row, interleave(stored), mark);
+    image_replay(row, interleave(words));
+    planted[row*ROW_WORDS+even_word] = even_flips;
+    planted[row*ROW_WORDS+odd_word] = odd_pattern;
+  endtask
+
+  // Replay rows with uncorrectable codewords. Under their UE marks they are written through. A
+  // UE-marked codeword that reads as correctable, and an unmarked one flipped twice in the replay
+  // slot, are found in the row pipeline.
   task automatic test_queue_ue_replay();
     int id = find_queue("u_replay_slot");
-    int row = int'((SYS_BASE - 4096) / ROW_BYTES) + $urandom_range(4096 / ROW_BYTES - 1);
+    int first_row = int'((SYS_BASE - 4096) / ROW_BYTES);
+    int row = first_row + $urandom_range(4096 / ROW_BYTES - 1);
+    int marked_row = first_row + (row - first_row + 1 + $urandom_range(4096 / ROW_BYTES / 2 - 1)) %
+        (4096 / ROW_BYTES);
+    int lost_row = first_row + (marked_row - first_row + 1 + $urandom_range(4096 / ROW_BYTES / 2 - 2)) %
+        (4096 / ROW_BYTES);
+    int lost_word = $urandom_range(ROW_WORDS - 1);
+    logic [ECC_CODE_W-1:0] lost_flips = odd_flips(3, 0);
+    word_mark_e [ROW_WORDS-1:0] lost_mark = '0;
+    ecc_word_t [ROW_WORDS-1:0] clean;
+    ecc_word_t [ROW_WORDS-1:0] lost;
     int k = $urandom_range(ROW_WORDS - 1);
     int first = $urandom_range(ECC_CODE_W - 1);
     int second = $urandom_range(ECC_CODE_W - 2);
@@ -2451,6 +2505,38 @@ module cv_sram_tb;
     if (second >= first) second++;
     flips[first] = 1'b1;
     flips[second] = 1'b1;
+
+    // marked, written through
+    for (int w = 0; w < ROW_WORDS; w++) words[w] = encode({$urandom, $urandom, $urandom, $urandom});
+    replay_marked_row(marked_row, words);
+    replay.valid <= 1'b0;
+    wait_cycles(64);
+    check_queue_events('{});
+    check(!idle.sram_fatal, "full-reset request for a replay row under its UE marks");
+    check(rollback_requests == 0, "rollback request for a replay row");
+
+    // The three flips read as one correctable error, so the row is kept away from the patrol
+    // and its checks until a clean row replaces it.
+    for (int w = 0; w < ROW_WORDS; w++) clean[w] = encode({$urandom, $urandom, $urandom, $urandom});
+    lost = clean;
+    lost[lost_word] = clean[lost_word] ^ lost_flips;
+    lost_mark[lost_word] = MARK_UE_EVEN;
+    ignore_row[lost_row] = 1;
+    fatal_expected = 1;
+    replay_request(lost_row, interleave(lost), lost_mark);
+    replay.valid <= 1'b0;
+    wait_cycles(64);
+    check_queue_events('{QUEUE_REPLAY});
+    check(idle.sram_fatal, "no full-reset request for a UE-marked codeword that reads as correctable");
+    replay_request(lost_row, interleave(clean));
+    replay.valid <= 1'b0;
+    image_replay(lost_row, interleave(clean));
+    wait_cycles(64);
+    ignore_row.delete(lost_row);
+    reset_after_fatal(0);
+    queue_ue_seen.delete();
+
+    // unmarked, flipped in the slot
     for (int w = 0; w < ROW_WORDS; w++) words[w] = encode({$urandom, $urandom, $urandom, $urandom});
     data = interleave(words);
     stall_row_pipe(64);
@@ -2504,6 +2590,7 @@ module cv_sram_tb;
     replay.valid = 1'b0;
     replay.row_addr = '0;
     replay.row = '0;
+    replay.mark = '0;
     foreach (pending_rows[i]) pending_rows[i] = 0;
     for (int i = 0; i < 8; i++) hot_rows.push_back($urandom_range(SYS_BASE / ROW_BYTES - 1));
 

@@ -201,12 +201,13 @@ module cv_undo_log_tb;
   int unsigned ready_percent;
   logic slot_full;
   entry_t written[$];
+  marks_t mark_upsets[int];  // mark bits flipped in the log, by entry
   logic random_ready;
   int unsigned ready_seed;
 
   always_ff @(posedge clk) begin
     if (replay.valid && replay.ready) begin
-      written.push_back('{mark: '0, row_addr: replay.row_addr, row: replay.row});
+      written.push_back('{mark: replay.mark, row_addr: replay.row_addr, row: replay.row});
     end
     slot_full <= replay.valid && replay.ready;
   end
@@ -300,6 +301,7 @@ module cv_undo_log_tb;
     hold.output_commit = 1'b0;
     cfg.log_high_water = UNDO_COUNT_W'(LOG_HIGH_WATER_RESET);
     reference_entries.delete();
+    mark_upsets.delete();
     reference_unrecoverable = 1'b0;
     reference_output_committed = 1'b0;
     written.delete();
@@ -335,6 +337,7 @@ module cv_undo_log_tb;
     raised = 1'b0;
     if (commit) begin
       reference_entries.delete();
+      mark_upsets.delete();
       reference_unrecoverable = 1'b0;
       reference_output_committed = 1'b0;
     end
@@ -387,6 +390,7 @@ module cv_undo_log_tb;
   task automatic commit_log();
     ctl.commit = 1'b1;
     reference_entries.delete();
+    mark_upsets.delete();
     reference_unrecoverable = 1'b0;
     reference_output_committed = 1'b0;
     @(negedge clk);
@@ -416,18 +420,27 @@ module cv_undo_log_tb;
     expect_value("busy after the replay", 64'(ctl.replay_busy), 0);
   endtask
 
-  // Rows written by a replay must be the logged old rows, newest first, down to the entry
-  // before stop_index.
+  // Rows written by a replay must be the logged old rows with their marks, newest first, down
+  // to the entry before stop_index.
   task automatic expect_replay(string where, int unsigned stop_index);
     int unsigned rows;
+    int unsigned entry;
+    marks_t mark;
     rows = reference_entries.size() - stop_index;
     expect_value({where, ": rows written"}, written.size(), rows);
     for (int unsigned index = 0; index < rows && index < written.size(); index++) begin
-      if (written[index].row_addr != reference_entries[reference_entries.size()-1-index].row_addr ||
-          written[index].row != reference_entries[reference_entries.size()-1-index].row) begin
+      entry = reference_entries.size() - 1 - index;
+      mark = reference_entries[entry].mark;
+      if (mark_upsets.exists(entry)) mark = mark ^ mark_upsets[entry];
+      if (written[index].row_addr != reference_entries[entry].row_addr ||
+          written[index].row != reference_entries[entry].row) begin
         $display("ERROR: %s: row %0d of the replay is address 0x%0h, expected entry %0d at 0x%0h",
-                 where, index, written[index].row_addr, reference_entries.size() - 1 - index,
-                 reference_entries[reference_entries.size()-1-index].row_addr);
+                 where, index, written[index].row_addr, entry, reference_entries[entry].row_addr);
+        errors++;
+      end
+      if (written[index].mark != mark) begin
+        $display("ERROR: %s: row %0d of the replay carries marks 0x%0h, expected 0x%0h", where,
+                 index, written[index].mark, mark);
         errors++;
       end
     end
@@ -435,6 +448,7 @@ module cv_undo_log_tb;
 
   task automatic after_full_replay();
     reference_entries.delete();
+    mark_upsets.delete();
   endtask
 
   // LOG RAM UPSETS
@@ -448,6 +462,12 @@ module cv_undo_log_tb;
       u_dut.u_tail_ram.mem[index][entry_bit-HEAD_BITS] =
           ~u_dut.u_tail_ram.mem[index][entry_bit-HEAD_BITS];
     end
+  endtask
+
+  task automatic flip_entry_mark(int unsigned index, int unsigned word, int unsigned mark_index);
+    flip_entry_bit(index, mark_bit(word, mark_index));
+    if (!mark_upsets.exists(index)) mark_upsets[index] = '0;
+    mark_upsets[index][word] = word_mark_e'(mark_upsets[index][word] ^ (2'b01 << mark_index));
   endtask
 
   function automatic int unsigned row_bit(int unsigned word, int unsigned code_bit);
@@ -615,6 +635,8 @@ module cv_undo_log_tb;
     handoff_rows(2, 0, expected);
     expect_value("fired pulses after the third arm", fired_pulses, 3);
     expect_value("stored mark flipped", 64'(stored_marks(3)), 64'(MARK_UE_ODD) << (MARK_BITS * 2));
+    mark_upsets[3] = '0;
+    mark_upsets[3][2] = MARK_UE_ODD;
     run_replay(cycles);
     expect_replay("replay after a mark bit", 0);
     expect_value("error pulses after a mark bit", error_pulses, 1);
@@ -936,6 +958,7 @@ module cv_undo_log_tb;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
     reference_entries.delete();
+    mark_upsets.delete();
     expect_flags("first cycle after reset");
     expect_value("busy after reset", 64'(ctl.replay_busy), 0);
     expect_value("replay valid after reset", 64'(replay.valid), 0);
@@ -1018,9 +1041,9 @@ module cv_undo_log_tb;
     reference_entries[first+3].row = flip_row_bit(reference_entries[first+3].row, 0, single_bit);
 
     // Marks set on clean codewords of plain entries
-    flip_entry_bit(3, mark_bit(0, 0));
-    flip_entry_bit(4, mark_bit(1, 1));
-    flip_entry_bit(first + 6, mark_bit(3, 0));
+    flip_entry_mark(3, 0, 0);
+    flip_entry_mark(4, 1, 1);
+    flip_entry_mark(first + 6, 3, 0);
 
     run_replay(cycles);
     expect_replay("replay with marked codewords", 0);

@@ -37,6 +37,7 @@ module cv_undo_replay
     slot_t                 s3;           // corrected row on the replay port
     logic                  s3_error;
     row_index_t            s3_row_addr;
+    word_mark_e [ROW_WORDS-1:0] s3_mark;
     logic                  done;
     logic                  error;
   } state_t;
@@ -166,10 +167,8 @@ module cv_undo_replay
   logic [AXI_ADDR_W-1:0] error_addr_q;
   logic [ECC_SYND_W-1:0] error_syndrome_q;
   logic unused_word_corrected;
-  logic unused_marks;
 
   assign unused_word_corrected = ^word_corrected;
-  assign unused_marks = ^s2_entry_q.mark;
 
   always_comb begin
     error_word = '0;
@@ -224,6 +223,7 @@ module cv_undo_replay
       state_d.s3_error = state_q.s2.valid && entry_error;
       if (state_q.s2.valid) begin
         state_d.s3_row_addr = fixed_row_addr;
+        state_d.s3_mark = s2_entry_q.mark;
       end
     end
 
@@ -260,6 +260,7 @@ module cv_undo_replay
   assign replay.valid = state_q.s3.valid && !state_q.s3_error;
   assign replay.row_addr = state_q.s3_row_addr;
   assign replay.row = s3_row_q;
+  assign replay.mark = state_q.s3_mark;
 
   assign busy_o = state_q.active;
   assign done_o = state_q.done;

@@ -1,4 +1,4 @@
-// Whole raw rows with their row address: undo-log replay writes.
+// Whole raw rows with their row address and codeword marks: undo-log replay writes.
 interface cv_sram_row_if;
   import cv_pkg::*;
 
@@ -6,8 +6,9 @@ interface cv_sram_row_if;
   logic                            ready;
   logic      [SRAM_ROW_ADDR_W-1:0] row_addr;
   sram_row_t                       row;
+  word_mark_e [ROW_WORDS-1:0]      mark;
 
-  modport source(output valid, input ready, output row_addr, output row);
+  modport source(output valid, input ready, output row_addr, output row, output mark);
 
-  modport sink(input valid, output ready, input row_addr, input row);
+  modport sink(input valid, output ready, input row_addr, input row, input mark);
 endinterface

@@ -51,6 +51,7 @@ package cv_row_pkg;
     logic                   half_sel;
     logic [ROW_WORDS-1:0]   full;         // taken whole with the given check bits
     logic [ROW_WORDS-1:0]   encode;       // written in part, merged and re-encoded
+    word_mark_e [ROW_WORDS-1:0] mark;     // replay row, logged class of each codeword
   } op_ctrl_t;
 
   // Payload part, plain flops.

@@ -43,9 +43,11 @@ module cv_sram_ctrl
     offset_t   addr;
   } rec_entry_t;
 
+  // The marks sit in the checked field with the address, which the slot holds in three copies.
   typedef struct packed {
-    sram_row_t row;
-    row_addr_t row_addr;
+    sram_row_t                  row;
+    word_mark_e [ROW_WORDS-1:0] mark;
+    row_addr_t                  row_addr;
   } replay_entry_t;
 
   // Queue numbers of the QUEUE_UE event
@@ -233,12 +235,12 @@ module cv_sram_ctrl
   cv_sram_queue #(
       .WIDTH    ($bits(replay_entry_t)),
       .DEPTH    (1),
-      .CHECKED_W(SRAM_ROW_ADDR_W)
+      .CHECKED_W($bits(replay_entry_t) - ROW_BITS)
   ) u_replay_slot (
       .clk            (clk),
       .rst_ni         (rst_ni),
       .push_i         (replay.valid && replay.ready),
-      .push_data_i    ({replay.row, replay.row_addr & ROW_ADDR_MASK}),
+      .push_data_i    ({replay.row, replay.mark, replay.row_addr & ROW_ADDR_MASK}),
       .pop_i          (cand_take[CAND_REPLAY]),
       .head_o         (replay_head),
       .empty_o        (replay_empty),
@@ -292,6 +294,7 @@ module cv_sram_ctrl
     cand_ctrl[CAND_REPLAY].row_addr = replay_head.row_addr;
     cand_ctrl[CAND_REPLAY].touches_row = 1'b1;
     cand_ctrl[CAND_REPLAY].full = '1;
+    cand_ctrl[CAND_REPLAY].mark = replay_head.mark;
     cand_data[CAND_REPLAY].strb = '1;
     for (int unsigned index = 0; index < ROW_WORDS; index++) begin
       cand_data[CAND_REPLAY].check[index] = replay_words[index].check;

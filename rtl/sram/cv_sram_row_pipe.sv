@@ -637,8 +637,24 @@ module cv_sram_row_pipe
       };
 
   // REPLAY ROW CHECK
-  // The undo log never sends an uncorrectable codeword, so one found here was upset on its way.
+  // The undo log sends an uncorrectable codeword only under a UE mark, after checking that its
+  // syndrome still has the marked class. A codeword out of its class here was upset on its way.
+  // Under mark 0 or 1 only an uncorrectable codeword counts, as a single flip is corrected later.
+  logic [ROW_WORDS-1:0] class_lost;
   logic replay_bad;
+
+  always_comb begin
+    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
+      unique case (s3_q.ctrl.mark[word])
+        MARK_UE_ODD:
+        class_lost[word] = !(double_error[word] && syndrome_q[word][ECC_SYND_W-1]) &&
+            (syndrome_q[word] != '0);
+        MARK_UE_EVEN:
+        class_lost[word] = !(double_error[word] && !syndrome_q[word][ECC_SYND_W-1]);
+        default: class_lost[word] = double_error[word];
+      endcase
+    end
+  end
 
   cv_tmr_reg #(
       .WIDTH(1)
@@ -646,7 +662,8 @@ module cv_sram_row_pipe
       .clk        (clk),
       .rst_ni     (rst_ni),
       .en_i       (1'b1),
-      .d_i        (!stall && s3_q.valid && s3_last && (s3_q.ctrl.kind == OP_REPLAY) && row_bad),
+      .d_i        (!stall && s3_q.valid && s3_last && (s3_q.ctrl.kind == OP_REPLAY) &&
+                   (class_lost != '0)),
       .q_o        (replay_bad),
       .corrected_o(corrected[4])
   );
