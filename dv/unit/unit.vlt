@@ -42,3 +42,5 @@ lint_off -rule MULTIDRIVEN -file "*rtl/core/cv_evlog_stage.sv" -match "*'staged_
 // its own time unit. The RTL and its checker hold no delays.
 lint_off -rule TIMESCALEMOD -file "*rtl/*"
 lint_off -rule TIMESCALEMOD -file "*dv/checkers/cv_regfile_sva.sv"
+// The reference package numbers the event slots of every unit, and the lane bench uses none of them.
+lint_off -rule UNUSEDPARAM -file "*dv/tb/cv_ref_pkg.sv" -match "*EVENT_SLOT_*"
