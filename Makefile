@@ -160,6 +160,7 @@ test: $(TB_BIN) $(TB_PLAIN_BIN) $(TB_L1_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) \
 	rm -rf $(COV)/runs
 	@mkdir -p $(COV)/runs
 	python3 scripts/run_tests.py --jobs $(JOBS) --coverage $(COV)/runs \
+	  --long-suite $(TB_PLAIN_BIN):dv/tests/tests_long.list \
 	  --suite $(TB_L1_BIN):dv/tests/tests_l1_32k.list \
 	  --split-suite $(TB_BIN):$(TB_PLAIN_BIN):dv/tests/tests.list \
 	  --suite $(SRAM_TB_BIN):dv/sram/tests.list \

@@ -6,7 +6,8 @@ request path, to the undo-log entry and to the handling of uncorrectable SRAM qu
 each before their RTL. Each reviewer worked concrete cases through the plan and
 reported only faults that could be shown with a failing case.
 The table keeps every finding, the fix now in the design, and the test or run that covers it.
-Test names refer to ``dv/tests/tests.list`` (top level, with the seed),
+Test names refer to ``dv/tests/tests.list`` and ``dv/tests/tests_long.list`` (top level, with
+the seed),
 ``dv/tests/tests_l1_32k.list`` (top level with a 32 KiB lane L1), ``dv/sram/tests.list``
 (SRAM unit, marked "SRAM"), ``dv/unit/hold_buffer.list`` (hold buffer unit, marked "hold"),
 ``dv/unit/watchdog.list`` (watchdog unit, marked "watchdog"), the undo-log unit bench (marked

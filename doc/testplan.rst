@@ -2084,8 +2084,9 @@ Code coverage
 merges the files with ``verilator_coverage`` and prints one table per RTL file. The lane model
 bench and the C self-tests hold no RTL and write none. The counters make the top-level bench
 about three times slower, so only the first seed of each top-level test name in
-``dv/tests/tests.list`` runs on the counting build; its other seeds run on a build without
-counters and count nothing. Every unit list and the 32 KiB list run on counting builds. Testbench and checker code carries no
+``dv/tests/tests.list`` runs on the counting build. Its other seeds, and every run of the long
+latency and classification tests in ``dv/tests/tests_long.list``, run on a build without counters
+and count nothing. Every unit list and the 32 KiB list run on counting builds. Testbench and checker code carries no
 counters (``dv/coverage.vlt``), apart from the cover points. We count as follows:
 
 - A line is a source line under ``rtl/`` that Verilator places in a statement block or in one arm

@@ -76,6 +76,9 @@ def main():
     parser.add_argument("--split-suite", action="append", default=[], metavar="COV:PLAIN:LIST",
                         help="the first run of each test name on the coverage build COV, the "
                         "other seeds on the build PLAIN without counters, which runs faster")
+    parser.add_argument("--long-suite", action="append", default=[], metavar="PLAIN:LIST",
+                        help="long runs, started before every other suite on a build without "
+                        "counters")
     parser.add_argument("binary", nargs="?")
     parser.add_argument("tests", nargs="?", default="dv/tests/tests.list")
     options = parser.parse_args()
@@ -85,8 +88,9 @@ def main():
         options.suite.append(f"{options.binary}:{options.tests}")
     if not options.suite and not options.split_suite:
         parser.error("no binary or suite given")
-    # Split suites go first: they hold the longest runs.
-    suites = [(suite, "first") for suite in options.split_suite]
+    # The long runs start first, then the split suites, which hold the next longest.
+    suites = [(suite, False) for suite in options.long_suite]
+    suites += [(suite, "first") for suite in options.split_suite]
     suites += [(suite, True) for suite in options.suite]
     suites += [(suite, False) for suite in options.plain_suite]
     for suite, covered in suites:
