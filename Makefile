@@ -29,8 +29,9 @@ EVLOG_TB_BIN := $(BUILD)/evlog_tb/Vcv_event_log_tb
 REGFILE_TB_BIN := $(BUILD)/regfile_tb/Vcv_regfile_tb
 WDT_TB_BIN   := $(BUILD)/wdt_tb/Vcv_watchdog_tb
 MODEL_C      := dv/model/cv_ref.c dv/model/cv_ref_dpi.c dv/model/cv_secded.c
+SIM_OPT      ?= -O1
 SIM_BASE     := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
-                -CFLAGS -O1 -CFLAGS -I$(CURDIR)/dv/model --output-split 20000 -j $(JOBS)
+                -CFLAGS $(SIM_OPT) -CFLAGS -I$(CURDIR)/dv/model --output-split 20000 -j $(JOBS)
 # Every bench that holds RTL counts lines, branches and cover points, so make test leaves the
 # coverage data that make coverage merges.
 COV          := $(BUILD)/cov
@@ -64,7 +65,7 @@ EVLOG_TB_SRC := dv/checkers/cv_event_log_sva.sv dv/checkers/cv_word_arb_sva.sv \
 REGFILE_TB_SRC := dv/checkers/cv_regfile_sva.sv dv/unit/cv_regfile_tb.sv
 WDT_TB_SRC   := dv/checkers/cv_watchdog_sva.sv dv/unit/cv_watchdog_tb.sv
 
-.PHONY: all ci lint test elab coverage mutants formal model synth pnr clean
+.PHONY: all ci lint test regress elab coverage mutants formal model synth pnr clean
 
 all: lint test elab
 
@@ -153,6 +154,13 @@ $(BUILD)/selftest/cv_ref_selftest: dv/model/cv_ref_selftest.c dv/model/cv_ref.c 
 	@mkdir -p $(dir $@)
 	$(CC) -O2 -Wall -Wextra -Idv/model -o $@ $^
 
+# make test runs the first seed of every top-level test name, which fits the CI run; make regress
+# runs every seed of every list.
+SEEDS        ?= first
+
+regress:
+	$(MAKE) test SEEDS=all
+
 # The top-level benches take longest to build, so make starts them first.
 test: $(TB_BIN) $(TB_PLAIN_BIN) $(TB_L1_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) \
       $(SELFTESTS) $(VOTER_TB_BIN) $(QUEUE_TB_BIN) $(UNDO_TB_BIN) $(HOLD_TB_BIN) $(LANE_TB_BIN) $(EVLOG_TB_BIN) \
@@ -161,6 +169,7 @@ test: $(TB_BIN) $(TB_PLAIN_BIN) $(TB_L1_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) \
 	@mkdir -p $(COV)/runs
 	python3 scripts/run_tests.py --jobs $(JOBS) --coverage $(COV)/runs \
 	  --long-suite $(TB_PLAIN_BIN):dv/tests/tests_long.list \
+	  $(if $(filter all,$(SEEDS)),--long-suite $(TB_PLAIN_BIN):dv/tests/tests_long_seeds.list,--first-only) \
 	  --suite $(TB_L1_BIN):dv/tests/tests_l1_32k.list \
 	  --split-suite $(TB_BIN):$(TB_PLAIN_BIN):dv/tests/tests.list \
 	  --suite $(SRAM_TB_BIN):dv/sram/tests.list \

@@ -79,6 +79,8 @@ def main():
     parser.add_argument("--long-suite", action="append", default=[], metavar="PLAIN:LIST",
                         help="long runs, started before every other suite on a build without "
                         "counters")
+    parser.add_argument("--first-only", action="store_true",
+                        help="run only the first seed of each name in the split suites")
     parser.add_argument("binary", nargs="?")
     parser.add_argument("tests", nargs="?", default="dv/tests/tests.list")
     options = parser.parse_args()
@@ -111,6 +113,8 @@ def main():
             if covered == "first":
                 first = test["name"] not in seen
                 seen.add(test["name"])
+                if options.first_only and not first:
+                    continue
                 jobs.append((label + ("" if first else " (no coverage)"), test,
                              binary if first else plain, first))
             else:
@@ -141,9 +145,12 @@ def main():
         return result
 
     passed = failed = 0
+    # Verdicts are printed as runs finish, so a long run does not hold back the others' lines.
     with concurrent.futures.ThreadPoolExecutor(max(options.jobs, 1)) as pool:
-        results = pool.map(run, range(len(jobs)), jobs)
-        for (label, test, _, _), (verdict, reason, extra) in zip(jobs, results):
+        futures = {pool.submit(run, index, job): job for index, job in enumerate(jobs)}
+        for future in concurrent.futures.as_completed(futures):
+            label, test, _, _ = futures[future]
+            verdict, reason, extra = future.result()
             known = test and test["known"]
             if verdict == "PASS":
                 passed += 1

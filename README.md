@@ -69,7 +69,8 @@ Python 3 must be on the path.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the 1 MiB and the 64 KiB build |
-| `make test` | model self-tests, unit benches (voter, router queue, undo log, hold buffer, event log, register file, watchdog, lane model), SRAM unit tests (64 KiB and 1 MiB), top-level tests with 4 KiB and 32 KiB lane caches; every RTL bench counts coverage, the top-level list on its first seed of each test only (the other seeds, and the long latency and classification runs of `dv/tests/tests_long.list`, run on a build without counters, which is about three times faster); closes with `N passed, N failed` |
+| `make test` | model self-tests, unit benches (voter, router queue, undo log, hold buffer, event log, register file, watchdog, lane model), SRAM unit tests (64 KiB and 1 MiB), the long latency and classification runs of `dv/tests/tests_long.list`, the 32 KiB list, and the first seed of every top-level test name in `dv/tests/tests.list`; every RTL bench counts coverage except the long runs, which use a build without counters; closes with `N passed, N failed` |
+| `make regress` | `make test` with every seed of every list: the second and third seeds of each top-level test and of the latency tests as well (outside CI) |
 | `make elab` | Yosys reads both builds and finds no latch, loop, undriven or multiply driven net |
 | `make mutants` | applies each row of `dv/mutants.tsv` to a copy and runs its test; a top-level row builds the bench with only the test area that holds its test |
 | `make formal` | SymbiYosys on the voter, egress stage and hold buffer properties |
@@ -84,7 +85,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| egress latency variation over 100,000 random transactions with backpressure | 0 cycles | 0 cycles over 209,321, 208,531 and 207,980 device beats on three seeds of at least 100,000 transactions each; every beat presented at its presentation cycle | `make test` (`egress_latency`) |
+| egress latency variation over 100,000 random transactions with backpressure | 0 cycles | 0 cycles over 209,321, 208,531 and 207,980 device beats on three seeds of at least 100,000 transactions each; every beat presented at its presentation cycle (the three figures again in a rehearsal of the CI run on this design) | `make test` (`egress_latency` 93), `make regress` (1093, 2093) |
 | sustained throughput with no backpressure | one beat per cycle on AW, W and AR | 96 AR in 96 cycles, 16 AW in 16, 64 W in 64 | `make test` (`throughput`) |
 | recovery, one lane diverged, 32 KiB dirty per lane in external memory, 40-cycle interconnect | 8,000 cycles | 3,652 cycles at worst from the first divergent lane request to the restart, over seeds 201, 202 and 203 (3,652, 3,616 and 3,616 cycles). Each seed chooses the line addresses and their order, the upset line, word and bit and the background traffic, and the upset lane is the seed modulo 3 | `make test`, which builds `build/tb_l1_32k/Vcv_tb_top` and runs `recovery_ext` 201 to 203 from `dv/tests/tests_l1_32k.list` |
 | recovery, as above with the dirty lines in the shared SRAM | 8,000 cycles | 3,579 cycles at worst, over seeds 211, 212 and 213 (3,579 cycles on each) | `make test`, as above (`recovery_sram` 211 to 213) |
@@ -92,10 +93,10 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | patrol share of bank cycles at SCRUB_INTERVAL 1024 | at most 1/64 | 1/1024 | `make test` (SRAM `patrol_share`) |
 | undo-log replay of 256 entries | | 517 cycles through the SRAM replay slot | `make test` (undo-log bench) |
 | single-lane upsets masked without rollback, 1,024 upsets on fixed seeds | 99 %, no data corruption | 1,024 of 1,024 (100 %) masked, no rollback, full reset, corruption or hang, no memory-image or device-write mismatch; every part passes (run on the bench without coverage counters) | `make test` (`classify` 401 to 408) |
-| RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 98.9 % (1,922 of 1,943), branches 98.0 % (739 of 754); without the exclusions 96.5 % and 97.5 %; 93 of 128 cover points hit. From the coverage data of a CI run on a clean clone whose `make test` passed (329 runs), merged after the run because its `make formal` failed; the testbench has since changed in two harness rules, the RTL has not | `make coverage` |
-| formal proofs | ordering, ownership, nothing lost or duplicated | 57 properties and cover points pass: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, the hold buffer's single release bounded at depth 14 and reduced sizes (547 s alone on a loaded machine; at depth 15 it ran past the one-hour limit in a CI run) | `make formal` |
-| mutants | 30 drawn, at most 2 waived | 46 rows, half in control logic: 43 killed, M17 and M36 waived, M18 survives (known issue), in the `make mutants` of a CI run on a clean clone | `make mutants` |
-| CI run (`.ci/run` on a clean clone) | about 30 minutes | missed: 83 minutes on this machine (eight cores) while other jobs used up to four cores. `lint`, `test`, `elab` and `mutants` passed and `formal` failed on the depth-15 proof, which is now at depth 14. The order of builds and runs has changed since, and the run was not repeated | `.ci/run` |
+| RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 98.9 % (1,922 of 1,943), branches 98.0 % (739 of 754); without the exclusions 96.5 % and 97.5 %; 93 of 128 cover points hit. From the coverage data of a CI run on a clean clone before the watchdog follower fix, the undo-log marks and the SRAM queue checks; not measured on this design, because the rehearsal of the CI run was stopped before `make coverage` | `make coverage` |
+| formal proofs | ordering, ownership, nothing lost or duplicated | 57 properties and cover points pass: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, the hold buffer's single release bounded at depth 14 and reduced sizes (the five proofs run side by side; the hold-buffer proof took 847 s in a rehearsal of the CI run on a clean clone) | `make formal` |
+| mutants | 30 drawn, at most 2 waived | 46 rows, half in control logic. In a rehearsal of the CI run on this design the 17 rows judged by top-level tests ran: 16 killed, M18 survives (known issue); the rehearsal was stopped before the 29 unit-bench rows finished. In the last complete `make mutants` (a CI run before the undo-log marks and the SRAM queue checks): 43 killed, M17 and M36 waived, M18 survives | `make mutants` |
+| CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. A rehearsal on a clean clone with every seed in `make test` was stopped after 82 minutes, about half done: the SRAM bench compiles for about half an hour with optimization, once per SRAM mutant, and the whole suite needs about 1,200 core-minutes. `make test` now runs the first seed of each top-level name (the other seeds moved to `make regress`) and SRAM mutant copies compile without optimization (under two minutes); this configuration was not timed end to end | `.ci/run` |
 | cells, 1 MiB build | | 417,544 cells (124 of them macros), 467,802 um2 with the macros; three copies of every triplicated register (220 each); by unit below | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +228.3 ps, no negative slack, on the APB read path from `paddr_i` to `prdata_o`; -2,526.7 ps with the unbuffered reset tree included | `make synth` |
 | layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | on this design: `u_watchdog` 6,393 cells, 0 DRC errors, setup +654.1 ps, hold +24.4 ps; `u_word_arb` 660 cells, 0 DRC errors, setup +450.1 ps, hold +64.4 ps; `u_reset_ctrl` 71 cells, 0 DRC errors, setup +1,156.8 ps, hold +16.1 ps. From runs on earlier RTL, not repeated on this design: `u_resp_merge` 13,717 cells, 0 DRC errors, setup +15.2 ps, hold +42.3 ps; `u_voter` 10,669 cells, 0 DRC errors, setup +28.4 ps, hold +44.7 ps; `g_ingress[0].u_ingress` 16,342 cells, 0 DRC errors, setup +256.2 ps, hold +19.9 ps. Every other unit not run | `make pnr UNIT=...` |
@@ -166,7 +167,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | item | reason |
 |---|---|
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
-| CI run time | the aim of about half an hour is missed (83 minutes in the last timed run). The top-level tests alone take about 200 core-minutes although most seeds run without coverage counters, every top-level mutant builds its bench again (with one test area), and the hold-buffer proof takes about ten minutes |
+| CI run time | the aim of about half an hour is missed, and the run that `.ci/run` makes was not timed end to end after the last changes (see Measured results). To fit the CI limit, the second and third seeds of the top-level tests and of the latency tests run only in `make regress`, outside CI, and were last run one by one when they were added |
 | `make pnr` | only `u_reset_ctrl`, `u_watchdog` and `u_word_arb` are laid out from this RTL, and `u_resp_merge`, `u_voter` and `g_ingress[0].u_ingress` from earlier RTL. `u_router`, `u_hold_buffer` and `u_sram_ctrl` are above 40,000 cells and have no split, the layouts of the units are not assembled under `cv_top`, and paths between units are timed only before placement |
 | cell count | far above the 55,000 planned. The SRAM controller (about 113,000), the router (51,000) and the hold buffer (44,000) hold most of them, then the regfile (30,000) and the three lane ingresses (16,000 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no layout timing exists. The synthesis figures come from the RTL before the held-write W hold-off in the egress, the undo-log marks and the SRAM queue checks. A `make synth` of the current RTL was started and stopped unfinished in the floorplan timing repair after about two hours beside the CI run, so the current RTL has no synthesis figures |
