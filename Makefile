@@ -154,8 +154,8 @@ $(BUILD)/selftest/cv_ref_selftest: dv/model/cv_ref_selftest.c dv/model/cv_ref.c 
 	@mkdir -p $(dir $@)
 	$(CC) -O2 -Wall -Wextra -Idv/model -o $@ $^
 
-# make test runs the first seed of every top-level test name, which fits the CI run; make regress
-# runs every seed of every list.
+# make test runs the first seed of every test name in the top-level, 32 KiB and SRAM lists, which
+# fits the CI run; make regress runs every seed of every list.
 SEEDS        ?= first
 
 regress:
@@ -170,9 +170,9 @@ test: $(TB_BIN) $(TB_PLAIN_BIN) $(TB_L1_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) \
 	python3 scripts/run_tests.py --jobs $(JOBS) --coverage $(COV)/runs \
 	  --long-suite $(TB_PLAIN_BIN):dv/tests/tests_long.list \
 	  $(if $(filter all,$(SEEDS)),--long-suite $(TB_PLAIN_BIN):dv/tests/tests_long_seeds.list,--first-only) \
-	  --suite $(TB_L1_BIN):dv/tests/tests_l1_32k.list \
+	  --split-suite $(TB_L1_BIN):$(TB_L1_BIN):dv/tests/tests_l1_32k.list \
 	  --split-suite $(TB_BIN):$(TB_PLAIN_BIN):dv/tests/tests.list \
-	  --suite $(SRAM_TB_BIN):dv/sram/tests.list \
+	  --split-suite $(SRAM_TB_BIN):$(SRAM_TB_BIN):dv/sram/tests.list \
 	  --suite $(SRAM_FULL_BIN):dv/sram/tests_full.list \
 	  --suite $(HOLD_TB_BIN):dv/unit/hold_buffer.list \
 	  --suite $(EVLOG_TB_BIN):dv/unit/event_log.list \

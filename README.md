@@ -69,8 +69,8 @@ Python 3 must be on the path.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the 1 MiB and the 64 KiB build |
-| `make test` | model self-tests, unit benches (voter, router queue, undo log, hold buffer, event log, register file, watchdog, lane model), SRAM unit tests (64 KiB and 1 MiB), the long latency and classification runs of `dv/tests/tests_long.list`, the 32 KiB list, and the first seed of every top-level test name in `dv/tests/tests.list`; every RTL bench counts coverage except the long runs, which use a build without counters; closes with `N passed, N failed` |
-| `make regress` | `make test` with every seed of every list: the second and third seeds of each top-level test and of the latency tests as well (outside CI) |
+| `make test` | model self-tests, unit benches (voter, router queue, undo log, hold buffer, event log, register file, watchdog, lane model), the 1 MiB SRAM test, the long latency and classification runs of `dv/tests/tests_long.list`, and the first seed of each test name in the top-level (`dv/tests/tests.list`), 32 KiB and 64 KiB SRAM lists; every RTL bench counts coverage except the long runs, which use a build without counters; closes with `N passed, N failed` |
+| `make regress` | `make test` with every seed of every list, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests included (outside CI) |
 | `make elab` | Yosys reads both builds and finds no latch, loop, undriven or multiply driven net |
 | `make mutants` | applies each row of `dv/mutants.tsv` to a copy and runs its test; a top-level row builds the bench with only the test area that holds its test |
 | `make formal` | SymbiYosys on the voter, egress stage and hold buffer properties |
@@ -96,7 +96,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 98.9 % (1,922 of 1,943), branches 98.0 % (739 of 754); without the exclusions 96.5 % and 97.5 %; 93 of 128 cover points hit. From the coverage data of a CI run on a clean clone before the watchdog follower fix, the undo-log marks and the SRAM queue checks; not measured on this design, because the rehearsal of the CI run was stopped before `make coverage` | `make coverage` |
 | formal proofs | ordering, ownership, nothing lost or duplicated | 57 properties and cover points pass: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, the hold buffer's single release bounded at depth 14 and reduced sizes (the five proofs run side by side; the hold-buffer proof took 847 s in a rehearsal of the CI run on a clean clone) | `make formal` |
 | mutants | 30 drawn, at most 2 waived | 46 rows, half in control logic. In a rehearsal of the CI run on this design the 17 rows judged by top-level tests ran: 16 killed, M18 survives (known issue); the rehearsal was stopped before the 29 unit-bench rows finished. In the last complete `make mutants` (a CI run before the undo-log marks and the SRAM queue checks): 43 killed, M17 and M36 waived, M18 survives | `make mutants` |
-| CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. A rehearsal on a clean clone with every seed in `make test` was stopped after 82 minutes, about half done: the SRAM bench compiles for about half an hour with optimization, once per SRAM mutant, and the whole suite needs about 1,200 core-minutes. `make test` now runs the first seed of each top-level name (the other seeds moved to `make regress`) and SRAM mutant copies compile without optimization (under two minutes); this configuration was not timed end to end | `.ci/run` |
+| CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. A rehearsal on a clean clone with every seed in `make test` was stopped after 82 minutes, about half done: the SRAM bench compiles for about half an hour with optimization, once per SRAM mutant, and the whole suite needs about 1,200 core-minutes. `make test` now runs the first seed of each name in the top-level, 32 KiB and SRAM lists (the other seeds moved to `make regress`) and SRAM mutant copies compile without optimization (under two minutes); this configuration was not timed end to end | `.ci/run` |
 | cells, 1 MiB build | | 417,544 cells (124 of them macros), 467,802 um2 with the macros; three copies of every triplicated register (220 each); by unit below | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +228.3 ps, no negative slack, on the APB read path from `paddr_i` to `prdata_o`; -2,526.7 ps with the unbuffered reset tree included | `make synth` |
 | layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | on this design: `u_watchdog` 6,393 cells, 0 DRC errors, setup +654.1 ps, hold +24.4 ps; `u_word_arb` 660 cells, 0 DRC errors, setup +450.1 ps, hold +64.4 ps; `u_reset_ctrl` 71 cells, 0 DRC errors, setup +1,156.8 ps, hold +16.1 ps. From runs on earlier RTL, not repeated on this design: `u_resp_merge` 13,717 cells, 0 DRC errors, setup +15.2 ps, hold +42.3 ps; `u_voter` 10,669 cells, 0 DRC errors, setup +28.4 ps, hold +44.7 ps; `g_ingress[0].u_ingress` 16,342 cells, 0 DRC errors, setup +256.2 ps, hold +19.9 ps. Every other unit not run | `make pnr UNIT=...` |
@@ -167,7 +167,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | item | reason |
 |---|---|
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
-| CI run time | the aim of about half an hour is missed, and the run that `.ci/run` makes was not timed end to end after the last changes (see Measured results). To fit the CI limit, the second and third seeds of the top-level tests and of the latency tests run only in `make regress`, outside CI, and were last run one by one when they were added |
+| CI run time | the aim of about half an hour is missed, and the run that `.ci/run` makes was not timed end to end after the last changes (see Measured results). To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added |
 | `make pnr` | only `u_reset_ctrl`, `u_watchdog` and `u_word_arb` are laid out from this RTL, and `u_resp_merge`, `u_voter` and `g_ingress[0].u_ingress` from earlier RTL. `u_router`, `u_hold_buffer` and `u_sram_ctrl` are above 40,000 cells and have no split, the layouts of the units are not assembled under `cv_top`, and paths between units are timed only before placement |
 | cell count | far above the 55,000 planned. The SRAM controller (about 113,000), the router (51,000) and the hold buffer (44,000) hold most of them, then the regfile (30,000) and the three lane ingresses (16,000 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no layout timing exists. The synthesis figures come from the RTL before the held-write W hold-off in the egress, the undo-log marks and the SRAM queue checks. A `make synth` of the current RTL was started and stopped unfinished in the floorplan timing repair after about two hours beside the CI run, so the current RTL has no synthesis figures |
