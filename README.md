@@ -87,8 +87,8 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 |---|---|---|---|
 | egress latency variation over 100,000 random transactions with backpressure | 0 cycles | 0 cycles over 209,321, 208,531 and 207,980 device beats on three seeds of at least 100,000 transactions each; every beat presented at its presentation cycle (the three figures again in a rehearsal of the CI run on this design) | `make test` (`egress_latency` 93), `make regress` (1093, 2093) |
 | sustained throughput with no backpressure | one beat per cycle on AW, W and AR | 96 AR in 96 cycles, 16 AW in 16, 64 W in 64 | `make test` (`throughput`) |
-| recovery, one lane diverged, 32 KiB dirty per lane in external memory, 40-cycle interconnect | 8,000 cycles | 3,652 cycles at worst from the first divergent lane request to the restart, over seeds 201, 202 and 203 (3,652, 3,616 and 3,616 cycles). Each seed chooses the line addresses and their order, the upset line, word and bit and the background traffic, and the upset lane is the seed modulo 3 | `make test`, which builds `build/tb_l1_32k/Vcv_tb_top` and runs `recovery_ext` 201 to 203 from `dv/tests/tests_l1_32k.list` |
-| recovery, as above with the dirty lines in the shared SRAM | 8,000 cycles | 3,579 cycles at worst, over seeds 211, 212 and 213 (3,579 cycles on each) | `make test`, as above (`recovery_sram` 211 to 213) |
+| recovery, one lane diverged, 32 KiB dirty per lane in external memory, 40-cycle interconnect | 8,000 cycles | 3,652 cycles at worst from the first divergent lane request to the restart, over seeds 201, 202 and 203 (3,652, 3,616 and 3,616 cycles). Each seed chooses the line addresses and their order, the upset line, word and bit and the background traffic, and the upset lane is the seed modulo 3 | `make test` builds `build/tb_l1_32k/Vcv_tb_top` and runs `recovery_ext` 201 from `dv/tests/tests_l1_32k.list`, `make regress` runs 202 and 203 too |
+| recovery, as above with the dirty lines in the shared SRAM | 8,000 cycles | 3,579 cycles at worst, over seeds 211, 212 and 213 (3,579 cycles on each) | as above (`recovery_sram` 211 in `make test`, 212 and 213 in `make regress`) |
 | full 1 MiB patrol pass at SCRUB_INTERVAL 1024 | 10 ms | 2,096,436 cycles, 4.66 ms | `make test` (SRAM `patrol_pass`) |
 | patrol share of bank cycles at SCRUB_INTERVAL 1024 | at most 1/64 | 1/1024 | `make test` (SRAM `patrol_share`) |
 | undo-log replay of 256 entries | | 517 cycles through the SRAM replay slot | `make test` (undo-log bench) |
