@@ -104,7 +104,7 @@ def read_table(path):
 def copy_tree(name, args):
     work = os.path.join(args.build, name)
     shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", "build_*", ".git"))
     return work
 
 
@@ -130,6 +130,134 @@ TARGETS = {
 # A top-level mutant builds the bench with only the test area that holds its test.
 TOP_AREA_TARGET = "build/tb_area/Vcv_tb_top"
 AREA_FILE = re.compile(r"cv_tests_(\w+)\.svh$")
+
+
+# TOOL PROOFS
+# A row noted as proved survives its test and is then proved equivalent on its mutated copy, in
+# every run. Each proof names its kind and what it reads from the two trees.
+PROOFS = {
+    "M17": {"kind": "same-netlist", "top": "cv_top"},
+    "M18": {"kind": "equiv", "wrapper": "formal/cv_voter_eq.sv", "top": "cv_voter_eq",
+            "blacklist": ["u_voter.u_aw.credit_ok", "u_voter.u_w.credit_ok",
+                          "u_voter.u_ar.credit_ok"]},
+    "M36": {"kind": "equiv", "wrapper": "formal/cv_hold_buffer_eq.sv", "top": "cv_hold_buffer_eq",
+            "blacklist": [], "given": "formal/hold_place.sby"},
+}
+EQUIV_STATUS = re.compile(r"Of those cells (\d+) are proven and (\d+) are unproven")
+
+
+def rtl_files(tree):
+    with open(os.path.join(tree, "rtl", "cv_top.f")) as handle:
+        names = [line.strip() for line in handle if line.strip() and not line.startswith(("+", "-", "//"))]
+    return [os.path.join(tree, name) for name in names]
+
+
+def makefile_sizes():
+    text = open(os.path.join(ROOT, "Makefile")).read()
+    sizes = [re.search(rf"^{name}\s*:=\s*(\d+)", text, re.MULTILINE) for name in ("SRAM_FULL", "SRAM_LAYOUT")]
+    if not all(sizes):
+        raise SystemExit("mutants: SRAM_FULL or SRAM_LAYOUT missing from the Makefile")
+    return [int(size.group(1)) for size in sizes]
+
+
+def yosys(script, folder, name, args):
+    path = os.path.join(folder, name + ".ys")
+    with open(path, "w") as handle:
+        handle.write(script)
+    log = os.path.join(folder, name + ".log")
+    try:
+        result = subprocess.run(["yosys", "-q", "-l", log, "-s", path], capture_output=True, text=True,
+                                timeout=args.proof_timeout, cwd=folder)
+    except subprocess.TimeoutExpired:
+        return None, log
+    return result.returncode, log
+
+
+def prove_same_netlist(proof, gate, folder, args):
+    """Both shipped SRAM sizes elaborate to the same netlist in the two trees."""
+    netlists = {}
+    for size in makefile_sizes():
+        for side, tree in (("gold", ROOT), ("gate", gate)):
+            out = os.path.join(folder, f"{side}_{size}.il")
+            script = (f"read_slang {' '.join(rtl_files(tree))} --top {proof['top']} -G SRAM_BYTES={size}\n"
+                      f"hierarchy -top {proof['top']}\nwrite_rtlil {out}\n")
+            code, log = yosys(script, folder, f"{side}_{size}", args)
+            if code != 0:
+                return False, f"{side} at {size} bytes did not elaborate, see {log}"
+            # Source locations name the tree, so they are left out of the comparison.
+            with open(out) as handle:
+                netlists[side, size] = [line for line in handle if "attribute \\src " not in line]
+    sizes = sorted({size for _, size in netlists})
+    if netlists["gold", sizes[0]] == netlists["gold", sizes[1]]:
+        return False, "the size parameter did not reach the netlist"
+    for size in sizes:
+        if netlists["gold", size] != netlists["gate", size]:
+            return False, f"netlists differ at {size} bytes"
+    return True, f"yosys: same {proof['top']} netlist at {' and '.join(str(s) for s in sizes)} bytes"
+
+
+def prove_given(proof, folder, args):
+    """The properties that an equivalence proof takes as given, proved on the unmutated unit."""
+    config = os.path.join(ROOT, proof["given"])
+    run_folder = os.path.join(folder, "given")
+    try:
+        result = subprocess.run(["sby", "-f", "-d", run_folder, config], capture_output=True, text=True,
+                                timeout=args.proof_timeout, cwd=os.path.dirname(config))
+    except subprocess.TimeoutExpired:
+        return False, f"{proof['given']} timed out"
+    status = os.path.join(run_folder, "status")
+    verdict = open(status).read().split()[0] if os.path.exists(status) else "none"
+    if result.returncode != 0 or verdict != "PASS":
+        return False, f"{proof['given']} returned {verdict}"
+    return True, f"sby proved {os.path.basename(proof['given'])}"
+
+
+def prove_equiv(proof, gate, folder, args):
+    """Flattened gold and gate units with every named signal matched and each match proved."""
+    notes = []
+    if "given" in proof:
+        ok, detail = prove_given(proof, folder, args)
+        if not ok:
+            return False, detail
+        notes.append(detail)
+    blacklist = os.path.join(folder, "blacklist.txt")
+    with open(blacklist, "w") as handle:
+        handle.write("".join(name + "\n" for name in proof["blacklist"]))
+    assumes = "-set-assumes " if "given" in proof else ""
+    lines = []
+    for side, tree in (("gold", ROOT), ("gate", gate)):
+        lines += [f"read_slang -D FORMAL {' '.join(rtl_files(tree))} {os.path.join(tree, proof['wrapper'])} "
+                  f"--top {proof['top']}",
+                  f"hierarchy -top {proof['top']}", "proc", "flatten", "memory", "opt_clean"]
+        if "given" in proof:
+            lines.append("chformal -assert2assume")
+        lines += [f"rename {proof['top']} {side}", f"design -stash {side}"]
+    lines += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+              f"equiv_make -blacklist {blacklist} gold gate equiv", "hierarchy -top equiv",
+              f"equiv_simple {assumes}".strip(), f"equiv_induct {assumes}".strip(), "equiv_status"]
+    code, log = yosys("\n".join(lines) + "\n", folder, "equiv", args)
+    if code is None:
+        return False, "yosys equivalence timed out"
+    counts = EQUIV_STATUS.findall(open(log).read()) if os.path.exists(log) else []
+    if code != 0 or not counts:
+        return False, f"yosys equivalence did not finish, see {log}"
+    proven, unproven = (int(value) for value in counts[-1])
+    if unproven != 0 or proven == 0:
+        return False, f"yosys equivalence: {unproven} of {proven + unproven} matches unproven"
+    notes.append(f"yosys equiv proved {proven} matches of {proof['top']}")
+    return True, ", ".join(notes)
+
+
+def prove(row, gate, args):
+    proof = PROOFS.get(row["id"])
+    if proof is None:
+        return False, "no proof is set up for this row"
+    folder = os.path.join(gate, "build", "proof")
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder, exist_ok=True)
+    if proof["kind"] == "same-netlist":
+        return prove_same_netlist(proof, gate, folder, args)
+    return prove_equiv(proof, gate, folder, args)
 
 
 def suite_of(row):
@@ -164,7 +292,7 @@ def simulate(binary, test, seed, cwd, args):
                           capture_output=True, text=True, timeout=args.timeout, cwd=cwd)
 
 
-def run_one(row, args):
+def run_one(row, notes, args):
     work = copy_tree(row["id"], args)
     path = os.path.join(work, row["file"])
     with open(path) as handle:
@@ -207,7 +335,13 @@ def run_one(row, args):
         return row, "killed" if sim.returncode != 0 else "no-verdict", sim.stdout[-300:]
     failing = [line for line in verdict if " PASS" not in line]
     shutil.rmtree(os.path.join(work, "build"), ignore_errors=True)
-    return row, "survived" if passed(sim) else "killed", (failing or verdict)[-1]
+    if not passed(sim):
+        return row, "killed", failing[-1] if failing else verdict[-1]
+    if notes.get(row["id"], ("", ""))[0] != "proved":
+        return row, "survived", verdict[-1]
+    # A proved row counts only if its proof passes on this copy in this run.
+    ok, detail = prove(row, work, args)
+    return row, "proved" if ok else "not-proved", detail
 
 
 def run(args):
@@ -241,37 +375,44 @@ def run(args):
                 print(f"mutants: {suite_test} fails on the unmutated design, so it cannot judge a mutant")
                 print("0 passed, 1 failed")
                 return 1
+    notes = read_notes(args.notes)
     # Top-level rows first: their builds are the longest.
     order = sorted(range(len(rows)), key=lambda i: (suite_of(rows[i]) != "top", i))
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // args.build_jobs)) as pool:
-        futures = {pool.submit(run_one, rows[i], args): i for i in order}
+        futures = {pool.submit(run_one, rows[i], notes, args): i for i in order}
         for future in concurrent.futures.as_completed(futures):
             row, status, detail = future.result()
             results[futures[future]] = status
             print(f"MUTANT {row['id']} {row['unit']}:{row['line']} {status} {detail.strip()[:160]}")
             sys.stdout.flush()
     results = [results[i] for i in range(len(rows))]
-    notes = read_notes(args.notes)
     waived = {key for key, (kind, _) in notes.items() if kind == "waived"}
-    known = {key for key, (kind, _) in notes.items() if kind == "known-issue"}
     if len(waived) > 2:
         print(f"mutants: {len(waived)} waivers, at most 2 are allowed")
         print("0 passed, 1 failed")
         return 1
+    counts = {"killed": 0, "proved": 0, "waived": 0, "known-issue": 0}
     bad = []
     for row, status in zip(rows, results):
-        if status == "killed":
+        kind, reason = notes.get(row["id"], ("", ""))
+        accepted = {"": ["killed"], "proved": ["proved"], "waived": ["survived"],
+                    "known-issue": ["survived"]}.get(kind, [])
+        # A build error is never a kill, so a row that does not build is only waived, and only
+        # when its note says so.
+        if kind == "waived" and "does not build" in reason:
+            accepted = ["no-build"]
+        if status in accepted:
+            counts["killed" if status == "killed" else kind] += 1
+            if kind:
+                print(f"MUTANT {row['id']} {kind}: {reason}")
             continue
-        if status == "survived" and row["id"] in waived | known:
-            kind, reason = notes[row["id"]]
-            print(f"MUTANT {row['id']} {kind}: {reason}")
-            continue
+        if kind:
+            print(f"MUTANT {row['id']} noted {kind} but {status}, so its note does not hold")
         bad.append(row["id"])
-    killed = results.count("killed")
-    print(f"mutants: {killed} killed, {len(results) - killed} not killed "
-          f"({len(waived)} waived, {len(known & {r['id'] for r in rows})} known issues)")
-    print(f"{killed} passed, {len(bad)} failed")
+    print(f"mutants: {counts['killed']} killed, {counts['proved']} proved equivalent, "
+          f"{counts['waived']} waived, {counts['known-issue']} known issues, {len(bad)} failures")
+    print(f"{counts['killed'] + counts['proved']} passed, {len(bad)} failed")
     return 1 if bad else 0
 
 
@@ -299,6 +440,7 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per mutant build")
     run_parser.add_argument("--timeout", type=int, default=600)
+    run_parser.add_argument("--proof-timeout", type=int, default=3600)
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--notes", default=os.path.join(ROOT, "dv/mutant_notes.tsv"))
     args = parser.parse_args()
