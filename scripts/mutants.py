@@ -140,8 +140,8 @@ PROOFS = {
     "M18": {"kind": "equiv", "wrapper": "formal/cv_voter_eq.sv", "top": "cv_voter_eq",
             "blacklist": ["u_voter.u_aw.credit_ok", "u_voter.u_w.credit_ok",
                           "u_voter.u_ar.credit_ok"]},
-    "M36": {"kind": "equiv", "wrapper": "formal/cv_hold_buffer_eq.sv", "top": "cv_hold_buffer_eq",
-            "blacklist": [], "given": "formal/hold_place.sby"},
+    "M36": {"kind": "step", "wrapper": "formal/cv_hold_buffer_eq.sv", "top": "cv_hold_buffer_eq",
+            "given": "formal/hold_place.sby"},
 }
 EQUIV_STATUS = re.compile(r"Of those cells (\d+) are proven and (\d+) are unproven")
 
@@ -212,29 +212,61 @@ def prove_given(proof, folder, args):
     return True, f"sby proved {os.path.basename(proof['given'])}"
 
 
+def read_unit(tree, proof):
+    return [f"read_slang -D FORMAL {' '.join(rtl_files(tree))} {os.path.join(tree, proof['wrapper'])} "
+            f"--top {proof['top']}", f"hierarchy -top {proof['top']}", "proc", "flatten", "memory",
+            "opt_clean"]
+
+
+def prove_step(proof, gate, folder, args):
+    """One step of the two units from any shared state that meets the given properties."""
+    ok, detail = prove_given(proof, folder, args)
+    if not ok:
+        return False, detail
+    # Every flop and memory bit becomes a shared input and its next value an output, so a single
+    # step covers every state. Init values are dropped, or the check would see only the first cycle.
+    lines = []
+    for side, tree in (("gold", ROOT), ("gate", gate)):
+        lines += read_unit(tree, proof)
+        lines += ["chformal -assert2assume", "chformal -lower", "expose -evert-dff", "opt_clean",
+                  f"rename {proof['top']} {side}", f"design -stash {side}"]
+    miter = os.path.join(folder, "miter.il")
+    lines += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+              "miter -equiv -flatten -make_assert gold gate miter", "hierarchy -top miter",
+              "select -assert-none t:$*dff* t:$*latch* t:$mem*", "setattr -unset init w:*",
+              f"write_rtlil {miter}"]
+    code, log = yosys("\n".join(lines) + "\n", folder, "miter", args)
+    if code != 0:
+        return False, f"yosys miter {'timed out' if code is None else 'failed'}, see {log}"
+    config = os.path.join(folder, "step.sby")
+    with open(config, "w") as handle:
+        handle.write("[options]\nmode bmc\ndepth 1\n\n[engines]\nsmtbmc bitwuzla\n\n"
+                     f"[script]\nread_rtlil miter.il\nprep -top miter\n\n[files]\n{miter}\n")
+    run_folder = os.path.join(folder, "step")
+    try:
+        subprocess.run(["sby", "-f", "-d", run_folder, config], capture_output=True, text=True,
+                       timeout=args.proof_timeout, cwd=folder)
+    except subprocess.TimeoutExpired:
+        return False, "sby step check timed out"
+    status = os.path.join(run_folder, "status")
+    verdict = open(status).read().split()[0] if os.path.exists(status) else "none"
+    if verdict != "PASS":
+        return False, f"sby step check returned {verdict}"
+    return True, f"{detail}, sby proved one step of {proof['top']} equivalent from every such state"
+
+
 def prove_equiv(proof, gate, folder, args):
     """Flattened gold and gate units with every named signal matched and each match proved."""
-    notes = []
-    if "given" in proof:
-        ok, detail = prove_given(proof, folder, args)
-        if not ok:
-            return False, detail
-        notes.append(detail)
     blacklist = os.path.join(folder, "blacklist.txt")
     with open(blacklist, "w") as handle:
         handle.write("".join(name + "\n" for name in proof["blacklist"]))
-    assumes = "-set-assumes " if "given" in proof else ""
     lines = []
     for side, tree in (("gold", ROOT), ("gate", gate)):
-        lines += [f"read_slang -D FORMAL {' '.join(rtl_files(tree))} {os.path.join(tree, proof['wrapper'])} "
-                  f"--top {proof['top']}",
-                  f"hierarchy -top {proof['top']}", "proc", "flatten", "memory", "opt_clean"]
-        if "given" in proof:
-            lines.append("chformal -assert2assume")
+        lines += read_unit(tree, proof)
         lines += [f"rename {proof['top']} {side}", f"design -stash {side}"]
     lines += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
               f"equiv_make -blacklist {blacklist} gold gate equiv", "hierarchy -top equiv",
-              f"equiv_simple {assumes}".strip(), f"equiv_induct {assumes}".strip(), "equiv_status"]
+              "equiv_simple", "equiv_induct", "equiv_status"]
     code, log = yosys("\n".join(lines) + "\n", folder, "equiv", args)
     if code is None:
         return False, "yosys equivalence timed out"
@@ -244,8 +276,7 @@ def prove_equiv(proof, gate, folder, args):
     proven, unproven = (int(value) for value in counts[-1])
     if unproven != 0 or proven == 0:
         return False, f"yosys equivalence: {unproven} of {proven + unproven} matches unproven"
-    notes.append(f"yosys equiv proved {proven} matches of {proof['top']}")
-    return True, ", ".join(notes)
+    return True, f"yosys equiv proved {proven} matches of {proof['top']}"
 
 
 def prove(row, gate, args):
@@ -257,6 +288,8 @@ def prove(row, gate, args):
     os.makedirs(folder, exist_ok=True)
     if proof["kind"] == "same-netlist":
         return prove_same_netlist(proof, gate, folder, args)
+    if proof["kind"] == "step":
+        return prove_step(proof, gate, folder, args)
     return prove_equiv(proof, gate, folder, args)
 
 
