@@ -417,7 +417,7 @@ def run(args):
         for future in concurrent.futures.as_completed(futures):
             row, status, detail = future.result()
             results[futures[future]] = status
-            print(f"MUTANT {row['id']} {row['unit']}:{row['line']} {status} {detail.strip()[:160]}")
+            print(f"MUTANT {row['id']} {row['unit']}:{row['line']} {status} {' '.join(detail.split())[:160]}")
             sys.stdout.flush()
     results = [results[i] for i in range(len(rows))]
     waived = {key for key, (kind, _) in notes.items() if kind == "waived"}
