@@ -472,7 +472,9 @@ def main():
     run_parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants"))
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per mutant build")
-    run_parser.add_argument("--timeout", type=int, default=600)
+    # A fault that stops the sequencer runs to the testbench's 400,000-cycle watchdog, which takes
+    # about eight minutes on a loaded machine.
+    run_parser.add_argument("--timeout", type=int, default=1200)
     run_parser.add_argument("--proof-timeout", type=int, default=3600)
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--notes", default=os.path.join(ROOT, "dv/mutant_notes.tsv"))
