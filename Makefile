@@ -30,20 +30,23 @@ REGFILE_TB_BIN := $(BUILD)/regfile_tb/Vcv_regfile_tb
 WDT_TB_BIN   := $(BUILD)/wdt_tb/Vcv_watchdog_tb
 MODEL_C      := dv/model/cv_ref.c dv/model/cv_ref_dpi.c dv/model/cv_secded.c
 SIM_OPT      ?= -O1
-SIM_BASE     := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
+SIM_BASE     := --timing --assert -O2 --x-assign unique --x-initial unique \
                 -CFLAGS $(SIM_OPT) -CFLAGS -I$(CURDIR)/dv/model --output-split 20000 -j $(JOBS)
+# The top-level and SRAM benches are verilated into one object per C++ file and compiled by
+# COMPILE_MODEL below.
+MODEL_BASE   := --main --exe --output-groups 0 $(SIM_BASE)
 # Every bench that holds RTL counts lines, branches and cover points, so make test leaves the
 # coverage data that make coverage merges.
 COV          := $(BUILD)/cov
 COV_FLAGS    := --coverage-line --coverage-user dv/coverage.vlt
-PLAIN_FLAGS  := $(SIM_BASE) -Wno-fatal -Wno-lint -Wno-style
+PLAIN_FLAGS  := $(MODEL_BASE) -Wno-fatal -Wno-lint -Wno-style
 SIM_FLAGS    := $(PLAIN_FLAGS) $(COV_FLAGS)
 # The top-level testbench builds with every lint warning on, waivers in dv/tb.vlt, and so do the
 # unit and SRAM benches with their own waivers added.
-TB_FLAGS     := $(SIM_BASE) $(COV_FLAGS) -Wall rtl/lint.vlt dv/tb.vlt
+TB_FLAGS     := $(MODEL_BASE) $(COV_FLAGS) -Wall rtl/lint.vlt dv/tb.vlt
 UNIT_LINT    := -Wall rtl/lint.vlt dv/tb.vlt dv/unit/unit.vlt
-UNIT_FLAGS   := $(SIM_BASE) $(COV_FLAGS) $(UNIT_LINT)
-SRAM_FLAGS   := $(SIM_BASE) $(COV_FLAGS) -Wall rtl/lint.vlt dv/tb.vlt dv/sram/sram.vlt
+UNIT_FLAGS   := --binary $(SIM_BASE) $(COV_FLAGS) $(UNIT_LINT)
+SRAM_FLAGS   := $(MODEL_BASE) $(COV_FLAGS) -Wall rtl/lint.vlt dv/tb.vlt dv/sram/sram.vlt
 UNIT_VLT     := dv/tb.vlt dv/unit/unit.vlt dv/coverage.vlt
 SRAM_VLT     := dv/tb.vlt dv/sram/sram.vlt dv/coverage.vlt
 RTL_SRC      := $(shell grep -hv '^[-+]' $(RTL_F))
@@ -79,15 +82,30 @@ lint:
 	slang -q -f $(RTL_F) --top cv_top -G SRAM_BYTES=$(SRAM_LAYOUT)
 
 # SIMULATION
+# A bench runs the tests of each test area from one initial block, which Verilator writes as a
+# single coroutine of up to 200,000 lines. GCC's early inliner takes time quadratic in the length
+# of such a function, up to half an hour for one file at -O1, so each file that holds a coroutine
+# longer than LONG_COROUTINE lines is compiled at -O0 and the rest of the model at SIM_OPT.
+LONG_COROUTINE := 20000
+define COMPILE_MODEL
+long=$$(awk 'FILENAME !~ /Slow/ && /^VlCoroutine .*\{$$/ { start = FNR } \
+  /^}$$/ && start { if (FNR - start > $(LONG_COROUTINE)) print FILENAME; start = 0 }' \
+  $(dir $@)*.cpp | sort -u); \
+$(MAKE) -C $(dir $@) -f V$(1).mk -j $(JOBS) \
+  $$(for file in $$long; do echo "--eval=$$(basename $$file .cpp).o:VK_PCH_I_FAST=-O0"; done)
+endef
+
 $(TB_BIN): $(RTL_SRC) $(TB_SRC) dv/tb.vlt dv/coverage.vlt
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(TB_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -o $(notdir $@)
+	$(call COMPILE_MODEL,cv_tb_top)
 
 # The same bench without coverage counters runs about three times faster: make test runs the
 # first seed of each top-level test on the build above and the other seeds on this one.
 $(TB_PLAIN_BIN): $(RTL_SRC) $(TB_SRC)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(PLAIN_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -o $(notdir $@)
+	$(call COMPILE_MODEL,cv_tb_top)
 
 # Recovery-time tests need 32 KiB of dirty lines in every lane L1; they are all in the recovery
 # area, so this build holds that area only (the full build above carries the testbench lint).
@@ -95,6 +113,7 @@ $(TB_L1_BIN): $(RTL_SRC) $(TB_SRC) dv/tb.vlt dv/coverage.vlt
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(SIM_FLAGS) +define+CV_TB_ONLY +define+CV_TB_AREA_RECOVERY -Mdir $(dir $@) \
 	  -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -GL1_BYTES=32768 -o $(notdir $@)
+	$(call COMPILE_MODEL,cv_tb_top)
 
 # A mutant copy builds the top-level bench with the one test area its test sits in (TB_AREA) and
 # without coverage counters.
@@ -103,15 +122,18 @@ $(TB_AREA_BIN): $(RTL_SRC) $(TB_SRC)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(PLAIN_FLAGS) +define+CV_TB_ONLY +define+CV_TB_AREA_$(TB_AREA) -Mdir $(dir $@) \
 	  -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -o $(notdir $@)
+	$(call COMPILE_MODEL,cv_tb_top)
 
 $(SRAM_TB_BIN): $(RTL_SRC) $(TB_SRC) $(SRAM_VLT)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(SRAM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(SRAM_TB_F) --top-module cv_sram_tb -o $(notdir $@)
+	$(call COMPILE_MODEL,cv_sram_tb)
 
 $(SRAM_FULL_BIN): $(RTL_SRC) $(TB_SRC) $(SRAM_VLT)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(SRAM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(SRAM_TB_F) --top-module cv_sram_tb \
 	  -GSRAM_BYTES=$(SRAM_FULL) -o $(notdir $@)
+	$(call COMPILE_MODEL,cv_sram_tb)
 
 $(VOTER_TB_BIN): $(RTL_SRC) $(TB_SRC) $(UNIT_VLT)
 	@mkdir -p $(dir $@)
@@ -143,7 +165,7 @@ $(WDT_TB_BIN): $(RTL_SRC) $(TB_SRC) $(UNIT_VLT)
 
 $(LANE_TB_BIN): $(TB_SRC) $(UNIT_VLT)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_BASE) $(UNIT_LINT) -Mdir $(dir $@) rtl/pkg/cv_pkg.sv dv/tb/cv_ref_pkg.sv dv/tb/cv_lane_core.sv dv/tb/cv_axi_fabric.sv \
+	$(VERILATOR) --binary $(SIM_BASE) $(UNIT_LINT) -Mdir $(dir $@) rtl/pkg/cv_pkg.sv dv/tb/cv_ref_pkg.sv dv/tb/cv_lane_core.sv dv/tb/cv_axi_fabric.sv \
 	  dv/unit/cv_lane_tb.sv $(MODEL_C) --top-module cv_lane_tb -o $(notdir $@)
 
 $(BUILD)/selftest/cv_secded_selftest: dv/model/cv_secded_selftest.c dv/model/cv_secded.c
