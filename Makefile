@@ -30,11 +30,12 @@ REGFILE_TB_BIN := $(BUILD)/regfile_tb/Vcv_regfile_tb
 WDT_TB_BIN   := $(BUILD)/wdt_tb/Vcv_watchdog_tb
 MODEL_C      := dv/model/cv_ref.c dv/model/cv_ref_dpi.c dv/model/cv_secded.c
 SIM_OPT      ?= -O1
-SIM_BASE     := --timing --assert -O2 --x-assign unique --x-initial unique \
-                -CFLAGS $(SIM_OPT) -CFLAGS -I$(CURDIR)/dv/model --output-split 20000 -j $(JOBS)
+SIM_COMMON   := --timing --assert -O2 --x-assign unique --x-initial unique \
+                -CFLAGS -I$(CURDIR)/dv/model --output-split 20000 -j $(JOBS)
+SIM_BASE     := $(SIM_COMMON) -CFLAGS $(SIM_OPT)
 # The top-level and SRAM benches are verilated into one object per C++ file and compiled by
-# COMPILE_MODEL below.
-MODEL_BASE   := --main --exe --output-groups 0 $(SIM_BASE)
+# COMPILE_MODEL below, which leaves their constructors and coverage setup at -O0.
+MODEL_BASE   := --main --exe --output-groups 0 $(SIM_COMMON)
 # Every bench that holds RTL counts lines, branches and cover points, so make test leaves the
 # coverage data that make coverage merges.
 COV          := $(BUILD)/cov
@@ -91,7 +92,7 @@ define COMPILE_MODEL
 long=$$(awk 'FILENAME !~ /Slow/ && /^VlCoroutine .*\{$$/ { start = FNR } \
   /^}$$/ && start { if (FNR - start > $(LONG_COROUTINE)) print FILENAME; start = 0 }' \
   $(dir $@)*.cpp | sort -u); \
-$(MAKE) -C $(dir $@) -f V$(1).mk -j $(JOBS) \
+$(MAKE) -C $(dir $@) -f V$(1).mk -j $(JOBS) OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT) \
   $$(for file in $$long; do echo "--eval=$$(basename $$file .cpp).o:VK_PCH_I_FAST=-O0"; done)
 endef
 
