@@ -86,7 +86,9 @@ lint:
 # A bench runs the tests of each test area from one initial block, which Verilator writes as a
 # single coroutine of up to 200,000 lines. GCC's early inliner takes time quadratic in the length
 # of such a function, up to half an hour for one file at -O1, so each file that holds a coroutine
-# longer than LONG_COROUTINE lines is compiled at -O0 and the rest of the model at SIM_OPT.
+# longer than LONG_COROUTINE lines is compiled at -O0 and the rest of the fast path at SIM_OPT.
+# The slow path keeps Verilator's default of no optimization, because the coverage setup of a
+# bench with counters is one function of 12,000 lines that took over ten minutes at -O1.
 LONG_COROUTINE := 20000
 define COMPILE_MODEL
 long=$$(awk 'FILENAME !~ /Slow/ && /^VlCoroutine .*\{$$/ { start = FNR } \
