@@ -348,10 +348,6 @@ def run_one(row, notes, args):
     if lint.returncode != 0:
         return row, "no-build", lint.stdout[-400:] + lint.stderr[-400:]
     # Mutant builds carry no coverage counters: they run faster and make coverage does not read them.
-    # The SRAM bench takes about half an hour to compile with optimization and under two minutes
-    # without, and its tests are short, so its mutant copies are compiled without.
-    if suite_of(row) == "sram":
-        make_args.append("SIM_OPT=-O0")
     build = subprocess.run(["make", "-C", work] + make_args + [f"JOBS={args.build_jobs}", "COV_FLAGS="],
                            capture_output=True, text=True, env=build_env(args))
     if build.returncode != 0:
