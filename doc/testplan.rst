@@ -14,6 +14,9 @@ Every top-level run also checks the following, whatever the test:
 - the restart at one lane-relative cycle R in every lane, with the offsets loaded there;
 - the egress latency of every device beat against P, printed as ``EGRESS-LATENCY``;
 - the order of device writes by their program serials;
+- the order of lane reset and flush in every checkpoint and resync, where a lane reset (a
+  rejoining lane's included) ends before the first FLUSH unless the lane missed the flush or state
+  step, and a lane gets no FLUSH after its reset;
 - after every rollback, the lane area of the SRAM against its image at the last commit, and after
   every commit, the written checkpoint slot against the voted words.
 

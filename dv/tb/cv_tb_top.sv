@@ -601,6 +601,21 @@ module cv_tb_top
   logic watchdog_follow;  // off where a test follows the ladder through its own model
   logic [LANES-1:0][1:0] active_offsets;
   logic lanetime_enable;
+  logic [31:0] step_order_errors;
+  logic [31:0] step_order_checks;
+
+  cv_step_order_check u_step_order (
+      .clk                   (clk),
+      .rst_ni                (rst_ni),
+      .lane_halt_o           (lane_halt_o),
+      .lane_reset_o          (lane_reset_o),
+      .lane_state_req_valid_o(lane_state_req_valid_o),
+      .lane_state_req_op_o   (lane_state_req_op_o),
+      .lane_state_rsp_valid_i(lane_state_rsp_valid_i),
+      .port_upset_i          (port_upset),
+      .errors_o              (step_order_errors),
+      .checks_o              (step_order_checks)
+  );
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_sva
     cv_axi_sva #(
@@ -2339,6 +2354,8 @@ module cv_tb_top
     end
     own_errors += fabric_errors;
     own_checks += fabric_checks;
+    own_errors += step_order_errors;
+    own_checks += step_order_checks;
     if (assertion_failures() != 0) return $sformatf("%0d assertion(s) fired", assertion_failures());
     if (model_errors != 0) return $sformatf("reference model errors=%0d", model_errors);
     if (own_errors != 0) return $sformatf("testbench errors=%0d", own_errors);
