@@ -194,11 +194,11 @@ test: $(TB_BIN) $(TB_PLAIN_BIN) $(TB_L1_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) \
 	@mkdir -p $(COV)/runs
 	python3 scripts/run_tests.py --jobs $(JOBS) --coverage $(COV)/runs \
 	  --long-suite $(TB_PLAIN_BIN):dv/tests/tests_long.list \
+	  --early-suite $(SRAM_FULL_BIN):dv/sram/tests_full.list \
 	  $(if $(filter all,$(SEEDS)),--long-suite $(TB_PLAIN_BIN):dv/tests/tests_long_seeds.list,--first-only) \
 	  --split-suite $(TB_L1_BIN):$(TB_L1_BIN):dv/tests/tests_l1_32k.list \
 	  --split-suite $(TB_BIN):$(TB_PLAIN_BIN):dv/tests/tests.list \
 	  --split-suite $(SRAM_TB_BIN):$(SRAM_TB_BIN):dv/sram/tests.list \
-	  --suite $(SRAM_FULL_BIN):dv/sram/tests_full.list \
 	  --suite $(HOLD_TB_BIN):dv/unit/hold_buffer.list \
 	  --suite $(EVLOG_TB_BIN):dv/unit/event_log.list \
 	  --suite $(WDT_TB_BIN):dv/unit/watchdog.list \

@@ -79,6 +79,8 @@ def main():
     parser.add_argument("--long-suite", action="append", default=[], metavar="PLAIN:LIST",
                         help="long runs, started before every other suite on a build without "
                         "counters")
+    parser.add_argument("--early-suite", action="append", default=[], metavar="BIN:LIST",
+                        help="a long suite that counts coverage, started right after the long runs")
     parser.add_argument("--first-only", action="store_true",
                         help="run only the first seed of each name in the split suites")
     parser.add_argument("binary", nargs="?")
@@ -88,10 +90,11 @@ def main():
     jobs = []
     if options.binary:
         options.suite.append(f"{options.binary}:{options.tests}")
-    if not options.suite and not options.split_suite:
+    if not options.suite and not options.split_suite and not options.early_suite:
         parser.error("no binary or suite given")
-    # The long runs start first, then the split suites, which hold the next longest.
+    # The long runs start first, then the early and split suites, which hold the next longest.
     suites = [(suite, False) for suite in options.long_suite]
+    suites += [(suite, True) for suite in options.early_suite]
     suites += [(suite, "first") for suite in options.split_suite]
     suites += [(suite, True) for suite in options.suite]
     suites += [(suite, False) for suite in options.plain_suite]
