@@ -103,8 +103,8 @@ $(TB_BIN): $(RTL_SRC) $(TB_SRC) dv/tb.vlt dv/coverage.vlt
 	$(VERILATOR) $(TB_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -o $(notdir $@)
 	$(call COMPILE_MODEL,cv_tb_top)
 
-# The same bench without coverage counters runs about three times faster: make test runs the
-# first seed of each top-level test on the build above and the other seeds on this one.
+# The same bench without coverage counters runs 1.6 to 3.5 times faster in the runs timed. make test
+# runs the first seed of each top-level test on the build above and the other seeds on this one.
 $(TB_PLAIN_BIN): $(RTL_SRC) $(TB_SRC)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(PLAIN_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -o $(notdir $@)

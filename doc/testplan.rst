@@ -2089,7 +2089,7 @@ Code coverage
 (``--coverage-line --coverage-user``) and writes one coverage file per run, and ``make coverage``
 merges the files with ``verilator_coverage`` and prints one table per RTL file. The lane model
 bench and the C self-tests hold no RTL and write none. The counters make the top-level bench
-about three times slower, so only the first seed of each top-level test name in
+1.6 to 3.5 times slower in the runs we timed, so only the first seed of each top-level test name in
 ``dv/tests/tests.list`` runs on the counting build. Its other seeds, and every run of the long
 latency and classification tests in ``dv/tests/tests_long.list``, run on a build without counters
 and count nothing. Every unit list and the 32 KiB list run on counting builds. Testbench and checker code carries no
@@ -2253,3 +2253,104 @@ do not show. They are listed here by what they need.
   ``cp_w_before_aw``, ``cp_recovery_dirty_32k``.
 - An upset placed by the testbench or a run that does not exist: ``cp_irq_sync_upset``,
   ``cp_sup_filter_upset``, ``cp_classify_upset_site``.
+
+Mutants
+-------
+
+``dv/mutants.tsv`` holds one-line faults, drawn by ``scripts/mutants.py draw`` from the RTL under
+``rtl/core`` and ``rtl/sram`` with a fixed list of operators (``==`` to ``!=``, ``&&`` to ``||``,
+a constant bit flipped, ``<`` to ``<=`` and a few more), half of them on control lines. They are
+deliberate test bugs. ``make mutants`` applies each row to a copy of the tree, builds the row's
+bench without coverage counters and runs the one test the row names. A row is killed when that
+test fails, which includes the testbench's 400,000-cycle watchdog. A build error, or a run past
+the 20-minute wall-clock limit, is never a kill.
+
+A row that no test kills must be noted in ``dv/mutant_notes.tsv`` as one of the following.
+
+- **proved**: the row's test runs and survives, and a tool then proves the mutated copy
+  equivalent to the tree, in the same run. A proof that fails, times out or cannot run fails
+  ``make mutants``.
+- **waived**: at most two rows of the table. A row that does not build can only be waived.
+- **known issue**: a survivor that stays listed.
+
+Any other outcome fails ``make mutants``, and so does a noted row that is killed, so a note cannot
+outlive its reason. The run prints one line per row and then the counts.
+
+Rows that no test kills
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 12 56
+
+   * - row
+     - fault
+     - outcome
+     - how
+   * - M17
+     - size guard of ``cv_sram_ctrl``, ``<`` to ``<=``
+     - proved
+     - yosys elaborates ``cv_top`` from both trees to the same netlist at 1 MiB and at 64 KiB,
+       because the guard is false at both shipped sizes. The check fails if the two sizes give the
+       same netlist, which shows that the size reaches it.
+   * - M18
+     - credit check of ``cv_voter_channel``, ``< DEPTH`` to ``<= DEPTH``
+     - proved
+     - yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` prove the flattened ``cv_voter``
+       (shell ``formal/cv_voter_eq.sv``) equivalent, with every named signal matched except the
+       three ``credit_ok`` wires. Each channel's grant already needs its pending count plus the
+       queued count below ``DEVICE_QUEUE_DEPTH``, which equals the channel depth, so the credit
+       check never decides a grant.
+   * - M36
+     - discard branch of ``cv_hold_buffer``, ``placed_age > commit_age`` to ``>=``
+     - proved, under the rollback rule
+     - sby proves by induction (``formal/hold_place.sby``, shell ``formal/cv_hold_buffer_eq.sv``)
+       that a beat is placed only while ``placed`` is behind ``tail``, assuming that a discard
+       comes only when every held write is wholly placed and its OKAY has gone, as the rollback
+       sequence requires. One step of the flattened unit and of its mutated copy is then proved
+       equal, outputs and next state, from every state that meets the proved properties. The
+       rule itself is checked by ``a_discard_after_placed`` in every top-level run and is not
+       proved. Without it the two differ: a discard in the cycle that places the last beat of an
+       uncommitted write leaves the unmutated buffer with ``placed`` one past ``tail`` and an OKAY
+       for the discarded write (an sby cover trace).
+   * - M33
+     - loop bound of ``g_correct`` in ``cv_undo_replay``, ``<`` to ``<=``
+     - waived
+     - does not build: slang rejects the index one past the row.
+
+Each control was run once by hand: M18's proof fails with the gate check changed to
+``< DEPTH - 1``, M17's gate does not elaborate at 32 KiB, and M36's step check fails with the
+killed M37 as the gate and with the placement invariants removed.
+
+Rows that came back
+~~~~~~~~~~~~~~~~~~~
+
+M05, M06 and M20 left the table when the sequencer was rewritten and their lines were gone, and
+M33 left because it does not build. All four are back with their ids and original faults. M20
+(the enable of the sequencer's control register tied low) and M33 sit on the present form of
+their lines. M06 inverted the test that every enabled lane has halted and now inverts the same
+test in ``halt_seen``. M05 inverted the comparison of the next state with the lane-reset state,
+which raised every lane reset. That comparison no longer exists, so the same inversion is placed
+on the comparison that sends a sequence into the lane-reset step
+(``control_d.reset_due != '0``), and this row's fault is rewritten in that sense. Rows whose lines
+only moved were pointed at the same text on the new line. No row was redrawn.
+
+Results
+~~~~~~~
+
+In a rehearsal of the CI run on a clean clone of this design, ``make mutants`` judged all 50
+rows: 46 killed, 3 proved equivalent, 1 waived, no known issue and no failure. That run came
+before the step-order monitor was added to the testbench.
+
+Some kills are weaker than the count suggests.
+
+- M05 is killed by ``seq_registers`` 311 through the empty lane-reset step that an ordinary
+  checkpoint now takes. Its other effect, a lane due for reset that is flushed first and reset
+  afterwards, passed every test until the step-order monitor was added. The monitor fails
+  ``ladder_climb_l0`` 701 and ``dmr_to_tmr_register`` 276 on the mutated sequencer, shown on a
+  copy built by hand and not through ``make mutants``.
+- M06 is killed by ``boot_checkpoint`` 301 only because one lane takes more than ten cycles to
+  halt in that run. When every lane halts at once the fault only lengthens the halt step by about
+  4,096 cycles, and no check bounds the length of the halt step.
+- M20 stops the sequencer at its reset state, so its test runs to the testbench's 400,000-cycle
+  watchdog, which takes about eight minutes on a loaded machine.
