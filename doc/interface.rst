@@ -1255,7 +1255,14 @@ Resets
 
 ``TIME``, ``RING_HEAD``, ``RING_WRAPS`` and ``RING_DROPS`` are reset only by ``rst_ni``. A
 supervisor reset keeps them, as it keeps the ring in the SRAM, so software can read what happened
-before it. Either reset discards the staged, encoding and queued records without counting them,
+before it.
+
+The high half of ``TIME`` kept by a ``TIME_LO`` read is also reset only by ``rst_ni``. A
+``TIME_LO`` read followed by a ``TIME_HI`` read therefore returns ``TIME`` of the ``TIME_LO`` read
+cycle even when a supervisor reset falls between them, and either read may be the first access
+after that reset. When ``rst_ni`` falls between the two reads, ``TIME_HI`` returns 0, because
+``rst_ni`` clears the kept half together with ``TIME``. The pair then reads the low half taken
+before the reset under a high half of 0. Either reset discards the staged, encoding and queued records without counting them,
 ends a ring read without a response, and hands no record to the SRAM controller while it lasts.
 The controller clears its record slot on a supervisor reset, so a record handed over in the last
 few cycles before it can be lost. Its index then keeps its previous record and ``RING_HEAD`` has
@@ -1484,7 +1491,7 @@ strobes are honored. PSLVERR is returned in three cases, and in each the access 
      - RO
      - 0
      - timestamp bits 31:0 and 63:32. A read of TIME_LO keeps bits 63:32 of the same cycle for the
-       next read of TIME_HI, which returns that kept value
+       next read of TIME_HI, which returns that kept value (see Event log, Resets)
    * - 0x118
      - RING_READ
      - RW

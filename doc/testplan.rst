@@ -1235,7 +1235,8 @@ Resets
    * - RS-8
      - In reset no port takes a transfer, and an access in the first cycle after a reset is
        served normally.
-     - ``evlog_reset_por`` 441 to 443, ``evlog_reset_sup`` 451 to 453, ``ladder_reset_por``
+     - ``evlog_reset_por`` 441 to 443, ``evlog_reset_sup`` 451 to 453, ``evlog_time_pair`` 455 to
+       457 (``TIME_HI`` and ``TIME_LO`` as the first access), ``ladder_reset_por``
        712, 1712, 2712 and ``ladder_reset_sup`` 713, 1713, 2713 (an APB read with its setup phase
        in the first cycle after the reset, which the fall of lane 0's reset confirms, completes in
        the next cycle; after ``rst_ni``, ``m_rready_o`` is low in the last reset cycle and high in
@@ -1428,10 +1429,14 @@ not from a full top-level run.
      - ``cp_record_code`` (each code written)
    * - EL-3
      - ``TIME`` is 0 after the power-on reset and steps every cycle. A ``TIME_LO`` read keeps the
-       high half for ``TIME_HI``.
-     - every ``evlog_`` test reads ``TIME`` against the cycle count; the high half is never
-       non-zero in a run
-     - partial (high half)
+       high half for ``TIME_HI``, through a supervisor reset between the reads, and ``rst_ni``
+       between them makes ``TIME_HI`` read 0.
+     - every ``evlog_`` test reads ``TIME`` against the cycle count; ``evlog_time_pair`` 455 to
+       457 moves ``TIME`` to a few cycles before a carry into the high half and reads pairs in
+       mid-traffic with a supervisor reset between the reads (``TIME_HI`` in the first cycle
+       after it, and 20 to 60 cycles after resets of 4 to 23 cycles), ``TIME_LO`` in the first
+       cycle after a supervisor reset, and ``rst_ni`` between the reads
+     - pass
      - none
    * - EL-4
      - Ring order is posting order, and events of one cycle share a timestamp.

@@ -1121,6 +1121,112 @@
     finish_traffic(3'b111);
   endtask
 
+  // TIME PAIRS ACROSS RESETS
+  // TIME is moved to just before a carry into its high half, so a pair torn by a reset is off by
+  // 2^32 and cannot pass the window check. Assertions are off for the two edges around the move,
+  // because the checker sees TIME jump.
+  logic [TIMESTAMP_W-1:0] ev_time_shift;
+
+  task automatic ev_set_time(input logic [TIMESTAMP_W-1:0] value);
+    logic [TIMESTAMP_W:0] copy;
+    copy = {value, value[APB_DATA_W-1:0] == '1};
+    @(negedge clk);
+    $assertoff;
+    u_dut.u_event_log.u_time.g_copy[0].u_copy.copy_q = copy;
+    u_dut.u_event_log.u_time.g_copy[1].u_copy.copy_q = copy;
+    u_dut.u_event_log.u_time.g_copy[2].u_copy.copy_q = copy;
+    ev_time_shift = value - ev_time_lo(cycle);
+    repeat (2) @(negedge clk);
+    $asserton;
+  endtask
+
+  task automatic ev_check_pair(input string what, input logic [APB_DATA_W-1:0] high,
+                               input logic [APB_DATA_W-1:0] low, input int unsigned at);
+    logic [TIMESTAMP_W-1:0] value;
+    logic [TIMESTAMP_W-1:0] lo;
+    logic [TIMESTAMP_W-1:0] hi;
+    value = {high, low};
+    lo = ev_time_lo(at - 2) + ev_time_shift - 2;
+    hi = ev_time_hi(at) + ev_time_shift + 2;
+    expect_true($sformatf("%s: TIME pair %h within %h..%h of the TIME_LO read", what, value, lo,
+                          hi), value >= lo && value <= hi);
+  endtask
+
+  task automatic ev_restart_after_reset();
+    repeat (40) @(negedge clk);
+    lanetime_enable = 1'b1;
+    restart_checked = 1'b0;
+    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
+    wait_running(3'b111);
+  endtask
+
+  task automatic test_evlog_time_pair();
+    logic [APB_DATA_W-1:0] low;
+    logic [APB_DATA_W-1:0] high;
+    logic [APB_DATA_W-1:0] base;
+    logic error;
+    int unsigned at;
+    void'($urandom(seed));
+    ev_time_shift = '0;
+    start_system(3'b111);
+    measure_supervisor_settle();
+    base = 32'h0000_0007 + APB_DATA_W'($urandom % 64);
+
+    // Supervisor reset between the reads, TIME_HI in the first cycle after it. The low half
+    // carries while the reset lasts.
+    ev_set_time({base, 32'hffff_ffff - 32'd10 - 32'($urandom % 8)});
+    reg_read(REG_TIME_LO, low);
+    at = cycle;
+    lanetime_enable = 1'b0;
+    access_after_reset(1'b0, 12, REG_TIME_HI, high, error);
+    expect_equal("no PSLVERR on TIME_HI after the reset", 64'(error), 0);
+    expect_true($sformatf("TIME_LO %h read before the carry", low), low > 32'hffff_ff00);
+    expect_equal("TIME_HI is the half kept by TIME_LO before the reset", 64'(high), 64'(base));
+    ev_check_pair("supervisor reset between the reads", high, low, at);
+    ev_restart_after_reset();
+
+    // The same in mid-traffic, TIME_HI read some time after the reset
+    for (int unsigned round = 0; round < 4; round++) begin
+      int unsigned length;
+      length = 4 + $urandom % 20;
+      ev_set_time({base + 32'(round) + 32'd1, 32'hffff_ffff - 32'($urandom % 24)});
+      reg_read(REG_TIME_LO, low);
+      at = cycle;
+      lanetime_enable = 1'b0;
+      supervisor_reset(length);
+      repeat (20 + $urandom % 40) @(negedge clk);
+      reg_read(REG_TIME_HI, high);
+      ev_check_pair($sformatf("round %0d, reset of %0d cycles between the reads", round, length),
+                    high, low, at);
+      ev_restart_after_reset();
+    end
+
+    // TIME_LO in the first cycle after a supervisor reset, then TIME_HI
+    ev_set_time({base + 32'd8, 32'hffff_ffff - 32'd20 - 32'($urandom % 12)});
+    lanetime_enable = 1'b0;
+    access_after_reset(1'b0, 12, REG_TIME_LO, low, error);
+    at = apb_done_cycle + 1;
+    reg_read(REG_TIME_HI, high);
+    expect_equal("no PSLVERR on TIME_LO after the reset", 64'(error), 0);
+    ev_check_pair("TIME_LO in the first cycle after the reset", high, low, at);
+    ev_restart_after_reset();
+
+    // rst_ni between the reads clears the kept half along with TIME
+    ev_set_time({base + 32'd9, 32'h8000_0000});
+    reg_read(REG_TIME_LO, low);
+    lanetime_enable = 1'b0;
+    access_after_reset(1'b1, 10, REG_TIME_HI, high, error);
+    ev_time_shift = '0;
+    expect_equal("no PSLVERR on TIME_HI after rst_ni", 64'(error), 0);
+    expect_equal("TIME_HI after rst_ni between the reads", 64'(high), 0);
+    ev_restart_after_reset();
+    reg_read(REG_TIME_LO, low);
+    at = cycle;
+    reg_read(REG_TIME_HI, high);
+    ev_check_pair("first pair after rst_ni", high, low, at);
+    finish_traffic(3'b111);
+  endtask
+
   // LOCK, REFUSALS AND READ-ONLY REGISTERS
   task automatic ev_refused(input string what, input logic [APB_ADDR_W-1:0] addr,
                             input logic [APB_DATA_W-1:0] data);
@@ -1962,6 +2068,7 @@
       "evlog_ring_upset": test_evlog_ring_upset();
       "evlog_reset_por": test_evlog_reset(1'b1);
       "evlog_reset_sup": test_evlog_reset(1'b0);
+      "evlog_time_pair": test_evlog_time_pair();
       "evlog_inject_refusals": test_evlog_inject_refusals();
       "evlog_event_types": test_evlog_event_types();
       "evlog_dropped_rsp": begin

@@ -3,6 +3,7 @@ module cv_reg_ring
   import cv_pkg::*;
 (
     input  logic                                     clk,
+    input  logic                                     rst_por_ni,
     input  logic                                     rst_ni,
     input  logic                                     read_i,
     input  logic                                     write_i,
@@ -85,11 +86,13 @@ module cv_reg_ring
   end
 
   // TIMESTAMP
-  // A read of TIME_LO keeps the high half of the same sample for the following TIME_HI read.
+  // A read of TIME_LO keeps the high half of the same sample for the following TIME_HI read. The
+  // kept half is reset with TIME only, so a supervisor reset between the two reads, which leaves
+  // TIME running, cannot tear the pair.
   logic [APB_DATA_W-1:0] time_hi_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_ni) begin
+    if (!rst_por_ni) begin
       time_hi_q <= '0;
     end else if (read_i && (reg_addr_i == REG_TIME_LO)) begin
       time_hi_q <= timestamp_i[TIMESTAMP_W-1:APB_DATA_W];

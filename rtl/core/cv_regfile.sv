@@ -220,6 +220,7 @@ module cv_regfile
 
   cv_reg_ring u_ring (
       .clk         (clk),
+      .rst_por_ni  (rst_por_ni),
       .rst_ni      (rst_ni),
       .read_i      (read),
       .write_i     (write),
