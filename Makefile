@@ -65,8 +65,10 @@ UNDO_TB_SRC  := dv/checkers/cv_undo_log_sva.sv dv/unit/cv_undo_log_tb.sv
 HOLD_TB_SRC  := dv/checkers/cv_hold_buffer_sva.sv dv/checkers/cv_hold_release_sva.sv \
                 dv/checkers/cv_egress_sva.sv dv/checkers/cv_egress_stage_sva.sv dv/unit/cv_hold_buffer_tb.sv
 EVLOG_TB_SRC := dv/checkers/cv_event_log_sva.sv dv/checkers/cv_word_arb_sva.sv \
+                dv/checkers/cv_event_slots_sva.sv \
                 dv/unit/cv_event_log_tb.sv dv/sram/cv_sram_dpi.c dv/model/cv_secded.c
-REGFILE_TB_SRC := dv/checkers/cv_regfile_sva.sv dv/unit/cv_regfile_tb.sv
+REGFILE_TB_SRC := dv/checkers/cv_regfile_sva.sv dv/checkers/cv_event_slots_sva.sv \
+                  dv/unit/cv_regfile_tb.sv
 WDT_TB_SRC   := dv/checkers/cv_watchdog_sva.sv dv/unit/cv_watchdog_tb.sv
 
 .PHONY: all ci lint test regress elab coverage mutants formal model synth pnr clean

@@ -344,14 +344,18 @@ cycle ahead when the low half is about to wrap, so no 64-bit carry chain is need
 the ring head, wrap count and drop count sit in ``cv_tmr_reg`` instances reset only by the
 power-on reset.
 
-``cv_evlog_stage`` registers the 20 event slots with the timestamp. The valid bits are
+``cv_event_slots`` gathers the events of the ten sources into one vector of 20 slots in rank
+order, numbered once in ``cv_pkg``, and both the event log and the register file's counters take
+that vector. ``cv_evlog_stage`` registers the 20 event slots with the timestamp. The valid bits are
 triplicated, while payloads and timestamp are plain flops with one parity bit each. The stage picks
 the first two valid slots in rank order against the free entries of the queue, counts the rest as
 dropped, and encodes the records. A parity mismatch on the way to the encoder inverts check bits
 c0 and c1, so a corrupt record is never written under valid check bits. ``cv_evlog_queue`` holds
 8 encoded records, takes two a cycle, and offers its head to the SRAM record port outside reset.
 
-``cv_evlog_ring_read`` serves a ring read from the register file with two word reads. The word
+``cv_evlog_ring_read`` serves a ring read from the register file with two word reads. Its busy
+flag and index, like the register file's own busy flag, index and result flags, are kept in a
+``cv_ring_read_seq``. The word
 port of the SRAM controller is shared with the sequencer through ``cv_word_arb``. The sequencer's
 request passes straight through, and the event log gets the cycles the sequencer leaves idle. An
 8-entry tag queue in ``cv_tmr_reg`` records the owner of every word access in flight, so each
@@ -360,8 +364,9 @@ response goes back to its requester in order, and both requesters wait while 8 a
 Register file and error injection
 ---------------------------------
 
-``cv_regfile`` holds the configuration registers in ``cv_tmr_reg_flip``, a ``cv_tmr_reg`` with a
-flip input per copy that only the TMR injection drives. The counters, ``IRQ_STATUS`` and the last
+``cv_regfile`` holds the configuration registers in ``cv_tmr_reg`` instances whose flip input,
+one mask per copy, the TMR injection drives. Every other ``cv_tmr_reg`` leaves that input at its
+default of zero. The counters, ``IRQ_STATUS`` and the last
 event sit in ``cv_reg_counters``, the ring-read and ``TIME`` registers in ``cv_reg_ring``, and the
 injection registers in ``cv_reg_inject``. Each block decodes its own offsets and returns zero for
 the others, and the read data is the OR of the blocks, which keeps the map decode off the counter

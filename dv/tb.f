@@ -17,6 +17,7 @@ dv/checkers/cv_regfile_sva.sv
 dv/checkers/cv_sram_ctrl_sva.sv
 dv/checkers/cv_scrubber_sva.sv
 dv/checkers/cv_undo_log_sva.sv
+dv/checkers/cv_event_slots_sva.sv
 dv/checkers/cv_event_log_sva.sv
 dv/checkers/cv_word_arb_sva.sv
 dv/checkers/cv_cover_points.sv

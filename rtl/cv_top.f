@@ -35,7 +35,6 @@ rtl/prim/cv_secded_enc.sv
 rtl/prim/cv_sync.sv
 rtl/prim/cv_tmr_copy.sv
 rtl/prim/cv_tmr_reg.sv
-rtl/prim/cv_tmr_reg_flip.sv
 rtl/prim/cv_vote3.sv
 rtl/core/cv_hold_beats.sv
 rtl/core/cv_hold_buffer.sv
@@ -47,6 +46,8 @@ rtl/core/cv_egress_stage.sv
 rtl/core/cv_lane_ingress.sv
 rtl/core/cv_lane_outbound.sv
 rtl/core/cv_order_table.sv
+rtl/core/cv_event_slots.sv
+rtl/core/cv_ring_read_seq.sv
 rtl/core/cv_reg_counters.sv
 rtl/core/cv_reg_inject.sv
 rtl/core/cv_reg_ring.sv

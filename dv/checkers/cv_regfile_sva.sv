@@ -3,16 +3,7 @@ module cv_regfile_sva
   import cv_pkg::*;
 #(
     parameter int unsigned COUNTERS = 23,
-    parameter int unsigned VOTER_SLOTS = 3,
-    parameter int unsigned SRAM_SLOTS = 2,
-    parameter int unsigned EGRESS_SLOTS = 1,
-    parameter int unsigned MERGE_SLOTS = 1,
-    parameter int unsigned REPLICATOR_SLOTS = 3,
-    parameter int unsigned SEQUENCER_SLOTS = 3,
-    parameter int unsigned UNDO_SLOTS = 1,
-    parameter int unsigned HOLD_SLOTS = 1,
-    parameter int unsigned WATCHDOG_SLOTS = 3,
-    parameter int unsigned OWN_SLOTS = 2
+    parameter int unsigned SLOTS = 20
 ) (
     input logic                                             clk,
     input logic                                             rst_ni,
@@ -45,26 +36,8 @@ module cv_regfile_sva
     input logic                                             full_reset_req,
     input logic                                             irq_error_o,
     input logic       [        COUNTERS-1:0][COUNTER_W-1:0] counter,
-    input logic       [     VOTER_SLOTS-1:0]                voter_valid,
-    input event_t     [     VOTER_SLOTS-1:0]                voter_list,
-    input logic       [      SRAM_SLOTS-1:0]                sram_valid,
-    input event_t     [      SRAM_SLOTS-1:0]                sram_list,
-    input logic       [    EGRESS_SLOTS-1:0]                egress_valid,
-    input event_t     [    EGRESS_SLOTS-1:0]                egress_list,
-    input logic       [     MERGE_SLOTS-1:0]                merge_valid,
-    input event_t     [     MERGE_SLOTS-1:0]                merge_list,
-    input logic       [REPLICATOR_SLOTS-1:0]                replicator_valid,
-    input event_t     [REPLICATOR_SLOTS-1:0]                replicator_list,
-    input logic       [ SEQUENCER_SLOTS-1:0]                sequencer_valid,
-    input event_t     [ SEQUENCER_SLOTS-1:0]                sequencer_list,
-    input logic       [      UNDO_SLOTS-1:0]                undo_valid,
-    input event_t     [      UNDO_SLOTS-1:0]                undo_list,
-    input logic       [      HOLD_SLOTS-1:0]                hold_valid,
-    input event_t     [      HOLD_SLOTS-1:0]                hold_list,
-    input logic       [  WATCHDOG_SLOTS-1:0]                watchdog_valid,
-    input event_t     [  WATCHDOG_SLOTS-1:0]                watchdog_list,
-    input logic       [       OWN_SLOTS-1:0]                own_valid,
-    input event_t     [       OWN_SLOTS-1:0]                own_list,
+    input logic       [           SLOTS-1:0]                event_valid,
+    input event_t     [           SLOTS-1:0]                event_list,
     input event_t                                           last_event,
     input logic                                             inject_unlocked,
     input logic                                             beat_arm,
@@ -76,8 +49,6 @@ module cv_regfile_sva
 
   // Counter index of the corrected-copy counter, the only one not fed by event records.
   localparam int unsigned TMR_COUNTER = 6;
-  localparam int unsigned EVENT_SLOTS = VOTER_SLOTS + SRAM_SLOTS + EGRESS_SLOTS + MERGE_SLOTS +
-      REPLICATOR_SLOTS + SEQUENCER_SLOTS + UNDO_SLOTS + HOLD_SLOTS + WATCHDOG_SLOTS + OWN_SLOTS;
 
   logic access;
   logic read;
@@ -89,37 +60,9 @@ module cv_regfile_sva
   logic [COUNTERS-1:0] counter_written;
   logic [COUNTERS-1:0][COUNTER_W-1:0] counter_expected;
   logic [COUNTER_W-1:0] counter_step;
-  logic [EVENT_SLOTS-1:0] event_valid;
-  event_t [EVENT_SLOTS-1:0] event_list;
-  logic [EVENT_SLOTS-1:0] recovery_event;
-  logic [EVENT_SLOTS-1:0] log_event;
+  logic [SLOTS-1:0] recovery_event;
+  logic [SLOTS-1:0] log_event;
   event_t first_event;
-
-  // Event sources in last-event priority order
-  assign event_valid = {
-    own_valid,
-    watchdog_valid,
-    hold_valid,
-    undo_valid,
-    sequencer_valid,
-    replicator_valid,
-    merge_valid,
-    egress_valid,
-    sram_valid,
-    voter_valid
-  };
-  assign event_list = {
-    own_list,
-    watchdog_list,
-    hold_list,
-    undo_list,
-    sequencer_list,
-    replicator_list,
-    merge_list,
-    egress_list,
-    sram_list,
-    voter_list
-  };
 
   assign access = psel_i && penable_i;
   assign read = access && !pwrite_i;
@@ -214,7 +157,7 @@ module cv_regfile_sva
     for (int index = 0; index < COUNTERS; index++) begin
       logic [COUNTER_W:0] sum;
       counter_step = '0;
-      for (int slot = 0; slot < EVENT_SLOTS; slot++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
         counter_step += COUNTER_W'(event_valid[slot] && counts(index, event_list[slot]));
       end
       sum = (counter_written[index] ? '0 : {1'b0, counter[index]}) + {1'b0, counter_step};
@@ -223,7 +166,7 @@ module cv_regfile_sva
   end
 
   always_comb begin
-    for (int slot = 0; slot < EVENT_SLOTS; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       logic [4:0] code;
       code = event_list[slot].kind;
       recovery_event[slot] = event_valid[slot] &&
@@ -235,7 +178,7 @@ module cv_regfile_sva
 
   always_comb begin
     first_event = last_event;
-    for (int slot = EVENT_SLOTS - 1; slot >= 0; slot--) begin
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       if (event_valid[slot]) first_event = event_list[slot];
     end
   end
@@ -373,7 +316,7 @@ module cv_regfile_sva
       !counter_written[index] && counter[index] == '1 |=> counter[index] == '1);
     a_clear :
     assert property (@(posedge clk) disable iff (!rst_ni)
-      counter_written[index] |=> counter[index] <= COUNTER_W'(EVENT_SLOTS + 1));
+      counter_written[index] |=> counter[index] <= COUNTER_W'(SLOTS + 1));
     if (index != TMR_COUNTER) begin : g_event_count
       a_count :
       assert property (@(posedge clk) disable iff (!rst_ni) 1'b1 |=> counter[index] == $past(
@@ -385,16 +328,7 @@ module cv_regfile_sva
 endmodule
 
 bind cv_regfile cv_regfile_sva #(
-    .VOTER_SLOTS     (voter_events.SLOTS),
-    .SRAM_SLOTS      (sram_events.SLOTS),
-    .EGRESS_SLOTS    (egress_events.SLOTS),
-    .MERGE_SLOTS     (merge_events.SLOTS),
-    .REPLICATOR_SLOTS(replicator_events.SLOTS),
-    .SEQUENCER_SLOTS (sequencer_events.SLOTS),
-    .UNDO_SLOTS      (undo_events.SLOTS),
-    .HOLD_SLOTS      (hold_events.SLOTS),
-    .WATCHDOG_SLOTS  (watchdog_events.SLOTS),
-    .OWN_SLOTS       (events.SLOTS)
+    .SLOTS(ranked_events.SLOTS)
 ) u_regfile_sva (
     .clk                   (clk),
     .rst_ni                (rst_ni),
@@ -427,26 +361,8 @@ bind cv_regfile cv_regfile_sva #(
     .full_reset_req        (status.full_reset_req),
     .irq_error_o           (irq_error_o),
     .counter               (u_counters.counter_q),
-    .voter_valid           (voter_events.valid),
-    .voter_list            (voter_events.event_rec),
-    .sram_valid            (sram_events.valid),
-    .sram_list             (sram_events.event_rec),
-    .egress_valid          (egress_events.valid),
-    .egress_list           (egress_events.event_rec),
-    .merge_valid           (merge_events.valid),
-    .merge_list            (merge_events.event_rec),
-    .replicator_valid      (replicator_events.valid),
-    .replicator_list       (replicator_events.event_rec),
-    .sequencer_valid       (sequencer_events.valid),
-    .sequencer_list        (sequencer_events.event_rec),
-    .undo_valid            (undo_events.valid),
-    .undo_list             (undo_events.event_rec),
-    .hold_valid            (hold_events.valid),
-    .hold_list             (hold_events.event_rec),
-    .watchdog_valid        (watchdog_events.valid),
-    .watchdog_list         (watchdog_events.event_rec),
-    .own_valid             (events.valid),
-    .own_list              (events.event_rec),
+    .event_valid           (ranked_events.valid),
+    .event_list            (ranked_events.event_rec),
     .last_event            (u_counters.last_event_q),
     .inject_unlocked       (u_inject.state_q.unlocked),
     .beat_arm              (inject.beat_arm),

@@ -77,6 +77,7 @@ module cv_event_log_tb;
   cv_event_if #(.SLOTS(1)) hold_events ();
   cv_event_if #(.SLOTS(LANES)) watchdog_events ();
   cv_event_if #(.SLOTS(2)) regfile_events ();
+  cv_event_if #(.SLOTS(SLOTS)) ranked_events ();
   cv_sram_rec_if rec ();
   cv_sram_word_if ring_word ();
   cv_sram_word_if seq_word ();
@@ -111,12 +112,7 @@ module cv_event_log_tb;
   assign watchdog_events.event_rec = post_event[WATCHDOG_FIRST+:LANES];
   assign regfile_events.event_rec = post_event[REGFILE_FIRST+:2];
 
-  cv_event_log #(
-      .SRAM_BYTES(SRAM_BYTES)
-  ) u_event_log (
-      .clk              (clk),
-      .rst_por_ni       (rst_por_n),
-      .rst_ni           (rst_n),
+  cv_event_slots u_event_slots (
       .voter_events     (voter_events),
       .sram_events      (sram_events),
       .egress_events    (egress_events),
@@ -127,6 +123,16 @@ module cv_event_log_tb;
       .hold_events      (hold_events),
       .watchdog_events  (watchdog_events),
       .regfile_events   (regfile_events),
+      .ranked_events    (ranked_events)
+  );
+
+  cv_event_log #(
+      .SRAM_BYTES(SRAM_BYTES)
+  ) u_event_log (
+      .clk              (clk),
+      .rst_por_ni       (rst_por_n),
+      .rst_ni           (rst_n),
+      .ranked_events    (ranked_events),
       .rec              (rec),
       .word             (ring_word),
       .ring_read        (ring_read),

@@ -44,6 +44,7 @@ module cv_regfile_tb;
   cv_event_if #(.SLOTS(1)) hold_events ();
   cv_event_if #(.SLOTS(LANES)) watchdog_events ();
   cv_event_if #(.SLOTS(2)) regfile_events ();
+  cv_event_if #(.SLOTS(EVENT_SLOTS)) ranked_events ();
   cv_inject_if inject ();
   cv_ring_read_if ring_read ();
   logic [FIX_UNITS-1:0] tmr_corrected;
@@ -69,6 +70,16 @@ module cv_regfile_tb;
       .cfg              (cfg),
       .lanetime         (lanetime),
       .status           (status),
+      .ranked_events    (ranked_events),
+      .events           (regfile_events),
+      .inject           (inject),
+      .ring_read        (ring_read),
+      .tmr_corrected_i  (tmr_corrected),
+      .irq_error_o      (irq_error)
+  );
+
+  // The register file counts its own events after the gather, as in the block.
+  cv_event_slots u_event_slots (
       .voter_events     (voter_events),
       .sram_events      (sram_events),
       .egress_events    (egress_events),
@@ -78,11 +89,8 @@ module cv_regfile_tb;
       .undo_events      (undo_events),
       .hold_events      (hold_events),
       .watchdog_events  (watchdog_events),
-      .events           (regfile_events),
-      .inject           (inject),
-      .ring_read        (ring_read),
-      .tmr_corrected_i  (tmr_corrected),
-      .irq_error_o      (irq_error)
+      .regfile_events   (regfile_events),
+      .ranked_events    (ranked_events)
   );
 
   // IDLE SOURCES

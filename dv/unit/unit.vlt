@@ -39,8 +39,9 @@ lint_off -rule MULTIDRIVENPROC -file "*dv/unit/cv_hold_buffer_tb.sv" -match "*'w
 // within the cycle.
 lint_off -rule MULTIDRIVEN -file "*rtl/core/cv_evlog_stage.sv" -match "*'staged_event'*"
 // The register-file bench samples APB between clock edges with sub-nanosecond delays, so it sets
-// its own time unit. The RTL and its checker hold no delays.
+// its own time unit. The RTL and its checkers hold no delays.
 lint_off -rule TIMESCALEMOD -file "*rtl/*"
 lint_off -rule TIMESCALEMOD -file "*dv/checkers/cv_regfile_sva.sv"
+lint_off -rule TIMESCALEMOD -file "*dv/checkers/cv_event_slots_sva.sv"
 // The reference package numbers the event slots of every unit, and the lane bench uses none of them.
 lint_off -rule UNUSEDPARAM -file "*dv/tb/cv_ref_pkg.sv" -match "*EVENT_SLOT_*"

@@ -7,16 +7,7 @@ module cv_event_log
     input  logic                     clk,
     input  logic                     rst_por_ni,
     input  logic                     rst_ni,
-           cv_event_if.sink          voter_events,
-           cv_event_if.sink          sram_events,
-           cv_event_if.sink          egress_events,
-           cv_event_if.sink          merge_events,
-           cv_event_if.sink          replicator_events,
-           cv_event_if.sink          sequencer_events,
-           cv_event_if.sink          undo_events,
-           cv_event_if.sink          hold_events,
-           cv_event_if.sink          watchdog_events,
-           cv_event_if.sink          regfile_events,
+           cv_event_if.sink          ranked_events,
            cv_sram_rec_if.host       rec,
            cv_sram_word_if.host      word,
            cv_ring_read_if.event_log ring_read,
@@ -24,27 +15,6 @@ module cv_event_log
     output logic                     tmr_corrected_o
 );
 
-  localparam int unsigned VOTER_SLOTS = voter_events.SLOTS;
-  localparam int unsigned SRAM_SLOTS = sram_events.SLOTS;
-  localparam int unsigned EGRESS_SLOTS = egress_events.SLOTS;
-  localparam int unsigned MERGE_SLOTS = merge_events.SLOTS;
-  localparam int unsigned REPLICATOR_SLOTS = replicator_events.SLOTS;
-  localparam int unsigned SEQUENCER_SLOTS = sequencer_events.SLOTS;
-  localparam int unsigned UNDO_SLOTS = undo_events.SLOTS;
-  localparam int unsigned HOLD_SLOTS = hold_events.SLOTS;
-  localparam int unsigned WATCHDOG_SLOTS = watchdog_events.SLOTS;
-  localparam int unsigned REGFILE_SLOTS = regfile_events.SLOTS;
-  localparam int unsigned VOTER_FIRST = 0;
-  localparam int unsigned SRAM_FIRST = VOTER_FIRST + VOTER_SLOTS;
-  localparam int unsigned EGRESS_FIRST = SRAM_FIRST + SRAM_SLOTS;
-  localparam int unsigned MERGE_FIRST = EGRESS_FIRST + EGRESS_SLOTS;
-  localparam int unsigned REPLICATOR_FIRST = MERGE_FIRST + MERGE_SLOTS;
-  localparam int unsigned SEQUENCER_FIRST = REPLICATOR_FIRST + REPLICATOR_SLOTS;
-  localparam int unsigned UNDO_FIRST = SEQUENCER_FIRST + SEQUENCER_SLOTS;
-  localparam int unsigned HOLD_FIRST = UNDO_FIRST + UNDO_SLOTS;
-  localparam int unsigned WATCHDOG_FIRST = HOLD_FIRST + HOLD_SLOTS;
-  localparam int unsigned REGFILE_FIRST = WATCHDOG_FIRST + WATCHDOG_SLOTS;
-  localparam int unsigned EVENT_SLOTS = REGFILE_FIRST + REGFILE_SLOTS;
   localparam int unsigned SLOT_COUNT_W = $clog2(EVENT_SLOTS + 1);
   localparam int unsigned QUEUE_COUNT_W = $clog2(EVENT_QUEUE_DEPTH + 1);
   localparam int unsigned TAKE = 2;  // records entering the queue per cycle
@@ -66,34 +36,6 @@ module cv_event_log
   } ring_t;
 
   logic [4:0] corrected;
-
-  // POSTED EVENTS
-  // Slots are numbered in priority order: voter, SRAM, egress, merge, replicator, sequencer,
-  // undo log, hold buffer, watchdog, register file, and by slot within a source.
-  logic [EVENT_SLOTS-1:0] post_valid;
-  event_t [EVENT_SLOTS-1:0] post_event;
-
-  assign post_valid[VOTER_FIRST+:VOTER_SLOTS] = voter_events.valid;
-  assign post_valid[SRAM_FIRST+:SRAM_SLOTS] = sram_events.valid;
-  assign post_valid[EGRESS_FIRST+:EGRESS_SLOTS] = egress_events.valid;
-  assign post_valid[MERGE_FIRST+:MERGE_SLOTS] = merge_events.valid;
-  assign post_valid[REPLICATOR_FIRST+:REPLICATOR_SLOTS] = replicator_events.valid;
-  assign post_valid[SEQUENCER_FIRST+:SEQUENCER_SLOTS] = sequencer_events.valid;
-  assign post_valid[UNDO_FIRST+:UNDO_SLOTS] = undo_events.valid;
-  assign post_valid[HOLD_FIRST+:HOLD_SLOTS] = hold_events.valid;
-  assign post_valid[WATCHDOG_FIRST+:WATCHDOG_SLOTS] = watchdog_events.valid;
-  assign post_valid[REGFILE_FIRST+:REGFILE_SLOTS] = regfile_events.valid;
-
-  assign post_event[VOTER_FIRST+:VOTER_SLOTS] = voter_events.event_rec;
-  assign post_event[SRAM_FIRST+:SRAM_SLOTS] = sram_events.event_rec;
-  assign post_event[EGRESS_FIRST+:EGRESS_SLOTS] = egress_events.event_rec;
-  assign post_event[MERGE_FIRST+:MERGE_SLOTS] = merge_events.event_rec;
-  assign post_event[REPLICATOR_FIRST+:REPLICATOR_SLOTS] = replicator_events.event_rec;
-  assign post_event[SEQUENCER_FIRST+:SEQUENCER_SLOTS] = sequencer_events.event_rec;
-  assign post_event[UNDO_FIRST+:UNDO_SLOTS] = undo_events.event_rec;
-  assign post_event[HOLD_FIRST+:HOLD_SLOTS] = hold_events.event_rec;
-  assign post_event[WATCHDOG_FIRST+:WATCHDOG_SLOTS] = watchdog_events.event_rec;
-  assign post_event[REGFILE_FIRST+:REGFILE_SLOTS] = regfile_events.event_rec;
 
   // TIMESTAMP
   // The high half steps in the same cycle as the low half wraps, using a flag registered one
@@ -130,8 +72,8 @@ module cv_event_log
   ) u_stage (
       .clk            (clk),
       .rst_ni         (rst_ni),
-      .post_valid_i   (post_valid),
-      .post_event_i   (post_event),
+      .post_valid_i   (ranked_events.valid),
+      .post_event_i   (ranked_events.event_rec),
       .timestamp_i    ({time_q.high, time_q.low}),
       .free_i         (free),
       .push_o         (push),

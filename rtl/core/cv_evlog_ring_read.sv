@@ -16,72 +16,88 @@ module cv_evlog_ring_read
   localparam logic [SRAM_OFFSET_W-1:0] RING_BASE = SRAM_OFFSET_W'(SRAM_BYTES - EVENT_RING_BYTES);
 
   typedef struct packed {
-    logic                    busy;
-    logic [RING_IDX_W-1:0]   index;
     logic                    sent_low;   // word +0 requested
     logic                    sent_high;  // word +8 requested
     logic                    got_low;
     logic                    low_error;
     logic [STATE_DATA_W-1:0] low_data;
-  } read_t;
+  } words_t;
 
   if (HALVES != 2) begin : g_bad_halves
     $error("cv_evlog_ring_read: a record must be two state words");
   end
 
-  read_t read_q;
-  read_t read_d;
-  logic  take;
-  logic  finish;
+  logic busy;
+  logic [RING_IDX_W-1:0] index;
+  logic start;
+  logic take;
+  logic finish;
+  logic unused_valid;
+  logic unused_error;
+  logic [1:0] corrected;
+  words_t words_q;
+  words_t words_d;
+
+  // READ SEQUENCE
+  assign start = !busy && ring_read.req_valid;
+
+  cv_ring_read_seq u_read (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .start_i    (ring_read.req_valid),
+      .index_i    (ring_read.req_index),
+      .finish_i   (finish),
+      .error_i    (1'b0),
+      .busy_o     (busy),
+      .index_o    (index),
+      .valid_o    (unused_valid),
+      .error_o    (unused_error),
+      .corrected_o(corrected[0])
+  );
 
   // WORD REQUESTS
-  assign word.req_valid = read_q.busy && !read_q.sent_high;
+  assign word.req_valid = busy && !words_q.sent_high;
   assign word.req_write = 1'b0;
-  assign word.req_addr = RING_BASE + (SRAM_OFFSET_W'(read_q.index) << $clog2(
+  assign word.req_addr = RING_BASE + (SRAM_OFFSET_W'(index) << $clog2(
       RECORD_BYTES
-  )) + (read_q.sent_low ? SRAM_OFFSET_W'(HALF_BYTES) : '0);
+  )) + (words_q.sent_low ? SRAM_OFFSET_W'(HALF_BYTES) : '0);
   assign word.req_wdata = '0;
 
   assign take = word.req_valid && word.req_ready;
-  assign finish = read_q.busy && word.rsp_valid && read_q.got_low;
+  assign finish = busy && word.rsp_valid && words_q.got_low;
 
-  // READ STATE
   always_comb begin
-    read_d = read_q;
-    if (!read_q.busy && ring_read.req_valid) begin
-      read_d = '0;
-      read_d.busy = 1'b1;
-      read_d.index = ring_read.req_index;
+    words_d = words_q;
+    if (start) begin
+      words_d = '0;
     end
     if (take) begin
-      read_d.sent_low  = 1'b1;
-      read_d.sent_high = read_q.sent_low;
+      words_d.sent_low  = 1'b1;
+      words_d.sent_high = words_q.sent_low;
     end
-    if (read_q.busy && word.rsp_valid && !read_q.got_low) begin
-      read_d.got_low   = 1'b1;
-      read_d.low_error = word.rsp_error;
-      read_d.low_data  = word.rsp_rdata;
-    end
-    if (finish) begin
-      read_d.busy = 1'b0;
+    if (busy && word.rsp_valid && !words_q.got_low) begin
+      words_d.got_low   = 1'b1;
+      words_d.low_error = word.rsp_error;
+      words_d.low_data  = word.rsp_rdata;
     end
   end
 
   cv_tmr_reg #(
-      .WIDTH($bits(read_t))
-  ) u_read (
+      .WIDTH($bits(words_t))
+  ) u_words (
       .clk        (clk),
       .rst_ni     (rst_ni),
       .en_i       (1'b1),
-      .d_i        (read_d),
-      .q_o        (read_q),
-      .corrected_o(tmr_corrected_o)
+      .d_i        (words_d),
+      .q_o        (words_q),
+      .corrected_o(corrected[1])
   );
 
   // RESPONSE
-  assign ring_read.busy = read_q.busy;
+  assign ring_read.busy = busy;
   assign ring_read.rsp_valid = finish;
-  assign ring_read.rsp_record = {word.rsp_rdata, read_q.low_data};
-  assign ring_read.rsp_error = read_q.low_error || word.rsp_error;
+  assign ring_read.rsp_record = {word.rsp_rdata, words_q.low_data};
+  assign ring_read.rsp_error = words_q.low_error || word.rsp_error;
+  assign tmr_corrected_o = |corrected;
 
 endmodule

@@ -2,32 +2,21 @@
 module cv_reg_counters
   import cv_pkg::*;
 #(
-    parameter int unsigned FIX_UNITS = 8,
-    parameter int unsigned OWN_SLOTS = 2
+    parameter int unsigned FIX_UNITS = 8
 ) (
-    input  logic                             clk,
-    input  logic                             rst_ni,
-    input  logic                             write_i,
-    input  logic            [APB_ADDR_W-1:0] reg_addr_i,
-    input  logic            [  IRQ_BITS-1:0] write_bits_i,       // IRQ_STATUS bits to clear
-           cv_event_if.sink                  voter_events,
-           cv_event_if.sink                  sram_events,
-           cv_event_if.sink                  egress_events,
-           cv_event_if.sink                  merge_events,
-           cv_event_if.sink                  replicator_events,
-           cv_event_if.sink                  sequencer_events,
-           cv_event_if.sink                  undo_events,
-           cv_event_if.sink                  hold_events,
-           cv_event_if.sink                  watchdog_events,
-    input  logic            [ OWN_SLOTS-1:0] own_valid_i,
-    input  event_t          [ OWN_SLOTS-1:0] own_event_i,
-    input  logic                             full_reset_req_i,
-    input  logic            [   FIX_UNITS:0] unit_corrected_i,   // top bit: register file
-    output logic            [  IRQ_BITS-1:0] irq_status_o,
-    output logic            [APB_DATA_W-1:0] read_word_o,
-    output logic                             corrected_valid_o,
-    output event_t                           corrected_event_o,
-    output logic                             corrected_o
+    input logic clk,
+    input logic rst_ni,
+    input logic write_i,
+    input logic [APB_ADDR_W-1:0] reg_addr_i,
+    input logic [IRQ_BITS-1:0] write_bits_i,  // IRQ_STATUS bits to clear
+           cv_event_if.sink  ranked_events,
+    input logic full_reset_req_i,
+    input logic [FIX_UNITS:0] unit_corrected_i,  // top bit: register file
+    output logic [IRQ_BITS-1:0] irq_status_o,
+    output logic [APB_DATA_W-1:0] read_word_o,
+    output logic corrected_valid_o,
+    output event_t corrected_event_o,
+    output logic corrected_o
 );
 
   // Counter order follows the register map.
@@ -61,26 +50,6 @@ module cv_reg_counters
   localparam int unsigned UNITS = FIX_UNITS + 1;
   localparam int unsigned UNIT_W = $clog2(UNITS);
 
-  localparam int unsigned VOTER_SLOTS = voter_events.SLOTS;
-  localparam int unsigned SRAM_SLOTS = sram_events.SLOTS;
-  localparam int unsigned EGRESS_SLOTS = egress_events.SLOTS;
-  localparam int unsigned MERGE_SLOTS = merge_events.SLOTS;
-  localparam int unsigned REPLICATOR_SLOTS = replicator_events.SLOTS;
-  localparam int unsigned SEQUENCER_SLOTS = sequencer_events.SLOTS;
-  localparam int unsigned UNDO_SLOTS = undo_events.SLOTS;
-  localparam int unsigned HOLD_SLOTS = hold_events.SLOTS;
-  localparam int unsigned WATCHDOG_SLOTS = watchdog_events.SLOTS;
-  localparam int unsigned VOTER_FIRST = 0;
-  localparam int unsigned SRAM_FIRST = VOTER_FIRST + VOTER_SLOTS;
-  localparam int unsigned EGRESS_FIRST = SRAM_FIRST + SRAM_SLOTS;
-  localparam int unsigned MERGE_FIRST = EGRESS_FIRST + EGRESS_SLOTS;
-  localparam int unsigned REPLICATOR_FIRST = MERGE_FIRST + MERGE_SLOTS;
-  localparam int unsigned SEQUENCER_FIRST = REPLICATOR_FIRST + REPLICATOR_SLOTS;
-  localparam int unsigned UNDO_FIRST = SEQUENCER_FIRST + SEQUENCER_SLOTS;
-  localparam int unsigned HOLD_FIRST = UNDO_FIRST + UNDO_SLOTS;
-  localparam int unsigned WATCHDOG_FIRST = HOLD_FIRST + HOLD_SLOTS;
-  localparam int unsigned OWN_FIRST = WATCHDOG_FIRST + WATCHDOG_SLOTS;
-  localparam int unsigned EVENT_SLOTS = OWN_FIRST + OWN_SLOTS;
   localparam int unsigned AMOUNT_W = $clog2(EVENT_SLOTS + 1);
 
   function automatic logic [APB_ADDR_W-1:0] counter_offset(int unsigned counter);
@@ -130,27 +99,8 @@ module cv_reg_counters
   logic   [EVENT_SLOTS-1:0] event_valid;
   event_t [EVENT_SLOTS-1:0] event_list;
 
-  assign event_valid[VOTER_FIRST+:VOTER_SLOTS] = voter_events.valid;
-  assign event_valid[SRAM_FIRST+:SRAM_SLOTS] = sram_events.valid;
-  assign event_valid[EGRESS_FIRST+:EGRESS_SLOTS] = egress_events.valid;
-  assign event_valid[MERGE_FIRST+:MERGE_SLOTS] = merge_events.valid;
-  assign event_valid[REPLICATOR_FIRST+:REPLICATOR_SLOTS] = replicator_events.valid;
-  assign event_valid[SEQUENCER_FIRST+:SEQUENCER_SLOTS] = sequencer_events.valid;
-  assign event_valid[UNDO_FIRST+:UNDO_SLOTS] = undo_events.valid;
-  assign event_valid[HOLD_FIRST+:HOLD_SLOTS] = hold_events.valid;
-  assign event_valid[WATCHDOG_FIRST+:WATCHDOG_SLOTS] = watchdog_events.valid;
-  assign event_valid[OWN_FIRST+:OWN_SLOTS] = own_valid_i;
-
-  assign event_list[VOTER_FIRST+:VOTER_SLOTS] = voter_events.event_rec;
-  assign event_list[SRAM_FIRST+:SRAM_SLOTS] = sram_events.event_rec;
-  assign event_list[EGRESS_FIRST+:EGRESS_SLOTS] = egress_events.event_rec;
-  assign event_list[MERGE_FIRST+:MERGE_SLOTS] = merge_events.event_rec;
-  assign event_list[REPLICATOR_FIRST+:REPLICATOR_SLOTS] = replicator_events.event_rec;
-  assign event_list[SEQUENCER_FIRST+:SEQUENCER_SLOTS] = sequencer_events.event_rec;
-  assign event_list[UNDO_FIRST+:UNDO_SLOTS] = undo_events.event_rec;
-  assign event_list[HOLD_FIRST+:HOLD_SLOTS] = hold_events.event_rec;
-  assign event_list[WATCHDOG_FIRST+:WATCHDOG_SLOTS] = watchdog_events.event_rec;
-  assign event_list[OWN_FIRST+:OWN_SLOTS] = own_event_i;
+  assign event_valid = ranked_events.valid;
+  assign event_list  = ranked_events.event_rec;
 
   // CORRECTED COPIES PER UNIT
   // The flags come from deep decode logic, such as the checked SRAM queue heads, so they are

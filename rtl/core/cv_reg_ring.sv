@@ -24,56 +24,52 @@ module cv_reg_ring
   localparam int unsigned STATUS_ERROR_BIT = 1;
   localparam int unsigned STATUS_VALID_BIT = 2;
 
-  typedef struct packed {
-    logic                  request;  // one cycle
-    logic                  busy;
-    logic                  valid;
-    logic                  error;
-    logic [RING_IDX_W-1:0] index;
-  } read_t;
-
   // RECORD READ
   // Busy covers the cycle between the write and the event log taking the request, so a second
   // read cannot slip in before the first one is seen.
-  read_t read_q;
-  read_t read_d;
   logic start;
+  logic request_q;
+  logic read_busy;
+  logic read_valid;
+  logic read_error;
+  logic [RING_IDX_W-1:0] read_index;
   logic [RING_IDX_W-1:0] index_merged;
   logic busy;
+  logic [1:0] corrected;
 
-  assign busy = read_q.busy || ring_read.busy;
-  assign index_merged = (read_q.index & ~byte_mask_i) | write_bits_i;
+  assign busy = read_busy || ring_read.busy;
+  assign index_merged = (read_index & ~byte_mask_i) | write_bits_i;
   assign start = write_i && (reg_addr_i == REG_RING_READ) && !busy;
   assign refused_o = write_i && (reg_addr_i == REG_RING_READ) && busy;
 
-  always_comb begin
-    read_d = read_q;
-    read_d.request = start;
-    if (start) begin
-      read_d.busy  = 1'b1;
-      read_d.valid = 1'b0;
-      read_d.error = 1'b0;
-      read_d.index = index_merged;
-    end else if (ring_read.rsp_valid) begin
-      read_d.busy  = 1'b0;
-      read_d.valid = 1'b1;
-      read_d.error = ring_read.rsp_error;
-    end
-  end
+  cv_ring_read_seq u_read (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .start_i    (start),
+      .index_i    (index_merged),
+      .finish_i   (ring_read.rsp_valid),
+      .error_i    (ring_read.rsp_error),
+      .busy_o     (read_busy),
+      .index_o    (read_index),
+      .valid_o    (read_valid),
+      .error_o    (read_error),
+      .corrected_o(corrected[0])
+  );
 
   cv_tmr_reg #(
-      .WIDTH($bits(read_t))
-  ) u_read (
+      .WIDTH(1)
+  ) u_request (
       .clk        (clk),
       .rst_ni     (rst_ni),
       .en_i       (1'b1),
-      .d_i        (read_d),
-      .q_o        (read_q),
-      .corrected_o(corrected_o)
+      .d_i        (start),
+      .q_o        (request_q),
+      .corrected_o(corrected[1])
   );
 
-  assign ring_read.req_valid = read_q.request;
-  assign ring_read.req_index = read_q.index;
+  assign ring_read.req_valid = request_q;
+  assign ring_read.req_index = read_index;
+  assign corrected_o = |corrected;
 
   logic [DATA_WORDS-1:0][APB_DATA_W-1:0] data_q;
 
@@ -105,15 +101,15 @@ module cv_reg_ring
   always_comb begin
     status_word = '0;
     status_word[STATUS_BUSY_BIT] = busy;
-    status_word[STATUS_ERROR_BIT] = read_q.error;
-    status_word[STATUS_VALID_BIT] = read_q.valid;
+    status_word[STATUS_ERROR_BIT] = read_error;
+    status_word[STATUS_VALID_BIT] = read_valid;
   end
 
   always_comb begin
     case (reg_addr_i)
       REG_TIME_LO: read_word_o = timestamp_i[APB_DATA_W-1:0];
       REG_TIME_HI: read_word_o = time_hi_q;
-      REG_RING_READ: read_word_o = APB_DATA_W'(read_q.index);
+      REG_RING_READ: read_word_o = APB_DATA_W'(read_index);
       REG_RING_READ_STATUS: read_word_o = status_word;
       REG_RING_DATA0: read_word_o = data_q[0];
       REG_RING_DATA1: read_word_o = data_q[1];

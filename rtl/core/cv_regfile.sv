@@ -21,15 +21,7 @@ module cv_regfile
            cv_cfg_if.regfile                          cfg,
            cv_lanetime_if.unit                        lanetime,
            cv_status_if.regfile                       status,
-           cv_event_if.sink                           voter_events,
-           cv_event_if.sink                           sram_events,
-           cv_event_if.sink                           egress_events,
-           cv_event_if.sink                           merge_events,
-           cv_event_if.sink                           replicator_events,
-           cv_event_if.sink                           sequencer_events,
-           cv_event_if.sink                           undo_events,
-           cv_event_if.sink                           hold_events,
-           cv_event_if.sink                           watchdog_events,
+           cv_event_if.sink                           ranked_events,
            cv_event_if.source                         events,
            cv_inject_if.regfile                       inject,
            cv_ring_read_if.regfile                    ring_read,
@@ -44,7 +36,6 @@ module cv_regfile
   localparam int unsigned LANE_OFFSET_W = LANES * OFFSET_W;
   localparam int unsigned SRAM_BASE_W = AXI_ADDR_W - SRAM_WINDOW_ALIGN_W;
   localparam int unsigned CAUSE_W = 2;
-  localparam int unsigned OWN_SLOTS = events.SLOTS;
 
   localparam logic [LANE_ENABLE_W-1:0] LANE_ENABLE_RESET = '1;
   localparam logic [LANE_OFFSET_W-1:0] LANE_OFFSET_RESET = 6'h24;
@@ -289,7 +280,7 @@ module cv_regfile
   assign lane_reset_len_new = (lane_reset_len_merged < LANE_RESET_LEN_W'(LANE_RESET_LEN_MIN)) ?
       LANE_RESET_LEN_W'(LANE_RESET_LEN_MIN) : lane_reset_len_merged;
 
-  cv_tmr_reg_flip #(
+  cv_tmr_reg #(
       .WIDTH      (LANE_ENABLE_W),
       .RESET_VALUE(LANE_ENABLE_RESET)
   ) u_lane_enable (
@@ -302,7 +293,7 @@ module cv_regfile
       .corrected_o(config_corrected[0])
   );
 
-  cv_tmr_reg_flip #(
+  cv_tmr_reg #(
       .WIDTH      (LANE_OFFSET_W),
       .RESET_VALUE(LANE_OFFSET_RESET)
   ) u_lane_offset (
@@ -315,7 +306,7 @@ module cv_regfile
       .corrected_o(config_corrected[1])
   );
 
-  cv_tmr_reg_flip #(
+  cv_tmr_reg #(
       .WIDTH      (SRAM_BASE_W),
       .RESET_VALUE(SRAM_BASE_RESET)
   ) u_sram_base (
@@ -328,7 +319,7 @@ module cv_regfile
       .corrected_o(config_corrected[2])
   );
 
-  cv_tmr_reg_flip #(
+  cv_tmr_reg #(
       .WIDTH      (SCRUB_INTERVAL_W),
       .RESET_VALUE(SCRUB_INTERVAL_W'(SCRUB_INTERVAL_RESET))
   ) u_scrub_interval (
@@ -341,7 +332,7 @@ module cv_regfile
       .corrected_o(config_corrected[3])
   );
 
-  cv_tmr_reg_flip #(
+  cv_tmr_reg #(
       .WIDTH(IRQ_BITS)
   ) u_irq_enable (
       .clk        (clk),
@@ -353,7 +344,7 @@ module cv_regfile
       .corrected_o(config_corrected[4])
   );
 
-  cv_tmr_reg_flip #(
+  cv_tmr_reg #(
       .WIDTH      (CKPT_INTERVAL_W),
       .RESET_VALUE(CKPT_INTERVAL_RESET)
   ) u_ckpt_interval (
@@ -366,7 +357,7 @@ module cv_regfile
       .corrected_o(config_corrected[5])
   );
 
-  cv_tmr_reg_flip #(
+  cv_tmr_reg #(
       .WIDTH      (HIGH_WATER_W),
       .RESET_VALUE(HIGH_WATER_W'(LOG_HIGH_WATER_RESET))
   ) u_high_water (
@@ -379,7 +370,7 @@ module cv_regfile
       .corrected_o(config_corrected[6])
   );
 
-  cv_tmr_reg_flip #(
+  cv_tmr_reg #(
       .WIDTH      (WDT_TIMEOUT_W),
       .RESET_VALUE(WDT_TIMEOUT_RESET)
   ) u_wdt_timeout (
@@ -392,7 +383,7 @@ module cv_regfile
       .corrected_o(config_corrected[7])
   );
 
-  cv_tmr_reg_flip #(
+  cv_tmr_reg #(
       .WIDTH      (RECOVERY_WINDOW_W),
       .RESET_VALUE(RECOVERY_WINDOW_RESET)
   ) u_recovery_window (
@@ -405,7 +396,7 @@ module cv_regfile
       .corrected_o(config_corrected[8])
   );
 
-  cv_tmr_reg_flip #(
+  cv_tmr_reg #(
       .WIDTH      (LANE_RESET_LEN_W),
       .RESET_VALUE(LANE_RESET_LEN_RESET)
   ) u_lane_reset_len (
@@ -488,25 +479,14 @@ module cv_regfile
   logic own_corrected;
 
   cv_reg_counters #(
-      .FIX_UNITS(FIX_UNITS),
-      .OWN_SLOTS(OWN_SLOTS)
+      .FIX_UNITS(FIX_UNITS)
   ) u_counters (
       .clk              (clk),
       .rst_ni           (rst_ni),
       .write_i          (write),
       .reg_addr_i       (reg_addr),
       .write_bits_i     (write_bits[IRQ_BITS-1:0]),
-      .voter_events     (voter_events),
-      .sram_events      (sram_events),
-      .egress_events    (egress_events),
-      .merge_events     (merge_events),
-      .replicator_events(replicator_events),
-      .sequencer_events (sequencer_events),
-      .undo_events      (undo_events),
-      .hold_events      (hold_events),
-      .watchdog_events  (watchdog_events),
-      .own_valid_i      (events.valid),
-      .own_event_i      (events.event_rec),
+      .ranked_events    (ranked_events),
       .full_reset_req_i (status.full_reset_req),
       .unit_corrected_i ({own_corrected, tmr_corrected_i}),
       .irq_status_o     (irq_status),

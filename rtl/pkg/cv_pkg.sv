@@ -281,6 +281,31 @@ package cv_pkg;
     logic [ECC_SYND_W-1:0] syndrome;
   } event_t;
 
+  // EVENT SLOTS
+  // Sources in rank order, each with its slots numbered from its first.
+  localparam int unsigned VOTER_EVENT_SLOTS = LANES;
+  localparam int unsigned SRAM_EVENT_SLOTS = 2;
+  localparam int unsigned EGRESS_EVENT_SLOTS = 1;
+  localparam int unsigned MERGE_EVENT_SLOTS = 1;
+  localparam int unsigned REPLICATOR_EVENT_SLOTS = LANES;
+  localparam int unsigned SEQUENCER_EVENT_SLOTS = LANES;
+  localparam int unsigned UNDO_EVENT_SLOTS = 1;
+  localparam int unsigned HOLD_EVENT_SLOTS = 1;
+  localparam int unsigned WATCHDOG_EVENT_SLOTS = LANES;
+  localparam int unsigned REGFILE_EVENT_SLOTS = 2;
+
+  localparam int unsigned VOTER_EVENT_FIRST = 0;
+  localparam int unsigned SRAM_EVENT_FIRST = VOTER_EVENT_FIRST + VOTER_EVENT_SLOTS;
+  localparam int unsigned EGRESS_EVENT_FIRST = SRAM_EVENT_FIRST + SRAM_EVENT_SLOTS;
+  localparam int unsigned MERGE_EVENT_FIRST = EGRESS_EVENT_FIRST + EGRESS_EVENT_SLOTS;
+  localparam int unsigned REPLICATOR_EVENT_FIRST = MERGE_EVENT_FIRST + MERGE_EVENT_SLOTS;
+  localparam int unsigned SEQUENCER_EVENT_FIRST = REPLICATOR_EVENT_FIRST + REPLICATOR_EVENT_SLOTS;
+  localparam int unsigned UNDO_EVENT_FIRST = SEQUENCER_EVENT_FIRST + SEQUENCER_EVENT_SLOTS;
+  localparam int unsigned HOLD_EVENT_FIRST = UNDO_EVENT_FIRST + UNDO_EVENT_SLOTS;
+  localparam int unsigned WATCHDOG_EVENT_FIRST = HOLD_EVENT_FIRST + HOLD_EVENT_SLOTS;
+  localparam int unsigned REGFILE_EVENT_FIRST = WATCHDOG_EVENT_FIRST + WATCHDOG_EVENT_SLOTS;
+  localparam int unsigned EVENT_SLOTS = REGFILE_EVENT_FIRST + REGFILE_EVENT_SLOTS;
+
   // REGISTER MAP (byte offsets on APB)
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;

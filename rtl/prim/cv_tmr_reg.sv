@@ -1,17 +1,17 @@
 // Triplicated register whose copies reload from their own majority voters every cycle.
 module cv_tmr_reg #(
     parameter int unsigned WIDTH = 1,
-    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0,
+    localparam int unsigned COPIES = 3
 ) (
-    input  logic             clk,
-    input  logic             rst_ni,
-    input  logic             en_i,
-    input  logic [WIDTH-1:0] d_i,
-    output logic [WIDTH-1:0] q_o,
-    output logic             corrected_o
+    input  logic                         clk,
+    input  logic                         rst_ni,
+    input  logic                         en_i,
+    input  logic [ WIDTH-1:0]            d_i,
+    input  logic [COPIES-1:0][WIDTH-1:0] flip_i = '0,  // inverts bits of one copy's next value
+    output logic [ WIDTH-1:0]            q_o,
+    output logic                         corrected_o
 );
-
-  localparam int unsigned COPIES = 3;
 
   logic [COPIES-1:0][WIDTH-1:0] copy_q;
   logic [COPIES-1:0][WIDTH-1:0] voted;
@@ -33,7 +33,7 @@ module cv_tmr_reg #(
     ) u_copy (
         .clk   (clk),
         .rst_ni(rst_ni),
-        .d_i   (en_i ? d_i : voted[copy]),
+        .d_i   ((en_i ? d_i : voted[copy]) ^ flip_i[copy]),
         .q_o   (copy_q[copy])
     );
   end

@@ -169,16 +169,17 @@ module cv_top
   cv_ring_read_if ring_read ();
   cv_undo_handoff_if undo_handoff ();
   cv_sram_row_if undo_replay ();
-  cv_event_if #(.SLOTS(LANES)) voter_events ();
-  cv_event_if #(.SLOTS(2)) sram_events ();
-  cv_event_if #(.SLOTS(1)) egress_events ();
-  cv_event_if #(.SLOTS(1)) merge_events ();
-  cv_event_if #(.SLOTS(LANES)) replicator_events ();
-  cv_event_if #(.SLOTS(LANES)) sequencer_events ();
-  cv_event_if #(.SLOTS(1)) undo_events ();
-  cv_event_if #(.SLOTS(1)) hold_events ();
-  cv_event_if #(.SLOTS(LANES)) watchdog_events ();
-  cv_event_if #(.SLOTS(2)) regfile_events ();
+  cv_event_if #(.SLOTS(VOTER_EVENT_SLOTS)) voter_events ();
+  cv_event_if #(.SLOTS(SRAM_EVENT_SLOTS)) sram_events ();
+  cv_event_if #(.SLOTS(EGRESS_EVENT_SLOTS)) egress_events ();
+  cv_event_if #(.SLOTS(MERGE_EVENT_SLOTS)) merge_events ();
+  cv_event_if #(.SLOTS(REPLICATOR_EVENT_SLOTS)) replicator_events ();
+  cv_event_if #(.SLOTS(SEQUENCER_EVENT_SLOTS)) sequencer_events ();
+  cv_event_if #(.SLOTS(UNDO_EVENT_SLOTS)) undo_events ();
+  cv_event_if #(.SLOTS(HOLD_EVENT_SLOTS)) hold_events ();
+  cv_event_if #(.SLOTS(WATCHDOG_EVENT_SLOTS)) watchdog_events ();
+  cv_event_if #(.SLOTS(REGFILE_EVENT_SLOTS)) regfile_events ();
+  cv_event_if #(.SLOTS(EVENT_SLOTS)) ranked_events ();
 
   logic hold;
 
@@ -451,12 +452,7 @@ module cv_top
   );
 
   // EVENT LOG
-  cv_event_log #(
-      .SRAM_BYTES(SRAM_BYTES)
-  ) u_event_log (
-      .clk              (clk),
-      .rst_por_ni       (rst_por_n),
-      .rst_ni           (rst_sys_n),
+  cv_event_slots u_event_slots (
       .voter_events     (voter_events),
       .sram_events      (sram_events),
       .egress_events    (egress_events),
@@ -467,6 +463,16 @@ module cv_top
       .hold_events      (hold_events),
       .watchdog_events  (watchdog_events),
       .regfile_events   (regfile_events),
+      .ranked_events    (ranked_events)
+  );
+
+  cv_event_log #(
+      .SRAM_BYTES(SRAM_BYTES)
+  ) u_event_log (
+      .clk              (clk),
+      .rst_por_ni       (rst_por_n),
+      .rst_ni           (rst_sys_n),
+      .ranked_events    (ranked_events),
       .rec              (event_rec),
       .word             (ring_word),
       .ring_read        (ring_read),
@@ -495,15 +501,7 @@ module cv_top
       .cfg              (cfg),
       .lanetime         (lanetime),
       .status           (status),
-      .voter_events     (voter_events),
-      .sram_events      (sram_events),
-      .egress_events    (egress_events),
-      .merge_events     (merge_events),
-      .replicator_events(replicator_events),
-      .sequencer_events (sequencer_events),
-      .undo_events      (undo_events),
-      .hold_events      (hold_events),
-      .watchdog_events  (watchdog_events),
+      .ranked_events    (ranked_events),
       .events           (regfile_events),
       .inject           (inject),
       .ring_read        (ring_read),
