@@ -352,6 +352,11 @@ the first two valid slots in rank order against the free entries of the queue, c
 dropped, and encodes the records. A parity mismatch on the way to the encoder inverts check bits
 c0 and c1, so a corrupt record is never written under valid check bits. ``cv_evlog_queue`` holds
 8 encoded records, takes two a cycle, and offers its head to the SRAM record port outside reset.
+The controller raises the port's done signal in the cycle its row pipeline writes a record row to
+the bank. The event log counts the records handed over and not yet done in its ring register, at
+most five (the record slot and four row stages). In the first cycle of a supervisor reset it adds
+them to the drop count and steps the head, and the wrap count where the head crosses the wrap,
+back over them.
 
 ``cv_evlog_ring_read`` serves a ring read from the register file with two word reads. Its busy
 flag and index, like the register file's own busy flag, index and result flags, are kept in a

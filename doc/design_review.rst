@@ -2,15 +2,16 @@ Design review
 =============
 
 The architecture plan was reviewed twice before the RTL was written, and the changes to the
-request path, to the undo-log entry and to the handling of uncorrectable SRAM queue entries once
-each before their RTL. Each reviewer worked concrete cases through the plan and
+request path, to the undo-log entry, to the handling of uncorrectable SRAM queue entries and to
+the fate of event records at a supervisor reset once each before their RTL. Each reviewer worked concrete cases through the plan and
 reported only faults that could be shown with a failing case.
 The table keeps every finding, the fix now in the design, and the test or run that covers it.
 Test names refer to ``dv/tests/tests.list`` and ``dv/tests/tests_long.list`` (top level, with
 the seed),
 ``dv/tests/tests_l1_32k.list`` (top level with a 32 KiB lane L1), ``dv/sram/tests.list``
 (SRAM unit, marked "SRAM"), ``dv/unit/hold_buffer.list`` (hold buffer unit, marked "hold"),
-``dv/unit/watchdog.list`` (watchdog unit, marked "watchdog"), the undo-log unit bench (marked
+``dv/unit/watchdog.list`` (watchdog unit, marked "watchdog"), ``dv/unit/event_log.list`` (event
+log unit, marked "evlog"), the undo-log unit bench (marked
 "undo") and the protocol models run by
 ``make model``. A test that stands in its list with a known-issue comment is marked "known
 issue", and a finding that no test reaches says "not covered". The test plan maps every rule of
@@ -350,3 +351,31 @@ its RTL was written.
      - The cycle and order are free, only the coalescing rule is kept, and the waiting device
        responses and ``m_rready_o`` are stated.
      - specification text
+
+Event record reset review
+-------------------------
+
+The rule that a record handed to the SRAM controller before a supervisor reset is either written
+into the ring or counted in ``RING_DROPS`` was reviewed before its RTL was written. The reviewer
+also worked through a reset in every stage of the record's path, several records in flight,
+records sharing a row and the word port, and found no fault there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - EV-1
+     - ``RING_WRAPS`` is 2^32 - 2 and ``RING_HEAD`` 511. A handshake takes the count to 2^32 - 1,
+       and a reset then takes the record back. A rewind that skips the decrement whenever the
+       count is saturated leaves 2^32 - 1, because it cannot tell a count saturated before the
+       handshake from one saturated by it.
+     - low
+     - A flag in the ring register is set when a wrap step finds the count already saturated, and
+       only that flag stops the decrement.
+     - evlog ``wrap_hold`` 25 to 27 (a reset across the wrap below saturation and at it); event
+       log checker

@@ -1224,7 +1224,8 @@ The queue holds 8 records and hands the oldest to the SRAM controller's record p
 handshake. Ring order is the order in which records leave the queue, which is rank order within a
 cycle and posting order between cycles. ``RING_HEAD`` is the index of the next record to be written
 and steps by one, from 511 back to 0, in the cycle after each handshake. The record lands in the
-SRAM a few cycles later. ``RING_WRAPS`` counts the steps from 511 to 0, so once it is non-zero the
+SRAM a few cycles later, and a supervisor reset before it lands steps ``RING_HEAD`` back (see
+Resets). ``RING_WRAPS`` counts the steps from 511 to 0, so once it is non-zero the
 record at ``RING_HEAD`` is the oldest in the ring. ``RING_WRAPS`` and ``RING_DROPS`` saturate at
 2^32 - 1. The controller takes no record before its power-on fill ends, so events posted earlier
 wait in the queue or are dropped.
@@ -1255,18 +1256,50 @@ Resets
 
 ``TIME``, ``RING_HEAD``, ``RING_WRAPS`` and ``RING_DROPS`` are reset only by ``rst_ni``. A
 supervisor reset keeps them, as it keeps the ring in the SRAM, so software can read what happened
-before it.
+before it. Either reset discards the staged, encoding and queued records without counting them,
+ends a ring read without a response, and hands no record to the SRAM controller while it lasts.
+
+A record handed to the SRAM controller is either written into the ring or counted as dropped,
+never both and never neither. The controller clears its record slot and its row pipeline on a
+supervisor reset, so a record handed over and not yet written to its bank is lost. Each such
+record is added to ``RING_DROPS`` in the first reset cycle, and ``RING_HEAD`` steps back by one
+for it. ``RING_WRAPS`` steps back by one where that crosses from 0 to 511, unless a step from 511
+to 0 has found ``RING_WRAPS`` already saturated since ``rst_ni``. Records reach the bank in
+handshake order, so the lost records are the newest, ``RING_HEAD`` then names the first of them,
+and their indexes keep their previous records until they are written again. A record whose row is
+written in the first reset cycle counts as written. For a supervisor reset whose first cycle is r,
+and a record handed over in cycle h and written to its bank in cycle w:
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset
+     - record
+     - ``RING_HEAD``, ``RING_WRAPS``
+     - ``RING_DROPS``
+   * - r <= h
+     - discarded in the event log, not in the ring
+     - unchanged
+     - unchanged
+   * - h < r < w
+     - lost in the controller, its index keeps its previous record
+     - back to their values before the handshake
+     - plus one
+   * - r >= w
+     - in the ring
+     - stepped by the handshake
+     - unchanged
+
+Between the handshake and the reset, a read can return a ``RING_HEAD`` that the reset later steps
+back. The registers cannot be read during the reset, so a step back is never seen half done.
+``rst_ni`` clears the counters and counts nothing.
 
 The high half of ``TIME`` kept by a ``TIME_LO`` read is also reset only by ``rst_ni``. A
 ``TIME_LO`` read followed by a ``TIME_HI`` read therefore returns ``TIME`` of the ``TIME_LO`` read
 cycle even when a supervisor reset falls between them, and either read may be the first access
 after that reset. When ``rst_ni`` falls between the two reads, ``TIME_HI`` returns 0, because
 ``rst_ni`` clears the kept half together with ``TIME``. The pair then reads the low half taken
-before the reset under a high half of 0. Either reset discards the staged, encoding and queued records without counting them,
-ends a ring read without a response, and hands no record to the SRAM controller while it lasts.
-The controller clears its record slot on a supervisor reset, so a record handed over in the last
-few cycles before it can be lost. Its index then keeps its previous record and ``RING_HEAD`` has
-still stepped past it.
+before the reset under a high half of 0.
 
 Where events meet
 ~~~~~~~~~~~~~~~~~
@@ -1485,7 +1518,8 @@ strobes are honored. PSLVERR is returned in three cases, and in each the access 
      - RING_DROPS
      - RO
      - 0
-     - staged events that were dropped and not written to the ring (see Queue and ring)
+     - staged events that were dropped, and records lost in the SRAM controller at a supervisor
+       reset (see Event log)
    * - 0x110, 0x114
      - TIME_LO, TIME_HI
      - RO

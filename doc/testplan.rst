@@ -1484,9 +1484,24 @@ not from a full top-level run.
      - ``evlog_reset_por`` 441 to 443 and ``evlog_reset_sup`` 451 to 453 (reset 0 to 11 cycles
        after the last injection, the ``RING_HEAD`` read presented in the first cycle after it and
        completing in the next, ``TIME_LO`` read after it, older records kept through the
-       supervisor reset, at most four lost)
+       supervisor reset, every index below ``RING_HEAD`` holding a predicted record and
+       ``RING_DROPS`` within the model's bounds)
      - pass
      - ``cp_reset_with_records``
+   * - EL-9a
+     - A record handed to the SRAM controller before a supervisor reset is either written or
+       counted in ``RING_DROPS``. A lost record steps ``RING_HEAD`` back, and ``RING_WRAPS`` where
+       it crosses the wrap unless a wrap step found it saturated.
+     - ``evlog_sup_reset_sweep`` 458, 1458, 2458 (one supervisor reset per point, first reset cycle
+       1 to 49 cycles and 155 cycles after a TMR injection's arming write; at each point the fates
+       of ``INJECTION`` and ``TMR_CORRECTED`` against the model, the written records at the old
+       head in posting order, the next index still empty, ``RING_WRAPS`` unchanged; over the sweep
+       every fate seen and in the order discarded, dropped, written); evlog ``sup_reset`` 7, 19,
+       20 and ``wrap_hold`` 25 to 27 (records written 2 to 8 cycles after the handshake, resets at
+       random and across the wrap below and at saturation, every counter checked each cycle);
+       event log checker (records in the controller, step back of head and wrap count, drops)
+     - pass
+     - none
    * - EL-10
      - Injection is locked after reset, the key unlocks it, any other value locks it and cancels
        an armed injection, firing locks it, and nothing fires while it is locked.

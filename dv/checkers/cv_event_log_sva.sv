@@ -17,6 +17,7 @@ module cv_event_log_sva
     input logic      [      COUNT_W-1:0] dropped,
     input logic                          rec_valid,
     input logic                          rec_ready,
+    input logic                          rec_done,
     input logic      [SRAM_OFFSET_W-1:0] rec_addr,
     input ecc_word_t                     rec_word,
     input logic      [   RING_IDX_W-1:0] ring_head,
@@ -82,17 +83,52 @@ module cv_event_log_sva
   )));
   assert property (disable iff (!rst_por_ni) !rst_ni |-> !rec_valid);
 
+  // RECORDS IN THE CONTROLLER
+  // Records handed over and not yet written. A reset counts them as dropped in its first cycle
+  // and steps the head and wrap count back over them.
+  int unsigned in_flight;
+  int unsigned lost;
+  logic wrap_saturated;  // a wrap step found the count saturated
+
+  assign lost = rst_ni ? 0 : in_flight - 32'(rec_done);
+
+  always_ff @(posedge clk) begin
+    if (!rst_por_ni) begin
+      in_flight <= 0;
+      wrap_saturated <= 1'b0;
+    end else begin
+      in_flight <= rst_ni ? in_flight + 32'(written) - 32'(rec_done) : 0;
+      if (written && (ring_head == RING_IDX_W'(RING_RECORDS - 1)) && (ring_wraps == '1)) begin
+        wrap_saturated <= 1'b1;
+      end
+    end
+  end
+
+  assert property (disable iff (!rst_por_ni) rec_done |-> in_flight > 0);
+  assert property (disable iff (!rst_por_ni) in_flight <= 5);
+
   // RING POINTERS AND COUNTERS
   assert property (disable iff (!rst_por_ni) written |=> ring_head == $past(ring_head) + 1'b1);
-  assert property (disable iff (!rst_por_ni) !written |=> ring_head == $past(ring_head));
+  assert property (disable iff (!rst_por_ni) !written && (lost == 0) |=> ring_head == $past(
+      ring_head
+  ));
+  assert property (disable iff (!rst_por_ni) lost != 0 |=> ring_head == $past(
+      ring_head
+  ) - RING_IDX_W'($past(
+      lost
+  )));
   assert property (disable iff (!rst_por_ni)
       written && (ring_head == RING_IDX_W'(RING_RECORDS - 1)) && (ring_wraps != '1) |=>
       ring_wraps == $past(
       ring_wraps
   ) + 1'b1);
   assert property (disable iff (!rst_por_ni)
-      !(written && (ring_head == RING_IDX_W'(RING_RECORDS - 1))) |=>
-      ring_wraps == $past(
+      (lost > 32'(ring_head)) && !wrap_saturated |=> ring_wraps == $past(
+      ring_wraps
+  ) - 1'b1);
+  assert property (disable iff (!rst_por_ni)
+      !(written && (ring_head == RING_IDX_W'(RING_RECORDS - 1))) &&
+      !((lost > 32'(ring_head)) && !wrap_saturated) |=> ring_wraps == $past(
       ring_wraps
   ));
   assert property (disable iff (!rst_por_ni) ##1 ring_drops >= $past(ring_drops));
@@ -100,6 +136,8 @@ module cv_event_log_sva
       ring_drops
   ) + COUNTER_W'($past(
       counted, 2
+  )) + COUNTER_W'($past(
+      lost
   ))));
   assert property (disable iff (!rst_por_ni) ##1 timestamp == $past(timestamp) + 1'b1);
 
@@ -152,6 +190,7 @@ bind cv_event_log cv_event_log_sva #(
     .dropped       (dropped),
     .rec_valid     (rec.req_valid),
     .rec_ready     (rec.req_ready),
+    .rec_done      (rec.req_done),
     .rec_addr      (rec.req_addr),
     .rec_word      (rec.req_word),
     .ring_head     (status.ring_head),

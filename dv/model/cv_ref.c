@@ -4135,6 +4135,10 @@ uint64_t cv_ref_count(const cv_ref_t *ref, unsigned reg) {
    certain. */
 #define EVENT_DRAIN_BOUND 64
 #define EVENT_LOSS_WINDOW 16 /* cycles before a supervisor reset in which a posted record can be lost */
+/* The bank write of a record handed to the controller is not specified either. On a quiet block
+   it follows the hand-over within this many cycles; the bound only decides which outcomes the
+   model calls certain. */
+#define EVENT_LAND_BOUND 16
 #define EVENT_LABEL 48
 
 enum { FATE_TAKEN = 0, FATE_DROPPED = 1, FATE_EITHER = 2, FATE_LOST = 3 };
@@ -4483,7 +4487,10 @@ static void ev_predict(cv_evlog_t *log) {
         counts.uncertain++;
         break;
       default:
+        /* lost at a supervisor reset: discarded uncounted, or counted as a drop once handed over */
         counts.records_max++;
+        counts.drops_max++;
+        counts.uncertain++;
         break;
     }
   }
@@ -4537,11 +4544,34 @@ cv_evlog_counts_t cv_evlog_counts(cv_evlog_t *log, int64_t at) {
         break;
       default:
         counts.records_max += pred->leave_min < at;
+        counts.drops_max += pred->lo + 4 <= at;
         counts.uncertain++;
         break;
     }
   }
   return counts;
+}
+
+/* A record handed to the controller before a supervisor reset is either written or counted as a
+   drop, and one that is not handed over is discarded uncounted. The hand-over needs the reset
+   released in its cycle, and a bank write in the first reset cycle still counts as written. */
+unsigned cv_evlog_reset_fates(cv_evlog_t *log, int handle, int64_t reset_first) {
+  ev_predict(log);
+  const ev_pred_t *pred = &log->pred[handle];
+  unsigned fates = 0;
+  if (pred->fate == FATE_DROPPED) {
+    return CV_EVLOG_DISCARDED;
+  }
+  if (reset_first <= pred->leave_max) {
+    fates |= CV_EVLOG_DISCARDED;
+  }
+  if (reset_first > pred->leave_min && (pred->leave_max == CV_NEVER || reset_first < pred->leave_max + EVENT_LAND_BOUND)) {
+    fates |= CV_EVLOG_DROPPED;
+  }
+  if (reset_first > pred->leave_min) {
+    fates |= CV_EVLOG_WRITTEN;
+  }
+  return fates;
 }
 
 /* CHECK */
@@ -4595,18 +4625,11 @@ const char *cv_evlog_check_record(cv_evlog_t *log, unsigned index, const cv_reco
 
   log->last_match = -1;
 
-  /* A record lost at a supervisor reset leaves its index with the empty record of the fill */
+  /* A record lost at a supervisor reset gives its index back, so no index below RING_HEAD keeps
+     the empty record of the fill */
   if (record->code == CV_EVT_NONE && record->stamp == 0 && record->lane == 0 && record->addr == 0 &&
       record->syndrome == 0) {
-    for (size_t k = 0; k < log->count; k++) {
-      ev_pred_t *pred = &log->pred[log->order[k]];
-      if (!pred->matched && pred->fate == FATE_LOST) {
-        pred->matched = 1;
-        log->last_match = (int)log->order[k];
-        return NULL;
-      }
-    }
-    snprintf(log->message, sizeof(log->message), "record %u empty, and no record can have been lost there", index);
+    snprintf(log->message, sizeof(log->message), "record %u empty below RING_HEAD", index);
     return log->message;
   }
 

@@ -389,6 +389,11 @@ void cv_evlog_wdt_timeout(cv_evlog_t *log, int64_t changed, uint32_t timeout);
 void cv_evlog_sram_read_error(cv_evlog_t *log, int64_t lo, int64_t hi, uint64_t offset, uint64_t window,
                               unsigned count, const unsigned code_bit[], int second_word);
 
+/* Fates of one prediction at a supervisor reset whose first cycle is reset_first */
+#define CV_EVLOG_DISCARDED 1u
+#define CV_EVLOG_DROPPED 2u
+#define CV_EVLOG_WRITTEN 4u
+unsigned cv_evlog_reset_fates(cv_evlog_t *log, int handle, int64_t reset_first);
 /* Records handed to the ring and records dropped, as seen by a register read in cycle at */
 cv_evlog_counts_t cv_evlog_counts(cv_evlog_t *log, int64_t at);
 /* RING_DROPS as read: when it equals the drops the model is sure of, every event whose fate it

@@ -404,6 +404,10 @@ void cv_ref_dpi_evlog_counts(void *log, int64_t at, unsigned *records_min, unsig
 
 void cv_ref_dpi_evlog_drops_seen(void *log, unsigned drops) { cv_evlog_drops_seen(evlog(log), drops); }
 
+unsigned cv_ref_dpi_evlog_reset_fates(void *log, int handle, int64_t reset_first) {
+  return cv_evlog_reset_fates(evlog(log), handle, reset_first);
+}
+
 void cv_ref_dpi_evlog_check_start(void *log) { cv_evlog_check_start(evlog(log)); }
 
 const char *cv_ref_dpi_evlog_check_record(void *log, unsigned index, uint64_t lo, uint64_t hi) {

@@ -1188,18 +1188,23 @@ static void test_evlog_records(void) {
   cv_evlog_check_start(log);
   expect(!ring_ok(log, 0, record_of(101, CV_EVT_INJECTION, 1, 0, 5)), "evlog: an overwritten record is caught");
 
-  /* A supervisor reset may lose a record on its way, leaving the empty record */
+  /* A supervisor reset may lose a record on its way, which then counts as a drop or is discarded
+     and gives its index back */
   cv_evlog_power_on(log, 0);
   cv_evlog_port_open(log, 10, 10);
   (void)cv_evlog_post(log, 100, 100, CV_SLOT_SEQUENCER, CV_EVT_CHECKPOINT, 0, "checkpoint");
-  (void)cv_evlog_post(log, 300, 300, CV_SLOT_REGFILE, CV_EVT_TMR_CORRECTED, 0, "corrected");
+  int late = cv_evlog_post(log, 300, 300, CV_SLOT_REGFILE, CV_EVT_TMR_CORRECTED, 0, "corrected");
   cv_evlog_supervisor_reset(log, 305, 320);
   counts = cv_evlog_counts(log, 1000000);
-  expect(counts.records_min == 1 && counts.records_max == 2 && counts.drops_max == 0, "evlog: one record may be lost");
+  expect(counts.records_min == 1 && counts.records_max == 2 && counts.drops_min == 0 && counts.drops_max == 1,
+         "evlog: one record may be lost and counted");
   cv_evlog_check_start(log);
   expect(ring_ok(log, 0, record_of(100, CV_EVT_CHECKPOINT, 0, 0, 0)), "evlog: the older record is kept");
-  expect(ring_ok(log, 1, record_of(0, CV_EVT_NONE, 0, 0, 0)), "evlog: the lost record leaves an empty one");
-  expect(!ring_ok(log, 2, record_of(0, CV_EVT_NONE, 0, 0, 0)), "evlog: a second empty record is caught");
+  expect(!ring_ok(log, 1, record_of(0, CV_EVT_NONE, 0, 0, 0)), "evlog: an empty record below the head is caught");
+  expect(cv_evlog_reset_fates(log, late, 303) == CV_EVLOG_DISCARDED, "evlog: a reset before the hand-over discards");
+  expect(cv_evlog_reset_fates(log, late, 305) == (CV_EVLOG_DISCARDED | CV_EVLOG_DROPPED | CV_EVLOG_WRITTEN),
+         "evlog: a reset after the earliest hand-over allows every fate");
+  expect(cv_evlog_reset_fates(log, late, 100000) == CV_EVLOG_WRITTEN, "evlog: a late reset finds the record written");
   cv_evlog_free(log);
 }
 

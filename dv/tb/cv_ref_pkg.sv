@@ -206,6 +206,9 @@ package cv_ref_pkg;
                                                        output int unsigned drops_max,
                                                        output int unsigned uncertain);
   import "DPI-C" function void cv_ref_dpi_evlog_drops_seen(chandle log, int unsigned drops);
+  // Fates at a supervisor reset: bit 0 discarded, bit 1 dropped and counted, bit 2 written
+  import "DPI-C" function int unsigned cv_ref_dpi_evlog_reset_fates(chandle log, int handle,
+                                                                    longint reset_first);
   import "DPI-C" function void cv_ref_dpi_evlog_check_start(chandle log);
   import "DPI-C" function string cv_ref_dpi_evlog_check_record(chandle log, int unsigned index,
                                                                longint unsigned lo,

@@ -1068,7 +1068,8 @@
     restart_checked = 1'b0;
     reg_write(REG_LANE_OFFSET, 32'(lane_offset));
 
-    // Records on their way when the reset came may be lost, and are not counted as dropped
+    // Records on their way when the reset came may be lost. One already handed to the SRAM
+    // controller is counted as dropped, and one still in the event log is not.
     if (!power_on)
       cv_ref_pkg::cv_ref_dpi_evlog_supervisor_reset(ev_model, longint'(reset_from),
                                                     longint'(reset_to));
@@ -1089,7 +1090,7 @@
     repeat (100) @(negedge clk);
     ev_ring_state(head, wraps, drops);
     expect_equal("RING_WRAPS", 64'(wraps), 0);
-    expect_equal("RING_DROPS, discarded records not counted", 64'(drops), 0);
+    if (power_on) expect_equal("RING_DROPS, discarded records not counted", 64'(drops), 0);
     ev_check_time("after the reset");
     if (power_on) begin
       expect_equal("RING_HEAD after rst_ni and the boot checkpoint", 64'(head), 1);
@@ -1100,22 +1101,17 @@
     end else begin
       ev_record_t record;
       logic uncorrectable;
-      int unsigned lost;
 
-      // A record handed to the controller just before the reset may be lost, and its index then
-      // keeps the empty record of the fill.
-      lost = 0;
+      // A lost record gives its index back, so every index below RING_HEAD holds a record
       ev_model_start();
       for (int unsigned index = 0; index < head; index++) begin
         string problem;
         ev_ring_read(index, record, uncorrectable);
         expect_true($sformatf("record %0d correctable", index), !uncorrectable);
-        if (record.code == EVT_NONE && index + 4 >= first_head && index < first_head) lost++;
         problem = ev_model_check(index, record);
         if (problem != "") $display("EVLOG %s", problem);
         expect_true($sformatf("record %0d as the model predicts", index), problem == "");
       end
-      expect_true($sformatf("at most a few records lost at the reset (%0d)", lost), lost <= 4);
       ev_expect_all_matched();
     end
     finish_traffic(3'b111);
@@ -1224,6 +1220,167 @@
     at = cycle;
     reg_read(REG_TIME_HI, high);
     ev_check_pair("first pair after rst_ni", high, low, at);
+    finish_traffic(3'b111);
+  endtask
+
+  // SUPERVISOR RESET ALONG ONE RECORD'S PATH
+  // A TMR injection posts INJECTION two cycles after its arming write and TMR_CORRECTED a few
+  // cycles later. One supervisor reset is placed per point, on every cycle from before the
+  // INJECTION post until both records are in the ring. At each point every record must be
+  // written, counted as dropped or discarded as the model allows, and the ring, RING_HEAD and
+  // RING_DROPS must tell the same story.
+  localparam int unsigned EV_FATE_DISCARDED = 1;
+  localparam int unsigned EV_FATE_DROPPED = 2;
+  localparam int unsigned EV_FATE_WRITTEN = 4;
+
+  int unsigned ev_reset_first;
+  logic ev_rst_seen;
+
+  always @(posedge clk) begin
+    if (ev_rst_seen && !u_dut.rst_sys_n) ev_reset_first <= cycle;
+    ev_rst_seen <= u_dut.rst_sys_n;
+  end
+
+  function automatic string ev_fate_name(input int unsigned fate);
+    case (fate)
+      EV_FATE_DISCARDED: return "discarded";
+      EV_FATE_DROPPED: return "dropped";
+      EV_FATE_WRITTEN: return "written";
+      default: return "none";
+    endcase
+  endfunction
+
+  // The reset request rises `lead` cycles before the arming write is issued, or `-lead` cycles
+  // after it, and the fate of the INJECTION record is returned.
+  task automatic ev_sweep_point(input int lead, output int unsigned fate, output int gap);
+    logic [APB_DATA_W-1:0] value;
+    logic error;
+    int unsigned head_before;
+    int unsigned wraps_before;
+    int unsigned drops_before;
+    int unsigned written;
+    int unsigned dropped;
+    int unsigned write_cycle;
+    int unsigned copy;
+    int unsigned allowed[2];
+    int unsigned fates[2];
+    chandle model;
+    ev_record_t record;
+    logic uncorrectable;
+
+    repeat (100) @(negedge clk);
+    reg_read(REG_RING_HEAD, value);
+    head_before = value;
+    reg_read(REG_RING_WRAPS, value);
+    wraps_before = value;
+    reg_read(REG_RING_DROPS, value);
+    drops_before = value;
+    copy = $urandom % 3;
+    ev_unlock();
+    reg_write(REG_INJECT_ADDR, APB_DATA_W'(REG_SCRUB_INTERVAL) | (APB_DATA_W'(copy) << 16) |
+                               (APB_DATA_W'($urandom % 16) << 24));
+    lanetime_enable = 1'b0;
+    fork
+      begin
+        if (lead > 0) repeat (lead) @(negedge clk);
+        reg_write(REG_INJECT_CTRL, ev_ctrl(INJECT_TMR, 0, 0, 0));
+        write_cycle = apb_done_cycle;
+      end
+      begin
+        if (lead < 0) repeat (-lead) @(negedge clk);
+        access_after_reset(1'b0, 12, REG_RING_DROPS, value, error);
+      end
+    join
+    expect_equal("no PSLVERR on RING_DROPS after the reset", 64'(error), 0);
+    gap = int'(ev_reset_first) - int'(write_cycle);
+    expect_true($sformatf("arming write in cycle %0d before the reset in %0d", write_cycle,
+                          ev_reset_first), gap > 0);
+    dropped = value - drops_before;
+    reg_read(REG_RING_HEAD, value);
+    written = (value + RING_RECORDS - head_before) % RING_RECORDS;
+    reg_read(REG_RING_WRAPS, value);
+    expect_equal("RING_WRAPS unchanged", 64'(value), 64'(wraps_before));
+    expect_true($sformatf("reset %0d cycles after the write: %0d written and %0d dropped of two",
+                          gap, written, dropped), written + dropped <= 2);
+
+    // Model of the two records alone; the port has been open since the power-on fill
+    model = cv_ref_pkg::cv_ref_dpi_evlog_new();
+    cv_ref_pkg::cv_ref_dpi_evlog_power_on(model, 0);
+    cv_ref_pkg::cv_ref_dpi_evlog_origin(model, longint'(ev_time_zero));
+    cv_ref_pkg::cv_ref_dpi_evlog_port_open(model, longint'(ev_fill_hi), longint'(ev_fill_hi));
+    cv_ref_pkg::cv_ref_dpi_evlog_tmr_injection(model, longint'(write_cycle),
+                                               int'(REG_SCRUB_INTERVAL), copy);
+    for (int unsigned handle = 0; handle < 2; handle++) begin
+      allowed[handle] = cv_ref_pkg::cv_ref_dpi_evlog_reset_fates(model, int'(handle),
+                                                                 longint'(ev_reset_first));
+    end
+
+    // Written records come first in ring order, and the lost ones are the newest handed over
+    for (int unsigned handle = 0; handle < 2; handle++) begin
+      if (handle < written) fates[handle] = EV_FATE_WRITTEN;
+      else if (handle < written + dropped) fates[handle] = EV_FATE_DROPPED;
+      else fates[handle] = EV_FATE_DISCARDED;
+      expect_true($sformatf("reset %0d cycles after the write: record %0d %s, model allows %b", gap,
+                            handle, ev_fate_name(fates[handle]), allowed[handle]),
+                  (fates[handle] & allowed[handle]) != 0);
+    end
+
+    // The ring holds the written records at the old head and nothing after them
+    cv_ref_pkg::cv_ref_dpi_evlog_check_start(model);
+    for (int unsigned k = 0; k <= written && k < 2; k++) begin
+      int unsigned index;
+      index = (head_before + k) % RING_RECORDS;
+      ev_ring_read(index, record, uncorrectable);
+      expect_true($sformatf("record %0d correctable", index), !uncorrectable);
+      if (k < written) begin
+        string problem;
+        problem = cv_ref_pkg::cv_ref_dpi_evlog_check_record(model, index, record[63:0],
+                                                            record[127:64]);
+        expect_true($sformatf("record %0d as the model predicts: %s", index, problem),
+                    problem == "");
+        expect_equal($sformatf("record %0d in posting order", index),
+                     64'(cv_ref_pkg::cv_ref_dpi_evlog_last_match(model)), 64'(k));
+      end else begin
+        expect_true($sformatf("record %0d after the new head still empty", index), record == '0);
+      end
+    end
+    cv_ref_pkg::cv_ref_dpi_evlog_free(model);
+    fate = fates[0];
+    $display("INFO reset %0d cycles after the arming write: INJECTION %s, TMR_CORRECTED %s", gap,
+             ev_fate_name(fates[0]), ev_fate_name(fates[1]));
+    ev_restart_after_reset();
+  endtask
+
+  task automatic test_evlog_sup_reset_sweep();
+    int unsigned fate;
+    int unsigned last_fate;
+    int unsigned seen[int unsigned];
+    int gap;
+    int last_gap;
+    void'($urandom(seed));
+    ev_start(0, 0);
+    measure_supervisor_settle();
+    ev_configure();
+    last_fate = EV_FATE_DISCARDED;
+    last_gap = -1000;
+    for (int lead = 4; lead >= -44; lead--) begin
+      ev_sweep_point(lead, fate, gap);
+      expect_true($sformatf("reset points move by one cycle (%0d after %0d)", gap, last_gap),
+                  last_gap == -1000 || gap == last_gap + 1);
+      expect_true($sformatf("INJECTION %s after %s: fates come in the order discarded, dropped, written",
+                            ev_fate_name(fate), ev_fate_name(last_fate)), fate >= last_fate);
+      if (seen.exists(fate)) seen[fate]++;
+      else seen[fate] = 1;
+      last_fate = fate;
+      last_gap = gap;
+    end
+
+    // Long after the path, the record must be in the ring
+    ev_sweep_point(-150, fate, gap);
+    expect_equal("INJECTION written long before the reset", 64'(fate), 64'(EV_FATE_WRITTEN));
+    expect_true("a reset met INJECTION before its hand-over", seen.exists(EV_FATE_DISCARDED));
+    expect_true("a reset met INJECTION in the SRAM controller", seen.exists(EV_FATE_DROPPED));
+    expect_true("a reset met INJECTION in the ring", seen.exists(EV_FATE_WRITTEN));
     finish_traffic(3'b111);
   endtask
 
@@ -2069,6 +2226,7 @@
       "evlog_reset_por": test_evlog_reset(1'b1);
       "evlog_reset_sup": test_evlog_reset(1'b0);
       "evlog_time_pair": test_evlog_time_pair();
+      "evlog_sup_reset_sweep": test_evlog_sup_reset_sweep();
       "evlog_inject_refusals": test_evlog_inject_refusals();
       "evlog_event_types": test_evlog_event_types();
       "evlog_dropped_rsp": begin

@@ -42,6 +42,14 @@ module cv_event_log_tb;
     longint                  due;
   } word_rsp_t;
 
+  // A record handed to the controller, written to its bank at cycle due
+  typedef struct {
+    record_t     record;
+    ecc_word_t   word;
+    int unsigned index;
+    longint      due;
+  } landing_t;
+
   typedef struct {
     bit                      write;
     logic [STATE_DATA_W-1:0] rdata;
@@ -64,6 +72,8 @@ module cv_event_log_tb;
   int unsigned read_rate;
   int unsigned latency_min;
   int unsigned latency_max;
+  int unsigned land_min;
+  int unsigned land_max;
   bit posting;
 
   // DUT INTERFACES
@@ -187,6 +197,9 @@ module cv_event_log_tb;
   int unsigned model_head;
   logic [COUNTER_W-1:0] model_wraps;
   logic [COUNTER_W-1:0] model_drops;
+  bit model_wraps_held;
+  logic [COUNTER_W-1:0] model_lost;
+  landing_t landing[$];
   int unsigned drop_pending;
   int unsigned drop_late;
   longint time_jump_cycle = -1;
@@ -198,6 +211,9 @@ module cv_event_log_tb;
   int unsigned records_written;
   int unsigned records_dropped;
   int unsigned records_poisoned;
+  int unsigned records_lost;
+  int unsigned rewinds_counted;  // a reset stepped the wrap count back
+  int unsigned rewinds_held;  // a reset crossed the wrap with the count held at saturation
   int unsigned reads_done;
   int unsigned reads_corrected;
   int unsigned reads_failed;
@@ -286,6 +302,7 @@ module cv_event_log_tb;
     if (rec.req_valid && rec.req_ready) begin
       record_t front;
       logic [ECC_CHECK_W-1:0] check;
+      int unsigned delay;
       front = queue.pop_front();
 
       // A poisoned record keeps the upset payload, so only its check bits are predicted
@@ -308,14 +325,45 @@ module cv_event_log_tb;
              ));
       end
       checks += 2;
-      ring_mem[(32'(rec.req_addr)-RING_BASE)/RECORD_BYTES] = rec.req_word;
-      ring_model[model_head] = front;
-      ring_written[model_head] = 1'b1;
-      ring_flips[model_head] = 0;
-      records_written++;
-      records_poisoned += front.poisoned;
-      if (model_head == RING_RECORDS - 1 && model_wraps != COUNTER_MAX) model_wraps++;
+      delay = land_min + $urandom % (land_max - land_min + 1);
+      landing.push_back('{record: front, word: rec.req_word, index: model_head,
+                          due: cycle + 64'(delay)});
+      if (model_head == RING_RECORDS - 1) begin
+        if (model_wraps != COUNTER_MAX) model_wraps++;
+        else model_wraps_held = 1'b1;
+      end
       model_head = (model_head + 1) % RING_RECORDS;
+    end
+
+    // A record lands in the ring in the cycle of its done pulse, also in the first reset cycle
+    if (rec.req_done) begin
+      landing_t front;
+      if (landing.size() == 0) begin
+        fail("done pulse with no record in the controller");
+      end else begin
+        front = landing.pop_front();
+        ring_mem[front.index] = front.word;
+        ring_model[front.index] = front.record;
+        ring_written[front.index] = 1'b1;
+        ring_flips[front.index] = 0;
+        records_written++;
+        records_poisoned += front.record.poisoned;
+      end
+    end
+
+    // Records still in the controller at a reset are dropped, and the head steps back over them
+    if (!rst_n && landing.size() != 0) begin
+      int unsigned lost;
+      lost = landing.size();
+      records_lost += lost;
+      model_lost = saturate(longint'(model_lost) + longint'(lost));
+      if (model_head < lost && !model_wraps_held) begin
+        model_wraps--;
+        rewinds_counted++;
+      end
+      if (model_head < lost && model_wraps_held) rewinds_held++;
+      model_head = (model_head + RING_RECORDS - lost) % RING_RECORDS;
+      landing.delete();
     end
 
     foreach (encoding[index]) queue.push_back(encoding[index]);
@@ -330,8 +378,10 @@ module cv_event_log_tb;
       encoding.delete();
     end
 
-    // Drops reach the register three cycles after the staging cycle
-    model_drops = saturate(longint'(model_drops) + longint'(drop_late));
+    // Drops reach the register three cycles after the staging cycle, lost records one cycle
+    // after the reset cycle
+    model_drops = saturate(longint'(model_drops) + longint'(drop_late) + longint'(model_lost));
+    model_lost = '0;
     drop_late = rst_n ? drop_pending : 0;
     drop_pending = dropped;
 
@@ -358,8 +408,10 @@ module cv_event_log_tb;
       model_head   = 0;
       model_wraps  = '0;
       model_drops  = '0;
+      model_wraps_held = 1'b0;
       drop_pending = 0;
       drop_late    = 0;
+      landing.delete();
     end
 
     // Next cycle's events, posted during resets too, which must discard them
@@ -367,7 +419,9 @@ module cv_event_log_tb;
       post_valid[slot] <= posting && chance(post_rate);
       post_event[slot] <= random_event();
     end
-    rec.req_ready <= chance(rec_ready_rate);
+    // The controller holds at most five records, one in its slot and four in the row stages
+    rec.req_ready <= chance(rec_ready_rate) && (landing.size() < 5);
+    rec.req_done  <= (landing.size() != 0) && (landing[0].due <= cycle + 1);
   end
 
   // CONTROLLER WORD PORT
@@ -491,12 +545,12 @@ module cv_event_log_tb;
       read_pending = 1'b0;
     end
 
-    // Read one of the 256 newest records, which no record in flight can overwrite
+    // Read one of the 256 newest records in the ring, which no record in flight can overwrite
     if (!read_pending && !ring_read.busy && !ring_read.rsp_valid && records_written != 0 && chance(
             read_rate
         )) begin
       int unsigned back;
-      back = 1 + ($urandom % ((records_written < 256) ? records_written : 256));
+      back = 1 + landing.size() + ($urandom % ((records_written < 256) ? records_written : 256));
       read_index = (model_head + RING_RECORDS - back) % RING_RECORDS;
       if (ring_written[read_index]) begin
         read_pending = 1'b1;
@@ -564,6 +618,28 @@ module cv_event_log_tb;
     $asserton;
   endtask
 
+  // RING_WRAPS sits above drops, the pending drops, the records in the controller and the held
+  // flag in the ring register of the event log.
+  localparam int unsigned WRAPS_LSB = 1 + 3 + $clog2(SLOTS + 1) + COUNTER_W;
+
+  task automatic set_wraps(logic [COUNTER_W-1:0] value);
+    @(negedge clk);
+    $assertoff;
+    u_event_log.u_ring.g_copy[0].u_copy.copy_q[WRAPS_LSB+:COUNTER_W] = value;
+    u_event_log.u_ring.g_copy[1].u_copy.copy_q[WRAPS_LSB+:COUNTER_W] = value;
+    u_event_log.u_ring.g_copy[2].u_copy.copy_q[WRAPS_LSB+:COUNTER_W] = value;
+    model_wraps = value;
+    repeat (2) @(negedge clk);
+    $asserton;
+  endtask
+
+  // Waits until the record written to the last index is still in the controller, then resets.
+  task automatic reset_on_crossing();
+    do @(negedge clk); while (!(landing.size() != 0 && landing[landing.size()-1].index == RING_RECORDS - 1));
+    supervisor_reset(1 + $urandom % 4);
+    repeat (50) @(negedge clk);
+  endtask
+
   task automatic supervisor_reset(int unsigned cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -576,7 +652,8 @@ module cv_event_log_tb;
     read_rate = 0;
     repeat (2000) begin
       @(posedge clk);
-      if (queue.size() == 0 && encoding.size() == 0 && staged.size() == 0 && !read_pending && seq_expect.size() == 0 &&
+      if (queue.size() == 0 && encoding.size() == 0 && staged.size() == 0 && landing.size() == 0 &&
+          !read_pending && seq_expect.size() == 0 &&
           !ring_read.busy && word_rsp.size() == 0) begin
         break;
       end
@@ -602,11 +679,19 @@ module cv_event_log_tb;
     read_rate = 50;
     latency_min = 2;
     latency_max = 6;
+    land_min = 2;
+    land_max = 8;
+    model_lost = '0;
+    model_wraps_held = 1'b0;
+    records_lost = 0;
+    rewinds_counted = 0;
+    rewinds_held = 0;
     run_cycles = 20000;
     posting = 1'b0;
     post_valid = '0;
     post_event = '0;
     rec.req_ready = 1'b0;
+    rec.req_done = 1'b0;
     seq_word.req_valid = 1'b0;
     seq_word.req_write = 1'b0;
     seq_word.req_addr = '0;
@@ -685,6 +770,19 @@ module cv_event_log_tb;
         end
         repeat (1000) @(negedge clk);
       end
+      "wrap_hold": begin
+        // Resets that take back a wrap step, first below saturation and then at it
+        post_rate = 60;
+        rec_ready_rate = 1000;
+        land_min = 4;
+        repeat (200) @(negedge clk);
+        set_wraps(COUNTER_MAX - 1);
+        while (rewinds_counted == 0) reset_on_crossing();
+        while (model_wraps != COUNTER_MAX) @(negedge clk);
+        while (!model_wraps_held) @(negedge clk);
+        while (rewinds_held == 0) reset_on_crossing();
+        repeat (1000) @(negedge clk);
+      end
       "time_carry": begin
         post_rate = 50;
         repeat (100) @(negedge clk);
@@ -706,6 +804,11 @@ module cv_event_log_tb;
       fail("no record was dropped");
     end
     if (test_name == "wrap" && model_wraps < 2) fail("the ring did not wrap twice");
+    if (test_name == "sup_reset" && records_lost == 0) fail("no reset met a record in the controller");
+    if (test_name == "wrap_hold" && (rewinds_counted == 0 || rewinds_held == 0 ||
+        model_wraps != COUNTER_MAX)) begin
+      fail("no reset took back a wrap step both below and at saturation");
+    end
     if ((test_name == "records" || test_name == "word_share") && (reads_done == 0 ||
         seq_answers == 0)) begin
       fail("no ring read or no sequencer access completed");

@@ -21,6 +21,7 @@ module cv_event_log
   localparam int unsigned TIME_HALF_W = TIMESTAMP_W / 2;
   localparam logic [SRAM_OFFSET_W-1:0] RING_BASE = SRAM_OFFSET_W'(SRAM_BYTES - EVENT_RING_BYTES);
   localparam logic [RING_IDX_W-1:0] RING_LAST = RING_IDX_W'(RING_RECORDS - 1);
+  localparam int unsigned IN_FLIGHT_W = 3;  // record slot and four row stages, at most 5
 
   typedef struct packed {
     logic [TIME_HALF_W-1:0] high;
@@ -32,7 +33,9 @@ module cv_event_log
     logic [RING_IDX_W-1:0]   head;
     logic [COUNTER_W-1:0]    wraps;
     logic [COUNTER_W-1:0]    drops;
-    logic [SLOT_COUNT_W-1:0] dropping;  // drops of the last cycle, not yet in the count
+    logic [SLOT_COUNT_W-1:0] dropping;    // drops of the last cycle, not yet in the count
+    logic [IN_FLIGHT_W-1:0]  in_flight;   // handed to the controller, not yet in the bank
+    logic                    wraps_held;  // a wrap step found the count saturated
   } ring_t;
 
   logic [4:0] corrected;
@@ -114,17 +117,36 @@ module cv_event_log
   assign written = rec.req_valid && rec.req_ready;
 
   // RING POINTERS AND COUNTERS
+  // A supervisor reset clears the controller's record slot and row pipeline. Records handed over
+  // and not yet written are counted as dropped in the first reset cycle, and the head and wrap
+  // count step back over them, so the ring never shows an index as written that was not. Records
+  // leave in handshake order, so the lost ones are always the newest.
+  logic [IN_FLIGHT_W-1:0] lost;
+
+  assign lost = rst_ni ? '0 : ring_q.in_flight - IN_FLIGHT_W'(rec.req_done);
+
   always_comb begin
     logic [COUNTER_W:0] drop_sum;
 
     ring_d = ring_q;
-    drop_sum = {1'b0, ring_q.drops} + (COUNTER_W + 1)'(ring_q.dropping);
+    drop_sum = {1'b0, ring_q.drops} + (COUNTER_W + 1)'(ring_q.dropping) + (COUNTER_W + 1)'(lost);
     ring_d.dropping = rst_ni ? dropped : '0;
     ring_d.drops = drop_sum[COUNTER_W] ? '1 : drop_sum[COUNTER_W-1:0];
+    ring_d.in_flight = ring_q.in_flight + IN_FLIGHT_W'(written) - IN_FLIGHT_W'(rec.req_done);
     if (written) begin
       ring_d.head = ring_q.head + 1'b1;
       if (ring_q.head == RING_LAST && ring_q.wraps != '1) begin
         ring_d.wraps = ring_q.wraps + 1'b1;
+      end
+      if (ring_q.head == RING_LAST && ring_q.wraps == '1) begin
+        ring_d.wraps_held = 1'b1;
+      end
+    end
+    if (!rst_ni) begin
+      ring_d.in_flight = '0;
+      ring_d.head = ring_q.head - RING_IDX_W'(lost);
+      if (ring_q.head < RING_IDX_W'(lost) && !ring_q.wraps_held) begin
+        ring_d.wraps = ring_q.wraps - 1'b1;
       end
     end
   end

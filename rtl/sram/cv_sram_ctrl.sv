@@ -386,6 +386,7 @@ module cv_sram_ctrl
       .rsp_valid_o       (word.rsp_valid),
       .rsp_rdata_o       (word.rsp_rdata),
       .rsp_error_o       (word.rsp_error),
+      .rec_written_o     (rec.req_done),
       .access_valid_o    (access_valid),
       .access_event_o    (access_event),
       .patrol_valid_o    (patrol_valid),

@@ -47,6 +47,9 @@ module cv_sram_row_pipe
     output logic [STATE_DATA_W-1:0] rsp_rdata_o,
     output logic                    rsp_error_o,
 
+    // Record written to its bank
+    output logic rec_written_o,
+
     // Events
     output logic   access_valid_o,
     output event_t access_event_o,
@@ -549,6 +552,8 @@ module cv_sram_row_pipe
   assign rsp_valid_o = s4_done && s4_q.rsp;
   assign rsp_rdata_o = s4_rdata_q;
   assign rsp_error_o = s4_q.error;
+
+  assign rec_written_o = write_o && (s4_q.kind == OP_REC_WRITE);
 
   // WRITE RESPONSES
   b_entry_t b_push;
