@@ -364,7 +364,9 @@ Request path
      - A majority of lanes with more than 16 outstanding makes a voted beat wait.
      - voter bench (burst queue full holds the AW); ``reads_over_limit`` 422 and
        ``writes_over_limit`` 423 at the top level, which check that READY falls and every request
-       is answered, not the wait itself
+       is answered. ``writes_over_limit`` also checks the wait itself on the write side, as cycles
+       in which the router checker saw a voted AW wait with its write-side gate closed. The read
+       side has no such check.
      - partial
      - ``cp_over_limit_wait``
    * - RQ-16
@@ -424,7 +426,8 @@ Request path
        model's own traffic, AR READY low for 2,029 cycles). The stimulus does not depend on the
        seed, and the three runs are the same. ``writes_over_limit`` 423, 1423 and 2423 (24 to 40
        SRAM write bursts of 1 to 8 beats, with IDs and slots chosen by the seed, AW ahead of W;
-       up to 24 writes open at lane 0, AW READY low for 30, 46 and 58 cycles, one OKAY B per burst
+       up to 24 writes open at lane 0, AW READY low for 31, 7 and 41 cycles, a voted AW held with
+       the router checker's write-side gate closed for 57, 27 and 67 cycles, one OKAY B per burst
        in every lane, and every burst read back from its own slot with the rest of the slot
        unwritten)
      - pass

@@ -182,6 +182,19 @@ module cv_router_sva
   assign reads_within_limit  = 32'($countones(reads_over_at_vote)) < MAJORITY;
   assign writes_within_limit = 32'($countones(writes_over_at_vote)) < MAJORITY;
 
+  // OVER-LIMIT WAITS
+  // Cycles in which a voted AW waited with the write-side gate closed. The over-limit test reads
+  // the count to show that its lanes closed the gate and that a beat was held back under it.
+  int unsigned aw_waits_over_limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      aw_waits_over_limit <= 0;
+    end else if (voted_aw_valid && !voted_aw_ready && !writes_within_limit) begin
+      aw_waits_over_limit <= aw_waits_over_limit + 1;
+    end
+  end
+
   // REFERENCE RECORDS
   dest_e aw_dest_q[$];
   axi_ax_t table_model[ORDER_ENTRIES];

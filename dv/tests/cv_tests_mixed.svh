@@ -879,6 +879,7 @@
     int unsigned start;
     int unsigned mismatches;
     int unsigned beats;
+    int unsigned gate_waits_before;
     void'($urandom(seed));
     extra_writes = 24 + $urandom % (EXTRA_WRITES_MAX - 24 + 1);
     for (int unsigned slot = 0; slot < EXTRA_WRITE_SLOTS; slot++) slots[slot] = slot;
@@ -913,6 +914,7 @@
       extra_b_other[lane] = 0;
     end
     start = cycle;
+    gate_waits_before = u_dut.u_router.u_router_sva.aw_waits_over_limit;
     fork
       inject_extra_aw(0, start);
       inject_extra_aw(1, start);
@@ -926,8 +928,12 @@
     repeat (200) @(negedge clk);
     $display("INFO lane 0 kept up to %0d writes open and waited %0d cycles for AW READY",
              extra_open_most, extra_aw_ready_low);
+    $display("INFO voted AWs waited %0d cycles with the router checker's write-side gate closed",
+             u_dut.u_router.u_router_sva.aw_waits_over_limit - gate_waits_before);
     expect_true("a majority of lanes over 16 open writes", extra_open_most > MAX_OUTSTANDING);
     expect_true("AW READY low while over the limit", extra_aw_ready_low != 0);
+    expect_true("voted AW held back with the router checker's write-side gate closed",
+                u_dut.u_router.u_router_sva.aw_waits_over_limit != gate_waits_before);
     for (int lane = 0; lane < LANES; lane++) begin
       expect_equal($sformatf("lane %0d OKAY B responses", lane), 64'(extra_b_okay[lane]),
                    64'(extra_writes));
