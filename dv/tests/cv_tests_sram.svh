@@ -379,6 +379,120 @@
     expect_equal("two-rail fault indication at the end", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
+  // ROUTER AR TABLE ENTRIES
+  // The queue script's reads wait in the router's AR table while the SRAM AR queue is full. One
+  // or two bits are flipped in the table entry of the oldest read not yet started, while older
+  // reads are still open. The table reports under queue number 7.
+  localparam int unsigned QUEUE_AR_TABLE = 7;
+  localparam int unsigned TABLE_ENTRY_W = ECC_CHECK_W + $bits(axi_ax_t);
+
+  task automatic table_upset(input int unsigned bits, output logic found, output axi_ax_t ar);
+    int unsigned start;
+    int unsigned entry;
+    int unsigned first;
+    int unsigned second;
+    logic [ORDER_ENTRIES-1:0] open_sram;
+    logic [ORDER_ENTRIES-1:0] waiting;
+    start = cycle;
+    found = 1'b0;
+    entry = 0;
+    ar = '0;
+    while (!found && cycle < start + QUEUE_FIND_LIMIT) begin
+      @(negedge clk);
+      open_sram = u_dut.u_resp_merge.rd_valid & ~u_dut.u_resp_merge.rd_device;
+      waiting = open_sram & ~u_dut.u_resp_merge.rd_started;
+      if (waiting != '0 && $countones(open_sram) >= 2) begin
+        // oldest waiting entry
+        for (int candidate = 0; candidate < ORDER_ENTRIES; candidate++) begin
+          logic oldest;
+          oldest = waiting[candidate];
+          for (int other = 0; other < ORDER_ENTRIES; other++)
+            if (waiting[other] && u_dut.u_resp_merge.rd_older[other][candidate]) oldest = 1'b0;
+          if (oldest) entry = candidate;
+        end
+        found = 1'b1;
+      end
+    end
+    expect_true($sformatf("an SRAM read waited in the AR table within %0d cycles",
+                          QUEUE_FIND_LIMIT), found);
+    if (!found) return;
+    ar = axi_ax_t'(u_dut.u_router.u_ar_table.entry_q[entry][$bits(axi_ax_t)-1:0]);
+    first = $urandom % TABLE_ENTRY_W;
+    second = (first + 1 + $urandom % (TABLE_ENTRY_W - 1)) % TABLE_ENTRY_W;
+    u_dut.u_router.u_ar_table.entry_q[entry][first] =
+        ~u_dut.u_router.u_ar_table.entry_q[entry][first];
+    if (bits == 2)
+      u_dut.u_router.u_ar_table.entry_q[entry][second] =
+          ~u_dut.u_router.u_ar_table.entry_q[entry][second];
+    $display("INFO cycle=%0d AR table entry %0d id=%0d addr=%h, %0d bit(s) flipped (%0d, %0d), %0d SRAM reads open",
+             cycle, entry, ar.id, ar.addr, bits, first, second, $countones(open_sram));
+  endtask
+
+  // Two bits: the read is never performed, no later read starts, QUEUE_UE 7 and the full-reset
+  // request follow, and a supervisor reset brings the lanes back.
+  task automatic test_table_lost();
+    logic found;
+    axi_ax_t lost;
+    int unsigned position;
+    int unsigned flipped_at;
+    load_queue_script(QUEUE_AR);
+    start_system(3'b111);
+    wait_retired(3'b111, QUEUE_BURSTS + 2, 40_000);
+    queue_watch_start();
+    table_upset(2, found, lost);
+    if (!found) return;
+    flipped_at = cycle;
+    position = int'(lost.id) - 1;
+    expect_true("lost read is one of the script's bursts",
+                position < QUEUE_BURSTS && lost.addr == QUEUE_AREA + AXI_ADDR_W'(position * 1024));
+    u_scoreboard.sram_queue_upset(QUEUE_AR_TABLE, '0);
+
+    wait (sup_fault_o == RAIL_FAULT || cycle > flipped_at + QUEUE_FAULT_LIMIT);
+    expect_true($sformatf("full-reset request within %0d cycles", QUEUE_FAULT_LIMIT),
+                sup_fault_o == RAIL_FAULT);
+    $display("INFO full-reset request %0d cycles after the flip", cycle - flipped_at);
+    expect_full_reset_stop(3'b111);
+    queue_watch = 1'b0;
+    expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+    for (int unsigned burst = 0; burst < QUEUE_BURSTS; burst++)
+      expect_equal($sformatf("R beats of read %0d (lost read %0d)", burst, position),
+                   64'(queue_r_beats[1+burst]), 64'(burst < position ? 4 : 0));
+    queue_expect_record(QUEUE_AR_TABLE);
+    queue_supervisor_restart();
+  endtask
+
+  // One bit: corrected on the way out, every read as the model predicts, and only the router's
+  // corrected-copy flag shows it.
+  task automatic test_table_corrected();
+    logic found;
+    axi_ax_t upset;
+    int unsigned records;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [ECC_SYND_W-1:0] syndrome;
+    logic [APB_DATA_W-1:0] value;
+    load_queue_script(QUEUE_AR);
+    start_system(3'b111);
+    wait_retired(3'b111, QUEUE_BURSTS + 2, 40_000);
+    reg_expect("CNT_TMR_CORRECTED before the upset", REG_CNT_TMR_CORRECTED, 0);
+    queue_watch_start();
+    table_upset(1, found, upset);
+    if (!found) return;
+    finish_traffic(3'b111);
+    queue_watch = 1'b0;
+    for (int unsigned burst = 0; burst < QUEUE_BURSTS; burst++)
+      expect_equal($sformatf("R beats of read %0d", burst), 64'(queue_r_beats[1+burst]), 4);
+    reg_read(REG_STATUS, value);
+    expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
+    ev_find_records(EVT_QUEUE_UE, records, addr, syndrome);
+    expect_equal("QUEUE_UE records", 64'(records), 0);
+    reg_read(REG_CNT_TMR_CORRECTED, value);
+    expect_true("CNT_TMR_CORRECTED counts the correction", value >= 1);
+    ev_find_recent(EVT_TMR_CORRECTED, AXI_ADDR_W'(1), 16, found);
+    expect_true("TMR_CORRECTED record of the router among the last 16 in the ring", found);
+    expect_lockstep(3'b111);
+    expect_clean_counters();
+  endtask
+
   // SCRIPTS
   task automatic load_sram_script(input string name);
     case (name)
@@ -428,6 +542,14 @@
       "sram_queue_ue_ar", "sram_queue_ue_aw": begin
         profile = PROFILE_SCRIPT;
         test_queue_lost(name == "sram_queue_ue_ar" ? QUEUE_AR : QUEUE_AW);
+      end
+      "router_table_ue": begin
+        profile = PROFILE_SCRIPT;
+        test_table_lost();
+      end
+      "router_table_ce": begin
+        profile = PROFILE_SCRIPT;
+        test_table_corrected();
       end
       "sram_queue_ue_w": begin
         profile = PROFILE_SCRIPT;
