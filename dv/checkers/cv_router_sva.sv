@@ -29,6 +29,7 @@ module cv_router_sva
     input logic                                                     sram_ar_ready,
     input axi_ax_t                                                  sram_ar,
     input logic    [                 ORDER_IDX_W-1:0]               sram_ar_tag,
+    input logic                                                     sram_ar_lost,
     input logic                                                     sram_aw_valid,
     input logic                                                     sram_aw_ready,
     input axi_ax_t                                                  sram_aw,
@@ -387,11 +388,45 @@ module cv_router_sva
   assert property (@(posedge clk) disable iff (!rst_ni)
       sram_ar_valid |-> sram_ar == start_head_payload);
 
+  // A presented AR stays until taken, unless its entry turns out not to decode. Such a drop is
+  // reported in the next cycle.
   a_sram_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      sram_ar_valid && !sram_ar_ready |=> sram_ar_valid && $stable(
+      sram_ar_valid && !sram_ar_ready |=> !sram_ar_valid || $stable(
       {sram_ar, sram_ar_tag}
   ));
+
+  a_sram_ar_drop_reported :
+  assert property (@(posedge clk) disable iff (!rst_ni) $past(
+      sram_ar_valid && !sram_ar_ready, 2
+  ) && !$past(
+      sram_ar_valid
+  ) |-> sram_ar_lost);
+
+  // LOST TABLE ENTRIES
+  // After a report the table presents no AR and takes no start until a reset, and it reports once.
+  logic lost_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      lost_seen <= 1'b0;
+    end else if (sram_ar_lost) begin
+      lost_seen <= 1'b1;
+    end
+  end
+
+  a_lost_reported_once :
+  assert property (@(posedge clk) disable iff (!rst_ni) sram_ar_lost |-> !lost_seen);
+
+  a_lost_reported_on_start :
+  assert property (@(posedge clk) disable iff (!rst_ni) sram_ar_lost |-> start_known);
+
+  a_no_ar_after_lost :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      (lost_seen || sram_ar_lost) |-> !sram_ar_valid);
+
+  a_no_start_after_lost :
+  assert property (@(posedge clk) disable iff (!rst_ni) lost_seen |-> !sram_rd_start_ack);
 
 endmodule
 
@@ -423,6 +458,7 @@ bind cv_router cv_router_sva #(
     .sram_ar_ready      (sram.ar_ready),
     .sram_ar            (sram.ar),
     .sram_ar_tag        (sram.ar_tag),
+    .sram_ar_lost       (sram.ar_lost),
     .sram_aw_valid      (sram.aw_valid),
     .sram_aw_ready      (sram.aw_ready),
     .sram_aw            (sram.aw),

@@ -91,6 +91,7 @@ module cv_sram_ctrl_sva
     input logic beat_refused,
     input logic b_lost,
     input logic replay_error,
+    input logic table_lost,
     input logic fatal,
     input logic queue_post,
     input logic event_valid,
@@ -212,8 +213,9 @@ module cv_sram_ctrl_sva
   // The full-reset request rises only on a lost entry and stands until a reset.
   assert property (disable iff (!rst_ni) fatal |=> fatal);
   assert property (disable iff (!rst_ni)
-      !fatal && !(ar_lost || r_lost || aw_lost || b_lost || replay_error) |=> !fatal);
-  assert property (disable iff (!rst_ni) ar_lost || r_lost || aw_lost || b_lost |=> fatal);
+      !fatal && !(ar_lost || r_lost || aw_lost || b_lost || replay_error || table_lost) |=> !fatal);
+  assert property (disable iff (!rst_ni)
+      ar_lost || r_lost || aw_lost || b_lost || table_lost |=> fatal);
 
   // A QUEUE_UE record leaves only from a pending report.
   assert property (disable iff (!rst_ni)
@@ -348,6 +350,7 @@ bind cv_sram_ctrl cv_sram_ctrl_sva u_sram_ctrl_sva (
     .beat_refused    (u_write_merge.beat_refused),
     .b_lost          (u_row_pipe.b_lost),
     .replay_error    (queue_error[QUEUE_REPLAY]),
+    .table_lost      (lane.ar_lost),
     .fatal           (fatal_q),
     .queue_post      (queue_post),
     .event_valid     (events.valid[0]),

@@ -4080,6 +4080,11 @@ cv_latency_t cv_ref_latency(const cv_ref_t *ref) { return ref->latency; }
 void cv_ref_sram_queue_upset(cv_ref_t *ref, int64_t cycle, unsigned queue, const uint64_t w_data[2]) {
   char expected[TEXT];
 
+  if (queue > CV_QUEUE_AR_TABLE) {
+    check(ref, 0);
+    fail(ref, cycle, "QUEUE_UE queue number", "0 to 7", fmt(expected, TEXT, "%u", queue));
+    return;
+  }
   if (queue != CV_QUEUE_W) {
     if (queue != CV_QUEUE_FIX && ref->queue_lost_at == CV_NEVER) {
       ref->queue_lost_at = cycle;

@@ -443,9 +443,9 @@ void cv_ref_common_end(cv_ref_t *ref, int64_t c);
 /* SRAM upsets injected by the testbench (offset into the window, physical bit of the row) */
 void cv_ref_sram_flip(cv_ref_t *ref, int64_t cycle, uint64_t offset, unsigned phys_bit);
 
-/* An uncorrectable entry planted in one queue of the SRAM controller, numbered as its QUEUE_UE
-   event. The lost AR, R, AW, B or replay entry raises the full-reset request. A W beat, named by
-   its data, writes no byte and its burst answers SLVERR. */
+/* An uncorrectable entry planted in one queue of the SRAM controller or in the router's AR table,
+   numbered as its QUEUE_UE event. The lost AR, R, AW, B, replay or AR table entry raises the
+   full-reset request. A W beat, named by its data, writes no byte and its burst answers SLVERR. */
 enum cv_sram_queue {
   CV_QUEUE_AR = 0,
   CV_QUEUE_R = 1,
@@ -453,7 +453,8 @@ enum cv_sram_queue {
   CV_QUEUE_AW = 3,
   CV_QUEUE_W = 4,
   CV_QUEUE_B = 5,
-  CV_QUEUE_REPLAY = 6
+  CV_QUEUE_REPLAY = 6,
+  CV_QUEUE_AR_TABLE = 7
 };
 void cv_ref_sram_queue_upset(cv_ref_t *ref, int64_t cycle, unsigned queue, const uint64_t w_data[2]);
 

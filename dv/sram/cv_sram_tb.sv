@@ -415,6 +415,7 @@ module cv_sram_tb;
     lane.ar_valid = 1'b0;
     lane.ar = '0;
     lane.ar_tag = '0;
+    lane.ar_lost = 1'b0;
     forever begin
       @(posedge clk);
       if (lane.ar_valid && lane.ar_ready) begin

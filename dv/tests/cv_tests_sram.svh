@@ -110,6 +110,7 @@
   localparam int unsigned QUEUE_AR = 0;
   localparam int unsigned QUEUE_AW = 3;
   localparam int unsigned QUEUE_W = 4;
+  localparam int unsigned QUEUE_AR_TABLE = 7;
   localparam logic [AXI_ADDR_W-1:0] QUEUE_AREA = SRAM_BASE + 48'h2_8000;
   localparam logic [AXI_ADDR_W-1:0] QUEUE_READ_AREA = SRAM_BASE + 48'h3_0000;
   localparam int unsigned QUEUE_BURSTS = 8;
@@ -228,7 +229,7 @@
   task automatic load_queue_script(input int unsigned queue);
     int unsigned op;
     logic [AXI_LEN_W-1:0] len;
-    len = (queue == QUEUE_W) ? 8'd15 : 8'd3;
+    len = (queue == QUEUE_W || queue == QUEUE_AR_TABLE) ? 8'd15 : 8'd3;
     op = 0;
     script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd600);
     for (int unsigned burst = 0; burst < QUEUE_BURSTS; burst++) begin
@@ -380,66 +381,95 @@
   endtask
 
   // ROUTER AR TABLE ENTRIES
-  // The queue script's reads wait in the router's AR table while the SRAM AR queue is full. One
-  // or two bits are flipped in the table entry of the oldest read not yet started, while older
-  // reads are still open. The table reports under queue number 7.
-  localparam int unsigned QUEUE_AR_TABLE = 7;
+  // The script's 16-beat reads fill the SRAM AR queue, so later reads wait in the router's AR
+  // table or in its issue register. Bits are flipped either in the table entry of the oldest read
+  // not yet started, or in the issue register while the SRAM holds its AR back. Older reads are
+  // still open at the upset.
   localparam int unsigned TABLE_ENTRY_W = ECC_CHECK_W + $bits(axi_ax_t);
+  localparam int unsigned TABLE_BEATS = 16;
 
-  task automatic table_upset(input int unsigned bits, output logic found, output axi_ax_t ar);
+  function automatic int unsigned oldest_waiting_read(input logic [ORDER_ENTRIES-1:0] waiting);
+    int unsigned oldest_entry;
+    oldest_entry = 0;
+    for (int candidate = 0; candidate < ORDER_ENTRIES; candidate++) begin
+      logic oldest;
+      oldest = waiting[candidate];
+      for (int other = 0; other < ORDER_ENTRIES; other++)
+        if (waiting[other] && u_dut.u_resp_merge.rd_older[other][candidate]) oldest = 1'b0;
+      if (oldest) oldest_entry = 32'(candidate);
+    end
+    return oldest_entry;
+  endfunction
+
+  task automatic table_upset(input int unsigned bits, input logic held, output logic found,
+                             output axi_ax_t ar);
     int unsigned start;
     int unsigned entry;
     int unsigned first;
     int unsigned second;
+    int unsigned open_reads;
     logic [ORDER_ENTRIES-1:0] open_sram;
     logic [ORDER_ENTRIES-1:0] waiting;
+    logic held_before;
+    int unsigned min_open;
+    min_open = held ? 2 : 2 + $urandom % 5;
     start = cycle;
     found = 1'b0;
+    held_before = 1'b0;
     entry = 0;
     ar = '0;
     while (!found && cycle < start + QUEUE_FIND_LIMIT) begin
+      logic held_now;
       @(negedge clk);
       open_sram = u_dut.u_resp_merge.rd_valid & ~u_dut.u_resp_merge.rd_device;
       waiting = open_sram & ~u_dut.u_resp_merge.rd_started;
-      if (waiting != '0 && $countones(open_sram) >= 2) begin
-        // oldest waiting entry
-        for (int candidate = 0; candidate < ORDER_ENTRIES; candidate++) begin
-          logic oldest;
-          oldest = waiting[candidate];
-          for (int other = 0; other < ORDER_ENTRIES; other++)
-            if (waiting[other] && u_dut.u_resp_merge.rd_older[other][candidate]) oldest = 1'b0;
-          if (oldest) entry = candidate;
-        end
-        found = 1'b1;
-      end
+      open_reads = $countones(open_sram);
+      held_now = u_dut.u_router.u_ar_table.issue_q.valid && !u_dut.sram.ar_ready;
+      // The held AR must have been presented in the cycle before the flip as well.
+      if (held) found = held_now && held_before && open_reads >= min_open;
+      else found = (waiting != '0) && open_reads >= min_open;
+      held_before = held_now;
     end
-    expect_true($sformatf("an SRAM read waited in the AR table within %0d cycles",
-                          QUEUE_FIND_LIMIT), found);
+    expect_true($sformatf("an SRAM read waited %s within %0d cycles",
+                          held ? "in the issue register" : "in the AR table", QUEUE_FIND_LIMIT),
+                found);
     if (!found) return;
-    ar = axi_ax_t'(u_dut.u_router.u_ar_table.entry_q[entry][$bits(axi_ax_t)-1:0]);
     first = $urandom % TABLE_ENTRY_W;
     second = (first + 1 + $urandom % (TABLE_ENTRY_W - 1)) % TABLE_ENTRY_W;
-    u_dut.u_router.u_ar_table.entry_q[entry][first] =
-        ~u_dut.u_router.u_ar_table.entry_q[entry][first];
-    if (bits == 2)
-      u_dut.u_router.u_ar_table.entry_q[entry][second] =
-          ~u_dut.u_router.u_ar_table.entry_q[entry][second];
-    $display("INFO cycle=%0d AR table entry %0d id=%0d addr=%h, %0d bit(s) flipped (%0d, %0d), %0d SRAM reads open",
-             cycle, entry, ar.id, ar.addr, bits, first, second, $countones(open_sram));
+    if (held) begin
+      entry = 32'(u_dut.u_router.u_ar_table.issue_q.tag);
+      ar = axi_ax_t'(u_dut.u_router.u_ar_table.issue_entry_q[$bits(axi_ax_t)-1:0]);
+      u_dut.u_router.u_ar_table.issue_entry_q[first] =
+          ~u_dut.u_router.u_ar_table.issue_entry_q[first];
+      if (bits == 2)
+        u_dut.u_router.u_ar_table.issue_entry_q[second] =
+            ~u_dut.u_router.u_ar_table.issue_entry_q[second];
+    end else begin
+      entry = oldest_waiting_read(waiting);
+      ar = axi_ax_t'(u_dut.u_router.u_ar_table.entry_q[entry][$bits(axi_ax_t)-1:0]);
+      u_dut.u_router.u_ar_table.entry_q[entry][first] =
+          ~u_dut.u_router.u_ar_table.entry_q[entry][first];
+      if (bits == 2)
+        u_dut.u_router.u_ar_table.entry_q[entry][second] =
+            ~u_dut.u_router.u_ar_table.entry_q[entry][second];
+    end
+    $display("INFO cycle=%0d %s of order entry %0d id=%0d addr=%h, %0d bit(s) flipped (%0d, %0d), %0d SRAM reads open",
+             cycle, held ? "issue register" : "AR table entry", entry, ar.id, ar.addr, bits, first,
+             second, open_reads);
   endtask
 
   // Two bits: the read is never performed, no later read starts, QUEUE_UE 7 and the full-reset
   // request follow, and a supervisor reset brings the lanes back.
-  task automatic test_table_lost();
+  task automatic test_table_lost(input logic held);
     logic found;
     axi_ax_t lost;
     int unsigned position;
     int unsigned flipped_at;
-    load_queue_script(QUEUE_AR);
+    load_queue_script(QUEUE_AR_TABLE);
     start_system(3'b111);
     wait_retired(3'b111, QUEUE_BURSTS + 2, 40_000);
     queue_watch_start();
-    table_upset(2, found, lost);
+    table_upset(2, held, found, lost);
     if (!found) return;
     flipped_at = cycle;
     position = int'(lost.id) - 1;
@@ -456,7 +486,7 @@
     expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
     for (int unsigned burst = 0; burst < QUEUE_BURSTS; burst++)
       expect_equal($sformatf("R beats of read %0d (lost read %0d)", burst, position),
-                   64'(queue_r_beats[1+burst]), 64'(burst < position ? 4 : 0));
+                   64'(queue_r_beats[1+burst]), 64'(burst < position ? TABLE_BEATS : 0));
     queue_expect_record(QUEUE_AR_TABLE);
     queue_supervisor_restart();
   endtask
@@ -470,17 +500,18 @@
     logic [AXI_ADDR_W-1:0] addr;
     logic [ECC_SYND_W-1:0] syndrome;
     logic [APB_DATA_W-1:0] value;
-    load_queue_script(QUEUE_AR);
+    load_queue_script(QUEUE_AR_TABLE);
     start_system(3'b111);
     wait_retired(3'b111, QUEUE_BURSTS + 2, 40_000);
     reg_expect("CNT_TMR_CORRECTED before the upset", REG_CNT_TMR_CORRECTED, 0);
     queue_watch_start();
-    table_upset(1, found, upset);
+    table_upset(1, 1'b0, found, upset);
     if (!found) return;
     finish_traffic(3'b111);
     queue_watch = 1'b0;
     for (int unsigned burst = 0; burst < QUEUE_BURSTS; burst++)
-      expect_equal($sformatf("R beats of read %0d", burst), 64'(queue_r_beats[1+burst]), 4);
+      expect_equal($sformatf("R beats of read %0d", burst), 64'(queue_r_beats[1+burst]),
+                   TABLE_BEATS);
     reg_read(REG_STATUS, value);
     expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
     ev_find_records(EVT_QUEUE_UE, records, addr, syndrome);
@@ -543,9 +574,9 @@
         profile = PROFILE_SCRIPT;
         test_queue_lost(name == "sram_queue_ue_ar" ? QUEUE_AR : QUEUE_AW);
       end
-      "router_table_ue": begin
+      "router_table_ue", "router_table_ue_held": begin
         profile = PROFILE_SCRIPT;
-        test_table_lost();
+        test_table_lost(name == "router_table_ue_held");
       end
       "router_table_ce": begin
         profile = PROFILE_SCRIPT;

@@ -139,6 +139,7 @@ module cv_router
       .ar_ready_i     (sram.ar_ready),
       .ar_o           (sram.ar),
       .ar_tag_o       (sram.ar_tag),
+      .lost_o         (sram.ar_lost),
       .corrected_o    (table_corrected)
   );
 

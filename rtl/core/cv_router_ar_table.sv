@@ -14,6 +14,7 @@ module cv_router_ar_table
     input  logic                      ar_ready_i,
     output axi_ax_t                   ar_o,
     output logic    [ORDER_IDX_W-1:0] ar_tag_o,
+    output logic                      lost_o,
     output logic                      corrected_o
 );
 
@@ -28,6 +29,9 @@ module cv_router_ar_table
   typedef struct packed {
     logic                   valid;
     logic [ORDER_IDX_W-1:0] tag;
+    logic                   lost;    // an entry failed its check, start nothing until a reset
+    logic                   report;  // first cycle of lost
+    logic                   fixed;   // the presented entry had a single-bit error
   } issue_state_t;
 
   entry_t [ORDER_ENTRIES-1:0] entry_q;
@@ -36,11 +40,13 @@ module cv_router_ar_table
   issue_state_t issue_q;
   issue_state_t issue_d;
   logic issue_load;
+  logic issue_pass;
   logic [ECC_DATA_W-1:0] decoded;
   logic [PAD_W-1:0] unused_decoded_pad;
   logic [ECC_SYND_W-1:0] unused_syndrome;
-  logic unused_corrected;
-  logic unused_uncorrectable;
+  logic single_error;
+  logic uncorrectable;
+  logic state_corrected;
 
   // TABLE
   assign write_entry.payload = write_payload_i;
@@ -59,7 +65,11 @@ module cv_router_ar_table
   // ISSUE REGISTER
   // The start is taken into a register before the SRAM sees it, so the merge's pick and the
   // table read stay off the decoder and the SRAM queue input. The entry keeps its check bits here.
-  assign issue_load  = start_valid_i && (!issue_q.valid || ar_ready_i);
+  // An entry that does not decode is never presented and never leaves, so the decoder's flag
+  // reaches the start acknowledge. That path is no deeper than the decoded AR into the SRAM
+  // queue's encoder.
+  assign issue_pass  = ar_valid_o && ar_ready_i;
+  assign issue_load  = start_valid_i && !issue_q.lost && (!issue_q.valid || issue_pass);
   assign start_ack_o = issue_load;
 
   always_comb begin
@@ -67,9 +77,12 @@ module cv_router_ar_table
     if (issue_load) begin
       issue_d.valid = 1'b1;
       issue_d.tag   = start_idx_i;
-    end else if (ar_ready_i) begin
+    end else if (issue_pass) begin
       issue_d.valid = 1'b0;
     end
+    issue_d.lost   = issue_q.lost || (issue_q.valid && uncorrectable);
+    issue_d.report = issue_q.valid && uncorrectable && !issue_q.lost;
+    issue_d.fixed  = issue_q.valid && single_error;
   end
 
   cv_tmr_reg #(
@@ -80,7 +93,7 @@ module cv_router_ar_table
       .en_i       (1'b1),
       .d_i        (issue_d),
       .q_o        (issue_q),
-      .corrected_o(corrected_o)
+      .corrected_o(state_corrected)
   );
 
   always_ff @(posedge clk) begin
@@ -94,13 +107,19 @@ module cv_router_ar_table
       .word_i         ({issue_entry_q.check, {PAD_W{1'b0}}, issue_entry_q.payload}),
       .data_o         (decoded),
       .syndrome_o     (unused_syndrome),
-      .corrected_o    (unused_corrected),
-      .uncorrectable_o(unused_uncorrectable)
+      .corrected_o    (single_error),
+      .uncorrectable_o(uncorrectable)
   );
 
   assign ar_o = axi_ax_t'(decoded[PAYLOAD_W-1:0]);
   assign unused_decoded_pad = decoded[ECC_DATA_W-1:PAYLOAD_W];
-  assign ar_valid_o = issue_q.valid;
+  assign ar_valid_o = issue_q.valid && !issue_q.lost && !uncorrectable;
   assign ar_tag_o = issue_q.tag;
+
+  // REPORTS
+  // A single-bit error counts as a corrected copy, as in the SRAM controller queues. The report
+  // of a lost entry leaves from the triplicated state, so one flop upset cannot raise it.
+  assign lost_o = issue_q.report;
+  assign corrected_o = state_corrected || issue_q.fixed;
 
 endmodule

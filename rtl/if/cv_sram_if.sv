@@ -7,6 +7,7 @@ interface cv_sram_if;
   logic                      ar_ready;
   axi_ax_t                   ar;
   logic    [ORDER_IDX_W-1:0] ar_tag;
+  logic                      ar_lost;  // one cycle: a parked read failed its check, never sent
 
   // WRITE ADDRESS AND DATA
   logic                      aw_valid;
@@ -37,6 +38,7 @@ interface cv_sram_if;
       input ar_ready,
       output ar,
       output ar_tag,
+      output ar_lost,
       output aw_valid,
       input aw_ready,
       output aw,
@@ -63,6 +65,7 @@ interface cv_sram_if;
       output ar_ready,
       input ar,
       input ar_tag,
+      input ar_lost,
       input aw_valid,
       output aw_ready,
       input aw,

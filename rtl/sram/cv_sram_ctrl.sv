@@ -58,7 +58,8 @@ module cv_sram_ctrl
   localparam int unsigned QUEUE_W = 4;
   localparam int unsigned QUEUE_B = 5;
   localparam int unsigned QUEUE_REPLAY = 6;
-  localparam int unsigned QUEUES = 7;
+  localparam int unsigned QUEUE_AR_TABLE = 7;  // reported by the router
+  localparam int unsigned QUEUES = 8;
 
   logic [11:0] corrected;
 
@@ -468,10 +469,13 @@ module cv_sram_ctrl
 
   // FULL-RESET AND ROLLBACK REQUESTS
   // A lost AR, R, AW or B entry carried the order tag that routes its response, so the lanes
-  // would wait for it for ever. A replay row that does not decode leaves memory unlike its
-  // checkpoint image. The full-reset request stands until a reset. A refused W beat lost lane
-  // data that a rollback restores.
+  // would wait for it for ever. A read lost in the router's AR table took its burst length with
+  // it. A replay row that does not decode leaves memory unlike its checkpoint image. The
+  // full-reset request stands until a reset. A refused W beat lost lane data that a rollback
+  // restores.
   logic fatal_q;
+
+  assign queue_error[QUEUE_AR_TABLE] = lane.ar_lost;
 
   cv_tmr_reg #(
       .WIDTH(1)
@@ -479,7 +483,8 @@ module cv_sram_ctrl
       .clk        (clk),
       .rst_ni     (rst_ni),
       .en_i       (1'b1),
-      .d_i        (fatal_q || read_lost || merge_lost || b_lost || queue_error[QUEUE_REPLAY]),
+      .d_i        (fatal_q || read_lost || merge_lost || b_lost || queue_error[QUEUE_REPLAY] ||
+                   queue_error[QUEUE_AR_TABLE]),
       .q_o        (fatal_q),
       .corrected_o(corrected[10])
   );
