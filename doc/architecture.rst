@@ -38,7 +38,14 @@ a voted beat never waits for its destination. A device beat passes to the egress
 in its vote cycle when its channel's device queue is empty and the egress takes it, and waits in
 the device queue otherwise. SRAM AW and W beats go into the SRAM controller's input queues, and
 SRAM ARs are parked in a table indexed by their read order-table entry, kept with SECDED check
-bits, until the response merge lets them start.
+bits, until the response merge lets them start. A started entry is copied into a single-copy
+issue register beside the triplicated tag and decoded on its way to the SRAM AR queue, so the
+merge's pick and the table read stay off the decoder. The decoder's uncorrectable flag gates the
+AR's VALID and the issue register's pop and reload, so a failed entry is never presented and
+never leaves. It sets a sticky lost flag in the triplicated issue state, which stops every later
+start, and a one-cycle report that the SRAM controller posts as ``QUEUE_UE`` 7 together with its
+full-reset request. By count of logic levels the flag's path into the start acknowledge is no
+longer than the decoded AR into the SRAM queue's encoder, but it has not been timed.
 
 .. list-table::
    :header-rows: 1

@@ -2,9 +2,10 @@ Design review
 =============
 
 The architecture plan was reviewed twice before the RTL was written, and the changes to the
-request path, to the undo-log entry and to the handling of uncorrectable SRAM queue entries once
-each before their RTL. Each reviewer worked concrete cases through the plan and
-reported only faults that could be shown with a failing case.
+request path, to the undo-log entry, to the handling of uncorrectable SRAM queue entries and to
+the handling of uncorrectable router AR table entries once each before their RTL. Each reviewer
+worked concrete cases through the plan and reported only faults that could be shown with a
+failing case.
 The table keeps every finding, the fix now in the design, and the test or run that covers it.
 Test names refer to ``dv/tests/tests.list`` and ``dv/tests/tests_long.list`` (top level, with
 the seed),
@@ -350,3 +351,50 @@ its RTL was written.
      - The cycle and order are free, only the coalescing rule is kept, and the waiting device
        responses and ``m_rready_o`` are stated.
      - specification text
+
+Router AR table review
+----------------------
+
+The change that stops a parked SRAM read whose AR table entry does not decode, and reports it as
+``QUEUE_UE`` 7, was reviewed before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - AT-1
+     - Queue number 7 was also planned for another new ``QUEUE_UE`` source, so a record with
+       address 7 could not be told apart.
+     - medium
+     - Number 7 is the router AR table in the specification's queue table, the controller, the
+       reference model and the tests. Further queue numbers start at 8.
+     - ``router_table_ue`` 107 (record with queue 7)
+   * - AT-2
+     - An AR presented while the SRAM AR queue is full can turn uncorrectable when a flop of the
+       issue register flips. Its VALID then falls without a handshake, which the router checker's
+       stable-AR assertion did not allow, and no test flipped the issue register.
+     - low
+     - The checker allows the fall only when the table reports the loss in the next cycle. A new
+       test flips the issue register while the SRAM holds the AR back.
+     - ``router_table_ue_held`` 109, 1109 and 2109; router checker
+   * - AT-3
+     - With the lost flag registered, the issue register holding a failed entry could still pop
+       or take the next start in the cycle the decoder first flagged it, so the merge marked one
+       more read started than the proposal allowed.
+     - low
+     - The issue register pops and reloads only on a presented AR that the SRAM takes, so a
+       failed entry neither leaves nor is overwritten. The decoder's flag now reaches the start
+       acknowledge, a path not yet timed because the current RTL has no synthesis figures.
+     - router checker (no start after the report) in ``router_table_ue`` and
+       ``router_table_ue_held``
+   * - AT-4
+     - A report held in one plain flop would let one upset of that flop raise the full-reset
+       request with no table error.
+     - low
+     - The report is a bit of the triplicated issue state, so one upset copy is outvoted.
+     - not covered (no test upsets a copy of the report bit)

@@ -466,6 +466,18 @@ controller acts as below.
    * - replay row
      - 6
      - the full-reset request is raised
+   * - router AR table
+     - 7
+     - the read is not performed, nor is any SRAM read started after it, and the full-reset
+       request is raised
+
+The router parks every SRAM read in an AR table entry, indexed by its read order entry and kept
+under check bits of its own over every AR field, until the response merge starts it. A
+single-bit error there is corrected on the way to the controller, and counts as a corrected
+copy of the router (``TMR_CORRECTED`` with unit 1). An entry that cannot be corrected is never
+sent to the controller. Its burst length is lost with it, so the lanes cannot be given the right
+number of R beats. The router starts no SRAM read after it until a reset, and the controller
+reports it as queue 7.
 
 An AR, R, AW or B entry carries the order-table entry that routes its response, so once the entry
 is lost the response cannot be routed. Without it the lanes cannot halt and a rollback cannot

@@ -603,13 +603,24 @@ Shared SRAM
      - ``cp_patrol_same_row``
    * - SM-13
      - An uncorrectable queue entry is never used and posts ``QUEUE_UE`` with its queue. A lost
-       AR, R, AW or B entry and a replay row that does not decode raise the full-reset request, a
-       refused W beat answers SLVERR and requests a rollback, and a lost write-back is dropped.
+       AR, R, AW or B entry, a lost router AR table entry and a replay row that does not decode
+       raise the full-reset request, a refused W beat answers SLVERR and requests a rollback, and
+       a lost write-back is dropped. After a lost AR table entry no SRAM read starts until a
+       reset. A single-bit error in an AR table entry is corrected and counted as a corrected
+       copy of the router.
      - SRAM ``queue_ue_ar``, ``queue_ue_r``, ``queue_ue_fix``, ``queue_ue_aw``, ``queue_ue_w``,
        ``queue_ue_b``, ``queue_ue_replay``, ``queue_ue_slots``; queue and controller checkers;
        ``sram_queue_ue_ar`` 104, ``sram_queue_ue_aw`` 105 (full-reset request, then a supervisor
        reset and the program again) and ``sram_queue_ue_w`` 106 (SLVERR B, rollback to the
-       committed image)
+       committed image); ``router_table_ue`` 107, 1107 and 2107 (two bits of a parked read's
+       table entry) and ``router_table_ue_held`` 109, 1109 and 2109 (two bits of the issue
+       register while the SRAM holds the AR back), each with the full-reset request 3 or 4
+       cycles after the flip, 16 R beats for every older read and none for the lost or any
+       younger one, one ``QUEUE_UE`` record with queue 7, then a supervisor reset and the program
+       again;
+       ``router_table_ce`` 108, 1108 and 2108 (one bit, every read as the model predicts, no
+       full-reset request, a ``TMR_CORRECTED`` record for the router); router checker (no AR
+       after the report, no start after it, a presented AR dropped only with a report)
      - partial (no top-level test of an R, B, write-back or replay-row entry)
      - none
 
