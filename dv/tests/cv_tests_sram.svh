@@ -507,15 +507,19 @@
     queue_watch_start();
     table_upset(1, 1'b0, found, upset);
     if (!found) return;
+    expect_true("upset read is one of the script's bursts",
+                int'(upset.id) >= 1 && int'(upset.id) <= QUEUE_BURSTS &&
+                upset.addr == QUEUE_AREA + AXI_ADDR_W'(int'(upset.id) - 1) * 1024);
     finish_traffic(3'b111);
     queue_watch = 1'b0;
     for (int unsigned burst = 0; burst < QUEUE_BURSTS; burst++)
       expect_equal($sformatf("R beats of read %0d", burst), 64'(queue_r_beats[1+burst]),
-                   TABLE_BEATS);
+                   64'(TABLE_BEATS));
     reg_read(REG_STATUS, value);
     expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
     ev_find_records(EVT_QUEUE_UE, records, addr, syndrome);
     expect_equal("QUEUE_UE records", 64'(records), 0);
+    if (records != 0) $display("INFO QUEUE_UE record of queue %0d, syndrome %0d", addr, syndrome);
     reg_read(REG_CNT_TMR_CORRECTED, value);
     expect_true("CNT_TMR_CORRECTED counts the correction", value >= 1);
     ev_find_recent(EVT_TMR_CORRECTED, AXI_ADDR_W'(1), 16, found);
