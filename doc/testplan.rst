@@ -426,8 +426,8 @@ Request path
        model's own traffic, AR READY low for 2,029 cycles). The stimulus does not depend on the
        seed, and the three runs are the same. ``writes_over_limit`` 423, 1423 and 2423 (24 to 40
        SRAM write bursts of 1 to 8 beats, with IDs and slots chosen by the seed, AW ahead of W;
-       up to 24 writes open at lane 0, AW READY low for 31, 7 and 41 cycles, a voted AW held with
-       the router checker's write-side gate closed for 57, 27 and 67 cycles, one OKAY B per burst
+       up to 24 writes open at lane 0, AW READY low for 30, 46 and 58 cycles, a voted AW held with
+       the router checker's write-side gate closed for 66, 76 and 96 cycles, one OKAY B per burst
        in every lane, and every burst read back from its own slot with the rest of the slot
        unwritten)
      - pass
