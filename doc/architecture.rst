@@ -58,6 +58,10 @@ longer than the decoded AR into the SRAM queue's encoder, but it has not been ti
      - ``cv_router_queue``
      - 8 per channel
      - three plain copies per entry, with pointers, count and empty flag in ``cv_tmr_reg``
+   * - SRAM AR table
+     - ``cv_router_ar_table``
+     - 16
+     - SECDED check bits per entry, issue tag and flags in ``cv_tmr_reg``
    * - open bursts with destination, add pointer and passed-on count
      - ``cv_voter_burst``
      - 16
