@@ -428,6 +428,13 @@ module cv_router_sva
   a_no_start_after_lost :
   assert property (@(posedge clk) disable iff (!rst_ni) lost_seen |-> !sram_rd_start_ack);
 
+  // The failed entry was found in the cycle before its report and took no start then either.
+  a_no_start_at_lost :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      sram_ar_lost |-> !sram_rd_start_ack && !$past(
+      sram_rd_start_ack
+  ));
+
 endmodule
 
 bind cv_router cv_router_sva #(
