@@ -390,8 +390,8 @@ The change that stops a parked SRAM read whose AR table entry does not decode, a
      - The issue register pops and reloads only on a presented AR that the SRAM takes, so a
        failed entry neither leaves nor is overwritten. The decoder's flag now reaches the start
        acknowledge, a path not yet timed because the current RTL has no synthesis figures.
-     - router checker (no start after the report) in ``router_table_ue`` and
-       ``router_table_ue_held``
+     - router checker (no start in the cycle the entry is found or after it) in
+       ``router_table_ue`` and ``router_table_ue_held``
    * - AT-4
      - A report held in one plain flop would let one upset of that flop raise the full-reset
        request with no table error.

@@ -620,7 +620,8 @@ Shared SRAM
        again;
        ``router_table_ce`` 108, 1108 and 2108 (one bit, every read as the model predicts, no
        full-reset request, a ``TMR_CORRECTED`` record for the router); router checker (no AR
-       after the report, no start after it, a presented AR dropped only with a report)
+       after the report, no start from the cycle the failed entry is found, a presented AR
+       dropped only with a report)
      - partial (no top-level test of an R, B, write-back or replay-row entry)
      - none
 
