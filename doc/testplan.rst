@@ -364,7 +364,9 @@ Request path
      - A majority of lanes with more than 16 outstanding makes a voted beat wait.
      - voter bench (burst queue full holds the AW); ``reads_over_limit`` 422 and
        ``writes_over_limit`` 423 at the top level, which check that READY falls and every request
-       is answered, not the wait itself
+       is answered. ``writes_over_limit`` also checks the wait itself on the write side, as cycles
+       in which the router checker saw a voted AW wait with its write-side gate closed. The read
+       side has no such check.
      - partial
      - ``cp_over_limit_wait``
    * - RQ-16
@@ -424,7 +426,8 @@ Request path
        model's own traffic, AR READY low for 2,029 cycles). The stimulus does not depend on the
        seed, and the three runs are the same. ``writes_over_limit`` 423, 1423 and 2423 (24 to 40
        SRAM write bursts of 1 to 8 beats, with IDs and slots chosen by the seed, AW ahead of W;
-       up to 24 writes open at lane 0, AW READY low for 30, 46 and 58 cycles, one OKAY B per burst
+       up to 24 writes open at lane 0, AW READY low for 30, 46 and 58 cycles, a voted AW held with
+       the router checker's write-side gate closed for 66, 76 and 96 cycles, one OKAY B per burst
        in every lane, and every burst read back from its own slot with the rest of the slot
        unwritten)
      - pass
@@ -600,13 +603,25 @@ Shared SRAM
      - ``cp_patrol_same_row``
    * - SM-13
      - An uncorrectable queue entry is never used and posts ``QUEUE_UE`` with its queue. A lost
-       AR, R, AW or B entry and a replay row that does not decode raise the full-reset request, a
-       refused W beat answers SLVERR and requests a rollback, and a lost write-back is dropped.
+       AR, R, AW or B entry, a lost router AR table entry and a replay row that does not decode
+       raise the full-reset request, a refused W beat answers SLVERR and requests a rollback, and
+       a lost write-back is dropped. After a lost AR table entry no SRAM read starts until a
+       reset. A single-bit error in an AR table entry is corrected and counted as a corrected
+       copy of the router.
      - SRAM ``queue_ue_ar``, ``queue_ue_r``, ``queue_ue_fix``, ``queue_ue_aw``, ``queue_ue_w``,
        ``queue_ue_b``, ``queue_ue_replay``, ``queue_ue_slots``; queue and controller checkers;
        ``sram_queue_ue_ar`` 104, ``sram_queue_ue_aw`` 105 (full-reset request, then a supervisor
        reset and the program again) and ``sram_queue_ue_w`` 106 (SLVERR B, rollback to the
-       committed image)
+       committed image); ``router_table_ue`` 107, 1107 and 2107 (two bits of a parked read's
+       table entry) and ``router_table_ue_held`` 109, 1109 and 2109 (two bits of the issue
+       register while the SRAM holds the AR back), each with the full-reset request 3 or 4
+       cycles after the flip, 16 R beats for every older read and none for the lost or any
+       younger one, one ``QUEUE_UE`` record with queue 7, then a supervisor reset and the program
+       again;
+       ``router_table_ce`` 108, 1108 and 2108 (one bit, every read as the model predicts, no
+       full-reset request, a ``TMR_CORRECTED`` record for the router); router checker (no AR
+       after the report, no start from the cycle the failed entry is found, a presented AR
+       dropped only with a report)
      - partial (no top-level test of an R, B, write-back or replay-row entry)
      - none
 

@@ -110,6 +110,7 @@
   localparam int unsigned QUEUE_AR = 0;
   localparam int unsigned QUEUE_AW = 3;
   localparam int unsigned QUEUE_W = 4;
+  localparam int unsigned QUEUE_AR_TABLE = 7;
   localparam logic [AXI_ADDR_W-1:0] QUEUE_AREA = SRAM_BASE + 48'h2_8000;
   localparam logic [AXI_ADDR_W-1:0] QUEUE_READ_AREA = SRAM_BASE + 48'h3_0000;
   localparam int unsigned QUEUE_BURSTS = 8;
@@ -228,7 +229,7 @@
   task automatic load_queue_script(input int unsigned queue);
     int unsigned op;
     logic [AXI_LEN_W-1:0] len;
-    len = (queue == QUEUE_W) ? 8'd15 : 8'd3;
+    len = (queue == QUEUE_W || queue == QUEUE_AR_TABLE) ? 8'd15 : 8'd3;
     op = 0;
     script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd600);
     for (int unsigned burst = 0; burst < QUEUE_BURSTS; burst++) begin
@@ -379,6 +380,154 @@
     expect_equal("two-rail fault indication at the end", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
+  // ROUTER AR TABLE ENTRIES
+  // The script's 16-beat reads fill the SRAM AR queue, so later reads wait in the router's AR
+  // table or in its issue register. Bits are flipped either in the table entry of the oldest read
+  // not yet started, or in the issue register while the SRAM holds its AR back. Older reads are
+  // still open at the upset.
+  localparam int unsigned TABLE_ENTRY_W = ECC_CHECK_W + $bits(axi_ax_t);
+  localparam int unsigned TABLE_BEATS = 16;
+
+  function automatic int unsigned oldest_waiting_read(input logic [ORDER_ENTRIES-1:0] waiting);
+    int unsigned oldest_entry;
+    oldest_entry = 0;
+    for (int candidate = 0; candidate < ORDER_ENTRIES; candidate++) begin
+      logic oldest;
+      oldest = waiting[candidate];
+      for (int other = 0; other < ORDER_ENTRIES; other++)
+        if (waiting[other] && u_dut.u_resp_merge.rd_older[other][candidate]) oldest = 1'b0;
+      if (oldest) oldest_entry = 32'(candidate);
+    end
+    return oldest_entry;
+  endfunction
+
+  task automatic table_upset(input int unsigned bits, input logic held, output logic found,
+                             output axi_ax_t ar);
+    int unsigned start;
+    int unsigned entry;
+    int unsigned first;
+    int unsigned second;
+    int unsigned open_reads;
+    logic [ORDER_ENTRIES-1:0] open_sram;
+    logic [ORDER_ENTRIES-1:0] waiting;
+    logic held_before;
+    int unsigned min_open;
+    min_open = held ? 2 : 2 + $urandom % 5;
+    start = cycle;
+    found = 1'b0;
+    held_before = 1'b0;
+    entry = 0;
+    ar = '0;
+    while (!found && cycle < start + QUEUE_FIND_LIMIT) begin
+      logic held_now;
+      @(negedge clk);
+      open_sram = u_dut.u_resp_merge.rd_valid & ~u_dut.u_resp_merge.rd_device;
+      waiting = open_sram & ~u_dut.u_resp_merge.rd_started;
+      open_reads = $countones(open_sram);
+      held_now = u_dut.u_router.u_ar_table.issue_q.valid && !u_dut.sram.ar_ready;
+      // The held AR must have been presented in the cycle before the flip as well.
+      if (held) found = held_now && held_before && open_reads >= min_open;
+      else found = (waiting != '0) && open_reads >= min_open;
+      held_before = held_now;
+    end
+    expect_true($sformatf("an SRAM read waited %s within %0d cycles",
+                          held ? "in the issue register" : "in the AR table", QUEUE_FIND_LIMIT),
+                found);
+    if (!found) return;
+    first = $urandom % TABLE_ENTRY_W;
+    second = (first + 1 + $urandom % (TABLE_ENTRY_W - 1)) % TABLE_ENTRY_W;
+    if (held) begin
+      entry = 32'(u_dut.u_router.u_ar_table.issue_q.tag);
+      ar = axi_ax_t'(u_dut.u_router.u_ar_table.issue_entry_q[$bits(axi_ax_t)-1:0]);
+      u_dut.u_router.u_ar_table.issue_entry_q[first] =
+          ~u_dut.u_router.u_ar_table.issue_entry_q[first];
+      if (bits == 2)
+        u_dut.u_router.u_ar_table.issue_entry_q[second] =
+            ~u_dut.u_router.u_ar_table.issue_entry_q[second];
+    end else begin
+      entry = oldest_waiting_read(waiting);
+      ar = axi_ax_t'(u_dut.u_router.u_ar_table.entry_q[entry][$bits(axi_ax_t)-1:0]);
+      u_dut.u_router.u_ar_table.entry_q[entry][first] =
+          ~u_dut.u_router.u_ar_table.entry_q[entry][first];
+      if (bits == 2)
+        u_dut.u_router.u_ar_table.entry_q[entry][second] =
+            ~u_dut.u_router.u_ar_table.entry_q[entry][second];
+    end
+    $display("INFO cycle=%0d %s of order entry %0d id=%0d addr=%h, %0d bit(s) flipped (%0d, %0d), %0d SRAM reads open",
+             cycle, held ? "issue register" : "AR table entry", entry, ar.id, ar.addr, bits, first,
+             second, open_reads);
+  endtask
+
+  // Two bits: the read is never performed, no later read starts, QUEUE_UE 7 and the full-reset
+  // request follow, and a supervisor reset brings the lanes back.
+  task automatic test_table_lost(input logic held);
+    logic found;
+    axi_ax_t lost;
+    int unsigned position;
+    int unsigned flipped_at;
+    load_queue_script(QUEUE_AR_TABLE);
+    start_system(3'b111);
+    wait_retired(3'b111, QUEUE_BURSTS + 2, 40_000);
+    queue_watch_start();
+    table_upset(2, held, found, lost);
+    if (!found) return;
+    flipped_at = cycle;
+    position = int'(lost.id) - 1;
+    expect_true("lost read is one of the script's bursts",
+                position < QUEUE_BURSTS && lost.addr == QUEUE_AREA + AXI_ADDR_W'(position * 1024));
+    u_scoreboard.sram_queue_upset(QUEUE_AR_TABLE, '0);
+
+    wait (sup_fault_o == RAIL_FAULT || cycle > flipped_at + QUEUE_FAULT_LIMIT);
+    expect_true($sformatf("full-reset request within %0d cycles", QUEUE_FAULT_LIMIT),
+                sup_fault_o == RAIL_FAULT);
+    $display("INFO full-reset request %0d cycles after the flip", cycle - flipped_at);
+    expect_full_reset_stop(3'b111);
+    queue_watch = 1'b0;
+    expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+    for (int unsigned burst = 0; burst < QUEUE_BURSTS; burst++)
+      expect_equal($sformatf("R beats of read %0d (lost read %0d)", burst, position),
+                   64'(queue_r_beats[1+burst]), 64'(burst < position ? TABLE_BEATS : 0));
+    queue_expect_record(QUEUE_AR_TABLE);
+    queue_supervisor_restart();
+  endtask
+
+  // One bit: corrected on the way out, every read as the model predicts, and only the router's
+  // corrected-copy flag shows it.
+  task automatic test_table_corrected();
+    logic found;
+    axi_ax_t upset;
+    int unsigned records;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [ECC_SYND_W-1:0] syndrome;
+    logic [APB_DATA_W-1:0] value;
+    load_queue_script(QUEUE_AR_TABLE);
+    start_system(3'b111);
+    wait_retired(3'b111, QUEUE_BURSTS + 2, 40_000);
+    reg_expect("CNT_TMR_CORRECTED before the upset", REG_CNT_TMR_CORRECTED, 0);
+    queue_watch_start();
+    table_upset(1, 1'b0, found, upset);
+    if (!found) return;
+    expect_true("upset read is one of the script's bursts",
+                int'(upset.id) >= 1 && int'(upset.id) <= QUEUE_BURSTS &&
+                upset.addr == QUEUE_AREA + AXI_ADDR_W'(int'(upset.id) - 1) * 1024);
+    finish_traffic(3'b111);
+    queue_watch = 1'b0;
+    for (int unsigned burst = 0; burst < QUEUE_BURSTS; burst++)
+      expect_equal($sformatf("R beats of read %0d", burst), 64'(queue_r_beats[1+burst]),
+                   64'(TABLE_BEATS));
+    reg_read(REG_STATUS, value);
+    expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
+    ev_find_records(EVT_QUEUE_UE, records, addr, syndrome);
+    expect_equal("QUEUE_UE records", 64'(records), 0);
+    if (records != 0) $display("INFO QUEUE_UE record of queue %0d, syndrome %0d", addr, syndrome);
+    reg_read(REG_CNT_TMR_CORRECTED, value);
+    expect_true("CNT_TMR_CORRECTED counts the correction", value >= 1);
+    ev_find_recent(EVT_TMR_CORRECTED, AXI_ADDR_W'(1), 16, found);
+    expect_true("TMR_CORRECTED record of the router among the last 16 in the ring", found);
+    expect_lockstep(3'b111);
+    expect_clean_counters();
+  endtask
+
   // SCRIPTS
   task automatic load_sram_script(input string name);
     case (name)
@@ -428,6 +577,14 @@
       "sram_queue_ue_ar", "sram_queue_ue_aw": begin
         profile = PROFILE_SCRIPT;
         test_queue_lost(name == "sram_queue_ue_ar" ? QUEUE_AR : QUEUE_AW);
+      end
+      "router_table_ue", "router_table_ue_held": begin
+        profile = PROFILE_SCRIPT;
+        test_table_lost(name == "router_table_ue_held");
+      end
+      "router_table_ce": begin
+        profile = PROFILE_SCRIPT;
+        test_table_corrected();
       end
       "sram_queue_ue_w": begin
         profile = PROFILE_SCRIPT;
