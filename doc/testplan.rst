@@ -413,8 +413,10 @@ Request path
    * - RQ-23
      - With the egress port frozen a channel takes at most 8 beats in front of the egress release
        stage and the 2 beats of the port, and the traffic finishes once the port moves again.
-     - ``egress_frozen`` 421 (AR and W reach exactly 10 beats; AW is not filled, because the lane
-       model does not run ahead with write addresses)
+     - ``egress_frozen`` 421, 1421 and 2421 (the lanes run device accesses drawn from the seed, a
+       block of 12 reads and 12 writes while the whole port is frozen and another while W alone
+       is, with no cached access or fence; AR and W reach exactly 10 beats on every seed; AW is
+       not filled, because the lane model does not run ahead with write addresses)
      - pass
      - ``cp_grant_full_boundary``
    * - RQ-24

@@ -502,6 +502,40 @@
     end
   end
 
+  // FREEZE TRACE
+  // With +frozen_trace, lane 0's program counter, the operation it waits on and its read slots
+  // are printed whenever the program counter moves or an AR is taken while the port is frozen.
+  localparam int unsigned FROZEN_OP_W = 4 + AXI_ID_W + AXI_ADDR_W + AXI_LEN_W + AXI_SIZE_W +
+      AXI_BURST_W + 3 * 4 + 16;  // packed operation of the lane model, kind first
+
+  logic frozen_trace;
+  logic [63:0] frozen_trace_pc;
+
+  initial begin
+    frozen_trace = $test$plusargs("frozen_trace");
+    frozen_trace_pc = '1;
+  end
+
+  always @(negedge clk) begin
+    if (frozen_trace && frozen_on) begin
+      if (g_lane[0].u_core.pc != frozen_trace_pc || (lane_arvalid_i[0] && lane_arready_o[0])) begin
+        logic [FROZEN_OP_W-1:0] op;
+        int unsigned reads_open;
+        op = g_lane[0].u_core.decode(g_lane[0].u_core.pc);
+        reads_open = 0;
+        for (int slot = 0; slot < MAX_OUTSTANDING; slot++)
+          if (g_lane[0].u_core.reads[slot].valid) reads_open++;
+        $display("FROZEN cycle=%0d pc=%0d op=%0d addr=%h fill_pending=%0d reads=%0d writes+reads=%0d ar_queue=%0d ar_taken=%0d ar_in_flight=%0d",
+                 cycle, g_lane[0].u_core.pc, op[FROZEN_OP_W-1-:4],
+                 op[FROZEN_OP_W-5-AXI_ID_W-:AXI_ADDR_W], g_lane[0].u_core.fill_pending, reads_open,
+                 g_lane[0].u_core.outstanding_count(), g_lane[0].u_core.ar_queue.size(),
+                 lane_arvalid_i[0] && lane_arready_o[0],
+                 mixed_device.beats[CHAN_AR] - mixed_accepted[CHAN_AR]);
+        frozen_trace_pc = g_lane[0].u_core.pc;
+      end
+    end
+  end
+
   task automatic freeze_egress(input logic [2:0] channels, input channel_e measured);
     for (int channel = 0; channel < CHANNELS; channel++) frozen_most[channel] = 0;
     fabric_freeze = channels;
@@ -515,6 +549,51 @@
                           FROZEN_BOUND), frozen_most[measured] <= FROZEN_BOUND);
     expect_equal($sformatf("%s bound reached while frozen", measured.name()),
                  64'(frozen_most[measured]), 64'(FROZEN_BOUND));
+  endtask
+
+  // The lanes run device accesses drawn from the seed, with no cached access and no fence while
+  // the port is frozen. A random program can stall on a line fill from external memory or on a
+  // fence before it hands over ten reads, and then the bound is never reached. Each block holds
+  // 12 reads and 12 writes, below the lane model's 16 open reads and 16 open writes, so every
+  // request of the block is handed over without waiting for a response.
+  localparam int unsigned FROZEN_BLOCK = 12;
+
+  task automatic frozen_block(inout int unsigned op);
+    logic [1:0] kinds[$];
+    for (int unsigned count = 0; count < FROZEN_BLOCK; count++) begin
+      kinds.push_back(2'($urandom_range(1)));
+      kinds.push_back(2'(2 + $urandom_range(1)));
+    end
+    kinds.shuffle();
+    foreach (kinds[index]) begin
+      logic [AXI_ID_W-1:0] id;
+      logic [AXI_LEN_W-1:0] len;
+      logic [AXI_ADDR_W-1:0] burst_addr;
+      id = AXI_ID_W'($urandom_range(AXI_IDS - 1));
+      len = AXI_LEN_W'($urandom_range(7));
+      burst_addr = DEV_BASE + 48'h1000 + AXI_ADDR_W'($urandom_range(255 - int'(len)) * 16);
+      case (kinds[index])
+        2'd0: script_op(op++, OP_DEV_LOAD, id, DEV_BASE + AXI_ADDR_W'($urandom_range(511) * 8), 0,
+                        3'd3, 0);
+        2'd1: script_op(op++, OP_DEV_BURST_RD, id, burst_addr, len, 3'd4, 0);
+        2'd2: script_op(op++, OP_DEV_STORE, id, DEV_BASE + AXI_ADDR_W'($urandom_range(511) * 8), 0,
+                        3'($urandom_range(2, 3)), 0);
+        default: script_op(op++, OP_DEV_BURST_WR, id, burst_addr, len, 3'd4, 0);
+      endcase
+    end
+  endtask
+
+  // The first block starts after the whole port is frozen and the second after W alone is.
+  task automatic load_frozen_script();
+    int unsigned op;
+    void'($urandom(seed));
+    op = 0;
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd600);
+    frozen_block(op);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd1500);
+    frozen_block(op);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
   endtask
 
   // AR and then W fill up. AW is not measured, because the lane model does not run ahead with
@@ -981,7 +1060,8 @@
         test_writes_over_limit();
       end
       "egress_frozen": begin
-        profile = PROFILE_DEVICE;
+        profile = PROFILE_SCRIPT;
+        load_frozen_script();
         test_egress_frozen();
       end
       default: found = 1'b0;

@@ -177,7 +177,6 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | single-copy logic | the data bytes of the SRAM row stage are one copy (their check bits cover them only after the merge), and so is word-port write data after issue, so one upset there commits a wrong state word under fresh check bits (design review QU-3); the SRAM stage-4 mark register and the replay's mark-error bits are plain flops, and no test flips them (UM-3) |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table keeps its entries under check bits and has not been checked for the same unused uncorrectable flag |
-| `egress_frozen` 1421 and 2421 | fail: 4 and 9 AR beats are in flight at the end of the freeze where the test expects 10. The lane program of these seeds is thought to stall on a cache fill before it issues ten reads, which would make it a limit of the test; this was not confirmed |
 | event records on a supervisor reset | a record waiting in the SRAM controller's record slot when a supervisor reset arrives is lost, and neither the drop count nor the ring shows it |
 | `TIME_HI` after a supervisor reset | the upper half of `TIME` latched by a `TIME_LO` read is held in the register file and cleared by a supervisor reset, while `TIME` itself runs on |
 | state-word throughput | checkpoint-slot writes take about 2.9 cycles each on the SRAM word port, so the state step takes about 1,480 cycles instead of about 1,040 |
