@@ -7,6 +7,7 @@ lint_off -rule BLKSEQ -file "*dv/tb/cv_axi_fabric.sv"
 lint_off -rule BLKSEQ -file "*dv/tb/cv_upset.sv"
 lint_off -rule BLKSEQ -file "*dv/tests/cv_tests_evlog.svh"
 lint_off -rule BLKSEQ -file "*dv/tests/cv_tests_mixed.svh"
+lint_off -rule BLKSEQ -file "*dv/tests/cv_tests_sram.svh"
 lint_off -rule BLKSEQ -file "*dv/checkers/cv_hold_buffer_sva.sv"
 // The ladder tests take a retired lane out of the testbench vote mask the way the sequence
 // monitor does, so the lane-time checker sees the new mask in the same cycle.

@@ -2434,6 +2434,36 @@ uint16_t cv_ref_image_compare(const cv_ref_t *ref, uint64_t offset, const uint64
   return differ;
 }
 
+/* Bytes of one codeword are taken from the image and then from every logged write after it, in
+   log order. A byte of a write whose B is still owed could hold either value, so it never differs. */
+uint16_t cv_ref_mem_compare(const cv_ref_t *ref, uint64_t offset, const uint64_t data[2]) {
+  uint16_t differ = 0;
+  uint64_t base = (offset % ref->config.sram_bytes) & ~(uint64_t)15;
+
+  for (unsigned byte = 0; byte < 16; byte++) {
+    uint64_t at = base + byte;
+    uint8_t value = (uint8_t)(data[byte >> 3] >> (8 * (byte & 7)));
+    uint8_t expected = ref->mem[at];
+    int open = 0;
+    if (unknown_byte(ref, at)) {
+      continue;
+    }
+    for (size_t i = 0; i < ref->wlog_count; i++) {
+      const wlog_t *log = ref->wlog[i];
+      for (unsigned k = 0; k < log->count; k++) {
+        if (log->beat[k].addr == base && (log->beat[k].strb & (1u << byte))) {
+          expected = log->beat[k].data[byte];
+          open |= log->b_at == CV_NEVER;
+        }
+      }
+    }
+    if (!open && expected != value) {
+      differ |= (uint16_t)(1u << byte);
+    }
+  }
+  return differ;
+}
+
 unsigned cv_ref_undo_entries(const cv_ref_t *ref) { return cv_undo_entries(ref->undo); }
 int cv_ref_undo_unrecoverable(const cv_ref_t *ref) { return cv_undo_unrecoverable(ref->undo); }
 

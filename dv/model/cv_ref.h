@@ -476,6 +476,9 @@ int cv_ref_sup_honored(const cv_ref_t *ref);
 /* Committed image of the lane area against 16 bytes read from the SRAM at offset. Returns a
    mask of the bytes that differ; bytes the model cannot know never differ. */
 uint16_t cv_ref_image_compare(const cv_ref_t *ref, uint64_t offset, const uint64_t data[2]);
+/* Current image of the SRAM against 16 bytes read at offset, with every voted write whose B has
+   been delivered. Returns a mask of the bytes that differ. */
+uint16_t cv_ref_mem_compare(const cv_ref_t *ref, uint64_t offset, const uint64_t data[2]);
 unsigned cv_ref_undo_entries(const cv_ref_t *ref);
 int cv_ref_undo_unrecoverable(const cv_ref_t *ref);
 uint64_t cv_ref_lane_area(const cv_ref_t *ref);

@@ -231,6 +231,34 @@ int cv_ref_dpi_image_row(void *handle, uint64_t offset, const uint64_t *phys, in
   return differ;
 }
 
+/* One physical SRAM row at a 64-byte offset against the model's current image. Returns the number
+   of bytes that differ after correction. Bits 16k + 8 to 16k of *decoded hold the syndrome
+   {p, position} of codeword k and bits 16k + 10 and 16k + 9 its decode result (0 clean,
+   1 corrected, 2 uncorrectable). An uncorrectable codeword is not compared. */
+int cv_ref_dpi_row_now(void *handle, uint64_t offset, const uint64_t *phys, uint64_t *decoded) {
+  cv_codeword_t word[4];
+  uint64_t row[9];
+  int differ = 0;
+
+  memcpy(row, phys, sizeof(row));
+  row[8] &= (1ull << 36) - 1;
+  cv_row_deinterleave(row, word);
+  *decoded = 0;
+  for (int k = 0; k < 4; k++) {
+    uint16_t syndrome;
+    int result = cv_secded_decode(&word[k], &syndrome);
+    *decoded |= ((uint64_t)(syndrome & 0x1ffu) | ((uint64_t)result << 9)) << (16 * k);
+    if (result == CV_SECDED_UNCORRECTABLE) {
+      continue;
+    }
+    uint16_t mask = cv_ref_mem_compare(model(handle), offset + 16u * (unsigned)k, word[k].data);
+    for (int byte = 0; byte < 16; byte++) {
+      differ += (mask >> byte) & 1;
+    }
+  }
+  return differ;
+}
+
 /* One physical SRAM row decoded into its four codewords' data, as eight 64-bit words */
 void cv_ref_dpi_decode_row(const uint64_t *phys, uint64_t *data, int *uncorrectable) {
   cv_codeword_t word[4];

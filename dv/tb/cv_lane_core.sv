@@ -89,7 +89,8 @@ module cv_lane_core
     OP_NC_STORE,
     OP_FENCE,
     OP_DELAY,
-    OP_END
+    OP_END,
+    OP_NC_STORE_ORDERED
   } op_kind_e;
 
   localparam logic [3:0] PROFILE_MIXED = 4'd0;
@@ -879,13 +880,19 @@ module cv_lane_core
         return push_read(READ_UNCACHED, op.id, op.addr, op.len, op.size, BURST_INCR, op.rd);
       end
 
-      OP_DEV_STORE, OP_DEV_BURST_WR, OP_NC_STORE: begin
-        // A store waits for every access to its bytes, so the shadow copy stays exact
+      OP_DEV_STORE, OP_DEV_BURST_WR, OP_NC_STORE, OP_NC_STORE_ORDERED: begin
+        logic device;
+        device = op.kind != OP_NC_STORE && op.kind != OP_NC_STORE_ORDERED;
+
+        // A store waits for every access to its bytes, so the shadow copy stays exact. The
+        // ordered store of a script waits for reads only, because SRAM writes to one row take
+        // effect in voted order.
         if (op.kind == OP_NC_STORE &&
-            (write_overlaps(op.addr, op.addr + AXI_ADDR_W'((32'(op.len) + 1) * 16) - 1) ||
-             read_overlaps(op.addr, op.addr + AXI_ADDR_W'((32'(op.len) + 1) * 16) - 1)))
+            write_overlaps(op.addr, op.addr + AXI_ADDR_W'((32'(op.len) + 1) * 16) - 1))
           return 1'b0;
-        slot = push_write(op.id, op.addr, op.len, op.size, op.kind != OP_NC_STORE);
+        if (!device && read_overlaps(op.addr, op.addr + AXI_ADDR_W'((32'(op.len) + 1) * 16) - 1))
+          return 1'b0;
+        slot = push_write(op.id, op.addr, op.len, op.size, device);
         if (slot < 0) return 1'b0;
         for (int beat = 0; beat <= int'(op.len); beat++) begin
           logic [AXI_ADDR_W-1:0] at;
@@ -898,7 +905,7 @@ module cv_lane_core
           end
           data = {mix64(regs[op.rt] ^ 64'(beat)), regs[op.rt] ^ 64'(serial_next)};
           data = data << (at[3:0] * 8);
-          if (op.kind != OP_NC_STORE) begin
+          if (device) begin
             // Each device beat carries its own serial in its lowest written word
             data[at[3:0]*8+:32] = serial_next;
             serial_next++;

@@ -91,6 +91,9 @@ package cv_ref_pkg;
   import "DPI-C" function int cv_ref_dpi_image_row(chandle handle, longint unsigned offset,
                                                    input longint unsigned phys[9],
                                                    output int uncorrectable);
+  import "DPI-C" function int cv_ref_dpi_row_now(chandle handle, longint unsigned offset,
+                                                 input longint unsigned phys[9],
+                                                 output longint unsigned decoded);
   import "DPI-C" function void cv_ref_dpi_decode_row(input longint unsigned phys[9],
                                                      output longint unsigned data[8],
                                                      output int uncorrectable);

@@ -379,6 +379,765 @@
     expect_equal("two-rail fault indication at the end", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
+  // PATROL AGAINST A LANE WRITE
+  // The patrol runs at its shortest interval. One codeword of a row holds a single-bit upset, and a
+  // lane writes the row at a swept distance from the patrol's visit: the whole line, a few bytes of
+  // the upset codeword, or a few bytes of the next codeword. The patrol is found from upsets
+  // planted in rows spread over one bank, and its visits are then taken as one row of the bank
+  // every interval, upward. Each case is judged from the row as it changes, cycle by cycle, from
+  // the SRAM event counters and from the reference model's memory.
+  localparam logic [3:0] OP_NC_STORE_ORDERED = 4'd13;
+  localparam int unsigned RACE_INTERVAL = SCRUB_INTERVAL_MIN;
+  localparam int unsigned RACE_ROWS = SRAM_BYTES / (ROW_BYTES * SRAM_BANKS);  // rows of one bank
+  localparam int unsigned RACE_PASS = RACE_ROWS * RACE_INTERVAL;
+  localparam int unsigned RACE_PROBES = 32;
+  localparam int unsigned RACE_PROBE_STEP = RACE_ROWS / RACE_PROBES;
+  localparam int unsigned RACE_PROBE_BIT = 5;
+  localparam int RACE_EARLIEST = -24;  // lane row write minus patrol write-back, in cycles
+  localparam int RACE_LATEST = 8;
+  localparam int unsigned RACE_STEPS = RACE_LATEST - RACE_EARLIEST + 1;
+  localparam int unsigned RACE_KINDS = 3;
+  localparam int unsigned RACE_CASES = RACE_KINDS * RACE_STEPS;
+  localparam int unsigned RACE_ROW_STEP = 10;  // rows between the rows of two cases
+  localparam int unsigned RACE_SLACK = 4;  // cycles a patrol write-back may move from its due time
+  localparam logic [15:0] RACE_HOLD = 16'hffff;  // a delay that the test ends
+  localparam int unsigned RACE_FIRST_OP = 4;  // ops 0 to 3 wait and time the lanes
+  localparam int unsigned RACE_DONE_OP = RACE_FIRST_OP + 3 * RACE_CASES;
+
+  typedef enum int unsigned {
+    RACE_FULL,
+    RACE_SAME,
+    RACE_OTHER
+  } race_kind_e;
+
+  typedef enum int unsigned {
+    RACE_CLEAN,  // lane write first, and the patrol found no error
+    RACE_FOUND,  // lane write first, and the patrol found the error
+    RACE_AFTER  // lane write after the patrol write-back
+  } race_class_e;
+
+  typedef struct {
+    race_kind_e kind;
+    int unsigned row;
+    int unsigned due;  // cycle of the patrol write-back
+    int distance;  // lane row write minus due
+    logic patrol_ce;
+    race_class_e order;
+  } race_result_t;
+
+  logic race_watch;
+  int unsigned race_bank;
+  int unsigned race_row;
+  sram_row_t race_last;
+  int unsigned race_change_at[$];
+  sram_row_t race_change_before[$];
+  sram_row_t race_change_after[$];
+
+  initial race_watch = 1'b0;
+
+  always @(negedge clk) begin
+    if (race_watch) begin
+      sram_row_t now;
+      now = sram_row(race_bank, race_row);
+      if (now != race_last) begin
+        race_change_at.push_back(cycle);
+        race_change_before.push_back(race_last);
+        race_change_after.push_back(now);
+        race_last = now;
+      end
+    end
+  end
+
+  task automatic race_watch_row(input int unsigned bank, input int unsigned row);
+    race_bank = bank;
+    race_row = row;
+    race_last = sram_row(bank, row);
+    race_change_at.delete();
+    race_change_before.delete();
+    race_change_after.delete();
+    race_watch = 1'b1;
+  endtask
+
+  function automatic logic [AXI_ADDR_W-1:0] race_addr(input int unsigned bank, input int unsigned row,
+                                                       input int unsigned word);
+    return SRAM_BASE + AXI_ADDR_W'(row * ROW_BYTES * SRAM_BANKS + bank * ROW_BYTES +
+                                   word * ECC_DATA_W / 8);
+  endfunction
+
+  // For codeword k, decoded holds the syndrome in bits 16k + 8 to 16k and the result in bits
+  // 16k + 10 and 16k + 9 (0 clean, 1 corrected, 2 uncorrectable). Returns the bytes that differ
+  // from the model's memory.
+  function automatic int race_decode(input sram_row_t value, input logic [AXI_ADDR_W-1:0] addr,
+                                     output longint unsigned decoded);
+    logic [9*64-1:0] wide;
+    longint unsigned phys[9];
+    logic [AXI_ADDR_W-1:0] offset;
+    wide = (9 * 64)'(value);
+    for (int part = 0; part < 9; part++) phys[part] = wide[part*64+:64];
+    offset = addr - SRAM_BASE;
+    return cv_ref_pkg::cv_ref_dpi_row_now(u_scoreboard.model, longint'(offset), phys, decoded);
+  endfunction
+
+  function automatic int unsigned race_class(input longint unsigned decoded, input int unsigned word);
+    return int'(decoded[16*word+9+:2]);
+  endfunction
+
+  // The row against the model: every byte as expected, and no error left but the ones allowed
+  function automatic void race_expect_row(input string what, input int unsigned bank,
+                                          input int unsigned row, input logic [3:0] may_hold);
+    longint unsigned decoded;
+    int differ;
+    differ = race_decode(sram_row(bank, row), race_addr(bank, row, 0), decoded);
+    expect_equal($sformatf("%s: bytes unlike the model's memory", what), 64'(differ), 0);
+    for (int word = 0; word < ROW_WORDS; word++) begin
+      if (may_hold[word])
+        expect_true($sformatf("%s: codeword %0d clean or correctable", what, word),
+                    race_class(decoded, word) <= 1);
+      else
+        expect_equal($sformatf("%s: codeword %0d clean", what, word),
+                     64'(race_class(decoded, word)), 0);
+    end
+  endfunction
+
+  task automatic race_imm(input int unsigned op, input logic [15:0] imm);
+    g_lane[0].u_core.script[op].imm = imm;
+    g_lane[1].u_core.script[op].imm = imm;
+    g_lane[2].u_core.script[op].imm = imm;
+  endtask
+
+  task automatic race_store(input int unsigned op, input logic [AXI_ADDR_W-1:0] addr,
+                            input logic [AXI_LEN_W-1:0] len, input logic [AXI_SIZE_W-1:0] size,
+                            input logic [3:0] source);
+    for (int lane = 0; lane < LANES; lane++) begin
+      case (lane)
+        0: begin
+          g_lane[0].u_core.script[op].addr = addr;
+          g_lane[0].u_core.script[op].len = len;
+          g_lane[0].u_core.script[op].size = size;
+          g_lane[0].u_core.script[op].rt = source;
+        end
+        1: g_lane[1].u_core.script[op] = g_lane[0].u_core.script[op];
+        default: g_lane[2].u_core.script[op] = g_lane[0].u_core.script[op];
+      endcase
+    end
+  endtask
+
+  // Lane 0 waits inside a held delay, and the others, which started it up to 3 cycles later, too.
+  task automatic race_at_delay(input int unsigned op);
+    while (!(g_lane[0].u_core.pc == 64'(op) && g_lane[0].u_core.delay_count >= 8)) @(negedge clk);
+  endtask
+
+  // Each lane ends the delay once it has counted to the new limit, so the lanes keep their offsets.
+  // Lane 0 then counts `more` further cycles.
+  task automatic race_release(input int unsigned op, input int unsigned more);
+    race_at_delay(op);
+    race_imm(op, 16'(g_lane[0].u_core.delay_count + more));
+  endtask
+
+  // Counters are read and then cleared by a write.
+  task automatic race_counters(output logic [APB_DATA_W-1:0] access_ce,
+                               output logic [APB_DATA_W-1:0] patrol_ce);
+    logic [APB_DATA_W-1:0] access_ue;
+    logic [APB_DATA_W-1:0] patrol_ue;
+    logic [APB_DATA_W-1:0] mbu;
+    read_sram_counters(access_ce, access_ue, patrol_ce, patrol_ue);
+    reg_read(REG_CNT_MBU, mbu);
+    for (logic [APB_ADDR_W-1:0] addr = REG_CNT_SRAM_CE; addr <= REG_CNT_MBU; addr += 4)
+      reg_write(addr, 0);
+    expect_equal("CNT_SRAM_UE", 64'(access_ue), 0);
+    expect_equal("CNT_PATROL_UE", 64'(patrol_ue), 0);
+    expect_equal("CNT_MBU", 64'(mbu), 0);
+  endtask
+
+  task automatic load_race_script();
+    int unsigned op;
+    op = 0;
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, RACE_HOLD);
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, RACE_HOLD);
+    script_op(op++, OP_NC_STORE, 4'd1, SRAM_BASE, 8'd3, 3'd4, 0);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    for (int unsigned index = 0; index < RACE_CASES; index++) begin
+      script_op(op++, OP_DELAY, 0, 0, 0, 0, RACE_HOLD);
+      script_op(op++, OP_NC_STORE, 4'(index % AXI_IDS), SRAM_BASE, 8'd0, 3'd4, 0);
+      script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    end
+    for (int unsigned hold = 0; hold < 3; hold++) script_op(op++, OP_DELAY, 0, 0, 0, 0, RACE_HOLD);
+    for (int unsigned index = 0; index < RACE_CASES; index++)
+      script_op(op++, OP_NC_LOAD, 4'(index % AXI_IDS), SRAM_BASE, 8'd3, 3'd4, 0);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+  endtask
+
+  // Probe upsets in every 64th row of the bank: the first two the patrol corrects give its row
+  // and phase, and the rest are taken out again.
+  task automatic race_find_patrol(input int unsigned bank, output int unsigned row,
+                                  output int unsigned due);
+    int unsigned found[$];
+    int unsigned found_at[$];
+    logic [RACE_PROBES-1:0] planted;
+    logic original[RACE_PROBES];
+    int unsigned start;
+    int unsigned next;
+    logic [APB_DATA_W-1:0] access_ce;
+    logic [APB_DATA_W-1:0] patrol_ce;
+    for (int probe = 0; probe < RACE_PROBES; probe++) begin
+      logic [AXI_ADDR_W-1:0] addr;
+      addr = race_addr(bank, probe * RACE_PROBE_STEP, ROW_WORDS - 1);
+      original[probe] = sram_bit(addr, RACE_PROBE_BIT);
+      sram_flip(addr, RACE_PROBE_BIT);
+    end
+    planted = '1;
+    start = cycle;
+    while (found.size() < 2 && cycle < start + 3 * RACE_PROBE_STEP * RACE_INTERVAL) begin
+      @(negedge clk);
+      for (int probe = 0; probe < RACE_PROBES; probe++) begin
+        if (planted[probe] &&
+            sram_bit(race_addr(bank, probe * RACE_PROBE_STEP, ROW_WORDS - 1), RACE_PROBE_BIT) ==
+            original[probe]) begin
+          planted[probe] = 1'b0;
+          found.push_back(probe * RACE_PROBE_STEP);
+          found_at.push_back(cycle);
+        end
+      end
+    end
+    for (int probe = 0; probe < RACE_PROBES; probe++)
+      if (planted[probe])
+        sram_flip(race_addr(bank, probe * RACE_PROBE_STEP, ROW_WORDS - 1), RACE_PROBE_BIT);
+    expect_equal("probe rows the patrol corrected", 64'(found.size()), 2);
+    if (found.size() < 2) begin
+      row = 0;
+      due = 0;
+      return;
+    end
+    $display("INFO patrol corrected probe rows %0d and %0d of bank %0d at cycles %0d and %0d",
+             found[0], found[1], bank, found_at[0], found_at[1]);
+    next = (found[0] + RACE_PROBE_STEP) % RACE_ROWS;
+    expect_equal("patrol walks the bank upward", 64'(found[1]), 64'(next));
+    expect_equal("patrol reaches the next probe row after 64 intervals",
+                 64'(found_at[1] - found_at[0]), 64'(RACE_PROBE_STEP * RACE_INTERVAL));
+    race_counters(access_ce, patrol_ce);
+    expect_equal("CNT_PATROL_CE after the probes", 64'(patrol_ce), 2);
+    expect_equal("CNT_SRAM_CE after the probes", 64'(access_ce), 0);
+    row = found[1];
+    due = found_at[1];
+  endtask
+
+  task automatic test_patrol_lane_race();
+    int unsigned bank;
+    int unsigned word;
+    int unsigned reference_row;
+    int unsigned reference_due;
+    int unsigned distance;
+    int unsigned timing_row;
+    int unsigned released_at;
+    int latency;
+    int kind_latency[RACE_KINDS];
+    int unsigned latent;
+    int unsigned last_due;
+    race_result_t results[$];
+    logic [APB_DATA_W-1:0] access_ce;
+    logic [APB_DATA_W-1:0] patrol_ce;
+    logic [AXI_ADDR_W-1:0] row_addrs[$];
+
+    void'($urandom(seed));
+    bank = $urandom_range(SRAM_BANKS - 1);
+    word = $urandom_range(ROW_WORDS - 1);
+    load_race_script();
+    start_system(3'b111);
+    reg_write(REG_SCRUB_INTERVAL, APB_DATA_W'(RACE_INTERVAL));
+    reg_expect("SCRUB_INTERVAL", REG_SCRUB_INTERVAL, APB_DATA_W'(RACE_INTERVAL));
+    race_counters(access_ce, patrol_ce);
+    race_find_patrol(bank, reference_row, reference_due);
+    if (errors != 0) return;
+
+    // LANE TIMING
+    // A whole-line write to a row half a pass from the patrol gives the cycles from the end of a
+    // delay to the row write.
+    timing_row = (reference_row + RACE_ROWS / 2) % RACE_ROWS;
+    if (timing_row >= LANE_AREA_ROWS) timing_row -= RACE_PROBE_STEP / 2;
+    race_store(2, race_addr(bank, timing_row, 0), 8'd3, 3'd4, 4'd1);
+    race_release(0, 1);
+    race_at_delay(1);
+    race_watch_row(bank, timing_row);
+    released_at = cycle;
+    race_release(1, 20);
+    while (race_change_at.size() == 0 && cycle < released_at + 2000) @(negedge clk);
+    race_watch = 1'b0;
+    expect_equal("timing write landed", 64'(race_change_at.size()), 1);
+    if (race_change_at.size() == 0) return;
+    latency = int'(race_change_at[0]) - int'(released_at) - 20;
+    $display("INFO lane row write %0d cycles after the delay's end", latency);
+    for (int kind = 0; kind < RACE_KINDS; kind++) kind_latency[kind] = latency;
+
+    // RACES
+    distance = 24;
+    latent = 0;
+    for (int unsigned index = 0; index < RACE_CASES; index++) begin
+      race_kind_e kind;
+      int target;
+      int unsigned row;
+      int unsigned due;
+      int unsigned code_bit;
+      int unsigned phys;
+      int unsigned op;
+      int more;
+      logic original;
+      logic [AXI_ADDR_W-1:0] upset_addr;
+      int unsigned lane_writes;
+      int unsigned fixes;
+      int landed;
+      int fixed;
+      logic fixed_first;
+      logic error_kept;
+      longint unsigned decoded;
+      race_result_t result;
+
+      kind = race_kind_e'(index % RACE_KINDS);
+      target = RACE_EARLIEST + int'(index / RACE_KINDS);
+      while ((reference_row + distance) % RACE_ROWS >= LANE_AREA_ROWS ||
+             (reference_row + distance) % RACE_ROWS == timing_row)
+        distance += RACE_ROW_STEP;
+      row = (reference_row + distance) % RACE_ROWS;
+      due = reference_due + distance * RACE_INTERVAL;
+      distance += RACE_ROW_STEP;
+      code_bit = 64 + $urandom_range(ECC_CODE_W - 65);
+      phys = code_bit * ROW_WORDS + word;
+      upset_addr = race_addr(bank, row, word);
+      op = RACE_FIRST_OP + 3 * index;
+      case (kind)
+        RACE_FULL: race_store(op + 1, race_addr(bank, row, 0), 8'd3, 3'd4, 4'(index));
+        RACE_SAME: race_store(op + 1, upset_addr + 4, 8'd0, 3'd2, 4'(index));
+        default: race_store(op + 1, race_addr(bank, row, (word + 1) % ROW_WORDS) + 8, 8'd0, 3'd3,
+                            4'(index));
+      endcase
+      row_addrs.push_back(race_addr(bank, row, 0));
+
+      race_at_delay(op);
+      original = sram_bit(upset_addr, code_bit);
+      sram_flip(upset_addr, code_bit);
+      race_watch_row(bank, row);
+      more = int'(due) + target - kind_latency[kind] - int'(cycle);
+      expect_true($sformatf("case %0d placed ahead of its row write", index), more >= 4);
+      race_imm(op, 16'(int'(g_lane[0].u_core.delay_count) + more));
+      while (!(g_lane[0].u_core.pc > 64'(op + 2) && cycle >= due + RACE_INTERVAL)) @(negedge clk);
+      race_watch = 1'b0;
+      race_counters(access_ce, patrol_ce);
+
+      // ROW HISTORY
+      // A change that puts back the upset bit alone is a correction write-back, and any other
+      // change is the lane write.
+      lane_writes = 0;
+      fixes = 0;
+      landed = -1;
+      fixed = -1;
+      fixed_first = 1'b0;
+      error_kept = 1'b0;
+      foreach (race_change_at[change]) begin
+        if ((race_change_before[change] ^ race_change_after[change]) == (sram_row_t'(1) << phys) &&
+            race_change_after[change][phys] == original) begin
+          fixes++;
+          fixed = int'(race_change_at[change]);
+          if (lane_writes == 0) fixed_first = 1'b1;
+        end else begin
+          lane_writes++;
+          landed = int'(race_change_at[change]);
+          void'(race_decode(race_change_after[change], upset_addr, decoded));
+          error_kept = race_class(decoded, word) == 1;
+        end
+      end
+
+      result.kind = kind;
+      result.row = row;
+      result.due = due;
+      result.distance = landed - int'(due);
+      result.patrol_ce = patrol_ce != 0;
+      expect_equal($sformatf("case %0d row writes of the lane store", index), 64'(lane_writes), 1);
+      expect_true($sformatf("case %0d at most one correction write-back", index), fixes <= 1);
+      expect_true($sformatf("case %0d CNT_PATROL_CE 0 or 1", index), patrol_ce <= 1);
+      if (kind == RACE_FULL)
+        expect_equal($sformatf("case %0d CNT_SRAM_CE after a whole-line write", index),
+                     64'(access_ce), 0);
+      else
+        expect_true($sformatf("case %0d CNT_SRAM_CE 0 or 1", index), access_ce <= 1);
+      if (fixes != 0)
+        expect_true($sformatf("case %0d patrol write-back at cycle %0d, due %0d", index, fixed,
+                              due), fixed + int'(RACE_SLACK) >= int'(due) &&
+                    fixed <= int'(due) + int'(RACE_SLACK));
+      if (!fixed_first)
+        expect_true($sformatf("case %0d lane write at %0d before the due write-back at %0d",
+                              index, landed, due), landed <= int'(due) + int'(RACE_SLACK));
+      if (kind != RACE_OTHER)
+        expect_true($sformatf("case %0d written codeword clean after the lane write", index),
+                    !error_kept);
+
+      // A patrol that found no error read the row after the lane write had cleared it. For the
+      // whole-line and same-codeword writes, one that found the error without writing back before
+      // the lane write read the row between the lane write and its own write-back.
+      if (fixed_first) begin
+        result.order = RACE_AFTER;
+        expect_equal($sformatf("case %0d PATROL_CE of a write-back before the lane write", index),
+                     64'(patrol_ce), 1);
+      end else if (error_kept) begin
+        result.order = RACE_FOUND;
+        expect_equal($sformatf("case %0d PATROL_CE of an error the lane write kept", index),
+                     64'(patrol_ce), 1);
+        if (fixes == 0) latent++;
+      end else begin
+        result.order = patrol_ce != 0 ? RACE_FOUND : RACE_CLEAN;
+      end
+      race_expect_row($sformatf("case %0d", index), bank, row,
+                      (kind == RACE_OTHER && error_kept && fixes == 0) ? 4'(1 << word) : 4'h0);
+      results.push_back(result);
+
+      // The first case of each kind is far from the patrol and corrects the kind's latency, as a
+      // single beat lands sooner than a whole line.
+      if (index < RACE_KINDS) kind_latency[kind] += result.distance - target;
+      $display("INFO case %0d %s row %0d aimed at %0d, lane write at %0d, write-back at %0d, %s, PATROL_CE %0d, SRAM_CE %0d",
+               index, kind.name(), row, target, result.distance,
+               fixes != 0 ? fixed - int'(due) : 9999, result.order.name(), patrol_ce, access_ce);
+      last_due = due;
+      if (errors > 8) return;
+    end
+
+    // SWEEP
+    for (int kind = 0; kind < RACE_KINDS; kind++) begin
+      race_kind_e kind_name;
+      int unsigned count[3];
+      int earliest[3];
+      int latest[3];
+      kind_name = race_kind_e'(kind);
+      count = '{0, 0, 0};
+      earliest = '{1000, 1000, 1000};
+      latest = '{-1000, -1000, -1000};
+      foreach (results[first]) begin
+        if (results[first].kind != kind_name) continue;
+        count[results[first].order]++;
+        if (results[first].distance < earliest[results[first].order])
+          earliest[results[first].order] = results[first].distance;
+        if (results[first].distance > latest[results[first].order])
+          latest[results[first].order] = results[first].distance;
+        foreach (results[second])
+          if (results[second].kind == kind_name &&
+              results[second].distance > results[first].distance)
+            expect_true($sformatf("%s: PATROL_CE at distance %0d but not at %0d",
+                                  kind_name.name(), results[first].distance,
+                                  results[second].distance),
+                        !(results[first].patrol_ce && !results[second].patrol_ce));
+      end
+      $display("INFO %s lane write first with no PATROL_CE %0d (%0d to %0d), lane write first with PATROL_CE %0d (%0d to %0d), after the write-back %0d (%0d to %0d)",
+               kind_name.name(), count[0], earliest[0], latest[0], count[1], earliest[1],
+               latest[1], count[2], earliest[2], latest[2]);
+
+      // The sweep must reach the patrol's row operation from both sides, in steps no wider than
+      // the slack of the patrol's due time.
+      expect_true($sformatf("%s: lane write after the patrol write-back", kind_name.name()),
+                  count[RACE_AFTER] != 0);
+      expect_true($sformatf("%s: lane write before the patrol write-back", kind_name.name()),
+                  count[RACE_CLEAN] + count[RACE_FOUND] != 0);
+      expect_true($sformatf("%s: lane writes on both sides of the patrol write-back within %0d cycles",
+                            kind_name.name(), RACE_SLACK),
+                  earliest[RACE_AFTER] - (latest[RACE_FOUND] > latest[RACE_CLEAN] ?
+                                          latest[RACE_FOUND] : latest[RACE_CLEAN]) <=
+                  int'(RACE_SLACK));
+    end
+
+    // NEXT PASS
+    // Upsets left by a dropped write-back must be corrected at the next visit. Every other row was
+    // found clean at the end of its case, so the pass is waited for only when an upset is left.
+    $display("INFO %0d upsets left behind a dropped patrol write-back", latent);
+    if (latent != 0) begin
+      while (cycle < last_due + RACE_PASS + RACE_INTERVAL) @(negedge clk);
+      race_counters(access_ce, patrol_ce);
+      expect_equal("CNT_PATROL_CE of the next pass", 64'(patrol_ce), 64'(latent));
+      expect_equal("CNT_SRAM_CE of the next pass", 64'(access_ce), 0);
+      foreach (results[index])
+        race_expect_row($sformatf("row %0d after the next pass", results[index].row), bank,
+                        results[index].row, 4'h0);
+    end
+
+    // READ BACK
+    foreach (row_addrs[index]) begin
+      int unsigned op;
+      op = RACE_DONE_OP + 3 + index;
+      g_lane[0].u_core.script[op].addr = row_addrs[index];
+      g_lane[1].u_core.script[op].addr = row_addrs[index];
+      g_lane[2].u_core.script[op].addr = row_addrs[index];
+    end
+    while (!(g_lane[0].u_core.pc >= 64'(RACE_DONE_OP) && g_lane[0].u_core.delay_count >= 8))
+      @(negedge clk);
+    for (int unsigned op = int'(g_lane[0].u_core.pc) + 1; op < RACE_DONE_OP + 3; op++) race_imm(op, 0);
+    race_release(int'(g_lane[0].u_core.pc), 20);
+    finish_traffic(3'b111);
+    race_counters(access_ce, patrol_ce);
+    expect_equal("CNT_SRAM_CE of the read-back", 64'(access_ce), 0);
+    expect_equal("CNT_PATROL_CE of the read-back", 64'(patrol_ce), 0);
+    expect_equal("SLVERR seen by the lanes", 64'(sram_slverrs()), 0);
+    expect_clean_counters();
+  endtask
+
+  // TWO LANE WRITES TO ONE ROW ON CONSECUTIVE CYCLES
+  // Each case writes one row twice with ordered stores, which the lanes hand over on consecutive
+  // cycles: two codewords, one codeword in overlapping bytes, a whole codeword and then part of
+  // it, and part of a codeword and then all of it. A row holds no upset, a single-bit upset in the
+  // codeword written first, or one in a codeword neither store writes. After the pair the row is
+  // compared with the model's memory and read back, the undo log must hold two more rows, and a
+  // rollback at the end must bring the lane area back to the boot checkpoint.
+  localparam int unsigned PAIR_KINDS = 4;
+  localparam int unsigned PAIR_UPSETS = 3;
+  localparam int unsigned PAIR_CASES = PAIR_KINDS * PAIR_UPSETS;
+  localparam int unsigned PAIR_OPS = 7;  // store, store, fence, delay, load, fence, delay
+  localparam int unsigned PAIR_FIRST_OP = 1;
+  localparam int unsigned PAIR_DELAY = 200;
+
+  typedef enum int unsigned {
+    PAIR_TWO_WORDS,
+    PAIR_OVERLAP,
+    PAIR_WHOLE_FIRST,
+    PAIR_WHOLE_SECOND
+  } pair_kind_e;
+
+  typedef enum int unsigned {
+    PAIR_CLEAN,
+    PAIR_UPSET_WRITTEN,
+    PAIR_UPSET_ASIDE
+  } pair_upset_e;
+
+  typedef struct {
+    pair_kind_e kind;
+    pair_upset_e upset;
+    int unsigned row;  // row of the bank
+    int unsigned first_word;
+    int unsigned upset_word;
+    int unsigned code_bit;
+  } pair_case_t;
+
+  logic pair_watch;
+  int unsigned pair_aw_at[$];
+  int unsigned pair_w_at[$];
+
+  initial pair_watch = 1'b0;
+
+  always @(posedge clk) begin
+    if (pair_watch && lane_awvalid_i[0] && lane_awready_o[0]) pair_aw_at.push_back(cycle);
+    if (pair_watch && lane_wvalid_i[0] && lane_wready_o[0]) pair_w_at.push_back(cycle);
+  end
+
+  function automatic int unsigned pair_log_count(input logic [APB_DATA_W-1:0] status);
+    return int'(status[SEQ_STATUS_LOG_COUNT_LSB+:9]);
+  endfunction
+
+  // One beat, data from register source
+  task automatic pair_store(input int unsigned index, input logic [AXI_ID_W-1:0] id,
+                            input logic [AXI_ADDR_W-1:0] addr, input logic [AXI_SIZE_W-1:0] size,
+                            input logic [3:0] source);
+    script_op(index, OP_NC_STORE_ORDERED, id, addr, 8'd0, size, 0);
+    g_lane[0].u_core.script[index].rt = source;
+    g_lane[1].u_core.script[index].rt = source;
+    g_lane[2].u_core.script[index].rt = source;
+  endtask
+
+  task automatic pair_script(input pair_case_t pair, input int unsigned bank, input int unsigned index,
+                             inout int unsigned op);
+    logic [AXI_ADDR_W-1:0] first;
+    logic [AXI_ADDR_W-1:0] second_word;
+    logic [AXI_ID_W-1:0] id;
+    first = race_addr(bank, pair.row, pair.first_word);
+    second_word = race_addr(bank, pair.row, (pair.first_word + 1) % ROW_WORDS);
+    id = AXI_ID_W'(2 * index);
+    case (pair.kind)
+      PAIR_TWO_WORDS: begin
+        pair_store(op++, id, first, 3'd3, 4'd1);
+        pair_store(op++, id + 1, second_word + 8, 3'd3, 4'd2);
+      end
+      PAIR_OVERLAP: begin
+        pair_store(op++, id, first, 3'd3, 4'd1);
+        pair_store(op++, id + 1, first + 4, 3'd2, 4'd2);
+      end
+      PAIR_WHOLE_FIRST: begin
+        pair_store(op++, id, first, 3'd4, 4'd1);
+        pair_store(op++, id + 1, first + 8, 3'd2, 4'd2);
+      end
+      default: begin
+        pair_store(op++, id, first + 12, 3'd2, 4'd1);
+        pair_store(op++, id + 1, first, 3'd4, 4'd2);
+      end
+    endcase
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'(PAIR_DELAY));
+    script_op(op++, OP_NC_LOAD, id, race_addr(bank, pair.row, 0), 8'd3, 3'd4, 0);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'(PAIR_DELAY));
+  endtask
+
+  task automatic test_same_row_pair();
+    pair_case_t pairs[PAIR_CASES];
+    int unsigned op;
+    int unsigned bank;
+    int unsigned base_row;
+    int unsigned rollbacks;
+    int unsigned requested_at;
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] access_ce;
+    logic [APB_DATA_W-1:0] patrol_ce;
+    int unsigned log_before;
+    int unsigned model_before;
+
+    void'($urandom(seed));
+    bank = $urandom_range(SRAM_BANKS - 1);
+    base_row = $urandom_range(LANE_AREA_ROWS / 2);
+    op = 0;
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd400);
+    for (int unsigned index = 0; index < PAIR_CASES; index++) begin
+      int unsigned pick;
+      pairs[index].kind = pair_kind_e'(index % PAIR_KINDS);
+      pairs[index].upset = pair_upset_e'(index / PAIR_KINDS);
+      pairs[index].row = base_row + 3 * index;
+      pairs[index].first_word = $urandom_range(ROW_WORDS - 1);
+
+      // Aside: the codeword after the two that the stores may write
+      pairs[index].upset_word = pairs[index].upset == PAIR_UPSET_ASIDE ?
+          (pairs[index].first_word + 2) % ROW_WORDS : pairs[index].first_word;
+
+      // Data bits 64 to 95 or a check bit, which no first store writes
+      pick = $urandom_range(ECC_CHECK_W + 31);
+      pairs[index].code_bit = pick < 32 ? 64 + pick : ECC_DATA_W + pick - 32;
+      pair_script(pairs[index], bank, index, op);
+    end
+    pair_store(op++, 4'd1, race_addr(bank, base_row + 3 * PAIR_CASES, 0), 3'd4, 4'd1);
+    pair_store(op++, 4'd2, race_addr(bank, base_row + 3 * PAIR_CASES + 1, 0), 3'd4, 4'd2);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'(PAIR_DELAY));
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd2000);
+
+    // The patrol is slowed to its longest interval, so it does not correct an upset first.
+    start_system(3'b111);
+    reg_write(REG_SCRUB_INTERVAL, APB_DATA_W'(16'hffff));
+    race_counters(access_ce, patrol_ce);
+    expect_equal("CNT_SRAM_CE at the start", 64'(access_ce), 0);
+    expect_equal("CNT_PATROL_CE at the start", 64'(patrol_ce), 0);
+    reg_read(REG_SEQ_STATUS, status);
+    log_before = pair_log_count(status);
+    model_before = u_scoreboard.undo_entries();
+
+    foreach (pairs[index]) begin
+      int unsigned first_op;
+      int unsigned row;
+      logic upset_left;
+      int unsigned lane_writes;
+      logic upset_seen;
+      longint unsigned decoded;
+      pair_kind_e kind;
+      pair_upset_e upset;
+      string what;
+      kind = pairs[index].kind;
+      upset = pairs[index].upset;
+      what = $sformatf("pair %0d (%s, %s)", index, kind.name(), upset.name());
+      first_op = PAIR_FIRST_OP + PAIR_OPS * index;
+      row = pairs[index].row;
+      while (g_lane[0].u_core.pc != 64'(first_op - 1)) @(negedge clk);
+      if (upset != PAIR_CLEAN)
+        sram_flip(race_addr(bank, row, pairs[index].upset_word), pairs[index].code_bit);
+      pair_aw_at.delete();
+      pair_w_at.delete();
+      pair_watch = 1'b1;
+      race_watch_row(bank, row);
+
+      // Stores handed over, responses back
+      while (g_lane[0].u_core.pc != 64'(first_op + 3) || g_lane[0].u_core.delay_count < 8)
+        @(negedge clk);
+      pair_watch = 1'b0;
+      race_watch = 1'b0;
+      expect_equal($sformatf("%s AW handshakes", what), 64'(pair_aw_at.size()), 2);
+      expect_equal($sformatf("%s W handshakes", what), 64'(pair_w_at.size()), 2);
+      if (pair_aw_at.size() == 2 && pair_w_at.size() == 2) begin
+        expect_equal($sformatf("%s AW handshakes on consecutive cycles", what),
+                     64'(pair_aw_at[1] - pair_aw_at[0]), 1);
+        expect_equal($sformatf("%s W handshakes on consecutive cycles", what),
+                     64'(pair_w_at[1] - pair_w_at[0]), 1);
+      end
+
+      // Two row writes, the first onto the row with its upset still in place
+      lane_writes = race_change_at.size();
+      upset_seen = 1'b0;
+      if (lane_writes != 0) begin
+        void'(race_decode(race_change_before[0], race_addr(bank, row, 0), decoded));
+        upset_seen = race_class(decoded, pairs[index].upset_word) == 1;
+      end
+      $display("INFO %s row writes at cycles %p, lane AW at %p", what, race_change_at, pair_aw_at);
+      expect_equal($sformatf("%s row writes", what), 64'(lane_writes), 2);
+      expect_equal($sformatf("%s upset in place at the first row write", what), 64'(upset_seen),
+                   64'(pairs[index].upset != PAIR_CLEAN));
+      reg_read(REG_SEQ_STATUS, status);
+      expect_equal($sformatf("%s undo-log entries", what), 64'(pair_log_count(status) - log_before), 2);
+      expect_equal($sformatf("%s undo-log entries of the model", what),
+                   64'(u_scoreboard.undo_entries() - model_before), 2);
+      log_before = pair_log_count(status);
+      model_before = u_scoreboard.undo_entries();
+
+      // The upset aside may be left for a later read
+      void'(race_decode(sram_row(bank, row), race_addr(bank, row, 0), decoded));
+      upset_left = pairs[index].upset == PAIR_UPSET_ASIDE &&
+          race_class(decoded, pairs[index].upset_word) == 1;
+      race_expect_row($sformatf("%s after the stores", what), bank, row,
+                      upset_left ? 4'(1 << pairs[index].upset_word) : 4'h0);
+
+      // Read back: a correction only where an upset was left
+      while (g_lane[0].u_core.pc != 64'(first_op + 6) || g_lane[0].u_core.delay_count < 8)
+        @(negedge clk);
+      race_counters(access_ce, patrol_ce);
+      expect_equal($sformatf("%s CNT_PATROL_CE", what), 64'(patrol_ce), 0);
+      if (upset_left)
+        expect_equal($sformatf("%s CNT_SRAM_CE of the read-back", what), 64'(access_ce), 1);
+      else if (pairs[index].upset == PAIR_CLEAN)
+        expect_equal($sformatf("%s CNT_SRAM_CE", what), 64'(access_ce), 0);
+      else
+        expect_true($sformatf("%s CNT_SRAM_CE 0 or 1", what), access_ce <= 1);
+      race_expect_row($sformatf("%s after the read-back", what), bank, row, 4'h0);
+    end
+
+    // TWO ROWS
+    // For comparison, two stores to neighbouring rows of the bank on consecutive cycles
+    begin
+      int unsigned first_op;
+      sram_row_t old_rows[2];
+      int landed[2];
+      first_op = PAIR_FIRST_OP + PAIR_OPS * PAIR_CASES;
+      old_rows[0] = sram_row(bank, base_row + 3 * PAIR_CASES);
+      old_rows[1] = sram_row(bank, base_row + 3 * PAIR_CASES + 1);
+      landed = '{-1, -1};
+      pair_aw_at.delete();
+      pair_watch = 1'b1;
+      while (g_lane[0].u_core.pc != 64'(first_op + 3) || g_lane[0].u_core.delay_count < 8) begin
+        @(negedge clk);
+        for (int which = 0; which < 2; which++)
+          if (landed[which] < 0 && sram_row(bank, base_row + 3 * PAIR_CASES + which) != old_rows[which])
+            landed[which] = int'(cycle);
+      end
+      pair_watch = 1'b0;
+      $display("INFO neighbouring rows: lane AW at %p, row writes at %0d and %0d", pair_aw_at,
+               landed[0], landed[1]);
+      expect_true("neighbouring rows written", landed[0] >= 0 && landed[1] >= 0);
+    end
+
+    // ROLLBACK
+    // The log replays every pair's two old rows, newest first, back to the boot checkpoint.
+    op = PAIR_FIRST_OP + PAIR_OPS * PAIR_CASES + 4;
+    while (g_lane[0].u_core.pc != 64'(op) ||
+           g_lane[0].u_core.delay_count < 8)
+      @(negedge clk);
+    rollbacks = seq_rollbacks;
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+    requested_at = cycle;
+    while (seq_rollbacks == rollbacks && cycle < requested_at + 40_000) @(negedge clk);
+    expect_equal("rollbacks", 64'(seq_rollbacks - rollbacks), 1);
+    for (int row = 0; row < 3 * PAIR_CASES + 2; row++)
+      expect_equal($sformatf("row %0d back to zero codewords", base_row + row),
+                   64'(sram_row(bank, base_row + row) != '0), 0);
+    finish_traffic(3'b111);
+    expect_equal("SLVERR seen by the lanes", 64'(sram_slverrs()), 0);
+    expect_clean_counters();
+  endtask
+
+
   // SCRIPTS
   task automatic load_sram_script(input string name);
     case (name)
@@ -433,6 +1192,17 @@
         profile = PROFILE_SCRIPT;
         cycle_limit = 600_000;
         test_queue_w();
+      end
+      "sram_patrol_lane_race": begin
+        profile = PROFILE_SCRIPT;
+        gap_percent = 0;
+        cycle_limit = 600_000;
+        test_patrol_lane_race();
+      end
+      "sram_same_row_pair": begin
+        profile = PROFILE_SCRIPT;
+        gap_percent = 0;
+        test_same_row_pair();
       end
       default: found = 1'b0;
     endcase
