@@ -393,8 +393,12 @@ reason. The status is that of the latest full run of its suite.
      - Two single-beat lane writes to one row on consecutive cycles. The
        row must contain both writes, and the log must hold both old rows.
      - SRAM ``scrub_race`` (single-beat writes to one row 0 to 4 cycles
-       apart, every hand-off checked) and ``random_traffic`` (hot rows)
-     - passes, but no test forces the two writes onto consecutive cycles
+       apart, every hand-off checked) and ``random_traffic`` (hot rows), and
+       ``sram_same_row_pair`` 108 at the top level (two lane writes to one
+       row handed over on consecutive cycles)
+     - passes. The top-level pair is handed over on consecutive cycles but
+       reaches the RAM 3 cycles apart, so it does not show the forwarded row
+       being taken
    * - ``two_bank_log_start``
      - Single-beat lane writes to bank 0 and bank 1 arrive in the same
        cycle. The log must receive one row per cycle and two entries.

@@ -636,12 +636,14 @@ Where requests meet
      - ``cp_read_write_overlap``
    * - RM-3
      - Two SRAM writes to one row take effect in voted order.
-     - SRAM ``random_traffic`` (hot rows), ``word_row``, ``rec_row``
+     - SRAM ``random_traffic`` (hot rows), ``word_row``, ``rec_row``; ``sram_same_row_pair`` 108
+       (overlapping bytes of one codeword written on consecutive cycles)
      - pass
      - ``cp_same_row_back_to_back``
    * - RM-4
      - A patrol or read correction of a row that a lane writes. The lane data stands.
-     - SRAM ``scrub_race``, ``correction_race``
+     - SRAM ``scrub_race``, ``correction_race``; ``sram_patrol_lane_race`` 107 (patrol only, see
+       Required corner cases)
      - pass
      - ``cp_writeback_dropped``
    * - RM-5
@@ -2011,8 +2013,19 @@ Required corner cases
        ``undo_correctable_entry``, ``undo_uncorrectable_entry``, ``undo_uncorrectable_address``
      - pass
    * - the scrubber correcting a word a lane is writing
-     - SRAM ``scrub_race``, ``correction_race``; not covered at the top level
-     - pass at unit level
+     - ``sram_patrol_lane_race`` 107, 1107 and 2107 at ``SCRUB_INTERVAL`` 64. In 99 cases per
+       seed a row holds a single-bit upset in one codeword, and a lane writes the whole line, 4
+       bytes of that codeword or 8 bytes of the next one, aimed at every cycle from 24 before to
+       8 after the patrol's write-back of the row. Each case compares the row with the model's
+       memory and reads ``CNT_PATROL_CE``, ``CNT_SRAM_CE``, both UE counters and ``CNT_MBU``, and
+       the rows are read back at the end. In these runs the lane writes aimed up to the
+       write-back's due cycle came before the patrol read, which then found nothing, or found
+       the upset beside a write to the next codeword and wrote it back up to 3 cycles late.
+       Those aimed 1 or 2 cycles later were held to 3 cycles after the write-back. No lane write
+       landed between a patrol read and its write-back, so a dropped patrol write-back is not
+       reached. A partial write into the upset codeword posts ``SRAM_CE``, which the
+       specification leaves open. SRAM ``scrub_race``, ``correction_race``
+     - pass
    * - an interrupt inside the skew window at a checkpoint
      - ``irq_checkpoint_skew`` 251 to 253; ``irq_skew_window`` 62 while running
      - pass
@@ -2043,9 +2056,16 @@ models note.
      - ``supervisor_reset_keeps_held`` 264; hold ``sup_reset`` 8, ``sup_reset_tmr`` 17
      - pass
    * - bank pipeline without forwarding (``same_row_back_to_back``)
-     - SRAM ``scrub_race`` (single-beat writes to one row, 0 to 4 cycles apart, every hand-off
-       checked), ``random_traffic`` (hot rows); no test forces two lane writes on consecutive
-       cycles
+     - ``sram_same_row_pair`` 108, 1108 and 2108: two single-beat lane writes to one row whose
+       AW and W handshakes fall on consecutive cycles, to two codewords, to overlapping bytes of
+       one codeword, a whole codeword and then part of it, and part and then all of it, each with
+       no upset, a single-bit upset in the codeword written first or one in a codeword neither
+       writes. The row is compared with the model's memory, ``SEQ_STATUS`` and the model count
+       two more undo-log entries per pair, the row is read back, and a rollback at the end brings
+       the lane area back to the boot checkpoint. The two row writes land 3 cycles apart, against
+       1 cycle for two neighbouring rows of the bank, so the row forwarded from the write stage
+       is not shown to be taken. SRAM ``scrub_race`` (single-beat writes to one row, 0 to 4
+       cycles apart, every hand-off checked), ``random_traffic`` (hot rows)
      - partial
    * - no limit on logged RMW starts (``two_bank_log_start``)
      - SRAM ``handoff_pair``
@@ -2067,9 +2087,9 @@ point to another row.
    * - status
      - rows
    * - pass
-     - 160
+     - 161
    * - pass at unit level
-     - 1
+     - 0
    * - checker
      - 7
    * - partial
@@ -2079,8 +2099,7 @@ point to another row.
    * - not covered
      - 27
 
-Of the five required corner cases, four pass at the top level, and the scrubber racing a lane
-write passes only in unit testbenches. Of the seven protocol-model cases, the four recovery cases
+The five required corner cases pass at the top level. Of the seven protocol-model cases, the four recovery cases
 pass at the top level, and three of them also pass in the hold buffer testbench. Two bank cases
 pass and one is partial. The cover points are measured under Code coverage.
 
