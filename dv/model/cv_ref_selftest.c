@@ -270,6 +270,16 @@ static uint64_t scenario_sram(uint64_t read_value, int show) {
     bench_common(&bench, n, &rsp);
   }
   errors = drain_errors(bench.ref, show);
+
+  /* The current image holds the written bytes, and a changed byte is named */
+  uint64_t written[2] = {0xa5a5a5a5deadbeefull, 0};
+  uint64_t changed[2] = {0xa5a5a5a5deadbeeeull, 0};
+  if (cv_ref_mem_compare(bench.ref, 0x40, written) != 0 || cv_ref_mem_compare(bench.ref, 0x40, changed) != 0x0001u) {
+    errors++;
+    if (show) {
+      printf("  current image at 0x40 not as written\n");
+    }
+  }
   cv_ref_free(bench.ref);
   return errors;
 }
