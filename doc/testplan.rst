@@ -2018,12 +2018,14 @@ Required corner cases
        bytes of that codeword or 8 bytes of the next one, aimed at every cycle from 24 before to
        8 after the patrol's write-back of the row. Each case compares the row with the model's
        memory and reads ``CNT_PATROL_CE``, ``CNT_SRAM_CE``, both UE counters and ``CNT_MBU``, and
-       the rows are read back at the end. In these runs the lane writes aimed up to the
-       write-back's due cycle came before the patrol read, which then found nothing, or found
-       the upset beside a write to the next codeword and wrote it back up to 3 cycles late.
-       Those aimed 1 or 2 cycles later were held to 3 cycles after the write-back. No lane write
-       landed between a patrol read and its write-back, so a dropped patrol write-back is not
-       reached. A partial write into the upset codeword posts ``SRAM_CE``, which the
+       the rows are read back at the end. In these runs every lane write aimed up to the
+       write-back's due cycle landed first. The patrol then found nothing after a whole-line or
+       same-codeword write, and after a write to the next codeword it found the upset and wrote
+       it back up to 3 cycles late. Writes aimed 1 or 2 cycles after the due cycle landed 3
+       cycles after the write-back. So no whole-line or same-codeword write landed between a
+       patrol read and its write-back, and no write-back was seen to be dropped. Whether the
+       patrol read a row before or after a write to the next codeword is not visible at the
+       ports. A partial write into the upset codeword posts ``SRAM_CE``, which the
        specification leaves open. SRAM ``scrub_race``, ``correction_race``
      - pass
    * - an interrupt inside the skew window at a checkpoint

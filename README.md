@@ -167,7 +167,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | item | reason |
 |---|---|
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
-| patrol and same-row tests at the top level | in `sram_patrol_lane_race` no lane write lands between a patrol read and its write-back (the row pipeline puts it before the read or at least 3 cycles after the write-back), so a dropped patrol write-back is not reached at the top level either. In `sram_same_row_pair` the two writes are handed over on consecutive cycles but reach the RAM 3 cycles apart (two neighbouring rows 1 cycle apart), so the row forwarded from the write stage is not shown to be taken. `sram_patrol_lane_race` finds the patrol's row and phase from probe upsets and takes the patrol to walk one row of the bank every interval, upward, which the specification does not state; the test fails if the probes show otherwise |
+| patrol and same-row tests at the top level | in `sram_patrol_lane_race` no whole-line or same-codeword lane write lands between a patrol read and its write-back (it lands before the read or at least 3 cycles after the write-back), and no write-back is seen to be dropped, so the drop rule is not reached at the top level either. In `sram_same_row_pair` the two writes are handed over on consecutive cycles but reach the RAM 3 cycles apart (two neighbouring rows 1 cycle apart), so the row forwarded from the write stage is not shown to be taken. `sram_patrol_lane_race` finds the patrol's row and phase from probe upsets and takes the patrol to walk one row of the bank every interval, upward, which the specification does not state; the test fails if the probes show otherwise |
 | CI run time | the aim of about half an hour is missed (see Measured results). To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
 | `make pnr` | only `u_reset_ctrl`, `u_watchdog` and `u_word_arb` are laid out from this RTL, and `u_resp_merge`, `u_voter` and `g_ingress[0].u_ingress` from earlier RTL. `u_router`, `u_hold_buffer` and `u_sram_ctrl` are above 40,000 cells and have no split, the layouts of the units are not assembled under `cv_top`, and paths between units are timed only before placement |
 | cell count | far above the 55,000 planned. The SRAM controller (about 113,000), the router (51,000) and the hold buffer (44,000) hold most of them, then the regfile (30,000) and the three lane ingresses (16,000 each) |
