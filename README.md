@@ -167,6 +167,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | item | reason |
 |---|---|
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
+| patrol and same-row tests at the top level | in `sram_patrol_lane_race` no whole-line or same-codeword lane write lands between a patrol read and its write-back (it lands before the read or at least 3 cycles after the write-back), and no write-back is seen to be dropped, so the drop rule is not reached at the top level either. In `sram_same_row_pair` the two writes are handed over on consecutive cycles but reach the RAM 3 cycles apart (two neighbouring rows 1 cycle apart), so the row forwarded from the write stage is not shown to be taken. `sram_patrol_lane_race` finds the patrol's row and phase from probe upsets and takes the patrol to walk one row of the bank every interval, upward, which the specification does not state; the test fails if the probes show otherwise |
 | CI run time | the aim of about half an hour is missed (see Measured results). To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
 | `make pnr` | only `u_reset_ctrl`, `u_watchdog` and `u_word_arb` are laid out from this RTL, and `u_resp_merge`, `u_voter` and `g_ingress[0].u_ingress` from earlier RTL. `u_router`, `u_hold_buffer` and `u_sram_ctrl` are above 40,000 cells and have no split, the layouts of the units are not assembled under `cv_top`, and paths between units are timed only before placement |
 | cell count | far above the 55,000 planned. The SRAM controller (about 113,000), the router (51,000) and the hold buffer (44,000) hold most of them, then the regfile (30,000) and the three lane ingresses (16,000 each) |
@@ -177,7 +178,6 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | single-copy logic | the data bytes of the SRAM row stage are one copy (their check bits cover them only after the merge), and so is word-port write data after issue, so one upset there commits a wrong state word under fresh check bits (design review QU-3); the SRAM stage-4 mark register and the replay's mark-error bits are plain flops, and no test flips them (UM-3) |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table's report to the SRAM controller has top-level tests only (the SRAM bench holds it low), and the lost-read tests always use the same script of eight 16-beat reads with distinct IDs, so no lost read has a younger read of its own ID or a device read behind it |
-| `egress_frozen` 1421 and 2421 | fail: 4 and 9 AR beats are in flight at the end of the freeze where the test expects 10. The lane program of these seeds is thought to stall on a cache fill before it issues ten reads, which would make it a limit of the test; this was not confirmed |
 | state-word throughput | checkpoint-slot writes take about 2.9 cycles each on the SRAM word port, so the state step takes about 1,480 cycles instead of about 1,040 |
 | mutants | M33 does not build and is waived. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone; the rule is asserted in every top-level run and not proved. M06 is killed only because a lane is slow to halt in its test, and no check bounds the halt step. M20 is killed by the 400,000-cycle watchdog. The step-order monitor that catches M05's order fault was shown on a copy built by hand, and M05's row still names `seq_registers` |
 | testbench reach | outside the ladder tests the harness follows the watchdog's own decision to reset a lane (a rung-2 episode open at the halt), so a wrong climb there is followed, not flagged; only the ladder tests check the rung against the reference model; in `hold_full_w_queues` the rollback's halt step is thought to run to its 4,096-cycle limit, because the three seeds close at one cycle whatever the hold time (not measured); the held-write W hold-off at the egress has an assertion but no cover point; the event-record model assumes a record leaves the queue head within 64 cycles and reaches its bank within 16 cycles of the hand-over, which the specification does not give, and the testbench, not the model, decides which events most actions post; the voter and undo-log self-test benches take their programs from seeds written into the bench; the unit benches do not check the units' TMR correction flags; nothing shows that the datapath with injection idle equals the one without it; the slot of the first commit after a reset is not checked (the boot checkpoint must write slot 0); the harness closes a sequence on a halt fall without leaving out a lane under an outbound upset, which a control-delay upset inside a sequence could close early (found by reading, not seen in a run) |
