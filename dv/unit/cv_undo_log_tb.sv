@@ -1213,6 +1213,61 @@ module cv_undo_log_tb;
     finish_test("undo_marked_upset", seed, "");
   endtask
 
+  // MARK-ERROR REGISTER UPSETS
+  // While the replay runs, one copy of the stage-2 mark-error register is flipped in every
+  // cycle. A codeword out of its class must still stop the replay, and a clean log must still
+  // replay in full.
+  logic flip_mark_errors;
+  int unsigned mark_error_flips;
+  int unsigned corrected_seen;
+
+  always @(negedge clk) begin
+    if (flip_mark_errors && ctl.replay_busy) begin
+      int unsigned position;
+      position = random_below(ROW_WORDS);
+      case (random_below(3))
+        0: u_dut.u_replay.u_mark_error.g_copy[0].u_copy.copy_q[position] ^= 1'b1;
+        1: u_dut.u_replay.u_mark_error.g_copy[1].u_copy.copy_q[position] ^= 1'b1;
+        default: u_dut.u_replay.u_mark_error.g_copy[2].u_copy.copy_q[position] ^= 1'b1;
+      endcase
+      mark_error_flips++;
+    end
+    if (flip_mark_errors && tmr_corrected) corrected_seen++;
+  end
+
+  task automatic test_mark_error_upset(int unsigned seed);
+    event_t expected[$];
+    int unsigned flips[$];
+    int unsigned cycles;
+    start_test(seed);
+    ready_mode = READY_RANDOM;
+    ready_percent = 70;
+    mark_error_flips = 0;
+    corrected_seen = 0;
+    flip_mark_errors = 1'b1;
+
+    flips = '{row_bit(2, random_below(ECC_CODE_W))};
+    marked_stop_case("mark-error copies flipped, one upset in an even uncorrectable codeword",
+                     make_double(random_row(), 2), flips, 2, 1'b1, expected);
+
+    commit_log();
+    handoff_rows(6, 20, expected);
+    handoff_as_read(row_addr_t'(next_random()), make_double(random_row(), 1), expected);
+    handoff_rows(6, 20, expected);
+    run_replay(cycles);
+    expect_replay("mark-error copies flipped, clean log", 0);
+    after_full_replay();
+    expect_events("mark-error copies flipped, clean log", expected);
+
+    flip_mark_errors = 1'b0;
+    if (mark_error_flips == 0 || corrected_seen == 0) begin
+      $display("ERROR: %0d mark-error copy flips, %0d corrected cycles", mark_error_flips,
+               corrected_seen);
+      errors++;
+    end
+    finish_test("undo_mark_error_upset", seed, $sformatf("%0d copy flips", mark_error_flips));
+  endtask
+
   // SEQUENCE
   initial begin
     cycle = 0;
@@ -1226,6 +1281,7 @@ module cv_undo_log_tb;
     ctl.commit = 1'b0;
     ctl.replay_start = 1'b0;
     hold.output_commit = 1'b0;
+    flip_mark_errors = 1'b0;
 
     test_replay_order(1);
     test_full_replay(2);
@@ -1242,6 +1298,7 @@ module cv_undo_log_tb;
     test_inject_entry(13);
     test_marked_codeword(14);
     test_marked_upset(15);
+    test_mark_error_upset(16);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -120,9 +120,23 @@ module cv_undo_replay
     if (!stall && state_q.s1.valid) begin
       s2_entry_q <= s1_entry_q;
       s2_syndrome_q <= s1_kept_syndrome;
-      s2_mark_error_q <= s1_mark_error;
     end
   end
+
+  // A cleared mark-error bit would let a codeword out of its class reach the SRAM, so the bits
+  // are triplicated like the stage control.
+  logic mark_error_corrected;
+
+  cv_tmr_reg #(
+      .WIDTH(ROW_WORDS)
+  ) u_mark_error (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (!stall && state_q.s1.valid),
+      .d_i        (s1_mark_error),
+      .q_o        (s2_mark_error_q),
+      .corrected_o(mark_error_corrected)
+  );
 
   // STAGE 3, CORRECTION
   row_words_t s2_words;
@@ -245,6 +259,8 @@ module cv_undo_replay
     end
   end
 
+  logic state_corrected;
+
   cv_tmr_reg #(
       .WIDTH($bits(state_t))
   ) u_state (
@@ -253,7 +269,7 @@ module cv_undo_replay
       .en_i       (1'b1),
       .d_i        (state_d),
       .q_o        (state_q),
-      .corrected_o(tmr_corrected_o)
+      .corrected_o(state_corrected)
   );
 
   // OUTPUTS
@@ -267,5 +283,6 @@ module cv_undo_replay
   assign error_o = state_q.error;
   assign error_addr_o = error_addr_q;
   assign error_syndrome_o = error_syndrome_q;
+  assign tmr_corrected_o = state_corrected || mark_error_corrected;
 
 endmodule

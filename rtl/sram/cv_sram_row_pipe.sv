@@ -97,7 +97,7 @@ module cv_sram_row_pipe
     logic [ROW_STRB_W-1:0] s3;
   } strobes_t;
 
-  logic [4:0] corrected;
+  logic [5:0] corrected;
 
   row_stage_t s1_q;
   row_stage_t s2_q;
@@ -496,10 +496,22 @@ module cv_sram_row_pipe
     if (!stall && s3_q.valid && s3_last) begin
       s4_new_q   <= row_join(new_words);
       s4_old_q   <= row_join(old_words);
-      s4_mark_q  <= old_mark;
       s4_rdata_q <= s3_q.ctrl.half_sel ? read_data[ECC_DATA_W-1:HALF_W] : read_data[HALF_W-1:0];
     end
   end
+
+  // A flipped mark would log a clean codeword as marked, where it loses its SECDED protection, so
+  // the marks are triplicated.
+  cv_tmr_reg #(
+      .WIDTH($bits(word_mark_e) * ROW_WORDS)
+  ) u_marks (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (!stall && s3_q.valid && s3_last),
+      .d_i        (old_mark),
+      .q_o        (s4_mark_q),
+      .corrected_o(corrected[5])
+  );
 
   // BURST ERROR AND ISSUE SPACING
   always_comb begin
