@@ -23,6 +23,10 @@ lint_off -rule MULTIDRIVEN -file "*rtl/prim/cv_fifo.sv" -match "*count_q*"
 lint_off -rule MULTIDRIVEN -file "*rtl/core/cv_lane_outbound.sv" -match "*rsp_low_q*"
 lint_off -rule MULTIDRIVEN -file "*rtl/prim/cv_tmr_copy.sv" -match "*copy_q*"
 lint_off -rule MULTIDRIVEN -file "*rtl/prim/cv_sync.sv" -match "*stage_q*"
+lint_off -rule MULTIDRIVEN -file "*rtl/sram/cv_sram_row_pipe.sv" -match "*'s?_data_q'*"
+lint_off -rule MULTIDRIVEN -file "*rtl/sram/cv_sram_row_pipe.sv" -match "*'s?_raw_q'*"
+lint_off -rule MULTIDRIVEN -file "*rtl/sram/cv_sram_write_merge.sv" -match "*'open_data_q'*"
+lint_off -rule MULTIDRIVEN -file "*rtl/sram/cv_sram_write_merge.sv" -match "*'cand_data_q'*"
 // The sequence monitor clears the lanes that left for a watchdog lane reset when a sequence
 // closes, and the watchdog follower sets them at a halt that opens none, so the two blocks never
 // write them in the same cycle.

@@ -674,7 +674,7 @@ module cv_sram_tb;
     seen.rec = record;
     event_log.push_back(seen);
     if (record.kind == EVT_QUEUE_UE) begin
-      check(slot == 0 && record.lane == '0 && record.syndrome == '0 && record.addr <= 6, $sformatf(
+      check(slot == 0 && record.lane == '0 && record.syndrome == '0 && record.addr <= 8, $sformatf(
             "QUEUE_UE in slot %0d, lane %0d, address 0x%0h, syndrome 0x%0h", slot, record.lane,
             record.addr, record.syndrome));
       queue_ue_seen.push_back(int'(record.addr));
@@ -2562,6 +2562,376 @@ module cv_sram_tb;
     later_traffic();
   endtask
 
+  // WORD-PORT WRITE RATE
+  // Eight rows of eight state words, written back to back as the checkpoint state step writes a
+  // slot, with VALID held high. The rate is taken from the first accept to the last response.
+  localparam int RATE_ROWS = 8;
+
+  int rate_accepts = 0;
+  longint rate_first = -1;
+  longint rate_last_accept = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && word.req_valid && word.req_ready) begin
+      if (rate_first < 0) rate_first = cycle;
+      rate_last_accept = cycle;
+      rate_accepts++;
+    end
+  end
+
+  task automatic test_word_rate();
+    logic [STATE_DATA_W-1:0] values[RATE_ROWS*8];
+    longint base = SLOT1_BASE + 32 * ROW_BYTES;
+    longint last_response;
+    int waited = 0;
+    real per_write;
+    word.req_valid = 1'b0;
+    word_rsp_data.delete();
+    word_rsp_error.delete();
+    wait_cycles(8);
+    rate_accepts = 0;
+    rate_first = -1;
+    for (int i = 0; i < RATE_ROWS * 8; i++) begin
+      values[i] = {$urandom, $urandom};
+      word_request(1, base + 8 * i, values[i]);
+      for (int b = 0; b < 8; b++) image[base+8*i+b] = values[i][8*b+:8];
+    end
+    word.req_valid <= 1'b0;
+    while (word_rsp_data.size() < RATE_ROWS * 8 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    last_response = cycle;
+    check(word_rsp_data.size() == RATE_ROWS * 8, $sformatf("%0d responses for %0d word writes",
+                                                            word_rsp_data.size(), RATE_ROWS * 8));
+    foreach (word_rsp_error[i]) check(!word_rsp_error[i], "word write answered with an error");
+    per_write = real'(rate_last_accept - rate_first) / real'(RATE_ROWS * 8 - 1);
+    $display("WORD_RATE writes=%0d accept_span=%0d first_to_last_response=%0d cycles_per_write=%0.2f",
+             RATE_ROWS * 8, rate_last_accept - rate_first, last_response - rate_first, per_write);
+    check(per_write <= 1.05, $sformatf("%0.2f cycles per word write, one expected", per_write));
+    word_rsp_data.delete();
+    word_rsp_error.delete();
+    for (int i = 0; i < RATE_ROWS * 8; i++) begin
+      word_request(0, base + 8 * i, '0);
+      word.req_valid <= 1'b0;
+      waited = 0;
+      while (word_rsp_data.size() == 0 && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (word_rsp_data.size() == 0) begin
+        check(0, "no response to a word read");
+        break;
+      end
+      check(word_rsp_data[0] == values[i] && !word_rsp_error[0], $sformatf(
+            "word read 0x%0h: 0x%016h err %0b, expected 0x%016h", base + 8 * i, word_rsp_data[0],
+            word_rsp_error[0], values[i]));
+      void'(word_rsp_data.pop_front());
+      void'(word_rsp_error.pop_front());
+    end
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
+  // ROW STAGE DATA UPSETS
+  // One data bit is flipped in mid-write wherever bytes wait on their way to a re-encoded
+  // codeword: the write-merge slots, row stages 1 to 3 and the old row in stage 3, whose
+  // syndromes were taken in stage 2. The flip must never reach the RAM under fresh check bits.
+  // The lane write or word write it hits is not performed, answers SLVERR or a word error and
+  // posts QUEUE_UE 7, and a lane write also asks for a rollback. A replay row carries its own
+  // check bits, so a flip there is stored as a single-bit error that reads back corrected.
+  localparam int DATA_OPEN = 0;
+  localparam int DATA_CAND = 1;
+  localparam int DATA_S1 = 2;
+  localparam int DATA_S2 = 3;
+  localparam int DATA_S3 = 4;
+  localparam int DATA_OLD = 5;
+  localparam int DATA_TARGETS = 6;
+
+  int data_flips[3][DATA_TARGETS];  // lane, word, replay
+  int data_target = -1;  // +data_target=N flips in that target only
+
+  function automatic int pick_byte(logic [STAGE_STRB_W-1:0] strb, logic [ROW_WORDS-1:0] encoded,
+                                   bit written);
+    int bytes[$];
+    for (int b = 0; b < STAGE_STRB_W; b++) begin
+      if (encoded[b/CODEWORD_BYTES] && (strb[b] == written) &&
+          (written || strb[b/CODEWORD_BYTES*CODEWORD_BYTES+:CODEWORD_BYTES] != '1)) begin
+        bytes.push_back(b);
+      end
+    end
+    if (bytes.size() == 0) return -1;
+    return bytes[$urandom_range(bytes.size() - 1)];
+  endfunction
+
+  // Byte of the target to flip while it holds an operation of the given kind, or -1.
+  function automatic int live_data_byte(int target, cv_row_pkg::row_op_e kind);
+    case (target)
+      DATA_OPEN:
+      if (kind == cv_row_pkg::OP_LANE_WRITE && dut.u_write_merge.open_q.valid)
+        return pick_byte(dut.u_write_merge.open_strb, dut.u_write_merge.open_q.ctrl.encode, 1);
+      DATA_CAND:
+      if (kind == cv_row_pkg::OP_LANE_WRITE && dut.u_write_merge.cand_q.valid)
+        return pick_byte(dut.u_write_merge.cand_strb, dut.u_write_merge.cand_q.ctrl.encode, 1);
+      DATA_S1:
+      if (dut.u_row_pipe.s1_q.valid && dut.u_row_pipe.s1_q.ctrl.kind == kind)
+        return pick_byte(dut.u_row_pipe.strobes_q.s1, dut.u_row_pipe.s1_q.ctrl.encode, 1);
+      DATA_S2:
+      if (dut.u_row_pipe.s2_q.valid && dut.u_row_pipe.s2_q.ctrl.kind == kind)
+        return pick_byte(dut.u_row_pipe.strobes_q.s2, dut.u_row_pipe.s2_q.ctrl.encode, 1);
+      DATA_S3:
+      if (dut.u_row_pipe.s3_q.valid && dut.u_row_pipe.s3_q.ctrl.kind == kind &&
+          dut.u_row_pipe.pending_q != '0)
+        return pick_byte(dut.u_row_pipe.strobes_q.s3, dut.u_row_pipe.pending_q, 1);
+      default:
+      if (dut.u_row_pipe.s3_q.valid && dut.u_row_pipe.s3_q.ctrl.kind == kind &&
+          dut.u_row_pipe.pending_q != '0)
+        return pick_byte(dut.u_row_pipe.strobes_q.s3, dut.u_row_pipe.pending_q, 0);
+    endcase
+    return -1;
+  endfunction
+
+  function automatic void flip_data_bit(int target, int position, int bit_index);
+    int codeword = position / CODEWORD_BYTES;
+    int data_bit = 8 * (position % CODEWORD_BYTES) + bit_index;
+    case (target)
+      DATA_OPEN: dut.u_write_merge.open_data_q.data[codeword][data_bit] ^= 1'b1;
+      DATA_CAND: dut.u_write_merge.cand_data_q.data[codeword][data_bit] ^= 1'b1;
+      DATA_S1: dut.u_row_pipe.s1_data_q.data[codeword][data_bit] ^= 1'b1;
+      DATA_S2: dut.u_row_pipe.s2_data_q.data[codeword][data_bit] ^= 1'b1;
+      DATA_S3: dut.u_row_pipe.s3_data_q.data[codeword][data_bit] ^= 1'b1;
+      default: dut.u_row_pipe.s3_raw_q[ROW_WORDS*data_bit+codeword] ^= 1'b1;
+    endcase
+  endfunction
+
+  // Waits for the operation in the target and flips one bit. Returns 0 when it was missed.
+  task automatic catch_data(int target, cv_row_pkg::row_op_e kind, output bit hit);
+    int waited = 0;
+    int position = -1;
+    hit = 0;
+    while (position < 0 && waited < 60) begin
+      @(negedge clk);
+      position = live_data_byte(target, kind);
+      waited++;
+    end
+    if (position >= 0) begin
+      flip_data_bit(target, position, $urandom_range(7));
+      hit = 1;
+    end
+  endtask
+
+  // A lane write whose bytes were upset is expected to change nothing and answer SLVERR.
+  function automatic void lose_write(sram_write write);
+    longint addr;
+    if (write.bytes.first(addr) != 0) begin
+      do begin
+        image[addr] = image_before[addr];
+        known[addr] = known_before[addr];
+      end while (write.bytes.next(addr) != 0);
+    end
+    write.bytes.delete();
+    write.resp = RESP_SLVERR;
+    foreach (write.rows[i]) refuse_handoff(write.rows[i]);
+  endfunction
+
+  task automatic data_upset_lane(int target, ref int expected_events[$], ref int lost);
+    int row = $urandom_range(SYS_BASE / ROW_BYTES - 1);
+    int k = $urandom_range(ROW_WORDS - 1);
+    longint base = longint'(row) * ROW_BYTES + k * CODEWORD_BYTES;
+    sram_write write;
+    bit hit;
+    snapshot_image();
+    if (target == DATA_OPEN) begin
+      // two 8-byte beats into one codeword, the first waits in the open slot
+      write = make_write(base, 1, 3, BURST_INCR, 100);
+    end else begin
+      int size = $urandom_range(3);
+      write = make_write(base + ($urandom_range(CODEWORD_BYTES - 1) & ~((1 << size) - 1)), 0, size,
+                         BURST_INCR, 100);
+    end
+    catch_data(target, cv_row_pkg::OP_LANE_WRITE, hit);
+    if (hit) begin
+      lose_write(write);
+      expected_events.push_back(7);
+      lost++;
+      data_flips[0][target]++;
+    end
+    drain();
+  endtask
+
+  task automatic data_upset_word(int target, ref int expected_events[$]);
+    longint offset = SLOT1_BASE + 8 * $urandom_range(CKPT_SLOT_BYTES / 8 - 1);
+    logic [STATE_DATA_W-1:0] value = {$urandom, $urandom};
+    logic [STATE_DATA_W-1:0] previous;
+    int waited = 0;
+    bit hit;
+    word_round_trip(offset);
+    for (int b = 0; b < 8; b++) previous[8*b+:8] = image[offset+b];
+    word_request(1, offset, value);
+    word.req_valid <= 1'b0;
+    catch_data(target, cv_row_pkg::OP_WORD_WRITE, hit);
+    while (word_rsp_data.size() < 1 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(word_rsp_data.size() == 1, "no response to a word write");
+    if (hit) begin
+      expected_events.push_back(7);
+      data_flips[1][target]++;
+      if (word_rsp_data.size() == 1) check(word_rsp_error[0], "word write with upset bytes answered without an error");
+    end else begin
+      for (int b = 0; b < 8; b++) image[offset+b] = value[8*b+:8];
+      previous = value;
+    end
+    word_rsp_data.delete();
+    word_rsp_error.delete();
+    word_request(0, offset, '0);
+    word.req_valid <= 1'b0;
+    waited = 0;
+    while (word_rsp_data.size() < 1 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (word_rsp_data.size() == 1) begin
+      check(word_rsp_data[0] == previous && !word_rsp_error[0], $sformatf(
+            "word 0x%0h after an upset write: 0x%016h err %0b, expected 0x%016h", offset,
+            word_rsp_data[0], word_rsp_error[0], previous));
+    end else begin
+      check(0, "no response to a word read");
+    end
+    word_rsp_data.delete();
+    word_rsp_error.delete();
+  endtask
+
+  task automatic data_upset_replay(int target);
+    int row = $urandom_range(SYS_BASE / ROW_BYTES - 1);
+    int k = $urandom_range(ROW_WORDS - 1);
+    int code_bit = $urandom_range(ECC_DATA_W - 1);
+    ecc_word_t [ROW_WORDS-1:0] words;
+    sram_row_t value;
+    int waited = 0;
+    bit seen = 0;
+    for (int w = 0; w < ROW_WORDS; w++) words[w] = encode({$urandom, $urandom, $urandom, $urandom});
+    value = interleave(words);
+    replay_request(row, value);
+    replay.valid <= 1'b0;
+    image_replay(row, value);
+    while (!seen && waited < 60) begin
+      @(negedge clk);
+      waited++;
+      case (target)
+        DATA_S1: seen = dut.u_row_pipe.s1_q.valid && dut.u_row_pipe.s1_q.ctrl.kind == cv_row_pkg::OP_REPLAY;
+        DATA_S2: seen = dut.u_row_pipe.s2_q.valid && dut.u_row_pipe.s2_q.ctrl.kind == cv_row_pkg::OP_REPLAY;
+        default: seen = dut.u_row_pipe.s3_q.valid && dut.u_row_pipe.s3_q.ctrl.kind == cv_row_pkg::OP_REPLAY;
+      endcase
+    end
+    if (seen) begin
+      case (target)
+        DATA_S1: dut.u_row_pipe.s1_data_q.data[k][code_bit] ^= 1'b1;
+        DATA_S2: dut.u_row_pipe.s2_raw_q[ROW_WORDS*code_bit+k] ^= 1'b1;
+        default: dut.u_row_pipe.s3_raw_q[ROW_WORDS*code_bit+k] ^= 1'b1;
+      endcase
+      planted[row*ROW_WORDS+k] = ECC_CODE_W'(1) << code_bit;
+      data_flips[2][target]++;
+    end
+    drain();
+  endtask
+
+  task automatic test_data_upsets();
+    int expected_events[$];
+    int lost = 0;
+    if ($value$plusargs("data_target=%d", data_target))
+      check(data_target inside {[0 : DATA_TARGETS - 1]}, "data_target names a target");
+    foreach (data_flips[i, j]) data_flips[i][j] = 0;
+    replay.valid = 1'b0;
+    word.req_valid = 1'b0;
+    queue_ue_seen.delete();
+    rollback_requests = 0;
+    for (int round = 0; round < 6; round++) begin
+      for (int target = 0; target < DATA_TARGETS; target++) begin
+        if (data_target >= 0 && target != data_target) continue;
+        data_upset_lane(target, expected_events, lost);
+        if (target >= DATA_S1) data_upset_word(target, expected_events);
+        if (target == DATA_S1 || target == DATA_S2 || target == DATA_OLD) data_upset_replay(target);
+      end
+    end
+    wait_cycles(50);
+    for (int i = 0; i < 3; i++) begin
+      for (int target = 0; target < DATA_TARGETS; target++) begin
+        $display("INFO %s target %0d: %0d data bits flipped", i == 0 ? "lane" : i == 1 ? "word" : "replay",
+                 target, data_flips[i][target]);
+      end
+    end
+    for (int target = 0; target < DATA_TARGETS; target++) begin
+      if (data_target >= 0 && target != data_target) continue;
+      check(data_flips[0][target] > 0, $sformatf("no lane write caught in data target %0d", target));
+      if (target >= DATA_S1) check(data_flips[1][target] > 0, $sformatf(
+            "no word write caught in data target %0d", target));
+      if (target == DATA_S1 || target == DATA_S2 || target == DATA_OLD) check(
+            data_flips[2][target] > 0, $sformatf("no replay row caught in data target %0d", target));
+    end
+    check_queue_events(expected_events);
+    check(rollback_requests == lost, $sformatf("%0d rollback requests for %0d lost lane writes",
+                                               rollback_requests, lost));
+    check(!idle.sram_fatal, "full-reset request for a row-stage data upset");
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
+  // MARK REGISTER UPSETS
+  // One copy of the stage-4 mark register is flipped while a logged row waits for the hand-off,
+  // on clean rows and on rows with an uncorrectable codeword. The hand-off check compares every
+  // mark with the reference.
+  function automatic void flip_mark_copy(int copy, int position);
+    case (copy)
+      0: dut.u_row_pipe.u_marks.g_copy[0].u_copy.copy_q[position] ^= 1'b1;
+      1: dut.u_row_pipe.u_marks.g_copy[1].u_copy.copy_q[position] ^= 1'b1;
+      default: dut.u_row_pipe.u_marks.g_copy[2].u_copy.copy_q[position] ^= 1'b1;
+    endcase
+  endfunction
+
+  task automatic test_mark_upsets();
+    int flips = 0;
+    upsets_planted = 1;
+    corrected_cycles = 0;
+    for (int round = 0; round < 24; round++) begin
+      int row = $urandom_range(SYS_BASE / ROW_BYTES - 1);
+      int k = $urandom_range(ROW_WORDS - 1);
+      int index = row * ROW_WORDS + k;
+      int waited = 0;
+      longint corrected_before = corrected_cycles;
+      if (round % 2 == 1) begin
+        int first = $urandom_range(ECC_CODE_W - 1);
+        plant(index, first);
+        plant(index, (first + 1 + $urandom_range(ECC_CODE_W - 2)) % ECC_CODE_W);
+      end
+      // A logged row issues only while the hand-off is ready, so the hold starts at its issue.
+      hold_after_logged = 1;
+      void'(make_write(longint'(row) * ROW_BYTES + ((k + 1) % ROW_WORDS) * CODEWORD_BYTES, 0, 4,
+                       BURST_INCR, 100));
+      while (!dut.u_row_pipe.handoff_valid_o && waited < 400) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(dut.u_row_pipe.handoff_valid_o, $sformatf("round %0d: no hand-off waits", round));
+      if (dut.u_row_pipe.handoff_valid_o) begin
+        @(negedge clk);
+        flip_mark_copy($urandom_range(2), $urandom_range($bits(word_mark_e) * ROW_WORDS - 1));
+        flips++;
+        wait_cycles(2);
+        check(corrected_cycles > corrected_before, $sformatf(
+              "round %0d: tmr_corrected_o did not rise for a mark copy upset", round));
+      end
+      handoff_hold = 0;
+      drain();
+      void'(make_write(longint'(index) * CODEWORD_BYTES, 0, 4, BURST_INCR, 100));
+      drain();
+    end
+    $display("INFO %0d mark copies flipped", flips);
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random_traffic";
@@ -2633,6 +3003,9 @@ module cv_sram_tb;
       "burst_ue_early": test_burst_ue_early();
       "queue_upsets": test_queue_upsets();
       "strobe_upsets": test_strobe_upsets();
+      "mark_upsets": test_mark_upsets();
+      "data_upsets": test_data_upsets();
+      "word_rate": test_word_rate();
       "handoff_sources": test_handoff_sources();
       "queue_ue_ar": test_queue_ue_ar();
       "queue_ue_r": test_queue_ue_r();

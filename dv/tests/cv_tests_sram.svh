@@ -379,6 +379,207 @@
     expect_equal("two-rail fault indication at the end", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
+  // ROW STAGE DATA UPSETS
+  // One data bit of a write is flipped in row stage 1, 2 or 3 of the SRAM controller while the
+  // write is under way, in a written byte of a codeword that stage 3 re-encodes. The seed chooses
+  // the stage, byte and bit. A lane's 8-byte store must write nothing, answer SLVERR and ask for a
+  // rollback, which puts the memory back to the commit. A state word on its way to the spare slot
+  // of the boot checkpoint must be answered with an error, which raises the full-reset request.
+  localparam int unsigned QUEUE_ROW_DATA = 7;
+  localparam logic [AXI_ADDR_W-1:0] ROW_UPSET_AREA = SRAM_BASE + 48'h2_c000;
+  localparam int unsigned ROW_UPSET_STORES = 12;
+  localparam int unsigned ROW_UPSET_FIND_LIMIT = 40_000;
+
+  logic [AXI_DATA_W-1:0] row_beat_data;
+
+  always @(posedge clk) begin
+    if (u_dut.u_sram_ctrl.u_write_merge.beat_take)
+      row_beat_data <= u_dut.u_sram_ctrl.u_write_merge.w_head.data;
+  end
+
+  function automatic logic row_stage_holds(input int unsigned stage, input cv_row_pkg::row_op_e kind);
+    case (stage)
+      0: return u_dut.u_sram_ctrl.u_row_pipe.s1_q.valid &&
+                u_dut.u_sram_ctrl.u_row_pipe.s1_q.ctrl.kind == kind &&
+                u_dut.u_sram_ctrl.u_row_pipe.s1_q.ctrl.encode != '0;
+      1: return u_dut.u_sram_ctrl.u_row_pipe.s2_q.valid &&
+                u_dut.u_sram_ctrl.u_row_pipe.s2_q.ctrl.kind == kind &&
+                u_dut.u_sram_ctrl.u_row_pipe.s2_q.ctrl.encode != '0;
+      default: return u_dut.u_sram_ctrl.u_row_pipe.s3_q.valid &&
+                      u_dut.u_sram_ctrl.u_row_pipe.s3_q.ctrl.kind == kind &&
+                      u_dut.u_sram_ctrl.u_row_pipe.pending_q != '0;
+    endcase
+  endfunction
+
+  function automatic logic [cv_row_pkg::ROW_STRB_W-1:0] row_stage_strobes(input int unsigned stage);
+    case (stage)
+      0: return u_dut.u_sram_ctrl.u_row_pipe.strobes_q.s1;
+      1: return u_dut.u_sram_ctrl.u_row_pipe.strobes_q.s2;
+      default: return u_dut.u_sram_ctrl.u_row_pipe.strobes_q.s3;
+    endcase
+  endfunction
+
+  // Flips one bit of a strobed byte in the stage and returns its byte position, or -1.
+  function automatic int row_stage_flip(input int unsigned stage);
+    logic [cv_row_pkg::ROW_STRB_W-1:0] strobes;
+    int unsigned bytes[$];
+    int unsigned position;
+    int unsigned word;
+    int unsigned data_bit;
+    strobes = row_stage_strobes(stage);
+    for (int unsigned b = 0; b < cv_row_pkg::ROW_STRB_W; b++) if (strobes[b]) bytes.push_back(b);
+    if (bytes.size() == 0) return -1;
+    position = bytes[$urandom % bytes.size()];
+    word = position / cv_row_pkg::WORD_BYTES;
+    data_bit = 8 * (position % cv_row_pkg::WORD_BYTES) + $urandom % 8;
+    case (stage)
+      0: u_dut.u_sram_ctrl.u_row_pipe.s1_data_q.data[word][data_bit] =
+          ~u_dut.u_sram_ctrl.u_row_pipe.s1_data_q.data[word][data_bit];
+      1: u_dut.u_sram_ctrl.u_row_pipe.s2_data_q.data[word][data_bit] =
+          ~u_dut.u_sram_ctrl.u_row_pipe.s2_data_q.data[word][data_bit];
+      default: u_dut.u_sram_ctrl.u_row_pipe.s3_data_q.data[word][data_bit] =
+          ~u_dut.u_sram_ctrl.u_row_pipe.s3_data_q.data[word][data_bit];
+    endcase
+    return int'(position);
+  endfunction
+
+  task automatic load_row_upset_script();
+    int unsigned op;
+    op = 0;
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd600);
+    for (int unsigned store = 0; store < ROW_UPSET_STORES; store++) begin
+      script_store(op++, 4'(1 + store), ROW_UPSET_AREA + AXI_ADDR_W'(store * 64 + 8 * (store % 2)),
+                   8'd0, 3'd3, 4'(1 + store));
+      script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+      script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd40);
+    end
+    for (int unsigned store = 0; store < ROW_UPSET_STORES; store++)
+      script_op(op++, OP_NC_LOAD, 4'(1 + store), ROW_UPSET_AREA + AXI_ADDR_W'(store * 64), 8'd3,
+                3'd4, 0);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd300);
+  endtask
+
+  task automatic test_row_upset_lane();
+    int unsigned stage;
+    int unsigned start;
+    int position;
+    logic [APB_DATA_W-1:0] value;
+    stage = $urandom % 3;
+    load_row_upset_script();
+    start_system(3'b111);
+    queue_watch_start();
+    start = cycle;
+    position = -1;
+    while (position < 0 && cycle < start + ROW_UPSET_FIND_LIMIT) begin
+      @(negedge clk);
+      if (row_stage_holds(stage, cv_row_pkg::OP_LANE_WRITE)) position = row_stage_flip(stage);
+    end
+    expect_true($sformatf("a lane store reached row stage %0d", stage + 1), position >= 0);
+    if (position < 0) return;
+    $display("INFO cycle=%0d row stage %0d byte %0d of a lane store flipped, beat data=%h", cycle,
+             stage + 1, position, row_beat_data);
+    u_scoreboard.sram_queue_upset(QUEUE_W, row_beat_data);
+    start = cycle;
+    wait (queue_b_errors != 0 || cycle > start + QUEUE_FAULT_LIMIT);
+    expect_equal("SLVERR B responses", 64'(queue_b_errors), 1);
+    wait_sequence_or_fault(60_000);
+    expect_true("the lost store's rollback", seq_last_rollback && sup_fault_o == RAIL_HEALTHY);
+    queue_watch = 1'b0;
+    reg_read(REG_STATUS, value);
+    expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 1);
+    queue_expect_record(QUEUE_ROW_DATA);
+    if (!seq_last_rollback || sup_fault_o != RAIL_HEALTHY) return;
+    finish_traffic(3'b111);
+    expect_lockstep(3'b111);
+    expect_equal("two-rail fault indication at the end", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  task automatic test_row_upset_word();
+    int unsigned stage;
+    int unsigned start;
+    int position;
+    stage = $urandom % 3;
+    profile = PROFILE_SCRIPT;
+    load_sram_script("sram_read");
+    power_on_reset(10);
+    configure_after_reset();
+    start = cycle;
+    position = -1;
+    while (position < 0 && cycle < start + ROW_UPSET_FIND_LIMIT) begin
+      @(negedge clk);
+      // skip a seed-chosen number of state words, so the flip lands anywhere in the slot
+      if (row_stage_holds(stage, cv_row_pkg::OP_WORD_WRITE) && ($urandom % 64 == 0))
+        position = row_stage_flip(stage);
+    end
+    expect_true($sformatf("a state word reached row stage %0d", stage + 1), position >= 0);
+    if (position < 0) return;
+    $display("INFO cycle=%0d row stage %0d byte %0d of a state word flipped", cycle, stage + 1,
+             position);
+    u_scoreboard.sram_queue_upset(QUEUE_ROW_DATA, '0);
+    start = cycle;
+    wait (sup_fault_o == RAIL_FAULT || cycle > start + 20_000);
+    expect_true("full-reset request for a state word answered with an error",
+                sup_fault_o == RAIL_FAULT);
+    if (sup_fault_o != RAIL_FAULT) return;
+    expect_full_reset_stop(3'b111);
+    queue_expect_record(QUEUE_ROW_DATA);
+    queue_supervisor_restart();
+  endtask
+
+  // STATE-WORD THROUGHPUT
+  // The boot checkpoint's state step writes the 512 voted words into slot 0 through the SRAM word
+  // port. The step is timed from the cycle the sequencer enters it to the cycle it leaves, and the
+  // word port by the spacing of the slot-write accepts.
+  logic state_rate_watch = 1'b0;
+  logic state_rate_done;
+  longint state_step_first;
+  longint state_step_last;
+  longint slot_write_first;
+  longint slot_write_last;
+  int unsigned slot_writes;
+
+  always @(posedge clk) begin
+    if (state_rate_watch && !state_rate_done) begin
+      if (u_dut.u_sequencer.control_q.state == cv_seq_pkg::SEQ_STATE) begin
+        if (state_step_first < 0) state_step_first <= cycle;
+        state_step_last <= cycle;
+      end else if (state_step_first >= 0) begin
+        state_rate_done <= 1'b1;
+      end
+      if (u_dut.ckpt_word.req_valid && u_dut.ckpt_word.req_ready && u_dut.ckpt_word.req_write) begin
+        if (slot_write_first < 0) slot_write_first <= cycle;
+        slot_write_last <= cycle;
+        slot_writes <= slot_writes + 1;
+      end
+    end
+  end
+
+  task automatic test_state_rate();
+    longint step_cycles;
+    real per_write;
+    state_step_first = -1;
+    state_step_last = -1;
+    slot_write_first = -1;
+    slot_write_last = -1;
+    slot_writes = 0;
+    state_rate_done = 1'b0;
+    state_rate_watch = 1'b1;
+    start_system(3'b111);
+    state_rate_watch = 1'b0;
+    expect_true("the boot state step was seen", state_rate_done);
+    step_cycles = state_step_last - state_step_first + 1;
+    per_write = real'(slot_write_last - slot_write_first) / real'(slot_writes > 1 ? slot_writes - 1 : 1);
+    $display("STATE_STEP cycles=%0d slot_writes=%0d cycles_per_slot_write=%0.2f", step_cycles,
+             slot_writes, per_write);
+    expect_equal("slot writes in the boot state step", 64'(slot_writes), 64'(STATE_WORDS));
+    // Two state-port requests per word bound the step, so the word port must keep up with them.
+    expect_true($sformatf("state step of %0d cycles within %0d", step_cycles, 2 * STATE_WORDS + 64),
+                step_cycles <= 2 * STATE_WORDS + 64);
+    finish_traffic(3'b111);
+  endtask
+
   // SCRIPTS
   task automatic load_sram_script(input string name);
     case (name)
@@ -428,6 +629,20 @@
       "sram_queue_ue_ar", "sram_queue_ue_aw": begin
         profile = PROFILE_SCRIPT;
         test_queue_lost(name == "sram_queue_ue_ar" ? QUEUE_AR : QUEUE_AW);
+      end
+      "sram_row_upset_lane": begin
+        profile = PROFILE_SCRIPT;
+        cycle_limit = 600_000;
+        test_row_upset_lane();
+      end
+      "sram_row_upset_word": begin
+        cycle_limit = 600_000;
+        test_row_upset_word();
+      end
+      "sram_state_rate": begin
+        profile = PROFILE_SCRIPT;
+        load_sram_script("sram_read");
+        test_state_rate();
       end
       "sram_queue_ue_w": begin
         profile = PROFILE_SCRIPT;
