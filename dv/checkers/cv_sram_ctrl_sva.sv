@@ -60,6 +60,9 @@ module cv_sram_ctrl_sva
     input logic                       s3_last,
     input logic                       stall,
     input logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] s3_syndrome,
+    input logic [ROW_WORDS-1:0]       s3_recheck,
+    input sram_row_t                  s3_raw,
+    input sram_row_t                  s4_new,
     input logic                       s4_valid,
     input logic                       s4_write,
     input row_addr_t                  s4_row_addr,
@@ -187,18 +190,32 @@ module cv_sram_ctrl_sva
   // SAME-ROW ORDER
   // A row being written is never held by a younger operation that read it before the write,
   // so no write-back lands over a newer write of the same row.
+  // A chained word write holds the row of the write ahead of it and is exempt.
   assert property (disable iff (!rst_ni)
-      s4_valid && s4_write && s3.valid && s3.ctrl.touches_row |->
+      s4_valid && s4_write && s3.valid && s3.ctrl.touches_row && !s3.chain |->
       s3.ctrl.row_addr != s4_row_addr);
   assert property (disable iff (!rst_ni)
-      s4_valid && s4_write && s2.valid && s2.ctrl.touches_row |->
+      s4_valid && s4_write && s2.valid && s2.ctrl.touches_row && !s2.chain |->
       s2.ctrl.row_addr != s4_row_addr);
   // A row in stage 4 that writes nothing (a lane write of null strobes) leaves the macro row
   // current, so the younger operation reads it there.
   assert property (disable iff (!rst_ni)
       s4_valid && s4_write && s1.valid && s1.ctrl.touches_row && (s1.ctrl.row_addr == s4_row_addr)
-      |-> s1.forward);
+      |-> s1.forward || s1.chain);
   assert property (disable iff (!rst_ni) s1.valid && s1.forward |-> s4_valid);
+
+  // CHAINED WORD WRITES
+  // A chain links two word writes of one row in adjacent stages, and the follower enters stage 3
+  // with the row the leader leaves for stage 4.
+  assert property (disable iff (!rst_ni)
+      s1.valid && s1.chain |-> s2.valid && (s2.ctrl.row_addr == s1.ctrl.row_addr) &&
+      (s1.ctrl.kind == OP_WORD_WRITE) && (s2.ctrl.kind == OP_WORD_WRITE));
+  assert property (disable iff (!rst_ni)
+      s2.valid && s2.chain && !stall |-> s3.valid && s3_last &&
+      (s3.ctrl.row_addr == s2.ctrl.row_addr) && (s3.ctrl.kind == OP_WORD_WRITE));
+  assert property (disable iff (!rst_ni)
+      s2.valid && s2.chain && !stall |=> s3.chain && s4_valid && (s3_raw == s4_new));
+  assert property (disable iff (!rst_ni) s1.valid && s1.chain |-> !s1.forward);
 
   // LOST QUEUE ENTRIES
   // A head that failed its check is never served, and only a W beat or a write-back leaves.
@@ -236,6 +253,7 @@ module cv_sram_ctrl_sva
         MARK_UE_EVEN: replay_class_ok[word] = !odd && (position != '0);
         default: replay_class_ok[word] = zero || (odd && (32'(position) <= LAST_POSITION));
       endcase
+      if (s3_recheck[word] && !zero) replay_class_ok[word] = 1'b0;
     end
   end
 
@@ -321,6 +339,9 @@ bind cv_sram_ctrl cv_sram_ctrl_sva u_sram_ctrl_sva (
     .s3_last         (u_row_pipe.s3_last),
     .stall           (u_row_pipe.stall),
     .s3_syndrome     (u_row_pipe.syndrome_q),
+    .s3_recheck      (u_row_pipe.old_bad),
+    .s3_raw          (u_row_pipe.s3_raw_q),
+    .s4_new          (u_row_pipe.s4_new_q),
     .s4_valid        (u_row_pipe.s4_q.valid),
     .s4_write        (u_row_pipe.s4_q.write),
     .s4_row_addr     (u_row_pipe.s4_q.row_addr),

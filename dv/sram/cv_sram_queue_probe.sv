@@ -90,7 +90,7 @@ module cv_sram_queue_probe #(
   // FLIP PAIRS
   always @(negedge clk) begin
     if (queue_pair_pending && queue_pair_target == id) begin
-      if (SLOTS > 0 && count >= 2) begin
+      if (SLOTS > 0 && count >= 2 && !queue_pair_head) begin
         queue_pair_value = '0;
         for (int b = 0; b < int'(STORE_W); b++) begin
           queue_pair_value[b] = g_slot_flip.peek(read_ptr, b);
@@ -98,11 +98,11 @@ module cv_sram_queue_probe #(
         g_slot_flip.flip(read_ptr, queue_pair_bit[0]);
         g_slot_flip.flip(read_ptr, queue_pair_bit[1]);
         queue_pair_pending = 0;
-      end else if (SLOTS == 0 && count == 1 && queue_pair_plain) begin
+      end else if ((SLOTS == 0 || queue_pair_head) && count == 1 && queue_pair_plain) begin
         g_plain_flip.flip(queue_pair_bit[0]);
         g_plain_flip.flip(queue_pair_bit[1]);
         queue_pair_pending = 0;
-      end else if (SLOTS == 0 && count == 1) begin
+      end else if ((SLOTS == 0 || queue_pair_head) && count == 1) begin
         g_copy_flip.flip(queue_pair_copy[0], queue_pair_bit[0]);
         g_copy_flip.flip(queue_pair_copy[1], queue_pair_bit[1]);
         queue_pair_pending = 0;

@@ -2386,11 +2386,13 @@ module cv_sram_tb;
     queue_pair_copy[0] = copy0;
     queue_pair_copy[1] = copy1;
     queue_pair_target = id;
+    queue_pair_head = 1;
     queue_pair_pending = 1;
     while (queue_pair_pending && waited < 200) begin
       @(posedge clk);
       waited++;
     end
+    queue_pair_head = 0;
     if (queue_pair_pending) finish_test($sformatf("%s held no entry", name));
   endtask
 
@@ -2560,6 +2562,53 @@ module cv_sram_tb;
     check(rollback_requests == 0, "rollback request for a replay row");
     reset_after_fatal(0);
     later_traffic();
+  endtask
+
+  // WORD SLOT ENTRY
+  // Two word writes wait while the row pipeline is stalled, and two bits of the entry behind the
+  // head are flipped. That write touches no row, is answered with an error and posts QUEUE_UE 8.
+  task automatic test_queue_ue_word();
+    bit [PROBE_DATA_W-1:0] value;
+    longint offset[2];
+    logic [STATE_DATA_W-1:0] data[2];
+    int waited = 0;
+    word_rsp_data.delete();
+    word_rsp_error.delete();
+    offset[0] = SLOT1_BASE + 8 * $urandom_range(CKPT_SLOT_BYTES / 8 - 1);
+    offset[1] = SLOT1_BASE + 8 * ((offset[0] - SLOT1_BASE) / 8 + 1 + $urandom_range(7)) %
+        CKPT_SLOT_BYTES;
+    word_round_trip(offset[1]);
+    stall_row_pipe(0);
+    fork
+      begin
+        for (int i = 0; i < 2; i++) begin
+          data[i] = {$urandom, $urandom};
+          word_request(1, offset[i], data[i]);
+        end
+        word.req_valid <= 1'b0;
+      end
+      flip_pair("u_word_slot", value);
+    join
+    check(value[STATE_DATA_W-1:0] == data[1], "the flipped entry is not the second word write");
+    for (int b = 0; b < 8; b++) image[offset[0]+b] = data[0][8*b+:8];
+    handoff_hold = 0;
+    while (word_rsp_data.size() < 2 && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(word_rsp_data.size() == 2, $sformatf("%0d responses for two word writes",
+                                               word_rsp_data.size()));
+    if (word_rsp_data.size() == 2) begin
+      check(!word_rsp_error[0], "word write ahead of the poisoned entry answered with an error");
+      check(word_rsp_error[1], "poisoned word write answered without an error");
+    end
+    drain();
+    wait_cycles(64);
+    check_queue_events('{8});
+    check(!idle.sram_fatal, "full-reset request from the controller for a poisoned word entry");
+    check(rollback_requests == 0, "rollback request for a poisoned word entry");
+    read_back_all();
+    check_handoffs_done();
   endtask
 
   // WORD-PORT WRITE RATE
@@ -2759,6 +2808,46 @@ module cv_sram_tb;
     drain();
   endtask
 
+  // Two 8-byte writes to two codewords of one row, back to back. The second takes the row from
+  // stage 4 while the first is there, so when the first is dropped for an upset byte in stage 3
+  // the second must be dropped too, or it would write the first one's upset byte.
+  int tainted_forwards = 0;
+  int pair_cases = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && dut.u_row_pipe.s1_q.valid && dut.u_row_pipe.s1_q.forward &&
+        dut.u_row_pipe.s4_q.valid && dut.u_row_pipe.s4_q.upset && !dut.u_row_pipe.stall)
+      tainted_forwards++;
+  end
+
+  task automatic data_upset_pair(ref int expected_events[$], ref int lost);
+    int row = $urandom_range(SYS_BASE / ROW_BYTES - 1);
+    int k = $urandom_range(ROW_WORDS - 2);
+    sram_write first;
+    sram_write second;
+    int forwards_before = tainted_forwards;
+    bit hit;
+    snapshot_image();
+    first = make_write(longint'(row) * ROW_BYTES + k * CODEWORD_BYTES + 8, 0, 3, BURST_INCR, 100);
+    second = make_write(longint'(row) * ROW_BYTES + (k + 1) * CODEWORD_BYTES, 0, 3, BURST_INCR,
+                        100);
+    catch_data(DATA_S3, cv_row_pkg::OP_LANE_WRITE, hit);
+    if (hit) begin
+      lose_write(first);
+      expected_events.push_back(7);
+      lost++;
+      // Otherwise the second write reads the row from the RAM after the first was dropped.
+      for (int i = 0; i < 3 && tainted_forwards == forwards_before; i++) @(negedge clk);
+      if (tainted_forwards > forwards_before) begin
+        lose_write(second);
+        expected_events.push_back(7);
+        lost++;
+        pair_cases++;
+      end
+    end
+    drain();
+  endtask
+
   task automatic data_upset_word(int target, ref int expected_events[$]);
     longint offset = SLOT1_BASE + 8 * $urandom_range(CKPT_SLOT_BYTES / 8 - 1);
     logic [STATE_DATA_W-1:0] value = {$urandom, $urandom};
@@ -2854,6 +2943,7 @@ module cv_sram_tb;
         if (target >= DATA_S1) data_upset_word(target, expected_events);
         if (target == DATA_S1 || target == DATA_S2 || target == DATA_OLD) data_upset_replay(target);
       end
+      if (data_target < 0) data_upset_pair(expected_events, lost);
     end
     wait_cycles(50);
     for (int i = 0; i < 3; i++) begin
@@ -2870,6 +2960,8 @@ module cv_sram_tb;
       if (target == DATA_S1 || target == DATA_S2 || target == DATA_OLD) check(
             data_flips[2][target] > 0, $sformatf("no replay row caught in data target %0d", target));
     end
+    $display("INFO %0d write pairs with the second taking the dropped row", pair_cases);
+    if (data_target < 0) check(pair_cases > 0, "no write took its row from a dropped write");
     check_queue_events(expected_events);
     check(rollback_requests == lost, $sformatf("%0d rollback requests for %0d lost lane writes",
                                                rollback_requests, lost));
@@ -3006,6 +3098,7 @@ module cv_sram_tb;
       "mark_upsets": test_mark_upsets();
       "data_upsets": test_data_upsets();
       "word_rate": test_word_rate();
+      "queue_ue_word": test_queue_ue_word();
       "handoff_sources": test_handoff_sources();
       "queue_ue_ar": test_queue_ue_ar();
       "queue_ue_r": test_queue_ue_r();

@@ -75,6 +75,7 @@ package cv_sram_tb_pkg;
   int queue_pair_bit[2];
   int queue_pair_copy[2];
   bit queue_pair_plain = 0;  // depth one: flip unchecked head bits instead of copies
+  bit queue_pair_head = 0;  // flip the head of a deeper queue, as of a depth-one slot
   bit [PROBE_DATA_W-1:0] queue_pair_value;  // entry bits before the flips
 
   function automatic int register_queue(int store_w, int width, int checked_w, string path);

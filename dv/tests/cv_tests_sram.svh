@@ -524,7 +524,17 @@
                 sup_fault_o == RAIL_FAULT);
     if (sup_fault_o != RAIL_FAULT) return;
     expect_full_reset_stop(3'b111);
-    queue_expect_record(QUEUE_ROW_DATA);
+    // The state words chained behind the dropped one are dropped too, and their reports may
+    // make more than one record.
+    begin
+      int unsigned found;
+      logic [AXI_ADDR_W-1:0] addr;
+      logic [ECC_SYND_W-1:0] syndrome;
+      ev_find_records(EVT_QUEUE_UE, found, addr, syndrome);
+      expect_true("QUEUE_UE records", found >= 1);
+      expect_equal("QUEUE_UE queue number", 64'(addr), 64'(QUEUE_ROW_DATA));
+      expect_equal("QUEUE_UE syndrome", 64'(syndrome), 0);
+    end
     queue_supervisor_restart();
   endtask
 

@@ -54,9 +54,11 @@ package cv_row_pkg;
     word_mark_e [ROW_WORDS-1:0] mark;     // replay row, logged class of each codeword
   } op_ctrl_t;
 
-  // Payload part, plain flops.
+  // Payload part, plain flops. Bytes that stage 3 re-encodes carry an even parity bit each from
+  // their source on.
   typedef struct packed {
     logic [ROW_STRB_W-1:0]                 strb;
+    logic [ROW_STRB_W-1:0]                 parity;
     logic [ROW_WORDS-1:0][ECC_CHECK_W-1:0] check;
     logic [ROW_WORDS-1:0][ECC_DATA_W-1:0]  data;
   } op_data_t;
@@ -65,6 +67,8 @@ package cv_row_pkg;
   typedef struct packed {
     logic     valid;
     logic     forward;  // old row comes from the row write stage
+    logic     chain;    // old row comes from the word write one stage ahead
+    logic     tainted;  // old row came from a row write that was dropped
     op_ctrl_t ctrl;
   } row_stage_t;
 
@@ -89,6 +93,15 @@ package cv_row_pkg;
       end
     end
     return row;
+  endfunction
+
+  // BYTE PARITY
+  function automatic logic [WORD_BYTES-1:0] byte_parity(logic [ECC_DATA_W-1:0] data);
+    logic [WORD_BYTES-1:0] parity;
+    for (int unsigned index = 0; index < WORD_BYTES; index++) begin
+      parity[index] = ^data[index*8+:8];
+    end
+    return parity;
   endfunction
 
   // ADDRESSES

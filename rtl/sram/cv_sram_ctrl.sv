@@ -58,7 +58,9 @@ module cv_sram_ctrl
   localparam int unsigned QUEUE_W = 4;
   localparam int unsigned QUEUE_B = 5;
   localparam int unsigned QUEUE_REPLAY = 6;
-  localparam int unsigned QUEUES = 7;
+  localparam int unsigned QUEUE_ROW_DATA = 7;
+  localparam int unsigned QUEUE_WORD = 8;
+  localparam int unsigned QUEUES = 9;
 
   logic [11:0] corrected;
 
@@ -185,12 +187,14 @@ module cv_sram_ctrl
   logic replay_empty;
   logic replay_full;
 
-  logic unused_word_slot_count;
-  logic [1:0] unused_word_slot_check;
+  // Two entries, so a request is taken in every cycle while the head issues. The head is held in
+  // three copies and the entry behind it under check bits.
+  logic [1:0] unused_word_slot_count;
+  logic word_poisoned;
 
   cv_sram_queue #(
       .WIDTH    ($bits(word_entry_t)),
-      .DEPTH    (1),
+      .DEPTH    (2),
       .CHECKED_W($bits(word_entry_t))
   ) u_word_slot (
       .clk            (clk),
@@ -202,8 +206,8 @@ module cv_sram_ctrl
       .empty_o        (word_empty),
       .full_o         (word_full),
       .count_o        (unused_word_slot_count),
-      .uncorrectable_o    (unused_word_slot_check[0]),
-      .uncorrectable_new_o(unused_word_slot_check[1]),
+      .uncorrectable_o    (word_poisoned),
+      .uncorrectable_new_o(queue_error[QUEUE_WORD]),
       .tmr_corrected_o(corrected[3])
   );
 
@@ -283,6 +287,15 @@ module cv_sram_ctrl
   logic [WORD_SEL_W-1:0] word_sel;
   logic [WORD_SEL_W-1:0] rec_sel;
 
+  // Word-port bytes get their parity from the voted head.
+  logic [STATE_DATA_W/8-1:0] word_parity;
+
+  always_comb begin
+    for (int unsigned index = 0; index < STATE_DATA_W / 8; index++) begin
+      word_parity[index] = ^word_head.wdata[index*8+:8];
+    end
+  end
+
   assign replay_words = row_split(replay_head.row);
   assign word_sel = word_head.addr[BANK_SEL_LSB-1:WORD_SEL_LSB];
   assign rec_sel = rec_head.addr[BANK_SEL_LSB-1:WORD_SEL_LSB];
@@ -296,6 +309,7 @@ module cv_sram_ctrl
     cand_ctrl[CAND_REPLAY].full = '1;
     cand_ctrl[CAND_REPLAY].mark = replay_head.mark;
     cand_data[CAND_REPLAY].strb = '1;
+    cand_data[CAND_REPLAY].parity = '0;
     for (int unsigned index = 0; index < ROW_WORDS; index++) begin
       cand_data[CAND_REPLAY].check[index] = replay_words[index].check;
       cand_data[CAND_REPLAY].data[index]  = replay_words[index].data;
@@ -311,17 +325,21 @@ module cv_sram_ctrl
     cand_data[CAND_FIX] = '0;
     cand_data[CAND_FIX].check[fix_word] = fix_syndrome;
 
+    // A poisoned head touches no row and is answered with an error.
     cand_valid[CAND_WORD] = !word_empty;
     cand_ctrl[CAND_WORD] = '0;
     cand_ctrl[CAND_WORD].kind = word_head.write ? OP_WORD_WRITE : OP_WORD_READ;
     cand_ctrl[CAND_WORD].row_addr = word_head.addr[SRAM_OFFSET_W-1:BANK_SEL_LSB];
-    cand_ctrl[CAND_WORD].touches_row = 1'b1;
-    cand_ctrl[CAND_WORD].needs_read = 1'b1;
+    cand_ctrl[CAND_WORD].touches_row = !word_poisoned;
+    cand_ctrl[CAND_WORD].needs_read = !word_poisoned;
+    cand_ctrl[CAND_WORD].refused = word_poisoned;
     cand_ctrl[CAND_WORD].word_sel = word_sel;
     cand_ctrl[CAND_WORD].half_sel = word_head.addr[$clog2(STATE_DATA_W/8)];
-    cand_ctrl[CAND_WORD].encode = word_head.write ? ROW_WORDS'(1) << word_sel : '0;
-    cand_data[CAND_WORD].strb = word_head.write ?
+    cand_ctrl[CAND_WORD].encode = (word_head.write && !word_poisoned) ?
+        ROW_WORDS'(1) << word_sel : '0;
+    cand_data[CAND_WORD].strb = (word_head.write && !word_poisoned) ?
         ROW_STRB_W'(8'hff) << (8 * {word_sel, cand_ctrl[CAND_WORD].half_sel}) : '0;
+    cand_data[CAND_WORD].parity = {ROW_WORDS * HALVES{word_parity}};
     cand_data[CAND_WORD].check = '0;
     cand_data[CAND_WORD].data = {ROW_WORDS * HALVES{word_head.wdata}};
 
@@ -334,6 +352,7 @@ module cv_sram_ctrl
     cand_ctrl[CAND_REC].word_sel = rec_sel;
     cand_ctrl[CAND_REC].full = ROW_WORDS'(1) << rec_sel;
     cand_data[CAND_REC].strb = ROW_STRB_W'({WORD_BYTES{1'b1}}) << (WORD_BYTES * rec_sel);
+    cand_data[CAND_REC].parity = '0;
     cand_data[CAND_REC].check = {ROW_WORDS{rec_head.word.check}};
     cand_data[CAND_REC].data = {ROW_WORDS{rec_head.word.data}};
 
@@ -349,6 +368,7 @@ module cv_sram_ctrl
 
   // ROW PIPELINE
   logic   row_idle;
+  logic   row_rollback;
   logic   access_valid;
   event_t access_event;
   logic   patrol_valid;
@@ -383,6 +403,8 @@ module cv_sram_ctrl
       .b_lost_o          (b_lost),
       .b_error_o         (queue_error[QUEUE_B]),
       .replay_error_o    (queue_error[QUEUE_REPLAY]),
+      .data_error_o      (queue_error[QUEUE_ROW_DATA]),
+      .data_rollback_o   (row_rollback),
       .rsp_valid_o       (word.rsp_valid),
       .rsp_rdata_o       (word.rsp_rdata),
       .rsp_error_o       (word.rsp_error),
@@ -469,8 +491,8 @@ module cv_sram_ctrl
   // FULL-RESET AND ROLLBACK REQUESTS
   // A lost AR, R, AW or B entry carried the order tag that routes its response, so the lanes
   // would wait for it for ever. A replay row that does not decode leaves memory unlike its
-  // checkpoint image. The full-reset request stands until a reset. A refused W beat lost lane
-  // data that a rollback restores.
+  // checkpoint image. The full-reset request stands until a reset. A refused W beat, and a lane
+  // write dropped for upset data, lost lane data that a rollback restores.
   logic fatal_q;
 
   cv_tmr_reg #(
@@ -485,7 +507,7 @@ module cv_sram_ctrl
   );
 
   assign idle.sram_fatal = fatal_q;
-  assign idle.sram_rollback = queue_error[QUEUE_W];
+  assign idle.sram_rollback = queue_error[QUEUE_W] || row_rollback;
 
   // QUEUE ERROR REPORTS
   logic [QUEUES-1:0] queue_pending_q;

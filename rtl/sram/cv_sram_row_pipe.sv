@@ -42,6 +42,10 @@ module cv_sram_row_pipe
     // A replay row that does not decode
     output logic replay_error_o,
 
+    // A row operation dropped for upset data, and whether it was a lane write
+    output logic data_error_o,
+    output logic data_rollback_o,
+
     // Word port responses
     output logic                    rsp_valid_o,
     output logic [STATE_DATA_W-1:0] rsp_rdata_o,
@@ -71,6 +75,7 @@ module cv_sram_row_pipe
     logic                   b_push;
     logic                   rsp;
     logic                   error;
+    logic                   upset;    // dropped, so a row forwarded from here is tainted
     logic [AXI_ID_W-1:0]    id;
     logic [ORDER_IDX_W-1:0] tag;
   } done_t;
@@ -85,8 +90,10 @@ module cv_sram_row_pipe
     logic [ORDER_IDX_W-1:0] tag;
   } b_entry_t;
 
-  // Row bytes and check bits of a stage, in plain flops. The strobes travel apart, triplicated.
+  // Row bytes with their check bits or byte parity, in plain flops. The strobes travel apart,
+  // triplicated.
   typedef struct packed {
+    logic [ROW_STRB_W-1:0]                 parity;
     logic [ROW_WORDS-1:0][ECC_CHECK_W-1:0] check;
     logic [ROW_WORDS-1:0][ECC_DATA_W-1:0]  data;
   } stage_data_t;
@@ -97,7 +104,7 @@ module cv_sram_row_pipe
     logic [ROW_STRB_W-1:0] s3;
   } strobes_t;
 
-  logic [5:0] corrected;
+  logic [6:0] corrected;
 
   row_stage_t s1_q;
   row_stage_t s2_q;
@@ -168,17 +175,24 @@ module cv_sram_row_pipe
   // SAME-ROW ORDER
   // A row in stage 1 or 2, or in stage 3 before its last cycle, holds a younger request back.
   // In its last stage-3 cycle the row is taken from stage 4 one cycle later instead of the macro.
+  // A word write may follow a word write of its row straight from stage 1 (a chain). It reads
+  // no bank and takes the row and syndromes of the write ahead when it enters stage 3. Only the
+  // stage-1 operation is compared then, because it is the youngest of its row and has itself
+  // waited or chained.
   logic hit1;
   logic hit2;
   logic hit3;
+  logic chain;
   logic blocked;
   logic forward;
 
   assign hit1 = s1_q.valid && s1_q.ctrl.touches_row && (s1_q.ctrl.row_addr == next_op.row_addr);
   assign hit2 = s2_q.valid && s2_q.ctrl.touches_row && (s2_q.ctrl.row_addr == next_op.row_addr);
   assign hit3 = s3_q.valid && s3_q.ctrl.touches_row && (s3_q.ctrl.row_addr == next_op.row_addr);
-  assign blocked = next_op.touches_row && (hit1 || hit2 || (hit3 && !s3_last));
-  assign forward = next_op.touches_row && hit3 && s3_last;
+  assign chain = next_op.touches_row && hit1 && (s1_q.ctrl.kind == OP_WORD_WRITE) &&
+      (next_op.kind == OP_WORD_WRITE);
+  assign blocked = next_op.touches_row && (hit1 ? !chain : (hit2 || (hit3 && !s3_last)));
+  assign forward = next_op.touches_row && !hit1 && hit3 && s3_last;
 
   // ISSUE
   logic b_needed;
@@ -200,7 +214,7 @@ module cv_sram_row_pipe
   // A logged operation starts only while the undo log is ready.
   assign issue_ok = pick_valid && !stall && (misc_q.hold == '0) && !blocked && b_credit &&
       (!next_op.logged || handoff_ready_i);
-  assign needs_bank = next_op.needs_read && !forward;
+  assign needs_bank = next_op.needs_read && !forward && !chain;
   assign issue = issue_ok && (!needs_bank || read_grant_i);
 
   assign read_req_o = issue_ok && needs_bank;
@@ -228,14 +242,24 @@ module cv_sram_row_pipe
   sram_row_t s1_row;
   sram_row_t s1_held_q;
 
-  assign s1_d = stall ? s1_q : '{valid: issue, forward: forward, ctrl: next_op};
+  assign s1_d = stall ? s1_q : '{
+          valid: issue,
+          forward: forward,
+          chain: chain,
+          tainted: 1'b0,
+          ctrl: next_op
+      };
   assign held_d = stall;
   assign s1_row = held_q ? s1_held_q :
       s1_q.forward ? s4_new_q : bank_data_i[s1_q.ctrl.row_addr[SRAM_BANK_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      s1_data_q <= '{check: cand_data_i[pick].check, data: cand_data_i[pick].data};
+      s1_data_q <= '{
+          parity: cand_data_i[pick].parity,
+          check: cand_data_i[pick].check,
+          data: cand_data_i[pick].data
+      };
     end
     if (stall && !held_q) begin
       s1_held_q <= s1_row;
@@ -243,7 +267,15 @@ module cv_sram_row_pipe
   end
 
   // STAGE 2, SYNDROMES
-  assign s2_d = stall ? s2_q : s1_q;
+  // A row forwarded from a stage-4 write that was dropped is not what the RAM holds, so the
+  // operation that took it is dropped too.
+  always_comb begin
+    s2_d = s2_q;
+    if (!stall) begin
+      s2_d = s1_q;
+      s2_d.tainted = s1_q.forward && s4_q.upset;
+    end
+  end
 
   // A replay row reads no bank, so stage 2 takes the row itself. Its syndromes then check the
   // copy that stage 3 writes.
@@ -331,6 +363,29 @@ module cv_sram_row_pipe
     end
   end
 
+  // DATA CHECKS
+  // Bytes to be re-encoded are checked against their parity, and every codeword of the old row
+  // against the parity bit of the syndrome taken in stage 2, because a flop upset in stage 3 would
+  // otherwise land under fresh check bits. The checks run beside the merge and encode path and
+  // act in the last stage-3 cycle. The stage flops hold still until then, so an upset in an
+  // earlier cycle of the stage is still seen.
+  logic [ROW_WORDS-1:0] new_bad;
+  logic [ROW_WORDS-1:0] old_bad;
+  logic reads_row;
+  logic upset;
+
+  always_comb begin
+    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
+      new_bad[word] = s3_q.ctrl.encode[word] &&
+          (((byte_parity(s3_data_q.data[word]) ^ s3_data_q.parity[word*WORD_BYTES+:WORD_BYTES]) &
+          strobes_q.s3[word*WORD_BYTES+:WORD_BYTES]) != '0);
+      old_bad[word] = (^raw_words[word]) != syndrome_q[word][ECC_SYND_W-1];
+    end
+  end
+
+  assign reads_row = s3_q.ctrl.touches_row && (s3_q.ctrl.kind != OP_REPLAY);
+  assign upset = reads_row && ((new_bad != '0) || (old_bad != '0) || s3_q.tainted);
+
   // ROW RESULT
   logic row_bad;
   logic [ROW_WORDS-1:0] selected;
@@ -417,38 +472,50 @@ module cv_sram_row_pipe
     end
   end
 
-  assign row_write = s3_q.ctrl.touches_row && ((written | fixes) != '0);
+  assign row_write = s3_q.ctrl.touches_row && ((written | fixes) != '0) && !upset;
 
   assign read_data = double_error[s3_q.ctrl.word_sel] ? raw_words[s3_q.ctrl.word_sel].data :
       fixed_words[s3_q.ctrl.word_sel].data;
 
   always_comb begin
     unique case (s3_q.ctrl.kind)
-      OP_LANE_WRITE: op_error = s3_q.ctrl.refused || (kept != '0);
-      OP_WORD_WRITE: op_error = kept[s3_q.ctrl.word_sel];
-      OP_WORD_READ: op_error = double_error[s3_q.ctrl.word_sel];
+      OP_LANE_WRITE: op_error = s3_q.ctrl.refused || (kept != '0) || upset;
+      OP_WORD_WRITE: op_error = s3_q.ctrl.refused || kept[s3_q.ctrl.word_sel] || upset;
+      OP_WORD_READ: op_error = s3_q.ctrl.refused || double_error[s3_q.ctrl.word_sel] || upset;
       default: op_error = 1'b0;
     endcase
   end
 
   // PIPELINE ADVANCE
+  // A chained word write enters stage 3 as the write ahead of it leaves, and takes that write's
+  // new row with its syndromes: zero for the codeword it re-encoded, its own for the others.
+  logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] chain_syndrome;
+
+  always_comb begin
+    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
+      chain_syndrome[word] = (s3_q.ctrl.encode[word] && !kept[word]) ? '0 : syndrome_q[word];
+    end
+  end
+
   always_comb begin
     s3_d = s3_q;
     pending_d = pending_q;
     if (!stall && s3_advance) begin
       s3_d = s2_q;
+      s3_d.tainted = s2_q.tainted || (s2_q.chain && upset);
       pending_d = s2_q.ctrl.encode;
     end else if (!stall) begin
       pending_d[current] = 1'b0;
     end
   end
 
-  assign syndrome_next = (!stall && s3_advance) ? syndrome_d : syndrome_q;
+  assign syndrome_next = (!stall && s3_advance) ? (s2_q.chain ? chain_syndrome : syndrome_d) :
+      syndrome_q;
 
   always_ff @(posedge clk) begin
     if (!stall && s3_advance) begin
       s3_data_q <= s2_data_q;
-      s3_raw_q  <= s2_raw_q;
+      s3_raw_q  <= s2_q.chain ? row_join(new_words) : s2_raw_q;
     end
   end
 
@@ -488,6 +555,7 @@ module cv_sram_row_pipe
           b_push: (s3_q.ctrl.kind == OP_LANE_WRITE) && s3_q.ctrl.last,
           rsp: (s3_q.ctrl.kind == OP_WORD_WRITE) || (s3_q.ctrl.kind == OP_WORD_READ),
           error: op_error,
+          upset: upset,
           id: s3_q.ctrl.id,
           tag: s3_q.ctrl.tag
       };
@@ -604,9 +672,9 @@ module cv_sram_row_pipe
   logic access_active;
 
   assign access_word = (s3_q.ctrl.kind == OP_WORD_READ) ? s3_q.ctrl.word_sel : current;
-  assign access_active = s3_q.valid && ((s3_q.ctrl.kind == OP_WORD_READ) ||
-      ((pending_q != '0) && !whole[current] && ((s3_q.ctrl.kind == OP_LANE_WRITE) ||
-      (s3_q.ctrl.kind == OP_WORD_WRITE))));
+  assign access_active = s3_q.valid && s3_q.ctrl.touches_row &&
+      ((s3_q.ctrl.kind == OP_WORD_READ) || ((pending_q != '0) && !whole[current] &&
+      ((s3_q.ctrl.kind == OP_LANE_WRITE) || (s3_q.ctrl.kind == OP_WORD_WRITE))));
   assign access_valid_o = !stall && access_active &&
       (single_error[access_word] || double_error[access_word]);
   assign access_event_o = '{
@@ -665,6 +733,11 @@ module cv_sram_row_pipe
         class_lost[word] = !(double_error[word] && !syndrome_q[word][ECC_SYND_W-1]);
         default: class_lost[word] = double_error[word];
       endcase
+      // A flip after the stage-2 syndrome on a codeword that already has an error may make it
+      // uncorrectable or alias it to a false correction.
+      if (old_bad[word] && (syndrome_q[word] != '0)) begin
+        class_lost[word] = 1'b1;
+      end
     end
   end
 
@@ -681,6 +754,27 @@ module cv_sram_row_pipe
   );
 
   assign replay_error_o = replay_bad;
+
+  // DROPPED OPERATIONS
+  logic [1:0] dropped;
+
+  cv_tmr_reg #(
+      .WIDTH(2)
+  ) u_dropped (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        ({
+                      !stall && s3_q.valid && s3_last && upset &&
+                          (s3_q.ctrl.kind == OP_LANE_WRITE),
+                      !stall && s3_q.valid && s3_last && upset
+                  }),
+      .q_o        (dropped),
+      .corrected_o(corrected[6])
+  );
+
+  assign data_error_o = dropped[0];
+  assign data_rollback_o = dropped[1];
 
   // IDLE
   // Patrol rows do not count. They keep same-row order with replay rows, so a patrol write-back

@@ -60,9 +60,11 @@ module cv_sram_write_merge
     op_ctrl_t ctrl;
   } slot_t;
 
-  // Slot bytes in plain flops. Whole codewords keep the lane check bits with them, and the
-  // merged strobes sit apart in triplicated registers.
+  // Slot bytes in plain flops. Whole codewords keep the lane check bits with them, every byte
+  // keeps the parity bit it got from the corrected beat, and the merged strobes sit apart in
+  // triplicated registers.
   typedef struct packed {
+    logic [ROW_STRB_W-1:0]                 parity;
     logic [ROW_WORDS-1:0][ECC_CHECK_W-1:0] check;
     logic [ROW_WORDS-1:0][ECC_DATA_W-1:0]  data;
   } slot_data_t;
@@ -142,6 +144,10 @@ module cv_sram_write_merge
       .corrected_o    (beat_single_error),
       .uncorrectable_o(beat_double_error)
   );
+
+  logic [WORD_BYTES-1:0] beat_parity;
+
+  assign beat_parity = byte_parity(beat_data);
 
   // Burst length is counted here and WLAST is not needed.
   assign unused_wlast = w_head.last;
@@ -256,7 +262,12 @@ module cv_sram_write_merge
   always_comb begin
     if (same_row) begin
       base_ctrl = open_q.ctrl;
-      base_data = '{strb: open_strb, check: open_data_q.check, data: open_data_q.data};
+      base_data = '{
+          strb: open_strb,
+          parity: open_data_q.parity,
+          check: open_data_q.check,
+          data: open_data_q.data
+      };
     end else begin
       base_ctrl = '0;
       base_ctrl.kind = OP_LANE_WRITE;
@@ -275,6 +286,7 @@ module cv_sram_write_merge
         if (w_head.strb[lane_byte]) begin
           merged_data.data[beat_word][lane_byte*8+:8] = beat_data[lane_byte*8+:8];
           merged_data.strb[beat_word*WORD_BYTES+lane_byte] = 1'b1;
+          merged_data.parity[beat_word*WORD_BYTES+lane_byte] = beat_parity[lane_byte];
         end
       end
 
@@ -326,12 +338,20 @@ module cv_sram_write_merge
 
   always_ff @(posedge clk) begin
     if (beat_take && !direct) begin
-      open_data_q <= '{check: merged_data.check, data: merged_data.data};
+      open_data_q <= '{
+          parity: merged_data.parity,
+          check: merged_data.check,
+          data: merged_data.data
+      };
     end
     if (move_open) begin
       cand_data_q <= open_data_q;
     end else if (direct) begin
-      cand_data_q <= '{check: merged_data.check, data: merged_data.data};
+      cand_data_q <= '{
+          parity: merged_data.parity,
+          check: merged_data.check,
+          data: merged_data.data
+      };
     end
   end
 
@@ -374,7 +394,12 @@ module cv_sram_write_merge
   end
 
   assign op_valid_o = cand_q.valid;
-  assign op_data_o = '{strb: cand_strb, check: cand_data_q.check, data: cand_data_q.data};
+  assign op_data_o = '{
+          strb: cand_strb,
+          parity: cand_data_q.parity,
+          check: cand_data_q.check,
+          data: cand_data_q.data
+      };
 
   // REFUSED BEAT REPORT
   logic beat_lost;
