@@ -145,10 +145,22 @@ The bank pipeline was model-checked before its RTL, and these rules were fixed t
   SLVERR.
 - An overdue patrol read goes ahead of a waiting lane request.
 
-The RTL adds two choices of its own. Patrol reads use the row pipeline, so they see the same
+A row write dropped for upset data, with the taint of the operations that took its row, was
+added to the model later. The word-write chain is not modelled on its own, because the model
+forwards the written row to every younger access of the row.
+
+The RTL adds choices of its own. Patrol reads use the row pipeline, so they see the same
 forwarding as writes. A correction write-back re-reads its row in order with the writes and
 repairs only the codeword that was reported, so it can never land over newer data. A logged row
 write waits in the last stage until the undo-log hand-off is taken.
+
+Word writes to one row are chained, so the eight state words of a slot row are written on eight
+consecutive cycles. A word write may issue while a word write of its row is in stage 1. It reads
+no bank, and when it enters stage 3 it loads the new row of the write ahead, which enters stage
+4 at the same edge, into its old-row register, with that write's syndromes (zero for the
+codeword it re-encoded, its own for the others). Every other same-row request still waits for
+the last stage-3 cycle of the youngest operation of its row and takes the row from stage 4. The
+word slot holds two entries, so it takes a request in every cycle while its head issues.
 
 The old row on the hand-off is corrected, unless it holds an uncorrectable codeword. Such a row
 is handed over as read, because a correction next to an uncorrectable codeword may be false. A
@@ -156,8 +168,8 @@ is handed over as read, because a correction next to an uncorrectable codeword m
 marks from its uncorrectable and single-error flags and the parity bit of the registered
 syndrome, and they are loaded into a stage-4 register beside the old row. The only logic on the
 way is the OR of the four uncorrectable flags that selects the raw row, and it is off the merge
-path. The mark register is plain flops like the old row. A flip in it has the effect of a flip of
-the stored mark, which the replay checks as described for the undo log.
+path. The mark register is triplicated, because a flipped mark would log a clean codeword as
+marked, where it loses its SECDED protection.
 
 The macro output is undefined after a cycle without an access, so a row read in stage 1 is
 copied into a register in the first cycle of a stall. A replay row is taken only while the write
@@ -304,13 +316,24 @@ lane alike or writes the wrong SRAM bytes under fresh check bits:
   ``cv_tmr_reg``.
 
 The strobe vote in stage 3 runs beside the SECDED correction, so it does not lengthen the merge
-and encode path. Two single-copy paths remain, and an upset in either is written into the SRAM
-under valid check bits:
+and encode path.
 
-- data bytes of a partly written codeword, lane or word-port write alike, held in plain flops in
-  the write merge and row stages 1 to 3 with no check bits until stage 3 encodes them;
-- the old row in stage 3, whose syndromes are taken in stage 2, so a flop that flips there after
-  its syndrome is carried into the re-encoded bytes of a partly written codeword.
+Data bytes that stage 3 re-encodes carry one even parity bit each, from the corrected W beat in
+the write merge or the voted word slot head, through the open and candidate slots and row stages
+1 to 3. A merged beat replaces bytes with their parity, and untouched bytes keep theirs, so the
+write merge needs no encoder. In the last stage-3 cycle two checks run beside the merge and
+encode path:
+
+- the parity of every strobed byte of a codeword that is re-encoded;
+- the overall parity of every codeword of the old row in the stage-3 register against the parity
+  bit of the syndrome that stage 2 took, which finds a flop that flipped after the syndrome.
+
+A failed check drops the operation in stage 4 (no row write, no hand-off, an error answer) and
+sets a triplicated flag there. An operation that took its row from that stage-4 row, by the
+stage-1 forward or by a chain, inherits the flag and is dropped too. Whole codewords, the encoded
+check bits and the stage-4 rows keep valid check bits beside their data, so an upset there is
+stored as a codeword error. The replay's mark-error bits are triplicated for the same reason as
+the stage-4 marks.
 
 SEFI watchdog
 -------------

@@ -2,8 +2,8 @@ Design review
 =============
 
 The architecture plan was reviewed twice before the RTL was written, and the changes to the
-request path, to the undo-log entry and to the handling of uncorrectable SRAM queue entries once
-each before their RTL. Each reviewer worked concrete cases through the plan and
+request path, to the undo-log entry, to the handling of uncorrectable SRAM queue entries and to
+the SRAM row-stage data check and word-port chaining once each before their RTL. Each reviewer worked concrete cases through the plan and
 reported only faults that could be shown with a failing case.
 The table keeps every finding, the fix now in the design, and the test or run that covers it.
 Test names refer to ``dv/tests/tests.list`` and ``dv/tests/tests_long.list`` (top level, with
@@ -279,9 +279,10 @@ syndrome class that the design now uses.
      - A flag flop upset in SRAM stage 4 turned a clean codeword into a valid flagged one, which
        lost its SECDED protection in the log.
      - low
-     - The SRAM registers the mark itself and the log stores it unchanged, so a flop upset acts
-       like an upset of the stored mark.
-     - not covered (no upset test targets the stage-4 mark register)
+     - The SRAM registers the mark itself and the log stores it unchanged. The stage-4 mark
+       register and the replay's mark-error bits were later triplicated.
+     - SRAM ``mark_upsets`` (one copy flipped while a logged row waits in stage 4); undo
+       ``undo_mark_error_upset`` (one copy flipped in every replay cycle)
    * - UM-4
      - A false correction of a codeword beside an uncorrectable one was logged as clean and
        written by the replay, so memory differed from the committed image and the ``MBU`` and
@@ -333,10 +334,9 @@ its RTL was written.
      - After issue, a word-port write travels in plain stage flops and is encoded afresh in stage
        3, so one upset commits a wrong state word. The plan presented the word slot as covered.
      - medium
-     - None in this change. The text no longer claims coverage, and the single-copy path is listed
-       under Self-protection in the architecture note. Closing it needs check bits carried through
-       the row stages, a change of its own.
-     - not covered
+     - None in this change. Closed later by the row-stage data check (byte parity from the
+       source and an old-row parity check in stage 3, reviewed below as WD-1 to WD-4).
+     - SRAM ``data_upsets``; ``sram_row_upset_word`` 107
    * - QU-4
      - Gating every AR beat with the poisoned head stalled an older burst that was already issuing.
      - low
@@ -350,3 +350,54 @@ its RTL was written.
      - The cycle and order are free, only the coalescing rule is kept, and the waiting device
        responses and ``m_rready_o`` are stated.
      - specification text
+
+SRAM row data review
+--------------------
+
+The change that carries byte parity with re-encoded SRAM write data, checks the old row in stage
+3 and chains word writes to one row was reviewed before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - WD-1
+     - A lane write dropped for an upset byte in stage 3 was still forwarded from stage 4. A
+       second lane write to the same row took the merged row with the flipped byte under fresh
+       check bits, wrote it with OKAY and logged it as its old row, so the rollback the first
+       write asked for restored the corrupted row. A patrol or correction write-back behind it
+       did the same without a log entry.
+     - high
+     - A dropped operation leaves a triplicated flag in stage 4. An operation that takes its row
+       from that stage, by the stage-1 forward or by a chain, inherits it and is dropped too,
+       whatever its kind, with SLVERR, an error answer or no write-back.
+     - SRAM ``data_upsets`` (pairs of writes to two codewords of one row, the second forwarded
+       from the dropped first); ``sram_row_upset_lane`` 108 (rollback to the committed image)
+   * - WD-2
+     - The same-row assertions of the controller checker fired on every chained word write,
+       because a chained operation holds the row of the write in the next stage.
+     - medium
+     - Chained operations are exempt from those properties, and new ones check that a chain links
+       two word writes of one row in adjacent stages and that the follower enters stage 3 with
+       the row the leader leaves for stage 4.
+     - controller checker in every SRAM and top-level test; SRAM ``word_rate``, ``word_row``
+   * - WD-3
+     - The new ``QUEUE_UE`` address 7 was claimed by this change and by the router AR table
+       change.
+     - medium
+     - Address 7 names the SRAM row-stage data, 8 the SRAM word slot and 9 the router AR table.
+     - SRAM ``data_upsets`` (address 7), ``queue_ue_word`` (address 8)
+   * - WD-4
+     - The bank pipeline protocol model holds only the bypasses of the plan, so the chain, its
+       issue rule and a write dropped in stage 4 are not model-checked.
+     - medium
+     - The model gains one data upset of a lane write in the merge stage. The dropped write
+       forwards its row to the younger row operations of its row, as the RTL does, and taints
+       them. The chain is not modelled on its own, because the model already forwards the
+       written row to every younger access of the row.
+     - protocol model ``bank`` and its planted fault ``bank_dropped_row_untainted``

@@ -423,6 +423,9 @@ adjacent physical bits belong to four codewords. Byte address bits 5:4 select th
   with two or more erroneous codewords is reported as ``MBU`` and not written back if any of them
   is uncorrectable.
 
+The word port takes a request in every cycle, also when consecutive word writes go to one row,
+as the state words of a checkpoint slot do.
+
 The controller reports idle to the sequencer when its lane, word, record and replay queues are
 empty, no row or read operation is in flight, no correction write-back waits, and no R beat, B or
 word response is left to deliver. Patrol reads do not count. They keep the same-row order of the
@@ -466,6 +469,12 @@ controller acts as below.
    * - replay row
      - 6
      - the full-reset request is raised
+   * - row stage data
+     - 7
+     - the row operation writes nothing, as described under Row stage data
+   * - word slot
+     - 8
+     - the request touches no row and is answered with an error
 
 An AR, R, AW or B entry carries the order-table entry that routes its response, so once the entry
 is lost the response cannot be routed. Without it the lanes cannot halt and a rollback cannot
@@ -496,8 +505,38 @@ codewords all pass is written as it arrived with no event, so a codeword logged 
 reads as uncorrectable again. A single-bit error in a codeword with mark 0 or 1 is left for a
 later read or patrol read.
 
-The word, record and replay slots hold one entry each, in three copies rather than under check
-bits, so an upset copy is outvoted.
+The record and replay slots hold one entry each, in three copies rather than under check bits,
+so an upset copy is outvoted. The word slot holds two entries. Its head is kept in three copies and
+the entry behind it under check bits like the lane queues. A word request whose entry cannot be
+corrected is not performed and is answered with an error, so a spare-slot write raises the
+full-reset request as described under Checkpoint sequence.
+
+Row stage data
+~~~~~~~~~~~~~~
+
+Every byte that the controller merges into a partly written codeword and encodes afresh carries
+an even parity bit from its source to the merge. Lane bytes get it from the corrected W beat, and
+word-port bytes from the word slot head. Before a row is written, the controller checks the
+parity of every such byte and the overall parity of every codeword of the row as read against
+the syndrome it took of that row. Whole codewords (lane codewords with their own check bits,
+event records, replay rows) and correction write-backs keep their check bits the whole way, so
+an upset there is stored as a codeword error and found by the next read.
+
+An operation that fails this check writes nothing, makes no undo-log entry and posts
+``QUEUE_UE`` with address 7:
+
+- a lane write answers SLVERR in the B of its burst and requests a rollback, as a refused W beat
+  does;
+- a word write or word read is answered with an error;
+- a correction write-back or patrol write-back is dropped, and the codeword keeps its error until
+  a later read or patrol read finds it;
+- an event record is lost.
+
+An operation that took its row from a dropped one, because it followed it to the same row, is
+dropped the same way, so the rows in memory never hold bytes of a write that was not performed.
+A replay row is not dropped. A codeword of it that already had an error and fails the parity
+check counts as out of its class (see Queue entries), and a clean codeword is written with the
+flip, which a later read corrects.
 
 ``QUEUE_UE`` is posted in slot 0 with lane 0 and syndrome 0. A queue that reports again before its
 record is posted makes one record. The cycle of the record, and its order against ``SRAM_CE`` and

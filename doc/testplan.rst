@@ -606,8 +606,30 @@ Shared SRAM
        ``queue_ue_b``, ``queue_ue_replay``, ``queue_ue_slots``; queue and controller checkers;
        ``sram_queue_ue_ar`` 104, ``sram_queue_ue_aw`` 105 (full-reset request, then a supervisor
        reset and the program again) and ``sram_queue_ue_w`` 106 (SLVERR B, rollback to the
-       committed image)
+       committed image); SRAM ``queue_ue_word`` (a poisoned word-slot entry answered with an
+       error, ``QUEUE_UE`` 8)
      - partial (no top-level test of an R, B, write-back or replay-row entry)
+     - none
+   * - SM-14
+     - A byte that is re-encoded and fails its parity, or an old-row codeword whose parity no
+       longer matches its syndrome, drops the row operation with ``QUEUE_UE`` 7: a lane write
+       answers SLVERR and requests a rollback, a word write is answered with an error. An
+       operation that took its row from a dropped one is dropped too. A replay row carries its
+       check bits and is written with the flip.
+     - SRAM ``data_upsets`` (one bit flipped in the open and candidate slots, row stages 1 to 3
+       and the stage-3 old row, for lane writes, word writes and replay rows, and pairs of lane
+       writes with the second forwarded from the dropped first; memory read back against the
+       byte image); ``sram_row_upset_lane`` 108 (SLVERR, rollback to the committed image),
+       ``sram_row_upset_word`` 107 (state word in the boot checkpoint, full-reset request);
+       controller checker
+     - partial (no flip in a parity flop, in a chained word write, or in a correction or patrol
+       write-back)
+     - none
+   * - SM-15
+     - The word port takes one request per cycle, and word writes to one row are chained.
+     - SRAM ``word_rate`` (64 writes to 8 rows at 1.00 cycle each, read back), ``word_row``;
+       ``sram_state_rate`` 109 (boot state step); controller checker (chain properties)
+     - pass
      - none
 
 Where requests meet
@@ -743,7 +765,9 @@ Triggers and the checkpoint sequence
    * - CK-11
      - State step: READ k before WRITE k for 512 words, up to 8 in flight, the voted word written
        into every active lane and into the spare slot at offset 8k.
-     - ``boot_checkpoint`` 301 to 303; state-port monitor and slot compare in every run
+     - ``boot_checkpoint`` 301 to 303; state-port monitor and slot compare in every run;
+       ``sram_state_rate`` 109 (the step within 2 x 512 + 64 cycles, two state-port requests per
+       word)
      - pass
      - ``cp_state_eight_in_flight``
    * - CK-12
@@ -1050,6 +1074,12 @@ Undo log
    * - UL-20
      - One upset of the mark of a clean codeword leaves the replay unchanged.
      - undo ``undo_marked_codeword``, ``undo_inject_entry``
+     - pass
+     - none
+   * - UL-21
+     - One copy of the SRAM stage-4 mark register or of the replay's mark-error register is
+       outvoted.
+     - SRAM ``mark_upsets``; undo ``undo_mark_error_upset``
      - pass
      - none
 
