@@ -396,7 +396,7 @@ The change that carries byte parity with re-encoded SRAM write data, checks the 
      - The bank pipeline protocol model holds only the bypasses of the plan, so the chain, its
        issue rule and a write dropped in stage 4 are not model-checked.
      - medium
-     - The model gains one data upset of a lane write in the merge stage. The dropped write
+     - The model gains one data upset of a lane write before its write. The dropped write
        forwards its row to the younger row operations of its row, as the RTL does, and taints
        them. The chain is not modelled on its own, because the model already forwards the
        written row to every younger access of the row.

@@ -78,9 +78,14 @@ The stalls and bypasses are those of the plan and no others.
 - A partial write to an uncorrectable row writes nothing, is not logged and
   answers SLVERR.
 - Replay writes pass through the pipeline as whole-row writes.
+- A lane write whose data is upset before its write is dropped. It answers
+  SLVERR, writes nothing and is not logged. Its row, with the dropped bytes,
+  still reaches the younger accesses of the row other than lane reads, as
+  the stage-4 forward of the RTL does, and each of them is dropped in turn.
 
 Requests are two lane writes, one lane read and two patrol reads to any row,
-with one correctable and one uncorrectable upset anywhere. A patrol read
+with one correctable and one uncorrectable upset anywhere, and one upset of a
+lane write's data while the write is in the macro data stage. A patrol read
 whose bank is overdue goes ahead of a waiting lane request. After traffic
 ends the log is replayed newest first.
 
@@ -96,9 +101,11 @@ Results
 
 Figures are from one run of ``model/run.sh``, the script behind ``make
 model``, on an 8-thread host that other jobs were also using, so run times
-vary. The whole script took 5.8 minutes. A planted fault stops at the first
-error that any thread finds, so its state count and its failing check can
-change from run to run. Without forwarding, for example, a run can fail on a
+vary. The whole script took 5.8 minutes. The ``bank`` row and the row of
+the untainted dropped row come from a later run of the script, after the
+data upset was added, which took about 4.5 minutes. A planted fault stops at
+the first error that any thread finds, so its state count and its failing
+check can change from run to run. Without forwarding, for example, a run can fail on a
 stale row under a lane write or on a read that returned the wrong row.
 
 .. list-table::
@@ -117,8 +124,8 @@ stale row under a lane write or on a read that returned the wrong row.
    * - bank
      - no error
      - no error
-     - 12,062,908
-     - 103 s
+     - 25,628,247
+     - 139 s
    * - recovery, no drain before a TMR restart
      - error
      - device write out of order
@@ -153,6 +160,11 @@ stale row under a lane write or on a read that returned the wrong row.
      - error
      - corrupt row returned with OKAY
      - 25,390
+     - under 1 s
+   * - bank, a dropped write's row taken without the taint
+     - error
+     - stale row under a lane write
+     - 117,831
      - under 1 s
 
 Each planted fault is applied by ``sed`` to a copy in the build folder. The
@@ -260,7 +272,13 @@ The recovery model was cut down to finish inside five minutes.
 
 The bank model has one codeword per row, two banks with their own stages
 (the codecs are not shared), and no beat merging, event records or checkpoint
-slot writes. Replay starts only after lane traffic ends. Each lane write sets
+slot writes. Its clock shifts the stages in ascending order, so an entry goes
+from the macro data stage to the write stage in one clock and the two decode
+stages hold only copies that are overwritten unused. A shift in the right
+order was tried once and had not finished after 47 million states and 216 s,
+so the model is left as it is. The word-write chain of the RTL is not modelled
+on its own, because the model forwards the written row to every younger
+access of the row. Replay starts only after lane traffic ends. Each lane write sets
 its own bytes, so the model checks order through the arrival record rather
 than through overwritten data.
 

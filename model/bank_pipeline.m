@@ -8,6 +8,7 @@ const
   NPATROL: 2;
   NCE: 1;
   NUE: 1;          -- uncorrectable upsets
+  NDATA: 1;        -- flop upsets of write data on its way to the merge
   ST_R: 0;         -- bank read issue
   ST_M: 1;         -- macro data
   ST_D1: 2;        -- syndrome
@@ -34,6 +35,7 @@ type
     ue: boolean;
     junk: boolean;   -- row holds corrupt data, ghost
     dirty: boolean;  -- a write to the row landed after the read
+    upset: boolean;  -- dropped: its data was upset, or its row came from a dropped write
   end;
 
   slot_r: record
@@ -65,6 +67,7 @@ var
   patrols: 0..NPATROL;
   ces: 0..NCE;
   ues: 0..NUE;
+  datas: 0..NDATA;
   phase: phase_t;
 
   undo: array[wid_t] of log_r;
@@ -87,9 +90,9 @@ function writes_macro(e: entry_r): boolean;
 begin
   switch e.kind
   case LANE_WRITE:
-    return !e.ue;
+    return !e.ue & !e.upset;
   case LANE_READ, PATROL:
-    return e.ce & !e.ue & !e.dirty;
+    return e.ce & !e.ue & !e.dirty & !e.upset;
   else
     return true;
   endswitch;
@@ -131,10 +134,11 @@ begin
     e := pipe[b][ST_W].e;
     r := e.row;
 
-    if e.kind = LANE_WRITE & e.ue then
+    if e.kind = LANE_WRITE & (e.ue | e.upset) then
       -- keep the old raw bits and answer SLVERR
       failed[e.wid] := true;
     endif;
+
 
     if writes_macro(e) then
       port_busy := true;
@@ -186,6 +190,22 @@ begin
             pipe[b][s].e.ce := false;
             pipe[b][s].e.ue := false;
             pipe[b][s].e.junk := junk;
+          endif;
+        endif;
+      endfor;
+    endif;
+
+    -- The RTL forwards the stage-4 row before the write is dropped, so the dropped bytes reach
+    -- the younger row operations of the row, and the taint drops them in turn. Lane reads do
+    -- not use the row pipeline there.
+    if e.upset & e.kind = LANE_WRITE then
+      data := e.base;
+      data[e.wid] := true;
+      for s: stage_t do
+        if s < ST_W & pipe[b][s].full then
+          if pipe[b][s].e.row = r & pipe[b][s].e.kind != REPLAY & pipe[b][s].e.kind != LANE_READ then
+            pipe[b][s].e.base := data;
+            pipe[b][s].e.upset := true;
           endif;
         endif;
       endfor;
@@ -288,6 +308,7 @@ startstate "idle"
   patrols := 0;
   ces := 0;
   ues := 0;
+  datas := 0;
   phase := TRAFFIC;
   undefine undo;
   logn := 0;
@@ -325,6 +346,7 @@ ruleset r: row_t do
     request[bank_of(r)].full := true;
     request[bank_of(r)].e.kind := LANE_WRITE;
     request[bank_of(r)].e.row := r;
+    request[bank_of(r)].e.upset := false;
     request[bank_of(r)].e.wid := writes;
     writes := writes + 1;
   endrule;
@@ -336,6 +358,7 @@ ruleset r: row_t do
     request[bank_of(r)].full := true;
     request[bank_of(r)].e.kind := LANE_READ;
     request[bank_of(r)].e.row := r;
+    request[bank_of(r)].e.upset := false;
     reads := reads + 1;
   endrule;
 
@@ -352,10 +375,12 @@ ruleset r: row_t do
       pipe[b][ST_R].full := true;
       pipe[b][ST_R].e.kind := PATROL;
       pipe[b][ST_R].e.row := r;
+      pipe[b][ST_R].e.upset := false;
     else
       request[b].full := true;
       request[b].e.kind := PATROL;
       request[b].e.row := r;
+      request[b].e.upset := false;
     endif;
     overdue[b] := false;
     patrols := patrols + 1;
@@ -377,6 +402,21 @@ ruleset r: row_t do
     mem[r].ce := false;
     mem[r].junk := true;
     ues := ues + 1;
+  endrule;
+endruleset;
+
+-- A flop upset of a lane write's data between its read and its write, found by the stage-3
+-- check, drops the write. The upset is placed in the macro data stage only, to keep the state
+-- space small. The clock moves that stage's entry on to the write stage through copies in the
+-- two decode stages.
+ruleset b: bank_t; s: stage_t do
+  rule "data upset"
+    datas < NDATA & s = ST_M & pipe[b][s].full
+    & pipe[b][s].e.kind = LANE_WRITE & !pipe[b][s].e.upset
+  ==>
+  begin
+    pipe[b][s].e.upset := true;
+    datas := datas + 1;
   endrule;
 endruleset;
 
@@ -410,6 +450,7 @@ begin
   request[b].e.kind := REPLAY;
   request[b].e.row := undo[k].row;
   request[b].e.base := undo[k].old;
+  request[b].e.upset := false;
   replayed := replayed + 1;
 endrule;
 

@@ -51,5 +51,7 @@ check bank_no_forward bank_pipeline.m fail \
 check bank_two_log_starts bank_pipeline.m fail \
   's/issue := !port_busy \& (!logged(e) | logged_starts = 0);/issue := !port_busy;/'
 check bank_partial_write_on_ue bank_pipeline.m fail \
-  's/    return !e.ue;/    return true;/'
+  's/    return !e.ue \& !e.upset;/    return !e.upset;/'
+check bank_dropped_row_untainted bank_pipeline.m fail \
+  's/^            pipe\[b\]\[s\].e.upset := true;$//'
 echo "model checks passed"
