@@ -358,7 +358,7 @@ Test cases
 
 Each counterexample is a test case. The models were not compared with any
 RTL. The four recovery cases run as top-level tests of the same name, and
-the three bank cases run in the SRAM unit testbench under the names given
+the four bank cases run in the SRAM unit testbench under the names given
 below. A case whose test fails stands in the known-issues list with its
 reason. The status is that of the latest full run of its suite.
 
@@ -418,6 +418,14 @@ reason. The status is that of the latest full run of its suite.
        cycle. The log must receive one row per cycle and two entries.
      - SRAM ``handoff_pair`` (writes to two banks made ready together while
        the hand-off is held, two hand-offs expected)
+     - passes
+   * - ``dropped_row_untainted``
+     - A lane write to row 0 is dropped for upset data while a second lane
+       write to row 0 follows it through the pipeline. The second must not
+       write the first one's bytes.
+     - SRAM ``data_upsets`` (the second write forwarded from the dropped
+       first in stage 4) and ``sram_row_upset_lane`` 108 (one write, then a
+       rollback to the committed image)
      - passes
    * - ``partial_write_uncorrectable``
      - A lane write to row 0 is queued, a two-bit upset hits row 0 before the

@@ -2082,11 +2082,15 @@ models note.
      - SRAM ``partial_on_ue``; ``sram_partial_on_ue`` 103. Both plant the upset before the write
        is issued, not while it is queued.
      - pass
+   * - a dropped write's row taken without the taint (``dropped_row_untainted``)
+     - SRAM ``data_upsets`` (pairs of lane writes to one row, the second forwarded from the
+       dropped first); ``sram_row_upset_lane`` 108
+     - pass
 
 Summary
 -------
 
-The tables hold 231 rows of rules and cases, counting the recovery-unit rules, seven of which
+The tables hold 235 rows of rules and cases, counting the recovery-unit rules, seven of which
 point to another row.
 
 .. list-table::
@@ -2095,21 +2099,21 @@ point to another row.
    * - status
      - rows
    * - pass
-     - 160
+     - 163
    * - pass at unit level
      - 1
    * - checker
      - 7
    * - partial
-     - 36
+     - 37
    * - known issue
      - 0
    * - not covered
      - 27
 
 Of the five required corner cases, four pass at the top level, and the scrubber racing a lane
-write passes only in unit testbenches. Of the seven protocol-model cases, the four recovery cases
-pass at the top level, and three of them also pass in the hold buffer testbench. Two bank cases
+write passes only in unit testbenches. Of the eight protocol-model cases, the four recovery cases
+pass at the top level, and three of them also pass in the hold buffer testbench. Three bank cases
 pass and one is partial. The cover points are measured under Code coverage.
 
 Code coverage
