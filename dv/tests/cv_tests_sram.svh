@@ -448,8 +448,10 @@
     op = 0;
     script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd600);
     for (int unsigned store = 0; store < ROW_UPSET_STORES; store++) begin
-      script_store(op++, 4'(1 + store), ROW_UPSET_AREA + AXI_ADDR_W'(store * 64 + 8 * (store % 2)),
-                   8'd0, 3'd3, 4'(1 + store));
+      int unsigned offset;
+      offset = store * 64 + 8 * (store % 2);
+      script_store(op++, 4'(1 + store), ROW_UPSET_AREA + AXI_ADDR_W'(offset), 8'd0, 3'd3,
+                   4'(1 + store));
       script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
       script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd40);
     end
@@ -544,10 +546,10 @@
   // word port by the spacing of the slot-write accepts.
   logic state_rate_watch = 1'b0;
   logic state_rate_done;
-  longint state_step_first;
-  longint state_step_last;
-  longint slot_write_first;
-  longint slot_write_last;
+  int state_step_first;
+  int state_step_last;
+  int slot_write_first;
+  int slot_write_last;
   int unsigned slot_writes;
 
   always @(posedge clk) begin
@@ -567,7 +569,7 @@
   end
 
   task automatic test_state_rate();
-    longint step_cycles;
+    int step_cycles;
     real per_write;
     state_step_first = -1;
     state_step_last = -1;
