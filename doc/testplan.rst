@@ -616,14 +616,13 @@ Shared SRAM
        answers SLVERR and requests a rollback, a word write is answered with an error. An
        operation that took its row from a dropped one is dropped too. A replay row carries its
        check bits and is written with the flip.
-     - SRAM ``data_upsets`` (one bit flipped in the open and candidate slots, row stages 1 to 3
-       and the stage-3 old row, for lane writes, word writes and replay rows, and pairs of lane
-       writes with the second forwarded from the dropped first; memory read back against the
-       byte image); ``sram_row_upset_lane`` 108 (SLVERR, rollback to the committed image),
+     - SRAM ``data_upsets`` (one data or parity bit flipped in the open and candidate slots, row
+       stages 1 to 3 and the stage-3 old row, for lane writes, word writes and replay rows, pairs
+       of lane writes with the second forwarded from the dropped first, and pairs of chained word
+       writes; memory read back against the byte image); ``sram_row_upset_lane`` 108 (SLVERR, rollback to the committed image),
        ``sram_row_upset_word`` 107 (state word in the boot checkpoint, full-reset request);
        controller checker
-     - partial (no flip in a parity flop, in a chained word write, or in a correction or patrol
-       write-back)
+     - partial (no flip in a correction or patrol write-back, an event record or a word read)
      - none
    * - SM-15
      - The word port takes one request per cycle, and word writes to one row are chained.

@@ -2740,9 +2740,23 @@ module cv_sram_tb;
     return -1;
   endfunction
 
+  // One flip in four lands on the parity bit of the byte instead, which must drop the write too.
+  int parity_flips = 0;
+
   function automatic void flip_data_bit(int target, int position, int bit_index);
     int codeword = position / CODEWORD_BYTES;
     int data_bit = 8 * (position % CODEWORD_BYTES) + bit_index;
+    if (target != DATA_OLD && $urandom_range(3) == 0) begin
+      parity_flips++;
+      case (target)
+        DATA_OPEN: dut.u_write_merge.open_data_q.parity[position] ^= 1'b1;
+        DATA_CAND: dut.u_write_merge.cand_data_q.parity[position] ^= 1'b1;
+        DATA_S1: dut.u_row_pipe.s1_data_q.parity[position] ^= 1'b1;
+        DATA_S2: dut.u_row_pipe.s2_data_q.parity[position] ^= 1'b1;
+        default: dut.u_row_pipe.s3_data_q.parity[position] ^= 1'b1;
+      endcase
+      return;
+    end
     case (target)
       DATA_OPEN: dut.u_write_merge.open_data_q.data[codeword][data_bit] ^= 1'b1;
       DATA_CAND: dut.u_write_merge.cand_data_q.data[codeword][data_bit] ^= 1'b1;
@@ -2848,6 +2862,85 @@ module cv_sram_tb;
     drain();
   endtask
 
+  // Two word writes to one row on consecutive cycles, the second chained behind the first. The
+  // first is upset in stage 3, so the second, which takes its row, is dropped as well.
+  int chain_cases = 0;
+
+  task automatic data_upset_chain(ref int expected_events[$]);
+    int row = int'(SLOT1_BASE / ROW_BYTES) + $urandom_range(CKPT_SLOT_BYTES / ROW_BYTES - 1);
+    int half = $urandom_range(6);
+    longint offset = longint'(row) * ROW_BYTES + 8 * half;
+    logic [STATE_DATA_W-1:0] previous[2];
+    logic [STATE_DATA_W-1:0] value[2];
+    int waited = 0;
+    bit hit;
+    bit chained;
+    for (int i = 0; i < 2; i++) begin
+      word_round_trip(offset + 8 * i);
+      for (int b = 0; b < 8; b++) previous[i][8*b+:8] = image[offset+8*i+b];
+    end
+    word_rsp_data.delete();
+    word_rsp_error.delete();
+    fork
+      begin
+        for (int i = 0; i < 2; i++) begin
+          value[i] = {$urandom, $urandom};
+          word_request(1, offset + 8 * i, value[i]);
+        end
+        word.req_valid <= 1'b0;
+      end
+      begin
+        // the second write must issue chained, and the first is flipped when it is in stage 3
+        chained = 0;
+        while (!chained && waited < 60) begin
+          @(negedge clk);
+          waited++;
+          chained = dut.u_row_pipe.s1_q.valid && dut.u_row_pipe.s1_q.chain;
+        end
+        catch_data(DATA_S3, cv_row_pkg::OP_WORD_WRITE, hit);
+      end
+    join
+    waited = 0;
+    while (word_rsp_data.size() < 2 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(word_rsp_data.size() == 2, "no responses to two chained word writes");
+    if (chained && hit && word_rsp_data.size() == 2) begin
+      chain_cases++;
+      expected_events.push_back(7);
+      expected_events.push_back(7);
+      check(word_rsp_error[0] && word_rsp_error[1], $sformatf(
+            "chained word writes behind an upset answered errors %0b and %0b", word_rsp_error[0],
+            word_rsp_error[1]));
+    end else begin
+      // not chained or not caught: nothing dropped is expected then
+      check(!hit, "a word write was flipped outside a chain");
+      for (int i = 0; i < 2; i++) previous[i] = value[i];
+      for (int i = 0; i < 2; i++) for (int b = 0; b < 8; b++) image[offset+8*i+b] = value[i][8*b+:8];
+    end
+    word_rsp_data.delete();
+    word_rsp_error.delete();
+    for (int i = 0; i < 2; i++) begin
+      word_request(0, offset + 8 * i, '0);
+      word.req_valid <= 1'b0;
+      waited = 0;
+      while (word_rsp_data.size() == 0 && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (word_rsp_data.size() != 0) begin
+        check(word_rsp_data[0] == previous[i] && !word_rsp_error[0], $sformatf(
+              "word 0x%0h after a dropped chain: 0x%016h, expected 0x%016h", offset + 8 * i,
+              word_rsp_data[0], previous[i]));
+      end else begin
+        check(0, "no response to a word read");
+      end
+      word_rsp_data.delete();
+      word_rsp_error.delete();
+    end
+  endtask
+
   task automatic data_upset_word(int target, ref int expected_events[$]);
     longint offset = SLOT1_BASE + 8 * $urandom_range(CKPT_SLOT_BYTES / 8 - 1);
     logic [STATE_DATA_W-1:0] value = {$urandom, $urandom};
@@ -2943,7 +3036,10 @@ module cv_sram_tb;
         if (target >= DATA_S1) data_upset_word(target, expected_events);
         if (target == DATA_S1 || target == DATA_S2 || target == DATA_OLD) data_upset_replay(target);
       end
-      if (data_target < 0) data_upset_pair(expected_events, lost);
+      if (data_target < 0) begin
+        data_upset_pair(expected_events, lost);
+        data_upset_chain(expected_events);
+      end
     end
     wait_cycles(50);
     for (int i = 0; i < 3; i++) begin
@@ -2961,7 +3057,13 @@ module cv_sram_tb;
             data_flips[2][target] > 0, $sformatf("no replay row caught in data target %0d", target));
     end
     $display("INFO %0d write pairs with the second taking the dropped row", pair_cases);
-    if (data_target < 0) check(pair_cases > 0, "no write took its row from a dropped write");
+    $display("INFO %0d chained word-write pairs dropped, %0d parity bits flipped", chain_cases,
+             parity_flips);
+    if (data_target < 0) begin
+      check(pair_cases > 0, "no write took its row from a dropped write");
+      check(chain_cases > 0, "no chained word write took its row from a dropped write");
+      check(parity_flips > 0, "no parity bit was flipped");
+    end
     check_queue_events(expected_events);
     check(rollback_requests == lost, $sformatf("%0d rollback requests for %0d lost lane writes",
                                                rollback_requests, lost));
