@@ -506,10 +506,14 @@ reads as uncorrectable again. A single-bit error in a codeword with mark 0 or 1 
 later read or patrol read.
 
 The record and replay slots hold one entry each, in three copies rather than under check bits,
-so an upset copy is outvoted. The word slot holds two entries. Its head is kept in three copies and
-the entry behind it under check bits like the lane queues. A word request whose entry cannot be
-corrected is not performed and is answered with an error, so a spare-slot write raises the
+so an upset copy is outvoted. The word slot holds two entries. Its head is kept in three copies
+and the entry behind it under check bits like the lane queues. A word request whose entry cannot
+be corrected is not performed and is answered with an error, so a spare-slot write raises the
 full-reset request as described under Checkpoint sequence.
+
+``QUEUE_UE`` is posted in slot 0 with lane 0 and syndrome 0. A queue that reports again before its
+record is posted makes one record. The cycle of the record, and its order against ``SRAM_CE`` and
+``SRAM_UE`` records, are free. Either reset clears the queues and the controller's request.
 
 Row stage data
 ~~~~~~~~~~~~~~
@@ -537,10 +541,6 @@ dropped the same way, so the rows in memory never hold bytes of a write that was
 A replay row is not dropped. A codeword of it that already had an error and fails the parity
 check counts as out of its class (see Queue entries), and a clean codeword is written with the
 flip, which a later read corrects.
-
-``QUEUE_UE`` is posted in slot 0 with lane 0 and syndrome 0. A queue that reports again before its
-record is posted makes one record. The cycle of the record, and its order against ``SRAM_CE`` and
-``SRAM_UE`` records, are free. Either reset clears the queues and the controller's request.
 
 Where requests meet
 -------------------
