@@ -618,11 +618,12 @@ Shared SRAM
        check bits and is written with the flip.
      - SRAM ``data_upsets`` (one data or parity bit flipped in the open and candidate slots, row
        stages 1 to 3 and the stage-3 old row, for lane writes, word writes and replay rows, pairs
-       of lane writes with the second forwarded from the dropped first, and pairs of chained word
-       writes; memory read back against the byte image); ``sram_row_upset_lane`` 108 (SLVERR, rollback to the committed image),
+       of lane writes with the second forwarded from the dropped first, pairs of chained word
+       writes, and the old row of a correction or patrol write-back; memory read back against the
+       byte image); ``sram_row_upset_lane`` 108 (SLVERR, rollback to the committed image),
        ``sram_row_upset_word`` 107 (state word in the boot checkpoint, full-reset request);
        controller checker
-     - partial (no flip in a correction or patrol write-back, an event record or a word read)
+     - partial (no flip in an event record or a word read)
      - none
    * - SM-15
      - The word port takes one request per cycle, and word writes to one row are chained.

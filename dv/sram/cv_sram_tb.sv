@@ -2941,6 +2941,34 @@ module cv_sram_tb;
     end
   endtask
 
+  // A codeword with one planted flip is read, and the old row of the correction write-back that
+  // follows is flipped in stage 3. The write-back is dropped and the codeword keeps its error,
+  // which the final read-back corrects again.
+  int fix_cases = 0;
+
+  task automatic data_upset_fix(ref int expected_events[$]);
+    int row = $urandom_range(SYS_BASE / ROW_BYTES - 1);
+    int k = $urandom_range(ROW_WORDS - 1);
+    int waited = 0;
+    bit seen = 0;
+    if (planted.exists(row * ROW_WORDS + k)) return;
+    plant(row * ROW_WORDS + k, $urandom_range(ECC_CODE_W - 1));
+    void'(make_read(longint'(row) * ROW_BYTES + k * CODEWORD_BYTES, 0, 4, BURST_INCR));
+    while (!seen && waited < 300) begin
+      @(negedge clk);
+      waited++;
+      seen = dut.u_row_pipe.s3_q.valid &&
+          (dut.u_row_pipe.s3_q.ctrl.row_addr == cv_row_pkg::row_addr_t'(row)) &&
+          (dut.u_row_pipe.s3_q.ctrl.kind inside {cv_row_pkg::OP_FIX, cv_row_pkg::OP_SCRUB});
+    end
+    if (seen) begin
+      dut.u_row_pipe.s3_raw_q[$urandom_range(ROW_BITS - 1)] ^= 1'b1;
+      expected_events.push_back(7);
+      fix_cases++;
+    end
+    drain();
+  endtask
+
   task automatic data_upset_word(int target, ref int expected_events[$]);
     longint offset = SLOT1_BASE + 8 * $urandom_range(CKPT_SLOT_BYTES / 8 - 1);
     logic [STATE_DATA_W-1:0] value = {$urandom, $urandom};
@@ -3039,6 +3067,7 @@ module cv_sram_tb;
       if (data_target < 0) begin
         data_upset_pair(expected_events, lost);
         data_upset_chain(expected_events);
+        data_upset_fix(expected_events);
       end
     end
     wait_cycles(50);
@@ -3057,12 +3086,13 @@ module cv_sram_tb;
             data_flips[2][target] > 0, $sformatf("no replay row caught in data target %0d", target));
     end
     $display("INFO %0d write pairs with the second taking the dropped row", pair_cases);
-    $display("INFO %0d chained word-write pairs dropped, %0d parity bits flipped", chain_cases,
-             parity_flips);
+    $display("INFO %0d chained word-write pairs dropped, %0d parity bits flipped, %0d write-backs dropped",
+             chain_cases, parity_flips, fix_cases);
     if (data_target < 0) begin
       check(pair_cases > 0, "no write took its row from a dropped write");
       check(chain_cases > 0, "no chained word write took its row from a dropped write");
       check(parity_flips > 0, "no parity bit was flipped");
+      check(fix_cases > 0, "no correction or patrol write-back was flipped");
     end
     check_queue_events(expected_events);
     check(rollback_requests == lost, $sformatf("%0d rollback requests for %0d lost lane writes",
