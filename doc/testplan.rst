@@ -618,13 +618,36 @@ Shared SRAM
        table entry) and ``router_table_ue_held`` 109, 1109 and 2109 (two bits of the issue
        register while the SRAM holds the AR back), each with the full-reset request 3 or 4
        cycles after the flip, 16 R beats for every older read and none for the lost or any
-       younger one, one ``QUEUE_UE`` record with queue 7, then a supervisor reset and the program
+       younger one, one ``QUEUE_UE`` record with queue 9, then a supervisor reset and the program
        again;
        ``router_table_ce`` 108, 1108 and 2108 (one bit, every read as the model predicts, no
        full-reset request, a ``TMR_CORRECTED`` record for the router); router checker (no AR
        after the report, no start from the cycle the failed entry is found, a presented AR
-       dropped only with a report)
+       dropped only with a report);
+       SRAM ``queue_ue_word`` (a poisoned word-slot entry answered with an
+       error, ``QUEUE_UE`` 8)
      - partial (no top-level test of an R, B, write-back or replay-row entry)
+     - none
+   * - SM-14
+     - A byte that is re-encoded and fails its parity, or an old-row codeword whose parity no
+       longer matches its syndrome, drops the row operation with ``QUEUE_UE`` 7: a lane write
+       answers SLVERR and requests a rollback, a word write is answered with an error. An
+       operation that took its row from a dropped one is dropped too. A replay row carries its
+       check bits and is written with the flip.
+     - SRAM ``data_upsets`` (one data or parity bit flipped in the open and candidate slots, row
+       stages 1 to 3 and the stage-3 old row, for lane writes, word writes and replay rows, pairs
+       of lane writes with the second forwarded from the dropped first, pairs of chained word
+       writes, and the old row of a correction or patrol write-back; memory read back against the
+       byte image); ``sram_row_upset_lane`` 108 (SLVERR, rollback to the committed image),
+       ``sram_row_upset_word`` 107 (state word in the boot checkpoint, full-reset request);
+       controller checker
+     - partial (no flip in an event record or a word read)
+     - none
+   * - SM-15
+     - The word port takes one request per cycle, and word writes to one row are chained.
+     - SRAM ``word_rate`` (64 writes to 8 rows at 1.00 cycle each, read back), ``word_row``;
+       ``sram_state_rate`` 109 (boot state step); controller checker (chain properties)
+     - pass
      - none
 
 Where requests meet
@@ -762,7 +785,9 @@ Triggers and the checkpoint sequence
    * - CK-11
      - State step: READ k before WRITE k for 512 words, up to 8 in flight, the voted word written
        into every active lane and into the spare slot at offset 8k.
-     - ``boot_checkpoint`` 301 to 303; state-port monitor and slot compare in every run
+     - ``boot_checkpoint`` 301 to 303; state-port monitor and slot compare in every run;
+       ``sram_state_rate`` 109 (the step within 2 x 512 + 64 cycles, two state-port requests per
+       word)
      - pass
      - ``cp_state_eight_in_flight``
    * - CK-12
@@ -1069,6 +1094,12 @@ Undo log
    * - UL-20
      - One upset of the mark of a clean codeword leaves the replay unchanged.
      - undo ``undo_marked_codeword``, ``undo_inject_entry``
+     - pass
+     - none
+   * - UL-21
+     - One copy of the SRAM stage-4 mark register or of the replay's mark-error register is
+       outvoted.
+     - SRAM ``mark_upsets``; undo ``undo_mark_error_upset``
      - pass
      - none
 
@@ -2111,11 +2142,15 @@ models note.
      - SRAM ``partial_on_ue``; ``sram_partial_on_ue`` 103. Both plant the upset before the write
        is issued, not while it is queued.
      - pass
+   * - a dropped write's row taken without the taint (``dropped_row_untainted``)
+     - SRAM ``data_upsets`` (pairs of lane writes to one row, the second forwarded from the
+       dropped first); ``sram_row_upset_lane`` 108
+     - pass
 
 Summary
 -------
 
-The tables hold 231 rows of rules and cases, counting the recovery-unit rules, seven of which
+The tables hold 235 rows of rules and cases, counting the recovery-unit rules, seven of which
 point to another row.
 
 .. list-table::
@@ -2124,20 +2159,21 @@ point to another row.
    * - status
      - rows
    * - pass
-     - 161
+     - 164
    * - pass at unit level
      - 0
    * - checker
      - 7
    * - partial
-     - 36
+     - 37
    * - known issue
      - 0
    * - not covered
      - 27
 
-The five required corner cases pass at the top level. Of the seven protocol-model cases, the four recovery cases
-pass at the top level, and three of them also pass in the hold buffer testbench. Two bank cases
+The five required corner cases pass at the top level. Of the eight protocol-model cases, the four
+recovery cases pass at the top level, and three of them also pass in the hold buffer testbench.
+Three bank cases
 pass and one is partial. The cover points are measured under Code coverage.
 
 Code coverage

@@ -4112,7 +4112,7 @@ void cv_ref_sram_queue_upset(cv_ref_t *ref, int64_t cycle, unsigned queue, const
 
   if (queue > CV_QUEUE_AR_TABLE) {
     check(ref, 0);
-    fail(ref, cycle, "QUEUE_UE queue number", "0 to 7", fmt(expected, TEXT, "%u", queue));
+    fail(ref, cycle, "QUEUE_UE queue number", "0 to 9", fmt(expected, TEXT, "%u", queue));
     return;
   }
   if (queue != CV_QUEUE_W) {

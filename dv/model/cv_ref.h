@@ -459,7 +459,9 @@ enum cv_sram_queue {
   CV_QUEUE_W = 4,
   CV_QUEUE_B = 5,
   CV_QUEUE_REPLAY = 6,
-  CV_QUEUE_AR_TABLE = 7
+  CV_QUEUE_ROW_DATA = 7,
+  CV_QUEUE_WORD = 8,
+  CV_QUEUE_AR_TABLE = 9
 };
 void cv_ref_sram_queue_upset(cv_ref_t *ref, int64_t cycle, unsigned queue, const uint64_t w_data[2]);
 
