@@ -256,6 +256,11 @@ port throttles the reads rather than dropping a word. A lane that does not answe
 cycles is reported as having missed the step and the engine stops waiting for it. Lane answers
 are not triplicated, because a corrupt answer from one lane is outvoted.
 
+The halt step counts 10 cycles before it trusts a halted flag. In a rollback it also ends at
+that point while the voter's HOLD level is high, because the lanes that handed over the failing
+beats are never answered and cannot halt. The drain step that follows still waits for the
+egress port, the response merge and the SRAM controller, so no voted beat is cut.
+
 The sequencer ends every sequence through one restart state. It loads offsets, skew and the vote
 mask from the members, waits for ``drained`` from the hold buffer when the new mask has three
 lanes, and for an idle SRAM after a rollback, then drops halt. The full-reset request is a pair

@@ -2,8 +2,8 @@ Design review
 =============
 
 The architecture plan was reviewed twice before the RTL was written, and the changes to the
-request path, to the undo-log entry and to the handling of uncorrectable SRAM queue entries once
-each before their RTL. Each reviewer worked concrete cases through the plan and
+request path, to the undo-log entry, to the handling of uncorrectable SRAM queue entries and to
+the rollback's halt step under HOLD once each before their RTL. Each reviewer worked concrete cases through the plan and
 reported only faults that could be shown with a failing case.
 The table keeps every finding, the fix now in the design, and the test or run that covers it.
 Test names refer to ``dv/tests/tests.list`` and ``dv/tests/tests_long.list`` (top level, with
@@ -350,3 +350,35 @@ its RTL was written.
      - The cycle and order are free, only the coalescing rule is kept, and the waiting device
        responses and ``m_rready_o`` are stated.
      - specification text
+
+Rollback halt under HOLD review
+-------------------------------
+
+Every rollback asked for by HOLD waited out the 4,096 cycles of its halt step, because a lane
+that handed over one of the beats that raised HOLD is never answered and cannot halt. The change
+that ends that step once halted flags can be trusted was reviewed before its RTL was written. The
+reviewer worked through HOLD on AR, AW and a mid-burst W beat, a lane that can still halt with a
+device read owed, HOLD in the halt step of a checkpoint and in its flush or state step, HOLD from
+a full W queue, and the epoch flags judged at the end of the drain, and found no fault in them.
+Upsets on the single HOLD net between the voter and the sequencer were not worked through, and
+the ladder's response to the missing step strikes was checked only at the sequencer boundary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SQ-1
+     - In a rollback that did not start on HOLD the grants stay open in the halt step, so a beat
+       voted there can raise HOLD late, for example 2,000 cycles into the step. The sequencer then
+       ends the step in the next cycle, which is right, but a step bound stated as 10 cycles
+       under HOLD would fail that run.
+     - low
+     - The bound under HOLD is the later of 10 cycles after halt rises and 1 cycle after HOLD
+       rises, in the specification and in the step-time check.
+     - step-time check in every top-level run; no test raises HOLD late in the halt step of a
+       rollback (not covered)

@@ -621,6 +621,9 @@ the drain step ends, so the request follows the halt and drain steps and comes a
 cycles and a few more after the rollback was asked for.
 
 1. Halt, as above. A lane that does not report halted within 4,096 cycles is not waited for.
+   While HOLD stands the step does not wait for halted flags. It ends in the first cycle in which
+   they can be trusted and HOLD is high, because a lane that handed over a beat that raised HOLD
+   is never answered and cannot halt before its reset. No lane has missed the step then.
 2. Drain. The sequencer waits until the egress port has nothing presented, owed or open, the
    response merge has no open transaction, and the SRAM controller is idle. After 4,096 cycles
    it raises the full-reset request instead. Committed held writes are never discarded. Those not

@@ -243,12 +243,14 @@ module cv_sequencer
   logic halt_seen;
   logic settled;
   logic halt_timeout;
+  logic hold_stop;
   logic [LANES-1:0] ladder_reset;
 
   assign halt_expected = voting & ~control_q.reset_due;
   assign settled = (control_q.count >= COUNT_W'(SETTLE_CYCLES - 1));
   assign halt_seen = settled && ((halted & halt_expected) == halt_expected);
   assign halt_timeout = (control_q.count == COUNT_W'(SETTLE_CYCLES + HALT_TIMEOUT - 1));
+  assign hold_stop = settled && status.hold;
   assign ladder_reset = in_checkpoint ? (recover.lane_reset_req & voting) : '0;
 
   // Lane resets inside a sequence
@@ -397,9 +399,11 @@ module cv_sequencer
         control_d.state = SEQ_RESTART_WAIT;
       end
 
+      // A lane that handed over a beat that raised HOLD is never answered and cannot halt, so
+      // under HOLD the step ends once halted flags can be trusted, and no lane has missed it.
       SEQ_RB_HALT: begin
-        if (halt_seen || halt_timeout) begin
-          miss = halt_seen ? '0 : (halt_expected & ~halted);
+        if (halt_seen || halt_timeout || hold_stop) begin
+          miss = (halt_seen || status.hold) ? '0 : (halt_expected & ~halted);
           control_d.state = SEQ_RB_DRAIN;
         end
       end

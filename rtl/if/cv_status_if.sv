@@ -45,6 +45,7 @@ interface cv_status_if;
   modport voter(output hold);
   modport sram(output sram_ready);
   modport sequencer(
+      input hold,
       output full_reset_req,
       output seq_phase,
       output recovering,
