@@ -656,6 +656,47 @@ The sequencer posts lane events (``RESYNC``, ``LANE_RESET``, ``STATE_ODD``) in t
 they name, and ``CHECKPOINT``, ``ROLLBACK`` and ``FULL_RESET`` with lane 0. ``LAST_RECOVERY`` of the
 boot sequence counts from the end of the reset.
 
+Step lengths
+~~~~~~~~~~~~
+
+A step ends as soon as what it waits for has happened, and the limits above only bound a lane or
+unit that does not answer. A halted flag or a state-port answer reaches the sequencer through the
+lane's inbound delay, and a halted flag is trusted only 10 cycles after the halt or reset that it
+answers, so every waiting step ends at most 10 cycles after its last event. The table gives the
+latest end of each step. Halted flags and answers are counted at the lane ports, and the steps that
+wait for several events count from the last of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - ends at the latest
+   * - halt
+     - 10 cycles after halt rises or after the last lane outside reset reports halted, whichever
+       is later, or 4,106 cycles after halt rises while such a lane has not. In a rollback under
+       HOLD, 10 cycles after halt rises or 1 cycle after HOLD rises, whichever is later
+   * - lane reset (checkpoint step 2)
+     - ``LANE_RESET_LEN`` + 1 cycles for the reset, then as the halt step for the reset lanes,
+       counted from the end of their reset
+   * - reset (rollback step 3)
+     - ``LANE_RESET_LEN`` cycles for the reset, then as the halt step
+   * - flush, state and load
+     - 10 cycles after the last state-port request or answer, checkpoint-slot request or
+       response, or limit of an unanswered request (32,768 cycles for FLUSH, 256 for READ and
+       WRITE)
+   * - commit and discard
+     - 1 cycle
+   * - drain
+     - 10 cycles after the egress port, the response merge and the SRAM controller are idle with
+       no state-port request unanswered, or 4,096 cycles
+   * - replay
+     - 521 cycles, the 520 of a full log and the request
+   * - restart
+     - 10 cycles after every committed held write has been sent and its B received and, after a
+       rollback, the SRAM controller is idle, or 65,536 cycles
+
+``LANE_RESET_LEN`` values below 4 act as 4, as for the reset itself.
+
 SEFI watchdog
 ~~~~~~~~~~~~~
 

@@ -10,6 +10,8 @@ module cv_step_order_check
     input logic [LANES-1:0][1:0] lane_state_req_op_o,
     input logic [LANES-1:0] lane_state_rsp_valid_i,
     input logic [LANES-1:0] port_upset_i,
+    input logic sup_reset_req_i,
+    input logic [LANES-1:0] run_mask_i,  // lanes the reference model keeps running
     output logic [31:0] errors_o,
     output logic [31:0] checks_o
 );
@@ -18,6 +20,9 @@ module cv_step_order_check
   localparam longint MAX_OFFSET = 3;
   localparam longint ANSWER_LIMIT = 256;
   localparam longint FLUSH_LIMIT = longint'(FLUSH_TIMEOUT);
+  // A supervisor request is honored after its synchronizer and filter, and the entry to the reset
+  // reaches the lane ports up to MAX_OFFSET cycles later still.
+  localparam int SUP_WINDOW = 16;
 
   typedef struct packed {
     logic [1:0] op;
@@ -36,6 +41,8 @@ module cv_step_order_check
   logic [LANES-1:0] reset_seen;  // in reset at the open, or reset since
   logic [LANES-1:0] late;  // in reset at or after the first FLUSH
   logic [LANES-1:0] missed;  // a state-port request went unanswered past its limit
+  logic [LANES-1:0] step_reset;  // reset alone inside the sequence, so a reset of step 2
+  int sup_recent;  // cycles left in which a lane reset rise may be the entry to a reset
   pending_t pending[LANES][$];
 
   int unsigned errors;
@@ -49,6 +56,7 @@ module cv_step_order_check
     errors = 0;
     checks = 0;
     open = 1'b0;
+    sup_recent = 0;
     for (int lane = 0; lane < LANES; lane++) rise_cycle[lane] = -1;
   end
 
@@ -66,6 +74,7 @@ module cv_step_order_check
     reset_seen = in_reset;
     late = '0;
     missed = '0;
+    step_reset = '0;
   endfunction
 
   // The monitor uses blocking assignments, so every event of a cycle sees the ones before it
@@ -92,6 +101,10 @@ module cv_step_order_check
       // SEQUENCE OPEN AND CLOSE
       if (!open && (halt & ~halt_last & ~reset) != '0) start_sequence(reset_last);
       if (open && (halt_last & ~halt & ~reset) != '0) begin
+        for (int lane = 0; lane < LANES; lane++)
+          if (step_reset[lane] && run_mask_i[lane])
+            expect_true($sformatf("lane %0d reset of step 2 (rise at %0d) ends before the restart",
+                                  lane, rise_cycle[lane]), !reset[lane]);
         open = 1'b0;
         flush_seen = 1'b0;
       end
@@ -110,9 +123,12 @@ module cv_step_order_check
       // LANE RESET RISES
       // Rises of two or more lanes within MAX_OFFSET cycles are the reset step of a rollback or
       // the entry to either reset. Neither has a flush after it, except the boot checkpoint,
-      // which starts afresh.
+      // which starts afresh. Lanes already in reset show no rise at the entry, so any rise close
+      // to a supervisor request is taken as the entry too.
+      if (sup_reset_req_i) sup_recent = SUP_WINDOW;
+      else if (sup_recent != 0) sup_recent--;
       rise = reset & ~reset_last;
-      group = $countones(rise) > 1;
+      group = ($countones(rise) > 1) || (rise != '0 && sup_recent != 0);
       for (int lane = 0; lane < LANES; lane++) begin
         if (!rise[lane]) continue;
         for (int other = 0; other < LANES; other++)
@@ -127,7 +143,10 @@ module cv_step_order_check
         for (int lane = 0; lane < LANES; lane++) begin
           if (!rise[lane]) continue;
           pending[lane].delete();
-          if (open) reset_seen[lane] = 1'b1;
+          if (open) begin
+            reset_seen[lane] = 1'b1;
+            step_reset[lane] = 1'b1;
+          end
         end
       end
       if (flush_seen) late = late | reset;

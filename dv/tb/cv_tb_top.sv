@@ -603,6 +603,9 @@ module cv_tb_top
   logic lanetime_enable;
   logic [31:0] step_order_errors;
   logic [31:0] step_order_checks;
+  logic [LANES-1:0] model_run_mask;
+
+  always @(negedge clk) model_run_mask = LANES'(cv_ref_pkg::cv_ref_dpi_run_mask(u_scoreboard.model));
 
   cv_step_order_check u_step_order (
       .clk                   (clk),
@@ -613,8 +616,38 @@ module cv_tb_top
       .lane_state_req_op_o   (lane_state_req_op_o),
       .lane_state_rsp_valid_i(lane_state_rsp_valid_i),
       .port_upset_i          (port_upset),
+      .sup_reset_req_i       (sup_reset_req_i),
+      .run_mask_i            (model_run_mask),
       .errors_o              (step_order_errors),
       .checks_o              (step_order_checks)
+  );
+
+  // Step lengths, read from the sequencer state and the units it waits on
+  logic [31:0] step_time_errors;
+  logic [31:0] step_time_checks;
+
+  cv_step_time_check u_step_time (
+      .clk                   (clk),
+      .rst_ni                (rst_ni),
+      .state_i               (u_dut.u_sequencer.control_q.state),
+      .hold_i                (u_dut.hold),
+      .lane_reset_len_i      (u_dut.cfg.lane_reset_len),
+      .lane_reset_o          (lane_reset_o),
+      .lane_halted_i         (lane_halted_i),
+      .lane_state_req_valid_o(lane_state_req_valid_o),
+      .lane_state_req_op_o   (lane_state_req_op_o),
+      .lane_state_rsp_valid_i(lane_state_rsp_valid_i),
+      .slot_req_valid_i      (u_dut.sequencer_word.req_valid),
+      .slot_req_ready_i      (u_dut.sequencer_word.req_ready),
+      .slot_rsp_valid_i      (u_dut.sequencer_word.rsp_valid),
+      .egress_idle_i         (u_dut.drain.egress_idle),
+      .resp_idle_i           (u_dut.drain.resp_idle),
+      .sram_idle_i           (u_dut.drain.sram_idle),
+      .held_drained_i        (u_dut.hold_ctl.drained),
+      .port_upset_i          (port_upset),
+      .sup_reset_req_i       (sup_reset_req_i),
+      .errors_o              (step_time_errors),
+      .checks_o              (step_time_checks)
   );
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_sva
@@ -2356,6 +2389,8 @@ module cv_tb_top
     own_checks += fabric_checks;
     own_errors += step_order_errors;
     own_checks += step_order_checks;
+    own_errors += step_time_errors;
+    own_checks += step_time_checks;
     if (assertion_failures() != 0) return $sformatf("%0d assertion(s) fired", assertion_failures());
     if (model_errors != 0) return $sformatf("reference model errors=%0d", model_errors);
     if (own_errors != 0) return $sformatf("testbench errors=%0d", own_errors);
