@@ -16,7 +16,11 @@ Every top-level run also checks the following, whatever the test:
 - the order of device writes by their program serials;
 - the order of lane reset and flush in every checkpoint and resync, where a lane reset (a
   rejoining lane's included) ends before the first FLUSH unless the lane missed the flush or state
-  step, and a lane gets no FLUSH after its reset;
+  step, a lane gets no FLUSH after its reset, and a lane reset alone inside the sequence has ended
+  by the restart unless the reference model has retired the lane;
+- the length of every sequencer step against the latest end that the specification gives for it
+  (Checkpoint, resync and rollback, Step lengths), printed per step with ``+step_times`` and as the
+  longest of each kind at the end of the run;
 - after every rollback, the lane area of the SRAM against its image at the last commit, and after
   every commit, the written checkpoint slot against the voted words.
 
@@ -828,6 +832,15 @@ Triggers and the checkpoint sequence
      - not covered
      - not covered
      - ``cp_stale_halted``
+   * - CK-26
+     - Every step ends by the latest end given under Step lengths: 10 cycles after its last
+       halted flag, answer, slot response or idle flag, 1 cycle for commit and discard, 521 for
+       the replay, and the specified limit when a lane or unit does not answer.
+     - step-time check in every top-level run; the first seed of every test name in the
+       top-level list on the bench without counters, ``recovery_ext`` 201 and ``recovery_sram``
+       211
+     - pass
+     - none
 
 Rollback sequence
 ~~~~~~~~~~~~~~~~~
@@ -923,6 +936,15 @@ Rollback sequence
        boot sequence.
      - ``seq_registers`` 311 (checkpoint and rollback); boot case not covered
      - partial (boot case)
+     - none
+   * - RB-15
+     - Under HOLD the halt step of a rollback ends in the first cycle in which halted flags can be
+       trusted and HOLD is high, with no missed step, and the drain step waits for the queues that
+       HOLD left full.
+     - step-time check; ``hold_full_w_queues`` 601 to 603 and ``three_differ`` 51 (halt steps of
+       10 cycles, drain steps of 474 to 1,579 cycles that follow the time the SRAM queue is held);
+       no test raises HOLD late in the halt step of a rollback that started otherwise
+     - partial (late HOLD)
      - none
 
 Undo log
@@ -2340,17 +2362,24 @@ Results
 
 In a rehearsal of the CI run on a clean clone of this design, ``make mutants`` judged all 50
 rows: 46 killed, 3 proved equivalent, 1 waived, no known issue and no failure. That run came
-before the step-order monitor was added to the testbench.
+before the step-order monitor and the step-time check were added to the testbench. Since then
+only M05 and M06 have been run, each alone.
 
 Some kills are weaker than the count suggests.
 
-- M05 is killed by ``seq_registers`` 311 through the empty lane-reset step that an ordinary
-  checkpoint now takes. Its other effect, a lane due for reset that is flushed first and reset
-  afterwards, passed every test until the step-order monitor was added. The monitor fails
-  ``ladder_climb_l0`` 701 and ``dmr_to_tmr_register`` 276 on the mutated sequencer, shown on a
-  copy built by hand and not through ``make mutants``.
-- M06 is killed by ``boot_checkpoint`` 301 only because one lane takes more than ten cycles to
-  halt in that run. When every lane halts at once the fault only lengthens the halt step by about
-  4,096 cycles, and no check bounds the length of the halt step.
+- M05 sends an ordinary checkpoint through an empty lane-reset step and flushes a lane that is
+  due for reset before its reset. In the rehearsal above its row named ``seq_registers`` 311,
+  which the empty step failed. The row now names ``dmr_to_tmr_register`` 276, which the
+  step-order monitor fails on the mutated sequencer, and the row was run alone through
+  ``scripts/mutants.py`` after the change (killed). Before the monitor's last change, a copy
+  built by hand also failed ``ladder_climb_l0`` 701. The script finds a test's area only where the test has a case label of
+  its own, so a test that shares its label, such as ``ladder_climb_l0`` or ``replay_log_ce``,
+  cannot be named in a row.
+- M06 ends a halt step at once when the lanes are slow to halt, and otherwise keeps it to its
+  4,106-cycle limit. ``boot_checkpoint`` 301, its former test, failed only through the first
+  kind. The row now names ``seq_registers`` 311, in which every halt step is of the second kind,
+  and the step-time check fails it: six halt, rollback-halt and reset-wait steps over their
+  bounds and no other error, on a copy built by hand and again through ``scripts/mutants.py``
+  with the row run alone (killed).
 - M20 stops the sequencer at its reset state, so its test runs to the testbench's 400,000-cycle
   watchdog, which takes about eight minutes on a loaded machine.

@@ -95,7 +95,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | single-lane upsets masked without rollback, 1,024 upsets on fixed seeds | 99 %, no data corruption | 1,024 of 1,024 (100 %) masked, no rollback, full reset, corruption or hang, no memory-image or device-write mismatch; every part passes (run on the bench without coverage counters) | `make test` (`classify` 401 to 408) |
 | RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 99.0 % (1,979 of 1,998), branches 98.2 % (748 of 762); 94 of 128 cover points hit. From a rehearsal of `.ci/run` on a clean clone of this RTL, before the step-order monitor was added to the testbench | `make coverage` |
 | formal proofs | ordering, ownership, nothing lost or duplicated | 57 properties and cover points pass: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, the hold buffer's single release bounded at depth 14 and reduced sizes (the five proofs run side by side; the hold-buffer proof took 847 s in a rehearsal of the CI run on a clean clone) | `make formal` |
-| mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36), 1 waived because it does not build (M33), no known issue. From a rehearsal of `.ci/run` on a clean clone, before the step-order monitor. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
+| mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36), 1 waived because it does not build (M33), no known issue. From a rehearsal of `.ci/run` on a clean clone, before the step-order monitor and the step-time check; M05 and M06 were run again alone since, both killed. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
 | CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. The last CI run of the project passed in 80 minutes (4,799 s). A rehearsal on a clean clone of this design passed in 93 minutes (5,586 s) on eight cores, with other builds beside it for its first 40 minutes; its tail was the 1 MiB patrol pass and the mixed-traffic run, which now start with the first long runs (not timed since) | `.ci/run` |
 | cells, 1 MiB build | | 417,544 cells (124 of them macros), 467,802 um2 with the macros; three copies of every triplicated register (220 each); by unit below | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +228.3 ps, no negative slack, on the APB read path from `paddr_i` to `prdata_o`; -2,526.7 ps with the unbuffered reset tree included | `make synth` |
@@ -181,6 +181,6 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | event records on a supervisor reset | a record waiting in the SRAM controller's record slot when a supervisor reset arrives is lost, and neither the drop count nor the ring shows it |
 | `TIME_HI` after a supervisor reset | the upper half of `TIME` latched by a `TIME_LO` read is held in the register file and cleared by a supervisor reset, while `TIME` itself runs on |
 | state-word throughput | checkpoint-slot writes take about 2.9 cycles each on the SRAM word port, so the state step takes about 1,480 cycles instead of about 1,040 |
-| mutants | M33 does not build and is waived. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone; the rule is asserted in every top-level run and not proved. M06 is killed only because a lane is slow to halt in its test, and no check bounds the halt step. M20 is killed by the 400,000-cycle watchdog. The step-order monitor that catches M05's order fault was shown on a copy built by hand, and M05's row still names `seq_registers` |
-| testbench reach | outside the ladder tests the harness follows the watchdog's own decision to reset a lane (a rung-2 episode open at the halt), so a wrong climb there is followed, not flagged; only the ladder tests check the rung against the reference model; `writes_over_limit` keeps a majority of lanes over 16 outstanding writes, but no check shows that it closes the router checker's write-side gate; in `hold_full_w_queues` the rollback's halt step is thought to run to its 4,096-cycle limit, because the three seeds close at one cycle whatever the hold time (not measured); the held-write W hold-off at the egress has an assertion but no cover point; the event-record model assumes a record leaves the queue head within 64 cycles, which the specification does not give, and the testbench, not the model, decides which events most actions post; the voter and undo-log self-test benches take their programs from seeds written into the bench; the unit benches do not check the units' TMR correction flags; nothing shows that the datapath with injection idle equals the one without it; the slot of the first commit after a reset is not checked (the boot checkpoint must write slot 0); the harness closes a sequence on a halt fall without leaving out a lane under an outbound upset, which a control-delay upset inside a sequence could close early (found by reading, not seen in a run) |
+| mutants | M33 does not build and is waived. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone; the rule is asserted in every top-level run and not proved. M20 is killed by the 400,000-cycle watchdog. M05 and M06 now name tests that the step-order monitor (`dmr_to_tmr_register` 276) and the step-time check (`seq_registers` 311) fail; the two rows were run through `scripts/mutants.py` after the change and both were killed, and the whole table has not been run since. The script cannot name a test that shares its case label with others (`ladder_climb_l0`, `replay_log_ce`) |
+| testbench reach | outside the ladder tests the harness follows the watchdog's own decision to reset a lane (a rung-2 episode open at the halt), so a wrong climb there is followed, not flagged; only the ladder tests check the rung against the reference model; `writes_over_limit` keeps a majority of lanes over 16 outstanding writes, but no check shows that it closes the router checker's write-side gate; the step-time check bounds the flush, state and load steps only by the time they sit with nothing in flight, not by their throughput, so the state step of about 1,480 cycles passes it; it counts a lane that the ladder resets among the lanes the halt step waits for, which only loosens the bound, and it reads where each step begins and ends from the sequencer's state register; no test raises HOLD late in the halt step of a rollback that started without it (design review SQ-1); the step-order monitor takes a lane reset alone inside a sequence as a reset of step 2 unless the reference model has retired the lane, and takes any lane reset rise within 16 cycles of a supervisor request as the entry to a reset, so a reset of step 2 that close to a request that is not honored goes unchecked; the held-write W hold-off at the egress has an assertion but no cover point; the event-record model assumes a record leaves the queue head within 64 cycles, which the specification does not give, and the testbench, not the model, decides which events most actions post; the voter and undo-log self-test benches take their programs from seeds written into the bench; the unit benches do not check the units' TMR correction flags; nothing shows that the datapath with injection idle equals the one without it; the slot of the first commit after a reset is not checked (the boot checkpoint must write slot 0); the harness closes a sequence on a halt fall without leaving out a lane under an outbound upset, which a control-delay upset inside a sequence could close early (found by reading, not seen in a run) |
 | repeated code | `cv_tmr_reg_flip` repeats the body of `cv_tmr_reg` with one flip term; they are not folded into one module because the testbenches reach the copies of `cv_tmr_reg` by hierarchical path; the event-slot numbering is written out in both `cv_event_log` and `cv_reg_counters`, and the ring-read sequencing in both `cv_evlog_ring_read` and `cv_reg_ring` |
