@@ -380,5 +380,6 @@ the ladder's response to the missing step strikes was checked only at the sequen
      - low
      - The bound under HOLD is the later of 10 cycles after halt rises and 1 cycle after HOLD
        rises, in the specification and in the step-time check.
-     - step-time check in every top-level run; no test raises HOLD late in the halt step of a
-       rollback (not covered)
+     - step-time check in every top-level run; ``hold_late_in_halt`` 611 to 613 (TMR, a
+       software rollback with HOLD raised by a W beat late in its halt step; the DMR case is not
+       covered)

@@ -943,8 +943,10 @@ Rollback sequence
        HOLD left full.
      - step-time check; ``hold_full_w_queues`` 601 to 603 and ``three_differ`` 51 (halt steps of
        10 cycles, drain steps of 474 to 1,579 cycles that follow the time the SRAM queue is held);
-       no test raises HOLD late in the halt step of a rollback that started otherwise
-     - partial (late HOLD)
+       ``hold_late_in_halt`` 611 to 613 (a software rollback halts the lanes behind a held SRAM
+       W queue, and three different copies of a W beat raise HOLD 142 to 431 cycles into the
+       halt step, which ends in the next cycle)
+     - pass
      - none
 
 Undo log

@@ -336,6 +336,87 @@
     return sram_row((offset >> BANK_SEL_LSB) % SRAM_BANKS, offset >> ROW_SEL_LSB);
   endfunction
 
+  // A software rollback halts the lanes in mid-burst behind a held SRAM W queue. Once the queue
+  // moves again, a W beat with three different copies raises HOLD late in the rollback's halt
+  // step, which must then end in the next cycle.
+  task automatic test_hold_late_in_halt();
+    logic [APB_DATA_W-1:0] value;
+    int unsigned burst_beats;
+    int unsigned wait_cycles;
+    int unsigned data_bits[3];
+    longint halt_at;
+    longint hold_at;
+    longint drain_at;
+    int unsigned start;
+    int unsigned op;
+
+    // Choices of the seed
+    void'($urandom(seed));
+    burst_beats = 48 + $urandom % 17;
+    wait_cycles = 100 + $urandom % 400;
+    data_bits[0] = $urandom % 32;
+    data_bits[1] = 32 + $urandom % 32;
+    data_bits[2] = 64 + $urandom % 32;
+    $display("INFO HOLD-LATE choices: SRAM burst of %0d beats, rollback halt held %0d cycles, W bits %0d %0d %0d",
+             burst_beats, wait_cycles, data_bits[0], data_bits[1], data_bits[2]);
+
+    op = 0;
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd600);
+    script_op(op++, OP_NC_STORE, 4'd1, HOLD_ROWS_FIRST, 8'(burst_beats - 1), 3'd4, 0);
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    start_system(3'b111);
+
+    // SRAM W queue full with the burst under way
+    hold_merge(1'b1);
+    watch_queues();
+    start = cycle;
+    while (sram_w_most < SRAM_W_QUEUE_DEPTH && cycle < start + 20_000) @(negedge clk);
+    full_watch = 1'b0;
+    expect_equal("SRAM W queue full before the rollback", 64'(sram_w_most),
+                 64'(SRAM_W_QUEUE_DEPTH));
+
+    // The lanes cannot halt while their W beats wait
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+    start = cycle;
+    while (u_dut.u_sequencer.control_q.state != cv_seq_pkg::SEQ_RB_HALT && cycle < start + 200)
+      @(negedge clk);
+    halt_at = cycle;
+    repeat (wait_cycles) @(negedge clk);
+    expect_true("rollback halt step still waits for the lanes",
+                u_dut.u_sequencer.control_q.state == cv_seq_pkg::SEQ_RB_HALT && !u_dut.hold);
+
+    // Three different copies of the next clean W beat, then the queue moves
+    fork
+      g_lane[0].u_upset.beat_upset(UPSET_FLIP, CHAN_W, g_lane[0].u_core.lane_cycle,
+                                   AXI_DATA_W'(1) << data_bits[0]);
+      g_lane[1].u_upset.beat_upset(UPSET_FLIP, CHAN_W, g_lane[0].u_core.lane_cycle,
+                                   AXI_DATA_W'(1) << data_bits[1]);
+      g_lane[2].u_upset.beat_upset(UPSET_FLIP, CHAN_W, g_lane[0].u_core.lane_cycle,
+                                   AXI_DATA_W'(1) << data_bits[2]);
+    join_none
+    hold_merge(1'b0);
+    start = cycle;
+    while (!u_dut.hold && cycle < start + 2000) @(negedge clk);
+    hold_at = cycle;
+    while (u_dut.u_sequencer.control_q.state == cv_seq_pkg::SEQ_RB_HALT && cycle < hold_at + 5000)
+      @(negedge clk);
+    drain_at = cycle;
+    $display("INFO HOLD-LATE: rollback halt from %0d, HOLD at %0d, drain from %0d", halt_at,
+             hold_at, drain_at);
+    expect_true("HOLD rises in the rollback's halt step", u_dut.hold && hold_at > halt_at + 10);
+    expect_true("halt step ends within a cycle of HOLD", drain_at <= hold_at + 1);
+
+    wait_sequences(1, 40_000);
+    expect_true("the rollback completes", seq_last_rollback);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 1);
+    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 1);
+    reg_read(REG_STATUS, value);
+    expect_true("STATUS HOLD cleared by the restart", !value[STATUS_HOLD_BIT]);
+    expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
+    finish_traffic(3'b111);
+    expect_lockstep(3'b111);
+  endtask
+
   task automatic test_hold_full_w_queues();
     logic [APB_DATA_W-1:0] value;
     int unsigned first_beats;
@@ -615,6 +696,10 @@
       "hold_full_w_queues": begin
         profile = PROFILE_SCRIPT;
         test_hold_full_w_queues();
+      end
+      "hold_late_in_halt": begin
+        profile = PROFILE_SCRIPT;
+        test_hold_late_in_halt();
       end
       "reset_sync_upset": test_reset_sync_upset();
       "tmr_copy_upset": test_tmr_copy_upset();

@@ -182,5 +182,5 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | `TIME_HI` after a supervisor reset | the upper half of `TIME` latched by a `TIME_LO` read is held in the register file and cleared by a supervisor reset, while `TIME` itself runs on |
 | state-word throughput | checkpoint-slot writes take about 2.9 cycles each on the SRAM word port, so the state step takes about 1,480 cycles instead of about 1,040 |
 | mutants | M33 does not build and is waived. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone; the rule is asserted in every top-level run and not proved. M20 is killed by the 400,000-cycle watchdog. M05 and M06 now name tests that the step-order monitor (`dmr_to_tmr_register` 276) and the step-time check (`seq_registers` 311) fail; the two rows were run through `scripts/mutants.py` after the change and both were killed, and the whole table has not been run since. The script cannot name a test that shares its case label with others (`ladder_climb_l0`, `replay_log_ce`) |
-| testbench reach | outside the ladder tests the harness follows the watchdog's own decision to reset a lane (a rung-2 episode open at the halt), so a wrong climb there is followed, not flagged; only the ladder tests check the rung against the reference model; `writes_over_limit` keeps a majority of lanes over 16 outstanding writes, but no check shows that it closes the router checker's write-side gate; the step-time check bounds the flush, state and load steps only by the time they sit with nothing in flight, not by their throughput, so the state step of about 1,480 cycles passes it; it counts a lane that the ladder resets among the lanes the halt step waits for, which only loosens the bound, and it reads where each step begins and ends from the sequencer's state register; no test raises HOLD late in the halt step of a rollback that started without it (design review SQ-1); the step-order monitor takes a lane reset alone inside a sequence as a reset of step 2 unless the reference model has retired the lane, and takes any lane reset rise within 16 cycles of a supervisor request as the entry to a reset, so a reset of step 2 that close to a request that is not honored goes unchecked; the held-write W hold-off at the egress has an assertion but no cover point; the event-record model assumes a record leaves the queue head within 64 cycles, which the specification does not give, and the testbench, not the model, decides which events most actions post; the voter and undo-log self-test benches take their programs from seeds written into the bench; the unit benches do not check the units' TMR correction flags; nothing shows that the datapath with injection idle equals the one without it; the slot of the first commit after a reset is not checked (the boot checkpoint must write slot 0); the harness closes a sequence on a halt fall without leaving out a lane under an outbound upset, which a control-delay upset inside a sequence could close early (found by reading, not seen in a run) |
+| testbench reach | outside the ladder tests the harness follows the watchdog's own decision to reset a lane (a rung-2 episode open at the halt), so a wrong climb there is followed, not flagged; only the ladder tests check the rung against the reference model; `writes_over_limit` keeps a majority of lanes over 16 outstanding writes, but no check shows that it closes the router checker's write-side gate; the step-time check bounds the flush, state and load steps only by the time they sit with nothing in flight, not by their throughput, so the state step of about 1,480 cycles passes it; it counts a lane that the ladder resets among the lanes the halt step waits for, which only loosens the bound, and it reads where each step begins and ends from the sequencer's state register; HOLD raised late in the halt step of a rollback is tested in TMR only (`hold_late_in_halt`), not in DMR; the step-order monitor takes a lane reset alone inside a sequence as a reset of step 2 unless the reference model has retired the lane, and takes any lane reset rise within 16 cycles of a supervisor request as the entry to a reset, so a reset of step 2 that close to a request that is not honored goes unchecked; the held-write W hold-off at the egress has an assertion but no cover point; the event-record model assumes a record leaves the queue head within 64 cycles, which the specification does not give, and the testbench, not the model, decides which events most actions post; the voter and undo-log self-test benches take their programs from seeds written into the bench; the unit benches do not check the units' TMR correction flags; nothing shows that the datapath with injection idle equals the one without it; the slot of the first commit after a reset is not checked (the boot checkpoint must write slot 0); the harness closes a sequence on a halt fall without leaving out a lane under an outbound upset, which a control-delay upset inside a sequence could close early (found by reading, not seen in a run) |
 | repeated code | `cv_tmr_reg_flip` repeats the body of `cv_tmr_reg` with one flip term; they are not folded into one module because the testbenches reach the copies of `cv_tmr_reg` by hierarchical path; the event-slot numbering is written out in both `cv_event_log` and `cv_reg_counters`, and the ring-read sequencing in both `cv_evlog_ring_read` and `cv_reg_ring` |
