@@ -3,27 +3,27 @@ module cv_step_time_check
   import cv_pkg::*;
   import cv_seq_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_ni,
-    input seq_state_e                             state_i,
-    input logic                                   hold_i,
-    input logic       [LANE_RESET_LEN_W-1:0]      lane_reset_len_i,
-    input logic       [           LANES-1:0]      lane_reset_o,
-    input logic       [           LANES-1:0]      lane_halted_i,
-    input logic       [           LANES-1:0]      lane_state_req_valid_o,
-    input logic       [           LANES-1:0][1:0] lane_state_req_op_o,
-    input logic       [           LANES-1:0]      lane_state_rsp_valid_i,
-    input logic                                   slot_req_valid_i,
-    input logic                                   slot_req_ready_i,
-    input logic                                   slot_rsp_valid_i,
-    input logic                                   egress_idle_i,
-    input logic                                   resp_idle_i,
-    input logic                                   sram_idle_i,
-    input logic                                   held_drained_i,
-    input logic       [           LANES-1:0]      port_upset_i,
-    input logic                                   sup_reset_req_i,
-    output logic      [                31:0]      errors_o,
-    output logic      [                31:0]      checks_o
+    input  logic                                   clk,
+    input  logic                                   rst_ni,
+    input  seq_state_e                             state_i,
+    input  logic                                   hold_i,
+    input  logic       [LANE_RESET_LEN_W-1:0]      lane_reset_len_i,
+    input  logic       [           LANES-1:0]      lane_reset_o,
+    input  logic       [           LANES-1:0]      lane_halted_i,
+    input  logic       [           LANES-1:0]      lane_state_req_valid_o,
+    input  logic       [           LANES-1:0][1:0] lane_state_req_op_o,
+    input  logic       [           LANES-1:0]      lane_state_rsp_valid_i,
+    input  logic                                   slot_req_valid_i,
+    input  logic                                   slot_req_ready_i,
+    input  logic                                   slot_rsp_valid_i,
+    input  logic                                   egress_idle_i,
+    input  logic                                   resp_idle_i,
+    input  logic                                   sram_idle_i,
+    input  logic                                   held_drained_i,
+    input  logic       [           LANES-1:0]      port_upset_i,
+    input  logic                                   sup_reset_req_i,
+    output logic       [                31:0]      errors_o,
+    output logic       [                31:0]      checks_o
 );
 
   // FIGURES OF THE SPECIFICATION
@@ -131,6 +131,10 @@ module cv_step_time_check
     return (a > b) ? a : b;
   endfunction
 
+  function automatic longint min2(input longint a, input longint b);
+    return (a < b) ? a : b;
+  endfunction
+
   // Cycle by which the lanes of the mask, once all halted, must have been taken
   function automatic longint halted_bound(input logic [LANES-1:0] lanes);
     longint last;
@@ -160,8 +164,7 @@ module cv_step_time_check
       // waits until halted flags can be trusted.
       SEQ_HALT, SEQ_RB_HALT: begin
         bound = halted_bound(halt_lanes);
-        if (hold_seen) bound = (bound < max2(start + WAIT_LATENCY, hold_at + 2)) ? bound :
-            max2(start + WAIT_LATENCY, hold_at + 2);
+        if (hold_seen) bound = min2(bound, max2(start + WAIT_LATENCY, hold_at + 2));
         return bound;
       end
       SEQ_LANE_RESET: return start + reset_length() + 1;
@@ -171,11 +174,9 @@ module cv_step_time_check
       SEQ_FLUSH, SEQ_STATE, SEQ_FILL, SEQ_LOAD:
       return engine_quiet() ? quiet_from + WAIT_LATENCY : cycle + 1;
       SEQ_COMMIT, SEQ_DISCARD: return start + 1;
-      SEQ_RB_DRAIN:
-      return ready_last ? ready_from + WAIT_LATENCY : start + DRAIN_LIMIT;
+      SEQ_RB_DRAIN: return ready_last ? ready_from + WAIT_LATENCY : start + DRAIN_LIMIT;
       SEQ_REPLAY: return start + REPLAY_LIMIT + 1;
-      SEQ_RESTART_WAIT:
-      return ready_last ? ready_from + WAIT_LATENCY : start + RESTART_LIMIT;
+      SEQ_RESTART_WAIT: return ready_last ? ready_from + WAIT_LATENCY : start + RESTART_LIMIT;
       default: return cycle + 1;
     endcase
   endfunction
@@ -216,8 +217,13 @@ module cv_step_time_check
           checks++;
           longest[step] = max2(longest[step], cycle - start);
           if (trace)
-            $display("STEP cycle=%0d %s ended after %0d cycles, bound %0d", cycle,
-                     state_last.name(), cycle - start, bound_last - start);
+            $display(
+                "STEP cycle=%0d %s ended after %0d cycles, bound %0d",
+                cycle,
+                state_last.name(),
+                cycle - start,
+                bound_last - start
+            );
         end
         if (step_of(state_i) != STEP_LANE_RESET || step != STEP_LANE_RESET) reset_fell = '0;
         if (state_i == SEQ_RB_HALT || state_i == SEQ_RB_DRAIN) rollback = 1'b1;
@@ -252,8 +258,8 @@ module cv_step_time_check
           quiet_from = cycle;
         end
         if (lane_state_req_valid_o[lane]) begin
-          pending[lane].push_back(cycle + ((lane_state_req_op_o[lane] == STATE_FLUSH) ?
-                                           FLUSH_LIMIT : ANSWER_LIMIT));
+          pending[lane].push_back(
+              cycle + ((lane_state_req_op_o[lane] == STATE_FLUSH) ? FLUSH_LIMIT : ANSWER_LIMIT));
           quiet_from = cycle;
         end
         // A request past its limit is a missed step, which the sequencer must act on
@@ -295,9 +301,18 @@ module cv_step_time_check
   /* verilator lint_on BLKSEQ */
 
   final
-    $display("INFO longest steps: halt=%0d lane-reset=%0d flush=%0d state=%0d load=%0d commit=%0d drain=%0d replay=%0d discard=%0d restart=%0d",
-             longest[STEP_HALT], longest[STEP_LANE_RESET], longest[STEP_FLUSH],
-             longest[STEP_STATE], longest[STEP_LOAD], longest[STEP_COMMIT], longest[STEP_DRAIN],
-             longest[STEP_REPLAY], longest[STEP_DISCARD], longest[STEP_RESTART]);
+    $display(
+        "INFO longest steps: halt=%0d lane-reset=%0d flush=%0d state=%0d load=%0d commit=%0d drain=%0d replay=%0d discard=%0d restart=%0d",
+        longest[STEP_HALT],
+        longest[STEP_LANE_RESET],
+        longest[STEP_FLUSH],
+        longest[STEP_STATE],
+        longest[STEP_LOAD],
+        longest[STEP_COMMIT],
+        longest[STEP_DRAIN],
+        longest[STEP_REPLAY],
+        longest[STEP_DISCARD],
+        longest[STEP_RESTART]
+    );
 
 endmodule
