@@ -672,8 +672,9 @@ wait for several events count from the last of them.
    * - step
      - ends at the latest
    * - halt
-     - 10 cycles after halt rises or after the last lane outside reset reports halted, whichever
-       is later, or 4,106 cycles after halt rises while such a lane has not. In a rollback under
+     - 10 cycles after halt rises or after the last lane that was outside reset when halt rose
+       reports halted, whichever is later, or 4,106 cycles after halt rises while such a lane has
+       not. In a rollback under
        HOLD, 10 cycles after halt rises or 1 cycle after HOLD rises, whichever is later
    * - lane reset (checkpoint step 2)
      - ``LANE_RESET_LEN`` + 1 cycles for the reset, then as the halt step for the reset lanes,
