@@ -672,6 +672,9 @@ the drain step ends, so the request follows the halt and drain steps and comes a
 cycles and a few more after the rollback was asked for.
 
 1. Halt, as above. A lane that does not report halted within 4,096 cycles is not waited for.
+   While HOLD stands the step does not wait for halted flags. It ends in the first cycle in which
+   they can be trusted and HOLD is high, because a lane that handed over a beat that raised HOLD
+   is never answered and cannot halt before its reset. No lane has missed the step then.
 2. Drain. The sequencer waits until the egress port has nothing presented, owed or open, the
    response merge has no open transaction, and the SRAM controller is idle. After 4,096 cycles
    it raises the full-reset request instead. Committed held writes are never discarded. Those not
@@ -703,6 +706,48 @@ every lane halted until a reset. A ``FULL_RESET`` event is posted. The vote mask
 The sequencer posts lane events (``RESYNC``, ``LANE_RESET``, ``STATE_ODD``) in the slot of the lane
 they name, and ``CHECKPOINT``, ``ROLLBACK`` and ``FULL_RESET`` with lane 0. ``LAST_RECOVERY`` of the
 boot sequence counts from the end of the reset.
+
+Step lengths
+~~~~~~~~~~~~
+
+A step ends as soon as what it waits for has happened, and the limits above only bound a lane or
+unit that does not answer. A halted flag or a state-port answer reaches the sequencer through the
+lane's inbound delay, and a halted flag is trusted only 10 cycles after the halt or reset that it
+answers, so every waiting step ends at most 10 cycles after its last event. The table gives the
+latest end of each step. Halted flags and answers are counted at the lane ports, and the steps that
+wait for several events count from the last of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - ends at the latest
+   * - halt
+     - 10 cycles after halt rises or after the last lane that was outside reset when halt rose
+       reports halted, whichever is later, or 4,106 cycles after halt rises while such a lane has
+       not. In a rollback under
+       HOLD, 10 cycles after halt rises or 1 cycle after HOLD rises, whichever is later
+   * - lane reset (checkpoint step 2)
+     - ``LANE_RESET_LEN`` + 1 cycles for the reset, then as the halt step for the reset lanes,
+       counted from the end of their reset
+   * - reset (rollback step 3)
+     - ``LANE_RESET_LEN`` cycles for the reset, then as the halt step
+   * - flush, state and load
+     - 10 cycles after the last state-port request or answer, checkpoint-slot request or
+       response, or limit of an unanswered request (32,768 cycles for FLUSH, 256 for READ and
+       WRITE)
+   * - commit and discard
+     - 1 cycle
+   * - drain
+     - 10 cycles after the egress port, the response merge and the SRAM controller are idle with
+       no state-port request unanswered, or 4,096 cycles
+   * - replay
+     - 521 cycles, the 520 of a full log and the request
+   * - restart
+     - 10 cycles after every committed held write has been sent and its B received and, after a
+       rollback, the SRAM controller is idle, or 65,536 cycles
+
+``LANE_RESET_LEN`` values below 4 act as 4, as for the reset itself.
 
 SEFI watchdog
 ~~~~~~~~~~~~~
