@@ -69,18 +69,31 @@ EVLOG_TB_SRC := dv/checkers/cv_event_log_sva.sv dv/checkers/cv_word_arb_sva.sv \
 REGFILE_TB_SRC := dv/checkers/cv_regfile_sva.sv dv/unit/cv_regfile_tb.sv
 WDT_TB_SRC   := dv/checkers/cv_watchdog_sva.sv dv/unit/cv_watchdog_tb.sv
 
+# JOB TIMES
+# Each job of make ci leaves its wall-clock seconds in TIMES, and make ci prints them at the end.
+TIMES        := $(BUILD)/times
+time_start    = @mkdir -p $(TIMES)/start && date +%s > $(TIMES)/start/$(1)
+time_end      = @echo $$(( $$(date +%s) - $$(cat $(TIMES)/start/$(1)) )) > $(TIMES)/$(1)
+bench         = build-$(notdir $(patsubst %/,%,$(dir $@)))
+
 .PHONY: all ci lint test regress elab coverage mutants formal model synth pnr clean
 
 all: lint test elab
 
+# The jobs run side by side, so their times overlap and add up to more than the whole run.
 ci: test formal mutants lint elab coverage
+	@echo "JOB TIMES (wall clock, side by side)"
+	@cd $(TIMES) && for job in lint build-* list-* test elab mutants formal coverage; do \
+	  if [ -f "$$job" ]; then printf '%-28s %6s s\n' "$$job" "$$(cat "$$job")"; fi; done
 
 # LINT
 lint:
+	$(call time_start,lint)
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module cv_top -GSRAM_BYTES=$(SRAM_FULL)
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module cv_top -GSRAM_BYTES=$(SRAM_LAYOUT)
 	slang -q -f $(RTL_F) --top cv_top -G SRAM_BYTES=$(SRAM_FULL)
 	slang -q -f $(RTL_F) --top cv_top -G SRAM_BYTES=$(SRAM_LAYOUT)
+	$(call time_end,lint)
 
 # SIMULATION
 # A bench runs the tests of each test area from one initial block, which Verilator writes as a
@@ -100,76 +113,104 @@ endef
 
 $(TB_BIN): $(RTL_SRC) $(TB_SRC) dv/tb.vlt dv/coverage.vlt
 	@mkdir -p $(dir $@)
+	$(call time_start,$(bench))
 	$(VERILATOR) $(TB_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -o $(notdir $@)
 	$(call COMPILE_MODEL,cv_tb_top)
+	$(call time_end,$(bench))
 
 # The same bench without coverage counters runs 1.6 to 3.5 times faster in the runs timed. make test
 # runs the first seed of each top-level test on the build above and the other seeds on this one.
 $(TB_PLAIN_BIN): $(RTL_SRC) $(TB_SRC)
 	@mkdir -p $(dir $@)
+	$(call time_start,$(bench))
 	$(VERILATOR) $(PLAIN_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -o $(notdir $@)
 	$(call COMPILE_MODEL,cv_tb_top)
+	$(call time_end,$(bench))
 
 # Recovery-time tests need 32 KiB of dirty lines in every lane L1; they are all in the recovery
 # area, so this build holds that area only (the full build above carries the testbench lint).
 $(TB_L1_BIN): $(RTL_SRC) $(TB_SRC) dv/tb.vlt dv/coverage.vlt
 	@mkdir -p $(dir $@)
+	$(call time_start,$(bench))
 	$(VERILATOR) $(SIM_FLAGS) +define+CV_TB_ONLY +define+CV_TB_AREA_RECOVERY -Mdir $(dir $@) \
 	  -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -GL1_BYTES=32768 -o $(notdir $@)
 	$(call COMPILE_MODEL,cv_tb_top)
+	$(call time_end,$(bench))
 
 # A mutant copy builds the top-level bench with the one test area its test sits in (TB_AREA) and
 # without coverage counters.
 TB_AREA      ?= TRAFFIC
 $(TB_AREA_BIN): $(RTL_SRC) $(TB_SRC)
 	@mkdir -p $(dir $@)
+	$(call time_start,$(bench))
 	$(VERILATOR) $(PLAIN_FLAGS) +define+CV_TB_ONLY +define+CV_TB_AREA_$(TB_AREA) -Mdir $(dir $@) \
 	  -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -o $(notdir $@)
 	$(call COMPILE_MODEL,cv_tb_top)
+	$(call time_end,$(bench))
 
 $(SRAM_TB_BIN): $(RTL_SRC) $(TB_SRC) $(SRAM_VLT)
 	@mkdir -p $(dir $@)
+	$(call time_start,$(bench))
 	$(VERILATOR) $(SRAM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(SRAM_TB_F) --top-module cv_sram_tb -o $(notdir $@)
 	$(call COMPILE_MODEL,cv_sram_tb)
+	$(call time_end,$(bench))
 
 $(SRAM_FULL_BIN): $(RTL_SRC) $(TB_SRC) $(SRAM_VLT)
 	@mkdir -p $(dir $@)
+	$(call time_start,$(bench))
 	$(VERILATOR) $(SRAM_FLAGS) -Mdir $(dir $@) -f $(RTL_F) -f $(SRAM_TB_F) --top-module cv_sram_tb \
 	  -GSRAM_BYTES=$(SRAM_FULL) -o $(notdir $@)
 	$(call COMPILE_MODEL,cv_sram_tb)
+	$(call time_end,$(bench))
 
 $(VOTER_TB_BIN): $(RTL_SRC) $(TB_SRC) $(UNIT_VLT)
 	@mkdir -p $(dir $@)
+	$(call time_start,$(bench))
 	$(VERILATOR) $(UNIT_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(VOTER_TB_SRC) --top-module cv_voter_tb -o $(notdir $@)
+	$(call time_end,$(bench))
 
 $(QUEUE_TB_BIN): $(RTL_SRC) $(TB_SRC) $(UNIT_VLT)
 	@mkdir -p $(dir $@)
+	$(call time_start,$(bench))
 	$(VERILATOR) $(UNIT_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(QUEUE_TB_SRC) --top-module cv_router_queue_tb -o $(notdir $@)
+	$(call time_end,$(bench))
 
 $(UNDO_TB_BIN): $(RTL_SRC) $(TB_SRC) $(UNIT_VLT)
 	@mkdir -p $(dir $@)
+	$(call time_start,$(bench))
 	$(VERILATOR) $(UNIT_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(UNDO_TB_SRC) --top-module cv_undo_log_tb -o $(notdir $@)
+	$(call time_end,$(bench))
 
 $(HOLD_TB_BIN): $(RTL_SRC) $(TB_SRC) $(UNIT_VLT)
 	@mkdir -p $(dir $@)
+	$(call time_start,$(bench))
 	$(VERILATOR) $(UNIT_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(HOLD_TB_SRC) --top-module cv_hold_buffer_tb -o $(notdir $@)
+	$(call time_end,$(bench))
 
 $(EVLOG_TB_BIN): $(RTL_SRC) $(TB_SRC) $(UNIT_VLT)
 	@mkdir -p $(dir $@)
+	$(call time_start,$(bench))
 	$(VERILATOR) $(UNIT_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(EVLOG_TB_SRC) --top-module cv_event_log_tb -o $(notdir $@)
+	$(call time_end,$(bench))
 
 $(REGFILE_TB_BIN): $(RTL_SRC) $(TB_SRC) $(UNIT_VLT)
 	@mkdir -p $(dir $@)
+	$(call time_start,$(bench))
 	$(VERILATOR) $(UNIT_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(REGFILE_TB_SRC) --top-module cv_regfile_tb -o $(notdir $@)
+	$(call time_end,$(bench))
 
 $(WDT_TB_BIN): $(RTL_SRC) $(TB_SRC) $(UNIT_VLT)
 	@mkdir -p $(dir $@)
+	$(call time_start,$(bench))
 	$(VERILATOR) $(UNIT_FLAGS) -Mdir $(dir $@) -f $(RTL_F) $(WDT_TB_SRC) --top-module cv_watchdog_tb -o $(notdir $@)
+	$(call time_end,$(bench))
 
 $(LANE_TB_BIN): $(TB_SRC) $(UNIT_VLT)
 	@mkdir -p $(dir $@)
+	$(call time_start,$(bench))
 	$(VERILATOR) --binary $(SIM_BASE) $(UNIT_LINT) -Mdir $(dir $@) rtl/pkg/cv_pkg.sv dv/tb/cv_ref_pkg.sv dv/tb/cv_lane_core.sv dv/tb/cv_axi_fabric.sv \
 	  dv/unit/cv_lane_tb.sv $(MODEL_C) --top-module cv_lane_tb -o $(notdir $@)
+	$(call time_end,$(bench))
 
 $(BUILD)/selftest/cv_secded_selftest: dv/model/cv_secded_selftest.c dv/model/cv_secded.c
 	@mkdir -p $(dir $@)
@@ -190,9 +231,10 @@ regress:
 test: $(TB_BIN) $(TB_PLAIN_BIN) $(TB_L1_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) \
       $(SELFTESTS) $(VOTER_TB_BIN) $(QUEUE_TB_BIN) $(UNDO_TB_BIN) $(HOLD_TB_BIN) $(LANE_TB_BIN) $(EVLOG_TB_BIN) \
       $(REGFILE_TB_BIN) $(WDT_TB_BIN)
+	$(call time_start,test)
 	rm -rf $(COV)/runs
 	@mkdir -p $(COV)/runs
-	python3 scripts/run_tests.py --jobs $(JOBS) --coverage $(COV)/runs \
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage $(COV)/runs --times $(TIMES) \
 	  --long-suite $(TB_PLAIN_BIN):dv/tests/tests_long.list \
 	  --early-suite $(SRAM_FULL_BIN):dv/sram/tests_full.list \
 	  $(if $(filter all,$(SEEDS)),--long-suite $(TB_PLAIN_BIN):dv/tests/tests_long_seeds.list,--first-only) \
@@ -204,33 +246,42 @@ test: $(TB_BIN) $(TB_PLAIN_BIN) $(TB_L1_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) \
 	  --suite $(WDT_TB_BIN):dv/unit/watchdog.list \
 	  $(foreach exe,$(VOTER_TB_BIN) $(QUEUE_TB_BIN) $(UNDO_TB_BIN) $(REGFILE_TB_BIN),--suite selftest:$(exe)) \
 	  $(foreach exe,$(SELFTESTS) $(LANE_TB_BIN),--plain-suite selftest:$(exe))
+	$(call time_end,test)
 
 # ELABORATION CHECKS
 elab:
 	@mkdir -p $(BUILD)
+	$(call time_start,elab)
 	for bytes in $(SRAM_LAYOUT) $(SRAM_FULL); do \
 	  yosys -q -l $(BUILD)/elab_$$bytes.log -p "read_slang -f $(RTL_F) --top cv_top -G SRAM_BYTES=$$bytes; \
 	    hierarchy -check -top cv_top; proc; opt_clean; check -assert; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr" || exit 1; \
 	done
+	$(call time_end,elab)
 
 # COVERAGE
 # The counters come from the runs of make test. A failed test stops make before the merge, and
 # a run that leaves no data file fails make test.
 coverage: test
+	$(call time_start,coverage)
 	rm -rf $(COV)/annotated
 	verilator_coverage --write $(COV)/merged.dat $(COV)/runs/*.dat
 	verilator_coverage --annotate $(COV)/annotated --annotate-min 1 $(COV)/merged.dat > /dev/null
 	python3 scripts/coverage.py --exclusions dv/coverage_exclusions.txt $(COV)/merged.dat
+	$(call time_end,coverage)
 
 # MUTANTS
 # Each row is judged on a copy; the unmutated benches it checks its tests on are the ones above.
 mutants: $(TB_PLAIN_BIN) $(SRAM_TB_BIN) $(UNDO_TB_BIN) $(HOLD_TB_BIN) $(WDT_TB_BIN) $(EVLOG_TB_BIN) $(REGFILE_TB_BIN)
+	$(call time_start,mutants)
 	python3 scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --build $(BUILD)/mutants
+	$(call time_end,mutants)
 
 # PROOFS
 formal:
+	$(call time_start,formal)
 	python3 scripts/formal.py --build $(BUILD)/formal
+	$(call time_end,formal)
 
 # PROTOCOL MODELS (outside CI)
 model:

@@ -83,6 +83,8 @@ def main():
                         help="a long suite that counts coverage, started right after the long runs")
     parser.add_argument("--first-only", action="store_true",
                         help="run only the first seed of each name in the split suites")
+    parser.add_argument("--times", metavar="DIR",
+                        help="write the wall-clock seconds of each list into DIR")
     parser.add_argument("binary", nargs="?")
     parser.add_argument("tests", nargs="?", default="dv/tests/tests.list")
     options = parser.parse_args()
@@ -104,11 +106,12 @@ def main():
         if covered == "first":
             plain, _, listing = listing.partition(":")
         if binary == "selftest":
-            jobs.append((os.path.basename(listing), None, listing, covered))
+            jobs.append((os.path.basename(listing), None, listing, covered, "self-tests"))
             continue
+        suite_name = re.sub(r"^dv/|\.list$", "", listing).replace("/", "-")
         missing = [b for b in {binary, plain} if not os.access(b, os.X_OK)]
         if missing:
-            jobs.append((" ".join(missing), None, None, covered))
+            jobs.append((" ".join(missing), None, None, covered, suite_name))
             continue
         seen = set()
         for test in read_list(listing):
@@ -119,17 +122,21 @@ def main():
                 if options.first_only and not first:
                     continue
                 jobs.append((label + ("" if first else " (no coverage)"), test,
-                             binary if first else plain, first))
+                             binary if first else plain, first, suite_name))
             else:
-                jobs.append((label, test, binary, covered))
+                jobs.append((label, test, binary, covered, suite_name))
+
+    spans = {}
 
     def run(index, job):
         start = time.monotonic()
         verdict, reason, extra = run_job(index, job)
-        return verdict, reason, f"{extra} [{time.monotonic() - start:.0f} s]"
+        end = time.monotonic()
+        spans.setdefault(job[4], []).append((start, end))
+        return verdict, reason, f"{extra} [{end - start:.0f} s]"
 
     def run_job(index, job):
-        label, test, target, covered = job
+        label, test, target, covered, _ = job
         if target is None:
             return "FAIL", "binary missing", ""
         extra_args = []
@@ -152,7 +159,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max(options.jobs, 1)) as pool:
         futures = {pool.submit(run, index, job): job for index, job in enumerate(jobs)}
         for future in concurrent.futures.as_completed(futures):
-            label, test, _, _ = futures[future]
+            label, test, _, _, _ = futures[future]
             verdict, reason, extra = future.result()
             known = test and test["known"]
             if verdict == "PASS":
@@ -165,6 +172,18 @@ def main():
                 failed += 1
                 print(f"FAIL  {label}: {reason}{extra}")
             sys.stdout.flush()
+
+    # LIST TIMES
+    # A list's wall-clock time runs from its first start to its last end, beside the other lists.
+    print(f"{'list':<24} {'runs':>5} {'wall s':>8} {'sum of runs s':>14}")
+    for name, times in spans.items():
+        wall = max(end for _, end in times) - min(start for start, _ in times)
+        total = sum(end - start for start, end in times)
+        print(f"{name:<24} {len(times):>5} {wall:>8.0f} {total:>14.0f}")
+        if options.times:
+            os.makedirs(options.times, exist_ok=True)
+            with open(os.path.join(options.times, f"list-{name}"), "w") as handle:
+                handle.write(f"{wall:.0f}\n")
 
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

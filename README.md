@@ -62,14 +62,16 @@ hold buffer keeps device writes until commit while one lane is retired. The bloc
 ## Use
 
 The test command is `make -j$(nproc) ci`, which runs `lint`, `test`, `elab`, `mutants`, `formal` and
-`coverage`. `.ci/run` installs the system packages and calls it. Verilator 5.052 with
+`coverage`, and ends with a table of the wall-clock seconds of each job (lint, each bench
+build, each test list, the whole test run, elab, mutants, formal and coverage), which overlap
+because the jobs run side by side. `.ci/run` installs the system packages and calls it. Verilator 5.052 with
 `verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla and ABC, gcc and
 Python 3 must be on the path.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the 1 MiB and the 64 KiB build |
-| `make test` | model self-tests, unit benches (voter, router queue, undo log, hold buffer, event log, register file, watchdog, lane model), the 1 MiB SRAM test, the long latency and classification runs of `dv/tests/tests_long.list`, and the first seed of each test name in the top-level (`dv/tests/tests.list`), 32 KiB and 64 KiB SRAM lists; every RTL bench counts coverage except the long runs, which use a build without counters; closes with `N passed, N failed` |
+| `make test` | model self-tests, unit benches (voter, router queue, undo log, hold buffer, event log, register file, watchdog, lane model), the 1 MiB SRAM test, the long latency and classification runs of `dv/tests/tests_long.list`, and the first seed of each test name in the top-level (`dv/tests/tests.list`), 32 KiB and 64 KiB SRAM lists; every RTL bench counts coverage except the long runs, which use builds without counters; prints the wall-clock time of each list and closes with `N passed, N failed` |
 | `make regress` | `make test` with every seed of every list, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests included (outside CI) |
 | `make elab` | Yosys reads both builds and finds no latch, loop, undriven or multiply driven net |
 | `make mutants` | applies each row of `dv/mutants.tsv` to a copy and runs its test; a top-level row builds the bench with only the test area that holds its test; a row noted as proved in `dv/mutant_notes.tsv` is proved equivalent again by yosys or SymbiYosys on its copy; prints the counts |
