@@ -28,6 +28,8 @@ LANE_TB_BIN  := $(BUILD)/lane_tb/Vcv_lane_tb
 EVLOG_TB_BIN := $(BUILD)/evlog_tb/Vcv_event_log_tb
 REGFILE_TB_BIN := $(BUILD)/regfile_tb/Vcv_regfile_tb
 WDT_TB_BIN   := $(BUILD)/wdt_tb/Vcv_watchdog_tb
+LONG_AREAS   := classify mixed
+LONG_BINS    := $(foreach area,$(LONG_AREAS),$(BUILD)/tb_long_$(area)/Vcv_tb_top)
 MODEL_C      := dv/model/cv_ref.c dv/model/cv_ref_dpi.c dv/model/cv_secded.c
 SIM_OPT      ?= -O1
 SIM_COMMON   := --timing --assert -O2 --x-assign unique --x-initial unique \
@@ -148,6 +150,19 @@ $(TB_AREA_BIN): $(RTL_SRC) $(TB_SRC)
 	$(call COMPILE_MODEL,cv_tb_top)
 	$(call time_end,$(bench))
 
+# The long runs of the classification and mixed-traffic tests use the same build, each with its
+# own test area only. They run 1.5 to 2 times faster there, because Verilator evaluates much of
+# the design's combinational logic again at every clock edge for the nets that the other areas'
+# tests force, write or wait on. At -O2 they run another 13 % faster for 24 s more compile time.
+$(LONG_BINS): SIM_OPT := -O2
+$(BUILD)/tb_long_%/Vcv_tb_top: $(RTL_SRC) $(TB_SRC)
+	@mkdir -p $(dir $@)
+	$(call time_start,$(bench))
+	$(VERILATOR) $(PLAIN_FLAGS) +define+CV_TB_ONLY +define+CV_TB_AREA_$(shell echo $* | tr a-z A-Z) \
+	  -Mdir $(dir $@) -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -o $(notdir $@)
+	$(call COMPILE_MODEL,cv_tb_top)
+	$(call time_end,$(bench))
+
 $(SRAM_TB_BIN): $(RTL_SRC) $(TB_SRC) $(SRAM_VLT)
 	@mkdir -p $(dir $@)
 	$(call time_start,$(bench))
@@ -228,13 +243,14 @@ regress:
 	$(MAKE) test SEEDS=all
 
 # The top-level benches take longest to build, so make starts them first.
-test: $(TB_BIN) $(TB_PLAIN_BIN) $(TB_L1_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) \
+test: $(LONG_BINS) $(TB_BIN) $(TB_PLAIN_BIN) $(TB_L1_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) \
       $(SELFTESTS) $(VOTER_TB_BIN) $(QUEUE_TB_BIN) $(UNDO_TB_BIN) $(HOLD_TB_BIN) $(LANE_TB_BIN) $(EVLOG_TB_BIN) \
       $(REGFILE_TB_BIN) $(WDT_TB_BIN)
 	$(call time_start,test)
 	rm -rf $(COV)/runs
 	@mkdir -p $(COV)/runs
 	python3 scripts/run_tests.py --jobs $(JOBS) --coverage $(COV)/runs --times $(TIMES) \
+	  $(foreach area,$(LONG_AREAS),--area-build $(area)=$(BUILD)/tb_long_$(area)/Vcv_tb_top) \
 	  --long-suite $(TB_PLAIN_BIN):dv/tests/tests_long.list \
 	  --early-suite $(SRAM_FULL_BIN):dv/sram/tests_full.list \
 	  $(if $(filter all,$(SEEDS)),--long-suite $(TB_PLAIN_BIN):dv/tests/tests_long_seeds.list,--first-only) \

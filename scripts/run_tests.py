@@ -8,6 +8,8 @@ import sys
 import time
 
 TIME_LIMIT = 3600
+TESTS = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "dv", "tests")
+AREA_FILE = re.compile(r"^cv_tests_(\w+)\.svh$")
 TEST_LINE = re.compile(r"^TEST (\S+) seed=(\d+) (PASS|FAIL)(.*)$")
 SUMMARY_LINES = ("EGRESS-LATENCY", "RECOVERY-CYCLES", "CLASSIFICATION")
 
@@ -26,6 +28,16 @@ def read_list(path):
             known = known[len("known-issue:"):].strip() if known.startswith("known-issue:") else None
             tests.append({"name": words[0], "seed": words[1], "args": words[2:], "known": known})
     return tests
+
+
+def area_of(name):
+    """The test area whose dispatch task names the test: exactly one must."""
+    areas = [AREA_FILE.match(file).group(1) for file in sorted(os.listdir(TESTS))
+             if AREA_FILE.match(file) and re.search(rf'"{re.escape(name)}"\s*(,\s*"\w+"\s*)*:',
+                                                    open(os.path.join(TESTS, file)).read())]
+    if len(areas) != 1:
+        sys.exit(f"test {name} is named by {len(areas)} test areas")
+    return areas[0]
 
 
 def run_sim(binary, test, extra_args):
@@ -81,6 +93,9 @@ def main():
                         "counters")
     parser.add_argument("--early-suite", action="append", default=[], metavar="BIN:LIST",
                         help="a long suite that counts coverage, started right after the long runs")
+    parser.add_argument("--area-build", action="append", default=[], metavar="AREA=BINARY",
+                        help="run the long runs of the test area AREA on BINARY, a build that "
+                        "holds that area only")
     parser.add_argument("--first-only", action="store_true",
                         help="run only the first seed of each name in the split suites")
     parser.add_argument("--times", metavar="DIR",
@@ -94,13 +109,14 @@ def main():
         options.suite.append(f"{options.binary}:{options.tests}")
     if not options.suite and not options.split_suite and not options.early_suite:
         parser.error("no binary or suite given")
+    area_builds = dict(item.split("=", 1) for item in options.area_build)
     # The long runs start first, then the early and split suites, which hold the next longest.
-    suites = [(suite, False) for suite in options.long_suite]
-    suites += [(suite, True) for suite in options.early_suite]
-    suites += [(suite, "first") for suite in options.split_suite]
-    suites += [(suite, True) for suite in options.suite]
-    suites += [(suite, False) for suite in options.plain_suite]
-    for suite, covered in suites:
+    suites = [(suite, False, True) for suite in options.long_suite]
+    suites += [(suite, True, False) for suite in options.early_suite]
+    suites += [(suite, "first", False) for suite in options.split_suite]
+    suites += [(suite, True, False) for suite in options.suite]
+    suites += [(suite, False, False) for suite in options.plain_suite]
+    for suite, covered, long_runs in suites:
         binary, _, listing = suite.partition(":")
         plain = binary
         if covered == "first":
@@ -109,12 +125,16 @@ def main():
             jobs.append((os.path.basename(listing), None, listing, covered, "self-tests"))
             continue
         suite_name = re.sub(r"^dv/|\.list$", "", listing).replace("/", "-")
-        missing = [b for b in {binary, plain} if not os.access(b, os.X_OK)]
+        tests = read_list(listing)
+        targets = {test["name"]: binary for test in tests}
+        if long_runs:
+            targets = {name: area_builds.get(area_of(name), binary) for name in targets}
+        missing = [b for b in {plain} | set(targets.values()) if not os.access(b, os.X_OK)]
         if missing:
             jobs.append((" ".join(missing), None, None, covered, suite_name))
             continue
         seen = set()
-        for test in read_list(listing):
+        for test in tests:
             label = f"{test['name']} seed={test['seed']}"
             if covered == "first":
                 first = test["name"] not in seen
@@ -124,7 +144,7 @@ def main():
                 jobs.append((label + ("" if first else " (no coverage)"), test,
                              binary if first else plain, first, suite_name))
             else:
-                jobs.append((label, test, binary, covered, suite_name))
+                jobs.append((label, test, targets[test["name"]], covered, suite_name))
 
     spans = {}
 

@@ -71,7 +71,7 @@ Python 3 must be on the path.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the 1 MiB and the 64 KiB build |
-| `make test` | model self-tests, unit benches (voter, router queue, undo log, hold buffer, event log, register file, watchdog, lane model), the 1 MiB SRAM test, the long latency and classification runs of `dv/tests/tests_long.list`, and the first seed of each test name in the top-level (`dv/tests/tests.list`), 32 KiB and 64 KiB SRAM lists; every RTL bench counts coverage except the long runs, which use builds without counters; prints the wall-clock time of each list and closes with `N passed, N failed` |
+| `make test` | model self-tests, unit benches (voter, router queue, undo log, hold buffer, event log, register file, watchdog, lane model), the 1 MiB SRAM test, the long latency and classification runs of `dv/tests/tests_long.list`, and the first seed of each test name in the top-level (`dv/tests/tests.list`), 32 KiB and 64 KiB SRAM lists; every RTL bench counts coverage except the long runs, which use builds without counters (the classification and mixed-traffic runs each on a build of their own test area); prints the wall-clock time of each list and closes with `N passed, N failed` |
 | `make regress` | `make test` with every seed of every list, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests included (outside CI) |
 | `make elab` | Yosys reads both builds and finds no latch, loop, undriven or multiply driven net |
 | `make mutants` | applies each row of `dv/mutants.tsv` to a copy and runs its test; a top-level row builds the bench with only the test area that holds its test; a row noted as proved in `dv/mutant_notes.tsv` is proved equivalent again by yosys or SymbiYosys on its copy; prints the counts |
@@ -102,6 +102,35 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | cells, 1 MiB build | | 417,544 cells (124 of them macros), 467,802 um2 with the macros; three copies of every triplicated register (220 each); by unit below | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +228.3 ps, no negative slack, on the APB read path from `paddr_i` to `prdata_o`; -2,526.7 ps with the unbuffered reset tree included | `make synth` |
 | layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | on this design: `u_watchdog` 6,393 cells, 0 DRC errors, setup +654.1 ps, hold +24.4 ps; `u_word_arb` 660 cells, 0 DRC errors, setup +450.1 ps, hold +64.4 ps; `u_reset_ctrl` 71 cells, 0 DRC errors, setup +1,156.8 ps, hold +16.1 ps. From runs on earlier RTL, not repeated on this design: `u_resp_merge` 13,717 cells, 0 DRC errors, setup +15.2 ps, hold +42.3 ps; `u_voter` 10,669 cells, 0 DRC errors, setup +28.4 ps, hold +44.7 ps; `g_ingress[0].u_ingress` 16,342 cells, 0 DRC errors, setup +256.2 ps, hold +19.9 ps. Every other unit not run | `make pnr UNIT=...` |
+
+## Simulation speed
+
+The top-level testbench spends nearly all its time in Verilator's evaluation of the design and
+its bound checkers. In profiles of `traffic_s0` 11 and `classify` 401 on the bench without
+counters (perf and callgrind), the reference-model calls, the scoreboard, string formatting and
+memory allocation took under 2 % together. Verilator also evaluates much of the combinational
+logic a second time in its active region at each clock edge, which we attribute to the nets that
+test processes force, write or wait on. That share was 41 % of the instructions of `traffic_s0`
+11 on the full bench and 20 % of `classify` 401 on a build that holds the classification area
+only, which carries the processes of that one area.
+
+`make test` therefore runs the classification and mixed-traffic long runs on builds of their own
+test area (`build/tb_long_classify`, `build/tb_long_mixed`), compiled at -O2. Their output is
+identical to the full bench's, bit for bit apart from Verilator's own wall-clock lines, on the
+full runs below. The figures are CPU seconds of one run alone, on this eight-core machine while
+other builds were running, so they vary by up to 45 % between repeats.
+
+| test | cycles | full bench without counters | own-area build | speed-up |
+|---|---|---|---|---|
+| `classify` 401 (`+upsets=128`) | 673,146 | 228 s and 159 s (2,950 and 4,230 cycles/s) | 83 s, -O2 (8,080 cycles/s) | 1.9 to 2.7 |
+| `classify` 401 (`+upsets=16`) | 104,693 | 22.1 to 26.3 s (3,980 to 4,740 cycles/s) | 10.9 to 11.3 s, -O2 (9,270 to 9,600 cycles/s) | 2.0 to 2.4 |
+| `mixed_traffic` 401 | 1,229,720 | 389 s (3,160 cycles/s) | 187 s, -O2 (6,590 cycles/s) | 2.1 |
+| `traffic_s0` 11 | 52,655 | 16.3 to 18.0 s (2,930 to 3,230 cycles/s) | 7.6 s, -O1 (6,960 cycles/s) | 2.2 to 2.4 |
+
+`traffic_s0` runs on the counting build in `make test`, so its row only shows the effect of the
+area; the counting builds still hold every area. At -O2 instead of -O1 the classification build
+ran 13 % faster and took 24 s more CPU time to compile (78 s instead of 54 s), while the full
+bench took 232 s instead of 149 s, so the other builds stay at -O1.
 
 ## Synthesis and layout
 
