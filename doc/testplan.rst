@@ -2091,8 +2091,9 @@ merges the files with ``verilator_coverage`` and prints one table per RTL file. 
 bench and the C self-tests hold no RTL and write none. The counters make the top-level bench
 1.6 to 3.5 times slower in the runs we timed, so only the first seed of each top-level test name in
 ``dv/tests/tests.list`` runs on the counting build. Its other seeds, and every run of the long
-latency and classification tests in ``dv/tests/tests_long.list``, run on a build without counters
-and count nothing. Every unit list and the 32 KiB list run on counting builds. Testbench and checker code carries no
+latency and classification tests in ``dv/tests/tests_long.list``, run on builds without counters
+and count nothing. The classification and mixed-traffic runs use builds that hold their own test
+area only, which run them about twice as fast with the same output. Every unit list and the 32 KiB list run on counting builds. Testbench and checker code carries no
 counters (``dv/coverage.vlt``), apart from the cover points. We count as follows:
 
 - A line is a source line under ``rtl/`` that Verilator places in a statement block or in one arm

@@ -98,7 +98,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 99.0 % (1,979 of 1,998), branches 98.2 % (748 of 762); 94 of 128 cover points hit. From a rehearsal of `.ci/run` on a clean clone of this RTL, before the step-order monitor was added to the testbench | `make coverage` |
 | formal proofs | ordering, ownership, nothing lost or duplicated | 57 properties and cover points pass: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, the hold buffer's single release bounded at depth 14 and reduced sizes (the five proofs run side by side; the hold-buffer proof took 847 s in a rehearsal of the CI run on a clean clone) | `make formal` |
 | mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36), 1 waived because it does not build (M33), no known issue. From a rehearsal of `.ci/run` on a clean clone, before the step-order monitor. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
-| CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. The last CI run of the project passed in 80 minutes (4,799 s). A rehearsal on a clean clone of this design passed in 93 minutes (5,586 s) on eight cores, with other builds beside it for its first 40 minutes; its tail was the 1 MiB patrol pass and the mixed-traffic run, which now start with the first long runs (not timed since) | `.ci/run` |
+| CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. The last CI run of the project passed in 80 minutes (4,799 s). A rehearsal on a clean clone of this design passed in 93 minutes (5,586 s) on eight cores, with other builds beside it for its first 40 minutes; its tail was the 1 MiB patrol pass and the mixed-traffic run, which now start with the first long runs. Both runs predate the own-area builds of the long runs (see Simulation speed), from which we estimate 40 to 48 minutes for the 52-minute conditions; that estimate is not a measured run | `.ci/run` |
 | cells, 1 MiB build | | 417,544 cells (124 of them macros), 467,802 um2 with the macros; three copies of every triplicated register (220 each); by unit below | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +228.3 ps, no negative slack, on the APB read path from `paddr_i` to `prdata_o`; -2,526.7 ps with the unbuffered reset tree included | `make synth` |
 | layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | on this design: `u_watchdog` 6,393 cells, 0 DRC errors, setup +654.1 ps, hold +24.4 ps; `u_word_arb` 660 cells, 0 DRC errors, setup +450.1 ps, hold +64.4 ps; `u_reset_ctrl` 71 cells, 0 DRC errors, setup +1,156.8 ps, hold +16.1 ps. From runs on earlier RTL, not repeated on this design: `u_resp_merge` 13,717 cells, 0 DRC errors, setup +15.2 ps, hold +42.3 ps; `u_voter` 10,669 cells, 0 DRC errors, setup +28.4 ps, hold +44.7 ps; `g_ingress[0].u_ingress` 16,342 cells, 0 DRC errors, setup +256.2 ps, hold +19.9 ps. Every other unit not run | `make pnr UNIT=...` |
@@ -117,20 +117,38 @@ only, which carries the processes of that one area.
 `make test` therefore runs the classification and mixed-traffic long runs on builds of their own
 test area (`build/tb_long_classify`, `build/tb_long_mixed`), compiled at -O2. Their output is
 identical to the full bench's, bit for bit apart from Verilator's own wall-clock lines, on the
-full runs below. The figures are CPU seconds of one run alone, on this eight-core machine while
-other builds were running, so they vary by up to 45 % between repeats.
+full runs below. The figures are CPU seconds of one run alone on this eight-core machine, beside
+other jobs. Each pair was run at a like load, because under a heavier load the same run took up
+to 45 % more CPU time (228 s for the classification part and 389 s for mixed traffic on the full
+bench).
 
-| test | cycles | full bench without counters | own-area build | speed-up |
+| test | cycles | full bench, CPU s (cycles/s) | own-area build at -O2, CPU s (cycles/s) | speed-up |
 |---|---|---|---|---|
-| `classify` 401 (`+upsets=128`) | 673,146 | 228 s and 159 s (2,950 and 4,230 cycles/s) | 83 s, -O2 (8,080 cycles/s) | 1.9 to 2.7 |
-| `classify` 401 (`+upsets=16`) | 104,693 | 22.1 to 26.3 s (3,980 to 4,740 cycles/s) | 10.9 to 11.3 s, -O2 (9,270 to 9,600 cycles/s) | 2.0 to 2.4 |
-| `mixed_traffic` 401 | 1,229,720 | 389 s (3,160 cycles/s) | 187 s, -O2 (6,590 cycles/s) | 2.1 |
-| `traffic_s0` 11 | 52,655 | 16.3 to 18.0 s (2,930 to 3,230 cycles/s) | 7.6 s, -O1 (6,960 cycles/s) | 2.2 to 2.4 |
+| `classify` 401 (`+upsets=128`) | 673,146 | 159 (4,230) | 83 (8,080) | 1.9 |
+| `classify` 401 (`+upsets=16`), two runs each, interleaved | 104,693 | 22.1 and 26.3 (4,740 and 3,980) | 10.9 and 11.3 (9,600 and 9,270) | 2.0 to 2.4 |
+| `mixed_traffic` 401 | 1,229,720 | 261 (4,700) | 168 (7,310) | 1.55 |
+| `mixed_traffic` 401 (`+insns=4000`, which fails the test's own totals), two runs each, interleaved | 134,818 | 26.9 and 29.7 (5,020 and 4,540) | 17.5 and 17.8 (7,720 and 7,570) | 1.5 to 1.7 |
+| `traffic_s0` 11, own-area build at -O1 | 52,655 | 16.3 to 18.0 (3,230 to 2,930) | 7.6 (6,960) | 2.2 to 2.4 |
 
 `traffic_s0` runs on the counting build in `make test`, so its row only shows the effect of the
 area; the counting builds still hold every area. At -O2 instead of -O1 the classification build
 ran 13 % faster and took 24 s more CPU time to compile (78 s instead of 54 s), while the full
-bench took 232 s instead of 149 s, so the other builds stay at -O1.
+bench took 232 s instead of 149 s, so the other builds stay at -O1. Verilator's own -O3 made no
+difference. On the counting build, an upset-area build ran `upset_aw_l0` 31, `upset_pc_l1` 41
+and `hold_full_w_queues` 601 only 1.3 to 1.4 times faster, with the same output. The first seeds
+of the top-level list take about 10 s each, which does not repay nine more counting builds of
+about 80 CPU seconds each, so they stay on the full counting build.
+
+We have not timed a CI run with these builds. The 52-minute run spent about 28 minutes of its test
+job on the long runs, with `mixed_traffic` 401 (1,520 s) and six classification parts (740 to
+938 s each) in eight slots beside `egress_latency`, and the last two parts after them. At the
+speed-ups above that phase ends after about 16 minutes, set by mixed traffic, and the other lists
+start about 12 minutes earlier. The mutant and formal jobs did not change and were not timed
+here, so they may set the end of the run instead. We estimate 40 to 48 minutes on eight cores
+under the same conditions. The CPU time saved on the long runs is 700 to 1,350 s (at like and at
+unlike load), less about 200 s for the two added builds, so a two-core machine gains about 4 to
+10 minutes. The total CPU time of a run was not measured, so whether two cores fit the
+120-minute limit is not known.
 
 ## Synthesis and layout
 
@@ -198,7 +216,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | item | reason |
 |---|---|
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
-| CI run time | the aim of about half an hour is missed (see Measured results). To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
+| CI run time | the aim of about half an hour is missed (see Measured results), and no CI run has been timed since the long runs moved to their own-area builds. To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
 | `make pnr` | only `u_reset_ctrl`, `u_watchdog` and `u_word_arb` are laid out from this RTL, and `u_resp_merge`, `u_voter` and `g_ingress[0].u_ingress` from earlier RTL. `u_router`, `u_hold_buffer` and `u_sram_ctrl` are above 40,000 cells and have no split, the layouts of the units are not assembled under `cv_top`, and paths between units are timed only before placement |
 | cell count | far above the 55,000 planned. The SRAM controller (about 113,000), the router (51,000) and the hold buffer (44,000) hold most of them, then the regfile (30,000) and the three lane ingresses (16,000 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no layout timing exists. The synthesis figures come from the RTL before the held-write W hold-off in the egress, the undo-log marks and the SRAM queue checks. A `make synth` of the current RTL was started and stopped unfinished in the floorplan timing repair after about two hours beside the CI run, so the current RTL has no synthesis figures |
