@@ -120,7 +120,9 @@ identical to the full bench's, bit for bit apart from Verilator's own wall-clock
 full runs below. The figures are CPU seconds of one run alone on this eight-core machine, beside
 other jobs. Each pair was run at a like load, because under a heavier load the same run took up
 to 45 % more CPU time (228 s for the classification part and 389 s for mixed traffic on the full
-bench).
+bench). With these builds the whole of `dv/tests/tests_long.list` passed through
+`scripts/run_tests.py` with two jobs in 765 s (1,485 s summed over its ten runs), every
+classification part masking 128 of 128 upsets.
 
 | test | cycles | full bench, CPU s (cycles/s) | own-area build at -O2, CPU s (cycles/s) | speed-up |
 |---|---|---|---|---|
