@@ -31,13 +31,11 @@ def read_list(path):
 
 
 def area_of(name):
-    """The test area whose dispatch task names the test: exactly one must."""
+    """The test area whose dispatch task names the test, or None unless exactly one does."""
     areas = [AREA_FILE.match(file).group(1) for file in sorted(os.listdir(TESTS))
              if AREA_FILE.match(file) and re.search(rf'"{re.escape(name)}"\s*(,\s*"\w+"\s*)*:',
                                                     open(os.path.join(TESTS, file)).read())]
-    if len(areas) != 1:
-        sys.exit(f"test {name} is named by {len(areas)} test areas")
-    return areas[0]
+    return areas[0] if len(areas) == 1 else None
 
 
 def run_sim(binary, test, extra_args):
@@ -127,6 +125,7 @@ def main():
         suite_name = re.sub(r"^dv/|\.list$", "", listing).replace("/", "-")
         tests = read_list(listing)
         targets = {test["name"]: binary for test in tests}
+        # A long run whose area has no build of its own runs on the full bench.
         if long_runs:
             targets = {name: area_builds.get(area_of(name), binary) for name in targets}
         missing = [b for b in {plain} | set(targets.values()) if not os.access(b, os.X_OK)]
