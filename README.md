@@ -141,11 +141,11 @@ and `hold_full_w_queues` 601 only 1.3 to 1.4 times faster, with the same output.
 of the top-level list take about 10 s each, which does not repay nine more counting builds of
 about 80 CPU seconds each, so they stay on the full counting build.
 
-We have not timed a CI run with these builds. The 52-minute run spent about 28 minutes of its test
-job on the long runs, with `mixed_traffic` 401 (1,520 s) and six classification parts (740 to
-938 s each) in eight slots beside `egress_latency`, and the last two parts after them. At the
-speed-ups above that phase ends after about 16 minutes, set by mixed traffic, and the other lists
-start about 12 minutes earlier. The mutant and formal jobs did not change and were not timed
+We have not timed a CI run with these builds. In the earlier CI runs the classification parts took
+740 to 938 s each and `mixed_traffic` 401 took 1,520 s. The test job starts the ten long runs
+first in its eight slots, so by our reckoning they held slots for the first 25 to 28 minutes. At
+the speed-ups above that phase ends after about 16 minutes, set by mixed traffic, and the other
+lists start 9 to 12 minutes earlier. The mutant and formal jobs did not change and were not timed
 here, so they may set the end of the run instead. We estimate 40 to 48 minutes on eight cores
 under the same conditions. The CPU time saved on the long runs is 700 to 1,350 s (at like and at
 unlike load), less about 200 s for the two added builds, so a two-core machine gains about 4 to
