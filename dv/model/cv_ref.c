@@ -976,6 +976,12 @@ void cv_ladder_disable(cv_ladder_t *ladder, int lane) {
   }
 }
 
+void cv_ladder_enable(cv_ladder_t *ladder, int lane) {
+  if (lane >= 0 && lane < CV_LANES) {
+    ladder->mask |= 1u << lane;
+  }
+}
+
 void cv_ladder_restart(cv_ladder_t *ladder, int64_t cycle) {
   if (!ladder->busy || ladder->halted) {
     return;

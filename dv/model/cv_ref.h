@@ -279,6 +279,8 @@ cv_ladder_result_t cv_ladder_fault(cv_ladder_t *ladder, int64_t cycle, int allow
 void cv_ladder_checkpoint(cv_ladder_t *ladder, int64_t cycle);
 /* Software clears a bit of CTRL.LANE_ENABLE */
 void cv_ladder_disable(cv_ladder_t *ladder, int lane);
+/* A lane that software enabled again joins the vote mask at a restart */
+void cv_ladder_enable(cv_ladder_t *ladder, int lane);
 /* The restart that ends the sequence under way; it closes every open episode */
 void cv_ladder_restart(cv_ladder_t *ladder, int64_t cycle);
 unsigned cv_ladder_status(const cv_ladder_t *ladder, int64_t cycle); /* WDT_STATUS */

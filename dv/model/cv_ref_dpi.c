@@ -321,6 +321,8 @@ void cv_ref_dpi_ladder_checkpoint(void *ladder, int64_t cycle) { cv_ladder_check
 
 void cv_ref_dpi_ladder_disable(void *ladder, int lane) { cv_ladder_disable((cv_ladder_t *)ladder, lane); }
 
+void cv_ref_dpi_ladder_enable(void *ladder, int lane) { cv_ladder_enable((cv_ladder_t *)ladder, lane); }
+
 void cv_ref_dpi_ladder_restart(void *ladder, int64_t cycle) { cv_ladder_restart((cv_ladder_t *)ladder, cycle); }
 
 unsigned cv_ref_dpi_ladder_status(void *ladder, int64_t cycle) { return cv_ladder_status((cv_ladder_t *)ladder, cycle); }

@@ -1000,6 +1000,21 @@ static void test_ladder_reset(void) {
   cv_ladder_free(ladder);
 }
 
+/* A lane enabled again by software is struck once it is back in the vote mask */
+static void test_ladder_rejoin(void) {
+  cv_ladder_t *ladder = cv_ladder_new(1000000u);
+  cv_ladder_result_t result;
+
+  cv_ladder_disable(ladder, 0);
+  result = cv_ladder_strike(ladder, 0, CV_CAUSE_HEARTBEAT, 100);
+  expect(result.outcome == CV_STRIKE_IGNORED, "ladder: a retired lane is not struck before it rejoins");
+  cv_ladder_enable(ladder, 0);
+  expect(cv_ladder_mask(ladder) == 7u, "ladder: the rejoined lane is back in the vote mask");
+  result = cv_ladder_strike(ladder, 0, CV_CAUSE_HEARTBEAT, 200);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 1, CV_LADDER_RESYNC), "ladder: the rejoined lane opens an episode at rung 1");
+  cv_ladder_free(ladder);
+}
+
 /* SRAM write, commit, second write, rollback: the image holds the first write */
 static uint64_t scenario_rollback(int variant, uint64_t compare_value, int show) {
   bench_t bench;
@@ -1269,6 +1284,7 @@ int main(int argc, char **argv) {
   test_ladder_episode();
   test_ladder_faults();
   test_ladder_reset();
+  test_ladder_rejoin();
   test_evlog_records();
   expect(scenario_rollback(0, 0x1111111111111111ull, show) == 0, "rollback restores the committed SRAM word");
   expect(scenario_rollback(0, 0x2222222222222222ull, show) > 0, "an SRAM word left from the rolled-back epoch is caught");
