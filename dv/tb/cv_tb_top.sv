@@ -1004,6 +1004,7 @@ module cv_tb_top
   logic [LANES-1:0] seq_active;
   logic [LANES-1:0] seq_reset;
   logic [LANES-1:0] seq_missed;  // lanes past the state-port answer limit
+  logic [LANES-1:0] seq_rejoin;  // lanes out of the vote mask whose reset fell inside the sequence
   int unsigned seq_halt;  // lane-relative
   int unsigned seq_flushes[LANES];
   int unsigned seq_reads[LANES];
@@ -1015,6 +1016,7 @@ module cv_tb_top
   logic seq_last_rollback;
   logic seq_last_boot;
   logic [LANES-1:0] seq_last_reset;
+  logic [LANES-1:0] seq_last_rejoin;
   int unsigned seq_last_flushes[LANES];
   int unsigned seq_last_reads[LANES];
   int unsigned seq_last_writes[LANES];
@@ -1028,6 +1030,7 @@ module cv_tb_top
   logic [STATE_WORDS-1:0] voted_known;
   logic [STATE_WORDS-1:0] vote_failed;
   logic [STATE_DATA_W-1:0] committed_word[STATE_WORDS];
+  logic [STATE_DATA_W-1:0] slot_one_before[STATE_WORDS];  // slot 1 when the boot sequence opened
   logic committed_valid;
   int last_slot;
 
@@ -1107,6 +1110,7 @@ module cv_tb_top
         seq_active = vote_mask;
         seq_reset = '0;
         seq_missed = '0;
+        seq_rejoin = '0;
         seq_halt = halt_rise[ref_lane] - active_offsets[ref_lane];
         halt_armed = '0;
         seq_opened++;
@@ -1118,11 +1122,18 @@ module cv_tb_top
         end
         voted_known = '0;
         vote_failed = '0;
+        if (last_slot < 0)
+          for (int index = 0; index < STATE_WORDS; index++) slot_one_before[index] = slot_word(1, index);
       end
       if (seq_open) begin
         // A lane that software retires in the sequence leaves it, and its reset is not a step
         seq_active = seq_active & ~(lane_reset_o & ~reset_last & ~vote_mask);
         seq_reset = seq_reset | (lane_reset_o & ~reset_last & seq_active);
+
+        // A lane that software enabled again has been in reset since its retirement. Its reset
+        // falls inside the sequence, and it joins with the voted state.
+        seq_rejoin = seq_rejoin |
+            (~lane_reset_o & reset_last & lane_halt_o & ~seq_active & ~port_upset);
         lanetime_mask = vote_mask & ~seq_reset & ~lanetime_leaving;
         if ((lane_halt_o & seq_active) == seq_active) seq_all_halted = 1'b1;
 
@@ -1262,6 +1273,16 @@ module cv_tb_top
     if (last_slot >= 0)
       expect_true($sformatf("slot %0d written, the one not committed last", 1 - last_slot),
                   slot_matches[1-last_slot]);
+
+    // The first commit after either reset is the boot checkpoint, which writes slot 0 only
+    if (last_slot < 0) begin
+      logic slot_one_kept;
+      slot_one_kept = 1'b1;
+      for (int index = 0; index < STATE_WORDS; index++)
+        if (slot_word(1, index) != slot_one_before[index]) slot_one_kept = 1'b0;
+      expect_true("first commit after a reset writes slot 0", slot_matches[0]);
+      expect_true("first commit after a reset leaves slot 1 alone", slot_one_kept);
+    end
     last_slot = slot_matches[1] && (last_slot != 1 || !slot_matches[0]) ? 1 : 0;
   endfunction
 
@@ -1338,14 +1359,17 @@ module cv_tb_top
   // SEQUENCE CLOSE
   // Runs at the negative edge before the first lane of the vote mask sees halt low, so no lane
   // has run yet.
+  // A lane under an outbound upset shows halt edges that are not the block's, so only the other
+  // lanes can close the sequence.
   always @(negedge clk) begin
-    if (rst_ni && seq_open && seq_all_halted &&
-        (lane_halt_o & seq_active & ~lane_reset_o) != (seq_active & ~lane_reset_o)) begin
+    logic [LANES-1:0] closing;
+    closing = seq_active & ~lane_reset_o & ~port_upset;
+    if (rst_ni && seq_open && seq_all_halted && (lane_halt_o & closing) != closing) begin
       logic rollback;
       int first;
       int unsigned state_traffic;
       rollback = (seq_reset & seq_active) == seq_active;
-      first = lowest_lane(seq_active & ~lane_halt_o);
+      first = lowest_lane(closing & ~lane_halt_o);
       state_traffic = 0;
       for (int lane = 0; lane < LANES; lane++)
         state_traffic += seq_flushes[lane] + seq_reads[lane] + seq_writes[lane];
@@ -1354,12 +1378,14 @@ module cv_tb_top
       seq_last_rollback = rollback;
       seq_last_boot = seq_boot;
       seq_last_reset = seq_reset;
+      seq_last_rejoin = seq_rejoin;
       for (int lane = 0; lane < LANES; lane++) begin
         seq_last_flushes[lane] = seq_flushes[lane];
         seq_last_reads[lane] = seq_reads[lane];
         seq_last_writes[lane] = seq_writes[lane];
       end
       seq_restarts.push_back(seq_last_restart);
+      ladder_ref_restart(longint'(seq_last_restart));
 
       // A restart with no state-port traffic is neither a checkpoint nor a rollback
       if (state_traffic != 0 && rollback) begin
@@ -1377,9 +1403,20 @@ module cv_tb_top
         for (int index = 0; index < STATE_WORDS; index++) committed_word[index] = voted_word[index];
         committed_valid = 1'b1;
         check_slot();
-        if ((seq_reset & seq_active) != '0)
-          copy_shadow(lowest_lane(seq_active & ~seq_reset), seq_reset & seq_active);
+        if (((seq_reset & seq_active) | seq_rejoin) != '0)
+          copy_shadow(lowest_lane(seq_active & ~seq_reset),
+                      (seq_reset & seq_active) | seq_rejoin);
         copy_lane_area();
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (seq_rejoin[lane]) begin
+            expect_equal($sformatf("FLUSH requests to rejoining lane %0d", lane),
+                         64'(seq_flushes[lane]), 0);
+            expect_equal($sformatf("READ requests to rejoining lane %0d", lane),
+                         64'(seq_reads[lane]), 0);
+            expect_equal($sformatf("WRITE requests to rejoining lane %0d", lane),
+                         64'(seq_writes[lane]), 64'(STATE_WORDS));
+          end
+        end
       end
       for (int lane = 0; lane < LANES; lane++)
         if (watchdog_leaving[lane])
@@ -1391,31 +1428,111 @@ module cv_tb_top
       seq_open = 1'b0;
       seq_closed++;
       if (trace_sequences)
-        $display("SEQUENCE %0d %s halt=%0d restart=%0d reset=%b flush=%0d/%0d/%0d read=%0d/%0d/%0d",
+        $display("SEQUENCE %0d %s halt=%0d restart=%0d reset=%b rejoin=%b flush=%0d/%0d/%0d read=%0d/%0d/%0d",
                  seq_closed, rollback ? "rollback" : (seq_boot ? "boot" : "checkpoint"), seq_halt,
-                 seq_last_restart, seq_reset, seq_flushes[0], seq_flushes[1], seq_flushes[2],
+                 seq_last_restart, seq_reset, seq_rejoin, seq_flushes[0], seq_flushes[1], seq_flushes[2],
                  seq_reads[0], seq_reads[1], seq_reads[2]);
     end
   end
 
+  // LADDER REFERENCE
+  // Every STRIKE record of the watchdog is replayed into the ladder model, which decides on its
+  // own whether the strike opens an episode and at which rung, and the record must agree. The
+  // model learns of restarts, resets and CTRL and RECOVERY_WINDOW writes at the ports.
+  localparam int unsigned STRIKE_OPENED_BIT = 4;
+
+  chandle ladder_ref;
+  logic [LANES-1:0] ladder_enabled;  // CTRL.LANE_ENABLE as last written
+  logic [LANES-1:0] ladder_rejoin;  // enabled again by software, back at the next restart
+  logic ladder_sup_last;
+  int unsigned ladder_strikes;
+
+  initial begin
+    ladder_ref = cv_ref_pkg::cv_ref_dpi_ladder_new(RECOVERY_WINDOW_RESET);
+    ladder_enabled = '1;
+    ladder_rejoin = '0;
+    ladder_sup_last = 1'b0;
+    ladder_strikes = 0;
+  end
+
+  function automatic void ladder_ref_restart(input longint restart);
+    cv_ref_pkg::cv_ref_dpi_ladder_checkpoint(ladder_ref, restart);
+    cv_ref_pkg::cv_ref_dpi_ladder_restart(ladder_ref, restart);
+    for (int lane = 0; lane < LANES; lane++)
+      if (ladder_rejoin[lane]) cv_ref_pkg::cv_ref_dpi_ladder_enable(ladder_ref, lane);
+    ladder_rejoin = '0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_ni || (u_scoreboard.sup_reset_seen && !ladder_sup_last)) begin
+      cv_ref_pkg::cv_ref_dpi_ladder_set_window(ladder_ref, RECOVERY_WINDOW_RESET);
+      cv_ref_pkg::cv_ref_dpi_ladder_reset(ladder_ref, 32'(LANES'('1)));
+      ladder_enabled = '1;
+      ladder_rejoin = '0;
+    end else begin
+      logic halted_before;
+      if (psel_i && penable_i && pready_o && pwrite_i && !pslverr_o) begin
+        if (paddr_i == REG_RECOVERY_WINDOW)
+          cv_ref_pkg::cv_ref_dpi_ladder_set_window(ladder_ref, pwdata_i);
+        if (paddr_i == REG_CTRL) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (ladder_enabled[lane] && !pwdata_i[lane]) begin
+              cv_ref_pkg::cv_ref_dpi_ladder_disable(ladder_ref, lane);
+              ladder_rejoin[lane] = 1'b0;
+            end
+            if (!ladder_enabled[lane] && pwdata_i[lane]) ladder_rejoin[lane] = 1'b1;
+          end
+          ladder_enabled = pwdata_i[LANES-1:0];
+        end
+      end
+
+      // Two lanes struck in one cycle in DMR both show a record, and the model stops at the first
+      halted_before = cv_ref_pkg::cv_ref_dpi_ladder_halted(ladder_ref) != 0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        event_t record;
+        int outcome;
+        int unsigned rung;
+        record = u_dut.u_watchdog.u_cv_watchdog_sva.event_rec[lane];
+        if (u_dut.u_watchdog.u_cv_watchdog_sva.event_valid[lane] && record.kind == EVT_STRIKE) begin
+          void'(cv_ref_pkg::cv_ref_dpi_ladder_strike(ladder_ref, lane, 32'(record.syndrome[3:0]),
+                                                     longint'(cycle), outcome, rung));
+          ladder_strikes++;
+          if (outcome == cv_ref_pkg::LADDER_IGNORED &&
+              !(cv_ref_pkg::cv_ref_dpi_ladder_halted(ladder_ref) != 0 && !halted_before)) begin
+            expect_true($sformatf("lane %0d struck while the ladder model takes no strike", lane),
+                        1'b0);
+          end else if (outcome != cv_ref_pkg::LADDER_IGNORED) begin
+            expect_equal($sformatf("lane %0d strike opens an episode as the ladder model", lane),
+                         64'(record.syndrome[STRIKE_OPENED_BIT]),
+                         64'(outcome == cv_ref_pkg::LADDER_OPENED));
+            expect_equal($sformatf("lane %0d strike rung against the ladder model", lane),
+                         64'(record.addr[1:0]), 64'(rung));
+          end
+        end
+      end
+    end
+    ladder_sup_last = u_scoreboard.sup_reset_seen;
+  end
+
   // WATCHDOG LANE RESET
-  // A rung-2 episode still open when the halt of a checkpoint rises is a lane reset that the
-  // watchdog asked for while the lanes ran. The lane leaves the vote at that halt, so the
-  // lane-time checker and the model leave it out from there, as the ladder tests do for the
-  // lane resets they provoke. A rollback resets every lane and keeps the vote mask.
+  // A rung-2 episode that the ladder model holds open when the halt of a checkpoint rises is a
+  // lane reset that the watchdog asked for while the lanes ran. The lane leaves the vote at that
+  // halt, so the lane-time checker and the model leave it out from there, as the ladder tests do
+  // for the lane resets they provoke. A rollback resets every lane and keeps the vote mask.
   logic watchdog_halt_last;
 
   always @(negedge clk) begin
     logic halted;
+    int unsigned ladder_status;
     halted = (lane_halt_o & vote_mask) != '0;
+    ladder_status = cv_ref_pkg::cv_ref_dpi_ladder_status(ladder_ref, longint'(cycle));
     if (!rst_ni) begin
       watchdog_leaving = '0;
     end else if (watchdog_follow && halted && !watchdog_halt_last && !seq_open &&
                  (lane_reset_o & vote_mask) == '0 &&
                  u_dut.u_sequencer.control_q.state == cv_seq_pkg::SEQ_HALT) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (vote_mask[lane] && u_dut.u_watchdog.ladder_q.episode[lane] &&
-            u_dut.u_watchdog.ladder_q.rung[lane] == 2'd2) begin
+        if (vote_mask[lane] && ladder_status[8+lane] && ladder_status[2*lane+:2] == 2'd2) begin
           $display("INFO cycle=%0d lane %0d leaves the vote at the halt for its watchdog lane reset",
                    cycle, lane);
           watchdog_leaving[lane] = 1'b1;

@@ -571,8 +571,13 @@
     expect_true("restart after the last held B", held_b_last != 0 &&
                 held_b_last - offset_of[1] < seq_last_restart + 1);
     wait_done(3'b111, 200);
+    expect_equal("lane 0 rejoins at the checkpoint", 64'(seq_last_rejoin), 64'(3'b001));
+
+    // Lane 0 missed the held writes acknowledged while it was out, so the release is judged on
+    // lane 1, and lane 0's own checks count again afterwards.
     checked_lanes = 3'b110;
     expect_single_release();
+    checked_lanes = 3'b111;
     expect_equal("device writes out of program order", 64'(order_errors), 0);
     expect_lockstep(3'b111);
   endtask
@@ -788,6 +793,7 @@
     expect_equal("D holds the second write", 64'(word[DEVICE_D[3:0]*8+:32]), 64'(order_last_serial));
     checked_lanes = 3'b110;
     expect_single_release();
+    checked_lanes = 3'b111;
     expect_equal("device writes out of program order", 64'(order_errors), 0);
   endtask
 
