@@ -1030,7 +1030,8 @@ module cv_tb_top
   logic [STATE_WORDS-1:0] voted_known;
   logic [STATE_WORDS-1:0] vote_failed;
   logic [STATE_DATA_W-1:0] committed_word[STATE_WORDS];
-  logic [STATE_DATA_W-1:0] slot_one_before[STATE_WORDS];  // slot 1 when the boot sequence opened
+  logic [STATE_DATA_W-1:0] slot_one_before[STATE_WORDS];  // slot 1 at the first READ of a boot
+  logic slot_one_taken;
   logic committed_valid;
   int last_slot;
 
@@ -1122,8 +1123,7 @@ module cv_tb_top
         end
         voted_known = '0;
         vote_failed = '0;
-        if (last_slot < 0)
-          for (int index = 0; index < STATE_WORDS; index++) slot_one_before[index] = slot_word(1, index);
+        slot_one_taken = 1'b0;
       end
       if (seq_open) begin
         // A lane that software retires in the sequence leaves it, and its reset is not a step
@@ -1165,7 +1165,17 @@ module cv_tb_top
                                           issued: cycle});
           case (lane_state_req_op_o[lane])
             STATE_FLUSH: seq_flushes[lane]++;
-            STATE_READ: seq_reads[lane]++;
+            STATE_READ: begin
+              seq_reads[lane]++;
+
+              // The power-on fill ends before the state step, and no slot is written before the
+              // first READ, so slot 1 is taken here.
+              if (seq_open && last_slot < 0 && !slot_one_taken) begin
+                for (int index = 0; index < STATE_WORDS; index++)
+                  slot_one_before[index] = slot_word(1, index);
+                slot_one_taken = 1'b1;
+              end
+            end
             STATE_WRITE: begin
               seq_writes[lane]++;
               if (seq_open && (seq_reset & seq_active) == seq_active) begin
@@ -1277,7 +1287,7 @@ module cv_tb_top
     // The first commit after either reset is the boot checkpoint, which writes slot 0 only
     if (last_slot < 0) begin
       logic slot_one_kept;
-      slot_one_kept = 1'b1;
+      slot_one_kept = slot_one_taken;
       for (int index = 0; index < STATE_WORDS; index++)
         if (slot_word(1, index) != slot_one_before[index]) slot_one_kept = 1'b0;
       expect_true("first commit after a reset writes slot 0", slot_matches[0]);
@@ -1471,20 +1481,6 @@ module cv_tb_top
       ladder_rejoin = '0;
     end else begin
       logic halted_before;
-      if (psel_i && penable_i && pready_o && pwrite_i && !pslverr_o) begin
-        if (paddr_i == REG_RECOVERY_WINDOW)
-          cv_ref_pkg::cv_ref_dpi_ladder_set_window(ladder_ref, pwdata_i);
-        if (paddr_i == REG_CTRL) begin
-          for (int lane = 0; lane < LANES; lane++) begin
-            if (ladder_enabled[lane] && !pwdata_i[lane]) begin
-              cv_ref_pkg::cv_ref_dpi_ladder_disable(ladder_ref, lane);
-              ladder_rejoin[lane] = 1'b0;
-            end
-            if (!ladder_enabled[lane] && pwdata_i[lane]) ladder_rejoin[lane] = 1'b1;
-          end
-          ladder_enabled = pwdata_i[LANES-1:0];
-        end
-      end
 
       // Two lanes struck in one cycle in DMR both show a record, and the model stops at the first
       halted_before = cv_ref_pkg::cv_ref_dpi_ladder_halted(ladder_ref) != 0;
@@ -1512,6 +1508,26 @@ module cv_tb_top
       end
     end
     ladder_sup_last = u_scoreboard.sup_reset_seen;
+  end
+
+  final $display("INFO ladder model strikes=%0d", ladder_strikes);
+
+  // The APB master drives at the negative edge, so writes are taken where they complete
+  always @(posedge clk) begin
+    if (rst_ni && psel_i && penable_i && pready_o && pwrite_i && !pslverr_o) begin
+      if (paddr_i == REG_RECOVERY_WINDOW)
+        cv_ref_pkg::cv_ref_dpi_ladder_set_window(ladder_ref, pwdata_i);
+      if (paddr_i == REG_CTRL) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (ladder_enabled[lane] && !pwdata_i[lane]) begin
+            cv_ref_pkg::cv_ref_dpi_ladder_disable(ladder_ref, lane);
+            ladder_rejoin[lane] = 1'b0;
+          end
+          if (!ladder_enabled[lane] && pwdata_i[lane]) ladder_rejoin[lane] = 1'b1;
+        end
+        ladder_enabled = pwdata_i[LANES-1:0];
+      end
+    end
   end
 
   // WATCHDOG LANE RESET

@@ -202,6 +202,26 @@ module cv_hold_buffer_tb;
       .check_o(w_check)
   );
 
+  // TMR CORRECTION FLAGS
+  // Both flags must stay low unless a test has just flipped a copy. The RAM upset test flips
+  // stored beats, which are guarded by check bits and not by copies, so it is held to the same rule.
+  logic copy_flipped;
+  int unsigned hold_corrected_cycles;
+  int unsigned egress_corrected_cycles;
+  int unsigned flag_errors;  // added to the errors at the end
+
+  always @(posedge clk) begin
+    if (rst_n && rst_por_n && (hold_corrected || egress_corrected)) begin
+      if (hold_corrected) hold_corrected_cycles++;
+      if (egress_corrected) egress_corrected_cycles++;
+      if (!copy_flipped) begin
+        $display("ERROR [%0d]: correction flag high with no copy upset (hold %0b, egress %0b)",
+                 cycle, hold_corrected, egress_corrected);
+        flag_errors++;
+      end
+    end
+  end
+
   function automatic void fail(input string what);
     $display("ERROR [%0d]: %s", cycle, what);
     errors++;
@@ -796,6 +816,28 @@ module cv_hold_buffer_tb;
     check_end_state(1'b1);
   endtask
 
+  // One copy of a hold-buffer register and one of an egress register are flipped while held
+  // writes wait. Each unit raises its flag, and every write still reaches the device after the
+  // commit.
+  task automatic test_tmr_flag();
+    lanetime.dmr = 1'b1;
+    add_random_writes(8, 3);
+    take_all("held writes");
+    repeat (20) @(negedge clk);
+    expect_value("hold correction flag cycles before the upset", hold_corrected_cycles, 0);
+    expect_value("egress correction flag cycles before the upset", egress_corrected_cycles, 0);
+    copy_flipped = 1'b1;
+    u_hold_buffer.u_live.g_copy[1].u_copy.copy_q[0] = !u_hold_buffer.u_live.g_copy[1].u_copy.copy_q[0];
+    u_egress.u_drain.g_copy[2].u_copy.copy_q[0] = !u_egress.u_drain.g_copy[2].u_copy.copy_q[0];
+    repeat (4) @(negedge clk);
+    copy_flipped = 1'b0;
+    expect_value("hold correction flag rose after the upset", hold_corrected_cycles != 0, 1);
+    expect_value("egress correction flag rose after the upset", egress_corrected_cycles != 0, 1);
+    pulse_commit();
+    settle("held writes after the upset");
+    check_end_state(1'b1);
+  endtask
+
   task automatic test_discard();
     lanetime.dmr = 1'b1;
     add_random_writes(6, 3);
@@ -1022,6 +1064,10 @@ module cv_hold_buffer_tb;
     timing_checks = 0;
     last_aw_accept = 0;
     last_w_accept = 0;
+    copy_flipped = 1'b0;
+    hold_corrected_cycles = 0;
+    egress_corrected_cycles = 0;
+    flag_errors = 0;
     reset_all();
 
     case (test_name)
@@ -1039,8 +1085,10 @@ module cv_hold_buffer_tb;
       "dmr_random": test_dmr_random();
       "tmr_after_commit": test_tmr_after_commit();
       "retire_mid_burst": test_retire_mid_burst();
+      "tmr_flag": test_tmr_flag();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
+    errors += flag_errors;
 
     $display("TEST %s seed=%0d %s writes=%0d device=%0d merge_b=%0d timed=%0d errors=%0d",
              test_name, seed, (errors == 0) ? "PASS" : "FAIL", write_count, device_writes,

@@ -34,6 +34,8 @@ module cv_router_queue_tb;
   int unsigned taken;
   int unsigned passed_through;
   int unsigned held_at_full;
+  logic copy_flipped;  // a copy of the queue state was flipped in the last few cycles
+  int unsigned corrected_cycles;
 
   initial begin
     clk = 1'b0;
@@ -104,7 +106,15 @@ module cv_router_queue_tb;
       taken <= 0;
       passed_through <= 0;
       held_at_full <= 0;
+      corrected_cycles <= 0;
     end else begin
+      if (corrected) begin
+        corrected_cycles <= corrected_cycles + 1;
+        if (!copy_flipped) begin
+          $display("ERROR: correction flag high with no copy upset");
+          errors <= errors + 1;
+        end
+      end
       if (in_ready != (queued < DEPTH)) begin
         $display("ERROR: in_ready %0b with %0d queued", in_ready, queued);
         errors <= errors + 1;
@@ -147,6 +157,7 @@ module cv_router_queue_tb;
   // SEQUENCE
   initial begin
     rst_n = 1'b0;
+    copy_flipped = 1'b0;
     phase = PHASE_FLOW;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -154,12 +165,22 @@ module cv_router_queue_tb;
       if (cycle % PHASE_CYCLES == 0) begin
         phase = phase_e'((cycle / PHASE_CYCLES) % PHASES);
       end
+
+      // One copy of the queue state is flipped once, late in the run, and the queue goes on
+      if (cycle == CYCLES - PHASE_CYCLES) begin
+        copy_flipped = 1'b1;
+        u_queue.u_state.g_copy[1].u_copy.copy_q[0] = !u_queue.u_state.g_copy[1].u_copy.copy_q[0];
+      end
+      if (cycle == CYCLES - PHASE_CYCLES + 4) copy_flipped = 1'b0;
       @(negedge clk);
     end
-    $display("queue: %0d taken, %0d passed straight, %0d cycles held at full", taken,
-             passed_through, held_at_full);
+    $display("queue: %0d taken, %0d passed straight, %0d cycles held at full, %0d corrected",
+             taken, passed_through, held_at_full, corrected_cycles);
     if (passed_through == 0 || held_at_full == 0 || taken == passed_through) begin
       $display("ERROR: a case was never reached");
+      $display("0 passed, 1 failed");
+    end else if (corrected_cycles == 0) begin
+      $display("ERROR: no correction flag after the copy upset");
       $display("0 passed, 1 failed");
     end else begin
       $display("%0d passed, %0d failed", (errors == 0) ? 1 : 0, (errors == 0) ? 0 : 1);

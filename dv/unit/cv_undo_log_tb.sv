@@ -242,6 +242,21 @@ module cv_undo_log_tb;
     if (rst_n && ctl.replay_error) error_pulses <= error_pulses + 1;
   end
 
+  // TMR CORRECTION FLAG
+  // The flag must stay low unless a test has just flipped a copy
+  logic copy_flipped;
+  int unsigned corrected_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && tmr_corrected) begin
+      corrected_cycles++;
+      if (!copy_flipped) begin
+        $display("ERROR: correction flag high at cycle %0d with no copy upset", cycle);
+        errors++;
+      end
+    end
+  end
+
   // CHECK HELPERS
   task automatic expect_value(string what, longint unsigned seen, longint unsigned expected);
     if (seen != expected) begin
@@ -315,6 +330,8 @@ module cv_undo_log_tb;
     inject_two = 1'b0;
     fired_pulses = 0;
     fired_entry = 0;
+    copy_flipped = 1'b0;
+    corrected_cycles = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -1213,6 +1230,29 @@ module cv_undo_log_tb;
     finish_test("undo_marked_upset", seed, "");
   endtask
 
+  // One copy of the epoch register is flipped between rows. The flag rises, and the log keeps
+  // every row and replays them in order.
+  task automatic test_tmr_flag(int unsigned seed);
+    event_t expected[$];
+    int unsigned cycles;
+    start_test(seed);
+    handoff_rows(20, 40, expected);
+    expect_value("correction flag cycles before the upset", corrected_cycles, 0);
+    @(negedge clk);
+    copy_flipped = 1'b1;
+    u_dut.u_epoch.g_copy[1].u_copy.copy_q[0] = !u_dut.u_epoch.g_copy[1].u_copy.copy_q[0];
+    repeat (4) @(negedge clk);
+    copy_flipped = 1'b0;
+    expect_value("correction flag rose after the upset", 64'(corrected_cycles != 0), 1);
+    handoff_rows(20, 40, expected);
+    expect_flags("after the copy upset");
+    run_replay(cycles);
+    expect_replay("replay after the copy upset", 0);
+    after_full_replay();
+    expect_events("replay order after the copy upset", expected);
+    finish_test("undo_tmr_flag", seed, "");
+  endtask
+
   // SEQUENCE
   initial begin
     cycle = 0;
@@ -1242,6 +1282,7 @@ module cv_undo_log_tb;
     test_inject_entry(13);
     test_marked_codeword(14);
     test_marked_upset(15);
+    test_tmr_flag(16);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

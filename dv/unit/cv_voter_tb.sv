@@ -96,6 +96,22 @@ module cv_voter_tb;
   logic hold;
   logic voter_corrected;
 
+  // TMR CORRECTION FLAG
+  // The flag must stay low unless a test has just flipped a copy
+  logic copy_flipped;
+  int unsigned corrected_cycles;
+  int unsigned flag_errors;  // added to the errors at the end
+
+  always @(posedge clk) begin
+    if (rst_n && voter_corrected) begin
+      corrected_cycles++;
+      if (!copy_flipped) begin
+        $display("ERROR: correction flag high at cycle %0d with no copy upset", cycle);
+        flag_errors++;
+      end
+    end
+  end
+
   // LANE PORTS
   logic [LANES-1:0] awvalid;
   logic [LANES-1:0] awready;
@@ -500,6 +516,8 @@ module cv_voter_tb;
                            logic backpressure);
     @(negedge clk);
     rst_n = 1'b0;
+    copy_flipped = 1'b0;
+    corrected_cycles = 0;
     sram_ready = 1'b0;
     make_program(seed);
     cfg.lane_enable = 3'b111;
@@ -546,9 +564,20 @@ module cv_voter_tb;
   endtask
 
   task automatic run_clean(int unsigned seed, logic [LANES-1:0][OFFSET_W-1:0] offsets,
-                           logic backpressure);
+                           logic backpressure, logic upset_copy = 1'b0);
     int unsigned widest;
     start_run(seed, offsets, backpressure);
+
+    // One copy of the hold flag is flipped in mid-traffic, and the run must still end clean
+    if (upset_copy) begin
+      repeat (200) @(negedge clk);
+      expect_value("correction flag cycles before the upset", corrected_cycles, 0);
+      copy_flipped = 1'b1;
+      u_voter.u_hold.g_copy[1].u_copy.copy_q[0] = !u_voter.u_hold.g_copy[1].u_copy.copy_q[0];
+      repeat (4) @(negedge clk);
+      copy_flipped = 1'b0;
+      expect_value("correction flag rose after the upset", 32'(corrected_cycles != 0), 1);
+    end
     widest = 0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (32'(offsets[lane]) > widest) widest = 32'(offsets[lane]);
@@ -571,6 +600,9 @@ module cv_voter_tb;
     errors = 0;
     cycle = 0;
     rst_n = 1'b0;
+    copy_flipped = 1'b0;
+    corrected_cycles = 0;
+    flag_errors = 0;
     sram_ready = 1'b0;
     sink_backpressure = 1'b0;
     sink_stall = 1'b0;
@@ -700,10 +732,13 @@ module cv_voter_tb;
     expect_value("fired pulses lane 2", fired_pulses[2], 1);
     $display("injected beats: %0d AR, %0d AW, %0d W", ar_seen, aw_seen, w_seen);
 
+    run_clean(26, {2'd2, 2'd1, 2'd0}, 1'b0, 1'b1);
+
     // A held heartbeat keeps its value for the requested cycles after the start
     test_heartbeat_hold(1, 20);
     test_heartbeat_hold(2, 1);
 
+    errors += flag_errors;
     $display("%0d passed, %0d failed", (errors == 0) ? 1 : 0, (errors == 0) ? 0 : 1);
     $finish;
   end

@@ -198,6 +198,21 @@ module cv_watchdog_tb;
     end
   end
 
+  // TMR CORRECTION FLAG
+  // The flag must stay low unless a test has just flipped a copy
+  logic copy_flipped;
+  int unsigned corrected_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && tmr_corrected) begin
+      corrected_cycles++;
+      if (!copy_flipped) begin
+        errors++;
+        $display("ERROR cycle=%0d correction flag high with no copy upset", cycle);
+      end
+    end
+  end
+
   // CHECKS
   function automatic void expect_equal(input string what, input longint seen,
                                        input longint expected);
@@ -513,6 +528,22 @@ module cv_watchdog_tb;
     expect_equal("rollback request drops with HOLD", recover.rollback_req, 0);
   endtask
 
+  // One copy of the ladder register is flipped while the lanes run. The flag rises, the vote
+  // keeps the ladder as it was, and the flag falls once the copy is reloaded.
+  task automatic test_tmr_flag();
+    idle(20);
+    expect_equal("correction flag cycles before the upset", corrected_cycles, 0);
+    @(negedge clk);
+    copy_flipped = 1'b1;
+    u_dut.u_ladder.g_copy[1].u_copy.copy_q[0] = !u_dut.u_ladder.g_copy[1].u_copy.copy_q[0];
+    idle(4);
+    copy_flipped = 1'b0;
+    expect_equal("correction flag rose after the upset", corrected_cycles != 0, 1);
+    expect_equal("rungs after the upset", status.wdt_rung, 0);
+    expect_equal("episodes after the upset", status.wdt_episode, 0);
+    idle(20);
+  endtask
+
   // RUN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "odd_vote_resync";
@@ -528,6 +559,8 @@ module cv_watchdog_tb;
     stall = '0;
     upset = '0;
     odd_vote = '0;
+    copy_flipped = 1'b0;
+    corrected_cycles = 0;
     rsp_low = '0;
     step_missed = '0;
     state_odd = '0;
@@ -555,6 +588,7 @@ module cv_watchdog_tb;
       "step_all": test_step_all();
       "busy": test_busy();
       "hold": test_hold();
+      "tmr_flag": test_tmr_flag();
       default: begin
         errors++;
         $display("ERROR unknown test %s", test_name);

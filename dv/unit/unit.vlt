@@ -6,6 +6,7 @@ lint_off -rule BLKSEQ -file "*dv/unit/cv_hold_buffer_tb.sv"
 lint_off -rule BLKSEQ -file "*dv/unit/cv_lane_tb.sv"
 lint_off -rule BLKSEQ -file "*dv/unit/cv_undo_log_tb.sv"
 lint_off -rule BLKSEQ -file "*dv/unit/cv_voter_tb.sv"
+lint_off -rule BLKSEQ -file "*dv/unit/cv_watchdog_tb.sv"
 // Flags, lane numbers and narrow fields are zero-extended into int arithmetic and into the 64-bit
 // arguments of the compare tasks on purpose.
 lint_off -rule WIDTHEXPAND -file "*dv/unit/cv_hold_buffer_tb.sv"
