@@ -175,6 +175,26 @@ module cv_event_log_tb;
     return (value > longint'(COUNTER_MAX)) ? COUNTER_MAX : COUNTER_W'(value);
   endfunction
 
+  // TMR CORRECTION FLAGS
+  // Both flags must stay low unless a test has just flipped a copy. The time and wrap tests set
+  // all three copies alike, which is no upset.
+  logic copy_flipped;
+  int unsigned log_corrected_cycles;
+  int unsigned arb_corrected_cycles;
+  int unsigned flag_errors;  // added to the errors at the end
+
+  always @(posedge clk) begin
+    if (rst_n && rst_por_n && (log_corrected || arb_corrected)) begin
+      if (log_corrected) log_corrected_cycles++;
+      if (arb_corrected) arb_corrected_cycles++;
+      if (!copy_flipped) begin
+        $display("ERROR cycle %0d: correction flag high with no copy upset (log %0b, arbiter %0b)",
+                 cycle, log_corrected, arb_corrected);
+        flag_errors++;
+      end
+    end
+  end
+
   task automatic fail(string what);
     errors++;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
@@ -672,6 +692,10 @@ module cv_event_log_tb;
     cycle = 0;
     errors = 0;
     checks = 0;
+    copy_flipped = 1'b0;
+    log_corrected_cycles = 0;
+    arb_corrected_cycles = 0;
+    flag_errors = 0;
     post_rate = 10;
     rec_ready_rate = 700;
     word_ready_rate = 800;
@@ -783,6 +807,22 @@ module cv_event_log_tb;
         while (rewinds_held == 0) reset_on_crossing();
         repeat (1000) @(negedge clk);
       end
+      "tmr_flag": begin
+        // One copy of the queue pointers and one of the arbiter tags are flipped mid-traffic
+        post_rate = 50;
+        repeat (2000) @(negedge clk);
+        if (log_corrected_cycles != 0 || arb_corrected_cycles != 0)
+          fail("correction flag cycles before the upset");
+        copy_flipped = 1'b1;
+        u_event_log.u_queue.u_pointers.g_copy[1].u_copy.copy_q[0] =
+            !u_event_log.u_queue.u_pointers.g_copy[1].u_copy.copy_q[0];
+        u_word_arb.u_tags.g_copy[2].u_copy.copy_q[0] = !u_word_arb.u_tags.g_copy[2].u_copy.copy_q[0];
+        repeat (4) @(negedge clk);
+        copy_flipped = 1'b0;
+        if (log_corrected_cycles == 0) fail("no event-log correction flag after the upset");
+        if (arb_corrected_cycles == 0) fail("no word-arbiter correction flag after the upset");
+        repeat (2000) @(negedge clk);
+      end
       "time_carry": begin
         post_rate = 50;
         repeat (100) @(negedge clk);
@@ -821,6 +861,7 @@ module cv_event_log_tb;
       fail("no poisoned record was written and read back");
     end
 
+    errors += flag_errors;
     $display("TEST %s seed=%0d %s records=%0d dropped=%0d poisoned=%0d wraps=%0d reads=%0d",
              test_name, seed, (errors == 0) ? "PASS" : "FAIL", records_written, records_dropped,
              records_poisoned, model_wraps, reads_done);

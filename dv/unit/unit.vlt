@@ -15,9 +15,6 @@ lint_off -rule WIDTHEXPAND -file "*dv/unit/cv_undo_log_tb.sv"
 lint_off -rule WIDTHEXPAND -file "*dv/unit/cv_watchdog_tb.sv"
 // Responses, records and index arguments of which a check uses only some bits.
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/cv_*_tb.sv" -match "Bits of *"
-// The benches do not model when a TMR copy is corrected, so they leave the correction flag of
-// the unit unread.
-lint_off -rule UNUSEDSIGNAL -file "*dv/unit/cv_*_tb.sv" -match "*corrected'*"
 // Replay tests that judge the replayed contents and not the time taken leave the cycle count of
 // the replay unread.
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/cv_undo_log_tb.sv" -match "*'cycles'*"
