@@ -797,6 +797,33 @@
     expect_equal("device writes out of program order", 64'(order_errors), 0);
   endtask
 
+  // A lane retired in mixed traffic is enabled again and rejoins at the next checkpoint. The
+  // others write memory while it is out, so its read checks after the rejoin need the image of a
+  // flushed lane, and they count to the end.
+  task automatic test_rejoin_mixed();
+    int unsigned closed_before;
+    int unsigned checks_at_rejoin;
+    start_system(3'b111);
+    wait_retired(3'b111, 800, 60_000);
+    retire_lanes(3'b110);
+    wait_retired(3'b110, 2500, 120_000);
+    closed_before = seq_closed;
+    reg_write(REG_CTRL, 32'b111);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait (seq_closed != closed_before || cycle > cycle_limit - 10_000);
+    vote_mask = 3'b111;
+    expect_equal("lane 0 rejoins at the checkpoint", 64'(seq_last_rejoin), 64'(3'b001));
+    checks_at_rejoin = lane_checks(0);
+    wait_done(3'b111, 200);
+    expect_lockstep(3'b111);
+
+    // Lane 0 missed the writes acknowledged while it was out
+    checked_lanes = 3'b110;
+    expect_single_release();
+    checked_lanes = 3'b111;
+    expect_true("lane 0 checked reads after the rejoin", lane_checks(0) > checks_at_rejoin);
+  endtask
+
   // LOG LIMITS
   task automatic test_log_high_water();
     logic [APB_DATA_W-1:0] value;
@@ -1491,6 +1518,7 @@
         profile = PROFILE_SCRIPT;
         test_dmr_to_tmr_register();
       end
+      "rejoin_mixed": test_rejoin_mixed();
       "log_high_water": begin
         profile = PROFILE_SCRIPT;
         test_log_high_water();
