@@ -18,16 +18,34 @@ Every top-level run also checks the following, whatever the test:
   rejoining lane's included) ends before the first FLUSH unless the lane missed the flush or state
   step, and a lane gets no FLUSH after its reset;
 - after every rollback, the lane area of the SRAM against its image at the last commit, and after
-  every commit, the written checkpoint slot against the voted words.
+  every commit, the written checkpoint slot against the voted words;
+- that the first commit after either reset writes slot 0 and leaves slot 1 as it was at the first
+  state READ;
+- every ``STRIKE`` record of the watchdog against the reference model's ladder, which is told of
+  restarts, resets and ``CTRL`` and ``RECOVERY_WINDOW`` writes and decides on its own whether the
+  strike opens an episode and at which rung;
+- that a lane rejoining at a checkpoint gets no FLUSH or READ and all 512 WRITEs with the voted
+  words, after which it takes the memory image of a flushed lane and its own checks count.
+
+A sequence closes at the first halt fall of a lane that no outbound-delay upset drives, and a
+lane reset at the halt of a checkpoint is followed when the model's ladder holds a rung-2 episode
+open on that lane.
 
 Tests are named as in their lists: top-level tests by name and seed from ``dv/tests/tests.list``
 and, for the recovery-time tests built with a 32 KiB lane L1, ``dv/tests/tests_l1_32k.list``. The
 unit benches are named as "SRAM" (``dv/sram/tests.list`` and ``tests_full.list``), "hold"
 (``dv/unit/hold_buffer.list``), "watchdog" (``dv/unit/watchdog.list``) and "undo" (the undo-log
-bench, which runs its fifteen tests in one binary). The voter bench, the router queue bench and
+bench, which runs its sixteen tests in one binary). The voter bench, the router queue bench and
 the lane model bench each run once, and we name the part of the run that covers a rule. The
 event-log bench (``dv/unit/event_log.list``) and the register-file bench also run in
 ``make test``, and no row below cites them yet.
+
+Every unit bench whose unit has a correction flag (voter, router queue, undo log, hold buffer,
+egress, event log, word arbiter, watchdog) fails a test in which the flag is high with no copy
+upset. One test of each bench flips one copy of one TMR register and expects the flag to rise:
+hold ``tmr_flag`` 45, watchdog ``tmr_flag`` 14, event log ``tmr_flag`` 28, undo test 16, the
+voter's run 26 and the last 400 cycles of the router queue run. The register-file and SRAM benches
+check their flags in tests of their own.
 
 The status column uses five words.
 
@@ -696,9 +714,9 @@ Triggers and the checkpoint sequence
      - cover points
    * - CK-1
      - The boot checkpoint runs steps 3 to 6 before the first restart and always writes slot 0.
-     - ``boot_checkpoint`` 301 to 303; the slot compare in every run checks that some slot holds
-       the voted state, and that later commits alternate, but not that the boot wrote slot 0
-     - partial (slot 0 not checked)
+     - ``boot_checkpoint`` 301 to 303; the slot compare in every run checks that the first commit
+       after either reset writes slot 0 and leaves slot 1 alone, and that later commits alternate
+     - pass
      - none
    * - CK-2
      - A timed checkpoint starts ``CKPT_INTERVAL`` cycles after the restart, and 0 turns the
@@ -823,7 +841,8 @@ Triggers and the checkpoint sequence
      - ``cp_slot_write_error``
    * - CK-22
      - A lane re-enabled by software joins at the next checkpoint through a lane reset.
-     - ``dmr_to_tmr_drain`` 262, ``dmr_to_tmr_register`` 276
+     - ``dmr_to_tmr_drain`` 262, ``dmr_to_tmr_register`` 276, ``rejoin_mixed`` 277, 1277, 2277
+       (mixed traffic, so the rejoined lane reads memory the others wrote while it was out)
      - pass
      - ``cp_rejoin``
    * - CK-23
@@ -1597,7 +1616,9 @@ SEFI watchdog and escalation ladder
 -----------------------------------
 
 Expected actions come from the reference model's ladder, which the tests drive with every strike
-and fault they provoke and every restart they see. The tests provoke odd votes by flipping an AW
+and fault they provoke and every restart they see. Every top-level run, these tests included, also
+replays each ``STRIKE`` record into a second ladder model and compares the record's opened bit and
+rung with it. The tests provoke odd votes by flipping an AW
 address bit in one lane, stalls by holding lane heartbeats, and missed steps by holding a lane's
 halted flag low. The ladder model self-test in ``cv_ref_selftest`` runs the same cases without the
 design.
@@ -1987,9 +2008,10 @@ In the latest run every part passed and all 1,024 upsets were masked without rol
 full reset, corruption or hang, and the memory-image and device-write checks found no mismatch.
 An upset can leave a lane diverging after its resync, so the watchdog opens a second episode on
 that lane within the window and asks for a lane reset. The harness follows such a reset outside
-the ladder tests, taking the lane out of the lane-time checker and the model at the halt. It also
-opens a sequence on the halt of a lane that no outbound-delay upset drives, because an upset of a
-lane's presented halt can move that lane's halt edge. Many masked upsets move no counter. They include flops that held no
+the ladder tests when the model's ladder holds the rung-2 episode, taking the lane out of the
+lane-time checker and the model at the halt. It also opens a sequence on the halt, and closes it
+on the halt fall, of a lane that no outbound-delay upset drives, because an upset of a lane's
+presented halt can move that lane's halt edge. Many masked upsets move no counter. They include flops that held no
 live value (an empty FIFO slot, a delay stage beyond the lane's offset, an unused state word) and
 differences outvoted in the state vote of the closing checkpoint, which has no counter. The test
 does not count these cases apart.
