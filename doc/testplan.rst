@@ -47,6 +47,42 @@ hold ``tmr_flag`` 45, watchdog ``tmr_flag`` 14, event log ``tmr_flag`` 28, undo 
 voter's run 26 and the last 400 cycles of the router queue run. The register-file and SRAM benches
 check their flags in tests of their own.
 
+Each of these checks was shown to fail once on a copy of the testbench or model holding a
+deliberate test bug. The bugs were never applied to the product or committed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - deliberate test bug in the copy
+     - run
+     - result
+   * - strike opening and rung against the ladder model
+     - the model puts a lane's first episode at rung 2
+     - ``upset_aw_l0`` 31, ``upset_pc_l1`` 41 (upset area)
+     - fail, rung 2 expected and 1 seen
+   * - first commit after a reset writes slot 0 and leaves slot 1 alone
+     - the slot reader swaps the two slots
+     - ``boot_checkpoint`` 301, ``dmr_to_tmr_drain`` 262 (recovery area)
+     - fail on both checks, while the alternation check still passes
+   * - memory image of the rejoining lane
+     - the image is not copied to the rejoining lane
+     - ``rejoin_mixed`` 277 (recovery area)
+     - fail, 151 read errors in lane 0
+   * - WRITE requests to the rejoining lane
+     - WRITE 0 is not counted
+     - ``rejoin_mixed`` 277 (recovery area)
+     - fail, 511 of 512
+   * - correction flag rises after a copy upset
+     - the flip is left out
+     - ``tmr_flag`` of the hold, watchdog and event-log benches, undo test 16, voter run 26, router
+       queue run
+     - fail in every bench
+   * - correction flag low with no copy upset
+     - the flip is made without being announced
+     - as above
+     - fail in every bench
+
 The status column uses five words.
 
 - **pass** means that a test that passed in the latest run checks the rule in a case it is known
