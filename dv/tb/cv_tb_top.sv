@@ -1479,7 +1479,7 @@ module cv_tb_top
       cv_ref_pkg::cv_ref_dpi_ladder_reset(ladder_ref, 32'(LANES'('1)));
       ladder_enabled = '1;
       ladder_rejoin = '0;
-    end else begin
+    end else if (u_dut.u_watchdog.u_cv_watchdog_sva.event_valid != '0) begin
       logic halted_before;
 
       // Two lanes struck in one cycle in DMR both show a record, and the model stops at the first
@@ -1541,12 +1541,12 @@ module cv_tb_top
     logic halted;
     int unsigned ladder_status;
     halted = (lane_halt_o & vote_mask) != '0;
-    ladder_status = cv_ref_pkg::cv_ref_dpi_ladder_status(ladder_ref, longint'(cycle));
     if (!rst_ni) begin
       watchdog_leaving = '0;
     end else if (watchdog_follow && halted && !watchdog_halt_last && !seq_open &&
                  (lane_reset_o & vote_mask) == '0 &&
                  u_dut.u_sequencer.control_q.state == cv_seq_pkg::SEQ_HALT) begin
+      ladder_status = cv_ref_pkg::cv_ref_dpi_ladder_status(ladder_ref, longint'(cycle));
       for (int lane = 0; lane < LANES; lane++) begin
         if (vote_mask[lane] && ladder_status[8+lane] && ladder_status[2*lane+:2] == 2'd2) begin
           $display("INFO cycle=%0d lane %0d leaves the vote at the halt for its watchdog lane reset",
