@@ -1368,9 +1368,8 @@ module cv_tb_top
 
   // SEQUENCE CLOSE
   // Runs at the negative edge before the first lane of the vote mask sees halt low, so no lane
-  // has run yet.
-  // A lane under an outbound upset shows halt edges that are not the block's, so only the other
-  // lanes can close the sequence.
+  // has run yet. A lane under an outbound upset shows halt edges that are not the block's, so only
+  // the other lanes can close the sequence.
   always @(negedge clk) begin
     logic [LANES-1:0] closing;
     closing = seq_active & ~lane_reset_o & ~port_upset;
