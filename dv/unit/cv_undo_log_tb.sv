@@ -1286,6 +1286,7 @@ module cv_undo_log_tb;
       errors++;
     end
     finish_test("undo_mark_error_upset", seed, $sformatf("%0d copy flips", mark_error_flips));
+  endtask
 
   // One copy of the epoch register is flipped between rows. The flag rises, and the log keeps
   // every row and replays them in order.
