@@ -1249,6 +1249,10 @@ module cv_undo_log_tb;
       endcase
       mark_error_flips++;
     end
+  end
+
+  // A flipped copy shows until the next edge reloads it, so the flag is sampled at the edge
+  always @(posedge clk) begin
     if (flip_mark_errors && tmr_corrected) corrected_seen++;
   end
 
