@@ -12,6 +12,7 @@ dv/checkers/cv_egress_sva.sv
 dv/checkers/cv_resp_merge_sva.sv
 dv/checkers/cv_replicator_sva.sv
 dv/checkers/cv_sequencer_sva.sv
+dv/checkers/cv_rollback_rule_sva.sv
 dv/checkers/cv_watchdog_sva.sv
 dv/checkers/cv_regfile_sva.sv
 dv/checkers/cv_sram_ctrl_sva.sv

@@ -14,9 +14,9 @@ module cv_hold_buffer_fv
     input logic                       discard,
     input logic                       aw_valid,
     input logic       [ AXI_ID_W-1:0] aw_id,
-    input logic       [          3:0] aw_addr,
+    input logic                       aw_addr,
     input logic                       w_valid,
-    input ecc_check_t                 w_check,
+    input logic                       w_check,
     input logic                       ar_valid,
     input axi_ax_t                    ar,
     input logic                       device_aw_ready,
@@ -74,7 +74,9 @@ module cv_hold_buffer_fv
   // LANE SIDE
   // The voter hands over three equal copies. Every write has the length len_q and every W burst
   // has len_q + 1 beats. The buffer only carries the other AW fields, the data and the strobes, so
-  // they are narrowed to the ID, four address bits and the free check bits that tag each beat.
+  // they are narrowed to the ID, one address bit and one check bit. One free bit is enough to tell
+  // a misplaced write or beat, because the solver can give it a value that differs from the
+  // watched one.
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
       beat_q <= '0;
@@ -83,7 +85,7 @@ module cv_hold_buffer_fv
     end
   end
 
-  assign w_beat = '{check: w_check, data: '0, strb: '0, last: (beat_q == len_q)};
+  assign w_beat = '{check: ECC_CHECK_W'(w_check), data: '0, strb: '0, last: (beat_q == len_q)};
 
   always_comb begin
     aw = '0;
@@ -204,7 +206,8 @@ module cv_hold_buffer_fv
       .device_w_valid (device.w_valid),
       .device_w_ready (device.w_ready),
       .device_w       (device.w_copy),
-      .beat_clean     (1'b1)
+      .beat_clean     (1'b1),
+      .serviced       (device.aw_ready && device.w_ready && u_hold.live_q.direct_open == '0)
   );
 
   // REACH
@@ -216,6 +219,10 @@ module cv_hold_buffer_fv
   watched_beat_compared :
   cover property (@(posedge clk) disable iff (!rst_por_ni) u_release.own_w_out && u_release.beat_kept_q
       && u_release.sent_beats_q == (AXI_LEN_W + 1)'(u_release.beat_sel_q) && len_q != '0);
+
+  watched_behind_older_write_after_wrap :
+  cover property (@(posedge clk) disable iff (!rst_por_ni) u_release.start
+      && u_hold.ring_q.tail[HOLD_WRITE_IDX_W] && u_hold.ring_q.head != u_hold.ring_q.tail);
 
   watched_behind_open_burst :
   cover property (@(posedge clk) disable iff (!rst_por_ni) u_release.is_watched_aw && u_release.bursts_open_q != '0);

@@ -15,7 +15,8 @@ FORMAL = os.path.join(ROOT, "formal")
 TIME_LIMIT = 3600
 
 # Each proof names its SymbiYosys file, the sizes it runs at, and the package constants it
-# replaces where the shipped sizes are too large.
+# replaces where the shipped sizes are too large. A proof whose .sby file removes some of the
+# checker's assertions lists the ones it keeps.
 PROOFS = [
     {"name": "voter_channel", "sby": "voter_channel.sby", "sizes": {},
      "note": "WIDTH=4, DEPTH=4"},
@@ -23,8 +24,20 @@ PROOFS = [
     {"name": "egress_stage", "sby": "egress_stage.sby", "sizes": {}, "note": "WIDTH=4"},
     {"name": "hold_release", "sby": "hold_release.sby",
      "sizes": {"HOLD_WRITES": 4, "HOLD_BEATS": 8, "MAX_OUTSTANDING": 4}},
+    {"name": "hold_order", "sby": "hold_order.sby",
+     "sizes": {"HOLD_WRITES": 2, "HOLD_BEATS": 2, "MAX_OUTSTANDING": 2, "AXI_ADDR_W": 1,
+               "AXI_ID_W": 1, "AXI_LEN_W": 2},
+     "note": "HOLD_WRITES=2, HOLD_BEATS=2, MAX_OUTSTANDING=2, writes of 1 or 2 beats, 2 IDs",
+     "only": ["watched_aw_once", "watched_aw_in_turn"]},
+    {"name": "hold_order_cover", "sby": "hold_order_cover.sby",
+     "sizes": {"HOLD_WRITES": 2, "HOLD_BEATS": 2, "MAX_OUTSTANDING": 2, "AXI_ADDR_W": 1,
+               "AXI_ID_W": 1, "AXI_LEN_W": 2},
+     "note": "HOLD_WRITES=2, HOLD_BEATS=2, MAX_OUTSTANDING=2, writes of 1 or 2 beats, 2 IDs"},
     {"name": "hold_cover", "sby": "hold_cover.sby",
      "sizes": {"HOLD_WRITES": 4, "HOLD_BEATS": 8, "MAX_OUTSTANDING": 4}},
+    {"name": "sequencer_rule", "sby": "sequencer_rule.sby", "sizes": {}, "note": "shipped sizes"},
+    {"name": "sequencer_cover", "sby": "sequencer_cover.sby",
+     "sizes": {"STATE_WORDS": 2, "LANE_RESET_CYCLES": 2}},
 ]
 
 
@@ -145,7 +158,9 @@ def run(proof, build):
         else:
             verdicts.append(("FAIL", name, f"undecided ({row['status']})"))
     reported = {name.rsplit(".", 1)[-1] for name in properties}
-    for missing in sorted(labels(config, "cover" if mode == "cover" else "assert") - reported):
+    expected = set(proof["only"]) if "only" in proof else labels(
+        config, "cover" if mode == "cover" else "assert")
+    for missing in sorted(expected - reported):
         verdicts.append(("FAIL", missing, "not reported by sby"))
     if not verdicts:
         verdicts.append(("FAIL", "(no property)", note or f"sby exit code {code}, no status"))

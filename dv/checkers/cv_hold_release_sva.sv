@@ -2,6 +2,10 @@
 module cv_hold_release_sva
   import cv_pkg::*;
 #(
+    // Serviced cycles a committed, wholly placed write may wait until its last beat has left. The
+    // bound covers the older AWs and beats ahead of it, its own beats, one placement of a newer
+    // beat per beat read out, and the read pipeline.
+    parameter int unsigned RELEASE_BOUND = 3 * HOLD_BEATS + HOLD_WRITES + 8,
     localparam int unsigned PTR_W  = HOLD_WRITE_IDX_W + 1,
     localparam int unsigned BEAT_W = AXI_LEN_W + 1,
     localparam int unsigned OPEN_W = PTR_W + 1
@@ -31,8 +35,11 @@ module cv_hold_release_sva
     input logic                    device_w_valid,
     input logic                    device_w_ready,
     input axi_w_t  [    LANES-1:0] device_w,
-    input logic                    beat_clean        // the beat left the store uncorrected
+    input logic                    beat_clean,       // the beat left the store uncorrected
+    input logic                    serviced          // device takes AW and W, no direct B owed
 );
+
+  localparam int unsigned WAIT_W = $clog2(RELEASE_BOUND + 2);
 
   // The watched write is found on the device port by counting, from its intake, the held AWs and
   // held bursts that must leave ahead of it. The ring pointers are read at intake, to tell a
@@ -58,8 +65,10 @@ module cv_hold_release_sva
   logic [OPEN_W-1:0] w_ahead_q;
   logic [BEAT_W-1:0] sent_beats_q;
   logic beats_done_q;
+  logic [WAIT_W-1:0] wait_q;  // serviced cycles since committed and wholly placed
 
   logic start;
+  logic due;
   logic present;
   logic is_watched_aw;
   logic own_place;
@@ -80,6 +89,7 @@ module cv_hold_release_sva
   assign own_w_out = watching_q && held_w_out && (aw_sent_q != '0) && (w_ahead_q == '0)
       && !beats_done_q;
   assign dropped = watching_q && !present && (aw_sent_q == '0);
+  assign due = watching_q && committed_q && placed_q && !beats_done_q;
 
   // HELD BURSTS ON THE DEVICE PORT
   always_ff @(posedge clk) begin
@@ -175,6 +185,15 @@ module cv_hold_release_sva
     end
   end
 
+  // RELEASE IN BOUND
+  always_ff @(posedge clk) begin
+    if (!rst_por_ni || start) begin
+      wait_q <= '0;
+    end else if (due && serviced && wait_q != '1) begin
+      wait_q <= wait_q + 1'b1;
+    end
+  end
+
   // AW
   watched_aw_once :
   assert property (@(posedge clk) disable iff (!rst_por_ni) !again);
@@ -218,6 +237,10 @@ module cv_hold_release_sva
   assert property (@(posedge clk) disable iff (!rst_por_ni)
       !(watching_q && !present && aw_sent_q != '0) || beats_done_q);
 
+  watched_released_in_bound :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      !due || wait_q <= WAIT_W'(RELEASE_BOUND));
+
 endmodule
 
 `ifndef FORMAL
@@ -247,6 +270,7 @@ bind cv_hold_buffer cv_hold_release_sva u_cv_hold_release_sva (
     .device_w_valid (device.w_valid),
     .device_w_ready (device.w_ready),
     .device_w       (device.w_copy),
-    .beat_clean     (!u_beats.unused_data_corrected && !u_beats.data_uncorrectable)
+    .beat_clean     (!u_beats.unused_data_corrected && !u_beats.data_uncorrectable),
+    .serviced       (device.aw_ready && device.w_ready && live_q.direct_open == '0)
 );
 `endif
