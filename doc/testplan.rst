@@ -95,9 +95,10 @@ Invariants and targets
    * - IV-5
      - No non-idempotent device write is released twice or lost.
      - scoreboard and write-order monitor in every run; hold ``dmr_random`` 12 to 16,
-       ``retire_mid_burst`` 18 and 19; the top-level DMR cases (see the DMR hold buffer); a bounded
-       proof on the hold buffer at reduced sizes and an unbounded one on the egress stage (see
-       Formal proofs)
+       ``retire_mid_burst`` 18 and 19; the top-level DMR cases (see the DMR hold buffer); on the
+       hold buffer an unbounded proof of single AW release and AW order at 2 writes and bounded
+       proofs of the rest at reduced sizes, and an unbounded one on the egress stage (see Formal
+       proofs)
      - pass
      - ``cp_device_write_held`` (write held, committed and drained), ``cp_device_write_direct``
    * - IV-6
@@ -1656,43 +1657,90 @@ Formal proofs
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/`` and prints one line per property
 with its result, then ``N passed, N failed``. It fails when a property fails, is undecided or was
 not reported, and when a cover point is not reached. It is not part of ``ci``. The properties live
-in the checkers ``cv_voter_channel_sva``, ``cv_voter_hold_sva``, ``cv_egress_stage_sva`` and
-``cv_hold_release_sva``. Each is one clocked expression, because the Yosys front end takes no
-implication or sequence, so SymbiYosys and Verilator read the same text. The voter bench binds the
-two voter checkers and the hold bench binds the other two, and both benches passed with them. A
-harness drives the unit's inputs from free signals, holds reset in the first cycle and adds only
-the assumptions and narrowings named below.
+in the checkers ``cv_voter_channel_sva``, ``cv_voter_hold_sva``, ``cv_egress_stage_sva``,
+``cv_hold_release_sva`` and ``cv_rollback_rule_sva``. Each is one clocked expression, because the
+Yosys front end takes no implication or sequence, so SymbiYosys and Verilator read the same text.
+The voter bench binds the two voter checkers, the hold bench binds the egress stage and release
+checkers, and the top-level bench binds the rollback-rule checker to the sequencer. A harness
+drives the unit's inputs from free signals, holds reset in the first cycle and adds only the
+assumptions and narrowings named below.
 
 The voter rule is proved with ``abc pdr`` on one channel with 4-bit payloads and a 4-deep token
 queue, and on the whole voter at its shipped sizes, where it is proved for the AW, W and AR
 channels. The rule binds with two or three lanes in the vote mask. With one lane the channel
 passes that lane's beat by design, so the properties exclude such a mask.
 
-The hold buffer gets a bounded proof. At its shipped sizes and with full payloads a bounded run
-reached 10 cycles in 8 minutes, and ``abc pdr`` did not finish even at reduced sizes. The proof
-therefore runs at 4 writes, 8 beats and 4 open writes, from a copy of the package that the runner
-writes with only these three constants changed. One held write is watched, chosen freely at intake.
-It is found on the device side by counting the held AWs and bursts that must leave ahead of it, and
-the ring pointers are read only at intake, to tell a dropped write from a freed one, and to catch a
-second AW from its slot. The harness abstracts the traffic as follows.
+The hold buffer has three runs on one harness, which watches one held write chosen freely at
+intake. The write is found on the device side by counting the held AWs and bursts that must leave
+ahead of it, and the ring pointers are read only at intake, to tell a dropped write from a freed
+one, and to catch a second AW from its slot.
 
-- Every write has the same length L, from 0 to 3, chosen at the start, and every W burst has
-  L + 1 beats. Writes longer than the buffer, which go direct, are therefore not in the proof.
-- The three voter copies are equal. AW fields other than the ID, the length and four address
-  bits are zero, and W data and strobes are zero. The lane check bits are free and tag each beat,
-  so the SECDED decoder is outside the proof.
+- An unbounded run (k-induction, ``smtbmc`` with yices, induction depth 3) at the smallest sizes
+  where held writes collide: 2 writes, 2 beats and 2 open writes, writes of 1 or 2 beats, 2 IDs
+  and a 2-bit length field. It proves the five AW properties: the watched AW leaves at most once,
+  exactly in its turn behind every older held AW, unchanged, committed and wholly placed, and a
+  committed, wholly placed write is never dropped by a discard or a supervisor reset.
+- The same run at 8 writes, 16 beats and 8 open writes with the package's field widths and
+  writes of 1 to 4 beats.
+- A bounded run (``smtbmc`` with bitwuzla) at depth 14 at 4 writes, 8 beats and 4 open writes,
+  writes of 1 to 4 beats, for all ten properties and the invariants below.
+
+Nine strengthening invariants in the harness make the AW properties inductive. The ring pointers
+keep their age order, the W steering queue holds exactly one held entry per write not yet wholly
+placed, and the watched write's flags and counters match the pointers: its commit and placed
+flags tell where its slot lies against ``commit`` and ``placed``, an unsent write counts exactly
+the AWs between ``aw_issue`` and its slot, a sent one lies behind ``aw_issue``, and its slot still
+holds its AW. The invariants are proof aids and are not in the bench checkers. A cover run at the
+smallest sizes shows a watched write freed after its B, a watched write taken behind an older one
+after the ring has wrapped, and the other cases listed below.
+
+The W properties, ``freed_after_beats`` and the release bound stay bounded (see Known issues in
+the README). Under ``abc pdr`` at the smallest sizes they did not converge, run together for
+15 minutes and one at a time for 150 seconds each, and k-induction would need invariants over the
+beat store, its output queue and the device's B responses that are not written. Without
+invariants, ``abc pdr`` proves only ``watched_aw_once`` and ``watched_aw_in_turn`` at these
+sizes.
+
+Every run takes its sizes from a copy of the package that the runner writes with only the named
+constants changed. The harness abstracts the traffic as follows.
+
+- Every write has the same length L, chosen at the start, and every W burst has L + 1 beats.
+  Writes longer than the buffer, which go direct, are therefore not in the proof.
+- The three voter copies are equal. AW fields other than the ID, the length and one address bit
+  are zero, and W data and strobes are zero. One lane check bit is free and tags each beat, so the
+  SECDED decoder is outside the proof. One free bit is enough to show a misplaced write or beat,
+  because the solver can give the wrong one a value that differs from the watched one.
 - The device returns held B responses in the order the writes were sent, each after the last
   beat of its write. This is narrower than AXI, which allows IDs to be answered out of order.
 - A discard comes only when every held write is wholly placed and its posted OKAY has gone, as a
-  rollback does after its drain step. The hold-buffer checker asserts the same in simulation.
-  Without this assumption a discard that meets a burst still arriving lets the burst's last beat
-  advance the placed pointer onto the next write, which is then sent before its beats are placed.
+  rollback does after its drain step (the rollback rule, below). Without this assumption a
+  discard that meets a burst still arriving lets the burst's last beat advance the placed pointer
+  onto the next write, which is then sent before its beats are placed.
 - Commit, supervisor reset, DMR mode and all ready signals are free. The R channel, which the
   buffer only passes on, is tied off.
 
+``watched_released_in_bound`` bounds the release of a committed write. It counts the serviced
+cycles, in which the device side takes AW and W and no direct write owes its B, from the cycle the
+watched write is committed and wholly placed, and fails when the last beat has not left after
+3 x ``HOLD_BEATS`` + ``HOLD_WRITES`` + 8 of them. The bound is the sum of the older AWs and beats
+ahead, the write's own beats, one placement of a newer beat per beat read out, and the read
+pipeline. It is 36 cycles at the bounded run's sizes, so the depth-14 run cannot reach it and
+shows nothing about it, and ``abc pdr`` did not converge on it alone in 20 minutes at the smallest
+sizes (bound 16). The property is checked in the hold bench, where the bound is 216 cycles.
+
+The rollback rule is proved on the sequencer at its shipped sizes with ``abc pdr``, with every
+input free. A discard comes only in the cycle after the load step, and only when the drain step
+before it ended with the egress port and both order tables idle (``egress_idle`` and
+``resp_idle``) and no lane has been granted since. One discard is raised per rollback. A cover
+run at 2 state words and a 2-cycle boot reset reaches a discard at step 78. The step from these
+flags to the hold buffer's pointers, that an idle port and empty order tables mean every held
+write is wholly placed and answered, rests on the response merge and is not proved.
+``a_discard_after_placed`` checks it in every top-level run.
+
 The egress stage is proved with a 4-bit payload. The proofs stop at the device side of the hold
 buffer and at one egress stage. Their combination in ``cv_egress``, with the null beats of its
-drain, is not proved, and neither is the claim that a committed write is eventually sent.
+drain, is not proved, so the order of held writes and the single release are not proved on the
+egress port itself.
 
 .. list-table::
    :header-rows: 1
@@ -1799,54 +1847,108 @@ drain, is not proved, and neither is the claim that a committed write is eventua
      - 1 s
    * - ``watched_aw_once``: no second held AW from the watched write's slot
      - hold buffer
-     - smtbmc bitwuzla
-     - 14 cycles
-     - no failure
-     - 9 min
-   * - ``watched_aw_in_turn``, ``watched_aw_intact``, ``watched_aw_committed``: the watched AW
-       leaves after every older held AW, unchanged, committed and wholly placed
+     - abc pdr, smtbmc bitwuzla
+     - unbounded at 2 writes, 14 cycles at 4 writes
+     - proved, no failure
+     - T_ORDER, T_BMC
+   * - ``watched_aw_in_turn``: the watched AW leaves after every older held AW and before every
+       newer one
+     - hold buffer
+     - abc pdr, smtbmc bitwuzla
+     - unbounded at 2 writes, 14 cycles at 4 writes
+     - proved, no failure
+     - T_ORDER, T_BMC
+   * - ``watched_aw_intact``, ``watched_aw_committed``: the watched AW leaves unchanged, committed
+       and wholly placed
      - hold buffer
      - smtbmc bitwuzla
      - 14 cycles
      - no failure
-     - 9 min
+     - T_BMC
    * - ``watched_w_once_each``, ``watched_w_intact``, ``watched_w_after_aw``: its L + 1 beats leave
        once each, in order, with WLAST on the last, the chosen beat unchanged
      - hold buffer
      - smtbmc bitwuzla
      - 14 cycles
      - no failure
-     - 9 min
+     - T_BMC
    * - ``committed_write_kept``: a committed, wholly placed write is never dropped, by a discard or
        a supervisor reset
      - hold buffer
      - smtbmc bitwuzla
      - 14 cycles
      - no failure
-     - 9 min
+     - T_BMC
    * - ``freed_after_beats``: its slot is freed only after all its beats left
      - hold buffer
      - smtbmc bitwuzla
      - 14 cycles
      - no failure
-     - 9 min
+     - T_BMC
+   * - ``watched_released_in_bound``: a committed, wholly placed write has sent its last beat
+       within 3 x ``HOLD_BEATS`` + ``HOLD_WRITES`` + 8 serviced cycles
+     - hold buffer
+     - smtbmc bitwuzla
+     - 14 cycles, below the bound of 36
+     - not proved
+     - T_BMC
+   * - ``discard_after_quiet_drain``: a discard comes only after a drain step that ended with the
+       egress port and both order tables idle, with no lane granted since
+     - sequencer
+     - abc pdr
+     - unbounded
+     - proved
+     - T_SEQ
+   * - ``discard_once``: one discard per rollback
+     - sequencer
+     - abc pdr
+     - unbounded
+     - proved
+     - T_SEQ
 
 A bounded result says that no counterexample exists in the first 14 cycles, the reset cycle
-included. A cover run at depth 15 shows that the bound holds a watched write's whole life and
-the cases around it: the write is freed after its B (reached at step 10), its chosen beat is
-compared with L above 0, its AW leaves while an older burst still sends beats, it is committed when
-a supervisor reset or a discard comes, and an uncommitted watched write is dropped. The cover run
-takes 13 s alone and 81 s in a CI run. The hold-buffer run costs several times more with every
-cycle added. At depth 15 it did not finish within the one-hour limit of ``make formal`` in a CI
-run, its last cycle alone running past 45 minutes, so the depth is 14. That run took 547 s alone
-on a machine shared with simulation jobs.
+included. A cover run at depth 15 at each of the two hold-buffer sizes shows that the bound holds a
+watched write's whole life and the cases around it: the write is freed after its B (reached at
+step 10), it is taken behind an older write after the ring has wrapped, its chosen beat is compared
+with L above 0, its AW leaves while an older burst still sends beats, it is committed when a
+supervisor reset or a discard comes, and an uncommitted watched write is dropped. The hold-buffer
+run costs several times more with every cycle added. At depth 15 it did not finish within the
+one-hour limit of ``make formal`` in an earlier CI run, its last cycle alone running past
+45 minutes, so the depth is 14.
 
-We planted faults in copies of the units to see the proofs fail. In the hold buffer, a discard that
-also drops committed writes not yet sent, an AW pointer that does not advance when a beat read is
-issued in the same cycle, and a beat read twice were each caught within 12 cycles. A voter channel
-that takes lanes 0 and 1 as agreeing whatever their payloads, a voter that leaves W errors out of
-HOLD and an egress stage that keeps its output after a handshake were caught by the unbounded
-proofs. The voter fault also fails ``no_majority_holds`` in the voter bench.
+We planted faults in copies of the units to see the proofs fail. These are deliberate test bugs,
+applied to copies outside the tree and never to the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - planted fault
+     - proof
+     - result
+   * - ``cv_hold_buffer``: a held AW taken by the device does not advance ``aw_issue`` when a beat
+       is placed in the same cycle
+     - k-induction run at the smallest sizes, and ``abc pdr`` on the two AW order properties
+     - the induction step fails, a base case of depth 8 fails ``watched_sent_flags`` at step 5,
+       and ``abc pdr`` fails ``watched_aw_once`` and ``watched_aw_in_turn`` at step 5
+   * - ``cv_hold_buffer``: a held AW is offered only while no voted AW waits
+     - unbounded run of ``watched_released_in_bound`` alone
+     - BUGBOUND
+   * - ``cv_sequencer``: the drain step ends without waiting for ``egress_idle``
+     - bounded run of the sequencer harness at depth 100 at the cover sizes
+     - ``discard_after_quiet_drain`` fails at step 78
+   * - ``cv_hold_buffer``: a discard that also drops committed writes not yet sent, an AW pointer
+       that does not advance when a beat read is issued in the same cycle, and a beat read twice
+     - bounded hold-buffer run, before the tags were narrowed
+     - each caught within 12 cycles
+   * - ``cv_voter_channel`` takes lanes 0 and 1 as agreeing whatever their payloads,
+       ``cv_voter`` leaves W errors out of HOLD, ``cv_egress_stage`` keeps its output after a
+       handshake
+     - unbounded voter and egress stage runs
+     - caught. The voter fault also fails ``no_majority_holds`` in the voter bench
+
+The sequencer fault's counterexample needs a whole boot and rollback, which ``abc pdr`` did not
+find in the two minutes it was given, so a bounded run shows it.
 
 Rules fixed for the recovery units
 ----------------------------------
@@ -2309,8 +2411,9 @@ Rows that no test kills
        comes only when every held write is wholly placed and its OKAY has gone, as the rollback
        sequence requires. One step of the flattened unit and of its mutated copy is then proved
        equal, outputs and next state, from every state that meets the proved properties. The
-       rule itself is checked by ``a_discard_after_placed`` in every top-level run and is not
-       proved. Without it the two differ: a discard in the cycle that places the last beat of an
+       rule itself is checked by ``a_discard_after_placed`` in every top-level run. Its
+       sequencer part is proved (``discard_after_quiet_drain``, see Formal proofs), and the step
+       from the drain flags to the hold buffer's pointers is not. Without it the two differ: a discard in the cycle that places the last beat of an
        uncommitted write leaves the unmutated buffer with ``placed`` one past ``tail`` and an OKAY
        for the discarded write (an sby cover trace).
    * - M33

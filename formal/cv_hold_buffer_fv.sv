@@ -210,6 +210,73 @@ module cv_hold_buffer_fv
       .serviced       (device.aw_ready && device.w_ready && u_hold.live_q.direct_open == '0)
   );
 
+  // STRENGTHENING INVARIANTS
+  // They tie the ring pointers, the W steering and the watched write's flags together, so that
+  // k-induction proves the AW properties. They are proof aids and are not in the bench checkers.
+  localparam int unsigned PTR_W = HOLD_WRITE_IDX_W + 1;
+  localparam int unsigned STEER_DEPTH = MAX_OUTSTANDING;
+  localparam int unsigned STEER_PTR_W = $clog2(STEER_DEPTH);
+
+  logic [PTR_W-1:0] slot_age;
+  logic [PTR_W:0] held_pending;  // held writes in the steering queue
+  logic watched_in_ring;
+
+  assign slot_age = u_release.slot_q - u_hold.ring_q.head;
+  assign watched_in_ring = u_release.watching_q && u_release.present;
+
+  always_comb begin
+    held_pending = '0;
+    for (int unsigned entry = 0; entry < STEER_DEPTH; entry++) begin
+      if (entry < u_hold.live_q.count
+          && u_hold.live_q.held[STEER_PTR_W'(u_hold.live_q.read_ptr + STEER_PTR_W'(entry))]) begin
+        held_pending = held_pending + 1'b1;
+      end
+    end
+  end
+
+  ring_in_age_order :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      u_hold.tail_age <= PTR_W'(HOLD_WRITES) && u_hold.commit_age <= u_hold.tail_age
+      && u_hold.issued_age <= u_hold.commit_age && u_hold.issued_age <= u_hold.placed_age
+      && u_hold.placed_age <= u_hold.tail_age && u_hold.posted_age <= u_hold.placed_age);
+
+  steering_count :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      u_hold.live_q.count <= (STEER_PTR_W + 1)'(STEER_DEPTH)
+      && STEER_PTR_W'(u_hold.live_q.write_ptr - u_hold.live_q.read_ptr)
+      == STEER_PTR_W'(u_hold.live_q.count));
+
+  steering_holds_unplaced :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      held_pending == (PTR_W + 1)'(u_hold.tail_age - u_hold.placed_age));
+
+  watched_sent_at_most_once :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      !u_release.watching_q || u_release.aw_sent_q <= 2'd1);
+
+  watched_waiting_turn :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      !(watched_in_ring && u_release.aw_sent_q == '0) || (slot_age >= u_hold.issued_age
+      && u_release.aw_ahead_q == PTR_W'(u_release.slot_q - u_hold.ring_q.aw_issue)));
+
+  watched_sent_flags :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      !(watched_in_ring && u_release.aw_sent_q != '0) || (slot_age < u_hold.issued_age
+      && u_release.committed_q && u_release.placed_q));
+
+  watched_commit_flag :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      !watched_in_ring || u_release.committed_q == (slot_age < u_hold.commit_age));
+
+  watched_place_flag :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      !watched_in_ring || (u_release.placed_q == (slot_age < u_hold.placed_age) && (u_release.placed_q
+      || u_release.place_ahead_q == PTR_W'(u_release.slot_q - u_hold.ring_q.placed))));
+
+  watched_entry_kept :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      !watched_in_ring || u_hold.entry_q[u_release.slot_q[HOLD_WRITE_IDX_W-1:0]].aw == u_release.aw_q);
+
   // REACH
   // Shows that the bounded depth holds a watched write's whole life and the cases around it.
   watched_write_freed :

@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 3
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -G MAX_LEN=1 \
@@ -27,10 +28,7 @@ read_slang -D FORMAL -G MAX_LEN=1 \
     --top cv_hold_buffer_fv
 prep -top cv_hold_buffer_fv
 chformal -assert -remove \
-    cv_hold_buffer_fv/u_release.committed_write_kept \
     cv_hold_buffer_fv/u_release.freed_after_beats \
-    cv_hold_buffer_fv/u_release.watched_aw_committed \
-    cv_hold_buffer_fv/u_release.watched_aw_intact \
     cv_hold_buffer_fv/u_release.watched_released_in_bound \
     cv_hold_buffer_fv/u_release.watched_w_after_aw \
     cv_hold_buffer_fv/u_release.watched_w_intact \

@@ -17,6 +17,12 @@ TIME_LIMIT = 3600
 # Each proof names its SymbiYosys file, the sizes it runs at, and the package constants it
 # replaces where the shipped sizes are too large. A proof whose .sby file removes some of the
 # checker's assertions lists the ones it keeps.
+HOLD_ORDER_PROPERTIES = [
+    "watched_aw_once", "watched_aw_in_turn", "watched_aw_intact", "watched_aw_committed",
+    "committed_write_kept", "ring_in_age_order", "steering_count", "steering_holds_unplaced",
+    "watched_sent_at_most_once", "watched_waiting_turn", "watched_sent_flags",
+    "watched_commit_flag", "watched_place_flag", "watched_entry_kept"]
+
 PROOFS = [
     {"name": "voter_channel", "sby": "voter_channel.sby", "sizes": {},
      "note": "WIDTH=4, DEPTH=4"},
@@ -28,7 +34,10 @@ PROOFS = [
      "sizes": {"HOLD_WRITES": 2, "HOLD_BEATS": 2, "MAX_OUTSTANDING": 2, "AXI_ADDR_W": 1,
                "AXI_ID_W": 1, "AXI_LEN_W": 2},
      "note": "HOLD_WRITES=2, HOLD_BEATS=2, MAX_OUTSTANDING=2, writes of 1 or 2 beats, 2 IDs",
-     "only": ["watched_aw_once", "watched_aw_in_turn"]},
+     "only": HOLD_ORDER_PROPERTIES},
+    {"name": "hold_order_wide", "sby": "hold_order_wide.sby",
+     "sizes": {"HOLD_WRITES": 8, "HOLD_BEATS": 16, "MAX_OUTSTANDING": 8},
+     "only": HOLD_ORDER_PROPERTIES},
     {"name": "hold_order_cover", "sby": "hold_order_cover.sby",
      "sizes": {"HOLD_WRITES": 2, "HOLD_BEATS": 2, "MAX_OUTSTANDING": 2, "AXI_ADDR_W": 1,
                "AXI_ID_W": 1, "AXI_LEN_W": 2},

@@ -73,7 +73,7 @@ Python 3 must be on the path.
 | `make regress` | `make test` with every seed of every list, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests included (outside CI) |
 | `make elab` | Yosys reads both builds and finds no latch, loop, undriven or multiply driven net |
 | `make mutants` | applies each row of `dv/mutants.tsv` to a copy and runs its test; a top-level row builds the bench with only the test area that holds its test; a row noted as proved in `dv/mutant_notes.tsv` is proved equivalent again by yosys or SymbiYosys on its copy; prints the counts |
-| `make formal` | SymbiYosys on the voter, egress stage and hold buffer properties |
+| `make formal` | SymbiYosys on the voter, egress stage, hold buffer and sequencer properties |
 | `make coverage` | runs `make test` and merges its line, branch and cover-point counts; fails below 90 % of lines or branches |
 | `make model` | rumur on both protocol models and on their planted faults (outside CI) |
 | `make synth` | full-size (1 MiB) synthesis on ASAP7 and post-synthesis timing (outside CI, needs `FLOW_HOME`) |
@@ -94,7 +94,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | undo-log replay of 256 entries | | 517 cycles through the SRAM replay slot | `make test` (undo-log bench) |
 | single-lane upsets masked without rollback, 1,024 upsets on fixed seeds | 99 %, no data corruption | 1,024 of 1,024 (100 %) masked, no rollback, full reset, corruption or hang, no memory-image or device-write mismatch; every part passes (run on the bench without coverage counters) | `make test` (`classify` 401 to 408) |
 | RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 99.0 % (1,979 of 1,998), branches 98.2 % (748 of 762); 94 of 128 cover points hit. From a rehearsal of `.ci/run` on a clean clone of this RTL, before the step-order monitor was added to the testbench | `make coverage` |
-| formal proofs | ordering, ownership, nothing lost or duplicated | 57 properties and cover points pass: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, the hold buffer's single release bounded at depth 14 and reduced sizes (the five proofs run side by side; the hold-buffer proof took 847 s in a rehearsal of the CI run on a clean clone) | `make formal` |
+| formal proofs | ordering, ownership, nothing lost or duplicated | PASSCOUNT properties and cover points pass: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, the single release and the order of held AWs at the hold buffer's device port proved unbounded at 2 writes and 2 beats, the rollback rule proved unbounded on the sequencer at shipped sizes, and the hold buffer's other single-release properties bounded at depth 14 at 4 writes and 8 beats. The proofs run side by side, WALLTIME | `make formal` |
 | mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36), 1 waived because it does not build (M33), no known issue. From a rehearsal of `.ci/run` on a clean clone, before the step-order monitor. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
 | CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. The last CI run of the project passed in 80 minutes (4,799 s). A rehearsal on a clean clone of this design passed in 93 minutes (5,586 s) on eight cores, with other builds beside it for its first 40 minutes; its tail was the 1 MiB patrol pass and the mixed-traffic run, which now start with the first long runs (not timed since) | `.ci/run` |
 | cells, 1 MiB build | | 417,544 cells (124 of them macros), 467,802 um2 with the macros; three copies of every triplicated register (220 each); by unit below | `make synth` |
@@ -172,7 +172,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | cell count | far above the 55,000 planned. The SRAM controller (about 113,000), the router (51,000) and the hold buffer (44,000) hold most of them, then the regfile (30,000) and the three lane ingresses (16,000 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no layout timing exists. The synthesis figures come from the RTL before the held-write W hold-off in the egress, the undo-log marks and the SRAM queue checks. A `make synth` of the current RTL was started and stopped unfinished in the floorplan timing repair after about two hours beside the CI run, so the current RTL has no synthesis figures |
 | gate-level simulation | the synthesized netlist has not been simulated, so the reset-from-X check of the netlist in Icarus is not done |
-| formal proofs | the hold-buffer release proof is bounded at depth 14 and runs at 4 writes, 8 beats and 4 open writes; the egress as a whole, the held-write order at its port and the eventual release of a committed write are not proved |
+| formal proofs | at the hold buffer only the single release and the turn of a held AW are proved unbounded. Its other eight properties (the beats of a held write once each, in order and intact, the AW intact, committed and wholly placed, a committed write kept, its slot freed after its beats, and the release bound) did not converge under `abc pdr` at 2 writes and 2 beats and stay bounded at depth 14 at 4 writes and 8 beats. The release bound (36 serviced cycles there) lies beyond that depth, so no proof says that a committed write is eventually released; only the hold bench checks it. The egress as a whole (`cv_egress`) is not proved, so neither single release nor the order of held writes is proved at the egress port itself. The rollback rule is proved on the sequencer only as far as its drain flags: that an idle port and empty order tables mean every held write is placed and answered is asserted in every top-level run and not proved |
 | coverage | 35 of the 128 written cover points were not hit and 83 of the 151 cover point names in `doc/testplan.rst` are not written; the coverage figures predate the last two harness changes |
 | single-copy logic | the data bytes of the SRAM row stage are one copy (their check bits cover them only after the merge), and so is word-port write data after issue, so one upset there commits a wrong state word under fresh check bits (design review QU-3); the SRAM stage-4 mark register and the replay's mark-error bits are plain flops, and no test flips them (UM-3) |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
@@ -181,6 +181,6 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | event records on a supervisor reset | a record waiting in the SRAM controller's record slot when a supervisor reset arrives is lost, and neither the drop count nor the ring shows it |
 | `TIME_HI` after a supervisor reset | the upper half of `TIME` latched by a `TIME_LO` read is held in the register file and cleared by a supervisor reset, while `TIME` itself runs on |
 | state-word throughput | checkpoint-slot writes take about 2.9 cycles each on the SRAM word port, so the state step takes about 1,480 cycles instead of about 1,040 |
-| mutants | M33 does not build and is waived. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone; the rule is asserted in every top-level run and not proved. M06 is killed only because a lane is slow to halt in its test, and no check bounds the halt step. M20 is killed by the 400,000-cycle watchdog. The step-order monitor that catches M05's order fault was shown on a copy built by hand, and M05's row still names `seq_registers` |
+| mutants | M33 does not build and is waived. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone. The sequencer's part of the rule, a discard only after a drain step that ended with the port and order tables idle and with no lane granted since, is proved (`make formal`, `sequencer_rule`). That these flags mean every held write is placed and answered is asserted in every top-level run and not proved. M06 is killed only because a lane is slow to halt in its test, and no check bounds the halt step. M20 is killed by the 400,000-cycle watchdog. The step-order monitor that catches M05's order fault was shown on a copy built by hand, and M05's row still names `seq_registers` |
 | testbench reach | outside the ladder tests the harness follows the watchdog's own decision to reset a lane (a rung-2 episode open at the halt), so a wrong climb there is followed, not flagged; only the ladder tests check the rung against the reference model; `writes_over_limit` keeps a majority of lanes over 16 outstanding writes, but no check shows that it closes the router checker's write-side gate; in `hold_full_w_queues` the rollback's halt step is thought to run to its 4,096-cycle limit, because the three seeds close at one cycle whatever the hold time (not measured); the held-write W hold-off at the egress has an assertion but no cover point; the event-record model assumes a record leaves the queue head within 64 cycles, which the specification does not give, and the testbench, not the model, decides which events most actions post; the voter and undo-log self-test benches take their programs from seeds written into the bench; the unit benches do not check the units' TMR correction flags; nothing shows that the datapath with injection idle equals the one without it; the slot of the first commit after a reset is not checked (the boot checkpoint must write slot 0); the harness closes a sequence on a halt fall without leaving out a lane under an outbound upset, which a control-delay upset inside a sequence could close early (found by reading, not seen in a run) |
 | repeated code | `cv_tmr_reg_flip` repeats the body of `cv_tmr_reg` with one flip term; they are not folded into one module because the testbenches reach the copies of `cv_tmr_reg` by hierarchical path; the event-slot numbering is written out in both `cv_event_log` and `cv_reg_counters`, and the ring-read sequencing in both `cv_evlog_ring_read` and `cv_reg_ring` |
