@@ -1729,9 +1729,9 @@ shows nothing about it, and ``abc pdr`` did not converge on it alone in 20 minut
 sizes (bound 16). The property is checked in the hold bench, where the bound is 216 cycles.
 
 The rollback rule is proved on the sequencer at its shipped sizes with ``abc pdr``, with every
-input free. A discard comes only in the cycle after the load step, and only when the drain step
-before it ended with the egress port and both order tables idle (``egress_idle`` and
-``resp_idle``) and no lane has been granted since. One discard is raised per rollback. A cover
+input free. A discard comes only when the drain step before it ended with the egress port and
+both order tables idle (``egress_idle`` and ``resp_idle``) and no lane has been granted since, and
+it lasts one cycle. A cover
 run at 2 state words and a 2-cycle boot reset reaches a discard at step 78. The step from these
 flags to the hold buffer's pointers, that an idle port and empty order tables mean every held
 write is wholly placed and answered, rests on the response merge and is not proved.
@@ -1847,64 +1847,73 @@ egress port itself.
      - 1 s
    * - ``watched_aw_once``: no second held AW from the watched write's slot
      - hold buffer
-     - abc pdr, smtbmc bitwuzla
-     - unbounded at 2 writes, 14 cycles at 4 writes
+     - smtbmc yices (k-induction), smtbmc bitwuzla
+     - unbounded at 2 and 8 writes, 14 cycles at 4 writes
      - proved, no failure
-     - T_ORDER, T_BMC
+     - 6 s, 49 s, 527 s
    * - ``watched_aw_in_turn``: the watched AW leaves after every older held AW and before every
        newer one
      - hold buffer
-     - abc pdr, smtbmc bitwuzla
-     - unbounded at 2 writes, 14 cycles at 4 writes
+     - smtbmc yices (k-induction), smtbmc bitwuzla
+     - unbounded at 2 and 8 writes, 14 cycles at 4 writes
      - proved, no failure
-     - T_ORDER, T_BMC
+     - 6 s, 49 s, 527 s
    * - ``watched_aw_intact``, ``watched_aw_committed``: the watched AW leaves unchanged, committed
        and wholly placed
      - hold buffer
-     - smtbmc bitwuzla
-     - 14 cycles
-     - no failure
-     - T_BMC
+     - smtbmc yices (k-induction), smtbmc bitwuzla
+     - unbounded at 2 and 8 writes, 14 cycles at 4 writes
+     - proved, no failure
+     - 6 s, 49 s, 527 s
+   * - ``committed_write_kept``: a committed, wholly placed write is never dropped, by a discard or
+       a supervisor reset
+     - hold buffer
+     - smtbmc yices (k-induction), smtbmc bitwuzla
+     - unbounded at 2 and 8 writes, 14 cycles at 4 writes
+     - proved, no failure
+     - 6 s, 49 s, 527 s
+   * - strengthening invariants ``ring_in_age_order``, ``steering_count``,
+       ``steering_holds_unplaced``, ``watched_sent_at_most_once``, ``watched_waiting_turn``,
+       ``watched_sent_flags``, ``watched_commit_flag``, ``watched_place_flag``,
+       ``watched_entry_kept``
+     - hold buffer
+     - smtbmc yices (k-induction), smtbmc bitwuzla
+     - unbounded at 2 and 8 writes, 14 cycles at 4 writes
+     - proved, no failure
+     - 6 s, 49 s, 527 s
    * - ``watched_w_once_each``, ``watched_w_intact``, ``watched_w_after_aw``: its L + 1 beats leave
        once each, in order, with WLAST on the last, the chosen beat unchanged
      - hold buffer
      - smtbmc bitwuzla
      - 14 cycles
      - no failure
-     - T_BMC
-   * - ``committed_write_kept``: a committed, wholly placed write is never dropped, by a discard or
-       a supervisor reset
-     - hold buffer
-     - smtbmc bitwuzla
-     - 14 cycles
-     - no failure
-     - T_BMC
+     - 527 s
    * - ``freed_after_beats``: its slot is freed only after all its beats left
      - hold buffer
      - smtbmc bitwuzla
      - 14 cycles
      - no failure
-     - T_BMC
+     - 527 s
    * - ``watched_released_in_bound``: a committed, wholly placed write has sent its last beat
        within 3 x ``HOLD_BEATS`` + ``HOLD_WRITES`` + 8 serviced cycles
      - hold buffer
      - smtbmc bitwuzla
      - 14 cycles, below the bound of 36
      - not proved
-     - T_BMC
+     - 527 s
    * - ``discard_after_quiet_drain``: a discard comes only after a drain step that ended with the
        egress port and both order tables idle, with no lane granted since
      - sequencer
      - abc pdr
      - unbounded
      - proved
-     - T_SEQ
-   * - ``discard_once``: one discard per rollback
+     - 86 s
+   * - ``discard_once``: a discard lasts one cycle
      - sequencer
      - abc pdr
      - unbounded
      - proved
-     - T_SEQ
+     - 86 s
 
 A bounded result says that no counterexample exists in the first 14 cycles, the reset cycle
 included. A cover run at depth 15 at each of the two hold-buffer sizes shows that the bound holds a
@@ -1932,8 +1941,8 @@ applied to copies outside the tree and never to the design.
      - the induction step fails, a base case of depth 8 fails ``watched_sent_flags`` at step 5,
        and ``abc pdr`` fails ``watched_aw_once`` and ``watched_aw_in_turn`` at step 5
    * - ``cv_hold_buffer``: a held AW is offered only while no voted AW waits
-     - unbounded run of ``watched_released_in_bound`` alone
-     - BUGBOUND
+     - bounded run of ``watched_released_in_bound`` alone at the smallest sizes, depth 26
+     - fails at step 21
    * - ``cv_sequencer``: the drain step ends without waiting for ``egress_idle``
      - bounded run of the sequencer harness at depth 100 at the cover sizes
      - ``discard_after_quiet_drain`` fails at step 78

@@ -13,8 +13,9 @@ module cv_rollback_rule_sva
 );
 
   // Set when the drain step ends with the egress port and both order tables idle, cleared by the
-  // first cycle that grants a lane. A discard needs it, because only then is every held write
-  // wholly placed and answered, and no lane can start another one.
+  // first cycle that grants a lane. The hold buffer's discard relies on it, because with the port
+  // and order tables idle every held write is wholly placed and answered, and without a grant no
+  // lane starts another.
   logic quiet_q;
 
   always_ff @(posedge clk) begin
