@@ -270,12 +270,14 @@ module cv_hold_buffer_fv
 
   watched_place_flag :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
-      !watched_in_ring || (u_release.placed_q == (slot_age < u_hold.placed_age) && (u_release.placed_q
+      !watched_in_ring || (u_release.placed_q == (slot_age < u_hold.placed_age)
+      && (u_release.placed_q
       || u_release.place_ahead_q == PTR_W'(u_release.slot_q - u_hold.ring_q.placed))));
 
   watched_entry_kept :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
-      !watched_in_ring || u_hold.entry_q[u_release.slot_q[HOLD_WRITE_IDX_W-1:0]].aw == u_release.aw_q);
+      !watched_in_ring
+      || u_hold.entry_q[u_release.slot_q[HOLD_WRITE_IDX_W-1:0]].aw == u_release.aw_q);
 
   // REACH
   // Shows that the bounded depth holds a watched write's whole life and the cases around it.
