@@ -214,6 +214,7 @@ module cv_hold_buffer_fv
   // They tie the ring pointers, the W steering and the watched write's flags together, so that
   // k-induction proves the AW properties. They are proof aids and are not in the bench checkers.
   localparam int unsigned PTR_W = HOLD_WRITE_IDX_W + 1;
+  localparam int unsigned OPEN_W = PTR_W + 1;
   localparam int unsigned STEER_DEPTH = MAX_OUTSTANDING;
   localparam int unsigned STEER_PTR_W = $clog2(STEER_DEPTH);
 
@@ -278,6 +279,159 @@ module cv_hold_buffer_fv
   assert property (@(posedge clk) disable iff (!rst_por_ni)
       !watched_in_ring
       || u_hold.entry_q[u_release.slot_q[HOLD_WRITE_IDX_W-1:0]].aw == u_release.aw_q);
+
+  // W side
+  localparam int unsigned SLOTS = 3;  // output queue slots of the beat store
+
+  logic [PTR_W-1:0] answered_age;
+  logic [PTR_W-1:0] done_age;
+  logic [PTR_W-1:0] read_age;
+  logic [2:0] lasts_in_flight;  // last beats read from the store and not yet sent
+  logic newest_not_last;  // the newest beat in flight is not the last of its write
+  logic prefix_ok;
+  logic ids_ok;
+  logic lens_ok;
+
+  assign answered_age = PTR_W'(answered_q) - u_hold.ring_q.head;
+  assign done_age = PTR_W'(done_q) - u_hold.ring_q.head;
+  assign read_age = u_hold.ring_q.w_read - u_hold.ring_q.head;
+
+  always_comb begin
+    logic [1:0] newest;
+    lasts_in_flight = 3'(u_hold.u_beats.state_q.reading && u_hold.u_beats.state_q.reading_last);
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (slot < u_hold.u_beats.state_q.count
+          && u_hold.u_beats.state_q.last[(u_hold.u_beats.state_q.head + slot) % SLOTS]) begin
+        lasts_in_flight = lasts_in_flight + 1'b1;
+      end
+    end
+    newest = 2'((u_hold.u_beats.state_q.tail + SLOTS - 1) % SLOTS);
+    newest_not_last = u_hold.u_beats.state_q.reading ? !u_hold.u_beats.state_q.reading_last
+        : (u_hold.u_beats.state_q.count != '0 && !u_hold.u_beats.state_q.last[newest]);
+  end
+
+  always_comb begin
+    logic [HOLD_WRITE_IDX_W-1:0] index;
+    prefix_ok = 1'b1;
+    ids_ok = 1'b1;
+    lens_ok = 1'b1;
+    for (int unsigned offset = 0; offset < HOLD_WRITES; offset++) begin
+      index = HOLD_WRITE_IDX_W'(u_hold.ring_q.head + PTR_W'(offset));
+      if (PTR_W'(offset) < u_hold.tail_age) begin
+        prefix_ok &= (u_hold.entry_q[index].b_done == (PTR_W'(offset) < answered_age));
+        lens_ok &= (u_hold.entry_q[index].aw.len == len_q);
+      end
+      index = HOLD_WRITE_IDX_W'(u_hold.ring_q.head + answered_age + PTR_W'(offset));
+      if (PTR_W'(offset) < u_hold.issued_age - answered_age) begin
+        ids_ok &= (sent_id_q[BURST_IDX_W'(answered_q + (BURST_IDX_W + 1)'(offset))]
+            == u_hold.entry_q[index].aw.id);
+      end
+    end
+  end
+
+  sent_counts_issued :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      PTR_W'(sent_q) == u_hold.ring_q.aw_issue && u_release.bursts_open_q == sent_q - done_q
+      && sent_q - done_q <= (BURST_IDX_W + 1)'(HOLD_WRITES)
+      && done_q - answered_q <= (BURST_IDX_W + 1)'(HOLD_WRITES));
+
+  sent_counts_read :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      PTR_W'(done_q) + PTR_W'(lasts_in_flight) == u_hold.ring_q.w_read
+      && answered_age <= done_age && done_age <= read_age && read_age <= u_hold.issued_age);
+
+  answered_prefix :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) prefix_ok && ids_ok && lens_ok);
+
+  beat_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      u_hold.u_beats.state_q.credits
+      == u_hold.u_beats.state_q.count + 2'(u_hold.u_beats.state_q.reading)
+      && 3'(u_hold.u_beats.state_q.count) + 3'(u_hold.u_beats.state_q.reading) <= 3'(SLOTS)
+      && u_hold.u_beats.state_q.head < 2'(SLOTS) && u_hold.u_beats.state_q.tail < 2'(SLOTS)
+      && 32'(u_hold.u_beats.state_q.tail)
+      == (32'(u_hold.u_beats.state_q.head) + 32'(u_hold.u_beats.state_q.count)) % SLOTS);
+
+  beat_read_started :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      u_hold.ring_q.read_beat <= len_q && (!newest_not_last || u_hold.ring_q.read_beat != '0)
+      && (u_hold.ring_q.read_beat == '0 || read_age < u_hold.issued_age));
+
+  // Beats of the watched write on the device port
+  localparam int unsigned BEAT_W = AXI_LEN_W + 1;
+
+  logic [2:0] in_flight;
+  logic [2:0] to_first_last;  // beats in flight up to and including the first last beat
+
+  always_comb begin
+    logic found;
+    in_flight = 3'(u_hold.u_beats.state_q.count) + 3'(u_hold.u_beats.state_q.reading);
+    to_first_last = '0;
+    found = 1'b0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (!found && slot < u_hold.u_beats.state_q.count) begin
+        to_first_last = to_first_last + 1'b1;
+        found = u_hold.u_beats.state_q.last[(u_hold.u_beats.state_q.head + slot) % SLOTS];
+      end
+    end
+    if (!found && u_hold.u_beats.state_q.reading) begin
+      to_first_last = to_first_last + 1'b1;
+    end
+  end
+
+  // Beats in flight, oldest first, are the rest of one burst, whole bursts, and the first
+  // read_beat beats of the burst being read.
+  logic shape_ok;
+
+  always_comb begin
+    logic is_last;
+    logic found;
+    logic [2:0] since;  // beats after the latest last beat
+    shape_ok = 1'b1;
+    found = 1'b0;
+    since = '0;
+    for (int unsigned position = 0; position <= SLOTS; position++) begin
+      if (position < 32'(in_flight)) begin
+        is_last = (position < 32'(u_hold.u_beats.state_q.count))
+            ? u_hold.u_beats.state_q.last[(u_hold.u_beats.state_q.head + position) % SLOTS]
+            : u_hold.u_beats.state_q.reading_last;
+        since = since + 1'b1;
+        if (found) begin
+          shape_ok &= (is_last == (since == 3'(len_q) + 1'b1));
+        end else if (is_last) begin
+          shape_ok &= (since <= 3'(len_q) + 1'b1);
+        end
+        if (is_last) begin
+          found = 1'b1;
+          since = '0;
+        end
+      end
+    end
+    shape_ok &= found ? (since == 3'(u_hold.ring_q.read_beat))
+        : (since <= 3'(u_hold.ring_q.read_beat));
+  end
+
+  beats_in_bursts :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) shape_ok);
+
+  watched_burst_turn :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      !(watched_in_ring && u_release.aw_sent_q != '0)
+      || (u_release.beats_done_q == (slot_age < done_age) && (u_release.beats_done_q
+      || (slot_age >= done_age && u_release.w_ahead_q == OPEN_W'(slot_age - done_age)))));
+
+  watched_no_beats_before_aw :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      !(u_release.watching_q && u_release.aw_sent_q == '0)
+      || (!u_release.beats_done_q && u_release.sent_beats_q == '0));
+
+  watched_beats_sent :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      !(watched_in_ring && u_release.aw_sent_q != '0 && !u_release.beats_done_q)
+      || (slot_age != done_age ? u_release.sent_beats_q == '0
+      : (read_age == slot_age
+      ? u_release.sent_beats_q + BEAT_W'(in_flight) == BEAT_W'(u_hold.ring_q.read_beat)
+      : u_release.sent_beats_q + BEAT_W'(to_first_last) == BEAT_W'(len_q) + 1'b1)));
 
   // REACH
   // Shows that the bounded depth holds a watched write's whole life and the cases around it.

@@ -28,11 +28,8 @@ read_slang -D FORMAL \
     --top cv_hold_buffer_fv
 prep -top cv_hold_buffer_fv
 chformal -assert -remove \
-    cv_hold_buffer_fv/u_release.freed_after_beats \
     cv_hold_buffer_fv/u_release.watched_released_in_bound \
-    cv_hold_buffer_fv/u_release.watched_w_after_aw \
-    cv_hold_buffer_fv/u_release.watched_w_intact \
-    cv_hold_buffer_fv/u_release.watched_w_once_each
+    cv_hold_buffer_fv/u_release.watched_w_intact
 
 [files]
 ../rtl/pkg/cv_pkg.sv

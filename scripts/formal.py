@@ -21,7 +21,10 @@ HOLD_ORDER_PROPERTIES = [
     "watched_aw_once", "watched_aw_in_turn", "watched_aw_intact", "watched_aw_committed",
     "committed_write_kept", "ring_in_age_order", "steering_count", "steering_holds_unplaced",
     "watched_sent_at_most_once", "watched_waiting_turn", "watched_sent_flags",
-    "watched_commit_flag", "watched_place_flag", "watched_entry_kept"]
+    "watched_commit_flag", "watched_place_flag", "watched_entry_kept", "watched_w_after_aw",
+    "watched_w_once_each", "freed_after_beats", "sent_counts_issued", "sent_counts_read",
+    "answered_prefix", "beat_queue_count", "beat_read_started", "beats_in_bursts",
+    "watched_burst_turn", "watched_no_beats_before_aw", "watched_beats_sent"]
 
 PROOFS = [
     {"name": "voter_channel", "sby": "voter_channel.sby", "sizes": {},
