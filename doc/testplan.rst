@@ -95,10 +95,9 @@ Invariants and targets
    * - IV-5
      - No non-idempotent device write is released twice or lost.
      - scoreboard and write-order monitor in every run; hold ``dmr_random`` 12 to 16,
-       ``retire_mid_burst`` 18 and 19; the top-level DMR cases (see the DMR hold buffer); on the
-       hold buffer an unbounded proof of single AW release and AW order at 2 writes and bounded
-       proofs of the rest at reduced sizes, and an unbounded one on the egress stage (see Formal
-       proofs)
+       ``retire_mid_burst`` 18 and 19; the top-level DMR cases (see the DMR hold buffer);
+       unbounded proofs of single release and order at the hold buffer's device side at 2 and
+       4 writes, and on the egress stage (see Formal proofs)
      - pass
      - ``cp_device_write_held`` (write held, committed and drained), ``cp_device_write_direct``
    * - IV-6
@@ -1670,36 +1669,36 @@ queue, and on the whole voter at its shipped sizes, where it is proved for the A
 channels. The rule binds with two or three lanes in the vote mask. With one lane the channel
 passes that lane's beat by design, so the properties exclude such a mask.
 
-The hold buffer has three runs on one harness, which watches one held write chosen freely at
-intake. The write is found on the device side by counting the held AWs and bursts that must leave
-ahead of it, and the ring pointers are read only at intake, to tell a dropped write from a freed
-one, and to catch a second AW from its slot.
+The hold buffer is proved on one harness, which watches one held write chosen freely at intake.
+The write is found on the device side by counting the held AWs and bursts that must leave ahead
+of it, and the ring pointers are read only at intake, to tell a dropped write from a freed one,
+and to catch a second AW from its slot. Two unbounded runs (k-induction, ``smtbmc`` with yices,
+induction depth 3) prove the nine single-release properties.
 
-- An unbounded run (k-induction, ``smtbmc`` with yices, induction depth 3) at the smallest sizes
-  where held writes collide: 2 writes, 2 beats and 2 open writes, writes of 1 or 2 beats, 2 IDs
-  and a 2-bit length field. It proves the five AW properties: the watched AW leaves at most once,
-  exactly in its turn behind every older held AW, unchanged, committed and wholly placed, and a
-  committed, wholly placed write is never dropped by a discard or a supervisor reset.
-- The same run at 8 writes, 16 beats and 8 open writes with the package's field widths and
-  writes of 1 to 4 beats.
-- A bounded run (``smtbmc`` with bitwuzla) at depth 14 at 4 writes, 8 beats and 4 open writes,
-  writes of 1 to 4 beats, for all ten properties and the invariants below.
+- At the smallest sizes where held writes collide: 2 writes, 2 beats and 2 open writes, writes
+  of 1 or 2 beats, 2 IDs and a 2-bit length field.
+- At 4 writes, 8 beats and 4 open writes, with the package's field widths and writes of 1 to
+  4 beats.
 
-Nine strengthening invariants in the harness make the AW properties inductive. The ring pointers
-keep their age order, the W steering queue holds exactly one held entry per write not yet wholly
-placed, and the watched write's flags and counters match the pointers: its commit and placed
-flags tell where its slot lies against ``commit`` and ``placed``, an unsent write counts exactly
-the AWs between ``aw_issue`` and its slot, a sent one lies behind ``aw_issue``, and its slot still
-holds its AW. The invariants are proof aids and are not in the bench checkers. A cover run at the
-smallest sizes shows a watched write freed after its B, a watched write taken behind an older one
-after the ring has wrapped, and the other cases listed below.
+Together the properties say that every held write leaves the device side of the hold buffer
+exactly once, in order, unchanged, and only once committed and wholly placed, or is dropped by a
+discard or a supervisor reset only while uncommitted or not wholly placed, and that its slot is
+freed only after its last beat has left. Strengthening invariants in the harness make the
+properties inductive. They tie together the ring pointers in age order, the W steering queue
+(one held entry per write not yet wholly placed), the first beat of every write in the ring and
+the beat pointers, the harness's counts of sent AWs, sent last beats and answered writes, the
+beat store's output queue and the shape of the beats in flight, and the watched write's flags
+and counters, down to where its compared beat sits (store, read register or output queue). The
+invariants are proof aids and are not in the bench checkers. Cover runs at both sizes show a
+watched write freed after its B, a watched write taken behind an older one after the ring has
+wrapped, and the other cases listed below.
 
-The W properties, ``freed_after_beats`` and the release bound stay bounded (see Known issues in
-the README). Under ``abc pdr`` at the smallest sizes they did not converge, run together for
-15 minutes and one at a time for 150 seconds each, and k-induction would need invariants over the
-beat store, its output queue and the device's B responses that are not written. Without
-invariants, ``abc pdr`` proves only ``watched_aw_once`` and ``watched_aw_in_turn`` at these
-sizes.
+Before the invariants were written, ``abc pdr`` at the smallest sizes proved only
+``watched_aw_once`` and ``watched_aw_in_turn``. The rest did not converge, run together for
+15 minutes and one at a time for 150 seconds each. At 8 writes and 16 beats the induction step
+did not finish in 10 minutes, and at the shipped 16 writes and 64 beats it did not finish in
+10 minutes for the AW properties alone. The earlier bounded run at depth 14 is dropped, because
+both unbounded runs cover its properties and sizes.
 
 Every run takes its sizes from a copy of the package that the runner writes with only the named
 constants changed. The harness abstracts the traffic as follows.
@@ -1724,15 +1723,15 @@ cycles, in which the device side takes AW and W and no direct write owes its B, 
 watched write is committed and wholly placed, and fails when the last beat has not left after
 3 x ``HOLD_BEATS`` + ``HOLD_WRITES`` + 8 of them. The bound is the sum of the older AWs and beats
 ahead, the write's own beats, one placement of a newer beat per beat read out, and the read
-pipeline. It is 36 cycles at the bounded run's sizes, so the depth-14 run cannot reach it and
-shows nothing about it, and ``abc pdr`` did not converge on it alone in 20 minutes at the smallest
-sizes (bound 16). The property is checked in the hold bench, where the bound is 216 cycles.
+pipeline. It is not proved. ``abc pdr`` did not converge on it alone in 20 minutes at the smallest
+sizes (bound 16), and no invariant ties the count to the work left ahead of the write. It is
+checked in the hold bench, where the bound is 216 cycles.
 
 The rollback rule is proved on the sequencer at its shipped sizes with ``abc pdr``, with every
 input free. A discard comes only when the drain step before it ended with the egress port and
 both order tables idle (``egress_idle`` and ``resp_idle``) and no lane has been granted since, and
-it lasts one cycle. A cover
-run at 2 state words and a 2-cycle boot reset reaches a discard at step 78. The step from these
+it lasts one cycle. A cover run at 2 state words and a 2-cycle boot reset reaches a discard at
+step 78. The step from these
 flags to the hold buffer's pointers, that an idle port and empty order tables mean every held
 write is wholly placed and answered, rests on the response merge and is not proved.
 ``a_discard_after_placed`` checks it in every top-level run.
@@ -1847,83 +1846,79 @@ egress port itself.
      - 1 s
    * - ``watched_aw_once``: no second held AW from the watched write's slot
      - hold buffer
-     - smtbmc yices (k-induction), smtbmc bitwuzla
-     - unbounded at 2 and 8 writes, 14 cycles at 4 writes
-     - proved, no failure
-     - 6 s, 49 s, 527 s
+     - smtbmc yices, k-induction
+     - unbounded at 2 and 4 writes
+     - proved
+     - 10 s, 354 s
    * - ``watched_aw_in_turn``: the watched AW leaves after every older held AW and before every
        newer one
      - hold buffer
-     - smtbmc yices (k-induction), smtbmc bitwuzla
-     - unbounded at 2 and 8 writes, 14 cycles at 4 writes
-     - proved, no failure
-     - 6 s, 49 s, 527 s
+     - smtbmc yices, k-induction
+     - unbounded at 2 and 4 writes
+     - proved
+     - 10 s, 354 s
    * - ``watched_aw_intact``, ``watched_aw_committed``: the watched AW leaves unchanged, committed
        and wholly placed
      - hold buffer
-     - smtbmc yices (k-induction), smtbmc bitwuzla
-     - unbounded at 2 and 8 writes, 14 cycles at 4 writes
-     - proved, no failure
-     - 6 s, 49 s, 527 s
+     - smtbmc yices, k-induction
+     - unbounded at 2 and 4 writes
+     - proved
+     - 10 s, 354 s
+   * - ``watched_w_once_each``, ``watched_w_intact``, ``watched_w_after_aw``: its L + 1 beats leave
+       once each, in order, after its AW, with WLAST on the last, the chosen beat unchanged
+     - hold buffer
+     - smtbmc yices, k-induction
+     - unbounded at 2 and 4 writes
+     - proved
+     - 10 s, 354 s
    * - ``committed_write_kept``: a committed, wholly placed write is never dropped, by a discard or
        a supervisor reset
      - hold buffer
-     - smtbmc yices (k-induction), smtbmc bitwuzla
-     - unbounded at 2 and 8 writes, 14 cycles at 4 writes
-     - proved, no failure
-     - 6 s, 49 s, 527 s
-   * - strengthening invariants ``ring_in_age_order``, ``steering_count``,
-       ``steering_holds_unplaced``, ``watched_sent_at_most_once``, ``watched_waiting_turn``,
-       ``watched_sent_flags``, ``watched_commit_flag``, ``watched_place_flag``,
-       ``watched_entry_kept``
-     - hold buffer
-     - smtbmc yices (k-induction), smtbmc bitwuzla
-     - unbounded at 2 and 8 writes, 14 cycles at 4 writes
-     - proved, no failure
-     - 6 s, 49 s, 527 s
-   * - ``watched_w_once_each``, ``watched_w_intact``, ``watched_w_after_aw``: its L + 1 beats leave
-       once each, in order, with WLAST on the last, the chosen beat unchanged
-     - hold buffer
-     - smtbmc bitwuzla
-     - 14 cycles
-     - no failure
-     - 527 s
+     - smtbmc yices, k-induction
+     - unbounded at 2 and 4 writes
+     - proved
+     - 10 s, 354 s
    * - ``freed_after_beats``: its slot is freed only after all its beats left
      - hold buffer
-     - smtbmc bitwuzla
-     - 14 cycles
-     - no failure
-     - 527 s
+     - smtbmc yices, k-induction
+     - unbounded at 2 and 4 writes
+     - proved
+     - 10 s, 354 s
+   * - strengthening invariants: ``ring_in_age_order``, ``steering_count``,
+       ``steering_holds_unplaced``, ``sent_counts_issued``, ``sent_counts_read``,
+       ``answered_prefix``, ``beat_queue_count``, ``beat_read_started``, ``beats_in_bursts``,
+       ``beats_in_order``, ``beats_placed_in_turn`` and the eleven ``watched_*`` invariants
+     - hold buffer
+     - smtbmc yices, k-induction
+     - unbounded at 2 and 4 writes
+     - proved
+     - 10 s, 354 s
    * - ``watched_released_in_bound``: a committed, wholly placed write has sent its last beat
        within 3 x ``HOLD_BEATS`` + ``HOLD_WRITES`` + 8 serviced cycles
      - hold buffer
-     - smtbmc bitwuzla
-     - 14 cycles, below the bound of 36
+     - none
+     - none
      - not proved
-     - 527 s
+     - not run
    * - ``discard_after_quiet_drain``: a discard comes only after a drain step that ended with the
        egress port and both order tables idle, with no lane granted since
      - sequencer
      - abc pdr
      - unbounded
      - proved
-     - 86 s
+     - 28 s
    * - ``discard_once``: a discard lasts one cycle
      - sequencer
      - abc pdr
      - unbounded
      - proved
-     - 86 s
+     - 28 s
 
-A bounded result says that no counterexample exists in the first 14 cycles, the reset cycle
-included. A cover run at depth 15 at each of the two hold-buffer sizes shows that the bound holds a
-watched write's whole life and the cases around it: the write is freed after its B (reached at
-step 10), it is taken behind an older write after the ring has wrapped, its chosen beat is compared
-with L above 0, its AW leaves while an older burst still sends beats, it is committed when a
-supervisor reset or a discard comes, and an uncommitted watched write is dropped. The hold-buffer
-run costs several times more with every cycle added. At depth 15 it did not finish within the
-one-hour limit of ``make formal`` in an earlier CI run, its last cycle alone running past
-45 minutes, so the depth is 14.
+The cover runs at depth 15 at both hold-buffer sizes show a watched write's whole life and the
+cases around it: the write is freed after its B (reached at step 10), it is taken behind an older
+write after the ring has wrapped, its chosen beat is compared with L above 0, its AW leaves while
+an older burst still sends beats, it is committed when a supervisor reset or a discard comes, and
+an uncommitted watched write is dropped.
 
 We planted faults in copies of the units to see the proofs fail. These are deliberate test bugs,
 applied to copies outside the tree and never to the design.
@@ -1937,9 +1932,13 @@ applied to copies outside the tree and never to the design.
      - result
    * - ``cv_hold_buffer``: a held AW taken by the device does not advance ``aw_issue`` when a beat
        is placed in the same cycle
-     - k-induction run at the smallest sizes, and ``abc pdr`` on the two AW order properties
-     - the induction step fails, a base case of depth 8 fails ``watched_sent_flags`` at step 5,
-       and ``abc pdr`` fails ``watched_aw_once`` and ``watched_aw_in_turn`` at step 5
+     - k-induction run at the smallest sizes, and a bounded run of it at depth 12
+     - the induction step fails, and the bounded run fails ``watched_aw_in_turn``,
+       ``watched_aw_committed`` and ``watched_aw_intact`` from step 5
+   * - ``cv_hold_buffer``: ``beat_read`` does not advance when the last beat of a write is read,
+       so that beat is read twice
+     - k-induction run at the smallest sizes, and a bounded run of it at depth 12
+     - the induction step fails, and the bounded run fails ``watched_w_intact`` at step 8
    * - ``cv_hold_buffer``: a held AW is offered only while no voted AW waits
      - bounded run of ``watched_released_in_bound`` alone at the smallest sizes, depth 26
      - fails at step 21
@@ -1948,7 +1947,7 @@ applied to copies outside the tree and never to the design.
      - ``discard_after_quiet_drain`` fails at step 78
    * - ``cv_hold_buffer``: a discard that also drops committed writes not yet sent, an AW pointer
        that does not advance when a beat read is issued in the same cycle, and a beat read twice
-     - bounded hold-buffer run, before the tags were narrowed
+     - the earlier bounded hold-buffer run, before the tags were narrowed
      - each caught within 12 cycles
    * - ``cv_voter_channel`` takes lanes 0 and 1 as agreeing whatever their payloads,
        ``cv_voter`` leaves W errors out of HOLD, ``cv_egress_stage`` keeps its output after a

@@ -433,6 +433,98 @@ module cv_hold_buffer_fv
       ? u_release.sent_beats_q + BEAT_W'(in_flight) == BEAT_W'(u_hold.ring_q.read_beat)
       : u_release.sent_beats_q + BEAT_W'(to_first_last) == BEAT_W'(len_q) + 1'b1)));
 
+  // Beat store contents
+  localparam int unsigned BEAT_PTR_W = HOLD_BEAT_IDX_W + 1;
+
+  typedef logic [BEAT_PTR_W-1:0] beat_ptr_t;
+
+  beat_ptr_t burst_beats;
+  beat_ptr_t read_base;  // first beat of the write being read
+  beat_ptr_t place_rel;
+  beat_ptr_t alloc_rel;
+  beat_ptr_t partial;  // beats placed of the write being placed
+  beat_ptr_t chosen;  // the watched write's compared beat
+  logic first_beats_ok;
+  logic steer_head_held;
+  logic chosen_check;
+
+  assign burst_beats = BEAT_PTR_W'(len_q) + 1'b1;
+  assign read_base = u_hold.ring_q.beat_read - BEAT_PTR_W'(u_hold.ring_q.read_beat);
+  assign place_rel = u_hold.ring_q.beat_place - u_hold.ring_q.beat_read;
+  assign alloc_rel = u_hold.ring_q.beat_alloc - u_hold.ring_q.beat_read;
+  assign partial = u_hold.ring_q.beat_place - read_base
+      - BEAT_PTR_W'(u_hold.placed_age - read_age) * burst_beats;
+  assign steer_head_held = u_hold.live_q.count != '0 && u_hold.live_q.held[u_hold.live_q.read_ptr];
+  assign chosen = u_hold.entry_q[u_release.slot_q[HOLD_WRITE_IDX_W-1:0]].first_beat
+      + BEAT_PTR_W'(u_release.beat_sel_q);
+
+  always_comb begin
+    logic [HOLD_WRITE_IDX_W-1:0] index;
+    first_beats_ok = 1'b1;
+    for (int unsigned offset = 0; offset < HOLD_WRITES; offset++) begin
+      index = HOLD_WRITE_IDX_W'(u_hold.ring_q.head + PTR_W'(offset));
+      if (PTR_W'(offset) < u_hold.tail_age) begin
+        first_beats_ok &= (u_hold.entry_q[index].first_beat
+            == read_base + BEAT_PTR_W'(PTR_W'(offset) - read_age) * burst_beats);
+      end
+    end
+  end
+
+  logic chosen_read;
+  logic chosen_unsent;
+
+  assign chosen_read = slot_age < read_age || (slot_age == read_age
+      && BEAT_W'(u_hold.ring_q.read_beat) > BEAT_W'(u_release.beat_sel_q));
+  assign chosen_unsent = !u_release.beats_done_q && (u_release.aw_sent_q == '0
+      || slot_age != done_age || u_release.sent_beats_q <= BEAT_W'(u_release.beat_sel_q));
+
+  always_comb begin
+    int unsigned position;
+    position = 32'(in_flight) - 32'(beat_ptr_t'(u_hold.ring_q.beat_read - chosen));
+    if (!chosen_read) begin
+      chosen_check = u_hold.u_beats.u_ram.mem[chosen[HOLD_BEAT_IDX_W-1:0]]
+          [$bits(ecc_check_t)+ECC_DATA_W-1:ECC_DATA_W] == u_release.beat_q.check;
+    end else if (position < 32'(u_hold.u_beats.state_q.count)) begin
+      chosen_check = u_hold.u_beats.slot_q[(u_hold.u_beats.state_q.head + position) % SLOTS]
+          .word.check == u_release.beat_q.check;
+    end else begin
+      chosen_check = u_hold.u_beats.u_ram.rdata_q[$bits(ecc_check_t)+ECC_DATA_W-1:ECC_DATA_W]
+          == u_release.beat_q.check;
+    end
+  end
+
+  // Beats allocated and placed but not read, counted without wrap
+  int unsigned unread_alloc;
+  int unsigned unread_placed;
+
+  assign unread_alloc = 32'(PTR_W'(u_hold.tail_age - read_age)) * (32'(len_q) + 1)
+      - 32'(u_hold.ring_q.read_beat);
+  assign unread_placed = 32'(PTR_W'(u_hold.placed_age - read_age)) * (32'(len_q) + 1)
+      + 32'(partial) - 32'(u_hold.ring_q.read_beat);
+
+  beats_in_order :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      unread_placed <= unread_alloc && unread_alloc <= HOLD_BEATS && first_beats_ok
+      && alloc_rel == BEAT_PTR_W'(unread_alloc) && place_rel == BEAT_PTR_W'(unread_placed));
+
+  beats_placed_in_turn :
+  assert property (@(posedge clk) disable iff (!rst_por_ni) beat_q <= len_q
+      && (u_hold.live_q.count != '0 || beat_q == '0) && (steer_head_held ? (partial == BEAT_PTR_W'(beat_q) && u_hold.placed_age != u_hold.tail_age)
+      : partial == '0));
+
+  watched_beats_placed :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      !watched_in_ring || ((slot_age < u_hold.placed_age
+      ? u_release.placed_beats_q == BEAT_W'(len_q) + 1'b1
+      : slot_age == u_hold.placed_age ? u_release.placed_beats_q == BEAT_W'(partial)
+      : u_release.placed_beats_q == '0)
+      && u_release.beat_kept_q == (u_release.placed_beats_q > BEAT_W'(u_release.beat_sel_q))
+      && (!u_release.beat_kept_q || u_release.beat_q.last == (u_release.beat_sel_q == len_q))));
+
+  watched_beat_stored :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      !(watched_in_ring && u_release.beat_kept_q && chosen_unsent) || chosen_check);
+
   // REACH
   // Shows that the bounded depth holds a watched write's whole life and the cases around it.
   watched_write_freed :

@@ -27,9 +27,7 @@ read_slang -D FORMAL -G MAX_LEN=1 \
     cv_hold_buffer_fv.sv \
     --top cv_hold_buffer_fv
 prep -top cv_hold_buffer_fv
-chformal -assert -remove \
-    cv_hold_buffer_fv/u_release.watched_released_in_bound \
-    cv_hold_buffer_fv/u_release.watched_w_intact
+chformal -assert -remove cv_hold_buffer_fv/u_release.watched_released_in_bound
 
 [files]
 ../rtl/pkg/cv_pkg.sv

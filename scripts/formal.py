@@ -24,22 +24,21 @@ HOLD_ORDER_PROPERTIES = [
     "watched_commit_flag", "watched_place_flag", "watched_entry_kept", "watched_w_after_aw",
     "watched_w_once_each", "freed_after_beats", "sent_counts_issued", "sent_counts_read",
     "answered_prefix", "beat_queue_count", "beat_read_started", "beats_in_bursts",
-    "watched_burst_turn", "watched_no_beats_before_aw", "watched_beats_sent"]
+    "watched_burst_turn", "watched_no_beats_before_aw", "watched_beats_sent", "watched_w_intact",
+    "beats_in_order", "beats_placed_in_turn", "watched_beats_placed", "watched_beat_stored"]
 
 PROOFS = [
     {"name": "voter_channel", "sby": "voter_channel.sby", "sizes": {},
      "note": "WIDTH=4, DEPTH=4"},
     {"name": "voter_hold", "sby": "voter_hold.sby", "sizes": {}, "note": "shipped sizes"},
     {"name": "egress_stage", "sby": "egress_stage.sby", "sizes": {}, "note": "WIDTH=4"},
-    {"name": "hold_release", "sby": "hold_release.sby",
-     "sizes": {"HOLD_WRITES": 4, "HOLD_BEATS": 8, "MAX_OUTSTANDING": 4}},
     {"name": "hold_order", "sby": "hold_order.sby",
      "sizes": {"HOLD_WRITES": 2, "HOLD_BEATS": 2, "MAX_OUTSTANDING": 2, "AXI_ADDR_W": 1,
                "AXI_ID_W": 1, "AXI_LEN_W": 2},
      "note": "HOLD_WRITES=2, HOLD_BEATS=2, MAX_OUTSTANDING=2, writes of 1 or 2 beats, 2 IDs",
      "only": HOLD_ORDER_PROPERTIES},
     {"name": "hold_order_wide", "sby": "hold_order_wide.sby",
-     "sizes": {"HOLD_WRITES": 8, "HOLD_BEATS": 16, "MAX_OUTSTANDING": 8},
+     "sizes": {"HOLD_WRITES": 4, "HOLD_BEATS": 8, "MAX_OUTSTANDING": 4},
      "only": HOLD_ORDER_PROPERTIES},
     {"name": "hold_order_cover", "sby": "hold_order_cover.sby",
      "sizes": {"HOLD_WRITES": 2, "HOLD_BEATS": 2, "MAX_OUTSTANDING": 2, "AXI_ADDR_W": 1,
