@@ -1718,17 +1718,23 @@ constants changed. The harness abstracts the traffic as follows.
 - Commit, supervisor reset, DMR mode and all ready signals are free. The R channel, which the
   buffer only passes on, is tied off.
 
-``watched_released_in_bound`` bounds the release of a committed write. It counts the serviced
-cycles, in which the device side takes AW and W and no direct write owes its B, from the cycle the
-watched write is committed and wholly placed, and fails when the last beat has not left after
-3 x ``HOLD_BEATS`` + ``HOLD_WRITES`` + 8 of them. The bound is the sum of the older AWs and beats
+Two properties bound the release of a committed write. They count the serviced cycles, in which
+the device side takes AW and W and no direct write owes its B, from the cycle the watched write is
+committed and wholly placed. ``watched_aw_released_in_bound`` fails when its AW has not left after
+``HOLD_WRITES`` of them, because held AWs leave in order, one per serviced cycle, with at most
+``HOLD_WRITES`` - 1 ahead. It is proved with the others, and a cover point reaches the longest
+wait. ``watched_released_in_bound`` fails when the last beat has not left after
+3 x ``HOLD_BEATS`` + ``HOLD_WRITES`` + 8 of them. That bound is the sum of the older AWs and beats
 ahead, the write's own beats, one placement of a newer beat per beat read out, and the read
 pipeline. It is not proved. ``abc pdr`` did not converge on it alone in 20 minutes at the smallest
-sizes (bound 16), and no invariant ties the count to the work left ahead of the write. It is
-checked in the hold bench, where the bound is 216 cycles.
+sizes (bound 16), and no invariant ties the count to the beats left ahead of the write. Both are
+checked in the hold bench, where the bounds are 16 and 216 cycles.
 
-The rollback rule is proved on the sequencer at its shipped sizes with ``abc pdr``, with every
-input free. A discard comes only when the drain step before it ended with the egress port and
+The rollback rule is proved on the sequencer at its shipped sizes by k-induction (``smtbmc`` with
+yices, depth 3), with every input free and one strengthening invariant, ``quiet_through_restore``:
+from the reset step of a rollback to its discard the checker's flag stays set. ``abc pdr`` proved
+the rule without the invariant in 28 s to 86 s, but one run went on for more than 10 minutes, so
+the run uses k-induction. A discard comes only when the drain step before it ended with the egress port and
 both order tables idle (``egress_idle`` and ``resp_idle``) and no lane has been granted since, and
 it lasts one cycle. A cover run at 2 state words and a 2-cycle boot reset reaches a discard at
 step 78. The step from these
@@ -1849,50 +1855,57 @@ egress port itself.
      - smtbmc yices, k-induction
      - unbounded at 2 and 4 writes
      - proved
-     - 10 s, 354 s
+     - 5 s, 388 s
    * - ``watched_aw_in_turn``: the watched AW leaves after every older held AW and before every
        newer one
      - hold buffer
      - smtbmc yices, k-induction
      - unbounded at 2 and 4 writes
      - proved
-     - 10 s, 354 s
+     - 5 s, 388 s
    * - ``watched_aw_intact``, ``watched_aw_committed``: the watched AW leaves unchanged, committed
        and wholly placed
      - hold buffer
      - smtbmc yices, k-induction
      - unbounded at 2 and 4 writes
      - proved
-     - 10 s, 354 s
+     - 5 s, 388 s
    * - ``watched_w_once_each``, ``watched_w_intact``, ``watched_w_after_aw``: its L + 1 beats leave
        once each, in order, after its AW, with WLAST on the last, the chosen beat unchanged
      - hold buffer
      - smtbmc yices, k-induction
      - unbounded at 2 and 4 writes
      - proved
-     - 10 s, 354 s
+     - 5 s, 388 s
    * - ``committed_write_kept``: a committed, wholly placed write is never dropped, by a discard or
        a supervisor reset
      - hold buffer
      - smtbmc yices, k-induction
      - unbounded at 2 and 4 writes
      - proved
-     - 10 s, 354 s
+     - 5 s, 388 s
    * - ``freed_after_beats``: its slot is freed only after all its beats left
      - hold buffer
      - smtbmc yices, k-induction
      - unbounded at 2 and 4 writes
      - proved
-     - 10 s, 354 s
+     - 5 s, 388 s
    * - strengthening invariants: ``ring_in_age_order``, ``steering_count``,
        ``steering_holds_unplaced``, ``sent_counts_issued``, ``sent_counts_read``,
        ``answered_prefix``, ``beat_queue_count``, ``beat_read_started``, ``beats_in_bursts``,
-       ``beats_in_order``, ``beats_placed_in_turn`` and the eleven ``watched_*`` invariants
+       ``beats_in_order``, ``beats_placed_in_turn`` and the twelve ``watched_*`` invariants
      - hold buffer
      - smtbmc yices, k-induction
      - unbounded at 2 and 4 writes
      - proved
-     - 10 s, 354 s
+     - 5 s, 388 s
+   * - ``watched_aw_released_in_bound``: the AW of a committed, wholly placed write leaves within
+       ``HOLD_WRITES`` serviced cycles
+     - hold buffer
+     - smtbmc yices, k-induction
+     - unbounded at 2 and 4 writes
+     - proved
+     - 5 s, 388 s
    * - ``watched_released_in_bound``: a committed, wholly placed write has sent its last beat
        within 3 x ``HOLD_BEATS`` + ``HOLD_WRITES`` + 8 serviced cycles
      - hold buffer
@@ -1903,16 +1916,16 @@ egress port itself.
    * - ``discard_after_quiet_drain``: a discard comes only after a drain step that ended with the
        egress port and both order tables idle, with no lane granted since
      - sequencer
-     - abc pdr
+     - smtbmc yices, k-induction
      - unbounded
      - proved
-     - 28 s
-   * - ``discard_once``: a discard lasts one cycle
+     - 3 s
+   * - ``discard_once``: a discard lasts one cycle, and the invariant ``quiet_through_restore``
      - sequencer
-     - abc pdr
+     - smtbmc yices, k-induction
      - unbounded
      - proved
-     - 28 s
+     - 3 s
 
 The cover runs at depth 15 at both hold-buffer sizes show a watched write's whole life and the
 cases around it: the write is freed after its B (reached at step 10), it is taken behind an older
@@ -1940,11 +1953,14 @@ applied to copies outside the tree and never to the design.
      - k-induction run at the smallest sizes, and a bounded run of it at depth 12
      - the induction step fails, and the bounded run fails ``watched_w_intact`` at step 8
    * - ``cv_hold_buffer``: a held AW is offered only while no voted AW waits
-     - bounded run of ``watched_released_in_bound`` alone at the smallest sizes, depth 26
-     - fails at step 21
+     - bounded runs at the smallest sizes, of the proved set at depth 10 and of
+       ``watched_released_in_bound`` alone at depth 26
+     - ``watched_aw_released_in_bound`` fails at step 6, ``watched_released_in_bound`` at
+       step 21
    * - ``cv_sequencer``: the drain step ends without waiting for ``egress_idle``
-     - bounded run of the sequencer harness at depth 100 at the cover sizes
-     - ``discard_after_quiet_drain`` fails at step 78
+     - k-induction run, and a bounded run at depth 100 at the cover sizes
+     - the induction step fails on ``quiet_through_restore``, and the bounded run fails
+       ``discard_after_quiet_drain`` at step 78
    * - ``cv_hold_buffer``: a discard that also drops committed writes not yet sent, an AW pointer
        that does not advance when a beat read is issued in the same cycle, and a beat read twice
      - the earlier bounded hold-buffer run, before the tags were narrowed
@@ -1955,8 +1971,8 @@ applied to copies outside the tree and never to the design.
      - unbounded voter and egress stage runs
      - caught. The voter fault also fails ``no_majority_holds`` in the voter bench
 
-The sequencer fault's counterexample needs a whole boot and rollback, which ``abc pdr`` did not
-find in the two minutes it was given, so a bounded run shows it.
+The sequencer fault's counterexample needs a whole boot and rollback, so only the bounded run
+shows it as a trace.
 
 Rules fixed for the recovery units
 ----------------------------------

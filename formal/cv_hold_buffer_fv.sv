@@ -525,6 +525,12 @@ module cv_hold_buffer_fv
   assert property (@(posedge clk) disable iff (!rst_por_ni)
       !(watched_in_ring && u_release.beat_kept_q && chosen_unsent) || chosen_check);
 
+  watched_aw_wait :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      !(u_release.watching_q && u_release.aw_sent_q == '0) || (u_release.aw_due
+      ? 32'(u_release.aw_wait_q) + 32'(u_release.aw_ahead_q) < HOLD_WRITES
+      : u_release.aw_wait_q == '0));
+
   // REACH
   // Shows that the bounded depth holds a watched write's whole life and the cases around it.
   watched_write_freed :
@@ -538,6 +544,10 @@ module cv_hold_buffer_fv
   watched_behind_older_write_after_wrap :
   cover property (@(posedge clk) disable iff (!rst_por_ni) u_release.start
       && u_hold.ring_q.tail[HOLD_WRITE_IDX_W] && u_hold.ring_q.head != u_hold.ring_q.tail);
+
+  watched_aw_waits_longest :
+  cover property (@(posedge clk) disable iff (!rst_por_ni) u_release.aw_due
+      && u_release.aw_wait_q == (PTR_W + 1)'(HOLD_WRITES - 1));
 
   watched_behind_open_burst :
   cover property (@(posedge clk) disable iff (!rst_por_ni) u_release.is_watched_aw && u_release.bursts_open_q != '0);

@@ -152,6 +152,13 @@ module cv_sequencer_fv
       .discard     (hold.discard)
   );
 
+  // STRENGTHENING INVARIANT
+  // Every step from the drain to the discard keeps the grants closed, so the flag holds there.
+  quiet_through_restore :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      !(u_seq.control_q.state inside {cv_seq_pkg::SEQ_RB_RESET, cv_seq_pkg::SEQ_RB_WAIT,
+      cv_seq_pkg::SEQ_REPLAY, cv_seq_pkg::SEQ_LOAD, cv_seq_pkg::SEQ_DISCARD}) || u_rule.quiet_q);
+
   // REACH
   discard_reached :
   cover property (@(posedge clk) disable iff (!rst_ni) hold.discard);

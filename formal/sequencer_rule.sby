@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 3
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D FORMAL \

@@ -25,7 +25,8 @@ HOLD_ORDER_PROPERTIES = [
     "watched_w_once_each", "freed_after_beats", "sent_counts_issued", "sent_counts_read",
     "answered_prefix", "beat_queue_count", "beat_read_started", "beats_in_bursts",
     "watched_burst_turn", "watched_no_beats_before_aw", "watched_beats_sent", "watched_w_intact",
-    "beats_in_order", "beats_placed_in_turn", "watched_beats_placed", "watched_beat_stored"]
+    "beats_in_order", "beats_placed_in_turn", "watched_beats_placed", "watched_beat_stored",
+    "watched_aw_released_in_bound", "watched_aw_wait"]
 
 PROOFS = [
     {"name": "voter_channel", "sby": "voter_channel.sby", "sizes": {},

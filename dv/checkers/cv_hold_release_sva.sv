@@ -66,9 +66,11 @@ module cv_hold_release_sva
   logic [BEAT_W-1:0] sent_beats_q;
   logic beats_done_q;
   logic [WAIT_W-1:0] wait_q;  // serviced cycles since committed and wholly placed
+  logic [OPEN_W-1:0] aw_wait_q;  // the same, until its AW has left
 
   logic start;
   logic due;
+  logic aw_due;
   logic present;
   logic is_watched_aw;
   logic own_place;
@@ -90,6 +92,7 @@ module cv_hold_release_sva
       && !beats_done_q;
   assign dropped = watching_q && !present && (aw_sent_q == '0);
   assign due = watching_q && committed_q && placed_q && !beats_done_q;
+  assign aw_due = due && (aw_sent_q == '0);
 
   // HELD BURSTS ON THE DEVICE PORT
   always_ff @(posedge clk) begin
@@ -194,6 +197,14 @@ module cv_hold_release_sva
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_por_ni || start) begin
+      aw_wait_q <= '0;
+    end else if (aw_due && serviced && aw_wait_q != '1) begin
+      aw_wait_q <= aw_wait_q + 1'b1;
+    end
+  end
+
   // AW
   watched_aw_once :
   assert property (@(posedge clk) disable iff (!rst_por_ni) !again);
@@ -236,6 +247,11 @@ module cv_hold_release_sva
   freed_after_beats :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
       !(watching_q && !present && aw_sent_q != '0) || beats_done_q);
+
+  // Held AWs leave in order, one per serviced cycle, and at most HOLD_WRITES - 1 are ahead.
+  watched_aw_released_in_bound :
+  assert property (@(posedge clk) disable iff (!rst_por_ni)
+      !aw_due || aw_wait_q < OPEN_W'(HOLD_WRITES));
 
   watched_released_in_bound :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
