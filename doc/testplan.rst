@@ -1660,7 +1660,12 @@ in the checkers ``cv_voter_channel_sva``, ``cv_voter_hold_sva``, ``cv_egress_sta
 ``cv_hold_release_sva`` and ``cv_rollback_rule_sva``. Each is one clocked expression, because the
 Yosys front end takes no implication or sequence, so SymbiYosys and Verilator read the same text.
 The voter bench binds the two voter checkers, the hold bench binds the egress stage and release
-checkers, and the top-level bench binds the rollback-rule checker to the sequencer. A harness
+checkers, and the top-level bench binds the rollback-rule checker to the sequencer. The hold
+bench's 44 tests passed with the release checker as it is now, and six recovery tests of the
+top-level bench (``held_write_after_retire``, ``dmr_to_tmr_drain``, ``rollback_restart_drain``,
+``supervisor_reset_keeps_held``, ``dr11_rollback_draining``, ``dr13_posted_okay``, on the bench
+built with only the recovery area) passed with the rollback-rule checker. The full top-level
+suite was not run with it. A harness
 drives the unit's inputs from free signals, holds reset in the first cycle and adds only the
 assumptions and narrowings named below.
 
