@@ -172,7 +172,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | cell count | far above the 55,000 planned. The SRAM controller (about 113,000), the router (51,000) and the hold buffer (44,000) hold most of them, then the regfile (30,000) and the three lane ingresses (16,000 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no layout timing exists. The synthesis figures come from the RTL before the held-write W hold-off in the egress, the undo-log marks and the SRAM queue checks. A `make synth` of the current RTL was started and stopped unfinished in the floorplan timing repair after about two hours beside the CI run, so the current RTL has no synthesis figures |
 | gate-level simulation | the synthesized netlist has not been simulated, so the reset-from-X check of the netlist in Icarus is not done |
-| formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is not proved, so no proof says that all its beats eventually leave. Only its AW is proved to leave within a bound, and the hold bench checks the beats. The egress as a whole (`cv_egress`) is not proved, so neither single release nor the order of held writes is proved at the egress port itself. The rollback rule is proved on the sequencer only as far as its drain flags, and the step from an idle port and empty order tables to every held write being placed and answered is asserted in every top-level run and not proved. The strengthening invariants of the hold-buffer proofs are in the harness only, not in the bench checkers |
+| formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is not proved, so no proof says that all its beats eventually leave. Only its AW is proved to leave within a bound, and the hold bench checks the beats. The egress as a whole (`cv_egress`) is not proved, so neither single release nor the order of held writes is proved at the egress port itself. The rollback rule is proved on the sequencer only as far as its drain flags, and the step from an idle port and empty order tables to every held write being placed and answered is asserted in every top-level run and not proved. The strengthening invariants of the hold-buffer proofs are in the harness only, not in the bench checkers. The harness does not stop a B for a direct write that is not owed, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces the AW release bound holds trivially |
 | coverage | 35 of the 128 written cover points were not hit and 83 of the 151 cover point names in `doc/testplan.rst` are not written; the coverage figures predate the last two harness changes |
 | single-copy logic | the data bytes of the SRAM row stage are one copy (their check bits cover them only after the merge), and so is word-port write data after issue, so one upset there commits a wrong state word under fresh check bits (design review QU-3); the SRAM stage-4 mark register and the replay's mark-error bits are plain flops, and no test flips them (UM-3) |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
