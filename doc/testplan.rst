@@ -153,9 +153,9 @@ Invariants and targets
    * - IV-5
      - No non-idempotent device write is released twice or lost.
      - scoreboard and write-order monitor in every run; hold ``dmr_random`` 12 to 16,
-       ``retire_mid_burst`` 18 and 19; the top-level DMR cases (see the DMR hold buffer); a bounded
-       proof on the hold buffer at reduced sizes and an unbounded one on the egress stage (see
-       Formal proofs)
+       ``retire_mid_burst`` 18 and 19; the top-level DMR cases (see the DMR hold buffer);
+       unbounded proofs of single release and order at the hold buffer's device side at 2 and
+       4 writes, and on the egress stage (see Formal proofs)
      - pass
      - ``cp_device_write_held`` (write held, committed and drained), ``cp_device_write_direct``
    * - IV-6
@@ -1807,43 +1807,101 @@ Formal proofs
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/`` and prints one line per property
 with its result, then ``N passed, N failed``. It fails when a property fails, is undecided or was
 not reported, and when a cover point is not reached. It is not part of ``ci``. The properties live
-in the checkers ``cv_voter_channel_sva``, ``cv_voter_hold_sva``, ``cv_egress_stage_sva`` and
-``cv_hold_release_sva``. Each is one clocked expression, because the Yosys front end takes no
-implication or sequence, so SymbiYosys and Verilator read the same text. The voter bench binds the
-two voter checkers and the hold bench binds the other two, and both benches passed with them. A
-harness drives the unit's inputs from free signals, holds reset in the first cycle and adds only
-the assumptions and narrowings named below.
+in the checkers ``cv_voter_channel_sva``, ``cv_voter_hold_sva``, ``cv_egress_stage_sva``,
+``cv_hold_release_sva`` and ``cv_rollback_rule_sva``. Each is one clocked expression, because the
+Yosys front end takes no implication or sequence, so SymbiYosys and Verilator read the same text.
+The voter bench binds the two voter checkers, the hold bench binds the egress stage and release
+checkers, and the top-level bench binds the rollback-rule checker to the sequencer. The hold
+bench's 44 tests passed with the release checker as it is now, and six recovery tests of the
+top-level bench (``held_write_after_retire``, ``dmr_to_tmr_drain``, ``rollback_restart_drain``,
+``supervisor_reset_keeps_held``, ``dr11_rollback_draining``, ``dr13_posted_okay``, on the bench
+built with only the recovery area) passed with the rollback-rule checker. The full top-level
+suite was not run with it. A harness
+drives the unit's inputs from free signals, holds reset in the first cycle and adds only the
+assumptions and narrowings named below.
 
 The voter rule is proved with ``abc pdr`` on one channel with 4-bit payloads and a 4-deep token
 queue, and on the whole voter at its shipped sizes, where it is proved for the AW, W and AR
 channels. The rule binds with two or three lanes in the vote mask. With one lane the channel
 passes that lane's beat by design, so the properties exclude such a mask.
 
-The hold buffer gets a bounded proof. At its shipped sizes and with full payloads a bounded run
-reached 10 cycles in 8 minutes, and ``abc pdr`` did not finish even at reduced sizes. The proof
-therefore runs at 4 writes, 8 beats and 4 open writes, from a copy of the package that the runner
-writes with only these three constants changed. One held write is watched, chosen freely at intake.
-It is found on the device side by counting the held AWs and bursts that must leave ahead of it, and
-the ring pointers are read only at intake, to tell a dropped write from a freed one, and to catch a
-second AW from its slot. The harness abstracts the traffic as follows.
+The hold buffer is proved on one harness, which watches one held write chosen freely at intake.
+The write is found on the device side by counting the held AWs and bursts that must leave ahead
+of it, and the ring pointers are read only at intake, to tell a dropped write from a freed one,
+and to catch a second AW from its slot. Two unbounded runs (k-induction, ``smtbmc`` with yices,
+induction depth 3) prove the nine single-release properties.
 
-- Every write has the same length L, from 0 to 3, chosen at the start, and every W burst has
-  L + 1 beats. Writes longer than the buffer, which go direct, are therefore not in the proof.
-- The three voter copies are equal. AW fields other than the ID, the length and four address
-  bits are zero, and W data and strobes are zero. The lane check bits are free and tag each beat,
-  so the SECDED decoder is outside the proof.
+- At the smallest sizes where held writes collide: 2 writes, 2 beats and 2 open writes, writes
+  of 1 or 2 beats, 2 IDs and a 2-bit length field.
+- At 4 writes, 8 beats and 4 open writes, with the package's field widths and writes of 1 to
+  4 beats.
+
+Together the properties say that every held write leaves the device side of the hold buffer
+exactly once, in order, unchanged, and only once committed and wholly placed, or is dropped by a
+discard or a supervisor reset only while uncommitted or not wholly placed, and that its slot is
+freed only after its last beat has left. Strengthening invariants in the harness make the
+properties inductive. They tie together the ring pointers in age order, the W steering queue
+(one held entry per write not yet wholly placed), the first beat of every write in the ring and
+the beat pointers, the harness's counts of sent AWs, sent last beats and answered writes, the
+beat store's output queue and the shape of the beats in flight, and the watched write's flags
+and counters, down to where its compared beat sits (store, read register or output queue). The
+invariants are proof aids and are not in the bench checkers. Cover runs at both sizes show a
+watched write freed after its B, a watched write taken behind an older one after the ring has
+wrapped, and the other cases listed below.
+
+Before the invariants were written, ``abc pdr`` at the smallest sizes proved only
+``watched_aw_once`` and ``watched_aw_in_turn``. The rest did not converge, run together for
+15 minutes and one at a time for 150 seconds each. At 8 writes and 16 beats the induction step
+did not finish in 10 minutes, and at the shipped 16 writes and 64 beats it did not finish in
+10 minutes for the AW properties alone. The earlier bounded run at depth 14 is dropped, because
+both unbounded runs cover its properties and sizes.
+
+Every run takes its sizes from a copy of the package that the runner writes with only the named
+constants changed. The harness abstracts the traffic as follows.
+
+- Every write has the same length L, chosen at the start, and every W burst has L + 1 beats.
+  Writes longer than the buffer, which go direct, are therefore not in the proof.
+- The three voter copies are equal. AW fields other than the ID, the length and one address bit
+  are zero, and W data and strobes are zero. One lane check bit is free and tags each beat, so the
+  SECDED decoder is outside the proof. One free bit is enough to show a misplaced write or beat,
+  because the solver can give the wrong one a value that differs from the watched one.
 - The device returns held B responses in the order the writes were sent, each after the last
   beat of its write. This is narrower than AXI, which allows IDs to be answered out of order.
 - A discard comes only when every held write is wholly placed and its posted OKAY has gone, as a
-  rollback does after its drain step. The hold-buffer checker asserts the same in simulation.
-  Without this assumption a discard that meets a burst still arriving lets the burst's last beat
-  advance the placed pointer onto the next write, which is then sent before its beats are placed.
+  rollback does after its drain step (the rollback rule, below). Without this assumption a
+  discard that meets a burst still arriving lets the burst's last beat advance the placed pointer
+  onto the next write, which is then sent before its beats are placed.
 - Commit, supervisor reset, DMR mode and all ready signals are free. The R channel, which the
   buffer only passes on, is tied off.
 
+Two properties bound the release of a committed write. They count the serviced cycles, in which
+the device side takes AW and W and no direct write owes its B, from the cycle the watched write is
+committed and wholly placed. ``watched_aw_released_in_bound`` fails when its AW has not left after
+``HOLD_WRITES`` of them, because held AWs leave in order, one per serviced cycle, with at most
+``HOLD_WRITES`` - 1 ahead. It is proved with the others, and a cover point reaches the longest
+wait. ``watched_released_in_bound`` fails when the last beat has not left after
+3 x ``HOLD_BEATS`` + ``HOLD_WRITES`` + 8 of them. That bound is the sum of the older AWs and beats
+ahead, the write's own beats, one placement of a newer beat per beat read out, and the read
+pipeline. It is not proved. ``abc pdr`` did not converge on it alone in 20 minutes at the smallest
+sizes (bound 16), and no invariant ties the count to the beats left ahead of the write. Both are
+checked in the hold bench, where the bounds are 16 and 216 cycles.
+
+The rollback rule is proved on the sequencer at its shipped sizes by k-induction (``smtbmc`` with
+yices, depth 3), with every input free and one strengthening invariant, ``quiet_through_restore``:
+from the reset step of a rollback to its discard the checker's flag stays set. ``abc pdr`` proved
+the rule without the invariant in 28 s to 86 s, but one run went on for more than 10 minutes, so
+the run uses k-induction. A discard comes only when the drain step before it ended with the egress port and
+both order tables idle (``egress_idle`` and ``resp_idle``) and no lane has been granted since, and
+it lasts one cycle. A cover run at 2 state words and a 2-cycle boot reset reaches a discard at
+step 78. The step from these
+flags to the hold buffer's pointers, that an idle port and empty order tables mean every held
+write is wholly placed and answered, rests on the response merge and is not proved.
+``a_discard_after_placed`` checks it in every top-level run.
+
 The egress stage is proved with a 4-bit payload. The proofs stop at the device side of the hold
 buffer and at one egress stage. Their combination in ``cv_egress``, with the null beats of its
-drain, is not proved, and neither is the claim that a committed write is eventually sent.
+drain, is not proved, so the order of held writes and the single release are not proved on the
+egress port itself.
 
 .. list-table::
    :header-rows: 1
@@ -1950,54 +2008,127 @@ drain, is not proved, and neither is the claim that a committed write is eventua
      - 1 s
    * - ``watched_aw_once``: no second held AW from the watched write's slot
      - hold buffer
-     - smtbmc bitwuzla
-     - 14 cycles
-     - no failure
-     - 9 min
-   * - ``watched_aw_in_turn``, ``watched_aw_intact``, ``watched_aw_committed``: the watched AW
-       leaves after every older held AW, unchanged, committed and wholly placed
+     - smtbmc yices, k-induction
+     - unbounded at 2 and 4 writes
+     - proved
+     - 5 s, 388 s
+   * - ``watched_aw_in_turn``: the watched AW leaves after every older held AW and before every
+       newer one
      - hold buffer
-     - smtbmc bitwuzla
-     - 14 cycles
-     - no failure
-     - 9 min
+     - smtbmc yices, k-induction
+     - unbounded at 2 and 4 writes
+     - proved
+     - 5 s, 388 s
+   * - ``watched_aw_intact``, ``watched_aw_committed``: the watched AW leaves unchanged, committed
+       and wholly placed
+     - hold buffer
+     - smtbmc yices, k-induction
+     - unbounded at 2 and 4 writes
+     - proved
+     - 5 s, 388 s
    * - ``watched_w_once_each``, ``watched_w_intact``, ``watched_w_after_aw``: its L + 1 beats leave
-       once each, in order, with WLAST on the last, the chosen beat unchanged
+       once each, in order, after its AW, with WLAST on the last, the chosen beat unchanged
      - hold buffer
-     - smtbmc bitwuzla
-     - 14 cycles
-     - no failure
-     - 9 min
+     - smtbmc yices, k-induction
+     - unbounded at 2 and 4 writes
+     - proved
+     - 5 s, 388 s
    * - ``committed_write_kept``: a committed, wholly placed write is never dropped, by a discard or
        a supervisor reset
      - hold buffer
-     - smtbmc bitwuzla
-     - 14 cycles
-     - no failure
-     - 9 min
+     - smtbmc yices, k-induction
+     - unbounded at 2 and 4 writes
+     - proved
+     - 5 s, 388 s
    * - ``freed_after_beats``: its slot is freed only after all its beats left
      - hold buffer
-     - smtbmc bitwuzla
-     - 14 cycles
-     - no failure
-     - 9 min
+     - smtbmc yices, k-induction
+     - unbounded at 2 and 4 writes
+     - proved
+     - 5 s, 388 s
+   * - strengthening invariants: ``ring_in_age_order``, ``steering_count``,
+       ``steering_holds_unplaced``, ``sent_counts_issued``, ``sent_counts_read``,
+       ``answered_prefix``, ``beat_queue_count``, ``beat_read_started``, ``beats_in_bursts``,
+       ``beats_in_order``, ``beats_placed_in_turn`` and the twelve ``watched_*`` invariants
+     - hold buffer
+     - smtbmc yices, k-induction
+     - unbounded at 2 and 4 writes
+     - proved
+     - 5 s, 388 s
+   * - ``watched_aw_released_in_bound``: the AW of a committed, wholly placed write leaves within
+       ``HOLD_WRITES`` serviced cycles
+     - hold buffer
+     - smtbmc yices, k-induction
+     - unbounded at 2 and 4 writes
+     - proved
+     - 5 s, 388 s
+   * - ``watched_released_in_bound``: a committed, wholly placed write has sent its last beat
+       within 3 x ``HOLD_BEATS`` + ``HOLD_WRITES`` + 8 serviced cycles
+     - hold buffer
+     - none
+     - none
+     - not proved
+     - not run
+   * - ``discard_after_quiet_drain``: a discard comes only after a drain step that ended with the
+       egress port and both order tables idle, with no lane granted since
+     - sequencer
+     - smtbmc yices, k-induction
+     - unbounded
+     - proved
+     - 3 s
+   * - ``discard_once``: a discard lasts one cycle, and the invariant ``quiet_through_restore``
+     - sequencer
+     - smtbmc yices, k-induction
+     - unbounded
+     - proved
+     - 3 s
 
-A bounded result says that no counterexample exists in the first 14 cycles, the reset cycle
-included. A cover run at depth 15 shows that the bound holds a watched write's whole life and
-the cases around it: the write is freed after its B (reached at step 10), its chosen beat is
-compared with L above 0, its AW leaves while an older burst still sends beats, it is committed when
-a supervisor reset or a discard comes, and an uncommitted watched write is dropped. The cover run
-takes 13 s alone and 81 s in a CI run. The hold-buffer run costs several times more with every
-cycle added. At depth 15 it did not finish within the one-hour limit of ``make formal`` in a CI
-run, its last cycle alone running past 45 minutes, so the depth is 14. That run took 547 s alone
-on a machine shared with simulation jobs.
+The cover runs at depth 15 at both hold-buffer sizes show a watched write's whole life and the
+cases around it: the write is freed after its B (reached at step 10), it is taken behind an older
+write after the ring has wrapped, its chosen beat is compared with L above 0, its AW leaves while
+an older burst still sends beats, it is committed when a supervisor reset or a discard comes, and
+an uncommitted watched write is dropped.
 
-We planted faults in copies of the units to see the proofs fail. In the hold buffer, a discard that
-also drops committed writes not yet sent, an AW pointer that does not advance when a beat read is
-issued in the same cycle, and a beat read twice were each caught within 12 cycles. A voter channel
-that takes lanes 0 and 1 as agreeing whatever their payloads, a voter that leaves W errors out of
-HOLD and an egress stage that keeps its output after a handshake were caught by the unbounded
-proofs. The voter fault also fails ``no_majority_holds`` in the voter bench.
+We planted faults in copies of the units to see the proofs fail. These are deliberate test bugs,
+applied to copies outside the tree and never to the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - planted fault
+     - proof
+     - result
+   * - ``cv_hold_buffer``: a held AW taken by the device does not advance ``aw_issue`` when a beat
+       is placed in the same cycle
+     - k-induction run at the smallest sizes, and a bounded run of it at depth 12
+     - the induction step fails, and the bounded run fails ``watched_aw_in_turn``,
+       ``watched_aw_committed`` and ``watched_aw_intact`` from step 5
+   * - ``cv_hold_buffer``: ``beat_read`` does not advance when the last beat of a write is read,
+       so that beat is read twice
+     - k-induction run at the smallest sizes, and a bounded run of it at depth 12
+     - the induction step fails, and the bounded run fails ``watched_w_intact`` at step 8
+   * - ``cv_hold_buffer``: a held AW is offered only while no voted AW waits
+     - bounded runs at the smallest sizes, of the proved set at depth 10 and of
+       ``watched_released_in_bound`` alone at depth 26
+     - ``watched_aw_released_in_bound`` fails at step 6, ``watched_released_in_bound`` at
+       step 21
+   * - ``cv_sequencer``: the drain step ends without waiting for ``egress_idle``
+     - k-induction run, and a bounded run at depth 100 at the cover sizes
+     - the induction step fails on ``quiet_through_restore``, and the bounded run fails
+       ``discard_after_quiet_drain`` at step 78
+   * - ``cv_hold_buffer``: a discard that also drops committed writes not yet sent, an AW pointer
+       that does not advance when a beat read is issued in the same cycle, and a beat read twice
+     - the earlier bounded hold-buffer run, before the tags were narrowed
+     - each caught within 12 cycles
+   * - ``cv_voter_channel`` takes lanes 0 and 1 as agreeing whatever their payloads,
+       ``cv_voter`` leaves W errors out of HOLD, ``cv_egress_stage`` keeps its output after a
+       handshake
+     - unbounded voter and egress stage runs
+     - caught. The voter fault also fails ``no_majority_holds`` in the voter bench
+
+The sequencer fault's counterexample needs a whole boot and rollback, so only the bounded run
+shows it as a trace.
 
 Rules fixed for the recovery units
 ----------------------------------
@@ -2486,8 +2617,9 @@ Rows that no test kills
        comes only when every held write is wholly placed and its OKAY has gone, as the rollback
        sequence requires. One step of the flattened unit and of its mutated copy is then proved
        equal, outputs and next state, from every state that meets the proved properties. The
-       rule itself is checked by ``a_discard_after_placed`` in every top-level run and is not
-       proved. Without it the two differ: a discard in the cycle that places the last beat of an
+       rule itself is checked by ``a_discard_after_placed`` in every top-level run. Its
+       sequencer part is proved (``discard_after_quiet_drain``, see Formal proofs), and the step
+       from the drain flags to the hold buffer's pointers is not. Without it the two differ: a discard in the cycle that places the last beat of an
        uncommitted write leaves the unmutated buffer with ``placed`` one past ``tail`` and an OKAY
        for the discarded write (an sby cover trace).
    * - M33

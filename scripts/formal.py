@@ -15,16 +15,41 @@ FORMAL = os.path.join(ROOT, "formal")
 TIME_LIMIT = 3600
 
 # Each proof names its SymbiYosys file, the sizes it runs at, and the package constants it
-# replaces where the shipped sizes are too large.
+# replaces where the shipped sizes are too large. A proof whose .sby file removes some of the
+# checker's assertions lists the ones it keeps.
+HOLD_ORDER_PROPERTIES = [
+    "watched_aw_once", "watched_aw_in_turn", "watched_aw_intact", "watched_aw_committed",
+    "committed_write_kept", "ring_in_age_order", "steering_count", "steering_holds_unplaced",
+    "watched_sent_at_most_once", "watched_waiting_turn", "watched_sent_flags",
+    "watched_commit_flag", "watched_place_flag", "watched_entry_kept", "watched_w_after_aw",
+    "watched_w_once_each", "freed_after_beats", "sent_counts_issued", "sent_counts_read",
+    "answered_prefix", "beat_queue_count", "beat_read_started", "beats_in_bursts",
+    "watched_burst_turn", "watched_no_beats_before_aw", "watched_beats_sent", "watched_w_intact",
+    "beats_in_order", "beats_placed_in_turn", "watched_beats_placed", "watched_beat_stored",
+    "watched_aw_released_in_bound", "watched_aw_wait"]
+
 PROOFS = [
     {"name": "voter_channel", "sby": "voter_channel.sby", "sizes": {},
      "note": "WIDTH=4, DEPTH=4"},
     {"name": "voter_hold", "sby": "voter_hold.sby", "sizes": {}, "note": "shipped sizes"},
     {"name": "egress_stage", "sby": "egress_stage.sby", "sizes": {}, "note": "WIDTH=4"},
-    {"name": "hold_release", "sby": "hold_release.sby",
-     "sizes": {"HOLD_WRITES": 4, "HOLD_BEATS": 8, "MAX_OUTSTANDING": 4}},
+    {"name": "hold_order", "sby": "hold_order.sby",
+     "sizes": {"HOLD_WRITES": 2, "HOLD_BEATS": 2, "MAX_OUTSTANDING": 2, "AXI_ADDR_W": 1,
+               "AXI_ID_W": 1, "AXI_LEN_W": 2},
+     "note": "HOLD_WRITES=2, HOLD_BEATS=2, MAX_OUTSTANDING=2, writes of 1 or 2 beats, 2 IDs",
+     "only": HOLD_ORDER_PROPERTIES},
+    {"name": "hold_order_wide", "sby": "hold_order_wide.sby",
+     "sizes": {"HOLD_WRITES": 4, "HOLD_BEATS": 8, "MAX_OUTSTANDING": 4},
+     "only": HOLD_ORDER_PROPERTIES},
+    {"name": "hold_order_cover", "sby": "hold_order_cover.sby",
+     "sizes": {"HOLD_WRITES": 2, "HOLD_BEATS": 2, "MAX_OUTSTANDING": 2, "AXI_ADDR_W": 1,
+               "AXI_ID_W": 1, "AXI_LEN_W": 2},
+     "note": "HOLD_WRITES=2, HOLD_BEATS=2, MAX_OUTSTANDING=2, writes of 1 or 2 beats, 2 IDs"},
     {"name": "hold_cover", "sby": "hold_cover.sby",
      "sizes": {"HOLD_WRITES": 4, "HOLD_BEATS": 8, "MAX_OUTSTANDING": 4}},
+    {"name": "sequencer_rule", "sby": "sequencer_rule.sby", "sizes": {}, "note": "shipped sizes"},
+    {"name": "sequencer_cover", "sby": "sequencer_cover.sby",
+     "sizes": {"STATE_WORDS": 2, "LANE_RESET_CYCLES": 2}},
 ]
 
 
@@ -145,7 +170,9 @@ def run(proof, build):
         else:
             verdicts.append(("FAIL", name, f"undecided ({row['status']})"))
     reported = {name.rsplit(".", 1)[-1] for name in properties}
-    for missing in sorted(labels(config, "cover" if mode == "cover" else "assert") - reported):
+    expected = set(proof["only"]) if "only" in proof else labels(
+        config, "cover" if mode == "cover" else "assert")
+    for missing in sorted(expected - reported):
         verdicts.append(("FAIL", missing, "not reported by sby"))
     if not verdicts:
         verdicts.append(("FAIL", "(no property)", note or f"sby exit code {code}, no status"))

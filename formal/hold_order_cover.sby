@@ -1,12 +1,12 @@
 [options]
-mode bmc
-depth 14
+mode cover
+depth 15
 
 [engines]
-smtbmc --keep-going bitwuzla
+smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL \
+read_slang -D FORMAL -G MAX_LEN=1 \
     cv_pkg.sv \
     cv_secded_pkg.sv \
     cv_lanetime_if.sv \
