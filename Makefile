@@ -223,7 +223,8 @@ coverage: test
 	rm -rf $(COV)/annotated
 	verilator_coverage --write $(COV)/merged.dat $(COV)/runs/*.dat
 	verilator_coverage --annotate $(COV)/annotated --annotate-min 1 $(COV)/merged.dat > /dev/null
-	python3 scripts/coverage.py --exclusions dv/coverage_exclusions.txt $(COV)/merged.dat
+	python3 scripts/coverage.py --exclusions dv/coverage_exclusions.txt \
+	  --cover-exclusions dv/cover_point_exclusions.txt --plan doc/testplan.rst $(COV)/merged.dat
 
 # MUTANTS
 # Each row is judged on a copy; the unmutated benches it checks its tests on are the ones above.

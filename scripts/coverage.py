@@ -7,6 +7,8 @@ import sys
 TARGET = 90.0
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 EXCLUSION = re.compile(r"^(rtl/\S+):(\d+)(?:-(\d+))?\s+(\S.*)$")
+COVER_EXCLUSION = re.compile(r"^(cp_[a-z0-9_]+)\s+(\S.*)$")
+PLAN_NAME = re.compile(r"``(cp_[a-z0-9_]+)``")
 
 
 def line_set(text):
@@ -48,15 +50,49 @@ def read_exclusions(path):
     return exclusions
 
 
+def read_cover_exclusions(path):
+    names = {}
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            text = raw.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = COVER_EXCLUSION.match(text)
+            if not match or len(match.group(2).split()) < 3:
+                sys.exit(f"{path}:{number}: expected 'cp_name reason of three words or more'")
+            if match.group(1) in names:
+                sys.exit(f"{path}:{number}: {match.group(1)} is listed twice")
+            names[match.group(1)] = match.group(2)
+    return names
+
+
+# The plan's tables end at its Code coverage section, and a name there is the last cell of a row.
+def read_plan_names(path):
+    with open(path) as handle:
+        text = handle.read().split("\nCode coverage\n")[0]
+    names = set()
+    for row in re.split(r"\n   \* - ", text):
+        cells = re.split(r"\n     - ", row)
+        if len(cells) >= 5:
+            names.update(PLAN_NAME.findall(cells[4]))
+    return names
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("data")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-file", default="dv/checkers/cv_cover_points.sv")
+    parser.add_argument("--cover-exclusions", required=True)
+    parser.add_argument("--plan", required=True)
     options = parser.parse_args()
 
     points = read_points(options.data)
     exclusions = read_exclusions(options.exclusions)
+    cover_exclusions = read_cover_exclusions(options.cover_exclusions)
+    plan_names = read_plan_names(options.plan)
+    if not plan_names:
+        sys.exit(f"{options.plan}: no cover point names in the tables")
     used = set()
 
     def excluded(name, line):
@@ -111,9 +147,17 @@ def main():
 
     hit = sorted(key for key, count in covers.items() if count)
     missed = sorted(key for key, count in covers.items() if not count)
-    print(f"cover points: {len(hit)}/{len(covers)} hit")
+    print(f"cover points: {len(hit)}/{len(covers)} hit, {len(cover_exclusions)} listed as unreachable")
     for label in missed:
-        print(f"  not hit: {label}")
+        state = "listed" if label in cover_exclusions else "FAIL"
+        print(f"  {state} not hit: {label}")
+
+    # A plan name is written as one point of that name or as points named after it per case.
+    unwritten = sorted(name for name in plan_names
+                       if not any(key == name or key.startswith(name + "_") for key in covers))
+    print(f"plan names: {len(plan_names) - len(unwritten)}/{len(plan_names)} written")
+    for name in unwritten:
+        print(f"  FAIL not written: {name}")
 
     failed = False
     for file, first, last, number in exclusions:
@@ -123,6 +167,15 @@ def main():
     if not covers:
         print(f"FAIL no cover points from {options.cover_file}")
         failed = True
+    if unwritten or any(label not in cover_exclusions for label in missed):
+        failed = True
+    for name in sorted(cover_exclusions):
+        if name not in covers:
+            print(f"FAIL cover exclusion {name} names no cover point")
+            failed = True
+        elif covers[name]:
+            print(f"FAIL cover exclusion {name} was hit")
+            failed = True
     for label, value in (("line", line_total), ("branch", branch_total)):
         if value < TARGET:
             print(f"FAIL {label} coverage {value:.1f}% is below {TARGET:.0f}%")
