@@ -155,6 +155,75 @@
     expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
+  // REGISTER WRITES OUTSIDE THE COMMON PATH
+  // Byte strobes, the SCRUB_INTERVAL floor, a SRAM_BASE write, supervisor pulses of 3 and 4
+  // cycles and a LANE_OFFSET write while the lanes run. Expected values are the register table's.
+  task automatic test_register_corners();
+    localparam logic [5:0] NEW_OFFSETS = 6'h0b;  // lanes 0, 1 and 2 at 3, 2 and 0, so S = 3
+    logic [APB_DATA_W-1:0] value;
+    logic                  reset_seen;
+    start_system(3'b111);
+
+    // Byte strobes
+    reg_write(REG_SCRUB_INTERVAL, 32'h1234);
+    reg_expect("SCRUB_INTERVAL full write", REG_SCRUB_INTERVAL, 32'h1234);
+    u_apb.transfer(1'b1, REG_SCRUB_INTERVAL, 32'h5678, 4'b0010, value, apb_error);
+    expect_equal("PSLVERR on strobed write", 64'(apb_error), 0);
+    reg_expect("SCRUB_INTERVAL upper byte written", REG_SCRUB_INTERVAL, 32'h5634);
+    u_apb.transfer(1'b1, REG_SCRUB_INTERVAL, 32'h9a08, 4'b0001, value, apb_error);
+    expect_equal("PSLVERR on strobed write", 64'(apb_error), 0);
+    reg_expect("SCRUB_INTERVAL lower byte written", REG_SCRUB_INTERVAL, 32'h5608);
+    u_apb.transfer(1'b1, REG_SCRUB_INTERVAL, 32'h0000, 4'b0000, value, apb_error);
+    reg_expect("SCRUB_INTERVAL kept by a write without strobes", REG_SCRUB_INTERVAL, 32'h5608);
+
+    // SCRUB_INTERVAL floor
+    reg_write(REG_SCRUB_INTERVAL, 32'd8);
+    reg_expect("SCRUB_INTERVAL below 64 reads 64", REG_SCRUB_INTERVAL, 32'd64);
+    reg_write(REG_SCRUB_INTERVAL, 32'd1024);
+
+    // SRAM_BASE written with its own value, so the window does not move
+    reg_expect("SRAM_BASE reset value", REG_SRAM_BASE, 32'h800);
+    reg_write(REG_SRAM_BASE, 32'h800);
+    reg_expect("SRAM_BASE after the write", REG_SRAM_BASE, 32'h800);
+
+    // A 3-cycle supervisor request is filtered out
+    @(negedge clk);
+    sup_reset_req_i = 1'b1;
+    repeat (3) @(negedge clk);
+    sup_reset_req_i = 1'b0;
+    reset_seen = 1'b0;
+    repeat (60) begin
+      @(negedge clk);
+      reset_seen |= lane_reset_o != '0;
+    end
+    expect_true("no lane reset after a 3-cycle supervisor request", !reset_seen);
+    reg_read(REG_RESET_CAUSE, value);
+    expect_true("RESET_CAUSE supervisor bit clear after 3 cycles", !value[CAUSE_SUPERVISOR_BIT]);
+
+    // A 4-cycle request is honored
+    lanetime_enable = 1'b0;
+    supervisor_reset(4);
+    repeat (40) @(negedge clk);
+    lanetime_enable = 1'b1;
+    restart_checked = 1'b0;
+    reg_read(REG_RESET_CAUSE, value);
+    expect_true("RESET_CAUSE supervisor bit set after 4 cycles", value[CAUSE_SUPERVISOR_BIT]);
+    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
+    wait_running(3'b111);
+
+    // LANE_OFFSET written while the lanes run acts at the next restart only
+    reg_write(REG_LANE_OFFSET, 32'(NEW_OFFSETS));
+    lane_offset = NEW_OFFSETS;
+    reg_read(REG_STATUS, value);
+    expect_equal("STATUS skew kept until the restart", 64'(value[STATUS_SKEW_LSB+:2]), 2);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_sequences(1, 60_000);
+    reg_read(REG_STATUS, value);
+    expect_equal("STATUS skew after the restart", 64'(value[STATUS_SKEW_LSB+:2]), 3);
+    finish_traffic(3'b111);
+    expect_clean_counters();
+  endtask
+
   // TEST TABLE
   task automatic run_reset_test(input string name, output logic found);
     found = 1'b1;
@@ -180,6 +249,7 @@
         profile = PROFILE_DEVICE;
         test_sup_stray();
       end
+      "reg_write_corners": test_register_corners();
       default: found = 1'b0;
     endcase
   endtask
