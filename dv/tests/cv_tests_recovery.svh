@@ -1426,9 +1426,56 @@
   endtask
 
   // TEST TABLE
+  // A software rollback written during the halt step of a checkpoint is taken after that
+  // checkpoint's restart, so the checkpoint still reaches its state step.
+  task automatic test_rollback_in_checkpoint();
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] checkpoints;
+    logic [APB_DATA_W-1:0] rollbacks;
+    int unsigned           target;
+    int unsigned           start;
+    int unsigned           state_at;
+    int unsigned           drain_at;
+    logic [3:0]            phase;
+    logic [3:0]            phases[$];
+    start_system(3'b111);
+    repeat (2000) @(negedge clk);
+    reg_read(REG_CNT_CHECKPOINT, checkpoints);
+    reg_read(REG_CNT_ROLLBACK, rollbacks);
+    target = seq_closed + 2;
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_phase(PHASE_HALT, 20_000);
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+
+    // Phases seen while busy, in order
+    start = cycle;
+    do begin
+      reg_read(REG_SEQ_STATUS, value);
+      phase = value[SEQ_STATUS_PHASE_LSB+:4];
+      if (value[SEQ_STATUS_BUSY_BIT] && (phases.size() == 0 || phases[$] != phase))
+        phases.push_back(phase);
+    end while (seq_closed < target && cycle < start + 120_000);
+    expect_true("checkpoint and rollback ended", seq_closed >= target);
+    state_at = phases.size();
+    drain_at = phases.size();
+    foreach (phases[index]) begin
+      if (phases[index] == PHASE_STATE && state_at == phases.size()) state_at = index;
+      if (phases[index] == PHASE_DRAIN && drain_at == phases.size()) drain_at = index;
+    end
+    expect_true("state step of the checkpoint seen", state_at < phases.size());
+    expect_true("drain step of the rollback seen", drain_at < phases.size());
+    expect_true("rollback after the checkpoint's state step", state_at < drain_at);
+    reg_read(REG_CNT_CHECKPOINT, value);
+    expect_true("checkpoint counted", value > checkpoints);
+    reg_expect("one rollback counted", REG_CNT_ROLLBACK, rollbacks + 1);
+    finish_traffic(3'b111);
+    expect_clean_counters();
+  endtask
+
   task automatic run_recovery_test(input string name, output logic found);
     found = 1'b1;
     case (name)
+      "rollback_in_checkpoint": test_rollback_in_checkpoint();
       "retire_lane": begin
         profile = PROFILE_DEVICE;
         test_retire_lane();
