@@ -1912,6 +1912,66 @@
     ev_expect_all_matched();
   endtask
 
+  // LANE_RSP_LOW ON EVERY LANE
+  // Each lane in turn holds RREADY low and then BREADY low, so R and B beats presented then name
+  // that lane and strike it.
+  task automatic ev_force_bready(input int lane, input logic low);
+    case (lane)
+      0: if (low) force g_lane[0].u_core.bready_o = 1'b0; else release g_lane[0].u_core.bready_o;
+      1: if (low) force g_lane[1].u_core.bready_o = 1'b0; else release g_lane[1].u_core.bready_o;
+      default: if (low) force g_lane[2].u_core.bready_o = 1'b0; else release g_lane[2].u_core.bready_o;
+    endcase
+  endtask
+
+  task automatic test_evlog_rsp_low_lanes();
+    int unsigned beats;
+    int unsigned total;
+    int unsigned head;
+    int unsigned wraps;
+    int unsigned drops;
+    logic        shown;
+    void'($urandom(seed));
+    ev_start(600, 110);
+    total = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int unsigned channel = 0; channel < 2; channel++) begin
+        beats = 0;
+        // A low READY breaks AXI at the lane's own port on purpose, so its checker is cleared then
+        @(negedge clk);
+        lane_unchecked[lane] = 1'b1;
+        if (channel == 0) ev_force_rready(lane, 1'b1);
+        else ev_force_bready(lane, 1'b1);
+        // At most 20 beats each, so the records of all six windows fit in the ring
+        for (int unsigned waited = 0; waited < 2000 && beats < 20; waited++) begin
+          @(posedge clk);
+          shown = channel == 0 ? lane_rvalid_o[lane] : lane_bvalid_o[lane];
+          if (shown) begin
+            beats++;
+            ev_expect(EVT_LANE_RSP_LOW, lane, cycle - 8, cycle + 12, "beat with READY low");
+            ev_expect_strike(lane, 5, cycle - 8, cycle + 16, "strike for READY low");
+            ev_resync_lane = lane;
+          end
+          @(negedge clk);
+        end
+        if (channel == 0) ev_force_rready(lane, 1'b0);
+        else ev_force_bready(lane, 1'b0);
+        @(negedge clk);
+        lane_unchecked[lane] = 1'b0;
+        expect_true($sformatf("%s beats presented to lane %0d with READY low (%0d)",
+                              channel == 0 ? "R" : "B", lane, beats), beats != 0);
+        total += beats;
+        repeat (400) @(negedge clk);
+      end
+    end
+    ev_expect_counter("CNT_LANE_RSP", REG_CNT_LANE_RSP, total);
+    finish_traffic(3'b111);
+    ev_ring_state(head, wraps, drops);
+    expect_equal("RING_WRAPS", 64'(wraps), 0);
+    expect_equal("RING_DROPS", 64'(drops), 0);
+    ev_check_ring(0, head, 1'b0, -1);
+    ev_expect_all_matched();
+  endtask
+
   // LANE_RESET
   // One lane stops answering in the state step of a requested checkpoint, so it misses the step,
   // is reset inside the sequence and loaded from the spare slot.
@@ -2234,6 +2294,7 @@
         test_evlog_dropped_rsp();
       end
       "evlog_dmr_rsp_low": test_evlog_dmr_rsp_low();
+      "evlog_rsp_low_lanes": test_evlog_rsp_low_lanes();
       "evlog_lane_reset": test_evlog_lane_reset();
       "evlog_log_overflow": test_evlog_log_overflow();
       "evlog_held_b_error": test_evlog_held_b_error();
