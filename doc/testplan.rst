@@ -148,7 +148,8 @@ Lane time
      - ``cp_offsets_equal`` (two or three equal offsets)
    * - LT-3
      - Offsets and S are loaded from ``LANE_OFFSET`` at every restart.
-     - restart monitor in every run; ``STATUS`` skew read after every boot
+     - restart monitor in every run; ``STATUS`` skew read after every boot;
+       ``reg_write_corners`` 78 (S read before and after a restart that loads new offsets)
      - pass
      - ``cp_offset_change_at_restart`` (an offset differs from the previous restart)
    * - LT-4
@@ -158,8 +159,9 @@ Lane time
      - none
    * - LT-5
      - A write to ``LANE_OFFSET`` while the lanes run changes nothing until the next restart.
-     - not covered, because every test writes the register while the lanes are halted.
-     - not covered
+     - ``reg_write_corners`` 78 (S read after the write and again after the next restart; the
+       restart monitor checks the offsets in use)
+     - pass
      - ``cp_offset_write_running``
 
 Ports
@@ -211,8 +213,10 @@ top-level run, and the lane model bench checks the state port, FLUSH and halted 
    * - LN-1
      - A beat presented while ``lane_rready_i`` or ``lane_bready_i`` is low is taken as
        delivered, and ``LANE_RSP_LOW`` names the lane.
-     - not covered, because the lane models hold both READY signals high.
-     - not covered
+     - ``evlog_rsp_low_lanes`` 514 (each lane holds RREADY low and then BREADY low, by a force on
+       its model; every beat shown then must post ``LANE_RSP_LOW`` for that lane and a strike,
+       and ``CNT_LANE_RSP`` must equal the beats)
+     - pass
      - ``cp_lane_rsp_low`` (per lane, R and B)
    * - LN-2
      - At most 16 reads and 16 writes outstanding, stable payload, no 4 KiB crossing, WRAP of
@@ -375,7 +379,8 @@ Request path
      - ``cp_route_window_edge`` (first and last byte of the window)
    * - RQ-17
      - ``SRAM_BASE`` moves the window; change only while the lanes are halted.
-     - not covered, because no test writes ``SRAM_BASE``.
+     - not covered. ``reg_write_corners`` 78 reads the reset value and writes it back, so the
+       window never moves.
      - not covered
      - ``cp_sram_base_write``
    * - RQ-18
@@ -713,8 +718,9 @@ Triggers and the checkpoint sequence
    * - CK-6
      - A request that arrives during a sequence is taken after its restart, and a request for the
        lane being reset is dropped.
-     - not covered
-     - not covered
+     - ``rollback_in_checkpoint`` 265 (a software rollback); a resync request and a request for
+       the lane being reset are not covered
+     - partial (resync requests)
      - ``cp_request_during_sequence``
    * - CK-7
      - Halt step. A lane that does not report halted within 4,096 cycles has missed the step and
@@ -1170,8 +1176,9 @@ Where recovery meets traffic
      - ``cp_request_during_sequence``
    * - RT-4
      - Rollback request during a checkpoint.
-     - not covered
-     - not covered
+     - ``rollback_in_checkpoint`` 265 (software rollback written in the halt step; the checkpoint
+       reaches its state step first and one rollback is counted)
+     - pass
      - ``cp_rollback_in_checkpoint``
    * - RT-5
      - Two logged writes to one row in one epoch replay with the older old row last.
@@ -1199,9 +1206,10 @@ Resets
    * - RS-2
      - A supervisor request is honored after 4 consecutive synchronized cycles and lasts while
        the request stays high.
-     - ``reset_sup_mid`` 72 and the other supervisor tests (12-cycle requests); shorter pulses and
-       the length are not covered
-     - partial (filter and length)
+     - ``reset_sup_mid`` 72 and the other supervisor tests (12-cycle requests);
+       ``reg_write_corners`` 78 (a 3-cycle request resets nothing, a 4-cycle request is honored);
+       the length of the reset is not covered
+     - partial (length)
      - ``cp_sup_pulse_3``, ``cp_sup_pulse_4``
    * - RS-3
      - A supervisor reset keeps ``RESET_CAUSE`` and the SRAM contents.
@@ -1294,8 +1302,9 @@ Registers
      - A write to a read-only register answers PSLVERR and changes nothing, and byte strobes are
        honored.
      - ``evlog_inject_refusals`` 461 (every read-only register written with its inverted value);
-       byte strobes not covered
-     - partial (strobes)
+       ``reg_write_corners`` 78 (``SCRUB_INTERVAL`` written with one byte strobe at a time and with
+       none)
+     - pass
      - ``cp_apb_ro_write``, ``cp_apb_partial_strobe``
    * - RG-4
      - Reset values and the ``ID`` register.
@@ -1305,8 +1314,9 @@ Registers
      - none
    * - RG-5
      - ``SCRUB_INTERVAL`` below 64 reads back 64, and ``LOG_HIGH_WATER`` above 256 reads back 256.
-     - ``log_high_water`` 281; SRAM ``patrol_share`` (interval 8 acts as 64, at the unit port)
-     - partial (``SCRUB_INTERVAL`` read-back)
+     - ``log_high_water`` 281; SRAM ``patrol_share`` (interval 8 acts as 64, at the unit port);
+       ``reg_write_corners`` 78 (8 reads back 64)
+     - pass
      - ``cp_scrub_floor``
    * - RG-6
      - ``STATUS`` fields: vote mask, skew, HOLD, running, SRAM_READY, full-reset request, DMR.
@@ -1520,7 +1530,7 @@ not from a full top-level run.
        (``ODD_LANE`` with the beat's address) and resynced.
      - ``evlog_selftest`` 401 to 403 (AW, W and AR with a random lane, word and mask)
      - pass
-     - ``cp_inject_beat`` (channel and word)
+     - ``cp_inject_beat`` (per channel)
    * - EL-13
      - An SRAM injection flips one or two bits of the next row write to its row.
      - ``evlog_selftest`` 401 to 403 (the next ring record, read back corrected or

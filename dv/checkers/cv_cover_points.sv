@@ -96,6 +96,8 @@ module cv_cover_points
     input logic       [         LANES-1:0]                  state_odd,
     input logic       [         LANES-1:0]                  retire_req,
     input logic                                             rollback_refused,
+    input logic                                             rollback_req,
+    input logic                                             sram_rollback,
     input logic       [         LANES-1:0]                  members,
     input logic                                             boot,
     input logic                                             timer_due,
@@ -227,15 +229,25 @@ module cv_cover_points
   assign irq_status_rise = irq_status & ~irq_status_q;
   assign phase_read = apb_read && paddr == REG_SEQ_STATUS;
 
-  // STATE REQUESTS IN FLIGHT ON LANE 0
-  logic [STATE_COUNT_W-1:0] state_open_q;
+  // STATE REQUESTS IN FLIGHT
+  logic [LANES-1:0][STATE_COUNT_W-1:0] state_open_q;
+  logic                                state_eight_open;
 
   always_ff @(posedge clk) begin
-    if (!rst_ni || lane_reset[0]) begin
-      state_open_q <= '0;
-    end else begin
-      state_open_q <= state_open_q + STATE_COUNT_W'(lane_state_req_valid[0]) -
-          STATE_COUNT_W'(lane_state_rsp_valid[0]);
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (!rst_ni || lane_reset[lane]) begin
+        state_open_q[lane] <= '0;
+      end else begin
+        state_open_q[lane] <= state_open_q[lane] + STATE_COUNT_W'(lane_state_req_valid[lane]) -
+            STATE_COUNT_W'(lane_state_rsp_valid[lane]);
+      end
+    end
+  end
+
+  always_comb begin
+    state_eight_open = 1'b0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      state_eight_open |= state_open_q[lane] == STATE_COUNT_W'(STATE_IN_FLIGHT);
     end
   end
 
@@ -340,8 +352,7 @@ module cv_cover_points
   `CV_COVER(cp_lane_rsp_low_b_l2, lane_bvalid[2] && !lane_bready[2])
 
   cp_state_eight_in_flight :
-  cover property (@(posedge clk) disable iff (!rst_ni)
-      state_open_q == STATE_COUNT_W'(STATE_IN_FLIGHT));
+  cover property (@(posedge clk) disable iff (!rst_ni) state_eight_open);
 
   // REQUEST PATH
   cp_grant_in_flush :
@@ -626,10 +637,12 @@ module cv_cover_points
   logic                             missed_seen_q;
   logic       [FLUSH_COUNT_W-1:0]   flush_writes_q;
   logic       [        LANES-1:0]   members_q;  // lanes in the vote when the sequence began
+  logic                             hold_q;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
       phase_q <= PHASE_BOOT;
+      hold_q <= 1'b0;
       phase_age_q <= '0;
       full_reset_q <= 1'b0;
       in_rollback_q <= 1'b0;
@@ -639,6 +652,7 @@ module cv_cover_points
       members_q <= '0;
     end else begin
       phase_q <= seq_phase;
+      hold_q <= hold;
       full_reset_q <= full_reset_req;
       if (phase_q == PHASE_RUN && seq_phase != PHASE_RUN) begin
         members_q <= members;
@@ -974,6 +988,9 @@ module cv_cover_points
   `CV_COVER(cp_slot_ue, seq_phase == PHASE_LOAD && full_reset_rise)
   `CV_COVER(cp_rollback_lane_lost, in_rollback_q && restart && (members_q & ~members) != '0)
   `CV_COVER(cp_irq_replayed, irq_replay && irq_delivered_q)
+  `CV_COVER(cp_trigger_rollback_hold, hold && !hold_q)
+  `CV_COVER(cp_trigger_rollback_watchdog, rollback_req)
+  `CV_COVER(cp_trigger_rollback_refused_w, sram_rollback)
 
   // HOLD BUFFER
   `CV_COVER(cp_device_write_held, held_commit_q && hold_drained && !hold_drained_q)
@@ -1215,6 +1232,8 @@ bind cv_top cv_cover_points #(
     .state_odd           (recover.state_odd),
     .retire_req          (recover.retire_req),
     .rollback_refused    (recover.rollback_refused),
+    .rollback_req        (recover.rollback_req),
+    .sram_rollback       (drain.sram_rollback),
     .members             (u_sequencer.control_q.members),
     .boot                (u_sequencer.control_q.boot),
     .timer_due           (u_sequencer.timer_due),
