@@ -2136,8 +2136,11 @@ counters (``dv/coverage.vlt``), apart from the cover points. We count as follows
   ``cv_top``, so only top-level runs count it.
 
 The target fails when lines or branches fall below 90% after the exclusions, when a test fails,
-when a run leaves no coverage file, or when an exclusion matches no counted point. Cover points
-that were not hit are listed by name and do not fail the target.
+when a run leaves no coverage file, or when an exclusion matches no counted point. It also fails
+on a cover point that no run hit, unless ``dv/cover_point_exclusions.txt`` lists it, and on a
+cover point name in the cover-point column of the tables above that is not written. A name is
+written when a point carries it or when points carry it with a case appended (``cp_rung`` as
+``cp_rung_l0_1`` to ``cp_rung_l2_3``).
 
 Exclusions
 ~~~~~~~~~~
@@ -2148,6 +2151,12 @@ three ranges are the bodies of register-map functions whose counters Verilator n
 ``cv_regfile`` are called only with an unrolled loop index and fold to constants, and
 ``config_width`` in ``cv_reg_inject`` is called from a continuous assignment, where its ``default``
 arm reads zero although it is taken from reset on. They remove 58 lines and 8 branches.
+
+``dv/cover_point_exclusions.txt`` holds one cover point per line with the reason it cannot be hit,
+in at least three words. A listed point that is hit, or a listed name that no point carries,
+fails the target, so an entry cannot outlive its reason. One point is listed:
+``cp_counter_saturate``, because a counter saturates only after 2^32 - 1 events of its kind, far
+more than any simulated run gives. The saturation rule of RG-9 therefore stays unchecked.
 
 Results
 ~~~~~~~
@@ -2231,58 +2240,79 @@ Every other RTL file reaches 100% of its lines and branches. The files below mis
 Cover points
 ~~~~~~~~~~~~
 
-Of the 151 cover point names in the tables above, 68 are written, as 128 points, because the
+The cover-point column of the tables above names 164 cover points, counting a case named on its
+own (such as ``cp_irq_line_15``) as a name. 121 of them are written, as 222 points, because the
 per-lane, per-channel, per-kind and per-value names are split into one point per case (for example
-``cp_vote_odd_lane_w_l1``). The 35 points that no run hit are the following.
+``cp_vote_odd_lane_w_l1`` or ``cp_record_code_strike``). The results table above counts the 128
+points that were written at the time of that run.
 
-- Rules the tables already list as not covered or partial: five of the six ``cp_lane_rsp_low``
-  points (all but R in lane 2), ``cp_offset_write_running``, ``cp_offset_change_at_restart``,
-  ``cp_sram_base_write``, ``cp_apb_partial_strobe``, ``cp_scrub_floor``, ``cp_sup_pulse_3`` and
-  ``_4``, ``cp_request_during_sequence``, ``cp_request_during_rollback``,
-  ``cp_rollback_in_checkpoint``, ``cp_hold_in_checkpoint`` and ``cp_handoff_in_replay``.
-- Cases that only a unit bench reaches: ``cp_long_write``, ``cp_handoff_not_ready``, four of the
-  six ``cp_burst_kind_len`` cases (FIXED of 1 and 16 beats, WRAP of 2 and 16) and
-  ``cp_exclusive``. The cover points see lane 0 of the top level only.
-- Cases no test reaches: ``cp_vote_no_majority_aw`` and ``_w`` (only AR was hit),
-  ``cp_hold_null_beat`` at the egress port, ``cp_state_eight_in_flight``,
-  ``cp_read_ce_check_bit_code`` and ``_c8``, ``cp_decode_outcome_position``,
-  ``cp_phase_seen_commit``, ``_drain`` and ``_load``, and ``cp_access_first_cycle_b_sup`` (a B in
-  the first cycle after a supervisor reset).
+The 222 points have not been through a full ``make test``. We ran 111 of the 113 test names of
+``dv/tests/tests.list``, each on its first seed, on counting builds of the top-level testbench,
+together with the three tests added for these points (``reg_write_corners`` 78,
+``rollback_in_checkpoint`` 265 and ``evlog_rsp_low_lanes`` 514). Every run passed. 182 of the 222
+points were hit in at least one of them. The 40 that were not are the following.
 
-The 83 names that are not written need state that the top-level ports, event records and status
-do not show. They are listed here by what they need.
+- Listed as unreachable: ``cp_counter_saturate`` (see Exclusions).
+- Reached only by a test that was not run on a counting build here: ``cp_recovery_dirty_32k``,
+  which counts 512 flush write-backs of lane 0 in one sequence and needs ``recovery_ext`` on the
+  32 KiB build.
+- Stimulus that no top-level test gives. The lane models issue no exclusive access and no FIXED
+  burst, and WRAP only for 4-beat line fills, so ``cp_exclusive`` and the FIXED 1 and 16 and WRAP 2
+  and 16 cases of ``cp_burst_kind_len`` need a change of the lane model. The same holds for
+  ``cp_long_write`` (a device write over 64 beats in DMR), ``cp_system_area_write`` and
+  ``cp_route_window_edge_last`` (an INCR burst that ends on the last byte of the window).
+- Rules the tables list as not covered or partial: ``cp_request_during_sequence``,
+  ``cp_request_during_rollback``, ``cp_hold_in_checkpoint``, ``cp_drain_timeout``, ``cp_restart_wait_timeout``, ``cp_slot_ue``,
+  ``cp_slot_write_error``, ``cp_state_too_few``, ``cp_rollback_lane_lost``, ``cp_irq_replayed``,
+  ``cp_counter_write_with_event``, ``cp_irq_clear_with_event``, ``cp_handoff_in_replay``,
+  ``cp_handoff_not_ready`` and ``cp_retire_mid_burst``.
+- Cases that no test reaches although the rule is covered otherwise: ``cp_vote_no_majority_aw``
+  and ``_w`` (only AR is hit), ``cp_decode_outcome_position``, ``cp_read_ce_check_bit_code`` and
+  ``_c8``, ``cp_read_ue_in_burst``, ``cp_mbu_with_ue``, ``cp_discard_with_committed``,
+  ``cp_rejoin``, ``cp_grant_first_cycle_after_flush``, ``cp_phase_seen_commit``,
+  ``cp_sup_reset_queue_full``, ``cp_sup_reset_stray_other_id``,
+  ``cp_trigger_rollback_refused_w`` and ``cp_access_first_cycle_b_sup``.
 
-- The internal queues, counts and arbitration of one unit, best written in that unit's checker:
-  ``cp_grant_full_boundary``, ``cp_grant_w_sram_boundary``, ``cp_order_table_16``,
-  ``cp_over_limit_wait``, ``cp_hold_null_at_full_queue``, ``cp_vote_check_bits_only``,
-  ``cp_vote_majority_no_beat``, ``cp_route_window_edge``, ``cp_r_contest``, ``cp_r_buffer_pass``,
-  ``cp_b_two_ready``, ``cp_outbound_r_corrected``, ``cp_held_aw_ahead_of_w``,
-  ``cp_held_waits_direct_b``, ``cp_direct_waits_held``, ``cp_posted_okay_waits``,
-  ``cp_early_release_slots``, ``cp_early_release_beats``, ``cp_hold_64_beats``,
-  ``cp_held_beat_ue``, ``cp_discard_with_committed``, ``cp_device_write_held``,
-  ``cp_patrol_overdue``, ``cp_patrol_same_row``, ``cp_patrol_wrap``, ``cp_idle_with_patrol``,
+Until each of them is hit, written out of the plan with its reason or listed as unreachable,
+``make coverage`` fails.
+
+Several points read the rule through what the ports, status and event records show, and are
+narrower or wider than the rule as follows.
+
+- ``cp_lane_outstanding_16``, ``cp_w_before_aw``, ``cp_r_interleave``, ``cp_read_ue_in_burst``,
+  ``cp_route_window_edge``, ``cp_system_area_write``, ``cp_over_limit_wait`` and the burst and
+  exclusive points watch lane 0 only.
+- ``cp_record_code`` is taken where events enter the log, before the queue, so an event dropped
+  at a full queue also counts.
+- ``cp_slot_ue``, ``cp_state_too_few``, ``cp_drain_timeout`` and ``cp_restart_wait_timeout`` are
+  the full-reset request rising in the load, state, drain or restart step, the last two only after
+  4,096 and 65,536 cycles in the step. ``cp_rollback_refused`` is the full-reset request rising
+  while the rollback window is closed or the epoch is unrecoverable or output-committed.
+- ``cp_early_release_slots`` and ``_beats`` are an output commit in DMR with 16 writes held, or
+  with fewer (so the beats ran out). ``cp_hold_null_at_full_queue`` is HOLD with the device W
+  queue full, and ``cp_grant_full_boundary`` a lane 0 beat refused with 8 in the device queue.
+- ``cp_inject_beat`` is split per channel, not per word.
+
+The names that are not written need state that the top-level ports, event records and status do
+not show, or cycle arithmetic that the scoreboard holds. They are listed here by what they need.
+
+- The internal queues, counts and arbitration of one unit: ``cp_order_table_16``,
+  ``cp_vote_check_bits_only``, ``cp_vote_majority_no_beat``, ``cp_r_contest``,
+  ``cp_r_buffer_pass``, ``cp_b_two_ready``, ``cp_outbound_r_corrected``,
+  ``cp_held_aw_ahead_of_w``, ``cp_held_waits_direct_b``, ``cp_direct_waits_held``,
+  ``cp_posted_okay_waits``, ``cp_held_beat_ue``, ``cp_patrol_overdue``, ``cp_patrol_same_row``,
+  ``cp_patrol_wrap``, ``cp_idle_with_patrol``, ``cp_bank_conflict``,
   ``cp_same_row_back_to_back``, ``cp_writeback_dropped``, ``cp_read_write_overlap``,
-  ``cp_system_area_write``, ``cp_partial_on_ue``, ``cp_full_write_on_ue``, ``cp_mbu_with_ue``,
-  ``cp_read_ue_in_burst``, ``cp_handoff_two_banks``, ``cp_replay_behind_lane_write``,
-  ``cp_row_logged_twice``, ``cp_wrap_reenters_row``, ``cp_zero_strobe_row``, ``cp_log_old_ue``,
-  ``cp_log_events_same_cycle``, ``cp_replay_ce``, ``cp_counter_saturate``,
-  ``cp_counter_write_with_event``, ``cp_events_same_cycle``, ``cp_irq_clear_with_event``,
-  ``cp_last_event_two_sources``.
-- The sequencer's timers, step records and slot checks: ``cp_ckpt_timer``, ``cp_drain_timeout``,
-  ``cp_restart_wait_timeout``, ``cp_slot_ue``, ``cp_slot_write_error``, ``cp_state_too_few``,
-  ``cp_stale_halted``, ``cp_missed_twice``, ``cp_rollback_lane_lost``, ``cp_rollback_refused``,
-  ``cp_boot_failure``, ``cp_flush_with_reset_lane``, ``cp_rejoin``, ``cp_retire_mid_burst``,
-  ``cp_sup_reset_mid_burst``, ``cp_sup_reset_reads_open``, ``cp_sup_reset_queue_full``.
-- Cycle arithmetic against t, S, A or R, which the scoreboard and the lane-time checker hold:
-  ``cp_latency_idle``, ``cp_latency_behind_stall``, ``cp_latency_exception_held``,
-  ``cp_device_beat_beside_sram``, ``cp_grant_r_plus_2``, ``cp_grant_first_cycle_after_flush``,
-  ``cp_w_grant_at_t_s_2``, ``cp_w_grant_after_aw_stall``, ``cp_irq_d_equals_h``,
-  ``cp_irq_edges_merged``, ``cp_irq_replayed``.
-- Transactions followed by ID or by lane program, which a monitor and not a property holds:
-  ``cp_same_id_sram_then_device``, ``cp_r_interleave``, ``cp_lane_outstanding_16``,
-  ``cp_w_before_aw``, ``cp_recovery_dirty_32k``.
-- An upset placed by the testbench or a run that does not exist: ``cp_irq_sync_upset``,
-  ``cp_sup_filter_upset``, ``cp_classify_upset_site``.
+  ``cp_partial_on_ue``, ``cp_full_write_on_ue``, ``cp_handoff_two_banks``,
+  ``cp_replay_behind_lane_write``, ``cp_row_logged_twice``, ``cp_wrap_reenters_row``,
+  ``cp_zero_strobe_row``, ``cp_log_old_ue``, ``cp_log_events_same_cycle`` and ``cp_replay_ce``.
+- Cycle arithmetic against t, S, A or R: ``cp_latency_idle``, ``cp_latency_behind_stall``,
+  ``cp_latency_exception_held``, ``cp_device_beat_beside_sram``, ``cp_grant_r_plus_2``,
+  ``cp_w_grant_at_t_s_2``, ``cp_w_grant_after_aw_stall``, ``cp_irq_d_equals_h`` and
+  ``cp_irq_edges_merged``.
+- Reads followed by ID across destinations: ``cp_same_id_sram_then_device``.
+- An upset placed by the testbench: ``cp_irq_sync_upset``, ``cp_sup_filter_upset`` and
+  ``cp_classify_upset_site``.
 
 Mutants
 -------
