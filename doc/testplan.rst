@@ -2246,16 +2246,15 @@ per-lane, per-channel, per-kind and per-value names are split into one point per
 ``cp_vote_odd_lane_w_l1`` or ``cp_record_code_strike``). The results table above counts the 128
 points that were written at the time of that run.
 
-The 222 points have not been through a full ``make test``. We ran 111 of the 113 test names of
-``dv/tests/tests.list``, each on its first seed, on counting builds of the top-level testbench,
-together with the three tests added for these points (``reg_write_corners`` 78,
-``rollback_in_checkpoint`` 265 and ``evlog_rsp_low_lanes`` 514). Every run passed. 182 of the 222
-points were hit in at least one of them. The 40 that were not are the following.
+The 222 points have not been through a full ``make test``. We ran the first seed of each of the
+113 test names of ``dv/tests/tests.list`` on the counting top-level build, three of them added
+for these points (``reg_write_corners`` 78, ``rollback_in_checkpoint`` 265 and
+``evlog_rsp_low_lanes`` 514), and ``recovery_ext`` 201 on the 32 KiB build. The runs were made
+while the points were being written, so some ran on a build that held fewer points. Every run
+passed, and 183 of the 222 points were hit in at least one of them. The 39 that were not are the
+following.
 
 - Listed as unreachable: ``cp_counter_saturate`` (see Exclusions).
-- Reached only by a test that was not run on a counting build here: ``cp_recovery_dirty_32k``,
-  which counts 512 flush write-backs of lane 0 in one sequence and needs ``recovery_ext`` on the
-  32 KiB build.
 - Stimulus that no top-level test gives. The lane models issue no exclusive access and no FIXED
   burst, and WRAP only for 4-beat line fills, so ``cp_exclusive`` and the FIXED 1 and 16 and WRAP 2
   and 16 cases of ``cp_burst_kind_len`` need a change of the lane model. The same holds for
