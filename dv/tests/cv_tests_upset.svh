@@ -52,18 +52,19 @@
     script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
   endtask
 
-  task automatic test_three_differ(input logic committed);
+  task automatic test_three_differ(input logic committed, input channel_e channel = CHAN_AR);
     logic [APB_DATA_W-1:0] value;
     int unsigned ar_before;
     int unsigned aw_before;
     load_three_differ_script(committed);
 
-    // The first AR after the boot is the first device load of the script
+    // The first AR after the boot is the first device load of the script, and the first AW and
+    // W beat are those of its first SRAM store
     fork
       start_system(3'b111);
-      g_lane[0].u_upset.beat_upset(UPSET_FLIP, CHAN_AR, 0, AXI_DATA_W'(48'h40));
-      g_lane[1].u_upset.beat_upset(UPSET_FLIP, CHAN_AR, 0, AXI_DATA_W'(48'h80));
-      g_lane[2].u_upset.beat_upset(UPSET_FLIP, CHAN_AR, 0, AXI_DATA_W'(48'h100));
+      g_lane[0].u_upset.beat_upset(UPSET_FLIP, channel, 0, AXI_DATA_W'(48'h40));
+      g_lane[1].u_upset.beat_upset(UPSET_FLIP, channel, 0, AXI_DATA_W'(48'h80));
+      g_lane[2].u_upset.beat_upset(UPSET_FLIP, channel, 0, AXI_DATA_W'(48'h100));
     join
     ar_before = egress_ar_count;
     aw_before = egress_aw_count;
@@ -607,6 +608,14 @@
       "three_differ": begin
         profile = PROFILE_SCRIPT;
         test_three_differ(1'b0);
+      end
+      "three_differ_aw": begin
+        profile = PROFILE_SCRIPT;
+        test_three_differ(1'b0, CHAN_AW);
+      end
+      "three_differ_w": begin
+        profile = PROFILE_SCRIPT;
+        test_three_differ(1'b0, CHAN_W);
       end
       "three_differ_committed": begin
         profile = PROFILE_SCRIPT;
