@@ -321,7 +321,8 @@ Request path
    * - RQ-9
      - No two agree: nothing is released, HOLD and ``NO_MAJORITY``. In DMR a mismatch gives HOLD
        and ``DMR_MISMATCH``.
-     - voter bench HOLD run (two different W copies) and DMR run; ``three_differ`` 51
+     - voter bench HOLD run (two different W copies) and DMR run; ``three_differ`` 51 (AR),
+       ``three_differ_aw`` 56 and ``three_differ_w`` 57 (the first AW or W beat of an SRAM store)
      - pass
      - ``cp_vote_no_majority`` (per channel), ``cp_vote_dmr_mismatch``
    * - RQ-10
@@ -2247,12 +2248,13 @@ per-lane, per-channel, per-kind and per-value names are split into one point per
 points that were written at the time of that run.
 
 The 222 points have not been through a full ``make test``. We ran the first seed of each of the
-113 test names of ``dv/tests/tests.list`` on the counting top-level build, three of them added
-for these points (``reg_write_corners`` 78, ``rollback_in_checkpoint`` 265 and
-``evlog_rsp_low_lanes`` 514), and ``recovery_ext`` 201 on the 32 KiB build. The runs were made
-while the points were being written, so some ran on a build that held fewer points. Every run
-passed, and 183 of the 222 points were hit in at least one of them. The 39 that were not are the
-following.
+115 test names of ``dv/tests/tests.list`` on the counting top-level build, five of them added
+for these points (``reg_write_corners`` 78, ``rollback_in_checkpoint`` 265,
+``evlog_rsp_low_lanes`` 514, ``three_differ_aw`` 56 and ``three_differ_w`` 57), and
+``recovery_ext`` 201 on the 32 KiB build. The runs were made while the points were being written,
+so some ran on a build that held fewer points, and a point whose definition changed counts only
+from runs of its final form. Every run passed, and 186 of the 222 points were hit in at least one
+of them. The 36 that were not are the following.
 
 - Listed as unreachable: ``cp_counter_saturate`` (see Exclusions).
 - Stimulus that no top-level test gives. The lane models issue no exclusive access and no FIXED
@@ -2265,10 +2267,8 @@ following.
   ``cp_slot_write_error``, ``cp_state_too_few``, ``cp_rollback_lane_lost``, ``cp_irq_replayed``,
   ``cp_counter_write_with_event``, ``cp_irq_clear_with_event``, ``cp_handoff_in_replay``,
   ``cp_handoff_not_ready`` and ``cp_retire_mid_burst``.
-- Cases that no test reaches although the rule is covered otherwise: ``cp_vote_no_majority_aw``
-  and ``_w`` (only AR is hit), ``cp_decode_outcome_position``, ``cp_read_ce_check_bit_code`` and
-  ``_c8``, ``cp_read_ue_in_burst``, ``cp_mbu_with_ue``, ``cp_discard_with_committed``,
-  ``cp_rejoin``, ``cp_grant_first_cycle_after_flush``, ``cp_phase_seen_commit``,
+- Cases that no test reaches although the rule is covered otherwise: ``cp_decode_outcome_position``, ``cp_read_ce_check_bit_code`` and
+  ``_c8``, ``cp_read_ue_in_burst``, ``cp_mbu_with_ue``, ``cp_rejoin``, ``cp_grant_first_cycle_after_flush``, ``cp_phase_seen_commit``,
   ``cp_sup_reset_queue_full``, ``cp_sup_reset_stray_other_id``,
   ``cp_trigger_rollback_refused_w`` and ``cp_access_first_cycle_b_sup``.
 
@@ -2291,6 +2291,10 @@ narrower or wider than the rule as follows.
   with fewer (so the beats ran out). ``cp_hold_null_at_full_queue`` is HOLD with the device W
   queue full, and ``cp_grant_full_boundary`` a lane 0 beat refused with 8 in the device queue.
 - ``cp_inject_beat`` is split per channel, not per word.
+- ``cp_discard_with_committed`` is a discard of held writes in an epoch whose commit found held
+  writes, because committed writes must drain before any discard.
+- ``cp_trigger_rollback_watchdog`` is the sequencer's rollback request for a fault that names no
+  lane, taken only without HOLD, because that request also rises in runs that hold.
 
 The names that are not written need state that the top-level ports, event records and status do
 not show, or cycle arithmetic that the scoreboard holds. They are listed here by what they need.

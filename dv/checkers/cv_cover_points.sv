@@ -782,13 +782,20 @@ module cv_cover_points
   // HOLD BUFFER HISTORY
   logic held_commit_q;
   logic hold_drained_q;
+  logic committed_epoch_q;  // the last commit found held writes
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
       held_commit_q  <= 1'b0;
       hold_drained_q <= 1'b1;
+      committed_epoch_q <= 1'b0;
     end else begin
       hold_drained_q <= hold_drained;
+      if (hold_commit) begin
+        committed_epoch_q <= held_writes != '0;
+      end else if (hold_discard) begin
+        committed_epoch_q <= 1'b0;
+      end
       if (hold_commit && held_writes != '0) begin
         held_commit_q <= 1'b1;
       end else if (hold_drained && !hold_drained_q) begin
@@ -989,12 +996,15 @@ module cv_cover_points
   `CV_COVER(cp_rollback_lane_lost, in_rollback_q && restart && (members_q & ~members) != '0)
   `CV_COVER(cp_irq_replayed, irq_replay && irq_delivered_q)
   `CV_COVER(cp_trigger_rollback_hold, hold && !hold_q)
-  `CV_COVER(cp_trigger_rollback_watchdog, rollback_req)
+  // The no-lane rollback request also rises in runs that hold, so only one without HOLD counts.
+  `CV_COVER(cp_trigger_rollback_watchdog, rollback_req && !hold)
   `CV_COVER(cp_trigger_rollback_refused_w, sram_rollback)
 
   // HOLD BUFFER
   `CV_COVER(cp_device_write_held, held_commit_q && hold_drained && !hold_drained_q)
-  `CV_COVER(cp_discard_with_committed, hold_discard && !hold_drained)
+  // Committed writes drain before the discard, so the case is a discard of uncommitted writes
+  // that were held behind committed ones.
+  `CV_COVER(cp_discard_with_committed, hold_discard && committed_epoch_q && held_writes != '0)
   `CV_COVER(cp_early_release_slots, dmr && hold_output_commit &&
       held_writes == (HOLD_WRITE_IDX_W + 1)'(HOLD_WRITES))
   `CV_COVER(cp_early_release_beats, dmr && hold_output_commit &&
