@@ -2253,8 +2253,8 @@ for these points (``reg_write_corners`` 78, ``rollback_in_checkpoint`` 265,
 ``evlog_rsp_low_lanes`` 514, ``three_differ_aw`` 56 and ``three_differ_w`` 57), and
 ``recovery_ext`` 201 on the 32 KiB build. The runs were made while the points were being written,
 so some ran on a build that held fewer points, and a point whose definition changed counts only
-from runs of its final form. Every run passed, and 186 of the 222 points were hit in at least one
-of them. The 36 that were not are the following.
+from runs of its final form. Every run passed, and 187 of the 222 points were hit in at least one
+of them. The 35 that were not are the following.
 
 - Listed as unreachable: ``cp_counter_saturate`` (see Exclusions).
 - Stimulus that no top-level test gives. The lane models issue no exclusive access and no FIXED
@@ -2268,7 +2268,7 @@ of them. The 36 that were not are the following.
   ``cp_counter_write_with_event``, ``cp_irq_clear_with_event``, ``cp_handoff_in_replay``,
   ``cp_handoff_not_ready`` and ``cp_retire_mid_burst``.
 - Cases that no test reaches although the rule is covered otherwise: ``cp_decode_outcome_position``, ``cp_read_ce_check_bit_code`` and
-  ``_c8``, ``cp_read_ue_in_burst``, ``cp_mbu_with_ue``, ``cp_rejoin``, ``cp_grant_first_cycle_after_flush``, ``cp_phase_seen_commit``,
+  ``_c8``, ``cp_read_ue_in_burst``, ``cp_mbu_with_ue``, ``cp_grant_first_cycle_after_flush``, ``cp_phase_seen_commit``,
   ``cp_sup_reset_queue_full``, ``cp_sup_reset_stray_other_id``,
   ``cp_trigger_rollback_refused_w`` and ``cp_access_first_cycle_b_sup``.
 

@@ -620,6 +620,7 @@ module cv_cover_points
   cover property (@(posedge clk) disable iff (!rst_ni) apb_write && paddr == REG_CTRL && $countones(
       pwdata[LANES-1:0]
   ) < 2);
+
   // PHASE HISTORY
   localparam int unsigned PHASE_AGE_W = 18;
   localparam int unsigned FLUSH_COUNT_W = 12;
@@ -963,7 +964,7 @@ module cv_cover_points
     end
   end
 
-  // LATENCY, EGRESS AND LANE PORTS
+  // LANE PORTS
   `CV_COVER(cp_lane_outstanding_16_reads, lane_reads_q == OPEN_W'(16))
   `CV_COVER(cp_lane_outstanding_16_writes, lane_writes_q == OPEN_W'(16))
   `CV_COVER(cp_w_before_aw, lane_wvalid[0] && aw_ahead_q <= 0 && !(lane_awvalid[0] && lane_awready[0]))
@@ -984,7 +985,8 @@ module cv_cover_points
   `CV_COVER(cp_missed_twice, step_missed != '0 && ($countones(step_missed) > 1 || missed_seen_q))
   `CV_COVER(cp_slot_write_error, slot_error)
   `CV_COVER(cp_boot_failure, boot && full_reset_rise)
-  `CV_COVER(cp_rejoin, rejoin_q && recovering && lane_reset_rise != '0)
+  // A retired lane stays in reset, so it joins when its reset falls inside the sequence.
+  `CV_COVER(cp_rejoin, rejoin_q && recovering && (lane_reset_q & ~lane_reset) != '0)
   `CV_COVER(cp_stale_halted, stale_halted)
   `CV_COVER(cp_rollback_refused, full_reset_rise &&
       (rollback_refused || epoch_unrecoverable || epoch_output_committed))
