@@ -2258,19 +2258,22 @@ of them. The 35 that were not are the following.
 
 - Listed as unreachable: ``cp_counter_saturate`` (see Exclusions).
 - Stimulus that no top-level test gives. The lane models issue no exclusive access and no FIXED
-  burst, and WRAP only for 4-beat line fills, so ``cp_exclusive`` and the FIXED 1 and 16 and WRAP 2
-  and 16 cases of ``cp_burst_kind_len`` need a change of the lane model. The same holds for
-  ``cp_long_write`` (a device write over 64 beats in DMR), ``cp_system_area_write`` and
-  ``cp_route_window_edge_last`` (an INCR burst that ends on the last byte of the window).
+  burst, and WRAP only for 4-beat line fills, so ``cp_exclusive`` and the FIXED 1 and 16 and WRAP
+  2 and 16 cases of ``cp_burst_kind_len`` need a change of the lane model. ``cp_long_write`` (a
+  device write over 64 beats in DMR), ``cp_system_area_write`` and ``cp_route_window_edge_last``
+  (an INCR burst that ends on the last byte of the window) need directed tests that no list holds.
 - Rules the tables list as not covered or partial: ``cp_request_during_sequence``,
-  ``cp_request_during_rollback``, ``cp_hold_in_checkpoint``, ``cp_drain_timeout``, ``cp_restart_wait_timeout``, ``cp_slot_ue``,
-  ``cp_slot_write_error``, ``cp_state_too_few``, ``cp_rollback_lane_lost``, ``cp_irq_replayed``,
-  ``cp_counter_write_with_event``, ``cp_irq_clear_with_event``, ``cp_handoff_in_replay``,
-  ``cp_handoff_not_ready`` and ``cp_retire_mid_burst``.
-- Cases that no test reaches although the rule is covered otherwise: ``cp_decode_outcome_position``, ``cp_read_ce_check_bit_code`` and
-  ``_c8``, ``cp_read_ue_in_burst``, ``cp_mbu_with_ue``, ``cp_grant_first_cycle_after_flush``, ``cp_phase_seen_commit``,
-  ``cp_sup_reset_queue_full``, ``cp_sup_reset_stray_other_id``,
-  ``cp_trigger_rollback_refused_w`` and ``cp_access_first_cycle_b_sup``.
+  ``cp_request_during_rollback``, ``cp_hold_in_checkpoint``, ``cp_drain_timeout``,
+  ``cp_restart_wait_timeout``, ``cp_slot_ue``, ``cp_slot_write_error``, ``cp_state_too_few``,
+  ``cp_rollback_lane_lost``, ``cp_irq_replayed``, ``cp_counter_write_with_event``,
+  ``cp_irq_clear_with_event`` and ``cp_handoff_in_replay``.
+- Cases that no top-level test reaches although the rule is covered otherwise:
+  ``cp_decode_outcome_position``, ``cp_read_ce_check_bit_code`` and ``_c8``,
+  ``cp_read_ue_in_burst``, ``cp_mbu_with_ue``, ``cp_grant_first_cycle_after_flush``,
+  ``cp_phase_seen_commit``, ``cp_retire_mid_burst``, ``cp_handoff_not_ready`` (reached in the undo
+  bench, which binds no cover points), ``cp_sup_reset_queue_full``,
+  ``cp_sup_reset_stray_other_id``, ``cp_trigger_rollback_refused_w`` and
+  ``cp_access_first_cycle_b_sup``.
 
 Until each of them is hit, written out of the plan with its reason or listed as unreachable,
 ``make coverage`` fails.
