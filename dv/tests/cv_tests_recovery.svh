@@ -548,6 +548,29 @@
     expect_equal("device writes out of program order", 64'(order_errors), 0);
   endtask
 
+  // In DMR a device write of more than 64 beats goes out directly, without ID bit 4.
+  task automatic test_long_write_dmr();
+    localparam int unsigned LONG_BEATS = 80;
+    int unsigned long_seen;
+    script_op(0, OP_DELAY, 0, 0, 0, 0, 16'd4000);
+    script_op(1, OP_DEV_BURST_WR, 4'd2, DEV_BASE + 48'h800, 8'(LONG_BEATS - 1), 3'd4, 0);
+    script_op(2, OP_FENCE, 0, 0, 0, 0, 0);
+    start_system(3'b111);
+    retire_lanes(3'b110);
+    long_seen = 0;
+    while (long_seen == 0 && cycle < cycle_limit - 10_000) begin
+      @(negedge clk);
+      if (m_awvalid_o && m_awready_i && m_awlen_o == AXI_LEN_W'(LONG_BEATS - 1)) begin
+        long_seen = 1;
+        expect_true("long write leaves without ID bit 4", !m_awid_o[EGRESS_ID_W-1]);
+      end
+    end
+    expect_true("long write seen at the egress port", long_seen != 0);
+    wait_done(3'b110, 200);
+    expect_single_release();
+    expect_equal("device writes out of program order", 64'(order_errors), 0);
+  endtask
+
   // Lane 0 is retired and the lanes write the device. Lane 0 is enabled again, a checkpoint
   // commits the held writes, and the device holds off their B. The lanes stay halted until the
   // last B, and the first voted write follows the held ones.
@@ -1506,6 +1529,10 @@
       "held_write_after_retire": begin
         profile = PROFILE_SCRIPT;
         test_held_write_after_retire();
+      end
+      "long_write_dmr": begin
+        profile = PROFILE_SCRIPT;
+        test_long_write_dmr();
       end
       "dmr_to_tmr_drain": begin
         profile = PROFILE_SCRIPT;
