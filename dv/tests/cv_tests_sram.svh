@@ -104,6 +104,30 @@
     expect_clean_counters();
   endtask
 
+  // SYSTEM AREA
+  // A lane write to the last 16 bytes of the window, which lie in the system area, answers
+  // SLVERR and leaves both codewords there as they were.
+  task automatic test_system_area_write();
+    localparam logic [AXI_ADDR_W-1:0] LAST_BEAT = SRAM_BASE + AXI_ADDR_W'(SRAM_BYTES - 16);
+    logic [1:0][ECC_CODE_W-1:0] raw_before;
+    logic [1:0][ECC_CODE_W-1:0] raw_after;
+    script_op(0, OP_DELAY, 0, 0, 0, 0, 16'd4000);
+    script_op(1, OP_NC_STORE, 4'd1, LAST_BEAT, 0, 3'd4, 0);
+    script_op(2, OP_FENCE, 0, 0, 0, 0, 0);
+    start_system(3'b111);
+    for (int word = 0; word < 2; word++)
+      for (int b = 0; b < ECC_CODE_W; b++)
+        raw_before[word][b] = sram_bit(LAST_BEAT + AXI_ADDR_W'(word * 8), b);
+    expect_equal("no SLVERR before the first read", 64'(g_lane[0].u_core.slverr_writes), 0);
+    finish_traffic(3'b111);
+    for (int word = 0; word < 2; word++)
+      for (int b = 0; b < ECC_CODE_W; b++)
+        raw_after[word][b] = sram_bit(LAST_BEAT + AXI_ADDR_W'(word * 8), b);
+    expect_true("system-area codewords kept by the refused write", raw_after == raw_before);
+    expect_equal("SLVERR for the system-area write", 64'(g_lane[0].u_core.slverr_writes), 1);
+    expect_clean_counters();
+  endtask
+
   // UNCORRECTABLE SRAM QUEUE ENTRIES
   // Two bits of the checked field are flipped in the entry that waits next behind the head of one
   // SRAM controller queue. Queues are numbered as in their QUEUE_UE event.
@@ -419,6 +443,10 @@
         profile = PROFILE_SCRIPT;
         load_sram_script("sram_read");
         test_sram_uncorrectable();
+      end
+      "sram_system_area_write": begin
+        profile = PROFILE_SCRIPT;
+        test_system_area_write();
       end
       "sram_partial_on_ue": begin
         profile = PROFILE_SCRIPT;
