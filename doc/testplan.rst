@@ -564,7 +564,8 @@ Shared SRAM
    * - SM-6
      - The top 16 KiB is the system area. Lanes may read it, and a lane write there returns
        SLVERR and changes nothing.
-     - SRAM ``system_area``
+     - SRAM ``system_area``; ``sram_system_area_write`` 107 (a lane write to the last 16 bytes of
+       the window answers SLVERR and leaves both codewords as they were)
      - pass
      - ``cp_system_area_write``
    * - SM-7
@@ -1110,13 +1111,15 @@ DMR hold buffer and the order on the egress port
      - A buffer full of uncommitted writes releases its oldest early, one at a time, each after
        the B of the one before. The epoch becomes output-committed.
      - hold ``early_full_writes`` 6, ``early_full_beats`` 7; ``held_write_after_retire`` 261,
-       ``supervisor_reset_keeps_held`` 264
+       ``supervisor_reset_keeps_held`` 264; ``early_release_beats`` 267 (five 16-beat writes in
+       DMR, the oldest held write leaves before any commit)
      - pass
      - ``cp_early_release_slots``, ``cp_early_release_beats``
    * - HB-8
      - A write of more than 64 beats waits for every older held write and goes out directly,
        without ID bit 4.
-     - hold ``long_write`` 10
+     - hold ``long_write`` 10; ``long_write_dmr`` 266 (an 80-beat write at the top level leaves
+       without ID bit 4)
      - pass
      - ``cp_long_write``
    * - HB-9
@@ -2248,20 +2251,19 @@ per-lane, per-channel, per-kind and per-value names are split into one point per
 points that were written at the time of that run.
 
 The 222 points have not been through a full ``make test``. We ran the first seed of each of the
-115 test names of ``dv/tests/tests.list`` on the counting top-level build, five of them added
+118 test names of ``dv/tests/tests.list`` on the counting top-level build, eight of them added
 for these points (``reg_write_corners`` 78, ``rollback_in_checkpoint`` 265,
-``evlog_rsp_low_lanes`` 514, ``three_differ_aw`` 56 and ``three_differ_w`` 57), and
-``recovery_ext`` 201 on the 32 KiB build. The runs were made while the points were being written,
-so some ran on a build that held fewer points, and a point whose definition changed counts only
-from runs of its final form. Every run passed, and 187 of the 222 points were hit in at least one
-of them. The 35 that were not are the following.
+``evlog_rsp_low_lanes`` 514, ``three_differ_aw`` 56, ``three_differ_w`` 57, ``long_write_dmr``
+266, ``early_release_beats`` 267 and ``sram_system_area_write`` 107), and ``recovery_ext`` 201 on
+the 32 KiB build. The runs were made while the points were being written, so some ran on a build
+that held fewer points, and a point whose definition changed counts only from runs of its final
+form. Every run passed, and 190 of the 222 points were hit in at least one of them. The 32 that
+were not are the following.
 
 - Listed as unreachable: ``cp_counter_saturate`` (see Exclusions).
 - Stimulus that no top-level test gives. The lane models issue no exclusive access and no FIXED
   burst, and WRAP only for 4-beat line fills, so ``cp_exclusive`` and the FIXED 1 and 16 and WRAP
-  2 and 16 cases of ``cp_burst_kind_len`` need a change of the lane model. ``cp_long_write`` (a
-  device write over 64 beats in DMR), ``cp_system_area_write`` and ``cp_route_window_edge_last``
-  (an INCR burst that ends on the last byte of the window) need directed tests that no list holds.
+  2 and 16 cases of ``cp_burst_kind_len`` need a change of the lane model.
 - Rules the tables list as not covered or partial: ``cp_request_during_sequence``,
   ``cp_request_during_rollback``, ``cp_hold_in_checkpoint``, ``cp_drain_timeout``,
   ``cp_restart_wait_timeout``, ``cp_slot_ue``, ``cp_slot_write_error``, ``cp_state_too_few``,
@@ -2290,9 +2292,10 @@ narrower or wider than the rule as follows.
   the full-reset request rising in the load, state, drain or restart step, the last two only after
   4,096 and 65,536 cycles in the step. ``cp_rollback_refused`` is the full-reset request rising
   while the rollback window is closed or the epoch is unrecoverable or output-committed.
-- ``cp_early_release_slots`` and ``_beats`` are an output commit in DMR with 16 writes held, or
-  with fewer (so the beats ran out). ``cp_hold_null_at_full_queue`` is HOLD with the device W
-  queue full, and ``cp_grant_full_boundary`` a lane 0 beat refused with 8 in the device queue.
+- ``cp_early_release_slots`` and ``_beats`` are the hold buffer's early-release condition with 16
+  writes held, or with fewer (so the beats ran out). ``cp_hold_null_at_full_queue`` is HOLD with
+  the device W queue full, and ``cp_grant_full_boundary`` a lane 0 beat refused with 8 in the
+  device queue.
 - ``cp_inject_beat`` is split per channel, not per word.
 - ``cp_discard_with_committed`` is a discard of held writes in an epoch whose commit found held
   writes, because committed writes must drain before any discard.

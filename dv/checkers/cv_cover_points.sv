@@ -107,7 +107,7 @@ module cv_cover_points
     input logic                                             hold_commit,
     input logic                                             hold_drained,
     input logic                                             hold_discard,
-    input logic                                             hold_output_commit,
+    input logic                                             hold_early,
     input logic       [           AXI_LEN_W+1:0]            hold_beats,
     input logic       [  UNDO_COUNT_W-1:0]                  log_count,
     input logic                                             log_high_water,
@@ -1007,9 +1007,9 @@ module cv_cover_points
   // Committed writes drain before the discard, so the case is a discard of uncommitted writes
   // that were held behind committed ones.
   `CV_COVER(cp_discard_with_committed, hold_discard && committed_epoch_q && held_writes != '0)
-  `CV_COVER(cp_early_release_slots, dmr && hold_output_commit &&
+  `CV_COVER(cp_early_release_slots, hold_early &&
       held_writes == (HOLD_WRITE_IDX_W + 1)'(HOLD_WRITES))
-  `CV_COVER(cp_early_release_beats, dmr && hold_output_commit &&
+  `CV_COVER(cp_early_release_beats, hold_early &&
       held_writes < (HOLD_WRITE_IDX_W + 1)'(HOLD_WRITES))
   `CV_COVER(cp_hold_64_beats, hold_beats == (AXI_LEN_W + 2)'(HOLD_BEATS))
 
@@ -1255,7 +1255,7 @@ bind cv_top cv_cover_points #(
     .hold_commit         (hold_ctl.commit),
     .hold_drained        (hold_ctl.drained),
     .hold_discard        (hold_ctl.discard),
-    .hold_output_commit  (hold_ctl.output_commit),
+    .hold_early          (u_hold_buffer.early),
     .hold_beats          (u_hold_buffer.beats_used),
     .log_count           (undo_ctl.count),
     .log_high_water      (undo_ctl.high_water),

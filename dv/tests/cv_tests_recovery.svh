@@ -548,6 +548,27 @@
     expect_equal("device writes out of program order", 64'(order_errors), 0);
   endtask
 
+  // In DMR five 16-beat device writes need 80 beats of the buffer's 64, so the oldest leaves early
+  // before any commit, with fewer than 16 writes held.
+  task automatic test_early_release_beats();
+    localparam int unsigned BURSTS = 5;
+    localparam int unsigned BURST_BEATS = 16;
+    script_op(0, OP_DELAY, 0, 0, 0, 0, 16'd4000);
+    for (int unsigned burst = 0; burst < BURSTS; burst++)
+      script_op(1 + burst, OP_DEV_BURST_WR, 4'(2 + burst),
+                DEV_BASE + AXI_ADDR_W'(48'h800 + burst * 48'h100), 8'(BURST_BEATS - 1), 3'd4, 0);
+    script_op(1 + BURSTS, OP_FENCE, 0, 0, 0, 0, 0);
+    start_system(3'b111);
+    retire_lanes(3'b110);
+    wait_done(3'b110, 200);
+    expect_true("a held write left before any commit", held_aw_seen != 0);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_sequences(1, 60_000);
+    wait_held_drained(20_000);
+    expect_single_release();
+    expect_equal("device writes out of program order", 64'(order_errors), 0);
+  endtask
+
   // In DMR a device write of more than 64 beats goes out directly, without ID bit 4.
   task automatic test_long_write_dmr();
     localparam int unsigned LONG_BEATS = 80;
@@ -1529,6 +1550,10 @@
       "held_write_after_retire": begin
         profile = PROFILE_SCRIPT;
         test_held_write_after_retire();
+      end
+      "early_release_beats": begin
+        profile = PROFILE_SCRIPT;
+        test_early_release_beats();
       end
       "long_write_dmr": begin
         profile = PROFILE_SCRIPT;
