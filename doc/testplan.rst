@@ -2297,6 +2297,8 @@ narrower or wider than the rule as follows.
   the device W queue full, and ``cp_grant_full_boundary`` a lane 0 beat refused with 8 in the
   device queue.
 - ``cp_inject_beat`` is split per channel, not per word.
+- ``cp_grant_in_flush`` and ``cp_grant_first_cycle_after_flush`` compare the sequencer's phase,
+  which is in common time, with handshakes at the lane ports, which lag it by the lane's offset.
 - ``cp_discard_with_committed`` is a discard of held writes in an epoch whose commit found held
   writes, because committed writes must drain before any discard.
 - ``cp_trigger_rollback_watchdog`` is the sequencer's rollback request for a fault that names no

@@ -173,7 +173,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no layout timing exists. The synthesis figures come from the RTL before the held-write W hold-off in the egress, the undo-log marks and the SRAM queue checks. A `make synth` of the current RTL was started and stopped unfinished in the floorplan timing repair after about two hours beside the CI run, so the current RTL has no synthesis figures |
 | gate-level simulation | the synthesized netlist has not been simulated, so the reset-from-X check of the netlist in Icarus is not done |
 | formal proofs | the hold-buffer release proof is bounded at depth 14 and runs at 4 writes, 8 beats and 4 open writes; the egress as a whole, the held-write order at its port and the eventual release of a committed write are not proved |
-| coverage | `make coverage` fails until every cover point is hit or listed as unreachable and every name in the test plan is written. 43 of the 164 cover point names in `doc/testplan.rst` are not written, because they need a unit's internal state, cycle arithmetic the scoreboard holds or an upset placed by the testbench. Of the 222 written points, 32 were not hit in the runs made for them (one, `cp_counter_saturate`, is listed as unreachable); the lane models issue no exclusive access, no FIXED burst and no WRAP other than 4-beat fills, so five of them need a lane-model change. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage). The line and branch figures predate the last two harness changes |
+| coverage | `make coverage`, and with it `make ci` and `.ci/run`, fails until every cover point is hit or listed as unreachable and every name in the test plan is written. 43 of the 164 cover point names in `doc/testplan.rst` are not written, because they need a unit's internal state, cycle arithmetic the scoreboard holds or an upset placed by the testbench. Of the 222 written points, 32 were not hit in the runs made for them (one, `cp_counter_saturate`, is listed as unreachable); the lane models issue no exclusive access, no FIXED burst and no WRAP other than 4-beat fills, so five of them need a lane-model change. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage). The line and branch figures predate the last two harness changes |
 | single-copy logic | the data bytes of the SRAM row stage are one copy (their check bits cover them only after the merge), and so is word-port write data after issue, so one upset there commits a wrong state word under fresh check bits (design review QU-3); the SRAM stage-4 mark register and the replay's mark-error bits are plain flops, and no test flips them (UM-3) |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table keeps its entries under check bits and has not been checked for the same unused uncorrectable flag |
