@@ -542,7 +542,9 @@ Shared SRAM
    * - SM-2
      - A read corrects a single-bit error, returns OKAY, writes the row back and posts
        ``SRAM_CE``.
-     - SRAM ``random_upsets``, ``correction_race``; ``sram_correct_on_read`` 101
+     - SRAM ``random_upsets``, ``correction_race``; ``sram_correct_on_read`` 101 (data bit 10),
+       ``sram_correct_check_bit`` 108 (c3) and ``sram_correct_c8`` 109, each with the syndrome
+       reported in ``LAST_EVENT_INFO``
      - pass
      - ``cp_read_ce_check_bit`` (error in a check bit and in c8)
    * - SM-3

@@ -22,20 +22,26 @@
     reg_read(REG_CNT_PATROL_UE, patrol_ue);
   endtask
 
-  task automatic test_sram_correct_on_read();
+  // Code bits 128 to 135 are check bits c0 to c7 at positions 1 to 128, and 136 is c8, which a
+  // single error reports at position 0.
+  task automatic test_sram_correct_on_read(input int unsigned code_bit = 10);
+    logic [7:0] position;
     logic [APB_DATA_W-1:0] access_ce;
     logic [APB_DATA_W-1:0] access_ue;
     logic [APB_DATA_W-1:0] patrol_ce;
     logic [APB_DATA_W-1:0] patrol_ue;
     logic [APB_DATA_W-1:0] info;
     logic original;
+    if (code_bit < 128) position = 8'(data_position(code_bit));
+    else if (code_bit == 136) position = 8'd0;
+    else position = 8'd1 << (code_bit - 128);
     start_system(3'b111);
     wait_script_step(2);
-    original = sram_bit(SRAM_UPSET_ADDR, 10);
-    sram_flip(SRAM_UPSET_ADDR, 10);
+    original = sram_bit(SRAM_UPSET_ADDR, code_bit);
+    sram_flip(SRAM_UPSET_ADDR, code_bit);
     finish_traffic(3'b111);
     expect_equal("SLVERR seen by the lanes", 64'(sram_slverrs()), 0);
-    expect_equal("upset bit written back corrected", 64'(sram_bit(SRAM_UPSET_ADDR, 10)),
+    expect_equal("upset bit written back corrected", 64'(sram_bit(SRAM_UPSET_ADDR, code_bit)),
                  64'(original));
     read_sram_counters(access_ce, access_ue, patrol_ce, patrol_ue);
     expect_true("one correction counted", access_ce + patrol_ce >= 1 && access_ce + patrol_ce <= 2);
@@ -46,7 +52,7 @@
     expect_true("LAST_EVENT_INFO type SRAM_CE or PATROL_CE",
                 info[4:0] == EVT_SRAM_CE || info[4:0] == EVT_PATROL_CE);
     expect_equal("LAST_EVENT_INFO syndrome {p, position}", 64'(info[24:16]),
-                 64'({1'b1, 8'(data_position(10))}));
+                 64'({1'b1, position}));
     expect_clean_counters();
   endtask
 
@@ -73,6 +79,36 @@
     expect_equal("no correction counted", 64'(access_ce + patrol_ce), 0);
     reg_read(REG_IRQ_STATUS, info);
     expect_true("IRQ_STATUS SRAM_UE", info[IRQ_SRAM_UE]);
+    expect_clean_counters();
+  endtask
+
+  // Three flips at positions 136, 17 and 2 (data bits 127 and 11, check bit c1) give p = 1 and a
+  // position of 155, beyond the code, so the read is refused like a double error.
+  task automatic test_sram_position_ue();
+    localparam int unsigned FLIPS = 3;
+    localparam int unsigned FLIP_BITS[FLIPS] = '{127, 11, 129};
+    logic [APB_DATA_W-1:0] access_ce;
+    logic [APB_DATA_W-1:0] access_ue;
+    logic [APB_DATA_W-1:0] patrol_ce;
+    logic [APB_DATA_W-1:0] patrol_ue;
+    logic [APB_DATA_W-1:0] info;
+    logic [FLIPS-1:0]      flipped;
+    start_system(3'b111);
+    wait_script_step(2);
+    for (int flip = 0; flip < FLIPS; flip++) begin
+      sram_flip(SRAM_UPSET_ADDR, FLIP_BITS[flip]);
+      flipped[flip] = sram_bit(SRAM_UPSET_ADDR, FLIP_BITS[flip]);
+    end
+    finish_traffic(3'b111);
+    expect_true("SLVERR seen by the lanes", sram_slverrs() != 0);
+    for (int flip = 0; flip < FLIPS; flip++)
+      expect_equal("uncorrectable codeword left as it was",
+                   64'(sram_bit(SRAM_UPSET_ADDR, FLIP_BITS[flip])), 64'(flipped[flip]));
+    read_sram_counters(access_ce, access_ue, patrol_ce, patrol_ue);
+    expect_true("uncorrectable error counted", access_ue + patrol_ue >= 1);
+    expect_equal("no correction counted", 64'(access_ce + patrol_ce), 0);
+    reg_read(REG_LAST_EVENT_INFO, info);
+    expect_equal("LAST_EVENT_INFO syndrome {p, position}", 64'(info[24:16]), 64'({1'b1, 8'd155}));
     expect_clean_counters();
   endtask
 
@@ -438,6 +474,21 @@
         profile = PROFILE_SCRIPT;
         load_sram_script("sram_read");
         test_sram_correct_on_read();
+      end
+      "sram_correct_check_bit": begin
+        profile = PROFILE_SCRIPT;
+        load_sram_script("sram_read");
+        test_sram_correct_on_read(131);
+      end
+      "sram_correct_c8": begin
+        profile = PROFILE_SCRIPT;
+        load_sram_script("sram_read");
+        test_sram_correct_on_read(136);
+      end
+      "sram_position_ue": begin
+        profile = PROFILE_SCRIPT;
+        load_sram_script("sram_read");
+        test_sram_position_ue();
       end
       "sram_uncorrectable": begin
         profile = PROFILE_SCRIPT;
