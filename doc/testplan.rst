@@ -592,9 +592,10 @@ Shared SRAM
    * - SM-10
      - A row with two or more erroneous codewords posts ``MBU``, and is not written back if any
        of them is uncorrectable.
-     - SRAM ``interleave`` (four correctable codewords, written back); the uncorrectable case is
-       not covered
-     - partial (no MBU with an uncorrectable codeword)
+     - SRAM ``interleave`` (four correctable codewords, written back); ``sram_mbu_with_ue`` 118 (a
+       double error and a single error in one row: the patrol posts ``MBU`` and the single error
+       stays)
+     - pass
      - ``cp_mbu_with_ue``
    * - SM-11
      - The controller reports idle only with every queue empty and every response delivered.
@@ -1585,7 +1586,8 @@ SECDED(137,128)
    * - EC-2
      - Decoder outcomes: clean, single error at the syndrome's position, position above 136
        uncorrectable, double error.
-     - SRAM ``random_upsets``, ``double_bit``, ``triple_bit``
+     - SRAM ``random_upsets``, ``double_bit``, ``triple_bit``; ``sram_position_ue`` 110 (three
+       flips reported at position 155, refused with SLVERR)
      - pass
      - ``cp_decode_outcome`` (each outcome, c8 included)
    * - EC-3
@@ -2253,14 +2255,15 @@ per-lane, per-channel, per-kind and per-value names are split into one point per
 points that were written at the time of that run.
 
 The 222 points have not been through a full ``make test``. We ran the first seed of each of the
-118 test names of ``dv/tests/tests.list`` on the counting top-level build, eight of them added
+122 test names of ``dv/tests/tests.list`` on the counting top-level build, twelve of them added
 for these points (``reg_write_corners`` 78, ``rollback_in_checkpoint`` 265,
 ``evlog_rsp_low_lanes`` 514, ``three_differ_aw`` 56, ``three_differ_w`` 57, ``long_write_dmr``
-266, ``early_release_beats`` 267 and ``sram_system_area_write`` 107), and ``recovery_ext`` 201 on
-the 32 KiB build. The runs were made while the points were being written, so some ran on a build
-that held fewer points, and a point whose definition changed counts only from runs of its final
-form. Every run passed, and 190 of the 222 points were hit in at least one of them. The 32 that
-were not are the following.
+266, ``early_release_beats`` 267, ``sram_system_area_write`` 107, ``sram_correct_check_bit`` 108,
+``sram_correct_c8`` 109, ``sram_position_ue`` 110 and ``sram_mbu_with_ue`` 118), and
+``recovery_ext`` 201 on the 32 KiB build. The runs were made while the points were being written,
+so some ran on a build that held fewer points, and a point whose definition changed counts only
+from runs of its final form. Every run passed, and 194 of the 222 points were hit in at least one
+of them. The 28 that were not are the following.
 
 - Listed as unreachable: ``cp_counter_saturate`` (see Exclusions).
 - Stimulus that no top-level test gives. The lane models issue no exclusive access and no FIXED
@@ -2272,8 +2275,7 @@ were not are the following.
   ``cp_rollback_lane_lost``, ``cp_irq_replayed``, ``cp_counter_write_with_event``,
   ``cp_irq_clear_with_event`` and ``cp_handoff_in_replay``.
 - Cases that no top-level test reaches although the rule is covered otherwise:
-  ``cp_decode_outcome_position``, ``cp_read_ce_check_bit_code`` and ``_c8``,
-  ``cp_read_ue_in_burst``, ``cp_mbu_with_ue``, ``cp_grant_first_cycle_after_flush``,
+  ``cp_read_ue_in_burst``, ``cp_grant_first_cycle_after_flush``,
   ``cp_phase_seen_commit``, ``cp_retire_mid_burst``, ``cp_handoff_not_ready`` (reached in the undo
   bench, which binds no cover points), ``cp_sup_reset_queue_full``,
   ``cp_sup_reset_stray_other_id``, ``cp_trigger_rollback_refused_w`` and
@@ -2299,6 +2301,8 @@ narrower or wider than the rule as follows.
   the device W queue full, and ``cp_grant_full_boundary`` a lane 0 beat refused with 8 in the
   device queue.
 - ``cp_inject_beat`` is split per channel, not per word.
+- ``cp_mbu_with_ue`` is an ``MBU`` record for the row of the last ``SRAM_UE`` or ``PATROL_UE``
+  record.
 - ``cp_grant_in_flush`` and ``cp_grant_first_cycle_after_flush`` compare the sequencer's phase,
   which is in common time, with handshakes at the lane ports, which lag it by the lane's offset.
 - ``cp_discard_with_committed`` is a discard of held writes in an epoch whose commit found held

@@ -879,6 +879,36 @@ module cv_cover_points
     end
   end
 
+  // MBU ON A ROW THAT HELD AN UNCORRECTABLE CODEWORD
+  localparam int unsigned ROW_LSB = 6;
+
+  logic                             ue_row_valid_q;
+  logic [AXI_ADDR_W-1:ROW_LSB]      ue_row_q;
+  logic                             mbu_on_ue_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      ue_row_valid_q <= 1'b0;
+      ue_row_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        if (sram_valid[slot] && (sram_rec[slot].kind == EVT_SRAM_UE ||
+                                 sram_rec[slot].kind == EVT_PATROL_UE)) begin
+          ue_row_valid_q <= 1'b1;
+          ue_row_q <= sram_rec[slot].addr[AXI_ADDR_W-1:ROW_LSB];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    mbu_on_ue_row = 1'b0;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      mbu_on_ue_row |= sram_valid[slot] && sram_rec[slot].kind == EVT_MBU && ue_row_valid_q &&
+          sram_rec[slot].addr[AXI_ADDR_W-1:ROW_LSB] == ue_row_q;
+    end
+  end
+
   // REGISTER WRITES AGAINST EVENTS
   function automatic logic counts_kind(input logic [APB_ADDR_W-1:0] addr, input event_t rec);
     case (addr)
@@ -1039,8 +1069,7 @@ module cv_cover_points
   `CV_COVER(cp_inject_beat_w, beat_fired != '0 && beat_channel == CHAN_W)
   `CV_COVER(cp_inject_beat_ar, beat_fired != '0 && beat_channel == CHAN_AR)
   `CV_COVER(cp_inject_tmr_register, tmr_corrected_seen && (injection_seen || injection_age_q != '1))
-  `CV_COVER(cp_mbu_with_ue, posted(sram_valid, sram_rec, EVT_MBU) &&
-      (posted(sram_valid, sram_rec, EVT_SRAM_UE) || ue_age_q != '1))
+  `CV_COVER(cp_mbu_with_ue, mbu_on_ue_row)
 
   `CV_COVER(cp_record_code_odd_lane, kind_seen[EVT_ODD_LANE])
   `CV_COVER(cp_record_code_no_majority, kind_seen[EVT_NO_MAJORITY])

@@ -112,6 +112,40 @@
     expect_clean_counters();
   endtask
 
+  // A double error in codeword 0 and a single error in codeword 1 of one row: the patrol read of
+  // the row posts MBU and does not write it back, so the single error stays in place. At the
+  // 64-cycle floor a patrol pass over a bank's 2,048 rows takes 131,072 cycles.
+  task automatic test_sram_mbu_with_ue();
+    localparam logic [AXI_ADDR_W-1:0] SECOND_WORD = SRAM_UPSET_ADDR + 48'h10;
+    logic [APB_DATA_W-1:0] mbu;
+    logic [APB_DATA_W-1:0] access_ce;
+    logic [APB_DATA_W-1:0] access_ue;
+    logic [APB_DATA_W-1:0] patrol_ce;
+    logic [APB_DATA_W-1:0] patrol_ue;
+    logic                  single;
+    int unsigned           waited;
+    start_system(3'b111);
+    reg_write(REG_SCRUB_INTERVAL, 32'd64);
+    wait_script_step(2);
+    sram_flip(SRAM_UPSET_ADDR, 10);
+    sram_flip(SRAM_UPSET_ADDR, 77);
+    sram_flip(SECOND_WORD, 20);
+    single = sram_bit(SECOND_WORD, 20);
+    finish_traffic(3'b111);
+    expect_true("SLVERR seen by the lanes", sram_slverrs() != 0);
+    waited = 0;
+    do begin
+      repeat (1000) @(negedge clk);
+      waited += 1000;
+      reg_read(REG_CNT_MBU, mbu);
+    end while (mbu == 0 && waited < 150_000);
+    expect_true("MBU counted by the patrol", mbu != 0);
+    expect_equal("single error not written back", 64'(sram_bit(SECOND_WORD, 20)), 64'(single));
+    read_sram_counters(access_ce, access_ue, patrol_ce, patrol_ue);
+    expect_true("uncorrectable error counted", access_ue + patrol_ue >= 1);
+    expect_clean_counters();
+  endtask
+
   // Two bits flipped in bytes 8 to 15, then bytes 0 to 7 are written: the write is refused
   // and the codeword keeps its raw bits. A full write afterwards replaces it.
   task automatic test_sram_partial_on_ue();
@@ -489,6 +523,11 @@
         profile = PROFILE_SCRIPT;
         load_sram_script("sram_read");
         test_sram_position_ue();
+      end
+      "sram_mbu_with_ue": begin
+        profile = PROFILE_SCRIPT;
+        load_sram_script("sram_read");
+        test_sram_mbu_with_ue();
       end
       "sram_uncorrectable": begin
         profile = PROFILE_SCRIPT;

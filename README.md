@@ -93,7 +93,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | patrol share of bank cycles at SCRUB_INTERVAL 1024 | at most 1/64 | 1/1024 | `make test` (SRAM `patrol_share`) |
 | undo-log replay of 256 entries | | 517 cycles through the SRAM replay slot | `make test` (undo-log bench) |
 | single-lane upsets masked without rollback, 1,024 upsets on fixed seeds | 99 %, no data corruption | 1,024 of 1,024 (100 %) masked, no rollback, full reset, corruption or hang, no memory-image or device-write mismatch; every part passes (run on the bench without coverage counters) | `make test` (`classify` 401 to 408) |
-| RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 99.0 % (1,979 of 1,998), branches 98.2 % (748 of 762); 94 of 128 cover points hit. From a rehearsal of `.ci/run` on a clean clone of this RTL, before the step-order monitor was added to the testbench. The cover point checker now holds 222 points, which no full run has counted yet: 190 were hit in passing runs of the first seed of each of the 118 top-level test names (eight of them added for these points) and `recovery_ext` 201, on the counting builds | `make coverage` |
+| RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 99.0 % (1,979 of 1,998), branches 98.2 % (748 of 762); 94 of 128 cover points hit. From a rehearsal of `.ci/run` on a clean clone of this RTL, before the step-order monitor was added to the testbench. The cover point checker now holds 222 points, which no full run has counted yet: 194 were hit in passing runs of the first seed of each of the 122 top-level test names (twelve of them added for these points) and `recovery_ext` 201, on the counting builds | `make coverage` |
 | formal proofs | ordering, ownership, nothing lost or duplicated | 57 properties and cover points pass: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, the hold buffer's single release bounded at depth 14 and reduced sizes (the five proofs run side by side; the hold-buffer proof took 847 s in a rehearsal of the CI run on a clean clone) | `make formal` |
 | mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36), 1 waived because it does not build (M33), no known issue. From a rehearsal of `.ci/run` on a clean clone, before the step-order monitor. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
 | CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. The last CI run of the project passed in 80 minutes (4,799 s). A rehearsal on a clean clone of this design passed in 93 minutes (5,586 s) on eight cores, with other builds beside it for its first 40 minutes; its tail was the 1 MiB patrol pass and the mixed-traffic run, which now start with the first long runs (not timed since) | `.ci/run` |
@@ -173,7 +173,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no layout timing exists. The synthesis figures come from the RTL before the held-write W hold-off in the egress, the undo-log marks and the SRAM queue checks. A `make synth` of the current RTL was started and stopped unfinished in the floorplan timing repair after about two hours beside the CI run, so the current RTL has no synthesis figures |
 | gate-level simulation | the synthesized netlist has not been simulated, so the reset-from-X check of the netlist in Icarus is not done |
 | formal proofs | the hold-buffer release proof is bounded at depth 14 and runs at 4 writes, 8 beats and 4 open writes; the egress as a whole, the held-write order at its port and the eventual release of a committed write are not proved |
-| coverage | `make coverage`, and with it `make ci` and `.ci/run`, fails until every cover point is hit or listed as unreachable and every name in the test plan is written. 43 of the 164 cover point names in `doc/testplan.rst` are not written, because they need a unit's internal state, cycle arithmetic the scoreboard holds or an upset placed by the testbench. Of the 222 written points, 32 were not hit in the runs made for them (one, `cp_counter_saturate`, is listed as unreachable); the lane models issue no exclusive access, no FIXED burst and no WRAP other than 4-beat fills, so five of them need a lane-model change. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage). The line and branch figures predate the last two harness changes |
+| coverage | `make coverage`, and with it `make ci` and `.ci/run`, fails until every cover point is hit or listed as unreachable and every name in the test plan is written. 43 of the 164 cover point names in `doc/testplan.rst` are not written, because they need a unit's internal state, cycle arithmetic the scoreboard holds or an upset placed by the testbench. Of the 222 written points, 28 were not hit in the runs made for them (one, `cp_counter_saturate`, is listed as unreachable); the lane models issue no exclusive access, no FIXED burst and no WRAP other than 4-beat fills, so five of them need a lane-model change. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage). The line and branch figures predate the last two harness changes |
 | single-copy logic | the data bytes of the SRAM row stage are one copy (their check bits cover them only after the merge), and so is word-port write data after issue, so one upset there commits a wrong state word under fresh check bits (design review QU-3); the SRAM stage-4 mark register and the replay's mark-error bits are plain flops, and no test flips them (UM-3) |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table keeps its entries under check bits and has not been checked for the same unused uncorrectable flag |
