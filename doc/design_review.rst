@@ -3,8 +3,10 @@ Design review
 
 The architecture plan was reviewed twice before the RTL was written, and the changes to the
 request path, to the undo-log entry, to the handling of uncorrectable SRAM queue entries and to
-the fate of event records at a supervisor reset once each before their RTL. Each reviewer worked concrete cases through the plan and
-reported only faults that could be shown with a failing case.
+the fate of event records at a supervisor reset, to the handling of uncorrectable router AR
+table entries, to the SRAM row-stage data check with word-port chaining and to the rollback's
+halt step under HOLD once each before their RTL. Each reviewer worked concrete cases through
+the plan and reported only faults that could be shown with a failing case.
 The table keeps every finding, the fix now in the design, and the test or run that covers it.
 Test names refer to ``dv/tests/tests.list`` and ``dv/tests/tests_long.list`` (top level, with
 the seed),
@@ -280,9 +282,10 @@ syndrome class that the design now uses.
      - A flag flop upset in SRAM stage 4 turned a clean codeword into a valid flagged one, which
        lost its SECDED protection in the log.
      - low
-     - The SRAM registers the mark itself and the log stores it unchanged, so a flop upset acts
-       like an upset of the stored mark.
-     - not covered (no upset test targets the stage-4 mark register)
+     - The SRAM registers the mark itself and the log stores it unchanged. The stage-4 mark
+       register and the replay's mark-error bits were later triplicated.
+     - SRAM ``mark_upsets`` (one copy flipped while a logged row waits in stage 4); undo
+       ``undo_mark_error_upset`` (one copy flipped in every replay cycle)
    * - UM-4
      - A false correction of a codeword beside an uncorrectable one was logged as clean and
        written by the replay, so memory differed from the committed image and the ``MBU`` and
@@ -334,10 +337,9 @@ its RTL was written.
      - After issue, a word-port write travels in plain stage flops and is encoded afresh in stage
        3, so one upset commits a wrong state word. The plan presented the word slot as covered.
      - medium
-     - None in this change. The text no longer claims coverage, and the single-copy path is listed
-       under Self-protection in the architecture note. Closing it needs check bits carried through
-       the row stages, a change of its own.
-     - not covered
+     - None in this change. Closed later by the row-stage data check (byte parity from the
+       source and an old-row parity check in stage 3, reviewed below as WD-1 to WD-4).
+     - SRAM ``data_upsets``; ``sram_row_upset_word`` 107
    * - QU-4
      - Gating every AR beat with the poisoned head stalled an older burst that was already issuing.
      - low
@@ -379,3 +381,134 @@ records sharing a row and the word port, and found no fault there.
        only that flag stops the decrement.
      - evlog ``wrap_hold`` 25 to 27 (a reset across the wrap below saturation and at it); event
        log checker
+
+Router AR table review
+----------------------
+
+The change that stops a parked SRAM read whose AR table entry does not decode, and reports it as
+``QUEUE_UE`` 9, was reviewed before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - AT-1
+     - Queue number 7 was also planned for another new ``QUEUE_UE`` source, so a record with
+       address 7 could not be told apart.
+     - medium
+     - The queue table gives 7 to row-stage data, 8 to the word slot and 9 to the router AR
+       table, and the controller, the reference model and the tests use the same numbers.
+     - ``router_table_ue`` 107 (record with queue 9)
+   * - AT-2
+     - An AR presented while the SRAM AR queue is full can turn uncorrectable when a flop of the
+       issue register flips. Its VALID then falls without a handshake, which the router checker's
+       stable-AR assertion did not allow, and no test flipped the issue register.
+     - low
+     - The checker allows the fall only when the table reports the loss in the next cycle. A new
+       test flips the issue register while the SRAM holds the AR back.
+     - ``router_table_ue_held`` 109, 1109 and 2109; router checker
+   * - AT-3
+     - With the lost flag registered, the issue register holding a failed entry could still pop
+       or take the next start in the cycle the decoder first flagged it, so the merge marked one
+       more read started than the proposal allowed.
+     - low
+     - The issue register pops and reloads only on a presented AR that the SRAM takes, so a
+       failed entry neither leaves nor is overwritten. The decoder's flag now reaches the start
+       acknowledge, a path not yet timed because the current RTL has no synthesis figures.
+     - router checker (no start in the cycle the entry is found or after it) in
+       ``router_table_ue`` and ``router_table_ue_held``
+   * - AT-4
+     - A report held in one plain flop would let one upset of that flop raise the full-reset
+       request with no table error.
+     - low
+     - The report is a bit of the triplicated issue state, so one upset copy is outvoted.
+     - not covered (no test upsets a copy of the report bit)
+
+SRAM row data review
+--------------------
+
+The change that carries byte parity with re-encoded SRAM write data, checks the old row in stage
+3 and chains word writes to one row was reviewed before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - WD-1
+     - A lane write dropped for an upset byte in stage 3 was still forwarded from stage 4. A
+       second lane write to the same row took the merged row with the flipped byte under fresh
+       check bits, wrote it with OKAY and logged it as its old row, so the rollback the first
+       write asked for restored the corrupted row. A patrol or correction write-back behind it
+       did the same without a log entry.
+     - high
+     - A dropped operation leaves a triplicated flag in stage 4. An operation that takes its row
+       from that stage, by the stage-1 forward or by a chain, inherits it and is dropped too,
+       whatever its kind, with SLVERR, an error answer or no write-back.
+     - SRAM ``data_upsets`` (pairs of writes to two codewords of one row, the second forwarded
+       from the dropped first); ``sram_row_upset_lane`` 108 (rollback to the committed image)
+   * - WD-2
+     - The same-row assertions of the controller checker fired on every chained word write,
+       because a chained operation holds the row of the write in the next stage.
+     - medium
+     - Chained operations are exempt from those properties, and new ones check that a chain links
+       two word writes of one row in adjacent stages and that the follower enters stage 3 with
+       the row the leader leaves for stage 4.
+     - controller checker in every SRAM and top-level test; SRAM ``word_rate``, ``word_row``
+   * - WD-3
+     - The new ``QUEUE_UE`` address 7 was claimed by this change and by the router AR table
+       change.
+     - medium
+     - Address 7 names the SRAM row-stage data, 8 the SRAM word slot and 9 the router AR table.
+     - SRAM ``data_upsets`` (address 7), ``queue_ue_word`` (address 8)
+   * - WD-4
+     - The bank pipeline protocol model holds only the bypasses of the plan, so the chain, its
+       issue rule and a write dropped in stage 4 are not model-checked.
+     - medium
+     - The model gains one data upset of a lane write before its write. The dropped write
+       forwards its row to the younger row operations of its row, as the RTL does, and taints
+       them. The chain is not modelled on its own, because the model already forwards the
+       written row to every younger access of the row.
+     - protocol model ``bank`` and its planted fault ``bank_dropped_row_untainted``
+
+Rollback halt under HOLD review
+-------------------------------
+
+Every rollback asked for by HOLD waited out the 4,096 cycles of its halt step, because a lane
+that handed over one of the beats that raised HOLD is never answered and cannot halt. The change
+that ends that step once halted flags can be trusted was reviewed before its RTL was written. The
+reviewer worked through HOLD on AR, AW and a mid-burst W beat, a lane that can still halt with a
+device read owed, HOLD in the halt step of a checkpoint and in its flush or state step, HOLD from
+a full W queue, and the epoch flags judged at the end of the drain, and found no fault in them.
+Upsets on the single HOLD net between the voter and the sequencer were not worked through, and
+the ladder's response to the missing step strikes was checked only at the sequencer boundary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SQ-1
+     - In a rollback that did not start on HOLD the grants stay open in the halt step, so a beat
+       voted there can raise HOLD late, for example 2,000 cycles into the step. The sequencer then
+       ends the step in the next cycle, which is right, but a step bound stated as 10 cycles
+       under HOLD would fail that run.
+     - low
+     - The bound under HOLD is the later of 10 cycles after halt rises and 1 cycle after HOLD
+       rises, in the specification and in the step-time check.
+     - step-time check in every top-level run; ``hold_late_in_halt`` 611 to 613 (TMR, a
+       software rollback with HOLD raised by a W beat late in its halt step; the DMR case is not
+       covered)

@@ -423,6 +423,9 @@ adjacent physical bits belong to four codewords. Byte address bits 5:4 select th
   with two or more erroneous codewords is reported as ``MBU`` and not written back if any of them
   is uncorrectable.
 
+The word port takes a request in every cycle, also when consecutive word writes go to one row,
+as the state words of a checkpoint slot do.
+
 The controller reports idle to the sequencer when its lane, word, record and replay queues are
 empty, no row or read operation is in flight, no correction write-back waits, and no R beat, B or
 word response is left to deliver. Patrol reads do not count. They keep the same-row order of the
@@ -466,6 +469,24 @@ controller acts as below.
    * - replay row
      - 6
      - the full-reset request is raised
+   * - row stage data
+     - 7
+     - the row operation writes nothing, as described under Row stage data
+   * - word slot
+     - 8
+     - the request touches no row and is answered with an error
+   * - router AR table
+     - 9
+     - the read is not performed, nor is any SRAM read started after it, and the full-reset
+       request is raised
+
+The router parks every SRAM read in an AR table entry, indexed by its read order entry and kept
+under check bits of its own over every AR field, until the response merge starts it. A
+single-bit error there is corrected on the way to the controller, and counts as a corrected
+copy of the router (``TMR_CORRECTED`` with unit 1). An entry that cannot be corrected is never
+sent to the controller. Its burst length is lost with it, so the lanes cannot be given the right
+number of R beats. The router starts no SRAM read after it until a reset, and the controller
+reports it as queue 9.
 
 An AR, R, AW or B entry carries the order-table entry that routes its response, so once the entry
 is lost the response cannot be routed. Without it the lanes cannot halt and a rollback cannot
@@ -496,12 +517,42 @@ codewords all pass is written as it arrived with no event, so a codeword logged 
 reads as uncorrectable again. A single-bit error in a codeword with mark 0 or 1 is left for a
 later read or patrol read.
 
-The word, record and replay slots hold one entry each, in three copies rather than under check
-bits, so an upset copy is outvoted.
+The record and replay slots hold one entry each, in three copies rather than under check bits,
+so an upset copy is outvoted. The word slot holds two entries. Its head is kept in three copies
+and the entry behind it under check bits like the lane queues. A word request whose entry cannot
+be corrected is not performed and is answered with an error, so a spare-slot write raises the
+full-reset request as described under Checkpoint sequence.
 
 ``QUEUE_UE`` is posted in slot 0 with lane 0 and syndrome 0. A queue that reports again before its
 record is posted makes one record. The cycle of the record, and its order against ``SRAM_CE`` and
 ``SRAM_UE`` records, are free. Either reset clears the queues and the controller's request.
+
+Row stage data
+~~~~~~~~~~~~~~
+
+Every byte that the controller merges into a partly written codeword and encodes afresh carries
+an even parity bit from its source to the merge. Lane bytes get it from the corrected W beat, and
+word-port bytes from the word slot head. Before a row is written, the controller checks the
+parity of every such byte and the overall parity of every codeword of the row as read against
+the syndrome it took of that row. Whole codewords (lane codewords with their own check bits,
+event records, replay rows) and correction write-backs keep their check bits the whole way, so
+an upset there is stored as a codeword error and found by the next read.
+
+An operation that fails this check writes nothing, makes no undo-log entry and posts
+``QUEUE_UE`` with address 7:
+
+- a lane write answers SLVERR in the B of its burst and requests a rollback, as a refused W beat
+  does;
+- a word write or word read is answered with an error;
+- a correction write-back or patrol write-back is dropped, and the codeword keeps its error until
+  a later read or patrol read finds it;
+- an event record is lost.
+
+An operation that took its row from a dropped one, because it followed it to the same row, is
+dropped the same way, so the rows in memory never hold bytes of a write that was not performed.
+A replay row is not dropped. A codeword of it that already had an error and fails the parity
+check counts as out of its class (see Queue entries), and a clean codeword is written with the
+flip, which a later read corrects.
 
 Where requests meet
 -------------------
@@ -621,6 +672,9 @@ the drain step ends, so the request follows the halt and drain steps and comes a
 cycles and a few more after the rollback was asked for.
 
 1. Halt, as above. A lane that does not report halted within 4,096 cycles is not waited for.
+   While HOLD stands the step does not wait for halted flags. It ends in the first cycle in which
+   they can be trusted and HOLD is high, because a lane that handed over a beat that raised HOLD
+   is never answered and cannot halt before its reset. No lane has missed the step then.
 2. Drain. The sequencer waits until the egress port has nothing presented, owed or open, the
    response merge has no open transaction, and the SRAM controller is idle. After 4,096 cycles
    it raises the full-reset request instead. Committed held writes are never discarded. Those not
@@ -652,6 +706,48 @@ every lane halted until a reset. A ``FULL_RESET`` event is posted. The vote mask
 The sequencer posts lane events (``RESYNC``, ``LANE_RESET``, ``STATE_ODD``) in the slot of the lane
 they name, and ``CHECKPOINT``, ``ROLLBACK`` and ``FULL_RESET`` with lane 0. ``LAST_RECOVERY`` of the
 boot sequence counts from the end of the reset.
+
+Step lengths
+~~~~~~~~~~~~
+
+A step ends as soon as what it waits for has happened, and the limits above only bound a lane or
+unit that does not answer. A halted flag or a state-port answer reaches the sequencer through the
+lane's inbound delay, and a halted flag is trusted only 10 cycles after the halt or reset that it
+answers, so every waiting step ends at most 10 cycles after its last event. The table gives the
+latest end of each step. Halted flags and answers are counted at the lane ports, and the steps that
+wait for several events count from the last of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - ends at the latest
+   * - halt
+     - 10 cycles after halt rises or after the last lane that was outside reset when halt rose
+       reports halted, whichever is later, or 4,106 cycles after halt rises while such a lane has
+       not. In a rollback under
+       HOLD, 10 cycles after halt rises or 1 cycle after HOLD rises, whichever is later
+   * - lane reset (checkpoint step 2)
+     - ``LANE_RESET_LEN`` + 1 cycles for the reset, then as the halt step for the reset lanes,
+       counted from the end of their reset
+   * - reset (rollback step 3)
+     - ``LANE_RESET_LEN`` cycles for the reset, then as the halt step
+   * - flush, state and load
+     - 10 cycles after the last state-port request or answer, checkpoint-slot request or
+       response, or limit of an unanswered request (32,768 cycles for FLUSH, 256 for READ and
+       WRITE)
+   * - commit and discard
+     - 1 cycle
+   * - drain
+     - 10 cycles after the egress port, the response merge and the SRAM controller are idle with
+       no state-port request unanswered, or 4,096 cycles
+   * - replay
+     - 521 cycles, the 520 of a full log and the request
+   * - restart
+     - 10 cycles after every committed held write has been sent and its B received and, after a
+       rollback, the SRAM controller is idle, or 65,536 cycles
+
+``LANE_RESET_LEN`` values below 4 act as 4, as for the reset itself.
 
 SEFI watchdog
 ~~~~~~~~~~~~~

@@ -16,18 +16,76 @@ Every top-level run also checks the following, whatever the test:
 - the order of device writes by their program serials;
 - the order of lane reset and flush in every checkpoint and resync, where a lane reset (a
   rejoining lane's included) ends before the first FLUSH unless the lane missed the flush or state
-  step, and a lane gets no FLUSH after its reset;
+  step, a lane gets no FLUSH after its reset, and a lane reset alone inside the sequence has ended
+  by the restart unless the reference model has retired the lane;
+- the length of every sequencer step against the latest end that the specification gives for it
+  (Checkpoint, resync and rollback, Step lengths), printed per step with ``+step_times`` and as the
+  longest of each kind at the end of the run;
 - after every rollback, the lane area of the SRAM against its image at the last commit, and after
-  every commit, the written checkpoint slot against the voted words.
+  every commit, the written checkpoint slot against the voted words;
+- that the first commit after either reset writes slot 0 and leaves slot 1 as it was at the first
+  state READ;
+- every ``STRIKE`` record of the watchdog against the reference model's ladder, which is told of
+  restarts, resets and ``CTRL`` and ``RECOVERY_WINDOW`` writes and decides on its own whether the
+  strike opens an episode and at which rung;
+- that a lane rejoining at a checkpoint gets no FLUSH or READ and all 512 WRITEs with the voted
+  words, after which it takes the memory image of a flushed lane and its own checks count.
+
+A sequence closes at the first halt fall of a lane that no outbound-delay upset drives, and a
+lane reset at the halt of a checkpoint is followed when the model's ladder holds a rung-2 episode
+open on that lane.
 
 Tests are named as in their lists: top-level tests by name and seed from ``dv/tests/tests.list``
 and, for the recovery-time tests built with a 32 KiB lane L1, ``dv/tests/tests_l1_32k.list``. The
 unit benches are named as "SRAM" (``dv/sram/tests.list`` and ``tests_full.list``), "hold"
 (``dv/unit/hold_buffer.list``), "watchdog" (``dv/unit/watchdog.list``) and "undo" (the undo-log
-bench, which runs its fifteen tests in one binary). The voter bench, the router queue bench and
+bench, which runs its sixteen tests in one binary). The voter bench, the router queue bench and
 the lane model bench each run once, and we name the part of the run that covers a rule. The
 event-log bench (``dv/unit/event_log.list``) and the register-file bench also run in
 ``make test``, and no row below cites them yet.
+
+Every unit bench whose unit has a correction flag (voter, router queue, undo log, hold buffer,
+egress, event log, word arbiter, watchdog) fails a test in which the flag is high with no copy
+upset. One test of each bench flips one copy of one TMR register and expects the flag to rise:
+hold ``tmr_flag`` 45, watchdog ``tmr_flag`` 14, event log ``tmr_flag`` 28, undo test 16, the
+voter's run 26 and the last 400 cycles of the router queue run. The register-file and SRAM benches
+check their flags in tests of their own.
+
+Each of these checks was shown to fail once on a copy of the testbench or model holding a
+deliberate test bug. The bugs were never applied to the product or committed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - deliberate test bug in the copy
+     - run
+     - result
+   * - strike opening and rung against the ladder model
+     - the model puts a lane's first episode at rung 2
+     - ``upset_aw_l0`` 31, ``upset_pc_l1`` 41 (upset area)
+     - fail, rung 2 expected and 1 seen
+   * - first commit after a reset writes slot 0 and leaves slot 1 alone
+     - the slot reader swaps the two slots
+     - ``boot_checkpoint`` 301, ``dmr_to_tmr_drain`` 262 (recovery area)
+     - fail on both checks, while the alternation check still passes
+   * - memory image of the rejoining lane
+     - the image is not copied to the rejoining lane
+     - ``rejoin_mixed`` 277 (recovery area)
+     - fail, 151 read errors in lane 0
+   * - WRITE requests to the rejoining lane
+     - WRITE 0 is not counted
+     - ``rejoin_mixed`` 277 (recovery area)
+     - fail, 511 of 512
+   * - correction flag rises after a copy upset
+     - the flip is left out
+     - ``tmr_flag`` of the hold, watchdog and event-log benches, undo test 16, voter run 26, router
+       queue run
+     - fail in every bench
+   * - correction flag low with no copy upset
+     - the flip is made without being announced
+     - as above
+     - fail in every bench
 
 The status column uses five words.
 
@@ -369,7 +427,9 @@ Request path
      - A majority of lanes with more than 16 outstanding makes a voted beat wait.
      - voter bench (burst queue full holds the AW); ``reads_over_limit`` 422 and
        ``writes_over_limit`` 423 at the top level, which check that READY falls and every request
-       is answered, not the wait itself
+       is answered. ``writes_over_limit`` also checks the wait itself on the write side, as cycles
+       in which the router checker saw a voted AW wait with its write-side gate closed. The read
+       side has no such check.
      - partial
      - ``cp_over_limit_wait``
    * - RQ-16
@@ -419,8 +479,10 @@ Request path
    * - RQ-23
      - With the egress port frozen a channel takes at most 8 beats in front of the egress release
        stage and the 2 beats of the port, and the traffic finishes once the port moves again.
-     - ``egress_frozen`` 421 (AR and W reach exactly 10 beats; AW is not filled, because the lane
-       model does not run ahead with write addresses)
+     - ``egress_frozen`` 421, 1421 and 2421 (the lanes run device accesses drawn from the seed, a
+       block of 12 reads and 12 writes while the whole port is frozen and another while W alone
+       is, with no cached access or fence; AR and W reach exactly 10 beats on every seed; AW is
+       not filled, because the lane model does not run ahead with write addresses)
      - pass
      - ``cp_grant_full_boundary``
    * - RQ-24
@@ -430,7 +492,8 @@ Request path
        model's own traffic, AR READY low for 2,029 cycles). The stimulus does not depend on the
        seed, and the three runs are the same. ``writes_over_limit`` 423, 1423 and 2423 (24 to 40
        SRAM write bursts of 1 to 8 beats, with IDs and slots chosen by the seed, AW ahead of W;
-       up to 24 writes open at lane 0, AW READY low for 30, 46 and 58 cycles, one OKAY B per burst
+       up to 24 writes open at lane 0, AW READY low for 30, 46 and 58 cycles, a voted AW held with
+       the router checker's write-side gate closed for 66, 76 and 96 cycles, one OKAY B per burst
        in every lane, and every burst read back from its own slot with the rest of the slot
        unwritten)
      - pass
@@ -610,14 +673,49 @@ Shared SRAM
      - ``cp_patrol_same_row``
    * - SM-13
      - An uncorrectable queue entry is never used and posts ``QUEUE_UE`` with its queue. A lost
-       AR, R, AW or B entry and a replay row that does not decode raise the full-reset request, a
-       refused W beat answers SLVERR and requests a rollback, and a lost write-back is dropped.
+       AR, R, AW or B entry, a lost router AR table entry and a replay row that does not decode
+       raise the full-reset request, a refused W beat answers SLVERR and requests a rollback, and
+       a lost write-back is dropped. After a lost AR table entry no SRAM read starts until a
+       reset. A single-bit error in an AR table entry is corrected and counted as a corrected
+       copy of the router.
      - SRAM ``queue_ue_ar``, ``queue_ue_r``, ``queue_ue_fix``, ``queue_ue_aw``, ``queue_ue_w``,
        ``queue_ue_b``, ``queue_ue_replay``, ``queue_ue_slots``; queue and controller checkers;
        ``sram_queue_ue_ar`` 104, ``sram_queue_ue_aw`` 105 (full-reset request, then a supervisor
        reset and the program again) and ``sram_queue_ue_w`` 106 (SLVERR B, rollback to the
-       committed image)
+       committed image); ``router_table_ue`` 107, 1107 and 2107 (two bits of a parked read's
+       table entry) and ``router_table_ue_held`` 109, 1109 and 2109 (two bits of the issue
+       register while the SRAM holds the AR back), each with the full-reset request 3 or 4
+       cycles after the flip, 16 R beats for every older read and none for the lost or any
+       younger one, one ``QUEUE_UE`` record with queue 9, then a supervisor reset and the program
+       again;
+       ``router_table_ce`` 108, 1108 and 2108 (one bit, every read as the model predicts, no
+       full-reset request, a ``TMR_CORRECTED`` record for the router); router checker (no AR
+       after the report, no start from the cycle the failed entry is found, a presented AR
+       dropped only with a report);
+       SRAM ``queue_ue_word`` (a poisoned word-slot entry answered with an
+       error, ``QUEUE_UE`` 8)
      - partial (no top-level test of an R, B, write-back or replay-row entry)
+     - none
+   * - SM-14
+     - A byte that is re-encoded and fails its parity, or an old-row codeword whose parity no
+       longer matches its syndrome, drops the row operation with ``QUEUE_UE`` 7: a lane write
+       answers SLVERR and requests a rollback, a word write is answered with an error. An
+       operation that took its row from a dropped one is dropped too. A replay row carries its
+       check bits and is written with the flip.
+     - SRAM ``data_upsets`` (one data or parity bit flipped in the open and candidate slots, row
+       stages 1 to 3 and the stage-3 old row, for lane writes, word writes and replay rows, pairs
+       of lane writes with the second forwarded from the dropped first, pairs of chained word
+       writes, and the old row of a correction or patrol write-back; memory read back against the
+       byte image); ``sram_row_upset_lane`` 108 (SLVERR, rollback to the committed image),
+       ``sram_row_upset_word`` 107 (state word in the boot checkpoint, full-reset request);
+       controller checker
+     - partial (no flip in an event record or a word read)
+     - none
+   * - SM-15
+     - The word port takes one request per cycle, and word writes to one row are chained.
+     - SRAM ``word_rate`` (64 writes to 8 rows at 1.00 cycle each, read back), ``word_row``;
+       ``sram_state_rate`` 109 (boot state step); controller checker (chain properties)
+     - pass
      - none
 
 Where requests meet
@@ -644,12 +742,14 @@ Where requests meet
      - ``cp_read_write_overlap``
    * - RM-3
      - Two SRAM writes to one row take effect in voted order.
-     - SRAM ``random_traffic`` (hot rows), ``word_row``, ``rec_row``
+     - SRAM ``random_traffic`` (hot rows), ``word_row``, ``rec_row``; ``sram_same_row_pair`` 108
+       (overlapping bytes of one codeword written on consecutive cycles)
      - pass
      - ``cp_same_row_back_to_back``
    * - RM-4
      - A patrol or read correction of a row that a lane writes. The lane data stands.
-     - SRAM ``scrub_race``, ``correction_race``
+     - SRAM ``scrub_race``, ``correction_race``; ``sram_patrol_lane_race`` 107 (patrol only, see
+       Required corner cases)
      - pass
      - ``cp_writeback_dropped``
    * - RM-5
@@ -691,9 +791,9 @@ Triggers and the checkpoint sequence
      - cover points
    * - CK-1
      - The boot checkpoint runs steps 3 to 6 before the first restart and always writes slot 0.
-     - ``boot_checkpoint`` 301 to 303; the slot compare in every run checks that some slot holds
-       the voted state, and that later commits alternate, but not that the boot wrote slot 0
-     - partial (slot 0 not checked)
+     - ``boot_checkpoint`` 301 to 303; the slot compare in every run checks that the first commit
+       after either reset writes slot 0 and leaves slot 1 alone, and that later commits alternate
+     - pass
      - none
    * - CK-2
      - A timed checkpoint starts ``CKPT_INTERVAL`` cycles after the restart, and 0 turns the
@@ -754,7 +854,9 @@ Triggers and the checkpoint sequence
    * - CK-11
      - State step: READ k before WRITE k for 512 words, up to 8 in flight, the voted word written
        into every active lane and into the spare slot at offset 8k.
-     - ``boot_checkpoint`` 301 to 303; state-port monitor and slot compare in every run
+     - ``boot_checkpoint`` 301 to 303; state-port monitor and slot compare in every run;
+       ``sram_state_rate`` 109 (the step within 2 x 512 + 64 cycles, two state-port requests per
+       word)
      - pass
      - ``cp_state_eight_in_flight``
    * - CK-12
@@ -819,7 +921,8 @@ Triggers and the checkpoint sequence
      - ``cp_slot_write_error``
    * - CK-22
      - A lane re-enabled by software joins at the next checkpoint through a lane reset.
-     - ``dmr_to_tmr_drain`` 262, ``dmr_to_tmr_register`` 276
+     - ``dmr_to_tmr_drain`` 262, ``dmr_to_tmr_register`` 276, ``rejoin_mixed`` 277, 1277, 2277
+       (mixed traffic, so the rejoined lane reads memory the others wrote while it was out)
      - pass
      - ``cp_rejoin``
    * - CK-23
@@ -839,6 +942,15 @@ Triggers and the checkpoint sequence
      - not covered
      - not covered
      - ``cp_stale_halted``
+   * - CK-26
+     - Every step ends by the latest end given under Step lengths: 10 cycles after its last
+       halted flag, answer, slot response or idle flag, 1 cycle for commit and discard, 521 for
+       the replay, and the specified limit when a lane or unit does not answer.
+     - step-time check in every top-level run; the first seed of every test name in the
+       top-level list on the bench without counters, ``recovery_ext`` 201 and ``recovery_sram``
+       211
+     - pass
+     - none
 
 Rollback sequence
 ~~~~~~~~~~~~~~~~~
@@ -934,6 +1046,17 @@ Rollback sequence
        boot sequence.
      - ``seq_registers`` 311 (checkpoint and rollback); boot case not covered
      - partial (boot case)
+     - none
+   * - RB-15
+     - Under HOLD the halt step of a rollback ends in the first cycle in which halted flags can be
+       trusted and HOLD is high, with no missed step, and the drain step waits for the queues that
+       HOLD left full.
+     - step-time check; ``hold_full_w_queues`` 601 to 603 and ``three_differ`` 51 (halt steps of
+       10 cycles, drain steps of 474 to 1,579 cycles that follow the time the SRAM queue is held);
+       ``hold_late_in_halt`` 611 to 613 (a software rollback halts the lanes behind a held SRAM
+       W queue, and three different copies of a W beat raise HOLD 142 to 431 cycles into the
+       halt step, which ends in the next cycle)
+     - pass
      - none
 
 Undo log
@@ -1061,6 +1184,12 @@ Undo log
    * - UL-20
      - One upset of the mark of a clean codeword leaves the replay unchanged.
      - undo ``undo_marked_codeword``, ``undo_inject_entry``
+     - pass
+     - none
+   * - UL-21
+     - One copy of the SRAM stage-4 mark register or of the replay's mark-error register is
+       outvoted.
+     - SRAM ``mark_upsets``; undo ``undo_mark_error_upset``
      - pass
      - none
 
@@ -1600,7 +1729,9 @@ SEFI watchdog and escalation ladder
 -----------------------------------
 
 Expected actions come from the reference model's ladder, which the tests drive with every strike
-and fault they provoke and every restart they see. The tests provoke odd votes by flipping an AW
+and fault they provoke and every restart they see. Every top-level run, these tests included, also
+replays each ``STRIKE`` record into a second ladder model and compares the record's opened bit and
+rung with it. The tests provoke odd votes by flipping an AW
 address bit in one lane, stalls by holding lane heartbeats, and missed steps by holding a lane's
 halted flag low. The ladder model self-test in ``cv_ref_selftest`` runs the same cases without the
 design.
@@ -1990,9 +2121,10 @@ In the latest run every part passed and all 1,024 upsets were masked without rol
 full reset, corruption or hang, and the memory-image and device-write checks found no mismatch.
 An upset can leave a lane diverging after its resync, so the watchdog opens a second episode on
 that lane within the window and asks for a lane reset. The harness follows such a reset outside
-the ladder tests, taking the lane out of the lane-time checker and the model at the halt. It also
-opens a sequence on the halt of a lane that no outbound-delay upset drives, because an upset of a
-lane's presented halt can move that lane's halt edge. Many masked upsets move no counter. They include flops that held no
+the ladder tests when the model's ladder holds the rung-2 episode, taking the lane out of the
+lane-time checker and the model at the halt. It also opens a sequence on the halt, and closes it
+on the halt fall, of a lane that no outbound-delay upset drives, because an upset of a lane's
+presented halt can move that lane's halt edge. Many masked upsets move no counter. They include flops that held no
 live value (an empty FIFO slot, a delay stage beyond the lane's offset, an unused state word) and
 differences outvoted in the state vote of the closing checkpoint, which has no counter. The test
 does not count these cases apart.
@@ -2047,8 +2179,21 @@ Required corner cases
        ``undo_correctable_entry``, ``undo_uncorrectable_entry``, ``undo_uncorrectable_address``
      - pass
    * - the scrubber correcting a word a lane is writing
-     - SRAM ``scrub_race``, ``correction_race``; not covered at the top level
-     - pass at unit level
+     - ``sram_patrol_lane_race`` 107, 1107 and 2107 at ``SCRUB_INTERVAL`` 64. In 99 cases per
+       seed a row holds a single-bit upset in one codeword, and a lane writes the whole line, 4
+       bytes of that codeword or 8 bytes of the next one, aimed at every cycle from 24 before to
+       8 after the patrol's write-back of the row. Each case compares the row with the model's
+       memory and reads ``CNT_PATROL_CE``, ``CNT_SRAM_CE``, both UE counters and ``CNT_MBU``, and
+       the rows are read back at the end. In these runs every lane write aimed up to the
+       write-back's due cycle landed first. The patrol then found nothing after a whole-line or
+       same-codeword write, and after a write to the next codeword it found the upset and wrote
+       it back up to 3 cycles late. Writes aimed 1 or 2 cycles after the due cycle landed 3
+       cycles after the write-back. So no whole-line or same-codeword write landed between a
+       patrol read and its write-back, and no write-back was seen to be dropped. Whether the
+       patrol read a row before or after a write to the next codeword is not visible at the
+       ports. A partial write into the upset codeword posts ``SRAM_CE``, which the
+       specification leaves open. SRAM ``scrub_race``, ``correction_race``
+     - pass
    * - an interrupt inside the skew window at a checkpoint
      - ``irq_checkpoint_skew`` 251 to 253; ``irq_skew_window`` 62 while running
      - pass
@@ -2079,9 +2224,16 @@ models note.
      - ``supervisor_reset_keeps_held`` 264; hold ``sup_reset`` 8, ``sup_reset_tmr`` 17
      - pass
    * - bank pipeline without forwarding (``same_row_back_to_back``)
-     - SRAM ``scrub_race`` (single-beat writes to one row, 0 to 4 cycles apart, every hand-off
-       checked), ``random_traffic`` (hot rows); no test forces two lane writes on consecutive
-       cycles
+     - ``sram_same_row_pair`` 108, 1108 and 2108: two single-beat lane writes to one row whose
+       AW and W handshakes fall on consecutive cycles, to two codewords, to overlapping bytes of
+       one codeword, a whole codeword and then part of it, and part and then all of it, each with
+       no upset, a single-bit upset in the codeword written first or one in a codeword neither
+       writes. The row is compared with the model's memory, ``SEQ_STATUS`` and the model count
+       two more undo-log entries per pair, the row is read back, and a rollback at the end brings
+       the lane area back to the boot checkpoint. The two row writes land 3 cycles apart, against
+       1 cycle for two neighbouring rows of the bank, so the row forwarded from the write stage
+       is not shown to be taken. SRAM ``scrub_race`` (single-beat writes to one row, 0 to 4
+       cycles apart, every hand-off checked), ``random_traffic`` (hot rows)
      - partial
    * - no limit on logged RMW starts (``two_bank_log_start``)
      - SRAM ``handoff_pair``
@@ -2090,11 +2242,15 @@ models note.
      - SRAM ``partial_on_ue``; ``sram_partial_on_ue`` 103. Both plant the upset before the write
        is issued, not while it is queued.
      - pass
+   * - a dropped write's row taken without the taint (``dropped_row_untainted``)
+     - SRAM ``data_upsets`` (pairs of lane writes to one row, the second forwarded from the
+       dropped first); ``sram_row_upset_lane`` 108
+     - pass
 
 Summary
 -------
 
-The tables hold 231 rows of rules and cases, counting the recovery-unit rules, seven of which
+The tables hold 235 rows of rules and cases, counting the recovery-unit rules, seven of which
 point to another row.
 
 .. list-table::
@@ -2103,21 +2259,21 @@ point to another row.
    * - status
      - rows
    * - pass
-     - 160
+     - 164
    * - pass at unit level
-     - 1
+     - 0
    * - checker
      - 7
    * - partial
-     - 36
+     - 37
    * - known issue
      - 0
    * - not covered
      - 27
 
-Of the five required corner cases, four pass at the top level, and the scrubber racing a lane
-write passes only in unit testbenches. Of the seven protocol-model cases, the four recovery cases
-pass at the top level, and three of them also pass in the hold buffer testbench. Two bank cases
+The five required corner cases pass at the top level. Of the eight protocol-model cases, the four
+recovery cases pass at the top level, and three of them also pass in the hold buffer testbench.
+Three bank cases
 pass and one is partial. The cover points are measured under Code coverage.
 
 Code coverage
@@ -2129,8 +2285,9 @@ merges the files with ``verilator_coverage`` and prints one table per RTL file. 
 bench and the C self-tests hold no RTL and write none. The counters make the top-level bench
 1.6 to 3.5 times slower in the runs we timed, so only the first seed of each top-level test name in
 ``dv/tests/tests.list`` runs on the counting build. Its other seeds, and every run of the long
-latency and classification tests in ``dv/tests/tests_long.list``, run on a build without counters
-and count nothing. Every unit list and the 32 KiB list run on counting builds. Testbench and checker code carries no
+latency and classification tests in ``dv/tests/tests_long.list``, run on builds without counters
+and count nothing. The classification and mixed-traffic runs use builds that hold their own test
+area only, which run them about twice as fast with the same output. Every unit list and the 32 KiB list run on counting builds. Testbench and checker code carries no
 counters (``dv/coverage.vlt``), apart from the cover points. We count as follows:
 
 - A line is a source line under ``rtl/`` that Verilator places in a statement block or in one arm
@@ -2255,15 +2412,17 @@ per-lane, per-channel, per-kind and per-value names are split into one point per
 points that were written at the time of that run.
 
 The 222 points have not been through a full ``make test``. We ran the first seed of each of the
-122 test names of ``dv/tests/tests.list`` on the counting top-level build, twelve of them added
+132 test names of ``dv/tests/tests.list`` on the counting top-level build, twelve of them added
 for these points (``reg_write_corners`` 78, ``rollback_in_checkpoint`` 265,
 ``evlog_rsp_low_lanes`` 514, ``three_differ_aw`` 56, ``three_differ_w`` 57, ``long_write_dmr``
 266, ``early_release_beats`` 267, ``sram_system_area_write`` 107, ``sram_correct_check_bit`` 108,
 ``sram_correct_c8`` 109, ``sram_position_ue`` 110 and ``sram_mbu_with_ue`` 118), and
-``recovery_ext`` 201 on the 32 KiB build. The runs were made while the points were being written,
-so some ran on a build that held fewer points, and a point whose definition changed counts only
-from runs of its final form. Every run passed, and 194 of the 222 points were hit in at least one
-of them. The 28 that were not are the following.
+``recovery_ext`` 201 on the 32 KiB build. 110 of them ran on the RTL before the latest changes to
+the SRAM controller, and the other 22 (the twelve above and ten added since) on the current RTL.
+The runs were made while the points were being written, so some ran on a build that held fewer
+points, and a point whose definition changed counts only from runs of its final form. Every run
+passed, and 198 of the 222 points were hit in at least one of them. The 24 that were not are the
+following.
 
 - Listed as unreachable: ``cp_counter_saturate`` (see Exclusions).
 - Stimulus that no top-level test gives. The lane models issue no exclusive access and no FIXED
@@ -2271,14 +2430,13 @@ of them. The 28 that were not are the following.
   2 and 16 cases of ``cp_burst_kind_len`` need a change of the lane model.
 - Rules the tables list as not covered or partial: ``cp_request_during_sequence``,
   ``cp_request_during_rollback``, ``cp_hold_in_checkpoint``, ``cp_drain_timeout``,
-  ``cp_restart_wait_timeout``, ``cp_slot_ue``, ``cp_slot_write_error``, ``cp_state_too_few``,
+  ``cp_restart_wait_timeout``, ``cp_slot_ue``, ``cp_state_too_few``,
   ``cp_rollback_lane_lost``, ``cp_irq_replayed``, ``cp_counter_write_with_event``,
   ``cp_irq_clear_with_event`` and ``cp_handoff_in_replay``.
 - Cases that no top-level test reaches although the rule is covered otherwise:
   ``cp_read_ue_in_burst``, ``cp_grant_first_cycle_after_flush``,
-  ``cp_phase_seen_commit``, ``cp_retire_mid_burst``, ``cp_handoff_not_ready`` (reached in the undo
-  bench, which binds no cover points), ``cp_sup_reset_queue_full``,
-  ``cp_sup_reset_stray_other_id``, ``cp_trigger_rollback_refused_w`` and
+  ``cp_handoff_not_ready`` (reached in the undo bench, which binds no cover points),
+  ``cp_sup_reset_queue_full``, ``cp_sup_reset_stray_other_id`` and
   ``cp_access_first_cycle_b_sup``.
 
 Until each of them is hit, written out of the plan with its reason or listed as unreachable,
@@ -2417,17 +2575,24 @@ Results
 
 In a rehearsal of the CI run on a clean clone of this design, ``make mutants`` judged all 50
 rows: 46 killed, 3 proved equivalent, 1 waived, no known issue and no failure. That run came
-before the step-order monitor was added to the testbench.
+before the step-order monitor and the step-time check were added to the testbench. Since then
+only M05 and M06 have been run, each alone.
 
 Some kills are weaker than the count suggests.
 
-- M05 is killed by ``seq_registers`` 311 through the empty lane-reset step that an ordinary
-  checkpoint now takes. Its other effect, a lane due for reset that is flushed first and reset
-  afterwards, passed every test until the step-order monitor was added. The monitor fails
-  ``ladder_climb_l0`` 701 and ``dmr_to_tmr_register`` 276 on the mutated sequencer, shown on a
-  copy built by hand and not through ``make mutants``.
-- M06 is killed by ``boot_checkpoint`` 301 only because one lane takes more than ten cycles to
-  halt in that run. When every lane halts at once the fault only lengthens the halt step by about
-  4,096 cycles, and no check bounds the length of the halt step.
+- M05 sends an ordinary checkpoint through an empty lane-reset step and flushes a lane that is
+  due for reset before its reset. In the rehearsal above its row named ``seq_registers`` 311,
+  which the empty step failed. The row now names ``dmr_to_tmr_register`` 276, which the
+  step-order monitor fails on the mutated sequencer, and the row was run alone through
+  ``scripts/mutants.py`` after the change (killed). Before the monitor's last change, a copy
+  built by hand also failed ``ladder_climb_l0`` 701. The script finds a test's area only where the test has a case label of
+  its own, so a test that shares its label, such as ``ladder_climb_l0`` or ``replay_log_ce``,
+  cannot be named in a row.
+- M06 ends a halt step at once when the lanes are slow to halt, and otherwise keeps it to its
+  4,106-cycle limit. ``boot_checkpoint`` 301, its former test, failed only through the first
+  kind. The row now names ``seq_registers`` 311, in which every halt step is of the second kind,
+  and the step-time check fails it: six halt, rollback-halt and reset-wait steps over their
+  bounds and no other error, on a copy built by hand and again through ``scripts/mutants.py``
+  with the row run alone (killed).
 - M20 stops the sequencer at its reset state, so its test runs to the testbench's 400,000-cycle
   watchdog, which takes about eight minutes on a loaded machine.

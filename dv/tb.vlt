@@ -7,6 +7,7 @@ lint_off -rule BLKSEQ -file "*dv/tb/cv_axi_fabric.sv"
 lint_off -rule BLKSEQ -file "*dv/tb/cv_upset.sv"
 lint_off -rule BLKSEQ -file "*dv/tests/cv_tests_evlog.svh"
 lint_off -rule BLKSEQ -file "*dv/tests/cv_tests_mixed.svh"
+lint_off -rule BLKSEQ -file "*dv/tests/cv_tests_sram.svh"
 lint_off -rule BLKSEQ -file "*dv/checkers/cv_hold_buffer_sva.sv"
 // The ladder tests take a retired lane out of the testbench vote mask the way the sequence
 // monitor does, so the lane-time checker sees the new mask in the same cycle.
@@ -23,6 +24,11 @@ lint_off -rule MULTIDRIVEN -file "*rtl/prim/cv_fifo.sv" -match "*count_q*"
 lint_off -rule MULTIDRIVEN -file "*rtl/core/cv_lane_outbound.sv" -match "*rsp_low_q*"
 lint_off -rule MULTIDRIVEN -file "*rtl/prim/cv_tmr_copy.sv" -match "*copy_q*"
 lint_off -rule MULTIDRIVEN -file "*rtl/prim/cv_sync.sv" -match "*stage_q*"
+lint_off -rule MULTIDRIVEN -file "*rtl/core/cv_router_ar_table.sv" -match "*entry_q*"
+lint_off -rule MULTIDRIVEN -file "*rtl/sram/cv_sram_row_pipe.sv" -match "*'s?_data_q'*"
+lint_off -rule MULTIDRIVEN -file "*rtl/sram/cv_sram_row_pipe.sv" -match "*'s?_raw_q'*"
+lint_off -rule MULTIDRIVEN -file "*rtl/sram/cv_sram_write_merge.sv" -match "*'open_data_q'*"
+lint_off -rule MULTIDRIVEN -file "*rtl/sram/cv_sram_write_merge.sv" -match "*'cand_data_q'*"
 // The sequence monitor clears the lanes that left for a watchdog lane reset when a sequence
 // closes, and the watchdog follower sets them at a halt that opens none, so the two blocks never
 // write them in the same cycle.

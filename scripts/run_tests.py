@@ -8,6 +8,8 @@ import sys
 import time
 
 TIME_LIMIT = 3600
+TESTS = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "dv", "tests")
+AREA_FILE = re.compile(r"^cv_tests_(\w+)\.svh$")
 TEST_LINE = re.compile(r"^TEST (\S+) seed=(\d+) (PASS|FAIL)(.*)$")
 SUMMARY_LINES = ("EGRESS-LATENCY", "RECOVERY-CYCLES", "CLASSIFICATION")
 
@@ -26,6 +28,14 @@ def read_list(path):
             known = known[len("known-issue:"):].strip() if known.startswith("known-issue:") else None
             tests.append({"name": words[0], "seed": words[1], "args": words[2:], "known": known})
     return tests
+
+
+def area_of(name):
+    """The test area whose dispatch task names the test, or None unless exactly one does."""
+    areas = [AREA_FILE.match(file).group(1) for file in sorted(os.listdir(TESTS))
+             if AREA_FILE.match(file) and re.search(rf'"{re.escape(name)}"\s*(,\s*"\w+"\s*)*:',
+                                                    open(os.path.join(TESTS, file)).read())]
+    return areas[0] if len(areas) == 1 else None
 
 
 def run_sim(binary, test, extra_args):
@@ -81,8 +91,13 @@ def main():
                         "counters")
     parser.add_argument("--early-suite", action="append", default=[], metavar="BIN:LIST",
                         help="a long suite that counts coverage, started right after the long runs")
+    parser.add_argument("--area-build", action="append", default=[], metavar="AREA=BINARY",
+                        help="run the long runs of the test area AREA on BINARY, a build that "
+                        "holds that area only")
     parser.add_argument("--first-only", action="store_true",
                         help="run only the first seed of each name in the split suites")
+    parser.add_argument("--times", metavar="DIR",
+                        help="write the wall-clock seconds of each list into DIR")
     parser.add_argument("binary", nargs="?")
     parser.add_argument("tests", nargs="?", default="dv/tests/tests.list")
     options = parser.parse_args()
@@ -92,26 +107,33 @@ def main():
         options.suite.append(f"{options.binary}:{options.tests}")
     if not options.suite and not options.split_suite and not options.early_suite:
         parser.error("no binary or suite given")
+    area_builds = dict(item.split("=", 1) for item in options.area_build)
     # The long runs start first, then the early and split suites, which hold the next longest.
-    suites = [(suite, False) for suite in options.long_suite]
-    suites += [(suite, True) for suite in options.early_suite]
-    suites += [(suite, "first") for suite in options.split_suite]
-    suites += [(suite, True) for suite in options.suite]
-    suites += [(suite, False) for suite in options.plain_suite]
-    for suite, covered in suites:
+    suites = [(suite, False, True) for suite in options.long_suite]
+    suites += [(suite, True, False) for suite in options.early_suite]
+    suites += [(suite, "first", False) for suite in options.split_suite]
+    suites += [(suite, True, False) for suite in options.suite]
+    suites += [(suite, False, False) for suite in options.plain_suite]
+    for suite, covered, long_runs in suites:
         binary, _, listing = suite.partition(":")
         plain = binary
         if covered == "first":
             plain, _, listing = listing.partition(":")
         if binary == "selftest":
-            jobs.append((os.path.basename(listing), None, listing, covered))
+            jobs.append((os.path.basename(listing), None, listing, covered, "self-tests"))
             continue
-        missing = [b for b in {binary, plain} if not os.access(b, os.X_OK)]
+        suite_name = re.sub(r"^dv/|\.list$", "", listing).replace("/", "-")
+        tests = read_list(listing)
+        targets = {test["name"]: binary for test in tests}
+        # A long run whose area has no build of its own runs on the full bench.
+        if long_runs:
+            targets = {name: area_builds.get(area_of(name), binary) for name in targets}
+        missing = [b for b in {plain} | set(targets.values()) if not os.access(b, os.X_OK)]
         if missing:
-            jobs.append((" ".join(missing), None, None, covered))
+            jobs.append((" ".join(missing), None, None, covered, suite_name))
             continue
         seen = set()
-        for test in read_list(listing):
+        for test in tests:
             label = f"{test['name']} seed={test['seed']}"
             if covered == "first":
                 first = test["name"] not in seen
@@ -119,17 +141,21 @@ def main():
                 if options.first_only and not first:
                     continue
                 jobs.append((label + ("" if first else " (no coverage)"), test,
-                             binary if first else plain, first))
+                             binary if first else plain, first, suite_name))
             else:
-                jobs.append((label, test, binary, covered))
+                jobs.append((label, test, targets[test["name"]], covered, suite_name))
+
+    spans = {}
 
     def run(index, job):
         start = time.monotonic()
         verdict, reason, extra = run_job(index, job)
-        return verdict, reason, f"{extra} [{time.monotonic() - start:.0f} s]"
+        end = time.monotonic()
+        spans.setdefault(job[4], []).append((start, end))
+        return verdict, reason, f"{extra} [{end - start:.0f} s]"
 
     def run_job(index, job):
-        label, test, target, covered = job
+        label, test, target, covered, _ = job
         if target is None:
             return "FAIL", "binary missing", ""
         extra_args = []
@@ -152,7 +178,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max(options.jobs, 1)) as pool:
         futures = {pool.submit(run, index, job): job for index, job in enumerate(jobs)}
         for future in concurrent.futures.as_completed(futures):
-            label, test, _, _ = futures[future]
+            label, test, _, _, _ = futures[future]
             verdict, reason, extra = future.result()
             known = test and test["known"]
             if verdict == "PASS":
@@ -165,6 +191,18 @@ def main():
                 failed += 1
                 print(f"FAIL  {label}: {reason}{extra}")
             sys.stdout.flush()
+
+    # LIST TIMES
+    # A list's wall-clock time runs from its first start to its last end, beside the other lists.
+    print(f"{'list':<24} {'runs':>5} {'wall s':>8} {'sum of runs s':>14}")
+    for name, times in spans.items():
+        wall = max(end for _, end in times) - min(start for start, _ in times)
+        total = sum(end - start for start, end in times)
+        print(f"{name:<24} {len(times):>5} {wall:>8.0f} {total:>14.0f}")
+        if options.times:
+            os.makedirs(options.times, exist_ok=True)
+            with open(os.path.join(options.times, f"list-{name}"), "w") as handle:
+                handle.write(f"{wall:.0f}\n")
 
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

@@ -279,6 +279,8 @@ cv_ladder_result_t cv_ladder_fault(cv_ladder_t *ladder, int64_t cycle, int allow
 void cv_ladder_checkpoint(cv_ladder_t *ladder, int64_t cycle);
 /* Software clears a bit of CTRL.LANE_ENABLE */
 void cv_ladder_disable(cv_ladder_t *ladder, int lane);
+/* A lane that software enabled again joins the vote mask at a restart */
+void cv_ladder_enable(cv_ladder_t *ladder, int lane);
 /* The restart that ends the sequence under way; it closes every open episode */
 void cv_ladder_restart(cv_ladder_t *ladder, int64_t cycle);
 unsigned cv_ladder_status(const cv_ladder_t *ladder, int64_t cycle); /* WDT_STATUS */
@@ -448,9 +450,9 @@ void cv_ref_common_end(cv_ref_t *ref, int64_t c);
 /* SRAM upsets injected by the testbench (offset into the window, physical bit of the row) */
 void cv_ref_sram_flip(cv_ref_t *ref, int64_t cycle, uint64_t offset, unsigned phys_bit);
 
-/* An uncorrectable entry planted in one queue of the SRAM controller, numbered as its QUEUE_UE
-   event. The lost AR, R, AW, B or replay entry raises the full-reset request. A W beat, named by
-   its data, writes no byte and its burst answers SLVERR. */
+/* An uncorrectable entry planted in one queue of the SRAM controller or in the router's AR table,
+   numbered as its QUEUE_UE event. The lost AR, R, AW, B, replay or AR table entry raises the
+   full-reset request. A W beat, named by its data, writes no byte and its burst answers SLVERR. */
 enum cv_sram_queue {
   CV_QUEUE_AR = 0,
   CV_QUEUE_R = 1,
@@ -458,7 +460,10 @@ enum cv_sram_queue {
   CV_QUEUE_AW = 3,
   CV_QUEUE_W = 4,
   CV_QUEUE_B = 5,
-  CV_QUEUE_REPLAY = 6
+  CV_QUEUE_REPLAY = 6,
+  CV_QUEUE_ROW_DATA = 7,
+  CV_QUEUE_WORD = 8,
+  CV_QUEUE_AR_TABLE = 9
 };
 void cv_ref_sram_queue_upset(cv_ref_t *ref, int64_t cycle, unsigned queue, const uint64_t w_data[2]);
 
@@ -481,6 +486,9 @@ int cv_ref_sup_honored(const cv_ref_t *ref);
 /* Committed image of the lane area against 16 bytes read from the SRAM at offset. Returns a
    mask of the bytes that differ; bytes the model cannot know never differ. */
 uint16_t cv_ref_image_compare(const cv_ref_t *ref, uint64_t offset, const uint64_t data[2]);
+/* Current image of the SRAM against 16 bytes read at offset, with every voted write whose B has
+   been delivered. Returns a mask of the bytes that differ. */
+uint16_t cv_ref_mem_compare(const cv_ref_t *ref, uint64_t offset, const uint64_t data[2]);
 unsigned cv_ref_undo_entries(const cv_ref_t *ref);
 int cv_ref_undo_unrecoverable(const cv_ref_t *ref);
 uint64_t cv_ref_lane_area(const cv_ref_t *ref);

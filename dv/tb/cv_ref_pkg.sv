@@ -91,6 +91,9 @@ package cv_ref_pkg;
   import "DPI-C" function int cv_ref_dpi_image_row(chandle handle, longint unsigned offset,
                                                    input longint unsigned phys[9],
                                                    output int uncorrectable);
+  import "DPI-C" function int cv_ref_dpi_row_now(chandle handle, longint unsigned offset,
+                                                 input longint unsigned phys[9],
+                                                 output longint unsigned decoded);
   import "DPI-C" function void cv_ref_dpi_decode_row(input longint unsigned phys[9],
                                                      output longint unsigned data[8],
                                                      output int uncorrectable);
@@ -141,6 +144,7 @@ package cv_ref_pkg;
   import "DPI-C" function int cv_ref_dpi_ladder_fault(chandle ladder, longint cycle, int allowed);
   import "DPI-C" function void cv_ref_dpi_ladder_checkpoint(chandle ladder, longint cycle);
   import "DPI-C" function void cv_ref_dpi_ladder_disable(chandle ladder, int lane);
+  import "DPI-C" function void cv_ref_dpi_ladder_enable(chandle ladder, int lane);
   import "DPI-C" function void cv_ref_dpi_ladder_restart(chandle ladder, longint cycle);
   import "DPI-C" function int unsigned cv_ref_dpi_ladder_status(chandle ladder, longint cycle);
   import "DPI-C" function int unsigned cv_ref_dpi_ladder_mask(chandle ladder);

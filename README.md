@@ -33,7 +33,9 @@ hold buffer keeps device writes until commit while one lane is retired. The bloc
 | replication of R, B and interrupt pulses at one lane-relative cycle | built |
 | supervisor reset that keeps the egress port legal (owed beats and responses, judged per ID) | built |
 | SECDED SRAM, 8 banks, 4-way interleave, correct on read with write-back, power-on fill | built |
-| check bits on the SRAM queue fields; an uncorrectable entry is never performed and posts `QUEUE_UE` (a lost W beat answers SLVERR and asks for a rollback, any other lost entry raises the full-reset request) | built |
+| check bits on the SRAM queue fields and the router's parked SRAM reads; an uncorrectable entry is never performed and posts `QUEUE_UE` (a lost W beat answers SLVERR and asks for a rollback, any other lost entry raises the full-reset request) | built |
+| byte parity on SRAM write data from its source to the re-encoding merge and an old-row check before the row write; an upset write is dropped with `QUEUE_UE` 7, SLVERR or an error answer, and so is a write that took its row from it | built |
+| SRAM word port at one request per cycle, with word writes to one row chained through the row pipeline | built |
 | patrol scrubber with multi-bit upset detection | built |
 | triplicated configuration and counters with self-voting refresh, APB4 | built |
 | triplicated reset synchronizers and supervisor filter | built |
@@ -62,14 +64,16 @@ hold buffer keeps device writes until commit while one lane is retired. The bloc
 ## Use
 
 The test command is `make -j$(nproc) ci`, which runs `lint`, `test`, `elab`, `mutants`, `formal` and
-`coverage`. `.ci/run` installs the system packages and calls it. Verilator 5.052 with
+`coverage`, and ends with a table of the wall-clock seconds of each job (lint, each bench
+build, each test list, the whole test run, elab, mutants, formal and coverage), which overlap
+because the jobs run side by side. `.ci/run` installs the system packages and calls it. Verilator 5.052 with
 `verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla and ABC, gcc and
 Python 3 must be on the path.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the 1 MiB and the 64 KiB build |
-| `make test` | model self-tests, unit benches (voter, router queue, undo log, hold buffer, event log, register file, watchdog, lane model), the 1 MiB SRAM test, the long latency and classification runs of `dv/tests/tests_long.list`, and the first seed of each test name in the top-level (`dv/tests/tests.list`), 32 KiB and 64 KiB SRAM lists; every RTL bench counts coverage except the long runs, which use a build without counters; closes with `N passed, N failed` |
+| `make test` | model self-tests, unit benches (voter, router queue, undo log, hold buffer, event log, register file, watchdog, lane model), the 1 MiB SRAM test, the long latency and classification runs of `dv/tests/tests_long.list`, and the first seed of each test name in the top-level (`dv/tests/tests.list`), 32 KiB and 64 KiB SRAM lists; every RTL bench counts coverage except the long runs, which use builds without counters (the classification and mixed-traffic runs each on a build of their own test area); prints the wall-clock time of each list and closes with `N passed, N failed` |
 | `make regress` | `make test` with every seed of every list, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests included (outside CI) |
 | `make elab` | Yosys reads both builds and finds no latch, loop, undriven or multiply driven net |
 | `make mutants` | applies each row of `dv/mutants.tsv` to a copy and runs its test; a top-level row builds the bench with only the test area that holds its test; a row noted as proved in `dv/mutant_notes.tsv` is proved equivalent again by yosys or SymbiYosys on its copy; prints the counts |
@@ -92,14 +96,64 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | full 1 MiB patrol pass at SCRUB_INTERVAL 1024 | 10 ms | 2,096,436 cycles, 4.66 ms | `make test` (SRAM `patrol_pass`) |
 | patrol share of bank cycles at SCRUB_INTERVAL 1024 | at most 1/64 | 1/1024 | `make test` (SRAM `patrol_share`) |
 | undo-log replay of 256 entries | | 517 cycles through the SRAM replay slot | `make test` (undo-log bench) |
+| checkpoint state step, 512 state words | | 1,035 cycles in the boot checkpoint, slot writes 2.00 cycles apart, paced by the state port (1,484 cycles and 2.87 before word writes to one row were chained); the SRAM word port alone takes 64 writes to 8 rows at 1.00 cycle each | `make test` (`sram_state_rate` 109, SRAM `word_rate`) |
 | single-lane upsets masked without rollback, 1,024 upsets on fixed seeds | 99 %, no data corruption | 1,024 of 1,024 (100 %) masked, no rollback, full reset, corruption or hang, no memory-image or device-write mismatch; every part passes (run on the bench without coverage counters) | `make test` (`classify` 401 to 408) |
-| RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 99.0 % (1,979 of 1,998), branches 98.2 % (748 of 762); 94 of 128 cover points hit. From a rehearsal of `.ci/run` on a clean clone of this RTL, before the step-order monitor was added to the testbench. The cover point checker now holds 222 points, which no full run has counted yet: 194 were hit in passing runs of the first seed of each of the 122 top-level test names (twelve of them added for these points) and `recovery_ext` 201, on the counting builds | `make coverage` |
+| RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 99.0 % (1,979 of 1,998), branches 98.2 % (748 of 762); 94 of 128 cover points hit. From a rehearsal of `.ci/run` on a clean clone of this RTL, before the step-order monitor was added to the testbench. The cover point checker now holds 222 points, which no full run has counted yet: 198 were hit in passing runs of the first seed of each of the 132 top-level test names (twelve of them added for these points, 22 of them run on the current RTL and the rest before the latest SRAM controller changes) and `recovery_ext` 201, on the counting builds | `make coverage` |
 | formal proofs | ordering, ownership, nothing lost or duplicated | 57 properties and cover points pass: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, the hold buffer's single release bounded at depth 14 and reduced sizes (the five proofs run side by side; the hold-buffer proof took 847 s in a rehearsal of the CI run on a clean clone) | `make formal` |
-| mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36), 1 waived because it does not build (M33), no known issue. From a rehearsal of `.ci/run` on a clean clone, before the step-order monitor. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
-| CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. The last CI run of the project passed in 80 minutes (4,799 s). A rehearsal on a clean clone of this design passed in 93 minutes (5,586 s) on eight cores, with other builds beside it for its first 40 minutes; its tail was the 1 MiB patrol pass and the mixed-traffic run, which now start with the first long runs (not timed since) | `.ci/run` |
+| mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36), 1 waived because it does not build (M33), no known issue. From a rehearsal of `.ci/run` on a clean clone, before the step-order monitor and the step-time check; M05 and M06 were run again alone since, both killed. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
+| CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. The last CI run of the project passed in 80 minutes (4,799 s). A rehearsal on a clean clone of this design passed in 93 minutes (5,586 s) on eight cores, with other builds beside it for its first 40 minutes; its tail was the 1 MiB patrol pass and the mixed-traffic run, which now start with the first long runs. Both runs predate the own-area builds of the long runs (see Simulation speed), from which we estimate 40 to 48 minutes for the 52-minute conditions; that estimate is not a measured run | `.ci/run` |
 | cells, 1 MiB build | | 417,544 cells (124 of them macros), 467,802 um2 with the macros; three copies of every triplicated register (220 each); by unit below | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +228.3 ps, no negative slack, on the APB read path from `paddr_i` to `prdata_o`; -2,526.7 ps with the unbuffered reset tree included | `make synth` |
 | layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | on this design: `u_watchdog` 6,393 cells, 0 DRC errors, setup +654.1 ps, hold +24.4 ps; `u_word_arb` 660 cells, 0 DRC errors, setup +450.1 ps, hold +64.4 ps; `u_reset_ctrl` 71 cells, 0 DRC errors, setup +1,156.8 ps, hold +16.1 ps. From runs on earlier RTL, not repeated on this design: `u_resp_merge` 13,717 cells, 0 DRC errors, setup +15.2 ps, hold +42.3 ps; `u_voter` 10,669 cells, 0 DRC errors, setup +28.4 ps, hold +44.7 ps; `g_ingress[0].u_ingress` 16,342 cells, 0 DRC errors, setup +256.2 ps, hold +19.9 ps. Every other unit not run | `make pnr UNIT=...` |
+
+## Simulation speed
+
+The top-level testbench spends nearly all its time in Verilator's evaluation of the design and
+its bound checkers. In profiles of `traffic_s0` 11 and `classify` 401 on the bench without
+counters (perf and callgrind), the reference-model calls, the scoreboard, string formatting and
+memory allocation took under 2 % together. Verilator also evaluates much of the combinational
+logic a second time in its active region at each clock edge, which we attribute to the nets that
+test processes force, write or wait on. That share was 41 % of the instructions of `traffic_s0`
+11 on the full bench and 20 % of `classify` 401 on a build that holds the classification area
+only, which carries the processes of that one area.
+
+`make test` therefore runs the classification and mixed-traffic long runs on builds of their own
+test area (`build/tb_long_classify`, `build/tb_long_mixed`), compiled at -O2. Their output is
+identical to the full bench's, bit for bit apart from Verilator's own wall-clock lines, on the
+full runs below. The figures are CPU seconds of one run alone on this eight-core machine, beside
+other jobs. Each pair was run at a like load, because under a heavier load the same run took up
+to 45 % more CPU time (228 s for the classification part and 389 s for mixed traffic on the full
+bench). With these builds the whole of `dv/tests/tests_long.list` passed through
+`scripts/run_tests.py` with two jobs in 765 s (1,485 s summed over its ten runs), every
+classification part masking 128 of 128 upsets.
+
+| test | cycles | full bench, CPU s (cycles/s) | own-area build at -O2, CPU s (cycles/s) | speed-up |
+|---|---|---|---|---|
+| `classify` 401 (`+upsets=128`) | 673,146 | 159 (4,230) | 83 (8,080) | 1.9 |
+| `classify` 401 (`+upsets=16`), two runs each, interleaved | 104,693 | 22.1 and 26.3 (4,740 and 3,980) | 10.9 and 11.3 (9,600 and 9,270) | 2.0 to 2.4 |
+| `mixed_traffic` 401 | 1,229,720 | 261 (4,700) | 168 (7,310) | 1.55 |
+| `mixed_traffic` 401 (`+insns=4000`, which fails the test's own totals), two runs each, interleaved | 134,818 | 26.9 and 29.7 (5,020 and 4,540) | 17.5 and 17.8 (7,720 and 7,570) | 1.5 to 1.7 |
+| `traffic_s0` 11, own-area build at -O1 | 52,655 | 16.3 to 18.0 (3,230 to 2,930) | 7.6 (6,960) | 2.2 to 2.4 |
+
+`traffic_s0` runs on the counting build in `make test`, so its row only shows the effect of the
+area; the counting builds still hold every area. At -O2 instead of -O1 the classification build
+ran 13 % faster and took 24 s more CPU time to compile (78 s instead of 54 s), while the full
+bench took 232 s instead of 149 s, so the other builds stay at -O1. Verilator's own -O3 made no
+difference. On the counting build, an upset-area build ran `upset_aw_l0` 31, `upset_pc_l1` 41
+and `hold_full_w_queues` 601 only 1.3 to 1.4 times faster, with the same output. The first seeds
+of the top-level list take about 10 s each, which does not repay nine more counting builds of
+about 80 CPU seconds each, so they stay on the full counting build.
+
+We have not timed a CI run with these builds. In the earlier CI runs the classification parts took
+740 to 938 s each and `mixed_traffic` 401 took 1,520 s. The test job starts the ten long runs
+first in its eight slots, so by our reckoning they held slots for the first 25 to 28 minutes. At
+the speed-ups above that phase ends after about 16 minutes, set by mixed traffic, and the other
+lists start 9 to 12 minutes earlier. The mutant and formal jobs did not change and were not timed
+here, so they may set the end of the run instead. We estimate 40 to 48 minutes on eight cores
+under the same conditions. The CPU time saved on the long runs is 700 to 1,350 s (at like and at
+unlike load), less about 200 s for the two added builds, so a two-core machine gains about 4 to
+10 minutes. The total CPU time of a run was not measured, so whether two cores fit the
+120-minute limit is not known.
 
 ## Synthesis and layout
 
@@ -167,17 +221,18 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | item | reason |
 |---|---|
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
-| CI run time | the aim of about half an hour is missed (see Measured results). To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
+| patrol and same-row tests at the top level | in `sram_patrol_lane_race` no whole-line or same-codeword lane write lands between a patrol read and its write-back (it lands before the read or at least 3 cycles after the write-back), and no write-back is seen to be dropped, so the drop rule is not reached at the top level either. In `sram_same_row_pair` the two writes are handed over on consecutive cycles but reach the RAM 3 cycles apart (two neighbouring rows 1 cycle apart), so the row forwarded from the write stage is not shown to be taken. `sram_patrol_lane_race` finds the patrol's row and phase from probe upsets and takes the patrol to walk one row of the bank every interval, upward, which the specification does not state; the test fails if the probes show otherwise |
+| bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
+| CI run time | the aim of about half an hour is missed (see Measured results), and no CI run has been timed since the long runs moved to their own-area builds. To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
+| simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
 | `make pnr` | only `u_reset_ctrl`, `u_watchdog` and `u_word_arb` are laid out from this RTL, and `u_resp_merge`, `u_voter` and `g_ingress[0].u_ingress` from earlier RTL. `u_router`, `u_hold_buffer` and `u_sram_ctrl` are above 40,000 cells and have no split, the layouts of the units are not assembled under `cv_top`, and paths between units are timed only before placement |
 | cell count | far above the 55,000 planned. The SRAM controller (about 113,000), the router (51,000) and the hold buffer (44,000) hold most of them, then the regfile (30,000) and the three lane ingresses (16,000 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no layout timing exists. The synthesis figures come from the RTL before the held-write W hold-off in the egress, the undo-log marks and the SRAM queue checks. A `make synth` of the current RTL was started and stopped unfinished in the floorplan timing repair after about two hours beside the CI run, so the current RTL has no synthesis figures |
 | gate-level simulation | the synthesized netlist has not been simulated, so the reset-from-X check of the netlist in Icarus is not done |
 | formal proofs | the hold-buffer release proof is bounded at depth 14 and runs at 4 writes, 8 beats and 4 open writes; the egress as a whole, the held-write order at its port and the eventual release of a committed write are not proved |
-| coverage | `make coverage`, and with it `make ci` and `.ci/run`, fails until every cover point is hit or listed as unreachable and every name in the test plan is written. 43 of the 164 cover point names in `doc/testplan.rst` are not written, because they need a unit's internal state, cycle arithmetic the scoreboard holds or an upset placed by the testbench. Of the 222 written points, 28 were not hit in the runs made for them (one, `cp_counter_saturate`, is listed as unreachable); the lane models issue no exclusive access, no FIXED burst and no WRAP other than 4-beat fills, so five of them need a lane-model change. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage). The line and branch figures predate the last two harness changes |
-| single-copy logic | the data bytes of the SRAM row stage are one copy (their check bits cover them only after the merge), and so is word-port write data after issue, so one upset there commits a wrong state word under fresh check bits (design review QU-3); the SRAM stage-4 mark register and the replay's mark-error bits are plain flops, and no test flips them (UM-3) |
+| coverage | `make coverage`, and with it `make ci` and `.ci/run`, fails until every cover point is hit or listed as unreachable and every name in the test plan is written. 43 of the 164 cover point names in `doc/testplan.rst` are not written, because they need a unit's internal state, cycle arithmetic the scoreboard holds or an upset placed by the testbench. Of the 222 written points, 24 were not hit in the runs made for them (one, `cp_counter_saturate`, is listed as unreachable); the lane models issue no exclusive access, no FIXED burst and no WRAP other than 4-beat fills, so five of them need a lane-model change. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage). The line and branch figures predate the last two harness changes |
+| single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
-| SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table keeps its entries under check bits and has not been checked for the same unused uncorrectable flag |
-| `egress_frozen` 1421 and 2421 | fail: 4 and 9 AR beats are in flight at the end of the freeze where the test expects 10. The lane program of these seeds is thought to stall on a cache fill before it issues ten reads, which would make it a limit of the test; this was not confirmed |
-| state-word throughput | checkpoint-slot writes take about 2.9 cycles each on the SRAM word port, so the state step takes about 1,480 cycles instead of about 1,040 |
-| mutants | M33 does not build and is waived. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone; the rule is asserted in every top-level run and not proved. M06 is killed only because a lane is slow to halt in its test, and no check bounds the halt step. M20 is killed by the 400,000-cycle watchdog. The step-order monitor that catches M05's order fault was shown on a copy built by hand, and M05's row still names `seq_registers` |
-| testbench reach | outside the ladder tests the harness follows the watchdog's own decision to reset a lane (a rung-2 episode open at the halt), so a wrong climb there is followed, not flagged; only the ladder tests check the rung against the reference model; `writes_over_limit` keeps a majority of lanes over 16 outstanding writes, but no check shows that it closes the router checker's write-side gate; in `hold_full_w_queues` the rollback's halt step is thought to run to its 4,096-cycle limit, because the three seeds close at one cycle whatever the hold time (not measured); the held-write W hold-off at the egress has an assertion but no cover point; the event-record model assumes a record leaves the queue head within 64 cycles and reaches its bank within 16 cycles of the hand-over, which the specification does not give, and the testbench, not the model, decides which events most actions post; the voter and undo-log self-test benches take their programs from seeds written into the bench; the unit benches do not check the units' TMR correction flags; nothing shows that the datapath with injection idle equals the one without it; the slot of the first commit after a reset is not checked (the boot checkpoint must write slot 0); the harness closes a sequence on a halt fall without leaving out a lane under an outbound upset, which a control-delay upset inside a sequence could close early (found by reading, not seen in a run) |
+| SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table's report to the SRAM controller has top-level tests only (the SRAM bench holds it low), and the lost-read tests always use the same script of eight 16-beat reads with distinct IDs, so no lost read has a younger read of its own ID or a device read behind it |
+| mutants | M33 does not build and is waived. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone; the rule is asserted in every top-level run and not proved. M20 is killed by the 400,000-cycle watchdog. M05 and M06 now name tests that the step-order monitor (`dmr_to_tmr_register` 276) and the step-time check (`seq_registers` 311) fail; the two rows were run through `scripts/mutants.py` after the change and both were killed, and the whole table has not been run since. The script cannot name a test that shares its case label with others (`ladder_climb_l0`, `replay_log_ce`) |
+| testbench reach | the ladder check in every run takes the lane, cause and cycle of each strike from the watchdog's own STRIKE record and checks only whether it opens an episode and its rung, so a strike the watchdog misses or invents is not caught by it, faults that name no lane are not fed to it, and the harness still tells a checkpoint halt from a rollback halt by the sequencer's state; the model's recovery window is counted from the lane-relative restart cycle, so a strike within a few cycles of a window's end could be judged differently (not seen); a sequence is closed only on a halt fall of a lane under no outbound upset, so when the upset lane is the first to see halt fall the close comes one or two cycles late, and no run has yet placed a control-delay upset inside a sequence; the boot-slot check takes slot 1 at the first state READ, which assumes the power-on fill has ended by then; the unit benches flip one copy of one register per unit to show the correction flag; the step-time check bounds the flush, state and load steps only by the time they sit with nothing in flight, not by their throughput, so a state step as slow as the one of about 1,480 cycles before the word port was pipelined would pass it; it counts a lane that the ladder resets among the lanes the halt step waits for, which only loosens the bound, and it reads where each step begins and ends from the sequencer's state register; HOLD raised late in the halt step of a rollback is tested in TMR only (`hold_late_in_halt`), not in DMR; the step-order monitor takes a lane reset alone inside a sequence as a reset of step 2 unless the reference model has retired the lane, and takes any lane reset rise within 16 cycles of a supervisor request as the entry to a reset, so a reset of step 2 that close to a request that is not honored goes unchecked; the held-write W hold-off at the egress has an assertion but no cover point; the event-record model assumes a record leaves the queue head within 64 cycles and reaches its bank within 16 cycles of the hand-over, which the specification does not give, and the testbench, not the model, decides which events most actions post; the voter and undo-log self-test benches take their programs from seeds written into the bench, and nothing shows that the datapath with injection idle equals the one without it, because that needs an equivalence check against a build with the injection logic removed, which the RTL does not offer |
