@@ -206,7 +206,8 @@ Lane time
      - ``cp_offsets_equal`` (two or three equal offsets)
    * - LT-3
      - Offsets and S are loaded from ``LANE_OFFSET`` at every restart.
-     - restart monitor in every run; ``STATUS`` skew read after every boot
+     - restart monitor in every run; ``STATUS`` skew read after every boot;
+       ``reg_write_corners`` 78 (S read before and after a restart that loads new offsets)
      - pass
      - ``cp_offset_change_at_restart`` (an offset differs from the previous restart)
    * - LT-4
@@ -216,8 +217,9 @@ Lane time
      - none
    * - LT-5
      - A write to ``LANE_OFFSET`` while the lanes run changes nothing until the next restart.
-     - not covered, because every test writes the register while the lanes are halted.
-     - not covered
+     - ``reg_write_corners`` 78 (S read after the write and again after the next restart; the
+       restart monitor checks the offsets in use)
+     - pass
      - ``cp_offset_write_running``
 
 Ports
@@ -269,8 +271,10 @@ top-level run, and the lane model bench checks the state port, FLUSH and halted 
    * - LN-1
      - A beat presented while ``lane_rready_i`` or ``lane_bready_i`` is low is taken as
        delivered, and ``LANE_RSP_LOW`` names the lane.
-     - not covered, because the lane models hold both READY signals high.
-     - not covered
+     - ``evlog_rsp_low_lanes`` 514 (each lane holds RREADY low and then BREADY low, by a force on
+       its model; every beat shown then must post ``LANE_RSP_LOW`` for that lane and a strike,
+       and ``CNT_LANE_RSP`` must equal the beats)
+     - pass
      - ``cp_lane_rsp_low`` (per lane, R and B)
    * - LN-2
      - At most 16 reads and 16 writes outstanding, stable payload, no 4 KiB crossing, WRAP of
@@ -375,7 +379,8 @@ Request path
    * - RQ-9
      - No two agree: nothing is released, HOLD and ``NO_MAJORITY``. In DMR a mismatch gives HOLD
        and ``DMR_MISMATCH``.
-     - voter bench HOLD run (two different W copies) and DMR run; ``three_differ`` 51
+     - voter bench HOLD run (two different W copies) and DMR run; ``three_differ`` 51 (AR),
+       ``three_differ_aw`` 56 and ``three_differ_w`` 57 (the first AW or W beat of an SRAM store)
      - pass
      - ``cp_vote_no_majority`` (per channel), ``cp_vote_dmr_mismatch``
    * - RQ-10
@@ -435,7 +440,8 @@ Request path
      - ``cp_route_window_edge`` (first and last byte of the window)
    * - RQ-17
      - ``SRAM_BASE`` moves the window; change only while the lanes are halted.
-     - not covered, because no test writes ``SRAM_BASE``.
+     - not covered. ``reg_write_corners`` 78 reads the reset value and writes it back, so the
+       window never moves.
      - not covered
      - ``cp_sram_base_write``
    * - RQ-18
@@ -599,7 +605,9 @@ Shared SRAM
    * - SM-2
      - A read corrects a single-bit error, returns OKAY, writes the row back and posts
        ``SRAM_CE``.
-     - SRAM ``random_upsets``, ``correction_race``; ``sram_correct_on_read`` 101
+     - SRAM ``random_upsets``, ``correction_race``; ``sram_correct_on_read`` 101 (data bit 10),
+       ``sram_correct_check_bit`` 108 (c3) and ``sram_correct_c8`` 109, each with the syndrome
+       reported in ``LAST_EVENT_INFO``
      - pass
      - ``cp_read_ce_check_bit`` (error in a check bit and in c8)
    * - SM-3
@@ -621,7 +629,8 @@ Shared SRAM
    * - SM-6
      - The top 16 KiB is the system area. Lanes may read it, and a lane write there returns
        SLVERR and changes nothing.
-     - SRAM ``system_area``
+     - SRAM ``system_area``; ``sram_system_area_write`` 107 (a lane write to the last 16 bytes of
+       the window answers SLVERR and leaves both codewords as they were)
      - pass
      - ``cp_system_area_write``
    * - SM-7
@@ -646,9 +655,10 @@ Shared SRAM
    * - SM-10
      - A row with two or more erroneous codewords posts ``MBU``, and is not written back if any
        of them is uncorrectable.
-     - SRAM ``interleave`` (four correctable codewords, written back); the uncorrectable case is
-       not covered
-     - partial (no MBU with an uncorrectable codeword)
+     - SRAM ``interleave`` (four correctable codewords, written back); ``sram_mbu_with_ue`` 118 (a
+       double error and a single error in one row: the patrol posts ``MBU`` and the single error
+       stays)
+     - pass
      - ``cp_mbu_with_ue``
    * - SM-11
      - The controller reports idle only with every queue empty and every response delivered.
@@ -813,8 +823,9 @@ Triggers and the checkpoint sequence
    * - CK-6
      - A request that arrives during a sequence is taken after its restart, and a request for the
        lane being reset is dropped.
-     - not covered
-     - not covered
+     - ``rollback_in_checkpoint`` 265 (a software rollback); a resync request and a request for
+       the lane being reset are not covered
+     - partial (resync requests)
      - ``cp_request_during_sequence``
    * - CK-7
      - Halt step. A lane that does not report halted within 4,096 cycles has missed the step and
@@ -1232,13 +1243,15 @@ DMR hold buffer and the order on the egress port
      - A buffer full of uncommitted writes releases its oldest early, one at a time, each after
        the B of the one before. The epoch becomes output-committed.
      - hold ``early_full_writes`` 6, ``early_full_beats`` 7; ``held_write_after_retire`` 261,
-       ``supervisor_reset_keeps_held`` 264
+       ``supervisor_reset_keeps_held`` 264; ``early_release_beats`` 267 (five 16-beat writes in
+       DMR, the oldest held write leaves before any commit)
      - pass
      - ``cp_early_release_slots``, ``cp_early_release_beats``
    * - HB-8
      - A write of more than 64 beats waits for every older held write and goes out directly,
        without ID bit 4.
-     - hold ``long_write`` 10
+     - hold ``long_write`` 10; ``long_write_dmr`` 266 (an 80-beat write at the top level leaves
+       without ID bit 4)
      - pass
      - ``cp_long_write``
    * - HB-9
@@ -1299,8 +1312,9 @@ Where recovery meets traffic
      - ``cp_request_during_sequence``
    * - RT-4
      - Rollback request during a checkpoint.
-     - not covered
-     - not covered
+     - ``rollback_in_checkpoint`` 265 (software rollback written in the halt step; the checkpoint
+       reaches its state step first and one rollback is counted)
+     - pass
      - ``cp_rollback_in_checkpoint``
    * - RT-5
      - Two logged writes to one row in one epoch replay with the older old row last.
@@ -1328,9 +1342,10 @@ Resets
    * - RS-2
      - A supervisor request is honored after 4 consecutive synchronized cycles and lasts while
        the request stays high.
-     - ``reset_sup_mid`` 72 and the other supervisor tests (12-cycle requests); shorter pulses and
-       the length are not covered
-     - partial (filter and length)
+     - ``reset_sup_mid`` 72 and the other supervisor tests (12-cycle requests);
+       ``reg_write_corners`` 78 (a 3-cycle request resets nothing, a 4-cycle request is honored);
+       the length of the reset is not covered
+     - partial (length)
      - ``cp_sup_pulse_3``, ``cp_sup_pulse_4``
    * - RS-3
      - A supervisor reset keeps ``RESET_CAUSE`` and the SRAM contents.
@@ -1423,8 +1438,9 @@ Registers
      - A write to a read-only register answers PSLVERR and changes nothing, and byte strobes are
        honored.
      - ``evlog_inject_refusals`` 461 (every read-only register written with its inverted value);
-       byte strobes not covered
-     - partial (strobes)
+       ``reg_write_corners`` 78 (``SCRUB_INTERVAL`` written with one byte strobe at a time and with
+       none)
+     - pass
      - ``cp_apb_ro_write``, ``cp_apb_partial_strobe``
    * - RG-4
      - Reset values and the ``ID`` register.
@@ -1434,8 +1450,9 @@ Registers
      - none
    * - RG-5
      - ``SCRUB_INTERVAL`` below 64 reads back 64, and ``LOG_HIGH_WATER`` above 256 reads back 256.
-     - ``log_high_water`` 281; SRAM ``patrol_share`` (interval 8 acts as 64, at the unit port)
-     - partial (``SCRUB_INTERVAL`` read-back)
+     - ``log_high_water`` 281; SRAM ``patrol_share`` (interval 8 acts as 64, at the unit port);
+       ``reg_write_corners`` 78 (8 reads back 64)
+     - pass
      - ``cp_scrub_floor``
    * - RG-6
      - ``STATUS`` fields: vote mask, skew, HOLD, running, SRAM_READY, full-reset request, DMR.
@@ -1649,7 +1666,7 @@ not from a full top-level run.
        (``ODD_LANE`` with the beat's address) and resynced.
      - ``evlog_selftest`` 401 to 403 (AW, W and AR with a random lane, word and mask)
      - pass
-     - ``cp_inject_beat`` (channel and word)
+     - ``cp_inject_beat`` (per channel)
    * - EL-13
      - An SRAM injection flips one or two bits of the next row write to its row.
      - ``evlog_selftest`` 401 to 403 (the next ring record, read back corrected or
@@ -1698,7 +1715,8 @@ SECDED(137,128)
    * - EC-2
      - Decoder outcomes: clean, single error at the syndrome's position, position above 136
        uncorrectable, double error.
-     - SRAM ``random_upsets``, ``double_bit``, ``triple_bit``
+     - SRAM ``random_upsets``, ``double_bit``, ``triple_bit``; ``sram_position_ue`` 110 (three
+       flips reported at position 155, refused with SLVERR)
      - pass
      - ``cp_decode_outcome`` (each outcome, c8 included)
    * - EC-3
@@ -2414,8 +2432,11 @@ counters (``dv/coverage.vlt``), apart from the cover points. We count as follows
   ``cv_top``, so only top-level runs count it.
 
 The target fails when lines or branches fall below 90% after the exclusions, when a test fails,
-when a run leaves no coverage file, or when an exclusion matches no counted point. Cover points
-that were not hit are listed by name and do not fail the target.
+when a run leaves no coverage file, or when an exclusion matches no counted point. It also fails
+on a cover point that no run hit, unless ``dv/cover_point_exclusions.txt`` lists it, and on a
+cover point name in the cover-point column of the tables above that is not written. A name is
+written when a point carries it or when points carry it with a case appended (``cp_rung`` as
+``cp_rung_l0_1`` to ``cp_rung_l2_3``).
 
 Exclusions
 ~~~~~~~~~~
@@ -2426,6 +2447,12 @@ three ranges are the bodies of register-map functions whose counters Verilator n
 ``cv_regfile`` are called only with an unrolled loop index and fold to constants, and
 ``config_width`` in ``cv_reg_inject`` is called from a continuous assignment, where its ``default``
 arm reads zero although it is taken from reset on. They remove 58 lines and 8 branches.
+
+``dv/cover_point_exclusions.txt`` holds one cover point per line with the reason it cannot be hit,
+in at least three words. A listed point that is hit, or a listed name that no point carries,
+fails the target, so an entry cannot outlive its reason. One point is listed:
+``cp_counter_saturate``, because a counter saturates only after 2^32 - 1 events of its kind, far
+more than any simulated run gives. The saturation rule of RG-9 therefore stays unchecked.
 
 Results
 ~~~~~~~
@@ -2509,58 +2536,89 @@ Every other RTL file reaches 100% of its lines and branches. The files below mis
 Cover points
 ~~~~~~~~~~~~
 
-Of the 151 cover point names in the tables above, 68 are written, as 128 points, because the
+The cover-point column of the tables above names 164 cover points, counting a case named on its
+own (such as ``cp_irq_line_15``) as a name. 121 of them are written, as 222 points, because the
 per-lane, per-channel, per-kind and per-value names are split into one point per case (for example
-``cp_vote_odd_lane_w_l1``). The 35 points that no run hit are the following.
+``cp_vote_odd_lane_w_l1`` or ``cp_record_code_strike``). The results table above counts the 128
+points that were written at the time of that run.
 
-- Rules the tables already list as not covered or partial: five of the six ``cp_lane_rsp_low``
-  points (all but R in lane 2), ``cp_offset_write_running``, ``cp_offset_change_at_restart``,
-  ``cp_sram_base_write``, ``cp_apb_partial_strobe``, ``cp_scrub_floor``, ``cp_sup_pulse_3`` and
-  ``_4``, ``cp_request_during_sequence``, ``cp_request_during_rollback``,
-  ``cp_rollback_in_checkpoint``, ``cp_hold_in_checkpoint`` and ``cp_handoff_in_replay``.
-- Cases that only a unit bench reaches: ``cp_long_write``, ``cp_handoff_not_ready``, four of the
-  six ``cp_burst_kind_len`` cases (FIXED of 1 and 16 beats, WRAP of 2 and 16) and
-  ``cp_exclusive``. The cover points see lane 0 of the top level only.
-- Cases no test reaches: ``cp_vote_no_majority_aw`` and ``_w`` (only AR was hit),
-  ``cp_hold_null_beat`` at the egress port, ``cp_state_eight_in_flight``,
-  ``cp_read_ce_check_bit_code`` and ``_c8``, ``cp_decode_outcome_position``,
-  ``cp_phase_seen_commit``, ``_drain`` and ``_load``, and ``cp_access_first_cycle_b_sup`` (a B in
-  the first cycle after a supervisor reset).
+The 222 points have not been through a full ``make test``. We ran the first seed of each of the
+132 test names of ``dv/tests/tests.list`` on the counting top-level build, twelve of them added
+for these points (``reg_write_corners`` 78, ``rollback_in_checkpoint`` 265,
+``evlog_rsp_low_lanes`` 514, ``three_differ_aw`` 56, ``three_differ_w`` 57, ``long_write_dmr``
+266, ``early_release_beats`` 267, ``sram_system_area_write`` 107, ``sram_correct_check_bit`` 108,
+``sram_correct_c8`` 109, ``sram_position_ue`` 110 and ``sram_mbu_with_ue`` 118), and
+``recovery_ext`` 201 on the 32 KiB build. 110 of them ran on the RTL before the latest changes to
+the SRAM controller, and the other 22 (the twelve above and ten added since) on the current RTL.
+The runs were made while the points were being written, so some ran on a build that held fewer
+points, and a point whose definition changed counts only from runs of its final form. Every run
+passed, and 198 of the 222 points were hit in at least one of them. The 24 that were not are the
+following.
 
-The 83 names that are not written need state that the top-level ports, event records and status
-do not show. They are listed here by what they need.
+- Listed as unreachable: ``cp_counter_saturate`` (see Exclusions).
+- Stimulus that no top-level test gives. The lane models issue no exclusive access and no FIXED
+  burst, and WRAP only for 4-beat line fills, so ``cp_exclusive`` and the FIXED 1 and 16 and WRAP
+  2 and 16 cases of ``cp_burst_kind_len`` need a change of the lane model.
+- Rules the tables list as not covered or partial: ``cp_request_during_sequence``,
+  ``cp_request_during_rollback``, ``cp_hold_in_checkpoint``, ``cp_drain_timeout``,
+  ``cp_restart_wait_timeout``, ``cp_slot_ue``, ``cp_state_too_few``,
+  ``cp_rollback_lane_lost``, ``cp_irq_replayed``, ``cp_counter_write_with_event``,
+  ``cp_irq_clear_with_event`` and ``cp_handoff_in_replay``.
+- Cases that no top-level test reaches although the rule is covered otherwise:
+  ``cp_read_ue_in_burst``, ``cp_grant_first_cycle_after_flush``,
+  ``cp_handoff_not_ready`` (reached in the undo bench, which binds no cover points),
+  ``cp_sup_reset_queue_full``, ``cp_sup_reset_stray_other_id`` and
+  ``cp_access_first_cycle_b_sup``.
 
-- The internal queues, counts and arbitration of one unit, best written in that unit's checker:
-  ``cp_grant_full_boundary``, ``cp_grant_w_sram_boundary``, ``cp_order_table_16``,
-  ``cp_over_limit_wait``, ``cp_hold_null_at_full_queue``, ``cp_vote_check_bits_only``,
-  ``cp_vote_majority_no_beat``, ``cp_route_window_edge``, ``cp_r_contest``, ``cp_r_buffer_pass``,
-  ``cp_b_two_ready``, ``cp_outbound_r_corrected``, ``cp_held_aw_ahead_of_w``,
-  ``cp_held_waits_direct_b``, ``cp_direct_waits_held``, ``cp_posted_okay_waits``,
-  ``cp_early_release_slots``, ``cp_early_release_beats``, ``cp_hold_64_beats``,
-  ``cp_held_beat_ue``, ``cp_discard_with_committed``, ``cp_device_write_held``,
-  ``cp_patrol_overdue``, ``cp_patrol_same_row``, ``cp_patrol_wrap``, ``cp_idle_with_patrol``,
+Until each of them is hit, written out of the plan with its reason or listed as unreachable,
+``make coverage`` fails.
+
+Several points read the rule through what the ports, status and event records show, and are
+narrower or wider than the rule as follows.
+
+- ``cp_lane_outstanding_16``, ``cp_w_before_aw``, ``cp_r_interleave``, ``cp_read_ue_in_burst``,
+  ``cp_route_window_edge``, ``cp_system_area_write``, ``cp_over_limit_wait`` and the burst and
+  exclusive points watch lane 0 only.
+- ``cp_record_code`` is taken where events enter the log, before the queue, so an event dropped
+  at a full queue also counts.
+- ``cp_slot_ue``, ``cp_state_too_few``, ``cp_drain_timeout`` and ``cp_restart_wait_timeout`` are
+  the full-reset request rising in the load, state, drain or restart step, the last two only after
+  4,096 and 65,536 cycles in the step. ``cp_rollback_refused`` is the full-reset request rising
+  while the rollback window is closed or the epoch is unrecoverable or output-committed.
+- ``cp_early_release_slots`` and ``_beats`` are the hold buffer's early-release condition with 16
+  writes held, or with fewer (so the beats ran out). ``cp_hold_null_at_full_queue`` is HOLD with
+  the device W queue full, and ``cp_grant_full_boundary`` a lane 0 beat refused with 8 in the
+  device queue.
+- ``cp_inject_beat`` is split per channel, not per word.
+- ``cp_mbu_with_ue`` is an ``MBU`` record for the row of the last ``SRAM_UE`` or ``PATROL_UE``
+  record.
+- ``cp_grant_in_flush`` and ``cp_grant_first_cycle_after_flush`` compare the sequencer's phase,
+  which is in common time, with handshakes at the lane ports, which lag it by the lane's offset.
+- ``cp_discard_with_committed`` is a discard of held writes in an epoch whose commit found held
+  writes, because committed writes must drain before any discard.
+- ``cp_trigger_rollback_watchdog`` is the sequencer's rollback request for a fault that names no
+  lane, taken only without HOLD, because that request also rises in runs that hold.
+
+The names that are not written need state that the top-level ports, event records and status do
+not show, or cycle arithmetic that the scoreboard holds. They are listed here by what they need.
+
+- The internal queues, counts and arbitration of one unit: ``cp_order_table_16``,
+  ``cp_vote_check_bits_only``, ``cp_vote_majority_no_beat``, ``cp_r_contest``,
+  ``cp_r_buffer_pass``, ``cp_b_two_ready``, ``cp_outbound_r_corrected``,
+  ``cp_held_aw_ahead_of_w``, ``cp_held_waits_direct_b``, ``cp_direct_waits_held``,
+  ``cp_posted_okay_waits``, ``cp_held_beat_ue``, ``cp_patrol_overdue``, ``cp_patrol_same_row``,
+  ``cp_patrol_wrap``, ``cp_idle_with_patrol``, ``cp_bank_conflict``,
   ``cp_same_row_back_to_back``, ``cp_writeback_dropped``, ``cp_read_write_overlap``,
-  ``cp_system_area_write``, ``cp_partial_on_ue``, ``cp_full_write_on_ue``, ``cp_mbu_with_ue``,
-  ``cp_read_ue_in_burst``, ``cp_handoff_two_banks``, ``cp_replay_behind_lane_write``,
-  ``cp_row_logged_twice``, ``cp_wrap_reenters_row``, ``cp_zero_strobe_row``, ``cp_log_old_ue``,
-  ``cp_log_events_same_cycle``, ``cp_replay_ce``, ``cp_counter_saturate``,
-  ``cp_counter_write_with_event``, ``cp_events_same_cycle``, ``cp_irq_clear_with_event``,
-  ``cp_last_event_two_sources``.
-- The sequencer's timers, step records and slot checks: ``cp_ckpt_timer``, ``cp_drain_timeout``,
-  ``cp_restart_wait_timeout``, ``cp_slot_ue``, ``cp_slot_write_error``, ``cp_state_too_few``,
-  ``cp_stale_halted``, ``cp_missed_twice``, ``cp_rollback_lane_lost``, ``cp_rollback_refused``,
-  ``cp_boot_failure``, ``cp_flush_with_reset_lane``, ``cp_rejoin``, ``cp_retire_mid_burst``,
-  ``cp_sup_reset_mid_burst``, ``cp_sup_reset_reads_open``, ``cp_sup_reset_queue_full``.
-- Cycle arithmetic against t, S, A or R, which the scoreboard and the lane-time checker hold:
-  ``cp_latency_idle``, ``cp_latency_behind_stall``, ``cp_latency_exception_held``,
-  ``cp_device_beat_beside_sram``, ``cp_grant_r_plus_2``, ``cp_grant_first_cycle_after_flush``,
-  ``cp_w_grant_at_t_s_2``, ``cp_w_grant_after_aw_stall``, ``cp_irq_d_equals_h``,
-  ``cp_irq_edges_merged``, ``cp_irq_replayed``.
-- Transactions followed by ID or by lane program, which a monitor and not a property holds:
-  ``cp_same_id_sram_then_device``, ``cp_r_interleave``, ``cp_lane_outstanding_16``,
-  ``cp_w_before_aw``, ``cp_recovery_dirty_32k``.
-- An upset placed by the testbench or a run that does not exist: ``cp_irq_sync_upset``,
-  ``cp_sup_filter_upset``, ``cp_classify_upset_site``.
+  ``cp_partial_on_ue``, ``cp_full_write_on_ue``, ``cp_handoff_two_banks``,
+  ``cp_replay_behind_lane_write``, ``cp_row_logged_twice``, ``cp_wrap_reenters_row``,
+  ``cp_zero_strobe_row``, ``cp_log_old_ue``, ``cp_log_events_same_cycle`` and ``cp_replay_ce``.
+- Cycle arithmetic against t, S, A or R: ``cp_latency_idle``, ``cp_latency_behind_stall``,
+  ``cp_latency_exception_held``, ``cp_device_beat_beside_sram``, ``cp_grant_r_plus_2``,
+  ``cp_w_grant_at_t_s_2``, ``cp_w_grant_after_aw_stall``, ``cp_irq_d_equals_h`` and
+  ``cp_irq_edges_merged``.
+- Reads followed by ID across destinations: ``cp_same_id_sram_then_device``.
+- An upset placed by the testbench: ``cp_irq_sync_upset``, ``cp_sup_filter_upset`` and
+  ``cp_classify_upset_site``.
 
 Mutants
 -------

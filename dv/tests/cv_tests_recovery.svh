@@ -548,6 +548,50 @@
     expect_equal("device writes out of program order", 64'(order_errors), 0);
   endtask
 
+  // In DMR five 16-beat device writes need 80 beats of the buffer's 64, so the oldest leaves early
+  // before any commit, with fewer than 16 writes held.
+  task automatic test_early_release_beats();
+    localparam int unsigned BURSTS = 5;
+    localparam int unsigned BURST_BEATS = 16;
+    script_op(0, OP_DELAY, 0, 0, 0, 0, 16'd4000);
+    for (int unsigned burst = 0; burst < BURSTS; burst++)
+      script_op(1 + burst, OP_DEV_BURST_WR, 4'(2 + burst),
+                DEV_BASE + AXI_ADDR_W'(48'h800 + burst * 48'h100), 8'(BURST_BEATS - 1), 3'd4, 0);
+    script_op(1 + BURSTS, OP_FENCE, 0, 0, 0, 0, 0);
+    start_system(3'b111);
+    retire_lanes(3'b110);
+    wait_done(3'b110, 200);
+    expect_true("a held write left before any commit", held_aw_seen != 0);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_sequences(1, 60_000);
+    wait_held_drained(20_000);
+    expect_single_release();
+    expect_equal("device writes out of program order", 64'(order_errors), 0);
+  endtask
+
+  // In DMR a device write of more than 64 beats goes out directly, without ID bit 4.
+  task automatic test_long_write_dmr();
+    localparam int unsigned LONG_BEATS = 80;
+    int unsigned long_seen;
+    script_op(0, OP_DELAY, 0, 0, 0, 0, 16'd4000);
+    script_op(1, OP_DEV_BURST_WR, 4'd2, DEV_BASE + 48'h800, 8'(LONG_BEATS - 1), 3'd4, 0);
+    script_op(2, OP_FENCE, 0, 0, 0, 0, 0);
+    start_system(3'b111);
+    retire_lanes(3'b110);
+    long_seen = 0;
+    while (long_seen == 0 && cycle < cycle_limit - 10_000) begin
+      @(negedge clk);
+      if (m_awvalid_o && m_awready_i && m_awlen_o == AXI_LEN_W'(LONG_BEATS - 1)) begin
+        long_seen = 1;
+        expect_true("long write leaves without ID bit 4", !m_awid_o[EGRESS_ID_W-1]);
+      end
+    end
+    expect_true("long write seen at the egress port", long_seen != 0);
+    wait_done(3'b110, 200);
+    expect_single_release();
+    expect_equal("device writes out of program order", 64'(order_errors), 0);
+  endtask
+
   // Lane 0 is retired and the lanes write the device. Lane 0 is enabled again, a checkpoint
   // commits the held writes, and the device holds off their B. The lanes stay halted until the
   // last B, and the first voted write follows the held ones.
@@ -1459,9 +1503,59 @@
   endtask
 
   // TEST TABLE
+  // A software rollback written during the halt step of a checkpoint is taken after that
+  // checkpoint's restart, so the checkpoint still reaches its state step.
+  task automatic test_rollback_in_checkpoint();
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] checkpoints;
+    logic [APB_DATA_W-1:0] rollbacks;
+    int unsigned           target;
+    int unsigned           start;
+    int unsigned           state_at;
+    int unsigned           rollback_at;
+    logic [3:0]            phase;
+    logic [3:0]            phases[$];
+    start_system(3'b111);
+    repeat (2000) @(negedge clk);
+    reg_read(REG_CNT_CHECKPOINT, checkpoints);
+    reg_read(REG_CNT_ROLLBACK, rollbacks);
+    target = seq_closed + 2;
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_phase(PHASE_HALT, 20_000);
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+
+    // Phases seen while busy, in order
+    start = cycle;
+    do begin
+      reg_read(REG_SEQ_STATUS, value);
+      phase = value[SEQ_STATUS_PHASE_LSB+:4];
+      if (value[SEQ_STATUS_BUSY_BIT] && (phases.size() == 0 || phases[$] != phase))
+        phases.push_back(phase);
+    end while (seq_closed < target && cycle < start + 120_000);
+    expect_true("checkpoint and rollback ended", seq_closed >= target);
+    // The drain step can be too short to be read, so any rollback step marks the rollback
+    state_at = phases.size();
+    rollback_at = phases.size();
+    foreach (phases[index]) begin
+      if (phases[index] == PHASE_STATE && state_at == phases.size()) state_at = index;
+      if (phases[index] inside {PHASE_DRAIN, PHASE_REPLAY, PHASE_LOAD} &&
+          rollback_at == phases.size())
+        rollback_at = index;
+    end
+    expect_true("state step of the checkpoint seen", state_at < phases.size());
+    expect_true("a rollback step seen", rollback_at < phases.size());
+    expect_true("rollback after the checkpoint's state step", state_at < rollback_at);
+    reg_read(REG_CNT_CHECKPOINT, value);
+    expect_true("checkpoint counted", value > checkpoints);
+    reg_expect("one rollback counted", REG_CNT_ROLLBACK, rollbacks + 1);
+    finish_traffic(3'b111);
+    expect_clean_counters();
+  endtask
+
   task automatic run_recovery_test(input string name, output logic found);
     found = 1'b1;
     case (name)
+      "rollback_in_checkpoint": test_rollback_in_checkpoint();
       "retire_lane": begin
         profile = PROFILE_DEVICE;
         test_retire_lane();
@@ -1492,6 +1586,14 @@
       "held_write_after_retire": begin
         profile = PROFILE_SCRIPT;
         test_held_write_after_retire();
+      end
+      "early_release_beats": begin
+        profile = PROFILE_SCRIPT;
+        test_early_release_beats();
+      end
+      "long_write_dmr": begin
+        profile = PROFILE_SCRIPT;
+        test_long_write_dmr();
       end
       "dmr_to_tmr_drain": begin
         profile = PROFILE_SCRIPT;

@@ -22,20 +22,26 @@
     reg_read(REG_CNT_PATROL_UE, patrol_ue);
   endtask
 
-  task automatic test_sram_correct_on_read();
+  // Code bits 128 to 135 are check bits c0 to c7 at positions 1 to 128, and 136 is c8, which a
+  // single error reports at position 0.
+  task automatic test_sram_correct_on_read(input int unsigned code_bit = 10);
+    logic [7:0] position;
     logic [APB_DATA_W-1:0] access_ce;
     logic [APB_DATA_W-1:0] access_ue;
     logic [APB_DATA_W-1:0] patrol_ce;
     logic [APB_DATA_W-1:0] patrol_ue;
     logic [APB_DATA_W-1:0] info;
     logic original;
+    if (code_bit < 128) position = 8'(data_position(code_bit));
+    else if (code_bit == 136) position = 8'd0;
+    else position = 8'd1 << (code_bit - 128);
     start_system(3'b111);
     wait_script_step(2);
-    original = sram_bit(SRAM_UPSET_ADDR, 10);
-    sram_flip(SRAM_UPSET_ADDR, 10);
+    original = sram_bit(SRAM_UPSET_ADDR, code_bit);
+    sram_flip(SRAM_UPSET_ADDR, code_bit);
     finish_traffic(3'b111);
     expect_equal("SLVERR seen by the lanes", 64'(sram_slverrs()), 0);
-    expect_equal("upset bit written back corrected", 64'(sram_bit(SRAM_UPSET_ADDR, 10)),
+    expect_equal("upset bit written back corrected", 64'(sram_bit(SRAM_UPSET_ADDR, code_bit)),
                  64'(original));
     read_sram_counters(access_ce, access_ue, patrol_ce, patrol_ue);
     expect_true("one correction counted", access_ce + patrol_ce >= 1 && access_ce + patrol_ce <= 2);
@@ -46,7 +52,7 @@
     expect_true("LAST_EVENT_INFO type SRAM_CE or PATROL_CE",
                 info[4:0] == EVT_SRAM_CE || info[4:0] == EVT_PATROL_CE);
     expect_equal("LAST_EVENT_INFO syndrome {p, position}", 64'(info[24:16]),
-                 64'({1'b1, 8'(data_position(10))}));
+                 64'({1'b1, position}));
     expect_clean_counters();
   endtask
 
@@ -76,6 +82,70 @@
     expect_clean_counters();
   endtask
 
+  // Three flips at positions 136, 17 and 2 (data bits 127 and 11, check bit c1) give p = 1 and a
+  // position of 155, beyond the code, so the read is refused like a double error.
+  task automatic test_sram_position_ue();
+    localparam int unsigned FLIPS = 3;
+    localparam int unsigned FLIP_BITS[FLIPS] = '{127, 11, 129};
+    logic [APB_DATA_W-1:0] access_ce;
+    logic [APB_DATA_W-1:0] access_ue;
+    logic [APB_DATA_W-1:0] patrol_ce;
+    logic [APB_DATA_W-1:0] patrol_ue;
+    logic [APB_DATA_W-1:0] info;
+    logic [FLIPS-1:0]      flipped;
+    start_system(3'b111);
+    wait_script_step(2);
+    for (int flip = 0; flip < FLIPS; flip++) begin
+      sram_flip(SRAM_UPSET_ADDR, FLIP_BITS[flip]);
+      flipped[flip] = sram_bit(SRAM_UPSET_ADDR, FLIP_BITS[flip]);
+    end
+    finish_traffic(3'b111);
+    expect_true("SLVERR seen by the lanes", sram_slverrs() != 0);
+    for (int flip = 0; flip < FLIPS; flip++)
+      expect_equal("uncorrectable codeword left as it was",
+                   64'(sram_bit(SRAM_UPSET_ADDR, FLIP_BITS[flip])), 64'(flipped[flip]));
+    read_sram_counters(access_ce, access_ue, patrol_ce, patrol_ue);
+    expect_true("uncorrectable error counted", access_ue + patrol_ue >= 1);
+    expect_equal("no correction counted", 64'(access_ce + patrol_ce), 0);
+    reg_read(REG_LAST_EVENT_INFO, info);
+    expect_equal("LAST_EVENT_INFO syndrome {p, position}", 64'(info[24:16]), 64'({1'b1, 8'd155}));
+    expect_clean_counters();
+  endtask
+
+  // A double error in codeword 0 and a single error in codeword 1 of one row: the patrol read of
+  // the row posts MBU and does not write it back, so the single error stays in place. At the
+  // 64-cycle floor a patrol pass over a bank's 2,048 rows takes 131,072 cycles.
+  task automatic test_sram_mbu_with_ue();
+    localparam logic [AXI_ADDR_W-1:0] SECOND_WORD = SRAM_UPSET_ADDR + 48'h10;
+    logic [APB_DATA_W-1:0] mbu;
+    logic [APB_DATA_W-1:0] access_ce;
+    logic [APB_DATA_W-1:0] access_ue;
+    logic [APB_DATA_W-1:0] patrol_ce;
+    logic [APB_DATA_W-1:0] patrol_ue;
+    logic                  single;
+    int unsigned           waited;
+    start_system(3'b111);
+    reg_write(REG_SCRUB_INTERVAL, 32'd64);
+    wait_script_step(2);
+    sram_flip(SRAM_UPSET_ADDR, 10);
+    sram_flip(SRAM_UPSET_ADDR, 77);
+    sram_flip(SECOND_WORD, 20);
+    single = sram_bit(SECOND_WORD, 20);
+    finish_traffic(3'b111);
+    expect_true("SLVERR seen by the lanes", sram_slverrs() != 0);
+    waited = 0;
+    do begin
+      repeat (1000) @(negedge clk);
+      waited += 1000;
+      reg_read(REG_CNT_MBU, mbu);
+    end while (mbu == 0 && waited < 150_000);
+    expect_true("MBU counted by the patrol", mbu != 0);
+    expect_equal("single error not written back", 64'(sram_bit(SECOND_WORD, 20)), 64'(single));
+    read_sram_counters(access_ce, access_ue, patrol_ce, patrol_ue);
+    expect_true("uncorrectable error counted", access_ue + patrol_ue >= 1);
+    expect_clean_counters();
+  endtask
+
   // Two bits flipped in bytes 8 to 15, then bytes 0 to 7 are written: the write is refused
   // and the codeword keeps its raw bits. A full write afterwards replaces it.
   task automatic test_sram_partial_on_ue();
@@ -101,6 +171,30 @@
                  1);
     read_sram_counters(access_ce, access_ue, patrol_ce, patrol_ue);
     expect_true("partial write and read counted as SRAM_UE", access_ue >= 2);
+    expect_clean_counters();
+  endtask
+
+  // SYSTEM AREA
+  // A lane write to the last 16 bytes of the window, which lie in the system area, answers
+  // SLVERR and leaves both codewords there as they were.
+  task automatic test_system_area_write();
+    localparam logic [AXI_ADDR_W-1:0] LAST_BEAT = SRAM_BASE + AXI_ADDR_W'(SRAM_BYTES - 16);
+    logic [1:0][ECC_CODE_W-1:0] raw_before;
+    logic [1:0][ECC_CODE_W-1:0] raw_after;
+    script_op(0, OP_DELAY, 0, 0, 0, 0, 16'd4000);
+    script_op(1, OP_NC_STORE, 4'd1, LAST_BEAT, 0, 3'd4, 0);
+    script_op(2, OP_FENCE, 0, 0, 0, 0, 0);
+    start_system(3'b111);
+    for (int word = 0; word < 2; word++)
+      for (int b = 0; b < ECC_CODE_W; b++)
+        raw_before[word][b] = sram_bit(LAST_BEAT + AXI_ADDR_W'(word * 8), b);
+    expect_equal("no SLVERR before the first read", 64'(g_lane[0].u_core.slverr_writes), 0);
+    finish_traffic(3'b111);
+    for (int word = 0; word < 2; word++)
+      for (int b = 0; b < ECC_CODE_W; b++)
+        raw_after[word][b] = sram_bit(LAST_BEAT + AXI_ADDR_W'(word * 8), b);
+    expect_true("system-area codewords kept by the refused write", raw_after == raw_before);
+    expect_equal("SLVERR for the system-area write", 64'(g_lane[0].u_core.slverr_writes), 1);
     expect_clean_counters();
   endtask
 
@@ -1538,10 +1632,34 @@
         load_sram_script("sram_read");
         test_sram_correct_on_read();
       end
+      "sram_correct_check_bit": begin
+        profile = PROFILE_SCRIPT;
+        load_sram_script("sram_read");
+        test_sram_correct_on_read(131);
+      end
+      "sram_correct_c8": begin
+        profile = PROFILE_SCRIPT;
+        load_sram_script("sram_read");
+        test_sram_correct_on_read(136);
+      end
+      "sram_position_ue": begin
+        profile = PROFILE_SCRIPT;
+        load_sram_script("sram_read");
+        test_sram_position_ue();
+      end
+      "sram_mbu_with_ue": begin
+        profile = PROFILE_SCRIPT;
+        load_sram_script("sram_read");
+        test_sram_mbu_with_ue();
+      end
       "sram_uncorrectable": begin
         profile = PROFILE_SCRIPT;
         load_sram_script("sram_read");
         test_sram_uncorrectable();
+      end
+      "sram_system_area_write": begin
+        profile = PROFILE_SCRIPT;
+        test_system_area_write();
       end
       "sram_partial_on_ue": begin
         profile = PROFILE_SCRIPT;

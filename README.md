@@ -78,7 +78,7 @@ Python 3 must be on the path.
 | `make elab` | Yosys reads both builds and finds no latch, loop, undriven or multiply driven net |
 | `make mutants` | applies each row of `dv/mutants.tsv` to a copy and runs its test; a top-level row builds the bench with only the test area that holds its test; a row noted as proved in `dv/mutant_notes.tsv` is proved equivalent again by yosys or SymbiYosys on its copy; prints the counts |
 | `make formal` | SymbiYosys on the voter, egress stage, hold buffer and sequencer properties |
-| `make coverage` | runs `make test` and merges its line, branch and cover-point counts; fails below 90 % of lines or branches |
+| `make coverage` | runs `make test` and merges its line, branch and cover-point counts; fails below 90 % of lines or branches, on a cover point that no run hit unless `dv/cover_point_exclusions.txt` lists it with a reason, and on a cover point named in `doc/testplan.rst` that is not written |
 | `make model` | rumur on both protocol models and on their planted faults (outside CI) |
 | `make synth` | full-size (1 MiB) synthesis on ASAP7 and post-synthesis timing (outside CI, needs `FLOW_HOME`) |
 | `make pnr` | layout of the 64 KiB build, unit by unit, from the same configuration (outside CI, needs `FLOW_HOME`); `UNIT=<instance>` lays out one unit |
@@ -98,7 +98,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | undo-log replay of 256 entries | | 517 cycles through the SRAM replay slot | `make test` (undo-log bench) |
 | checkpoint state step, 512 state words | | 1,035 cycles in the boot checkpoint, slot writes 2.00 cycles apart, paced by the state port (1,484 cycles and 2.87 before word writes to one row were chained); the SRAM word port alone takes 64 writes to 8 rows at 1.00 cycle each | `make test` (`sram_state_rate` 109, SRAM `word_rate`) |
 | single-lane upsets masked without rollback, 1,024 upsets on fixed seeds | 99 %, no data corruption | 1,024 of 1,024 (100 %) masked, no rollback, full reset, corruption or hang, no memory-image or device-write mismatch; every part passes (run on the bench without coverage counters) | `make test` (`classify` 401 to 408) |
-| RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 99.0 % (1,979 of 1,998), branches 98.2 % (748 of 762); 94 of 128 cover points hit. From a rehearsal of `.ci/run` on a clean clone of this RTL, before the step-order monitor was added to the testbench | `make coverage` |
+| RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 99.0 % (1,979 of 1,998), branches 98.2 % (748 of 762); 94 of 128 cover points hit. From a rehearsal of `.ci/run` on a clean clone of this RTL, before the step-order monitor was added to the testbench. The cover point checker now holds 222 points, which no full run has counted yet: 198 were hit in passing runs of the first seed of each of the 132 top-level test names (twelve of them added for these points, 22 of them run on the current RTL and the rest before the latest SRAM controller changes) and `recovery_ext` 201, on the counting builds | `make coverage` |
 | formal proofs | ordering, ownership, nothing lost or duplicated | 128 properties and cover points pass: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, single release at the hold buffer's device side proved unbounded by k-induction at 2 writes and 2 beats and at 4 writes and 8 beats (every held write leaves once, in order, unchanged, committed and wholly placed, with its beats once each and in order, or is dropped only while uncommitted or not wholly placed, and the AW of a committed write leaves within `HOLD_WRITES` cycles in which the device side takes AW and W and no direct write owes its B), and the rollback rule proved unbounded on the sequencer at shipped sizes. The runs go side by side and took 388 s of wall time beside other builds | `make formal` |
 | mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36), 1 waived because it does not build (M33), no known issue. From a rehearsal of `.ci/run` on a clean clone, before the step-order monitor and the step-time check; M05 and M06 were run again alone since, both killed. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
 | CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. The last CI run of the project passed in 80 minutes (4,799 s). A rehearsal on a clean clone of this design passed in 93 minutes (5,586 s) on eight cores, with other builds beside it for its first 40 minutes; its tail was the 1 MiB patrol pass and the mixed-traffic run, which now start with the first long runs. Both runs predate the own-area builds of the long runs (see Simulation speed), from which we estimate 40 to 48 minutes for the 52-minute conditions; that estimate is not a measured run | `.ci/run` |
@@ -230,7 +230,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no layout timing exists. The synthesis figures come from the RTL before the held-write W hold-off in the egress, the undo-log marks and the SRAM queue checks. A `make synth` of the current RTL was started and stopped unfinished in the floorplan timing repair after about two hours beside the CI run, so the current RTL has no synthesis figures |
 | gate-level simulation | the synthesized netlist has not been simulated, so the reset-from-X check of the netlist in Icarus is not done |
 | formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is not proved, so no proof says that all its beats eventually leave. Only its AW is proved to leave within a bound, and the hold bench checks the beats. The egress as a whole (`cv_egress`) is not proved, so neither single release nor the order of held writes is proved at the egress port itself. The rollback rule is proved on the sequencer only as far as its drain flags, and the step from an idle port and empty order tables to every held write being placed and answered is asserted in every top-level run and not proved. The strengthening invariants of the hold-buffer proofs are in the harness only, not in the bench checkers. The harness does not stop a B for a direct write that is not owed, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces the AW release bound holds trivially |
-| coverage | 35 of the 128 written cover points were not hit and 83 of the 151 cover point names in `doc/testplan.rst` are not written; the coverage figures predate the last two harness changes |
+| coverage | `make coverage`, and with it `make ci` and `.ci/run`, fails until every cover point is hit or listed as unreachable and every name in the test plan is written. 43 of the 164 cover point names in `doc/testplan.rst` are not written, because they need a unit's internal state, cycle arithmetic the scoreboard holds or an upset placed by the testbench. Of the 222 written points, 24 were not hit in the runs made for them (one, `cp_counter_saturate`, is listed as unreachable); the lane models issue no exclusive access, no FIXED burst and no WRAP other than 4-beat fills, so five of them need a lane-model change. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage). The line and branch figures predate the last two harness changes |
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table's report to the SRAM controller has top-level tests only (the SRAM bench holds it low), and the lost-read tests always use the same script of eight 16-beat reads with distinct IDs, so no lost read has a younger read of its own ID or a device read behind it |
