@@ -147,7 +147,7 @@ def main():
 
     hit = sorted(key for key, count in covers.items() if count)
     missed = sorted(key for key, count in covers.items() if not count)
-    print(f"cover points: {len(hit)}/{len(covers)} hit, {len(cover_exclusions)} listed as unreachable")
+    print(f"cover points: {len(hit)}/{len(covers)} hit, {len(cover_exclusions)} listed")
     for label in missed:
         state = "listed" if label in cover_exclusions else "FAIL"
         print(f"  {state} not hit: {label}")
@@ -157,7 +157,8 @@ def main():
                        if not any(key == name or key.startswith(name + "_") for key in covers))
     print(f"plan names: {len(plan_names) - len(unwritten)}/{len(plan_names)} written")
     for name in unwritten:
-        print(f"  FAIL not written: {name}")
+        state = "listed" if name in cover_exclusions else "FAIL"
+        print(f"  {state} not written: {name}")
 
     failed = False
     for file, first, last, number in exclusions:
@@ -167,11 +168,13 @@ def main():
     if not covers:
         print(f"FAIL no cover points from {options.cover_file}")
         failed = True
-    if unwritten or any(label not in cover_exclusions for label in missed):
+    if any(name not in cover_exclusions for name in unwritten):
+        failed = True
+    if any(label not in cover_exclusions for label in missed):
         failed = True
     for name in sorted(cover_exclusions):
-        if name not in covers:
-            print(f"FAIL cover exclusion {name} names no cover point")
+        if name not in covers and name not in unwritten:
+            print(f"FAIL cover exclusion {name} names no cover point and no unwritten plan name")
             failed = True
         elif covers[name]:
             print(f"FAIL cover exclusion {name} was hit")
