@@ -1382,9 +1382,10 @@ Resets
    * - RS-10
      - Clearing an enable bit retires the lane at once, and the skew holds until the restart. A
        write leaving fewer than two lanes is ignored with PSLVERR, and a set bit acts at the next
-       restart.
+       restart. A lane retired in a sequence gets no further state-port request.
      - voter bench DMR run (mask and reset at once); ``retire_lane`` 81 (skew, PSLVERR),
-       ``dmr_to_tmr_drain`` 262 (re-enable)
+       ``dmr_to_tmr_drain`` 262 (re-enable); ``evlog_dmr_rsp_low`` 511 to 513 (retirement in the
+       state step, recovery check and replicator checker)
      - pass
      - ``cp_retire_mid_burst``, ``cp_ctrl_one_lane``
    * - RS-11

@@ -167,7 +167,8 @@ module cv_replicator_sva
       lane_halt_o[lane] == expected.halt && lane_reset_o[lane] == expected.lane_reset[lane]);
     a_state_req :
     assert property (@(posedge clk) disable iff (!rst_ni || upset_exempt[lane])
-      lane_state_req_valid_o[lane] == (expected.state_valid && expected.state_lanes[lane]) &&
+      lane_state_req_valid_o[lane] == (expected.state_valid && expected.state_lanes[lane] &&
+          !expected.lane_reset[lane]) &&
           (!lane_state_req_valid_o[lane] || (lane_state_req_op_o[lane] == expected.state_op &&
           lane_state_req_index_o[lane] == expected.state_index &&
           lane_state_req_wdata_o[lane] == expected.state_wdata)));

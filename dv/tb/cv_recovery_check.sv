@@ -37,6 +37,8 @@ module cv_recovery_check
   logic [LANES-1:0] active;  // vote mask when the sequence began
   logic [LANES-1:0] reset_set;
   logic [LANES-1:0] exempt;  // requests that an upset in the lane's outbound delay may have changed
+  logic [LANES-1:0] leaving;  // retired in this cycle
+  logic [LANES-1:0] retired_set;
   pending_t pending[LANES][$];
   logic [LANES-1:0] answered[STATE_WORDS];
   logic [STATE_DATA_W-1:0] answer[STATE_WORDS][LANES];
@@ -60,6 +62,8 @@ module cv_recovery_check
     read_seen = 1'b0;
     active = '0;
     reset_set = '0;
+    leaving = '0;
+    retired_set = '0;
     committed_known = 1'b0;
     commits = 0;
     rollbacks = 0;
@@ -93,6 +97,7 @@ module cv_recovery_check
     read_seen = 1'b0;
     active = mask;
     reset_set = '0;
+    retired_set = '0;
     forget_words();
   endfunction
 
@@ -105,6 +110,7 @@ module cv_recovery_check
     open = 1'b0;
     entry_cut = ENTRY_CUT_CYCLES;
     for (int lane = 0; lane < LANES; lane++) pending[lane].delete();
+    leaving = '0;
     sequence_start(mask);
   endfunction
 
@@ -125,8 +131,11 @@ module cv_recovery_check
   endfunction
 
   // A lane retired through CTRL in a sequence leaves the sequence and gets no more requests.
+  // Its requests in flight are dropped only after this cycle's answers, because the answer to a
+  // request taken just before the reset still shows in the first reset cycle.
   function automatic void lane_retired(input int lane);
-    pending[lane].delete();
+    leaving[lane] = 1'b1;
+    retired_set[lane] = 1'b1;
     active[lane] = 1'b0;
   endfunction
 
@@ -152,6 +161,8 @@ module cv_recovery_check
     expect_true(cycle, $sformatf("lane %0d state-port op %0d is not READ, WRITE or FLUSH", lane, op
                 ), op != 2'd3);
     expect_true(cycle, $sformatf("lane %0d state-port request outside a sequence", lane), open);
+    expect_true(cycle, $sformatf("lane %0d state-port request after its retirement", lane),
+                !retired_set[lane]);
 
     // one request per common cycle, the same in every lane that gets it
     slot = int'(common % RING);
@@ -239,6 +250,8 @@ module cv_recovery_check
     end
     for (int lane = 0; lane < LANES; lane++) begin
       if (lane_state_rsp_valid_i[lane]) response(cycle, lane);
+      if (leaving[lane]) pending[lane].delete();
+      leaving[lane] = 1'b0;
       if (lane_state_req_valid_o[lane]) request(cycle, lane, cycle - longint'(offset[lane]));
     end
   endfunction

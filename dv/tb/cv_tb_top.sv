@@ -1159,8 +1159,13 @@ module cv_tb_top
         slot_one_taken = 1'b0;
       end
       if (seq_open) begin
-        // A lane that software retires in the sequence leaves it, and its reset is not a step
-        seq_active = seq_active & ~(lane_reset_o & ~reset_last & ~vote_mask);
+        // A lane that software retires in the sequence leaves it, and its reset is not a step.
+        // Words that waited only for its answer are voted without it.
+        if ((seq_active & lane_reset_o & ~reset_last & ~vote_mask) != '0) begin
+          seq_active = seq_active & ~(lane_reset_o & ~reset_last & ~vote_mask);
+          for (int index = 0; index < STATE_WORDS; index++)
+            if (!voted_known[index] && !vote_failed[index]) vote_state_word(index);
+        end
         seq_reset = seq_reset | (lane_reset_o & ~reset_last & seq_active);
 
         // A lane that software enabled again has been in reset since its retirement. Its reset
@@ -1170,9 +1175,8 @@ module cv_tb_top
         lanetime_mask = vote_mask & ~seq_reset & ~lanetime_leaving;
         if ((lane_halt_o & seq_active) == seq_active) seq_all_halted = 1'b1;
 
-        // A lane silent past the answer limit leaves the vote, and its lane reset drops its requests
+        // A lane silent past the answer limit leaves the vote
         for (int lane = 0; lane < LANES; lane++) begin
-          if (lane_reset_o[lane] && !reset_last[lane]) state_pending[lane].delete();
           if (!seq_missed[lane] && state_pending[lane].size() != 0 &&
               state_pending[lane][0].op != STATE_FLUSH &&
               cycle - state_pending[lane][0].issued > STATE_RSP_LIMIT) begin
@@ -1246,6 +1250,10 @@ module cv_tb_top
             end
           end
         end
+
+        // A lane reset drops the lane's requests. The answer to one taken just before the reset
+        // still shows in the first reset cycle, so the requests are dropped after it.
+        if (seq_open && lane_reset_o[lane] && !reset_last[lane]) state_pending[lane].delete();
       end
     end
   end

@@ -140,7 +140,10 @@ module cv_replicator
   logic [LANES-1:0] rsp_low;
   logic [LANES-1:0] state_req_valid;
 
-  assign state_req_valid = seq_ctl.state_req_valid ? seq_ctl.state_req_lanes : '0;
+  // The state engine stops naming a retired lane only two cycles after the lane's reset rises, so
+  // those requests are masked here. A lane in reset must get no state-port request.
+  assign state_req_valid = seq_ctl.state_req_valid ?
+      (seq_ctl.state_req_lanes & ~seq_ctl.lane_reset) : '0;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     cv_lane_outbound u_outbound (
