@@ -1,20 +1,77 @@
 set clk_period 2220
-set io_max [expr {$clk_period * 0.30}]
-set io_min [expr {$clk_period * 0.05}]
+set design $::env(DESIGN_NAME)
 
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 20 [get_clocks clk]
 
-set_input_delay -max $io_max -clock clk [all_inputs -no_clocks]
-set_input_delay -min $io_min -clock clk [all_inputs -no_clocks]
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $io_min -clock clk [all_outputs]
+# PORT BUDGETS
+# A block port leaves 70 % of the period to the unit. A port between two units leaves 45 % to
+# each side, so a path from one unit into the next keeps 10 % of the period for the wire.
+set block_max [expr {$clk_period * 0.30}]
+set block_min [expr {$clk_period * 0.05}]
+set unit_max [expr {$clk_period * 0.55}]
+set unit_min [expr {$clk_period * 0.025}]
 
+# Ports of each unit that are ports of cv_top. The error interrupt also feeds the replicator, so
+# it keeps the tighter budget of a port between units.
+array set block_patterns {
+  cv_reset_ctrl   {rst_ni sup_reset_req_i}
+  cv_lane_ingress {aw* w* ar* rready_i bready_i heartbeat_i halted_i state_rsp_*}
+  cv_egress       {m_*}
+  cv_replicator   {sys_irq_i lane_*}
+  cv_sequencer    {sup_fault_o}
+  cv_regfile      {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i pready_o prdata_o pslverr_o}
+}
+
+# Interface ports of a unit laid out alone carry the interface name and a dot, so they are
+# never block ports.
+proc block_port {design port} {
+  global block_patterns
+  set name [regsub {\[[0-9]+\]$} [get_full_name $port] ""]
+  if {$design eq "cv_top"} {
+    return 1
+  }
+  if {![info exists block_patterns($design)] || [string first . $name] >= 0} {
+    return 0
+  }
+  foreach pattern $block_patterns($design) {
+    if {[string match $pattern $name]} {
+      return 1
+    }
+  }
+  return 0
+}
+
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+foreach port $inputs {
+  if {[block_port $design $port]} {
+    set_input_delay -max $block_max -clock clk $port
+    set_input_delay -min $block_min -clock clk $port
+  } else {
+    set_input_delay -max $unit_max -clock clk $port
+    set_input_delay -min $unit_min -clock clk $port
+  }
+}
+
+# An output between units must hold its value for the time the next unit's input assumes, so
+# its minimum output delay is the negative of that input delay.
+foreach port $outputs {
+  if {[block_port $design $port]} {
+    set_output_delay -max $block_max -clock clk $port
+    set_output_delay -min $block_min -clock clk $port
+  } else {
+    set_output_delay -max $unit_max -clock clk $port
+    set_output_delay -min [expr {-$unit_min}] -clock clk $port
+  }
+}
+
+# SYNCHRONIZER INPUTS
 # These pins only feed two-flop synchronizers, so no path from them is timed. Inside cv_top the
 # units get rst_ni from the reset controller, already synchronized, and a unit laid out alone
-# times it like any other input.
+# times it as a port between units.
 set sync_only {sup_reset_req_i sys_irq_i*}
-if {$::env(DESIGN_NAME) in {cv_top cv_reset_ctrl}} {
+if {$design in {cv_top cv_reset_ctrl}} {
   lappend sync_only rst_ni
 }
 set sync_ports [get_ports -quiet $sync_only]
