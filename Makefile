@@ -69,7 +69,7 @@ EVLOG_TB_SRC := dv/checkers/cv_event_log_sva.sv dv/checkers/cv_word_arb_sva.sv \
 REGFILE_TB_SRC := dv/checkers/cv_regfile_sva.sv dv/unit/cv_regfile_tb.sv
 WDT_TB_SRC   := dv/checkers/cv_watchdog_sva.sv dv/unit/cv_watchdog_tb.sv
 
-.PHONY: all ci lint test regress elab coverage mutants formal model synth pnr clean
+.PHONY: all ci lint test regress elab coverage mutants formal model synth netlist budgets pnr gls clean
 
 all: lint test elab
 
@@ -240,8 +240,31 @@ model:
 synth:
 	$(MAKE) -C syn synth BUILD=$(CURDIR)/$(BUILD)/syn_full SRAM_BYTES=$(SRAM_FULL)
 
+# Synthesis of the 64 KiB build only, with its cells by unit and by part of the split units
+netlist:
+	$(MAKE) -C syn netlist BUILD=$(CURDIR)/$(BUILD)/syn_64k SRAM_BYTES=$(SRAM_LAYOUT)
+
+# Port budgets of the units (syn/port_budgets.tcl) from the timing of that netlist
+budgets:
+	$(MAKE) -C syn budgets BUILD=$(CURDIR)/$(BUILD)/syn_64k SRAM_BYTES=$(SRAM_LAYOUT)
+
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(CURDIR)/$(BUILD)/pnr SRAM_BYTES=$(SRAM_LAYOUT)
+
+# GATE-LEVEL SIMULATION (outside CI)
+# The netlist of make netlist leaves reset from unknown flops and RAM contents, with the ASAP7
+# cell models and the macro models of dv/gls.
+GLS_NETLIST  := $(BUILD)/syn_64k/results/asap7/covellite_tmr/base/1_2_yosys.v
+GLS_CELLS     = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gls:
+	test -f $(GLS_NETLIST) || $(MAKE) netlist
+	mkdir -p $(BUILD)/gls
+	iverilog -g2012 -o $(BUILD)/gls/cv_gls_tb -s cv_gls_tb rtl/pkg/cv_pkg.sv dv/gls/*.v \
+	  dv/gls/cv_gls_tb.sv $(GLS_NETLIST) $(GLS_CELLS)
+	vvp -n $(BUILD)/gls/cv_gls_tb | tee $(BUILD)/gls/reset.log
+	grep -q '^1 passed, 0 failed$$' $(BUILD)/gls/reset.log
 
 clean:
 	rm -rf $(BUILD)

@@ -11,7 +11,7 @@ WORK       = $(BUILD)$(if $(UNIT),/$(subst [,_,$(subst ],,$(UNIT))))
 ORFS       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk SRAM_BYTES=$(SRAM_BYTES) \
              WORK_HOME=$(WORK) NUM_CORES=$(NPROC)
 
-.PHONY: synth pnr
+.PHONY: synth netlist budgets pnr
 
 NLDM       = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 FLOORPLAN  = $(BUILD)/results/asap7/covellite_tmr/base/2_1_floorplan
@@ -24,6 +24,18 @@ synth:
 	  openroad -no_init -exit data_paths.tcl > $(BUILD)/data_paths.rpt
 	python3 units.py $(BUILD) config.mk
 	python3 report.py $(BUILD) synth
+
+netlist:
+	$(ORFS) synth
+	python3 units.py $(BUILD) config.mk
+
+# Boundary times of the ports between units, from the whole netlist at the slow corner
+budgets: netlist
+	NETLIST=$(BUILD)/results/asap7/covellite_tmr/base/1_2_yosys.v SDC=constraint.sdc \
+	  SDC_FILE=$(CURDIR)/constraint.sdc DESIGN_NAME=cv_top BUDGETS=port_budgets.tcl \
+	  LIBS="$(wildcard $(NLDM)/asap7sc7p5t_*RVT_SS*.lib*) $(wildcard $(NLDM)/fakeram*.lib)" \
+	  INSTANCES="$$(python3 units.py --paths config.mk)" \
+	  sta -no_init -exit budgets.tcl
 
 # Without UNIT the whole block is synthesized for its cell table, and then every unit is laid out
 # in turn, one at a time

@@ -36,15 +36,43 @@ UNITS                      = u_reset_ctrl:cv_reset_ctrl \
                              u_event_log:cv_event_log:SRAM_BYTES=$(SRAM_BYTES) \
                              u_regfile:cv_regfile:FIX_UNITS=13:SRAM_BYTES=$(SRAM_BYTES)
 
+# PARTS OF LARGE UNITS
+# A unit above the 40,000 cells that one layout takes here is laid out by its children, which
+# synthesis keeps as modules of their own. The widths are the $bits of the types that the parent
+# passes, because a parameter value cannot name a package type here.
+SRAM_ROWS                  = $(shell echo $$(($(SRAM_BYTES) / 64 / 8)))
+PARTS                      = u_router.u_ar_queue:cv_router_queue:WIDTH=77 \
+                             u_router.u_aw_queue:cv_router_queue:WIDTH=77 \
+                             u_router.u_w_queue:cv_router_queue:WIDTH=154 \
+                             u_router.u_ar_table:cv_router_ar_table \
+                             u_hold_buffer.u_beats:cv_hold_beats \
+                             u_sram_ctrl.u_fill:cv_sram_fill:ROWS=$(SRAM_ROWS) \
+                             u_sram_ctrl.u_read_pipe:cv_sram_read_pipe:SRAM_BYTES=$(SRAM_BYTES) \
+                             u_sram_ctrl.u_write_merge:cv_sram_write_merge:SRAM_BYTES=$(SRAM_BYTES) \
+                             u_sram_ctrl.u_word_slot:cv_sram_queue:WIDTH=85:DEPTH=1:CHECKED_W=85 \
+                             u_sram_ctrl.u_rec_slot:cv_sram_queue:WIDTH=157:DEPTH=1:CHECKED_W=20 \
+                             u_sram_ctrl.u_replay_slot:cv_sram_queue:WIDTH=570:DEPTH=1:CHECKED_W=22 \
+                             u_sram_ctrl.u_scrubber:cv_scrubber:ROWS=$(SRAM_ROWS) \
+                             u_sram_ctrl.u_row_pipe:cv_sram_row_pipe \
+                             u_sram_ctrl.u_arb:cv_sram_arb \
+                             u_sram_ctrl.g_bank[0].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
+                             u_sram_ctrl.g_bank[1].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
+                             u_sram_ctrl.g_bank[2].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
+                             u_sram_ctrl.g_bank[3].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
+                             u_sram_ctrl.g_bank[4].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
+                             u_sram_ctrl.g_bank[5].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
+                             u_sram_ctrl.g_bank[6].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
+                             u_sram_ctrl.g_bank[7].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS)
+
 UNIT                      ?=
 
 ifeq ($(UNIT),)
 # The frontend names each module after its instance path
-export SYNTH_KEEP_MODULES  = $(foreach unit,$(UNITS),$(word 2,$(subst :, ,$(unit)))$$cv_top.$(word 1,$(subst :, ,$(unit))))
+export SYNTH_KEEP_MODULES  = $(foreach unit,$(UNITS) $(PARTS),$(word 2,$(subst :, ,$(unit)))$$cv_top.$(word 1,$(subst :, ,$(unit))))
 else
-UNIT_ENTRY                 = $(filter $(UNIT):%,$(UNITS))
+UNIT_ENTRY                 = $(filter $(UNIT):%,$(UNITS) $(PARTS))
 ifneq ($(words $(UNIT_ENTRY)),1)
-$(error UNIT must name one instance of UNITS, not "$(UNIT)")
+$(error UNIT must name one instance of UNITS or PARTS, not "$(UNIT)")
 endif
 UNIT_PARAMETER             = $(subst =, ,$(wordlist 3,9,$(subst :, ,$(UNIT_ENTRY))))
 export DESIGN_NAME         = $(word 2,$(subst :, ,$(UNIT_ENTRY)))
@@ -75,3 +103,4 @@ export PLACE_DENSITY       = 0.55
 export MACRO_PLACE_HALO    = 2 2
 export HOLD_SLACK_MARGIN   = 10
 export SKIP_LAST_GASP      = 1
+export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/corners.tcl

@@ -67,6 +67,17 @@ def main():
         hold = metric(finish, "finish__timing__hold__ws")
         drc = metric(route, "detailedroute__route__drc_errors")
         print(f"hold_worst_slack_ps={hold:.1f} route_drc_errors={int(drc)}")
+        corners = {}
+        for line in open(find(root, "corners.rpt")):
+            corner, check, slack = line.split()
+            if slack == "none":
+                sys.exit(f"report: no {check} path at corner {corner}")
+            corners[(corner, check)] = float(slack)
+        for corner in ("WC", "BC"):
+            if (corner, "setup") not in corners or (corner, "hold") not in corners:
+                sys.exit(f"report: corner {corner} missing from corners.rpt")
+            print(f"corner={corner} setup_ps={corners[(corner, 'setup')]:.1f} "
+                  f"hold_ps={corners[(corner, 'hold')]:.1f}")
         if hold < 0:
             sys.exit("report: negative hold slack")
         if drc != 0:

@@ -65,18 +65,6 @@ def inside(module, prefix):
     return path == prefix or path.startswith(prefix + ".")
 
 
-def child_of(relative):
-    """First instance below a unit, with the generate scopes in front of it."""
-    if not relative:
-        return None
-    parts = []
-    for part in relative.split("."):
-        parts.append(part)
-        if not part.startswith("g_"):
-            break
-    return ".".join(parts)
-
-
 def sums(entries):
     cells = sum(entry["cells"] for entry in entries)
     macros = sum(entry["macros"] for entry in entries)
@@ -85,22 +73,37 @@ def sums(entries):
     return cells - macros, flops, macros, area
 
 
-def read_units(config):
-    """Instance names of the units listed in the flow configuration."""
+def read_list(config, name):
+    """Instance names of one list of the flow configuration."""
     text = open(config).read().replace("\\\n", " ")
-    match = re.search(r"^UNITS\s*=(.*)$", text, re.MULTILINE)
+    match = re.search(rf"^{name}\s*=(.*)$", text, re.MULTILINE)
     if not match:
-        sys.exit(f"units: no UNITS list in {config}")
+        sys.exit(f"units: no {name} list in {config}")
     return [pair.split(":")[0] for pair in match.group(1).split()]
 
 
+def layouts(units, parts):
+    """Units laid out whole, then the parts of the units that are split."""
+    split = [unit for unit in units if any(part.startswith(unit + ".") for part in parts)]
+    return [unit for unit in units if unit not in split] + parts, split
+
+
 def main():
-    if sys.argv[1] == "--list":
-        print(" ".join(read_units(sys.argv[2])))
+    if sys.argv[1] in ("--list", "--paths"):
+        units = read_list(sys.argv[2], "UNITS")
+        parts = read_list(sys.argv[2], "PARTS")
+        instances = layouts(units, parts)[0]
+        if sys.argv[1] == "--paths":
+            # Timing tools separate the levels of the netlist with a slash
+            for unit in units:
+                instances = [name.replace(unit + ".", unit + "/", 1) if name.startswith(unit + ".")
+                             else name for name in instances]
+        print(" ".join(instances))
         return
     enforce_limit = sys.argv[1] == "--limit"
     root, config = sys.argv[2:4] if enforce_limit else sys.argv[1:3]
-    units = read_units(config)
+    units = read_list(config, "UNITS")
+    parts = read_list(config, "PARTS")
     hits = glob.glob(f"{glob.escape(root)}/**/synth_stat.txt", recursive=True)
     if not hits:
         sys.exit(f"units: no synth_stat.txt under {root}")
@@ -110,16 +113,20 @@ def main():
     if "cv_top" not in modules or not total:
         sys.exit("units: cv_top statistics not found")
 
+    def members(instance):
+        prefix = f"cv_top.{instance}"
+        found = [module for module in modules if inside(module, prefix)]
+        top = [module for module in found if instance_path(module) == prefix]
+        if len(top) != 1:
+            sys.exit(f"units: {prefix} is not a module of its own in the netlist (flattened?)")
+        return top[0].partition("$")[0], found
+
     rows = []
     counted = set()
     for unit in units:
-        prefix = f"cv_top.{unit}"
-        members = [module for module in modules if inside(module, prefix)]
-        top = [module for module in members if instance_path(module) == prefix]
-        if len(top) != 1:
-            sys.exit(f"units: {prefix} is not a module of its own in the netlist (flattened?)")
-        counted.update(members)
-        rows.append((unit, top[0].partition("$")[0], [modules[module] for module in members]))
+        module, found = members(unit)
+        counted.update(found)
+        rows.append((unit, module, [modules[name] for name in found]))
     rest = [module for module in modules if module not in counted]
     rows.append(("(top level and anything not listed)", "cv_top", [modules[module] for module in rest]))
 
@@ -134,25 +141,33 @@ def main():
     if grand[0] + grand[2] != int(total.group(1)):
         sys.exit(f"units: unit sums give {grand[0] + grand[2]} cells, the hierarchy {total.group(1)}")
 
-    # Units too large to lay out alone, by child instance
+    # Split units by part, with the parent's own logic, which no layout holds
+    laid_out, split = layouts(units, parts)
     too_large = []
-    for unit, _, entries in rows[:-1]:
-        if sums(entries)[0] <= LAYOUT_LIMIT:
-            continue
-        too_large.append(unit)
-        prefix = f"cv_top.{unit}"
-        children = {}
-        for module in modules:
-            if not inside(module, prefix):
-                continue
-            child = child_of(instance_path(module)[len(prefix) + 1:])
-            children.setdefault(child or "(own logic)", []).append(modules[module])
+    for unit in split:
         print()
-        print(f"| {unit} child instance | standard cells | flops | macros |")
-        print("|---|---|---|---|")
-        for child, child_entries in sorted(children.items(), key=lambda item: -sums(item[1])[0]):
-            figures = sums(child_entries)
-            print(f"| {child} | {figures[0]:,} | {figures[1]:,} | {figures[2]} |")
+        print(f"| {unit} part | module | standard cells | flops | macros |")
+        print("|---|---|---|---|---|")
+        _, found = members(unit)
+        left = set(found)
+        for part in parts:
+            if not part.startswith(unit + "."):
+                continue
+            module, part_found = members(part)
+            left -= set(part_found)
+            figures = sums([modules[name] for name in part_found])
+            print(f"| {part} | {module} | {figures[0]:,} | {figures[1]:,} | {figures[2]} |")
+        figures = sums([modules[name] for name in left])
+        print(f"| (own logic of {unit}) | | {figures[0]:,} | {figures[1]:,} | {figures[2]} |")
+        if figures[0] > LAYOUT_LIMIT:
+            too_large.append(f"{unit}(own logic)")
+
+    for instance in laid_out:
+        _, found = members(instance)
+        if sums([modules[name] for name in found])[0] > LAYOUT_LIMIT:
+            too_large.append(instance)
+    if too_large:
+        print(f"above {LAYOUT_LIMIT:,} standard cells: {' '.join(too_large)}")
     if enforce_limit and too_large:
         sys.exit(f"units: above {LAYOUT_LIMIT:,} standard cells, no layout split: {' '.join(too_large)}")
 
