@@ -2,15 +2,23 @@ set clk_period 2220
 set design $::env(DESIGN_NAME)
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 20 [get_clocks clk]
 
 # PORT BUDGETS
-# A block port leaves 70 % of the period to the unit. A port between two units leaves 45 % to
-# each side, so a path from one unit into the next keeps 10 % of the period for the wire.
+# A block port leaves 70 % of the period to the unit. A port between two units takes its
+# boundary time from port_budgets.tcl (make budgets): the sender's output must be there by that
+# time, and the receiver's input starts from it. A port without an entry (no timed path in the
+# whole netlist, or a reset) leaves 45 % to each side, so 10 % stays for the wire.
 set block_max [expr {$clk_period * 0.30}]
 set block_min [expr {$clk_period * 0.05}]
 set unit_max [expr {$clk_period * 0.55}]
 set unit_min [expr {$clk_period * 0.025}]
+set uncertainty 20
+set_clock_uncertainty $uncertainty [get_clocks clk]
+
+set budget_file [file join [file dirname $::env(SDC_FILE)] port_budgets.tcl]
+if {$design ne "cv_top" && [file exists $budget_file]} {
+  source $budget_file
+}
 
 # Ports of each unit that are ports of cv_top. The error interrupt also feeds the replicator, so
 # it keeps the tighter budget of a port between units.
@@ -45,9 +53,13 @@ proc block_port {design port} {
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
 foreach port $inputs {
+  set key "$design,[get_full_name $port]"
   if {[block_port $design $port]} {
     set_input_delay -max $block_max -clock clk $port
     set_input_delay -min $block_min -clock clk $port
+  } elseif {[info exists boundary($key)]} {
+    set_input_delay -max $boundary($key) -clock clk $port
+    set_input_delay -min $unit_min -clock clk $port
   } else {
     set_input_delay -max $unit_max -clock clk $port
     set_input_delay -min $unit_min -clock clk $port
@@ -57,9 +69,13 @@ foreach port $inputs {
 # An output between units must hold its value for the time the next unit's input assumes, so
 # its minimum output delay is the negative of that input delay.
 foreach port $outputs {
+  set key "$design,[get_full_name $port]"
   if {[block_port $design $port]} {
     set_output_delay -max $block_max -clock clk $port
     set_output_delay -min $block_min -clock clk $port
+  } elseif {[info exists boundary($key)]} {
+    set_output_delay -max [expr {$clk_period - $uncertainty - $boundary($key)}] -clock clk $port
+    set_output_delay -min [expr {-$unit_min}] -clock clk $port
   } else {
     set_output_delay -max $unit_max -clock clk $port
     set_output_delay -min [expr {-$unit_min}] -clock clk $port

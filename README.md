@@ -77,7 +77,10 @@ Python 3 must be on the path.
 | `make coverage` | runs `make test` and merges its line, branch and cover-point counts; fails below 90 % of lines or branches |
 | `make model` | rumur on both protocol models and on their planted faults (outside CI) |
 | `make synth` | full-size (1 MiB) synthesis on ASAP7 and post-synthesis timing (outside CI, needs `FLOW_HOME`) |
-| `make pnr` | layout of the 64 KiB build, unit by unit, from the same configuration (outside CI, needs `FLOW_HOME`); `UNIT=<instance>` lays out one unit |
+| `make netlist` | synthesis of the 64 KiB build with its cells by unit and by part of the split units (outside CI, needs `FLOW_HOME`) |
+| `make budgets` | port budgets of the units (`syn/port_budgets.tcl`) from the timing of the `make netlist` netlist (outside CI) |
+| `make pnr` | layout of the 64 KiB build, unit by unit and part by part, from the same configuration (outside CI, needs `FLOW_HOME`); `UNIT=<instance>` lays out one unit or part |
+| `make gls` | Icarus run of the `make netlist` netlist from unknown flops and RAM contents through reset, checking the control outputs for unknown values (outside CI, needs `FLOW_HOME`) |
 
 The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 
@@ -97,68 +100,118 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | formal proofs | ordering, ownership, nothing lost or duplicated | 57 properties and cover points pass: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, the hold buffer's single release bounded at depth 14 and reduced sizes (the five proofs run side by side; the hold-buffer proof took 847 s in a rehearsal of the CI run on a clean clone) | `make formal` |
 | mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36), 1 waived because it does not build (M33), no known issue. From a rehearsal of `.ci/run` on a clean clone, before the step-order monitor. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
 | CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. The last CI run of the project passed in 80 minutes (4,799 s). A rehearsal on a clean clone of this design passed in 93 minutes (5,586 s) on eight cores, with other builds beside it for its first 40 minutes; its tail was the 1 MiB patrol pass and the mixed-traffic run, which now start with the first long runs (not timed since) | `.ci/run` |
-| cells, 1 MiB build | | 417,544 cells (124 of them macros), 467,802 um2 with the macros; three copies of every triplicated register (220 each); by unit below | `make synth` |
-| clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +228.3 ps, no negative slack, on the APB read path from `paddr_i` to `prdata_o`; -2,526.7 ps with the unbuffered reset tree included | `make synth` |
+| cells, 1 MiB build | | 419,422 cells, 468,192 um2 with the macros | `make synth` |
+| cells, 64 KiB build | | 433,786 cells (28 of them macros), 133,354 um2 with the macros; three copies of every triplicated register (230 each), each with its flops; by unit and part in Synthesis and layout | `make netlist` |
+| clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +178.2 ps, no negative data-path slack, on the APB read path from `paddr_i` to `prdata_o` | `make synth` |
 | layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | on this design: `u_watchdog` 6,393 cells, 0 DRC errors, setup +654.1 ps, hold +24.4 ps; `u_word_arb` 660 cells, 0 DRC errors, setup +450.1 ps, hold +64.4 ps; `u_reset_ctrl` 71 cells, 0 DRC errors, setup +1,156.8 ps, hold +16.1 ps. From runs on earlier RTL, not repeated on this design: `u_resp_merge` 13,717 cells, 0 DRC errors, setup +15.2 ps, hold +42.3 ps; `u_voter` 10,669 cells, 0 DRC errors, setup +28.4 ps, hold +44.7 ps; `g_ingress[0].u_ingress` 16,342 cells, 0 DRC errors, setup +256.2 ps, hold +19.9 ps. Every other unit not run | `make pnr UNIT=...` |
 
 ## Synthesis and layout
 
-Synthesis keeps every top-level instance of `cv_top` as a module of its own, and `make synth`
-prints its cells from the flow's statistics. Cells inside a unit may be flattened into it, except
-the three copies of every triplicated register, which keep their own modules. The figures below
-are standard cells without the macros, from `make synth` of the 1 MiB build.
+Synthesis keeps every top-level instance of `cv_top` as a module of its own, and so it does
+with the children of the three units that are too large for one layout (the `PARTS` list of
+`syn/config.mk`). Cells inside a unit or part may be flattened into it, except the three copies
+of every triplicated register, which keep their own modules. `make netlist` synthesizes the
+64 KiB build and prints the table below (standard cells without the macros). The 1 MiB build
+differs in the SRAM controller and its macros.
 
-| unit instance | module | cells | flops | macros |
+| unit instance | module | standard cells | flops | macros |
 |---|---|---|---|---|
 | `u_reset_ctrl` | `cv_reset_ctrl` | 71 | 21 | 0 |
 | `g_ingress[0].u_ingress` | `cv_lane_ingress` | 16,244 | 2,863 | 0 |
 | `g_ingress[1].u_ingress` | `cv_lane_ingress` | 16,178 | 2,863 | 0 |
 | `g_ingress[2].u_ingress` | `cv_lane_ingress` | 16,234 | 2,863 | 0 |
 | `u_voter` | `cv_voter` | 15,155 | 1,897 | 0 |
-| `u_router` | `cv_router` | 50,772 | 8,951 | 0 |
-| `u_hold_buffer` | `cv_hold_buffer` | 43,781 | 5,337 | 1 |
-| `u_egress` | `cv_egress` | 24,353 | 3,520 | 0 |
-| `u_resp_merge` | `cv_resp_merge` | 12,862 | 1,676 | 0 |
+| `u_router` | `cv_router` | 50,120 | 8,951 | 0 |
+| `u_hold_buffer` | `cv_hold_buffer` | 45,964 | 5,337 | 1 |
+| `u_egress` | `cv_egress` | 24,370 | 3,520 | 0 |
+| `u_resp_merge` | `cv_resp_merge` | 12,879 | 1,676 | 0 |
 | `u_replicator` | `cv_replicator` | 10,348 | 1,143 | 0 |
-| `u_sequencer` | `cv_sequencer` | 32,688 | 5,655 | 0 |
-| `u_sram_ctrl` | `cv_sram_ctrl` | 112,680 | 16,108 | 120 |
-| `u_undo_log` | `cv_undo_log` | 12,401 | 1,961 | 3 |
-| `u_watchdog` | `cv_watchdog` | 6,628 | 1,139 | 0 |
+| `u_sequencer` | `cv_sequencer` | 32,741 | 5,655 | 0 |
+| `u_sram_ctrl` | `cv_sram_ctrl` | 126,676 | 16,292 | 24 |
+| `u_undo_log` | `cv_undo_log` | 12,581 | 2,005 | 3 |
+| `u_watchdog` | `cv_watchdog` | 6,695 | 1,139 | 0 |
 | `u_word_arb` | `cv_word_arb` | 652 | 54 | 0 |
-| `u_event_log` | `cv_event_log` | 16,157 | 3,474 | 0 |
-| `u_regfile` | `cv_regfile` | 30,216 | 3,645 | 0 |
-| total | | 417,420 | 63,170 | 124 |
-
-The 64 KiB build differs only in the SRAM controller and its macros (24 instead of 120); its
-table is printed by the synthesis step of `make pnr` and was not run again for this design.
+| `u_event_log` | `cv_event_log` | 16,102 | 3,474 | 0 |
+| `u_regfile` | `cv_regfile` | 30,748 | 3,645 | 0 |
+| (top level and anything not listed) | `cv_top` | 0 | 0 | 0 |
+| total |  | 433,758 | 63,398 | 28 |
 
 The 64 KiB build is about ten times the 40,000 cells that one layout takes here, so `make pnr`
-lays it out unit by unit. Every unit is synthesized again from its own RTL as the top, with the
-parameter that `cv_top` passes to it (`LANE`, `SRAM_BYTES` or `FIX_UNITS`), and then placed and
-routed alone. The flow configuration (`syn/config.mk`) and the constraints (`syn/constraint.sdc`)
-are the ones of the whole block. `make pnr UNIT=u_voter` runs one unit in
-`build/pnr/u_voter`, and `make pnr` without `UNIT` synthesizes the block, prints the table, and
-lays out every unit in turn.
+lays it out unit by unit. A unit is synthesized again from its own RTL as the top, with the
+parameters that its parent passes to it, and then placed and routed alone with the flow
+configuration (`syn/config.mk`) and constraints (`syn/constraint.sdc`) of the whole block.
+`make pnr UNIT=u_voter` runs one unit in `build/pnr/u_voter`, and `make pnr` without `UNIT`
+synthesizes the block, prints the table and lays out every unit and part in turn. It stops
+after the table while any of them is above the limit.
 
-- Laid out alone: `u_reset_ctrl`, the three `u_ingress`, `u_voter`, `u_egress`, `u_resp_merge`,
-  `u_replicator`, `u_sequencer`, `u_undo_log` (with its three macros), `u_watchdog`,
-  `u_word_arb`, `u_event_log` and `u_regfile`. Of these, `u_reset_ctrl`, `u_resp_merge`,
-  `u_voter` and `g_ingress[0].u_ingress` have been run (see Measured results).
-- Above the limit: `u_router` (50,772), `u_hold_buffer` (43,781) and `u_sram_ctrl` (112,680 at
-  1 MiB). They must be split below the unit, for example the router along its device queues
-  and AR table and the SRAM controller along its row pipeline, write merge and read pipeline.
-  `make synth` prints their children, but most of their cells are flattened into the parent
-  (97,719 of the SRAM controller's and 50,064 of the router's), so no split is measured, and
-  laying out a parent around its children's layouts is not set up. `make pnr` stops after the
-  table while any unit is above the limit.
+The router, the hold buffer and the SRAM controller are laid out by their children instead.
+The children's widths in `PARTS` are the sizes of the types that the parent passes, written out
+as numbers. From the same `make netlist`:
 
-Every port of a unit has the same delays as a port of the block: a 2,220 ps clock with 20 ps of
-uncertainty, and input and output delays of at most 666 ps (30 % of the period) and at least
-111 ps (5 %). Only pins that feed two-flop synchronizers are untimed (`sup_reset_req_i`,
-`sys_irq_i`, and `rst_ni` at `cv_top` and at the reset controller). Inside `cv_top` a unit's
-`rst_ni` is the synchronized reset, so a unit laid out alone times it. Note that two units on one
-path may each use 70 % of the period, so the unit layouts do not time the paths between units.
-Those are timed only by `make synth`, on the whole netlist and before placement.
+| part | module | standard cells | flops | macros |
+|---|---|---|---|---|
+| `u_router.u_ar_queue` | `cv_router_queue` | 10,616 | 1,881 | 0 |
+| `u_router.u_aw_queue` | `cv_router_queue` | 10,616 | 1,881 | 0 |
+| `u_router.u_w_queue` | `cv_router_queue` | 20,042 | 3,729 | 0 |
+| `u_router.u_ar_table` | `cv_router_ar_table` | 8,245 | 1,460 | 0 |
+| (own logic of u_router) |  | 601 | 0 | 0 |
+| `u_hold_buffer.u_beats` | `cv_hold_beats` | 3,417 | 525 | 1 |
+| (own logic of u_hold_buffer) |  | 42,547 | 4,812 | 0 |
+| `u_sram_ctrl.u_fill` | `cv_sram_fill` | 140 | 27 | 0 |
+| `u_sram_ctrl.u_read_pipe` | `cv_sram_read_pipe` | 23,863 | 2,618 | 0 |
+| `u_sram_ctrl.u_write_merge` | `cv_sram_write_merge` | 33,741 | 6,201 | 0 |
+| `u_sram_ctrl.u_word_slot` | `cv_sram_queue` | 1,721 | 264 | 0 |
+| `u_sram_ctrl.u_rec_slot` | `cv_sram_queue` | 892 | 206 | 0 |
+| `u_sram_ctrl.u_replay_slot` | `cv_sram_queue` | 2,303 | 623 | 0 |
+| `u_sram_ctrl.u_scrubber` | `cv_scrubber` | 1,722 | 264 | 0 |
+| `u_sram_ctrl.u_row_pipe` | `cv_sram_row_pipe` | 50,507 | 5,928 | 0 |
+| `u_sram_ctrl.u_arb` | `cv_sram_arb` | 37 | 3 | 0 |
+| `u_sram_ctrl.g_bank[0].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
+| `u_sram_ctrl.g_bank[1].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
+| `u_sram_ctrl.g_bank[2].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
+| `u_sram_ctrl.g_bank[3].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
+| `u_sram_ctrl.g_bank[4].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
+| `u_sram_ctrl.g_bank[5].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
+| `u_sram_ctrl.g_bank[6].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
+| `u_sram_ctrl.g_bank[7].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
+| (own logic of u_sram_ctrl) |  | 2,214 | 158 | 0 |
+
+The router splits well, with 601 cells left in its own logic. The SRAM controller's row
+pipeline (50,507) and the hold buffer's own logic (42,547) stay above the limit, and no layout
+holds the parents' own logic (see Known issues).
+
+### Port budgets
+
+A unit laid out alone sees its ports through input and output delays, and these must add up
+along every path between units.
+
+- A port of a unit that is also a port of `cv_top` keeps the block's budget: at most 666 ps
+  (30 % of the 2,220 ps period) and at least 111 ps (5 %), in and out.
+- A port between two units has a boundary time from `syn/port_budgets.tcl`. The sender's output
+  must be there by that time, and the receiver's input starts from it after the wire.
+  `make budgets` writes the file with OpenSTA from the whole 64 KiB netlist at the slow corner.
+  For each port it takes the window between the latest arrival and the earliest required time
+  at the pin that drives it, keeps a quarter of the window for the wire (at most 10 % of the
+  period) and splits the rest in the proportion of the worst path's delay before the port to
+  its whole delay, taken as ending at the clock edge. Every unit on that path then keeps about
+  the same share of its slack. A module laid out for several instances takes the tightest time
+  of each port.
+- A port between units without a timed path in the whole netlist, and every unit's `rst_ni`,
+  keeps 55 % of the period as input and output delay, so the two sides use at most 90 %.
+- The minimum input delay of a port between units is 55.5 ps (2.5 %), and the sender's minimum
+  output delay is -55.5 ps, so the sender holds its output for as long as the receiver assumes.
+- Only pins that feed two-flop synchronizers are untimed (`sup_reset_req_i`, `sys_irq_i`, and
+  `rst_ni` at `cv_top` and at the reset controller).
+
+The error interrupt `irq_error_o` leaves the register file both as a block port and towards the
+replicator, so it takes the boundary time of a port between units.
+
+The budgets come from the synthesized netlist before any timing repair, where wires have no
+delay and high-fanout nets are unbuffered. Its worst setup slack there is -8,549.85 ps with the
+reset paths cut, so a port on a path with negative slack gets no window: its time is the latest
+arrival, and the receiving unit gets what is left of the period. Each boundary keeps its wire
+allowance from its own window, so on a path that crosses several boundaries the allowances add
+up and a unit in the middle gets less than its share.
 
 ## Known issues
 
@@ -169,9 +222,12 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
 | CI run time | the aim of about half an hour is missed (see Measured results). To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
 | `make pnr` | only `u_reset_ctrl`, `u_watchdog` and `u_word_arb` are laid out from this RTL, and `u_resp_merge`, `u_voter` and `g_ingress[0].u_ingress` from earlier RTL. `u_router`, `u_hold_buffer` and `u_sram_ctrl` are above 40,000 cells and have no split, the layouts of the units are not assembled under `cv_top`, and paths between units are timed only before placement |
-| cell count | far above the 55,000 planned. The SRAM controller (about 113,000), the router (51,000) and the hold buffer (44,000) hold most of them, then the regfile (30,000) and the three lane ingresses (16,000 each) |
-| synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no layout timing exists. The synthesis figures come from the RTL before the held-write W hold-off in the egress, the undo-log marks and the SRAM queue checks. A `make synth` of the current RTL was started and stopped unfinished in the floorplan timing repair after about two hours beside the CI run, so the current RTL has no synthesis figures |
-| gate-level simulation | the synthesized netlist has not been simulated, so the reset-from-X check of the netlist in Icarus is not done |
+| cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (126,676), the router (50,120) and the hold buffer (45,964) hold most of them, then the sequencer (32,741), the register file (30,748) and the three lane ingresses (about 16,200 each) |
+| SRAM row pipeline above the layout limit | `u_sram_ctrl.u_row_pipe` has 50,507 cells, 45,883 of them in its own logic with 4,590 plain flops (the row bytes and check bits of each stage). It needs its stage registers and its stage-3 correct, merge and encode datapath moved into child modules, for example one module for a stage's row register and one for the merge, so that each part holds under 40,000 cells. Keeping its existing syndrome, correction and encoder children as modules was not measured |
+| hold buffer above the layout limit | only `u_beats` (3,417 cells) is a child module; the hold buffer's own logic holds 42,547 cells, of which 16,752 are the sixteen held-write entries (triplicated) and about 23,000 the steering, ring pointers and per-entry search. The entries and the search over them must move into a child module of their own to bring both sides under 40,000 cells |
+| parents of split units | no layout holds the own logic of the router (601 cells), the SRAM controller (2,214) or the hold buffer, and the parts are not assembled under their parents |
+| synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are those of this RTL; the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
+| gate-level simulation | `make gls` fails. The 64 KiB netlist leaves reset with every checked control output known for the first 121 checked cycles (137 cycles after `rst_ni` rises), and then `lane_halt_o`, `lane_reset_o`, `irq_error_o`, `sup_fault_o` and later the ready and valid outputs turn unknown (54,268 of 72,000 checks over 4,000 cycles). The first unknown control signal between units is the voter's `tmr_corrected_o`, one cycle after the voter's reset ends. It then reaches the register file's correction event, the event log and the SRAM controller's record slot. The voter's triplicated registers are thought to load unknown data from storage without reset (the lane FIFO heads), whose three equal unknown copies the copy compare of `cv_tmr_reg` reports as an unknown correction. In silicon the copies would hold equal values, so this is thought to be simulation pessimism, which was not confirmed. No top-level test has been run on the netlist |
 | formal proofs | the hold-buffer release proof is bounded at depth 14 and runs at 4 writes, 8 beats and 4 open writes; the egress as a whole, the held-write order at its port and the eventual release of a committed write are not proved |
 | coverage | 35 of the 128 written cover points were not hit and 83 of the 151 cover point names in `doc/testplan.rst` are not written; the coverage figures predate the last two harness changes |
 | single-copy logic | the data bytes of the SRAM row stage are one copy (their check bits cover them only after the merge), and so is word-port write data after issue, so one upset there commits a wrong state word under fresh check bits (design review QU-3); the SRAM stage-4 mark register and the replay's mark-error bits are plain flops, and no test flips them (UM-3) |
