@@ -7,8 +7,9 @@ foreach lib $env(LIBS) {
 read_verilog $env(NETLIST)
 link_design cv_top
 read_sdc $env(SDC)
-# The reset nets are unbuffered before placement, so the reset paths are left out here as in
-# the data-path report, and the reset ports of the units keep the default budget.
+# The reset nets are unbuffered before placement, so the paths from the reset controller are
+# left out here as in the data-path report, and every port that it drives keeps the default
+# budget.
 set_false_path -from [get_cells u_reset_ctrl]
 report_worst_slack -max
 sta::find_requireds
@@ -37,7 +38,7 @@ proc driver {pin} {
 proc budget {pin input} {
   global period uncertainty
   set source [driver $pin]
-  if {$source eq {}} {
+  if {$source eq {} || [string match "u_reset_ctrl/*" [get_full_name $source]]} {
     return {}
   }
   set vertex [lindex [$source vertices] 0]

@@ -1660,8 +1660,6 @@ set boundary(cv_egress,rsp.r_next_ready) 2200
 set boundary(cv_egress,rsp.r_next_valid) 497
 set boundary(cv_egress,rsp.r_ready) 2200
 set boundary(cv_egress,rsp.r_valid) 400
-set boundary(cv_egress,rst_ni) 2200
-set boundary(cv_egress,rst_por_ni) 1341
 set boundary(cv_egress,tmr_corrected_o) 1845
 set boundary(cv_event_log,egress_events.event_rec[60]) 2200
 set boundary(cv_event_log,egress_events.valid) 2200
@@ -2054,8 +2052,6 @@ set boundary(cv_event_log,ring_read.rsp_record[98]) 771
 set boundary(cv_event_log,ring_read.rsp_record[99]) 771
 set boundary(cv_event_log,ring_read.rsp_record[9]) 792
 set boundary(cv_event_log,ring_read.rsp_valid) 1189
-set boundary(cv_event_log,rst_ni) 2200
-set boundary(cv_event_log,rst_por_ni) 1341
 set boundary(cv_event_log,sequencer_events.event_rec[123]) 450
 set boundary(cv_event_log,sequencer_events.event_rec[124]) 436
 set boundary(cv_event_log,sequencer_events.event_rec[125]) 457
@@ -2797,7 +2793,6 @@ set boundary(cv_hold_beats,read_idx_i[4]) 478
 set boundary(cv_hold_beats,read_idx_i[5]) 484
 set boundary(cv_hold_beats,read_last_i) 1764
 set boundary(cv_hold_beats,read_ready_o) 539
-set boundary(cv_hold_beats,rst_por_ni) 1341
 set boundary(cv_hold_beats,write_beat_i[0]) 1467
 set boundary(cv_hold_beats,write_beat_i[100]) 2051
 set boundary(cv_hold_beats,write_beat_i[101]) 2051
@@ -3646,7 +3641,6 @@ set boundary(cv_lane_ingress,req.w_head[9]) 490
 set boundary(cv_lane_ingress,req.w_head_valid) 219
 set boundary(cv_lane_ingress,req.w_pop) 1906
 set boundary(cv_lane_ingress,rready_i) 888
-set boundary(cv_lane_ingress,rst_ni) 2200
 set boundary(cv_lane_ingress,state_rsp_rdata_i[0]) 888
 set boundary(cv_lane_ingress,state_rsp_rdata_i[10]) 888
 set boundary(cv_lane_ingress,state_rsp_rdata_i[11]) 888
@@ -4480,8 +4474,6 @@ set boundary(cv_regfile,ring_read.rsp_record[98]) 993
 set boundary(cv_regfile,ring_read.rsp_record[99]) 993
 set boundary(cv_regfile,ring_read.rsp_record[9]) 1014
 set boundary(cv_regfile,ring_read.rsp_valid) 1411
-set boundary(cv_regfile,rst_ni) 2200
-set boundary(cv_regfile,rst_por_ni) 1341
 set boundary(cv_regfile,sequencer_events.event_rec[123]) 450
 set boundary(cv_regfile,sequencer_events.event_rec[124]) 436
 set boundary(cv_regfile,sequencer_events.event_rec[125]) 457
@@ -4760,7 +4752,6 @@ set boundary(cv_regfile,status.seq_phase[1]) 838
 set boundary(cv_regfile,status.seq_phase[2]) 808
 set boundary(cv_regfile,status.seq_phase[3]) 768
 set boundary(cv_regfile,status.sram_ready) 309
-set boundary(cv_regfile,status.supervisor_reset) 223
 set boundary(cv_regfile,status.timestamp[0]) 480
 set boundary(cv_regfile,status.timestamp[10]) 488
 set boundary(cv_regfile,status.timestamp[11]) 486
@@ -4846,7 +4837,6 @@ set boundary(cv_regfile,tmr_corrected_i[5]) 2072
 set boundary(cv_regfile,tmr_corrected_i[6]) 2124
 set boundary(cv_regfile,tmr_corrected_i[7]) 1993
 set boundary(cv_regfile,tmr_corrected_i[8]) 2071
-set boundary(cv_regfile,tmr_corrected_i[9]) 1813
 set boundary(cv_regfile,undo_events.event_rec[0]) 325
 set boundary(cv_regfile,undo_events.event_rec[13]) 325
 set boundary(cv_regfile,undo_events.event_rec[14]) 325
@@ -6248,7 +6238,6 @@ set boundary(cv_replicator,resp.r[98]) 287
 set boundary(cv_replicator,resp.r[99]) 287
 set boundary(cv_replicator,resp.r[9]) 288
 set boundary(cv_replicator,resp.r_valid) 461
-set boundary(cv_replicator,rst_ni) 2200
 set boundary(cv_replicator,seq_ctl.halt) 978
 set boundary(cv_replicator,seq_ctl.irq_commit) 1460
 set boundary(cv_replicator,seq_ctl.irq_replay) 1499
@@ -6335,10 +6324,6 @@ set boundary(cv_replicator,seq_ctl.state_req_wdata[7]) 495
 set boundary(cv_replicator,seq_ctl.state_req_wdata[8]) 494
 set boundary(cv_replicator,seq_ctl.state_req_wdata[9]) 494
 set boundary(cv_replicator,tmr_corrected_o) 1782
-set boundary(cv_reset_ctrl,rst_por_no) 1341
-set boundary(cv_reset_ctrl,rst_sys_no) 2200
-set boundary(cv_reset_ctrl,supervisor_reset_o) 223
-set boundary(cv_reset_ctrl,tmr_corrected_o) 1591
 set boundary(cv_resp_merge,egress.b[0]) 1232
 set boundary(cv_resp_merge,egress.b[1]) 1189
 set boundary(cv_resp_merge,egress.b[2]) 859
@@ -6820,7 +6805,6 @@ set boundary(cv_resp_merge,resp.r[98]) 102
 set boundary(cv_resp_merge,resp.r[99]) 102
 set boundary(cv_resp_merge,resp.r[9]) 102
 set boundary(cv_resp_merge,resp.r_valid) 239
-set boundary(cv_resp_merge,rst_ni) 2200
 set boundary(cv_resp_merge,sram.b[0]) 611
 set boundary(cv_resp_merge,sram.b[1]) 605
 set boundary(cv_resp_merge,sram.b[2]) 1282
@@ -7067,7 +7051,6 @@ set boundary(cv_router_ar_table,ar_tag_o[2]) 362
 set boundary(cv_router_ar_table,ar_tag_o[3]) 369
 set boundary(cv_router_ar_table,ar_valid_o) 416
 set boundary(cv_router_ar_table,corrected_o) 1279
-set boundary(cv_router_ar_table,rst_ni) 2200
 set boundary(cv_router_ar_table,start_ack_o) 1660
 set boundary(cv_router_ar_table,start_idx_i[0]) 1562
 set boundary(cv_router_ar_table,start_idx_i[1]) 1558
@@ -8089,7 +8072,6 @@ set boundary(cv_router_queue,out_copy_o[99]) 848
 set boundary(cv_router_queue,out_copy_o[9]) 1103
 set boundary(cv_router_queue,out_ready_i) 2200
 set boundary(cv_router_queue,out_valid_o) 1275
-set boundary(cv_router_queue,rst_ni) 2200
 set boundary(cv_scrubber,enable_i) 309
 set boundary(cv_scrubber,interval_i[0]) 492
 set boundary(cv_scrubber,interval_i[10]) 492
@@ -8120,7 +8102,6 @@ set boundary(cv_scrubber,req_row_addr_o[8]) 766
 set boundary(cv_scrubber,req_row_addr_o[9]) 740
 set boundary(cv_scrubber,req_take_i) 1750
 set boundary(cv_scrubber,req_valid_o) 505
-set boundary(cv_scrubber,rst_ni) 2200
 set boundary(cv_scrubber,tmr_corrected_o) 1358
 set boundary(cv_sequencer,cfg.ckpt_interval[0]) 498
 set boundary(cv_sequencer,cfg.ckpt_interval[10]) 495
@@ -8796,7 +8777,6 @@ set boundary(cv_sequencer,recover.state_odd[2]) 1216
 set boundary(cv_sequencer,recover.step_missed[0]) 1217
 set boundary(cv_sequencer,recover.step_missed[1]) 1215
 set boundary(cv_sequencer,recover.step_missed[2]) 1215
-set boundary(cv_sequencer,rst_ni) 2200
 set boundary(cv_sequencer,seq_ctl.halt) 756
 set boundary(cv_sequencer,seq_ctl.irq_commit) 1238
 set boundary(cv_sequencer,seq_ctl.irq_replay) 1277
@@ -8965,7 +8945,6 @@ set boundary(cv_sram_arb,row_grant_o) 1342
 set boundary(cv_sram_arb,row_overdue_i) 1274
 set boundary(cv_sram_arb,row_req_i) 1360
 set boundary(cv_sram_arb,row_scrub_i) 1293
-set boundary(cv_sram_arb,rst_ni) 2200
 set boundary(cv_sram_arb,tmr_corrected_o) 727
 set boundary(cv_sram_arb,write_bank_i[0]) 565
 set boundary(cv_sram_arb,write_bank_i[1]) 551
@@ -10648,8 +10627,6 @@ set boundary(cv_sram_fill,fill_row_o[4]) 672
 set boundary(cv_sram_fill,fill_row_o[5]) 667
 set boundary(cv_sram_fill,fill_row_o[6]) 654
 set boundary(cv_sram_fill,ready_o) 195
-set boundary(cv_sram_fill,rst_ni) 2200
-set boundary(cv_sram_fill,rst_por_ni) 1341
 set boundary(cv_sram_fill,tmr_corrected_o) 1032
 set boundary(cv_sram_queue,count_o) 179
 set boundary(cv_sram_queue,empty_o) 331
@@ -11796,7 +11773,6 @@ set boundary(cv_sram_queue,push_data_i[98]) 1900
 set boundary(cv_sram_queue,push_data_i[99]) 1900
 set boundary(cv_sram_queue,push_data_i[9]) 1845
 set boundary(cv_sram_queue,push_i) 2200
-set boundary(cv_sram_queue,rst_ni) 2200
 set boundary(cv_sram_queue,tmr_corrected_o) 1141
 set boundary(cv_sram_read_pipe,ar_i[0]) 1285
 set boundary(cv_sram_read_pipe,ar_i[10]) 1356
@@ -16488,7 +16464,6 @@ set boundary(cv_sram_read_pipe,read_row_addr_o[6]) 1344
 set boundary(cv_sram_read_pipe,read_row_addr_o[7]) 1381
 set boundary(cv_sram_read_pipe,read_row_addr_o[8]) 1381
 set boundary(cv_sram_read_pipe,read_row_addr_o[9]) 1380
-set boundary(cv_sram_read_pipe,rst_ni) 2200
 set boundary(cv_sram_read_pipe,tmr_corrected_o) 1533
 set boundary(cv_sram_row_pipe,access_event_o[0]) 1796
 set boundary(cv_sram_row_pipe,access_event_o[13]) 1563
@@ -24136,7 +24111,6 @@ set boundary(cv_sram_row_pipe,rsp_rdata_o[7]) 102
 set boundary(cv_sram_row_pipe,rsp_rdata_o[8]) 102
 set boundary(cv_sram_row_pipe,rsp_rdata_o[9]) 102
 set boundary(cv_sram_row_pipe,rsp_valid_o) 507
-set boundary(cv_sram_row_pipe,rst_ni) 2200
 set boundary(cv_sram_row_pipe,tmr_corrected_o) 1574
 set boundary(cv_sram_row_pipe,write_data_o[0]) 114
 set boundary(cv_sram_row_pipe,write_data_o[100]) 114
@@ -25453,7 +25427,6 @@ set boundary(cv_sram_write_merge,op_take_i) 1588
 set boundary(cv_sram_write_merge,op_valid_o) 202
 set boundary(cv_sram_write_merge,queue_error_o[0]) 774
 set boundary(cv_sram_write_merge,queue_error_o[1]) 297
-set boundary(cv_sram_write_merge,rst_ni) 2200
 set boundary(cv_sram_write_merge,tmr_corrected_o) 1608
 set boundary(cv_sram_write_merge,w_count_o[0]) 224
 set boundary(cv_sram_write_merge,w_count_o[1]) 222
@@ -26996,7 +26969,6 @@ set boundary(cv_undo_log,replay.row_addr[7]) 783
 set boundary(cv_undo_log,replay.row_addr[8]) 783
 set boundary(cv_undo_log,replay.row_addr[9]) 783
 set boundary(cv_undo_log,replay.valid) 677
-set boundary(cv_undo_log,rst_ni) 2200
 set boundary(cv_undo_log,tmr_corrected_o) 1771
 set boundary(cv_voter,events.event_rec[100]) 103
 set boundary(cv_voter,events.event_rec[101]) 103
@@ -28153,7 +28125,6 @@ set boundary(cv_voter,route.w_queued[0]) 572
 set boundary(cv_voter,route.w_queued[1]) 549
 set boundary(cv_voter,route.w_queued[2]) 565
 set boundary(cv_voter,route.w_queued[3]) 545
-set boundary(cv_voter,rst_ni) 2200
 set boundary(cv_voter,tmr_corrected_o) 1818
 set boundary(cv_voter,voted.ar_copy[0]) 880
 set boundary(cv_voter,voted.ar_copy[100]) 859
@@ -29626,7 +29597,6 @@ set boundary(cv_watchdog,recover.step_missed[2]) 1437
 set boundary(cv_watchdog,replicator_events.valid[0]) 385
 set boundary(cv_watchdog,replicator_events.valid[1]) 391
 set boundary(cv_watchdog,replicator_events.valid[2]) 382
-set boundary(cv_watchdog,rst_ni) 2200
 set boundary(cv_watchdog,status.wdt_episode[0]) 248
 set boundary(cv_watchdog,status.wdt_episode[1]) 244
 set boundary(cv_watchdog,status.wdt_episode[2]) 221
@@ -29874,7 +29844,6 @@ set boundary(cv_word_arb,event_log.rsp_rdata[7]) 458
 set boundary(cv_word_arb,event_log.rsp_rdata[8]) 458
 set boundary(cv_word_arb,event_log.rsp_rdata[9]) 458
 set boundary(cv_word_arb,event_log.rsp_valid) 1009
-set boundary(cv_word_arb,rst_ni) 2200
 set boundary(cv_word_arb,sequencer.req_addr[10]) 1683
 set boundary(cv_word_arb,sequencer.req_addr[11]) 1645
 set boundary(cv_word_arb,sequencer.req_addr[12]) 864

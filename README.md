@@ -196,8 +196,9 @@ along every path between units.
   its whole delay, taken as ending at the clock edge. Every unit on that path then keeps about
   the same share of its slack. A module laid out for several instances takes the tightest time
   of each port.
-- A port between units without a timed path in the whole netlist, and every unit's `rst_ni`,
-  keeps 55 % of the period as input and output delay, so the two sides use at most 90 %.
+- A port between units without a timed path in the whole netlist, and every port driven by the
+  reset controller (the units' resets and the supervisor reset among them), keeps 55 % of the
+  period as input and output delay, so the two sides use at most 90 %.
 - The minimum input delay of a port between units is 55.5 ps (2.5 %), and the sender's minimum
   output delay is -55.5 ps, so the sender holds its output for as long as the receiver assumes.
 - Only pins that feed two-flop synchronizers are untimed (`sup_reset_req_i`, `sys_irq_i`, and
