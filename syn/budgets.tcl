@@ -34,7 +34,9 @@ proc driver {pin} {
 # time there. A quarter of that window, at most 10 % of the period, is kept for the wire, and the
 # rest is split in the proportion of the worst path's delay before the port to its whole delay,
 # taken as ending at the clock edge, so every unit on that path keeps about the same share of its
-# slack. An output must be there by the start of the wire, an input starts at its end.
+# slack. A port on a path that fails before placement gets no time here and keeps the default
+# budget of the SDC. An output must be there by the start of the wire, an input starts at its
+# end.
 proc budget {pin input} {
   global period uncertainty
   set source [driver $pin]
@@ -57,7 +59,10 @@ proc budget {pin input} {
   set earliest [expr {$at + $slack}]
   set end [expr {$period - $uncertainty - $slack}]
   set share [expr {$end > $start ? min(max(($at - $start) / ($end - $start), 0.0), 1.0) : 0.5}]
-  set window [expr {max(0.0, $earliest - $latest)}]
+  set window [expr {$earliest - $latest}]
+  if {$window < 0} {
+    return {}
+  }
   set wire [expr {min($window / 4, 0.1 * $period)}]
   set sent [expr {$latest + ($window - $wire) * $share}]
   set time [expr {$input ? $sent + $wire : $sent}]

@@ -206,8 +206,8 @@ along every path between units.
   its whole delay, taken as ending at the clock edge. Every unit on that path then keeps about
   the same share of its slack. A module laid out for several instances takes the tightest time
   of each port.
-- A port between units without a timed path in the whole netlist, and every port driven by the
-  reset controller (the units' resets and the supervisor reset among them), keeps 55 % of the
+- A port between units without a timed path in the whole netlist or with negative slack there,
+  and every port driven by the reset controller (the units' resets and the supervisor reset among them), keeps 55 % of the
   period as input and output delay, so the two sides use at most 90 %.
 - The minimum input delay of a port between units is 55.5 ps (2.5 %), and the sender's minimum
   output delay is -55.5 ps, so the sender holds its output for as long as the receiver assumes.
@@ -219,10 +219,11 @@ replicator, so it takes the boundary time of a port between units.
 
 The budgets come from the synthesized netlist before any timing repair, where wires have no
 delay and high-fanout nets are unbuffered. Its worst setup slack there is -8,549.85 ps with the
-reset paths cut, so a port on a path with negative slack gets no window: its time is the latest
-arrival, and the receiving unit gets what is left of the period. Each boundary keeps its wire
-allowance from its own window, so on a path that crosses several boundaries the allowances add
-up and a unit in the middle gets less than its share.
+reset paths cut. A port on a path with negative slack there has no window to share and keeps the
+default 55 % budget, so a path that passes through a unit on such ports is not held to the
+period (about 80 of the 30,000 port bits). Each boundary keeps its wire allowance from its own
+window, so on a path that crosses several boundaries the allowances add up and a unit in the
+middle gets less than its share.
 
 ## Known issues
 
