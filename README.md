@@ -79,7 +79,8 @@ Python 3 must be on the path.
 | `make synth` | full-size (1 MiB) synthesis on ASAP7 and post-synthesis timing (outside CI, needs `FLOW_HOME`) |
 | `make netlist` | synthesis of the 64 KiB build with its cells by unit and by part of the split units (outside CI, needs `FLOW_HOME`) |
 | `make budgets` | port budgets of the units (`syn/port_budgets.tcl`) from the timing of the `make netlist` netlist (outside CI) |
-| `make pnr` | layout of the 64 KiB build, unit by unit and part by part, from the same configuration (outside CI, needs `FLOW_HOME`); `UNIT=<instance>` lays out one unit or part |
+| `make pnr` | not every unit and part has been laid out with the composed budgets (see the layout table in Synthesis and layout). `u_sram_ctrl.u_row_pipe` and the hold buffer's own logic are above 40,000 cells, so `make pnr` without `UNIT` stops after the table. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
+| port budgets | taken from the synthesized netlist before timing repair and without wires; about 80 port bits on paths with negative slack there keep the default 55 % budget, which does not hold a path through a unit to the period; only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module |
 | `make gls` | Icarus run of the `make netlist` netlist from unknown flops and RAM contents through reset, checking the control outputs for unknown values (outside CI, needs `FLOW_HOME`) |
 
 The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
