@@ -31,13 +31,12 @@ proc driver {pin} {
 }
 
 # A port's boundary time lies between the latest arrival at the port and the earliest required
-# time there. A quarter of that window, at most 10 % of the period, is kept for the wire, and the
-# rest is split in the proportion of the worst path's delay before the port to its whole delay,
-# taken as ending at the clock edge, so every unit on that path keeps about the same share of its
-# slack. A port on a path that fails before placement gets no time here and keeps the default
-# budget of the SDC. An output must be there by the start of the wire, an input starts at its
-# end.
-proc budget {pin input} {
+# time there, in the proportion of the worst path's delay before the port to its whole delay,
+# taken as ending at the clock edge. Every unit on that path then keeps about the same share of
+# its slack, and that share must also pay for its wires. A fixed allowance for the wire at each
+# boundary would leave a unit that only passes a signal on with less than nothing. A port on a
+# path that fails before placement gets no time here and keeps the default budget of the SDC.
+proc budget {pin} {
   global period uncertainty
   set source [driver $pin]
   if {$source eq {} || [string match "u_reset_ctrl/*" [get_full_name $source]]} {
@@ -63,9 +62,7 @@ proc budget {pin input} {
   if {$window < 0} {
     return {}
   }
-  set wire [expr {min($window / 4, 0.1 * $period)}]
-  set sent [expr {$latest + ($window - $wire) * $share}]
-  set time [expr {$input ? $sent + $wire : $sent}]
+  set time [expr {$latest + $window * $share}]
   return [expr {min(max($time, 0.0), $period - $uncertainty)}]
 }
 
@@ -83,7 +80,7 @@ foreach instance $env(INSTANCES) {
       continue
     }
     set input [expr {$direction eq "input"}]
-    set time [budget $pin $input]
+    set time [budget $pin]
     if {$time eq {}} {
       continue
     }

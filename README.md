@@ -80,7 +80,7 @@ Python 3 must be on the path.
 | `make netlist` | synthesis of the 64 KiB build with its cells by unit and by part of the split units (outside CI, needs `FLOW_HOME`) |
 | `make budgets` | port budgets of the units (`syn/port_budgets.tcl`) from the timing of the `make netlist` netlist (outside CI) |
 | `make pnr` | not every unit and part has been laid out with the composed budgets (see the layout table in Synthesis and layout). `u_sram_ctrl.u_row_pipe` and the hold buffer's own logic are above 40,000 cells, so `make pnr` without `UNIT` stops after the table. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
-| port budgets | taken from the synthesized netlist before timing repair and without wires; about 80 port bits on paths with negative slack there keep the default 55 % budget, which does not hold a path through a unit to the period; only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module |
+| port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget, which does not hold a path through a unit to the period; no fixed margin is kept for the wire between units, only each unit's share of the slack; only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module |
 | `make gls` | Icarus run of the `make netlist` netlist from unknown flops and RAM contents through reset, checking the control outputs for unknown values (outside CI, needs `FLOW_HOME`) |
 
 The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
@@ -199,14 +199,13 @@ along every path between units.
 - A port of a unit that is also a port of `cv_top` keeps the block's budget: at most 666 ps
   (30 % of the 2,220 ps period) and at least 111 ps (5 %), in and out.
 - A port between two units has a boundary time from `syn/port_budgets.tcl`. The sender's output
-  must be there by that time, and the receiver's input starts from it after the wire.
-  `make budgets` writes the file with OpenSTA from the whole 64 KiB netlist at the slow corner.
-  For each port it takes the window between the latest arrival and the earliest required time
-  at the pin that drives it, keeps a quarter of the window for the wire (at most 10 % of the
-  period) and splits the rest in the proportion of the worst path's delay before the port to
-  its whole delay, taken as ending at the clock edge. Every unit on that path then keeps about
-  the same share of its slack. A module laid out for several instances takes the tightest time
-  of each port.
+  must be there by that time, and the receiver's input starts from it. `make budgets` writes the
+  file with OpenSTA from the whole 64 KiB netlist at the slow corner. For each port it takes the
+  window between the latest arrival and the earliest required time at the pin that drives it,
+  and splits it in the proportion of the worst path's delay before the port to its whole delay,
+  taken as ending at the clock edge. Every unit on that path then keeps about the same share of
+  its slack, and that share must also pay for the wires at its ports. A module laid out for
+  several instances takes the tightest time of each port.
 - A port between units without a timed path in the whole netlist or with negative slack there,
   and every port driven by the reset controller (the units' resets and the supervisor reset among them), keeps 55 % of the
   period as input and output delay, so the two sides use at most 90 %.
@@ -218,13 +217,16 @@ along every path between units.
 The error interrupt `irq_error_o` leaves the register file both as a block port and towards the
 replicator, so it takes the boundary time of a port between units.
 
+We keep no fixed allowance for the wire at each boundary. A unit that only passes a signal on
+(the voter from the lane heads to `voted`, for example) has almost no delay on that path, and two
+fixed allowances at its ports would leave it less than nothing. The margin for the wires is
+therefore each unit's share of the slack, which is small on paths with little slack.
+
 The budgets come from the synthesized netlist before any timing repair, where wires have no
 delay and high-fanout nets are unbuffered. Its worst setup slack there is -8,549.85 ps with the
 reset paths cut. A port on a path with negative slack there has no window to share and keeps the
 default 55 % budget, so a path that passes through a unit on such ports is not held to the
-period (about 80 of the 30,000 port bits). Each boundary keeps its wire allowance from its own
-window, so on a path that crosses several boundaries the allowances add up and a unit in the
-middle gets less than its share.
+period (82 of the 30,134 timed port bits).
 
 ## Known issues
 
