@@ -80,7 +80,7 @@ Python 3 must be on the path.
 | `make netlist` | synthesis of the 64 KiB build with its cells by unit and by part of the split units (outside CI, needs `FLOW_HOME`) |
 | `make budgets` | port budgets of the units (`syn/port_budgets.tcl`) from the timing of the `make netlist` netlist (outside CI) |
 | `make pnr` | not every unit and part has been laid out with the composed budgets (see the layout table in Synthesis and layout). `u_sram_ctrl.u_row_pipe` and the hold buffer's own logic are above 40,000 cells, so `make pnr` without `UNIT` stops after the table. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
-| port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget, which does not hold a path through a unit to the period; no fixed margin is kept for the wire between units, only each unit's share of the slack; only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module |
+| port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget, which does not hold a path through a unit to the period; no fixed margin is kept for the wire between units, only each unit's share of the slack; only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module; the budgets are timed with an ideal clock, so an output that leaves a flop with a boundary time under the clock tree latency of its layout fails after clock tree synthesis (the voter's `events.event_rec`, boundary 103 ps, misses by 172.1 ps) |
 | `make gls` | Icarus run of the `make netlist` netlist from unknown flops and RAM contents through reset, checking the control outputs for unknown values (outside CI, needs `FLOW_HOME`) |
 
 The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
@@ -104,7 +104,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | cells, 1 MiB build | | 419,422 cells, 468,192 um2 with the macros | `make synth` |
 | cells, 64 KiB build | | 433,786 cells (28 of them macros), 133,354 um2 with the macros; three copies of every triplicated register (230 each), each with its flops; by unit and part in Synthesis and layout | `make netlist` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +178.2 ps, no negative data-path slack, on the APB read path from `paddr_i` to `prdata_o` | `make synth` |
-| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | see the layout table in Synthesis and layout; laid out so far from this RTL with the composed port budgets: `u_reset_ctrl`. Every other unit and part not run with these budgets | `make pnr UNIT=...` |
+| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | see the layout table in Synthesis and layout; laid out so far from this RTL with the composed port budgets: `u_reset_ctrl` meets every figure, `u_voter` misses setup by 172.1 ps at the slow corner. Every other unit and part not run with these budgets | `make pnr UNIT=...` |
 
 ## Synthesis and layout
 
@@ -190,6 +190,12 @@ standard cells after synthesis, the worst setup and hold slack of the routed lay
 | unit or part | cells | setup WC | hold WC | setup BC | hold BC | DRC errors | routed |
 |---|---|---|---|---|---|---|---|
 | `u_reset_ctrl` | 71 | +604.3 ps | +47.9 ps | +808.1 ps | +14.3 ps | 0 | yes |
+| `u_voter` | 10,669 | -172.1 ps | +51.6 ps | -39.9 ps | +17.2 ps | 0 | yes, setup missed |
+
+The voter's worst path leaves a flop for the event log's record port (`events.event_rec`), whose
+boundary time is 103 ps because the event log needs the rest of the period before placement.
+The budgets are timed with an ideal clock, so the clock tree latency of the laid-out unit
+(about 170 ps here) comes out of such a small window.
 
 ### Port budgets
 
