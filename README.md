@@ -103,7 +103,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | cells, 1 MiB build | | 419,422 cells, 468,192 um2 with the macros | `make synth` |
 | cells, 64 KiB build | | 433,786 cells (28 of them macros), 133,354 um2 with the macros; three copies of every triplicated register (230 each), each with its flops; by unit and part in Synthesis and layout | `make netlist` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +178.2 ps, no negative data-path slack, on the APB read path from `paddr_i` to `prdata_o` | `make synth` |
-| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | see the layout table in Synthesis and layout; laid out so far from this RTL with the composed port budgets: `u_reset_ctrl` meets every figure, `u_voter`, `u_word_arb` and `u_watchdog` miss setup at the slow corner by 172.1, 353.4 and 161.2 ps. Every other unit and part not run with these budgets | `make pnr UNIT=...` |
+| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | see the layout table in Synthesis and layout; laid out so far from this RTL with the composed port budgets: `u_reset_ctrl` and the router's AR table `u_router.u_ar_table` meet every figure, `u_voter`, `u_word_arb` and `u_watchdog` miss setup at the slow corner by 172.1, 353.4 and 161.2 ps. Every other unit and part not run with these budgets | `make pnr UNIT=...` |
 
 ## Synthesis and layout
 
@@ -192,6 +192,7 @@ standard cells after synthesis, the worst setup and hold slack of the routed lay
 | `u_voter` | 10,669 | -172.1 ps | +51.6 ps | -39.9 ps | +17.2 ps | 0 | yes, setup missed |
 | `u_word_arb` | 660 | -353.4 ps | +35.0 ps | -293.8 ps | +11.6 ps | 0 | yes, setup missed |
 | `u_watchdog` | 6,393 | -161.2 ps | +33.8 ps | -31.9 ps | +13.2 ps | 0 | yes, setup missed |
+| `u_router.u_ar_table` | 8,490 | +66.4 ps | +51.6 ps | +219.4 ps | +31.3 ps | 0 | yes |
 
 The worst paths of the voter and of the watchdog leave a flop for the event log's record port
 (`events.event_rec`), whose boundary time is 103 ps because the event log needs the rest of the period before placement.
