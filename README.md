@@ -81,7 +81,10 @@ Python 3 must be on the path.
 | `make coverage` | runs `make test` and merges its line, branch and cover-point counts; fails below 90 % of lines or branches, on a cover point that no run hit unless `dv/cover_point_exclusions.txt` lists it with a reason, and on a cover point named in `doc/testplan.rst` that is not written |
 | `make model` | rumur on both protocol models and on their planted faults (outside CI) |
 | `make synth` | full-size (1 MiB) synthesis on ASAP7 and post-synthesis timing (outside CI, needs `FLOW_HOME`) |
-| `make pnr` | layout of the 64 KiB build, unit by unit, from the same configuration (outside CI, needs `FLOW_HOME`); `UNIT=<instance>` lays out one unit |
+| `make netlist` | synthesis of the 64 KiB build with its cells by unit and by part of the split units (outside CI, needs `FLOW_HOME`) |
+| `make budgets` | port budgets of the units (`syn/port_budgets.tcl`) from the timing of the `make netlist` netlist (outside CI) |
+| `make pnr` | layout of the 64 KiB build, unit by unit and part by part, from the same configuration (outside CI, needs `FLOW_HOME`); `UNIT=<instance>` lays out one unit or part |
+| `make gls` | Icarus run of the `make netlist` netlist from unknown flops and RAM contents through reset, checking the control outputs for unknown values (outside CI, needs `FLOW_HOME`) |
 
 The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 
@@ -102,9 +105,10 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | formal proofs | ordering, ownership, nothing lost or duplicated | 128 properties and cover points pass: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, single release at the hold buffer's device side proved unbounded by k-induction at 2 writes and 2 beats and at 4 writes and 8 beats (every held write leaves once, in order, unchanged, committed and wholly placed, with its beats once each and in order, or is dropped only while uncommitted or not wholly placed, and the AW of a committed write leaves within `HOLD_WRITES` cycles in which the device side takes AW and W and no direct write owes its B), and the rollback rule proved unbounded on the sequencer at shipped sizes. The runs go side by side and took 388 s of wall time beside other builds | `make formal` |
 | mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36), 1 waived because it does not build (M33), no known issue. From a rehearsal of `.ci/run` on a clean clone, before the step-order monitor and the step-time check; M05 and M06 were run again alone since, both killed. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
 | CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. The last CI run of the project passed in 80 minutes (4,799 s). A rehearsal on a clean clone of this design passed in 93 minutes (5,586 s) on eight cores, with other builds beside it for its first 40 minutes; its tail was the 1 MiB patrol pass and the mixed-traffic run, which now start with the first long runs. Both runs predate the own-area builds of the long runs (see Simulation speed), from which we estimate 40 to 48 minutes for the 52-minute conditions; that estimate is not a measured run | `.ci/run` |
-| cells, 1 MiB build | | 417,544 cells (124 of them macros), 467,802 um2 with the macros; three copies of every triplicated register (220 each); by unit below | `make synth` |
-| clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +228.3 ps, no negative slack, on the APB read path from `paddr_i` to `prdata_o`; -2,526.7 ps with the unbuffered reset tree included | `make synth` |
-| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | on this design: `u_watchdog` 6,393 cells, 0 DRC errors, setup +654.1 ps, hold +24.4 ps; `u_word_arb` 660 cells, 0 DRC errors, setup +450.1 ps, hold +64.4 ps; `u_reset_ctrl` 71 cells, 0 DRC errors, setup +1,156.8 ps, hold +16.1 ps. From runs on earlier RTL, not repeated on this design: `u_resp_merge` 13,717 cells, 0 DRC errors, setup +15.2 ps, hold +42.3 ps; `u_voter` 10,669 cells, 0 DRC errors, setup +28.4 ps, hold +44.7 ps; `g_ingress[0].u_ingress` 16,342 cells, 0 DRC errors, setup +256.2 ps, hold +19.9 ps. Every other unit not run | `make pnr UNIT=...` |
+| cells, 1 MiB build | | 419,422 cells, 468,192 um2 with the macros | `make synth` |
+| clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +178.2 ps, no negative data-path slack, on the APB read path from `paddr_i` to `prdata_o` | `make synth` |
+| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | see the layout table in Synthesis and layout; laid out so far from this RTL with the composed port budgets: `u_reset_ctrl` and the router's AR table `u_router.u_ar_table` meet every figure, `u_voter`, `u_word_arb` and `u_watchdog` miss setup at the slow corner by 172.1, 353.4 and 161.2 ps. Every other unit and part not run with these budgets | `make pnr UNIT=...` |
+| cells, 64 KiB build | | 433,786 cells (28 of them macros), 133,354 um2 with the macros; three copies of every triplicated register (230 each), each with its flops; by unit and part in Synthesis and layout | `make netlist` |
 
 ## Simulation speed
 
@@ -157,62 +161,139 @@ unlike load), less about 200 s for the two added builds, so a two-core machine g
 
 ## Synthesis and layout
 
-Synthesis keeps every top-level instance of `cv_top` as a module of its own, and `make synth`
-prints its cells from the flow's statistics. Cells inside a unit may be flattened into it, except
-the three copies of every triplicated register, which keep their own modules. The figures below
-are standard cells without the macros, from `make synth` of the 1 MiB build.
+Synthesis keeps every top-level instance of `cv_top` as a module of its own, and so it does
+with the children of the three units that are too large for one layout (the `PARTS` list of
+`syn/config.mk`). Cells inside a unit or part may be flattened into it, except the three copies
+of every triplicated register, which keep their own modules. `make netlist` synthesizes the
+64 KiB build and prints the table below (standard cells without the macros). The 1 MiB build
+differs in the SRAM controller and its macros.
 
-| unit instance | module | cells | flops | macros |
+| unit instance | module | standard cells | flops | macros |
 |---|---|---|---|---|
 | `u_reset_ctrl` | `cv_reset_ctrl` | 71 | 21 | 0 |
 | `g_ingress[0].u_ingress` | `cv_lane_ingress` | 16,244 | 2,863 | 0 |
 | `g_ingress[1].u_ingress` | `cv_lane_ingress` | 16,178 | 2,863 | 0 |
 | `g_ingress[2].u_ingress` | `cv_lane_ingress` | 16,234 | 2,863 | 0 |
 | `u_voter` | `cv_voter` | 15,155 | 1,897 | 0 |
-| `u_router` | `cv_router` | 50,772 | 8,951 | 0 |
-| `u_hold_buffer` | `cv_hold_buffer` | 43,781 | 5,337 | 1 |
-| `u_egress` | `cv_egress` | 24,353 | 3,520 | 0 |
-| `u_resp_merge` | `cv_resp_merge` | 12,862 | 1,676 | 0 |
+| `u_router` | `cv_router` | 50,120 | 8,951 | 0 |
+| `u_hold_buffer` | `cv_hold_buffer` | 45,964 | 5,337 | 1 |
+| `u_egress` | `cv_egress` | 24,370 | 3,520 | 0 |
+| `u_resp_merge` | `cv_resp_merge` | 12,879 | 1,676 | 0 |
 | `u_replicator` | `cv_replicator` | 10,348 | 1,143 | 0 |
-| `u_sequencer` | `cv_sequencer` | 32,688 | 5,655 | 0 |
-| `u_sram_ctrl` | `cv_sram_ctrl` | 112,680 | 16,108 | 120 |
-| `u_undo_log` | `cv_undo_log` | 12,401 | 1,961 | 3 |
-| `u_watchdog` | `cv_watchdog` | 6,628 | 1,139 | 0 |
+| `u_sequencer` | `cv_sequencer` | 32,741 | 5,655 | 0 |
+| `u_sram_ctrl` | `cv_sram_ctrl` | 126,676 | 16,292 | 24 |
+| `u_undo_log` | `cv_undo_log` | 12,581 | 2,005 | 3 |
+| `u_watchdog` | `cv_watchdog` | 6,695 | 1,139 | 0 |
 | `u_word_arb` | `cv_word_arb` | 652 | 54 | 0 |
-| `u_event_log` | `cv_event_log` | 16,157 | 3,474 | 0 |
-| `u_regfile` | `cv_regfile` | 30,216 | 3,645 | 0 |
-| total | | 417,420 | 63,170 | 124 |
-
-The 64 KiB build differs only in the SRAM controller and its macros (24 instead of 120); its
-table is printed by the synthesis step of `make pnr` and was not run again for this design.
+| `u_event_log` | `cv_event_log` | 16,102 | 3,474 | 0 |
+| `u_regfile` | `cv_regfile` | 30,748 | 3,645 | 0 |
+| (top level and anything not listed) | `cv_top` | 0 | 0 | 0 |
+| total |  | 433,758 | 63,398 | 28 |
 
 The 64 KiB build is about ten times the 40,000 cells that one layout takes here, so `make pnr`
-lays it out unit by unit. Every unit is synthesized again from its own RTL as the top, with the
-parameter that `cv_top` passes to it (`LANE`, `SRAM_BYTES` or `FIX_UNITS`), and then placed and
-routed alone. The flow configuration (`syn/config.mk`) and the constraints (`syn/constraint.sdc`)
-are the ones of the whole block. `make pnr UNIT=u_voter` runs one unit in
-`build/pnr/u_voter`, and `make pnr` without `UNIT` synthesizes the block, prints the table, and
-lays out every unit in turn.
+lays it out unit by unit. A unit is synthesized again from its own RTL as the top, with the
+parameters that its parent passes to it, and then placed and routed alone with the flow
+configuration (`syn/config.mk`) and constraints (`syn/constraint.sdc`) of the whole block.
+`make pnr UNIT=u_voter` runs one unit in `build/pnr/u_voter`, and `make pnr` without `UNIT`
+synthesizes the block, prints the table and lays out every unit and part in turn. It stops
+after the table while any of them is above the limit.
 
-- Laid out alone: `u_reset_ctrl`, the three `u_ingress`, `u_voter`, `u_egress`, `u_resp_merge`,
-  `u_replicator`, `u_sequencer`, `u_undo_log` (with its three macros), `u_watchdog`,
-  `u_word_arb`, `u_event_log` and `u_regfile`. Of these, `u_reset_ctrl`, `u_resp_merge`,
-  `u_voter` and `g_ingress[0].u_ingress` have been run (see Measured results).
-- Above the limit: `u_router` (50,772), `u_hold_buffer` (43,781) and `u_sram_ctrl` (112,680 at
-  1 MiB). They must be split below the unit, for example the router along its device queues
-  and AR table and the SRAM controller along its row pipeline, write merge and read pipeline.
-  `make synth` prints their children, but most of their cells are flattened into the parent
-  (97,719 of the SRAM controller's and 50,064 of the router's), so no split is measured, and
-  laying out a parent around its children's layouts is not set up. `make pnr` stops after the
-  table while any unit is above the limit.
+The router, the hold buffer and the SRAM controller are laid out by their children instead.
+The children's widths in `PARTS` are the sizes of the types that the parent passes, written out
+as numbers. From the same `make netlist`:
 
-Every port of a unit has the same delays as a port of the block: a 2,220 ps clock with 20 ps of
-uncertainty, and input and output delays of at most 666 ps (30 % of the period) and at least
-111 ps (5 %). Only pins that feed two-flop synchronizers are untimed (`sup_reset_req_i`,
-`sys_irq_i`, and `rst_ni` at `cv_top` and at the reset controller). Inside `cv_top` a unit's
-`rst_ni` is the synchronized reset, so a unit laid out alone times it. Note that two units on one
-path may each use 70 % of the period, so the unit layouts do not time the paths between units.
-Those are timed only by `make synth`, on the whole netlist and before placement.
+| part | module | standard cells | flops | macros |
+|---|---|---|---|---|
+| `u_router.u_ar_queue` | `cv_router_queue` | 10,616 | 1,881 | 0 |
+| `u_router.u_aw_queue` | `cv_router_queue` | 10,616 | 1,881 | 0 |
+| `u_router.u_w_queue` | `cv_router_queue` | 20,042 | 3,729 | 0 |
+| `u_router.u_ar_table` | `cv_router_ar_table` | 8,245 | 1,460 | 0 |
+| (own logic of u_router) |  | 601 | 0 | 0 |
+| `u_hold_buffer.u_beats` | `cv_hold_beats` | 3,417 | 525 | 1 |
+| (own logic of u_hold_buffer) |  | 42,547 | 4,812 | 0 |
+| `u_sram_ctrl.u_fill` | `cv_sram_fill` | 140 | 27 | 0 |
+| `u_sram_ctrl.u_read_pipe` | `cv_sram_read_pipe` | 23,863 | 2,618 | 0 |
+| `u_sram_ctrl.u_write_merge` | `cv_sram_write_merge` | 33,741 | 6,201 | 0 |
+| `u_sram_ctrl.u_word_slot` | `cv_sram_queue` | 1,721 | 264 | 0 |
+| `u_sram_ctrl.u_rec_slot` | `cv_sram_queue` | 892 | 206 | 0 |
+| `u_sram_ctrl.u_replay_slot` | `cv_sram_queue` | 2,303 | 623 | 0 |
+| `u_sram_ctrl.u_scrubber` | `cv_scrubber` | 1,722 | 264 | 0 |
+| `u_sram_ctrl.u_row_pipe` | `cv_sram_row_pipe` | 50,507 | 5,928 | 0 |
+| `u_sram_ctrl.u_arb` | `cv_sram_arb` | 37 | 3 | 0 |
+| `u_sram_ctrl.g_bank[0].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
+| `u_sram_ctrl.g_bank[1].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
+| `u_sram_ctrl.g_bank[2].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
+| `u_sram_ctrl.g_bank[3].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
+| `u_sram_ctrl.g_bank[4].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
+| `u_sram_ctrl.g_bank[5].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
+| `u_sram_ctrl.g_bank[6].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
+| `u_sram_ctrl.g_bank[7].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
+| (own logic of u_sram_ctrl) |  | 2,214 | 158 | 0 |
+
+The router splits well, with 601 cells left in its own logic. The SRAM controller's row
+pipeline (50,507) and the hold buffer's own logic (42,547) stay above the limit, and no layout
+holds the parents' own logic (see Known issues).
+
+### Layout results
+
+Each row is a `make pnr UNIT=...` run of this RTL with the port budgets below, with its
+standard cells after synthesis, the worst setup and hold slack of the routed layout at the slow
+(WC) and fast (BC) corners, and the router's DRC count.
+
+| unit or part | cells | setup WC | hold WC | setup BC | hold BC | DRC errors | routed |
+|---|---|---|---|---|---|---|---|
+| `u_reset_ctrl` | 71 | +604.3 ps | +47.9 ps | +808.1 ps | +14.3 ps | 0 | yes |
+| `u_voter` | 10,669 | -172.1 ps | +51.6 ps | -39.9 ps | +17.2 ps | 0 | yes, setup missed |
+| `u_word_arb` | 660 | -353.4 ps | +35.0 ps | -293.8 ps | +11.6 ps | 0 | yes, setup missed |
+| `u_watchdog` | 6,393 | -161.2 ps | +33.8 ps | -31.9 ps | +13.2 ps | 0 | yes, setup missed |
+| `u_router.u_ar_table` | 8,490 | +66.4 ps | +51.6 ps | +219.4 ps | +31.3 ps | 0 | yes |
+
+The worst paths of the voter and of the watchdog leave a flop for the event log's record port
+(`events.event_rec`), whose boundary time is 103 ps because the event log needs the rest of the period before placement.
+The budgets are timed with an ideal clock, so the clock tree latency of the laid-out unit
+(160 to 170 ps here) comes out of such a small window. The word arbiter's worst path runs from
+the sequencer's word request address to the SRAM's (`sequencer.req_addr[1]` to
+`sram.req_addr[1]`). No timed path of the whole netlist uses that bit, so both ports keep the
+default 55 % budget, and the unit laid out alone times a path through it that the block does not
+have. Its other paths are not reported.
+
+### Port budgets
+
+A unit laid out alone sees its ports through input and output delays, and these must add up
+along every path between units.
+
+- A port of a unit that is also a port of `cv_top` keeps the block's budget: at most 666 ps
+  (30 % of the 2,220 ps period) and at least 111 ps (5 %), in and out.
+- A port between two units has a boundary time from `syn/port_budgets.tcl`. The sender's output
+  must be there by that time, and the receiver's input starts from it. `make budgets` writes the
+  file with OpenSTA from the whole 64 KiB netlist at the slow corner. For each port it takes the
+  window between the latest arrival and the earliest required time at the pin that drives it,
+  and splits it in the proportion of the worst path's delay before the port to its whole delay,
+  taken as ending at the clock edge. Every unit on that path then keeps about the same share of
+  its slack, and that share must also pay for the wires at its ports. A module laid out for
+  several instances takes the tightest time of each port.
+- A port between units without a timed path in the whole netlist or with negative slack there,
+  and every port driven by the reset controller (the units' resets and the supervisor reset
+  among them), keeps 55 % of the period as input and output delay, so the two sides use at most
+  90 %.
+- The minimum input delay of a port between units is 55.5 ps (2.5 %), and the sender's minimum
+  output delay is -55.5 ps, so the sender holds its output for as long as the receiver assumes.
+- Only pins that feed two-flop synchronizers are untimed (`sup_reset_req_i`, `sys_irq_i`, and
+  `rst_ni` at `cv_top` and at the reset controller).
+
+The error interrupt `irq_error_o` leaves the register file both as a block port and towards the
+replicator, so it takes the boundary time of a port between units.
+
+We keep no fixed allowance for the wire at each boundary. A unit that only passes a signal on
+(the voter from the lane heads to `voted`, for example) has almost no delay on that path, and two
+fixed allowances at its ports would leave it less than nothing. The margin for the wires is
+therefore each unit's share of the slack, which is small on paths with little slack.
+
+The budgets come from the synthesized netlist before any timing repair, where wires have no
+delay and high-fanout nets are unbuffered. Its worst setup slack there is -8,549.85 ps with the
+reset paths cut. A port on a path with negative slack there has no window to share and keeps the
+default 55 % budget, so a path that passes through a unit on such ports is not held to the
+period (82 of the 30,134 timed port bits).
 
 ## Known issues
 
@@ -225,13 +306,17 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
 | CI run time | the aim of about half an hour is missed (see Measured results), and no CI run has been timed since the long runs moved to their own-area builds. To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
 | simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
-| `make pnr` | only `u_reset_ctrl`, `u_watchdog` and `u_word_arb` are laid out from this RTL, and `u_resp_merge`, `u_voter` and `g_ingress[0].u_ingress` from earlier RTL. `u_router`, `u_hold_buffer` and `u_sram_ctrl` are above 40,000 cells and have no split, the layouts of the units are not assembled under `cv_top`, and paths between units are timed only before placement |
-| cell count | far above the 55,000 planned. The SRAM controller (about 113,000), the router (51,000) and the hold buffer (44,000) hold most of them, then the regfile (30,000) and the three lane ingresses (16,000 each) |
-| synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no layout timing exists. The synthesis figures come from the RTL before the held-write W hold-off in the egress, the undo-log marks and the SRAM queue checks. A `make synth` of the current RTL was started and stopped unfinished in the floorplan timing repair after about two hours beside the CI run, so the current RTL has no synthesis figures |
-| gate-level simulation | the synthesized netlist has not been simulated, so the reset-from-X check of the netlist in Icarus is not done |
+| `make pnr` | not every unit and part has been laid out with the composed budgets (see the layout table in Synthesis and layout). `u_sram_ctrl.u_row_pipe` and the hold buffer's own logic are above 40,000 cells, so `make pnr` without `UNIT` stops after the table. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
+| cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (126,676), the router (50,120) and the hold buffer (45,964) hold most of them, then the sequencer (32,741), the register file (30,748) and the three lane ingresses (about 16,200 each) |
+| synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are those of this RTL; the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
+| gate-level simulation | `make gls` fails. The 64 KiB netlist leaves reset with every checked control output known for the first 121 checked cycles (137 cycles after `rst_ni` rises), and then `lane_halt_o`, `lane_reset_o`, `irq_error_o`, `sup_fault_o` and later the ready and valid outputs turn unknown (54,268 of 72,000 checks over 4,000 cycles). The first unknown signal between units is the voter's `tmr_corrected_o`, one cycle after the voter's reset ends. Its `u_aw_added` register loads the burst length of the lane AW heads, which come from FIFO storage without reset, in a cycle that adds no burst, and the copy compare of `cv_tmr_reg` reports its three equal unknown copies as an unknown correction. In silicon those copies would hold equal values. A cycle later the voter's owed W-beat count `u_owed`, which is control state, turns unknown too, and this was not traced further. The unknown correction flags reach the register file's correction event, the event log and the SRAM controller's record slot. No top-level test has been run on the netlist |
 | formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is not proved, so no proof says that all its beats eventually leave. Only its AW is proved to leave within a bound, and the hold bench checks the beats. The egress as a whole (`cv_egress`) is not proved, so neither single release nor the order of held writes is proved at the egress port itself. The rollback rule is proved on the sequencer only as far as its drain flags, and the step from an idle port and empty order tables to every held write being placed and answered is asserted in every top-level run and not proved. The strengthening invariants of the hold-buffer proofs are in the harness only, not in the bench checkers. The harness does not stop a B for a direct write that is not owed, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces the AW release bound holds trivially |
 | coverage | `make coverage`, and with it `make ci` and `.ci/run`, fails until every cover point is hit or listed as unreachable and every name in the test plan is written. 43 of the 164 cover point names in `doc/testplan.rst` are not written, because they need a unit's internal state, cycle arithmetic the scoreboard holds or an upset placed by the testbench. Of the 222 written points, 24 were not hit in the runs made for them (one, `cp_counter_saturate`, is listed as unreachable); the lane models issue no exclusive access, no FIXED burst and no WRAP other than 4-beat fills, so five of them need a lane-model change. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage). The line and branch figures predate the last two harness changes |
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
+| port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget, which does not hold a path through a unit to the period; no fixed margin is kept for the wire between units, only each unit's share of the slack; only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module; the budgets are timed with an ideal clock, so an output that leaves a flop with a boundary time under the clock tree latency of its layout fails after clock tree synthesis (the record port `events.event_rec` of the voter and of the watchdog, boundary 103 ps, misses by 172.1 and 161.2 ps); a port with no timed path in the whole netlist (an address bit the receiver ignores, for example) keeps the default budget, so a unit laid out alone may fail on a path the block does not have (`u_word_arb`) |
+| SRAM row pipeline above the layout limit | `u_sram_ctrl.u_row_pipe` has 50,507 cells, 45,883 of them in its own logic with 4,590 plain flops (the row bytes and check bits of each stage). It needs its stage registers and its stage-3 correct, merge and encode datapath moved into child modules, for example one module for a stage's row register and one for the merge, so that each part holds under 40,000 cells. Keeping its existing syndrome, correction and encoder children as modules was not measured |
+| hold buffer above the layout limit | only `u_beats` (3,417 cells) is a child module; the hold buffer's own logic holds 42,547 cells, of which 16,752 are the sixteen held-write entries (triplicated) and about 23,000 the steering, ring pointers and per-entry search. The entries and the search over them must move into a child module of their own to bring both sides under 40,000 cells |
+| parents of split units | no layout holds the own logic of the router (601 cells), the SRAM controller (2,214) or the hold buffer, and the parts are not assembled under their parents |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table's report to the SRAM controller has top-level tests only (the SRAM bench holds it low), and the lost-read tests always use the same script of eight 16-beat reads with distinct IDs, so no lost read has a younger read of its own ID or a device read behind it |
 | mutants | M33 does not build and is waived. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone. The sequencer's part of the rule, a discard only after a drain step that ended with the port and order tables idle and with no lane granted since, is proved (`make formal`, `sequencer_rule`). That these flags mean every held write is placed and answered is asserted in every top-level run and not proved. M20 is killed by the 400,000-cycle watchdog. M05 and M06 now name tests that the step-order monitor (`dmr_to_tmr_register` 276) and the step-time check (`seq_registers` 311) fail; the two rows were run through `scripts/mutants.py` after the change and both were killed. The script cannot name a test that shares its case label with others (`ladder_climb_l0`, `replay_log_ce`) |
