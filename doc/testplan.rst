@@ -2461,8 +2461,8 @@ yet. Listing them keeps the target able to fail on a new gap.
 Results
 ~~~~~~~
 
-The figures after exclusions and the cover points come from the counts of a rehearsal of
-``.ci/run`` on a clean clone of this design, in which all 275 runs of ``make test`` passed. The
+The figures after exclusions and the cover points come from the counts of a run of
+``.ci/run`` on a clean clone of this design, in which all 276 runs of ``make test`` passed. The
 figures without exclusions and the table of files below come from an earlier CI run, on the RTL
 before the SRAM row-stage check, the router AR table check and the rollback halt under HOLD.
 
@@ -2475,8 +2475,8 @@ before the SRAM row-stage check, the router AR table check and the rollback halt
      - percent
      - target
    * - lines, after exclusions
-     - 2,042
-     - 2,084
+     - 2,043
+     - 2,085
      - 98.0
      - 90
    * - branches, after exclusions

@@ -92,19 +92,19 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| egress latency variation over 100,000 random transactions with backpressure | 0 cycles | 0 cycles over 208,347 device beats on seed 93 in a rehearsal of `.ci/run` on this design, every beat presented at its presentation cycle. Seeds 1093 and 2093 (208,531 and 207,980 beats, 0 cycles) were last run on earlier RTL | `make test` (`egress_latency` 93), `make regress` (1093, 2093) |
+| egress latency variation over 100,000 random transactions with backpressure | 0 cycles | 0 cycles over 208,347 device beats on seed 93 in a run of `.ci/run` on a clean clone of this design, every beat presented at its presentation cycle. Seeds 1093 and 2093 (208,531 and 207,980 beats, 0 cycles) were last run on earlier RTL | `make test` (`egress_latency` 93), `make regress` (1093, 2093) |
 | sustained throughput with no backpressure | one beat per cycle on AW, W and AR | 96 AR in 96 cycles, 16 AW in 16, 64 W in 64 | `make test` (`throughput`) |
-| recovery, one lane diverged, 32 KiB dirty per lane in external memory, 40-cycle interconnect | 8,000 cycles | 3,203 cycles at worst from the first divergent lane request to the restart, over seeds 201, 202 and 203 (3,203, 3,167 and 3,167 cycles, on this design). Each seed chooses the line addresses and their order, the upset line, word and bit and the background traffic, and the upset lane is the seed modulo 3 | `make test` builds `build/tb_l1_32k/Vcv_tb_top` and runs `recovery_ext` 201 from `dv/tests/tests_l1_32k.list`, `make regress` runs 202 and 203 too |
-| recovery, as above with the dirty lines in the shared SRAM | 8,000 cycles | 3,130 cycles at worst, over seeds 211, 212 and 213 (3,130 cycles on each, on this design) | as above (`recovery_sram` 211 in `make test`, 212 and 213 in `make regress`) |
+| recovery, one lane diverged, 32 KiB dirty per lane in external memory, 40-cycle interconnect | 8,000 cycles | 3,203 cycles at worst from the first divergent lane request to the restart, over seeds 201, 202 and 203 (3,203, 3,167 and 3,167 cycles; 201 on this design, 202 and 203 on the tree just before the last replicator fix, which left 201 unchanged). Each seed chooses the line addresses and their order, the upset line, word and bit and the background traffic, and the upset lane is the seed modulo 3 | `make test` builds `build/tb_l1_32k/Vcv_tb_top` and runs `recovery_ext` 201 from `dv/tests/tests_l1_32k.list`, `make regress` runs 202 and 203 too |
+| recovery, as above with the dirty lines in the shared SRAM | 8,000 cycles | 3,130 cycles at worst, over seeds 211, 212 and 213 (3,130 cycles on each; 211 on this design, 212 and 213 on the tree just before the last replicator fix, which left 211 unchanged) | as above (`recovery_sram` 211 in `make test`, 212 and 213 in `make regress`) |
 | full 1 MiB patrol pass at SCRUB_INTERVAL 1024 | 10 ms | 2,096,436 cycles, 4.66 ms | `make test` (SRAM `patrol_pass`) |
 | patrol share of bank cycles at SCRUB_INTERVAL 1024 | at most 1/64 | 1/1024 | `make test` (SRAM `patrol_share`) |
 | undo-log replay of 256 entries | | 517 cycles through the SRAM replay slot | `make test` (undo-log bench) |
 | checkpoint state step, 512 state words | | 1,035 cycles in the boot checkpoint, slot writes 2.00 cycles apart, paced by the state port (1,484 cycles and 2.87 before word writes to one row were chained); the SRAM word port alone takes 64 writes to 8 rows at 1.00 cycle each | `make test` (`sram_state_rate` 109, SRAM `word_rate`) |
-| single-lane upsets masked without rollback, 1,024 upsets on fixed seeds | 99 %, no data corruption | 1,024 of 1,024 (100 %) masked, no rollback, full reset, corruption or hang, no memory-image or device-write mismatch; every part passes (run on the classification build without coverage counters, in a rehearsal of `.ci/run` on this design) | `make test` (`classify` 401 to 408) |
-| RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 98.0 % (2,042 of 2,084), branches 97.3 % (763 of 784); 195 of 222 cover points hit, and 121 of the 164 cover point names of `doc/testplan.rst` written. From the counts of a rehearsal of `.ci/run` on a clean clone of this design | `make coverage` |
-| formal proofs | ordering, ownership, nothing lost or duplicated | 128 properties and cover points pass: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, single release at the hold buffer's device side proved unbounded by k-induction at 2 writes and 2 beats and at 4 writes and 8 beats (every held write leaves once, in order, unchanged, committed and wholly placed, with its beats once each and in order, or is dropped only while uncommitted or not wholly placed, and the AW of a committed write leaves within `HOLD_WRITES` cycles in which the device side takes AW and W and no direct write owes its B), and the rollback rule proved unbounded on the sequencer at shipped sizes. The runs go side by side and took 388 s of wall time beside other builds | `make formal` |
-| mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 45 killed, 3 proved equivalent by a tool in every run (M17, M18, M36), 1 waived because it does not build (M33), 1 known issue (M39, a survivor since the word port was pipelined, see Known issues). From a rehearsal of `.ci/run` on a clean clone of this design, where M39 was a failure before it was listed. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
-| CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. The last CI run of the project passed in 80 minutes (4,799 s). A rehearsal on a clean clone of this design passed in 93 minutes (5,586 s) on eight cores, with other builds beside it for its first 40 minutes; its tail was the 1 MiB patrol pass and the mixed-traffic run, which now start with the first long runs. Both runs predate the own-area builds of the long runs (see Simulation speed), from which we estimate 40 to 48 minutes for the 52-minute conditions; that estimate is not a measured run | `.ci/run` |
+| single-lane upsets masked without rollback, 1,024 upsets on fixed seeds | 99 %, no data corruption | 1,024 of 1,024 (100 %) masked, no rollback, full reset, corruption or hang, no memory-image or device-write mismatch; every part passes (run on the classification build without coverage counters, in a run of `.ci/run` on a clean clone of this design) | `make test` (`classify` 401 to 408) |
+| RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 98.0 % (2,043 of 2,085), branches 97.3 % (763 of 784); 195 of 222 cover points hit, and 121 of the 164 cover point names of `doc/testplan.rst` written; the other 27 points and 43 names are listed by name (Known issues, coverage). From a run of `.ci/run` on a clean clone of this design | `make coverage` |
+| formal proofs | ordering, ownership, nothing lost or duplicated | 128 properties and cover points pass: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, single release at the hold buffer's device side proved unbounded by k-induction at 2 writes and 2 beats and at 4 writes and 8 beats (every held write leaves once, in order, unchanged, committed and wholly placed, with its beats once each and in order, or is dropped only while uncommitted or not wholly placed, and the AW of a committed write leaves within `HOLD_WRITES` cycles in which the device side takes AW and W and no direct write owes its B), and the rollback rule proved unbounded on the sequencer at shipped sizes. The runs go side by side and took 1,107 s of wall time in a run of `.ci/run` on a clean clone of this design | `make formal` |
+| mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 45 killed, 3 proved equivalent by a tool in every run (M17, M18, M36), 1 waived because it does not build (M33), 1 known issue (M39, a survivor since the word port was pipelined, see Known issues). From a run of `.ci/run` on a clean clone of this design. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
+| CI run (`.ci/run` on a clean clone) | about 30 minutes | 1,205 s (20 minutes) on eight cores for a clean clone of this design, with no other build beside it: test 865 s (its longest list, the top-level first seeds, 646 s), formal 1,108 s, mutants 850 s, side by side; `make ci` prints the table of job times. An earlier clean clone of this design took 1,744 s beside other builds. A machine with two cores was not timed | `.ci/run` |
 | cells, 1 MiB build | | 419,422 cells, 468,192 um2 with the macros | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +178.2 ps, no negative data-path slack, on the APB read path from `paddr_i` to `prdata_o` | `make synth` |
 | layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | see the layout table in Synthesis and layout; laid out so far from this RTL with the composed port budgets: `u_reset_ctrl` and the router's AR table `u_router.u_ar_table` meet every figure, `u_voter`, `u_word_arb` and `u_watchdog` miss setup at the slow corner by 172.1, 353.4 and 161.2 ps. Every other unit and part not run with these budgets | `make pnr UNIT=...` |
@@ -148,16 +148,11 @@ and `hold_full_w_queues` 601 only 1.3 to 1.4 times faster, with the same output.
 of the top-level list take about 10 s each, which does not repay nine more counting builds of
 about 80 CPU seconds each, so they stay on the full counting build.
 
-We have not timed a CI run with these builds. In the earlier CI runs the classification parts took
-740 to 938 s each and `mixed_traffic` 401 took 1,520 s. The test job starts the ten long runs
-first in its eight slots, so by our reckoning they held slots for the first 25 to 28 minutes. At
-the speed-ups above that phase ends after about 16 minutes, set by mixed traffic, and the other
-lists start 9 to 12 minutes earlier. The mutant and formal jobs did not change and were not timed
-here, so they may set the end of the run instead. We estimate 40 to 48 minutes on eight cores
-under the same conditions. The CPU time saved on the long runs is 700 to 1,350 s (at like and at
-unlike load), less about 200 s for the two added builds, so a two-core machine gains about 4 to
-10 minutes. The total CPU time of a run was not measured, so whether two cores fit the
-120-minute limit is not known.
+A run of `.ci/run` on a clean clone of this design with these builds took 1,205 s on eight cores
+with nothing beside it. The ten long runs took 180 to 453 s each there (the classification parts
+180 to 220 s, `mixed_traffic` 401 453 s), where earlier CI runs took 740 to 938 s and 1,520 s
+beside other work, and the formal job (1,108 s) now sets the end of the run. A two-core machine
+was not timed.
 
 ## Synthesis and layout
 
@@ -304,7 +299,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
 | patrol and same-row tests at the top level | in `sram_patrol_lane_race` no whole-line or same-codeword lane write lands between a patrol read and its write-back (it lands before the read or at least 3 cycles after the write-back), and no write-back is seen to be dropped, so the drop rule is not reached at the top level either. In `sram_same_row_pair` the two writes are handed over on consecutive cycles but reach the RAM 3 cycles apart (two neighbouring rows 1 cycle apart), so the row forwarded from the write stage is not shown to be taken. `sram_patrol_lane_race` finds the patrol's row and phase from probe upsets and takes the patrol to walk one row of the bank every interval, upward, which the specification does not state; the test fails if the probes show otherwise |
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
-| CI run time | the aim of about half an hour is missed (see Measured results), and no CI run has been timed since the long runs moved to their own-area builds. To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
+| CI run time | the half-hour aim was met once on an idle eight-core machine (1,205 s); beside other builds the same run took 1,744 s, and a two-core machine was not timed, so it is not known to fit the 120-minute limit. To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
 | simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
 | `make pnr` | not every unit and part has been laid out with the composed budgets (see the layout table in Synthesis and layout). `u_sram_ctrl.u_row_pipe` and the hold buffer's own logic are above 40,000 cells, so `make pnr` without `UNIT` stops after the table. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
 | cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (126,676), the router (50,120) and the hold buffer (45,964) hold most of them, then the sequencer (32,741), the register file (30,748) and the three lane ingresses (about 16,200 each) |
