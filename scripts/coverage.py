@@ -82,7 +82,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("data")
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--cover-file", default="dv/checkers/cv_cover_points.sv")
+    parser.add_argument("--cover-files", default="dv/checkers/cv_cover_points",
+                        help="path prefix of the checker files that hold the cover points")
     parser.add_argument("--cover-exclusions", required=True)
     parser.add_argument("--plan", required=True)
     options = parser.parse_args()
@@ -109,7 +110,8 @@ def main():
     covers = collections.defaultdict(int)
     for point in points:
         name = point.get("f", "")
-        if name == options.cover_file and point.get("t") not in ("line", "branch"):
+        if (name.startswith(options.cover_files) and name.endswith(".sv")
+                and point.get("t") not in ("line", "branch")):
             covers[point.get("o", "")] += point["count"]
         if not name.startswith("rtl/") or point.get("t") not in ("line", "branch"):
             continue
@@ -166,7 +168,7 @@ def main():
             print(f"FAIL exclusion {file}:{first}-{last} matches no coverage point")
             failed = True
     if not covers:
-        print(f"FAIL no cover points from {options.cover_file}")
+        print(f"FAIL no cover points from {options.cover_files}*.sv")
         failed = True
     if any(name not in cover_exclusions for name in unwritten):
         failed = True
