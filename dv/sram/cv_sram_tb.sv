@@ -234,27 +234,32 @@ module cv_sram_tb;
     return MARK_NONE;
   endfunction
 
-  // A row whose beats were all refused may or may not be rewritten and handed off.
+  // A row whose beats were all refused may or may not be rewritten and handed off. A row that
+  // the burst reaches only with zero strobes gets no log entry, so it stays strict.
   bit handoff_lenient[int];
+  int zero_strobe_rows = 0;
 
-  function automatic void refuse_handoff(int row);
+  function automatic void refuse_handoff(int row, bit zero_strobes = 0);
     for (int i = handoff_expect.size() - 1; i >= 0; i--) begin
       if (handoff_expect[i].row == row) begin
         handoff_expect.delete(i);
         break;
       end
     end
-    handoff_lenient[row] = 1;
+    if (zero_strobes) zero_strobe_rows++;
+    else handoff_lenient[row] = 1;
   endfunction
 
   // Builds a write burst, applies it to the image in arrival order and queues it.
+  // Beats that fall on the row zero_row, if one is given, carry no strobes.
   function automatic sram_write make_write(longint offset, int len, int size, axi_burst_e burst,
                                            int full_pct, logic [ECC_DATA_W-1:0] fixed_data = '0,
-                                           bit use_fixed = 0);
+                                           bit use_fixed = 0, int zero_row = -1);
     sram_write write = new();
     bit system_area = offset >= SYS_BASE;
     int group_row = -1;
     bit group_applied = 0;
+    bit group_zero = 0;
     write.ax = '0;
     write.ax.id = AXI_ID_W'($urandom);
     write.ax.addr = AXI_ADDR_W'(WINDOW_BASE | offset);
@@ -277,17 +282,20 @@ module cv_sram_tb;
       w.data = use_fixed ? fixed_data : {$urandom, $urandom, $urandom, $urandom};
       w.check = encode(w.data).check;
       w.strb = ($urandom_range(99) < full_pct) ? lanes : lanes & AXI_STRB_W'($urandom);
+      if (row == zero_row) w.strb = '0;
       w.last = (beat == len);
       write.beats.push_back(w);
       if (system_area) continue;
 
       if (row != group_row) begin
-        if (group_row >= 0 && !group_applied) refuse_handoff(group_row);
+        if (group_row >= 0 && !group_applied) refuse_handoff(group_row, group_zero);
         expect_handoff(row);
         write.rows.push_back(row);
         group_row = row;
         group_applied = 0;
+        group_zero = 1;
       end
+      if (w.strb != '0) group_zero = 0;
 
       // A partial write onto an uncorrectable codeword keeps the old bits.
       if (codeword_uncorrectable(index) && w.strb != '1) begin
@@ -308,7 +316,7 @@ module cv_sram_tb;
       end
     end
 
-    if (group_row >= 0 && !group_applied) refuse_handoff(group_row);
+    if (group_row >= 0 && !group_applied) refuse_handoff(group_row, group_zero);
     foreach (write.rows[i]) pending_rows[write.rows[i]]++;
     foreach (r_expect[i]) begin
       foreach (r_expect[i].beat_addr[j]) begin
@@ -1515,6 +1523,45 @@ module cv_sram_tb;
       planted.delete(index);
     end
     read_back_all();
+  endtask
+
+  // Bursts over two or three rows with every beat of one row at zero strobes. Only the rows with
+  // strobes are handed off, and the hand-off check refuses any other.
+  task automatic test_zero_strobe_row();
+    localparam int unsigned ROUNDS = 24;
+    int zero_before = zero_strobe_rows;
+    for (int n = 0; n < ROUNDS; n++) begin
+      int row = $urandom_range(SYS_BASE / ROW_BYTES - 4);
+      int seen_before = handoffs_seen;
+      int written;
+      int zero_row;
+      if (n % 2 == 0) begin
+        // INCR over rows row to row + 2, two beats in the first and the last
+        zero_row = row + $urandom_range(2);
+        written = 2;
+        void'(make_write(longint'(row) * ROW_BYTES + 2 * CODEWORD_BYTES, 7, 4, BURST_INCR,
+                         $urandom_range(100), '0, 0, zero_row));
+      end else begin
+        // WRAP over an aligned pair of rows, starting in the middle of one of them, so the
+        // burst comes back to its first row, which is then written twice
+        int pair = row & ~1;
+        int start = pair + $urandom_range(1);
+        zero_row = pair + $urandom_range(1);
+        written = zero_row == start ? 1 : 2;
+        void'(make_write(longint'(start) * ROW_BYTES +
+                         (1 + $urandom_range(ROW_WORDS - 2)) * CODEWORD_BYTES, 7, 4, BURST_WRAP,
+                         $urandom_range(100), '0, 0, zero_row));
+      end
+      drain();
+      check(handoffs_seen - seen_before <= written, $sformatf(
+            "%0d hand-offs for a write with %0d rows of strobes", handoffs_seen - seen_before,
+            written));
+    end
+    check(zero_strobe_rows - zero_before >= ROUNDS, $sformatf(
+          "%0d rows reached with zero strobes only in %0d writes", zero_strobe_rows - zero_before,
+          ROUNDS));
+    read_back_all();
+    check_handoffs_done();
   endtask
 
   // A partial write onto an uncorrectable codeword keeps returning SLVERR.
@@ -3246,6 +3293,7 @@ module cv_sram_tb;
       "inject_row": test_inject_row();
       "triple_bit": test_triple_bit();
       "partial_on_ue": test_partial_on_ue();
+      "zero_strobe_row": test_zero_strobe_row();
       "handoff_ue": test_handoff_ue();
       "replay": test_replay();
       "patrol_pass": test_patrol_pass();
