@@ -169,6 +169,7 @@ module cv_hold_buffer_tb;
   // PROGRAM AND REFERENCE STATE
   write_t writes[MAX_WRITES];
   axi_w_t beat_store[MAX_BEATS];
+  bit beat_ue[MAX_BEATS];  // stored uncorrectable, so it must leave with null strobes
   int unsigned write_count;
   int unsigned beat_count;
   int unsigned next_aw;
@@ -499,7 +500,12 @@ module cv_hold_buffer_tb;
         index = device_seen[0];
         for (int unsigned beat = 0; beat < writes[index].beats; beat++) begin
           want = beat_store[writes[index].first_beat+beat];
-          if (dev_w_q[beat].data != want.data || dev_w_q[beat].strb != want.strb
+          if (beat_ue[writes[index].first_beat+beat]) begin
+            if (dev_w_q[beat].strb != '0 || dev_w_q[beat].last != want.last) begin
+              fail($sformatf("write %0d beat %0d left uncorrectable without null strobes", index,
+                             beat));
+            end
+          end else if (dev_w_q[beat].data != want.data || dev_w_q[beat].strb != want.strb
               || dev_w_q[beat].last != want.last) begin
             fail($sformatf("write %0d beat %0d reached the device corrupt", index, beat));
           end
@@ -980,6 +986,42 @@ module cv_hold_buffer_tb;
     check_end_state(1'b1);
   endtask
 
+  // Two data bits of one held beat are flipped, which it cannot correct. The data is found in
+  // the stored word first, because the test does not assume the word's layout.
+  task automatic test_ram_ue();
+    int unsigned slot;
+    int unsigned first;
+    int unsigned second;
+    int offset;
+    lanetime.dmr = 1'b1;
+    add_write(2, 3, RESP_OKAY);
+    add_write(3, 3, RESP_OKAY);
+    take_all("uncorrectable beat");
+    repeat (10) @(negedge clk);
+
+    slot = $urandom_range(0, 7);
+    offset = -1;
+    for (int position = 0;
+         position + AXI_DATA_W <= $bits(u_hold_buffer.u_beats.u_ram.mem[slot]); position++) begin
+      if (offset < 0 && u_hold_buffer.u_beats.u_ram.mem[slot][position+:AXI_DATA_W] ==
+          beat_store[slot].data) begin
+        offset = position;
+      end
+    end
+    if (offset < 0) begin
+      fail($sformatf("data of beat %0d not found in its stored word", slot));
+      return;
+    end
+    first = $urandom_range(0, AXI_DATA_W - 1);
+    second = (first + $urandom_range(1, AXI_DATA_W - 1)) % AXI_DATA_W;
+    u_hold_buffer.u_beats.u_ram.mem[slot][offset+first] ^= 1'b1;
+    u_hold_buffer.u_beats.u_ram.mem[slot][offset+second] ^= 1'b1;
+    beat_ue[slot] = 1'b1;
+    pulse_commit();
+    settle("uncorrectable beat");
+    check_end_state(1'b1);
+  endtask
+
   // The lane is retired while TMR bursts are still streaming, so direct and held writes meet.
   task automatic test_retire_mid_burst();
     lanetime.dmr  = 1'b0;
@@ -1082,6 +1124,7 @@ module cv_hold_buffer_tb;
       "b_error": test_b_error();
       "long_write": test_long_write();
       "ram_upset": test_ram_upset();
+      "ram_ue": test_ram_ue();
       "dmr_random": test_dmr_random();
       "tmr_after_commit": test_tmr_after_commit();
       "retire_mid_burst": test_retire_mid_burst();
