@@ -828,7 +828,6 @@ module cv_cover_points
   logic           tmr_corrected_seen;
   logic           strike_in_episode;
   logic [RECENT_W-1:0] injection_age_q;
-  logic [RECENT_W-1:0] ue_age_q;
   logic           ranked_any_q;
   logic [RING_IDX_W-1:0] ring_head_q;
   logic [COUNTER_W-1:0]  ring_drops_q;
@@ -858,7 +857,6 @@ module cv_cover_points
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
       injection_age_q <= '1;
-      ue_age_q <= '1;
       ranked_any_q <= 1'b0;
       ring_head_q <= '0;
       ring_drops_q <= '0;
@@ -870,11 +868,6 @@ module cv_cover_points
         injection_age_q <= '0;
       end else if (injection_age_q != '1) begin
         injection_age_q <= injection_age_q + 1'b1;
-      end
-      if (posted(sram_valid, sram_rec, EVT_SRAM_UE)) begin
-        ue_age_q <= '0;
-      end else if (ue_age_q != '1) begin
-        ue_age_q <= ue_age_q + 1'b1;
       end
     end
   end
@@ -1156,6 +1149,28 @@ module cv_cover_points
     end
   end
 
+  // An SLVERR beat inside a burst and an SRAM_UE record within 255 cycles, in either order. The
+  // record may leave before the beat reaches lane 0 or after it.
+  localparam int unsigned BURST_UE_W = 8;
+
+  logic                  burst_slverr;
+  logic [BURST_UE_W-1:0] burst_ue_age_q;
+  logic [BURST_UE_W-1:0] burst_slverr_age_q;
+
+  assign burst_slverr = r_beat && lane_rresp[0] == RESP_SLVERR && (!r_first_q || !lane_rlast[0]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      burst_ue_age_q <= '1;
+      burst_slverr_age_q <= '1;
+    end else begin
+      if (posted(sram_valid, sram_rec, EVT_SRAM_UE)) burst_ue_age_q <= '0;
+      else if (burst_ue_age_q != '1) burst_ue_age_q <= burst_ue_age_q + 1'b1;
+      if (burst_slverr) burst_slverr_age_q <= '0;
+      else if (burst_slverr_age_q != '1) burst_slverr_age_q <= burst_slverr_age_q + 1'b1;
+    end
+  end
+
   logic counter_saturated;
 
   always_comb begin
@@ -1175,8 +1190,9 @@ module cv_cover_points
   `CV_COVER(cp_system_area_write, lane_awvalid[0] && lane_awready[0] &&
       lane_awaddr[0] >= window_last - SYSTEM_BYTES + 1'b1 && lane_awaddr[0] <= window_last)
   `CV_COVER(cp_r_interleave, r_beat && r_open_q && lane_rid[0] != r_id_q)
-  `CV_COVER(cp_read_ue_in_burst, r_beat && lane_rresp[0] == RESP_SLVERR &&
-      (!r_first_q || !lane_rlast[0]) && ue_age_q != '1)
+  `CV_COVER(cp_read_ue_in_burst, (burst_slverr && (burst_ue_age_q != '1 ||
+      posted(sram_valid, sram_rec, EVT_SRAM_UE))) || (posted(sram_valid, sram_rec, EVT_SRAM_UE) &&
+      burst_slverr_age_q != '1))
   `CV_COVER(cp_hold_null_at_full_queue, hold && w_queued == DEVICE_COUNT_W'(DEVICE_QUEUE_DEPTH))
   `CV_COVER(cp_over_limit_wait, (lane_reads_q > OPEN_W'(16) && lane_arvalid[0] &&
       !lane_arready[0]) || (lane_writes_q > OPEN_W'(16) && lane_awvalid[0] && !lane_awready[0]))

@@ -8,6 +8,30 @@
     @(negedge clk);
   endtask
 
+  // Lane 0 R beats by position in their burst, and SRAM_UE records as the controller posts them
+  int unsigned ue_beat_at[$];
+  int unsigned ue_beat_index[$];
+  int unsigned ue_record_at[$];
+  int unsigned ue_beat_count;
+
+  initial ue_beat_count = 0;
+
+  always @(posedge clk) begin
+    if (!rst_ni || lane_reset_o[0]) begin
+      ue_beat_count = 0;
+    end else if (lane_rvalid_o[0] && lane_rready_i[0]) begin
+      if (lane_rresp_o[0] == RESP_SLVERR) begin
+        ue_beat_at.push_back(cycle);
+        ue_beat_index.push_back(ue_beat_count);
+      end
+      ue_beat_count = lane_rlast_o[0] ? 0 : ue_beat_count + 1;
+    end
+    for (int slot = 0; slot < SRAM_EVENT_SLOTS; slot++)
+      if (u_dut.sram_events.valid[slot] &&
+          u_dut.sram_events.event_rec[slot].kind == EVT_SRAM_UE)
+        ue_record_at.push_back(cycle);
+  end
+
   function automatic int unsigned sram_slverrs();
     return g_lane[0].u_core.slverr_reads + g_lane[0].u_core.slverr_writes;
   endfunction
@@ -72,6 +96,14 @@
     second = sram_bit(SRAM_UPSET_ADDR, 77);
     finish_traffic(3'b111);
     expect_true("SLVERR seen by the lanes", sram_slverrs() != 0);
+
+    // The upset codeword is the first beat of a 4-beat load, and only that beat fails.
+    $display("INFO lane 0 SLVERR beats at cycles %p, positions %p, SRAM_UE records at %p",
+             ue_beat_at, ue_beat_index, ue_record_at);
+    expect_equal("lane 0 SLVERR beats", 64'(ue_beat_index.size()), 1);
+    if (ue_beat_index.size() == 1)
+      expect_equal("position of the SLVERR beat in its burst", 64'(ue_beat_index[0]), 0);
+    expect_equal("SRAM_UE records", 64'(ue_record_at.size()), 1);
     expect_true("uncorrectable codeword left as it was",
                 sram_bit(SRAM_UPSET_ADDR, 10) == first && sram_bit(SRAM_UPSET_ADDR, 77) == second);
     read_sram_counters(access_ce, access_ue, patrol_ce, patrol_ue);
@@ -647,6 +679,8 @@
   localparam logic [15:0] RACE_HOLD = 16'hffff;  // a delay that the test ends
   localparam int unsigned RACE_FIRST_OP = 4;  // ops 0 to 3 wait and time the lanes
   localparam int unsigned RACE_DONE_OP = RACE_FIRST_OP + 3 * RACE_CASES;
+  localparam int unsigned RACE_PIPE = 3;  // takes this close share the row pipeline
+  localparam int RACE_NO_GAP = 100000;
 
   typedef enum int unsigned {
     RACE_FULL,
@@ -667,6 +701,7 @@
     int distance;  // lane row write minus due
     logic patrol_ce;
     race_class_e order;
+    int take_gap;  // patrol take minus lane take, in cycles
   } race_result_t;
 
   logic race_watch;
@@ -692,6 +727,23 @@
     end
   end
 
+  // Row operations of the watched row as the SRAM controller's row pipeline takes them
+  int unsigned race_patrol_take_at[$];
+  int unsigned race_lane_take_at[$];
+
+  always @(posedge clk) begin
+    if (race_watch) begin
+      automatic logic [SRAM_ROW_ADDR_W-1:0] watched = SRAM_ROW_ADDR_W'(race_row * SRAM_BANKS +
+                                                                        race_bank);
+      if (u_dut.u_sram_ctrl.cand_take[cv_row_pkg::CAND_SCRUB] &&
+          u_dut.u_sram_ctrl.cand_ctrl[cv_row_pkg::CAND_SCRUB].row_addr == watched)
+        race_patrol_take_at.push_back(cycle);
+      if (u_dut.u_sram_ctrl.cand_take[cv_row_pkg::CAND_LANE] &&
+          u_dut.u_sram_ctrl.cand_ctrl[cv_row_pkg::CAND_LANE].row_addr == watched)
+        race_lane_take_at.push_back(cycle);
+    end
+  end
+
   task automatic race_watch_row(input int unsigned bank, input int unsigned row);
     race_bank = bank;
     race_row = row;
@@ -699,6 +751,8 @@
     race_change_at.delete();
     race_change_before.delete();
     race_change_after.delete();
+    race_patrol_take_at.delete();
+    race_lane_take_at.delete();
     race_watch = 1'b1;
   endtask
 
@@ -1028,6 +1082,32 @@
       end else begin
         result.order = patrol_ce != 0 ? RACE_FOUND : RACE_CLEAN;
       end
+      // SAME-ROW ORDER IN THE ROW PIPELINE
+      // The lane write and the patrol are taken in one order and take effect in it. A patrol
+      // taken behind the lane write reads the row the write leaves, so after a whole-line or
+      // same-codeword write it has nothing to write back, and one taken while that write is still
+      // in the pipeline has its write-back dropped.
+      expect_equal($sformatf("case %0d lane write taken once", index),
+                   64'(race_lane_take_at.size()), 1);
+      expect_equal($sformatf("case %0d patrol of the row taken once", index),
+                   64'(race_patrol_take_at.size()), 1);
+      result.take_gap = RACE_NO_GAP;
+      if (race_lane_take_at.size() == 1 && race_patrol_take_at.size() == 1) begin
+        result.take_gap = int'(race_patrol_take_at[0]) - int'(race_lane_take_at[0]);
+        if (result.take_gap > 0) begin
+          expect_true($sformatf("case %0d no write-back ahead of the lane write taken first",
+                                index), !fixed_first);
+          if (kind != RACE_OTHER) begin
+            expect_equal($sformatf("case %0d patrol behind the lane write writes nothing back",
+                                   index), 64'(fixes), 0);
+            expect_equal($sformatf("case %0d patrol behind the lane write posts no PATROL_CE",
+                                   index), 64'(patrol_ce), 0);
+          end
+        end else if (fixes != 0) begin
+          expect_true($sformatf("case %0d write-back of the patrol taken first lands first", index),
+                      fixed_first);
+        end
+      end
       race_expect_row($sformatf("case %0d", index), bank, row,
                       (kind == RACE_OTHER && error_kept && fixes == 0) ? 4'(1 << word) : 4'h0);
       results.push_back(result);
@@ -1035,9 +1115,10 @@
       // The first case of each kind is far from the patrol and corrects the kind's latency, as a
       // single beat lands sooner than a whole line.
       if (index < RACE_KINDS) kind_latency[kind] += result.distance - target;
-      $display("INFO case %0d %s row %0d aimed at %0d, lane write at %0d, write-back at %0d, %s, PATROL_CE %0d, SRAM_CE %0d",
+      $display("INFO case %0d %s row %0d aimed at %0d, lane write at %0d, write-back at %0d, %s, PATROL_CE %0d, SRAM_CE %0d, patrol taken %0d cycles after the lane write",
                index, kind.name(), row, target, result.distance,
-               fixes != 0 ? fixed - int'(due) : 9999, result.order.name(), patrol_ce, access_ce);
+               fixes != 0 ? fixed - int'(due) : 9999, result.order.name(), patrol_ce, access_ce,
+               result.take_gap);
       last_due = due;
       if (errors > 8) return;
     end
@@ -1082,6 +1163,32 @@
                   earliest[RACE_AFTER] - (latest[RACE_FOUND] > latest[RACE_CLEAN] ?
                                           latest[RACE_FOUND] : latest[RACE_CLEAN]) <=
                   int'(RACE_SLACK));
+
+      // Same-row pairs in the pipeline at once: the patrol taken while the lane write had not
+      // yet written its row, and the lane write taken while the patrol had not yet written back
+      begin
+        int unsigned patrol_behind;
+        int unsigned lane_behind;
+        string gaps;
+        patrol_behind = 0;
+        lane_behind = 0;
+        gaps = "";
+        foreach (results[index]) begin
+          if (results[index].kind != kind_name || results[index].take_gap == RACE_NO_GAP) continue;
+          if (results[index].take_gap > 0 && results[index].take_gap <= int'(RACE_PIPE))
+            patrol_behind++;
+          if (results[index].take_gap < 0 && results[index].take_gap >= -int'(RACE_PIPE))
+            lane_behind++;
+          if (results[index].take_gap >= -8 && results[index].take_gap <= 8)
+            gaps = {gaps, $sformatf(" %0d", results[index].take_gap)};
+        end
+        $display("INFO %s patrol taken within %0d cycles behind the lane write %0d, lane write within %0d cycles behind the patrol %0d, take gaps near 0:%s",
+                 kind_name.name(), RACE_PIPE, patrol_behind, RACE_PIPE, lane_behind, gaps);
+        expect_true($sformatf("%s: patrol taken while the lane write was in the row pipeline",
+                              kind_name.name()), patrol_behind != 0);
+        expect_true($sformatf("%s: lane write taken while the patrol was in the row pipeline",
+                              kind_name.name()), lane_behind != 0);
+      end
     end
 
     // NEXT PASS
@@ -1306,8 +1413,18 @@
         void'(race_decode(race_change_before[0], race_addr(bank, row, 0), decoded));
         upset_seen = race_class(decoded, pairs[index].upset_word) == 1;
       end
-      $display("INFO %s row writes at cycles %p, lane AW at %p", what, race_change_at, pair_aw_at);
+      $display("INFO %s row writes at cycles %p, lane AW at %p, taken into the row pipeline at %p",
+               what, race_change_at, pair_aw_at, race_lane_take_at);
       expect_equal($sformatf("%s row writes", what), 64'(lane_writes), 2);
+
+      // The second write enters the row pipeline while the first has not written its row, so
+      // it must take the row forwarded from the write stage.
+      expect_equal($sformatf("%s lane writes taken into the row pipeline", what),
+                   64'(race_lane_take_at.size()), 2);
+      if (race_lane_take_at.size() == 2)
+        expect_true($sformatf("%s second write taken %0d cycles after the first, within %0d",
+                              what, race_lane_take_at[1] - race_lane_take_at[0], RACE_PIPE),
+                    race_lane_take_at[1] - race_lane_take_at[0] <= RACE_PIPE);
       expect_equal($sformatf("%s upset in place at the first row write", what), 64'(upset_seen),
                    64'(pairs[index].upset != PAIR_CLEAN));
       reg_read(REG_SEQ_STATUS, status);
