@@ -414,9 +414,9 @@ reason. The status is that of the latest full run of its suite.
        apart, every hand-off checked) and ``random_traffic`` (hot rows), and
        ``sram_same_row_pair`` 108 at the top level (two lane writes to one
        row handed over on consecutive cycles)
-     - passes. The top-level pair is handed over on consecutive cycles but
-       reaches the RAM 3 cycles apart, so it does not show the forwarded row
-       being taken
+     - passes. The top-level pair is handed over on consecutive cycles and
+       enters the row pipeline 3 cycles apart, the second before the first
+       has written its row, so the second takes the forwarded row
    * - ``two_bank_log_start``
      - Single-beat lane writes to bank 0 and bank 1 arrive in the same
        cycle. The log must receive one row per cycle and two entries.

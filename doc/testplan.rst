@@ -86,6 +86,23 @@ deliberate test bug. The bugs were never applied to the product or committed.
      - the flip is made without being announced
      - as above
      - fail in every bench
+   * - no hand-off of a row reached only with zero strobes
+     - the SRAM reference expects a hand-off of such a row
+     - SRAM ``zero_strobe_row`` 96 and 97
+     - fail, 30 and 32 logged RMWs never handed off
+   * - an uncorrectable held beat leaves with null strobes
+     - the beat is expected as written
+     - hold ``ram_ue`` 46 and 47
+     - fail, the beat reached the device unlike the written beat
+   * - position of the SLVERR beat in its burst
+     - the second beat is expected to fail
+     - ``sram_uncorrectable`` 102 (SRAM area)
+     - fail, 1 expected and 0 seen
+   * - order of a patrol and a lane write of one row, and the forwarded row of a same-row pair
+     - a patrol taken behind a lane write is expected to write back, and the second write of a
+       pair to be taken within 2 cycles
+     - ``sram_patrol_lane_race`` 107, ``sram_same_row_pair`` 108 (SRAM area)
+     - fail, 9 cases with no write-back and 12 pairs taken 3 cycles apart
 
 The status column uses five words.
 
@@ -612,7 +629,8 @@ Shared SRAM
      - ``cp_read_ce_check_bit`` (error in a check bit and in c8)
    * - SM-3
      - An uncorrectable codeword returns SLVERR for its beat and posts ``SRAM_UE``.
-     - SRAM ``double_bit``, ``triple_bit``, ``burst_ue_early``; ``sram_uncorrectable`` 102
+     - SRAM ``double_bit``, ``triple_bit``, ``burst_ue_early``; ``sram_uncorrectable`` 102 (the
+       first beat of a 4-beat load is the only SLVERR beat, with one ``SRAM_UE`` record)
      - pass
      - ``cp_read_ue_in_burst``
    * - SM-4
@@ -668,9 +686,12 @@ Shared SRAM
      - ``cp_idle_with_patrol``
    * - SM-12
      - Patrol reads keep the same-row order of the row pipeline.
-     - SRAM ``scrub_race``; controller checker (same-row order)
+     - SRAM ``scrub_race``; controller checker (same-row order); ``sram_patrol_lane_race`` 107
+       (the patrol and the lane write of one row taken into the row pipeline in each order, the
+       second within 3 cycles of the first, and the write-back of a patrol taken first landing
+       ahead of the lane write)
      - pass
-     - ``cp_patrol_same_row``
+     - ``cp_patrol_same_row`` (``_write_first`` and ``_patrol_first``)
    * - SM-13
      - An uncorrectable queue entry is never used and posts ``QUEUE_UE`` with its queue. A lost
        AR, R, AW or B entry, a lost router AR table entry and a replay row that does not decode
@@ -743,7 +764,8 @@ Where requests meet
    * - RM-3
      - Two SRAM writes to one row take effect in voted order.
      - SRAM ``random_traffic`` (hot rows), ``word_row``, ``rec_row``; ``sram_same_row_pair`` 108
-       (overlapping bytes of one codeword written on consecutive cycles)
+       (overlapping bytes of one codeword written on consecutive cycles, the second write taken
+       into the row pipeline before the first writes its row)
      - pass
      - ``cp_same_row_back_to_back``
    * - RM-4
@@ -751,7 +773,7 @@ Where requests meet
      - SRAM ``scrub_race``, ``correction_race``; ``sram_patrol_lane_race`` 107 (patrol only, see
        Required corner cases)
      - pass
-     - ``cp_writeback_dropped``
+     - ``cp_writeback_dropped`` (``_correction`` and ``_patrol``)
    * - RM-5
      - W presented before its AW.
      - ``traffic_s3`` 14, ``egress_latency`` 93
@@ -1086,8 +1108,11 @@ Undo log
      - ``cp_wrap_reenters_row``
    * - UL-3
      - A row that a burst reaches only with zero strobes gets no entry.
-     - not covered, because the SRAM reference accepts a hand-off or none for such a row.
-     - not covered
+     - SRAM ``zero_strobe_row`` (24 bursts, INCR over three rows and WRAP over two, each with
+       every beat of one row at zero strobes); the SRAM reference refuses a hand-off of such a
+       row in every SRAM test. A row whose written beats all fall partly on uncorrectable
+       codewords may still be handed off or not in the reference.
+     - pass
      - ``cp_zero_strobe_row``
    * - UL-4
      - Checkpoint words, event records, correction and patrol write-backs and replay rows are
@@ -1236,7 +1261,8 @@ DMR hold buffer and the order on the egress port
    * - HB-6
      - Held beats are corrected on the way out, and an uncorrectable beat leaves with null
        strobes.
-     - hold ``ram_upset`` 11
+     - hold ``ram_upset`` 11 (one flip in each of 8 stored beats), ``ram_ue`` 46 (two flipped data
+       bits in one stored beat, which leaves with null strobes and the right ``WLAST``)
      - pass
      - ``cp_held_beat_ue``
    * - HB-7
@@ -2320,10 +2346,19 @@ Required corner cases
        write-back's due cycle landed first. The patrol then found nothing after a whole-line or
        same-codeword write, and after a write to the next codeword it found the upset and wrote
        it back up to 3 cycles late. Writes aimed 1 or 2 cycles after the due cycle landed 3
-       cycles after the write-back. So no whole-line or same-codeword write landed between a
-       patrol read and its write-back, and no write-back was seen to be dropped. Whether the
-       patrol read a row before or after a write to the next codeword is not visible at the
-       ports. A partial write into the upset codeword posts ``SRAM_CE``, which the
+       cycles after the write-back. The test also takes the cycles at which the SRAM
+       controller's row pipeline takes the patrol and the lane write of the row, from the link
+       between the controller's requesters and its row pipeline. A write-back of a patrol taken
+       first must land before the lane write, and a patrol taken after a whole-line or
+       same-codeword write must write nothing back and post no ``PATROL_CE``. For each kind of
+       write the sweep must also take the patrol within 3 cycles behind the lane write, before
+       the write has written its row, so that the patrol takes the forwarded row and its
+       write-back is dropped, and the lane write within 3 cycles behind the patrol. In run 107
+       each kind had three cases of each, and no take of a row followed another of that row by 1
+       or 2 cycles, because a same-row operation waits for the last stage-3 cycle of the one
+       ahead. A lane write therefore never lands between the patrol's bank read and its
+       write-back. It lands in time for the patrol to take the forwarded row, or 3 cycles after
+       the write-back. A partial write into the upset codeword posts ``SRAM_CE``, which the
        specification leaves open. SRAM ``scrub_race``, ``correction_race``
      - pass
    * - an interrupt inside the skew window at a checkpoint
@@ -2362,11 +2397,15 @@ models note.
        no upset, a single-bit upset in the codeword written first or one in a codeword neither
        writes. The row is compared with the model's memory, ``SEQ_STATUS`` and the model count
        two more undo-log entries per pair, the row is read back, and a rollback at the end brings
-       the lane area back to the boot checkpoint. The two row writes land 3 cycles apart, against
-       1 cycle for two neighbouring rows of the bank, so the row forwarded from the write stage
-       is not shown to be taken. SRAM ``scrub_race`` (single-beat writes to one row, 0 to 4
-       cycles apart, every hand-off checked), ``random_traffic`` (hot rows)
-     - partial
+       the lane area back to the boot checkpoint. The test also takes the cycles at which the
+       SRAM controller's row pipeline takes the two writes, and fails unless the second is taken
+       within 3 cycles of the first, before the first has written its row, so that it must take
+       the row forwarded from the write stage. In run 108 every second write was taken 3 cycles
+       after the first, the closest two writes of one row can enter the pipeline, and the two
+       row writes land 3 cycles apart, against 1 cycle for two neighbouring rows of the bank.
+       SRAM ``scrub_race`` (single-beat writes to one row, 0 to 4 cycles apart, every hand-off
+       checked), ``random_traffic`` (hot rows)
+     - pass
    * - no limit on logged RMW starts (``two_bank_log_start``)
      - SRAM ``handoff_pair``
      - pass
@@ -2391,22 +2430,21 @@ point to another row.
    * - status
      - rows
    * - pass
-     - 164
+     - 166
    * - pass at unit level
      - 0
    * - checker
      - 7
    * - partial
-     - 37
+     - 36
    * - known issue
      - 0
    * - not covered
-     - 27
+     - 26
 
 The five required corner cases pass at the top level. Of the eight protocol-model cases, the four
 recovery cases pass at the top level, and three of them also pass in the hold buffer testbench.
-Three bank cases
-pass and one is partial. The cover points are measured under Code coverage.
+The four bank cases pass. The cover points are measured under Code coverage.
 
 Code coverage
 -------------
@@ -2429,8 +2467,11 @@ counters (``dv/coverage.vlt``), apart from the cover points. We count as follows
 - A branch is one arm of an ``if`` (the ``else`` arm counts even where it is not written), one
   ``case`` item or ``default``, or one arm of a ``?:``, summed over every instance and parameter
   set.
-- A cover point is one ``cover property`` in ``dv/checkers/cv_cover_points.sv``, bound into
-  ``cv_top``, so only top-level runs count it.
+- A cover point is one ``cover property`` in a checker file named
+  ``dv/checkers/cv_cover_points*.sv``. The points of ``cv_cover_points.sv`` are bound into
+  ``cv_top``, so only top-level runs count them. Those of ``cv_cover_points_sram.sv`` are bound
+  into ``cv_sram_ctrl`` and those of ``cv_cover_points_hold.sv`` into the hold buffer's beat store
+  (``cv_hold_beats``), so the SRAM or hold bench counts them as well as the top-level bench.
 
 The target fails when lines or branches fall below 90% after the exclusions, when a test fails,
 when a run leaves no coverage file, or when an exclusion matches no counted point. It also fails
@@ -2455,7 +2496,7 @@ nor an unwritten plan name, fails the target, so an entry cannot outlive its rea
 listed because it cannot be hit: ``cp_counter_saturate``, because a counter saturates only after
 2^32 - 1 events of its kind, far more than any simulated run gives. The saturation rule of RG-9
 therefore stays unchecked. The other entries are coverage gaps, kept in the README known issues:
-26 written points that no test of ``make test`` hits yet and 43 plan names with no point written
+25 written points that no test of ``make test`` hits yet and 29 plan names with no point written
 yet. Listing them keeps the target able to fail on a new gap.
 
 Results
@@ -2541,9 +2582,9 @@ Cover points
 ~~~~~~~~~~~~
 
 The cover-point column of the tables above names 164 cover points, counting a case named on its
-own (such as ``cp_irq_line_15``) as a name. 121 of them are written, as 222 points, because the
+own (such as ``cp_irq_line_15``) as a name. 135 of them are written, as 245 points, because the
 per-lane, per-channel, per-kind and per-value names are split into one point per case (for example
-``cp_vote_odd_lane_w_l1`` or ``cp_record_code_strike``). The results table above counts the 128
+``cp_vote_odd_lane_w_l1`` or ``cp_record_code_strike``). The results table above counts the 222
 points that were written at the time of that run.
 
 The 222 points have not been through a full ``make test``. We ran the first seed of each of the
@@ -2569,13 +2610,50 @@ following.
   ``cp_rollback_lane_lost``, ``cp_irq_replayed``, ``cp_counter_write_with_event``,
   ``cp_irq_clear_with_event`` and ``cp_handoff_in_replay``.
 - Cases that no top-level test reaches although the rule is covered otherwise:
-  ``cp_read_ue_in_burst``, ``cp_grant_first_cycle_after_flush``,
+  ``cp_grant_first_cycle_after_flush``,
   ``cp_handoff_not_ready`` (reached in the undo bench, which binds no cover points),
   ``cp_sup_reset_queue_full``, ``cp_sup_reset_stray_other_id`` and
   ``cp_access_first_cycle_b_sup``.
 
 Until each of them is hit, written out of the plan with its reason or listed as unreachable,
 ``make coverage`` fails.
+
+``cp_read_ue_in_burst`` was among them. It missed because the ``SRAM_UE`` record leaves in the
+cycle of the SLVERR beat at lane 0, and the point took only a record from an earlier cycle. It now
+takes the two within 255 cycles of each other in either order, and ``sram_uncorrectable`` 102 hits
+it. That test now also checks that the upset codeword, the first beat of a 4-beat load, is the
+only SLVERR beat at lane 0 and that one ``SRAM_UE`` record is posted.
+
+The 22 points of the SRAM controller (``dv/checkers/cv_cover_points_sram.sv``) and
+``cp_held_beat_ue`` of the hold buffer (``dv/checkers/cv_cover_points_hold.sv``) were written
+later, with the SRAM test ``zero_strobe_row``, the hold test ``ram_ue`` and the take checks of
+``sram_patrol_lane_race`` and ``sram_same_row_pair``. We counted them on the first seed of every
+test of the SRAM list on the counting SRAM build, on hold ``ram_ue`` 46 to 48 and ``ram_upset``
+11 on the hold build, and on ``sram_uncorrectable`` 102, ``sram_patrol_lane_race`` 107 and
+``sram_same_row_pair`` 108 on a counting top-level build that holds only the SRAM test area. All
+runs passed and all 23 points were hit in a first-seed run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - points
+     - first-seed runs that hit them
+   * - ``cp_bank_conflict``, ``cp_handoff_two_banks``, ``cp_idle_with_patrol``,
+       ``cp_read_write_overlap``, ``cp_wrap_reenters_row``, ``cp_zero_strobe_row``
+     - SRAM ``random_traffic`` 1 and others
+   * - ``cp_patrol_wrap`` (all 8 banks), ``cp_patrol_overdue``,
+       ``cp_patrol_same_row_write_first``, ``cp_writeback_dropped_patrol``
+     - SRAM ``scrub_race`` 8
+   * - ``cp_patrol_same_row_patrol_first``
+     - SRAM ``random_traffic`` 1, ``random_upsets`` 4, ``scrub_race`` 8
+   * - ``cp_same_row_back_to_back``
+     - SRAM ``scrub_race`` 8 and others; ``sram_same_row_pair`` 108
+   * - ``cp_partial_on_ue``, ``cp_full_write_on_ue``
+     - SRAM ``partial_on_ue`` 13
+   * - ``cp_writeback_dropped_correction``
+     - SRAM ``correction_race`` 9
+   * - ``cp_held_beat_ue``
+     - hold ``ram_ue`` 46
 
 Several points read the rule through what the ports, status and event records show, and are
 narrower or wider than the rule as follows.
@@ -2603,6 +2681,39 @@ narrower or wider than the rule as follows.
 - ``cp_trigger_rollback_watchdog`` is the sequencer's rollback request for a fault that names no
   lane, taken only without HOLD, because that request also rises in runs that hold.
 
+The points of the SRAM controller watch its lane port and the links between its parts: the row
+pipeline's requests and takes, the bank read ports, the row write, the undo-log hand-off and the
+row pipeline's access events. None of them names a signal inside the row pipeline.
+
+- ``cp_bank_conflict`` is two of the row pipeline's read, the lane read and the row write at one
+  bank in one cycle.
+- ``cp_partial_on_ue`` is an ``SRAM_UE`` event of the row pipeline for a codeword in the lane
+  area within 16 cycles of a lane write to its row being taken. ``cp_full_write_on_ue`` is a
+  hand-off with an uncorrectable mark beside a row write in which that codeword decodes clean.
+- ``cp_handoff_two_banks`` is two hand-offs on consecutive cycles from different banks.
+- ``cp_read_write_overlap`` compares the first codewords of a read and a write that are in flight
+  together at the controller's lane port, not every beat.
+- ``cp_patrol_same_row`` is split into ``_write_first`` and ``_patrol_first``: the patrol and a
+  row write of one row taken into the row pipeline within 3 cycles of each other, in that order.
+- ``cp_same_row_back_to_back`` is a lane write taken while a lane write to its row, taken up to 3
+  cycles earlier, has not written its row, so the younger one needs the row forwarded from the
+  write stage. Two lane writes to one row never enter the row pipeline on consecutive cycles,
+  because the younger one waits for the last stage-3 cycle of the older (Protected memory in the
+  architecture note), so 3 cycles apart is the closest they come.
+- ``cp_writeback_dropped`` is split into ``_correction``, a correction write-back taken after a
+  lane write to its row that was itself taken after the correction was queued, and ``_patrol``,
+  a patrol taken while a lane write to its row has not written it, so the patrol takes the
+  forwarded row. Neither point sees the error. The tests that reach them check that the lane data
+  stands and that no write-back lands over it.
+- ``cp_wrap_reenters_row`` is a logged lane write of a burst that comes back to the burst's first
+  row after another row, and ``cp_zero_strobe_row`` a lane write to the lane area with no strobe
+  set.
+- ``cp_patrol_overdue`` is an overdue patrol read granted while a lane read waits for its bank,
+  or taken while a lane write waits. ``cp_idle_with_patrol`` is the idle flag while the patrol
+  asks for a bank read.
+- ``cp_patrol_wrap`` is split per bank: a patrol read of row 0 of the bank after one of its last
+  row.
+
 The names that are not written need state that the top-level ports, event records and status do
 not show, or cycle arithmetic that the scoreboard holds. They are listed here by what they need.
 
@@ -2610,12 +2721,8 @@ not show, or cycle arithmetic that the scoreboard holds. They are listed here by
   ``cp_vote_check_bits_only``, ``cp_vote_majority_no_beat``, ``cp_r_contest``,
   ``cp_r_buffer_pass``, ``cp_b_two_ready``, ``cp_outbound_r_corrected``,
   ``cp_held_aw_ahead_of_w``, ``cp_held_waits_direct_b``, ``cp_direct_waits_held``,
-  ``cp_posted_okay_waits``, ``cp_held_beat_ue``, ``cp_patrol_overdue``, ``cp_patrol_same_row``,
-  ``cp_patrol_wrap``, ``cp_idle_with_patrol``, ``cp_bank_conflict``,
-  ``cp_same_row_back_to_back``, ``cp_writeback_dropped``, ``cp_read_write_overlap``,
-  ``cp_partial_on_ue``, ``cp_full_write_on_ue``, ``cp_handoff_two_banks``,
-  ``cp_replay_behind_lane_write``, ``cp_row_logged_twice``, ``cp_wrap_reenters_row``,
-  ``cp_zero_strobe_row``, ``cp_log_old_ue``, ``cp_log_events_same_cycle`` and ``cp_replay_ce``.
+  ``cp_posted_okay_waits``, ``cp_replay_behind_lane_write``, ``cp_row_logged_twice``,
+  ``cp_log_old_ue``, ``cp_log_events_same_cycle`` and ``cp_replay_ce``.
 - Cycle arithmetic against t, S, A or R: ``cp_latency_idle``, ``cp_latency_behind_stall``,
   ``cp_latency_exception_held``, ``cp_device_beat_beside_sram``, ``cp_grant_r_plus_2``,
   ``cp_w_grant_at_t_s_2``, ``cp_w_grant_after_aw_stall``, ``cp_irq_d_equals_h`` and
