@@ -103,6 +103,10 @@ deliberate test bug. The bugs were never applied to the product or committed.
        pair to be taken within 2 cycles
      - ``sram_patrol_lane_race`` 107, ``sram_same_row_pair`` 108 (SRAM area)
      - fail, 9 cases with no write-back and 12 pairs taken 3 cycles apart
+   * - no lane write between the patrol's bank read and its write-back
+     - every lane write is expected inside that window
+     - ``sram_patrol_lane_race`` 107 (SRAM area)
+     - fail from the first case, a lane write 20 cycles before the read
 
 The status column uses five words.
 
@@ -688,8 +692,9 @@ Shared SRAM
      - Patrol reads keep the same-row order of the row pipeline.
      - SRAM ``scrub_race``; controller checker (same-row order); ``sram_patrol_lane_race`` 107
        (the patrol and the lane write of one row taken into the row pipeline in each order, the
-       second within 3 cycles of the first, and the write-back of a patrol taken first landing
-       ahead of the lane write)
+       second within 3 cycles of the first, the write-back of a patrol taken first landing ahead
+       of the lane write, and no lane write landing between the patrol's bank read and its
+       write-back)
      - pass
      - ``cp_patrol_same_row`` (``_write_first`` and ``_patrol_first``)
    * - SM-13
@@ -2352,14 +2357,18 @@ Required corner cases
        first must land before the lane write, and a patrol taken after a whole-line or
        same-codeword write must write nothing back and post no ``PATROL_CE``. For each kind of
        write the sweep must also take the patrol within 3 cycles behind the lane write, before
-       the write has written its row, so that the patrol takes the forwarded row and its
-       write-back is dropped, and the lane write within 3 cycles behind the patrol. In run 107
-       each kind had three cases of each, and no take of a row followed another of that row by 1
-       or 2 cycles, because a same-row operation waits for the last stage-3 cycle of the one
-       ahead. A lane write therefore never lands between the patrol's bank read and its
-       write-back. It lands in time for the patrol to take the forwarded row, or 3 cycles after
-       the write-back. A partial write into the upset codeword posts ``SRAM_CE``, which the
-       specification leaves open. SRAM ``scrub_race``, ``correction_race``
+       the write has written its row, and the lane write within 3 cycles behind the patrol. The
+       test also takes the cycle of the patrol's bank read of the row and fails if a lane write
+       lands after it and before the patrol's write-back, or within 3 cycles of it when there is
+       none. In runs 107, 1107 and 2107 each kind had three or four cases of each order, no take
+       of a row followed another of that row by 1 or 2 cycles, because a same-row operation waits
+       for the last stage-3 cycle of the one ahead, and every lane write landed at least 1 cycle
+       before the patrol's bank read or 7 cycles after it, 3 cycles after the write-back. A lane
+       write therefore never landed between the patrol's read and its write-back in these runs,
+       and the patrol taken behind a write read the row as the write left it, so the write-back
+       it was due to make before the write was not made. A partial write into the upset codeword
+       posts ``SRAM_CE``, which the specification leaves open. SRAM ``scrub_race``,
+       ``correction_race``
      - pass
    * - an interrupt inside the skew window at a checkpoint
      - ``irq_checkpoint_skew`` 251 to 253; ``irq_skew_window`` 62 while running
@@ -2400,9 +2409,11 @@ models note.
        the lane area back to the boot checkpoint. The test also takes the cycles at which the
        SRAM controller's row pipeline takes the two writes, and fails unless the second is taken
        within 3 cycles of the first, before the first has written its row, so that it must take
-       the row forwarded from the write stage. In run 108 every second write was taken 3 cycles
-       after the first, the closest two writes of one row can enter the pipeline, and the two
-       row writes land 3 cycles apart, against 1 cycle for two neighbouring rows of the bank.
+       the row forwarded from the write stage, which the controller checker requires of a row
+       operation in stage 1 beside a write of its row in stage 4. In runs 108, 1108 and 2108
+       every second write was taken 3 cycles after the first, the closest two writes of one row
+       can enter the pipeline, and the two row writes land 3 cycles apart, against 1 cycle for
+       two neighbouring rows of the bank.
        SRAM ``scrub_race`` (single-beat writes to one row, 0 to 4 cycles apart, every hand-off
        checked), ``random_traffic`` (hot rows)
      - pass
@@ -2682,8 +2693,9 @@ narrower or wider than the rule as follows.
   lane, taken only without HOLD, because that request also rises in runs that hold.
 
 The points of the SRAM controller watch its lane port and the links between its parts: the row
-pipeline's requests and takes, the bank read ports, the row write, the undo-log hand-off and the
-row pipeline's access events. None of them names a signal inside the row pipeline.
+pipeline's requests and takes, the bank read ports, the row write, the undo-log hand-off, the
+row pipeline's access events and the pushes and pops of the read pipeline's correction queue.
+None of them names a signal inside the row pipeline.
 
 - ``cp_bank_conflict`` is two of the row pipeline's read, the lane read and the row write at one
   bank in one cycle.
@@ -2702,9 +2714,9 @@ row pipeline's access events. None of them names a signal inside the row pipelin
   architecture note), so 3 cycles apart is the closest they come.
 - ``cp_writeback_dropped`` is split into ``_correction``, a correction write-back taken after a
   lane write to its row that was itself taken after the correction was queued, and ``_patrol``,
-  a patrol taken while a lane write to its row has not written it, so the patrol takes the
-  forwarded row. Neither point sees the error. The tests that reach them check that the lane data
-  stands and that no write-back lands over it.
+  a patrol taken while a lane write to its row has not written it, so the patrol reads the row as
+  the write leaves it. Neither point sees the error. The tests that reach them check that the lane
+  data stands and that no write-back lands over it.
 - ``cp_wrap_reenters_row`` is a logged lane write of a burst that comes back to the burst's first
   row after another row, and ``cp_zero_strobe_row`` a lane write to the lane area with no strobe
   set.

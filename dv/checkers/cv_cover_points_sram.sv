@@ -252,7 +252,7 @@ module cv_cover_points_sram
   logic [SRAM_BANKS-1:0] patrol_wrap;
   logic patrol_behind_write;
   logic write_behind_patrol;
-  logic patrol_forwarded;
+  logic patrol_behind_lane;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
@@ -289,15 +289,15 @@ module cv_cover_points_sram
     end
   end
 
-  // A patrol read taken before the row write of a lane write to its row takes the forwarded row,
-  // which carries no error, so the patrol has nothing to write back.
+  // A patrol taken before the row write of a lane write to its row reads the row as that write
+  // leaves it, so a write-back due before the write is not made.
   always_comb begin
-    patrol_forwarded = 1'b0;
+    patrol_behind_lane = 1'b0;
     for (int unsigned index = 0; index < HISTORY; index++) begin
       if (scrub_take && lane_live_q[index] && !lane_written_q[index] && !lands[index] &&
           lane_rows_q[index] == cand_ctrl[CAND_SCRUB].row_addr &&
           now_q - lane_stamps_q[index] <= 32'(PIPE_WINDOW)) begin
-        patrol_forwarded = 1'b1;
+        patrol_behind_lane = 1'b1;
       end
     end
   end
@@ -373,7 +373,7 @@ module cv_cover_points_sram
   end
 
   `CV_COVER_SRAM(cp_writeback_dropped_correction, writeback_dropped)
-  `CV_COVER_SRAM(cp_writeback_dropped_patrol, patrol_forwarded)
+  `CV_COVER_SRAM(cp_writeback_dropped_patrol, patrol_behind_lane)
 
   // READ AND WRITE OF ONE CODEWORD IN FLIGHT
   // Taken between the AR or AW handshake and the last R beat or the B of the same order tag

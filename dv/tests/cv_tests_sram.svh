@@ -702,6 +702,7 @@
     logic patrol_ce;
     race_class_e order;
     int take_gap;  // patrol take minus lane take, in cycles
+    int read_gap;  // lane row write minus the patrol's bank read, in cycles
   } race_result_t;
 
   logic race_watch;
@@ -727,9 +728,11 @@
     end
   end
 
-  // Row operations of the watched row as the SRAM controller's row pipeline takes them
+  // Row operations of the watched row as the SRAM controller's row pipeline takes them, and the
+  // patrol's bank reads of the row
   int unsigned race_patrol_take_at[$];
   int unsigned race_lane_take_at[$];
+  int unsigned race_patrol_read_at[$];
 
   always @(posedge clk) begin
     if (race_watch) begin
@@ -741,6 +744,9 @@
       if (u_dut.u_sram_ctrl.cand_take[cv_row_pkg::CAND_LANE] &&
           u_dut.u_sram_ctrl.cand_ctrl[cv_row_pkg::CAND_LANE].row_addr == watched)
         race_lane_take_at.push_back(cycle);
+      if (u_dut.u_sram_ctrl.row_grant && u_dut.u_sram_ctrl.row_scrub &&
+          u_dut.u_sram_ctrl.row_addr == watched)
+        race_patrol_read_at.push_back(cycle);
     end
   end
 
@@ -753,6 +759,7 @@
     race_change_after.delete();
     race_patrol_take_at.delete();
     race_lane_take_at.delete();
+    race_patrol_read_at.delete();
     race_watch = 1'b1;
   endtask
 
@@ -1085,8 +1092,8 @@
       // SAME-ROW ORDER IN THE ROW PIPELINE
       // The lane write and the patrol are taken in one order and take effect in it. A patrol
       // taken behind the lane write reads the row the write leaves, so after a whole-line or
-      // same-codeword write it has nothing to write back, and one taken while that write is still
-      // in the pipeline has its write-back dropped.
+      // same-codeword write it has nothing to write back, also when it was taken before the
+      // write had written the row.
       expect_equal($sformatf("case %0d lane write taken once", index),
                    64'(race_lane_take_at.size()), 1);
       expect_equal($sformatf("case %0d patrol of the row taken once", index),
@@ -1108,6 +1115,22 @@
                       fixed_first);
         end
       end
+
+      // No lane write lands after the patrol's bank read of the row and before the patrol's row
+      // write stage has passed. The monitor sees a row write one cycle after it is made.
+      result.read_gap = RACE_NO_GAP;
+      if (race_patrol_read_at.size() == 1 && landed >= 0) begin
+        int read;
+        int window_end;
+        read = int'(race_patrol_read_at[0]);
+        window_end = fixes != 0 ? fixed - 1 : read + int'(RACE_PIPE);
+        result.read_gap = landed - 1 - read;
+        expect_true($sformatf("case %0d lane write at %0d between the patrol's bank read at %0d and %0d",
+                              index, landed - 1, read, window_end),
+                    !(landed - 1 > read && landed - 1 <= window_end));
+      end
+      expect_true($sformatf("case %0d patrol read the bank at most once", index),
+                  race_patrol_read_at.size() <= 1);
       race_expect_row($sformatf("case %0d", index), bank, row,
                       (kind == RACE_OTHER && error_kept && fixes == 0) ? 4'(1 << word) : 4'h0);
       results.push_back(result);
@@ -1170,9 +1193,17 @@
         int unsigned patrol_behind;
         int unsigned lane_behind;
         string gaps;
+        string reads;
         patrol_behind = 0;
         lane_behind = 0;
         gaps = "";
+        reads = "";
+        foreach (results[index])
+          if (results[index].kind == kind_name && results[index].read_gap >= -8 &&
+              results[index].read_gap <= 8)
+            reads = {reads, $sformatf(" %0d", results[index].read_gap)};
+        $display("INFO %s lane row write minus the patrol's bank read, near 0:%s", kind_name.name(),
+                 reads);
         foreach (results[index]) begin
           if (results[index].kind != kind_name || results[index].take_gap == RACE_NO_GAP) continue;
           if (results[index].take_gap > 0 && results[index].take_gap <= int'(RACE_PIPE))
