@@ -90,6 +90,10 @@ deliberate test bug. The bugs were never applied to the product or committed.
      - the SRAM reference expects a hand-off of such a row
      - SRAM ``zero_strobe_row`` 96 and 97
      - fail, 30 and 32 logged RMWs never handed off
+   * - no hand-off of a row written only partly onto uncorrectable codewords
+     - the SRAM reference expects a hand-off of such a row
+     - SRAM ``partial_on_ue`` 13 and 50
+     - fail, 8 logged RMWs never handed off in each
    * - an uncorrectable held beat leaves with null strobes
      - the beat is expected as written
      - hold ``ram_ue`` 46 and 47
@@ -640,7 +644,10 @@ Shared SRAM
    * - SM-4
      - Writes honor strobes. A partial write onto an uncorrectable codeword keeps its bits, answers
        SLVERR and posts ``SRAM_UE``. A fully written codeword is replaced.
-     - SRAM ``random_traffic``, ``partial_on_ue``, ``double_bit``; ``sram_partial_on_ue`` 103
+     - SRAM ``random_traffic``, ``partial_on_ue``, ``double_bit``; ``sram_partial_on_ue`` 103.
+       In every SRAM test the reference also refuses a hand-off of a row whose written beats all
+       fall partly on uncorrectable codewords, because such a write makes no log entry
+       (Protected memory in the architecture note).
      - pass
      - ``cp_partial_on_ue``, ``cp_full_write_on_ue``
    * - SM-5
@@ -1115,8 +1122,7 @@ Undo log
      - A row that a burst reaches only with zero strobes gets no entry.
      - SRAM ``zero_strobe_row`` (24 bursts, INCR over three rows and WRAP over two, each with
        every beat of one row at zero strobes); the SRAM reference refuses a hand-off of such a
-       row in every SRAM test. A row whose written beats all fall partly on uncorrectable
-       codewords may still be handed off or not in the reference.
+       row in every SRAM test
      - pass
      - ``cp_zero_strobe_row``
    * - UL-4

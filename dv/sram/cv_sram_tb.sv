@@ -234,12 +234,13 @@ module cv_sram_tb;
     return MARK_NONE;
   endfunction
 
-  // A row whose beats were all refused may or may not be rewritten and handed off. A row that
-  // the burst reaches only with zero strobes gets no log entry, so it stays strict.
+  // A row whose beats were all refused may or may not be rewritten and handed off. A row that a
+  // burst reaches only with zero strobes, or only with partial writes onto uncorrectable
+  // codewords, gets no log entry, so no hand-off of it is accepted.
   bit handoff_lenient[int];
   int zero_strobe_rows = 0;
 
-  function automatic void refuse_handoff(int row, bit zero_strobes = 0);
+  function automatic void refuse_handoff(int row, bit no_entry = 0, bit zero_strobes = 0);
     for (int i = handoff_expect.size() - 1; i >= 0; i--) begin
       if (handoff_expect[i].row == row) begin
         handoff_expect.delete(i);
@@ -247,7 +248,7 @@ module cv_sram_tb;
       end
     end
     if (zero_strobes) zero_strobe_rows++;
-    else handoff_lenient[row] = 1;
+    if (!no_entry) handoff_lenient[row] = 1;
   endfunction
 
   // Builds a write burst, applies it to the image in arrival order and queues it.
@@ -288,7 +289,7 @@ module cv_sram_tb;
       if (system_area) continue;
 
       if (row != group_row) begin
-        if (group_row >= 0 && !group_applied) refuse_handoff(group_row, group_zero);
+        if (group_row >= 0 && !group_applied) refuse_handoff(group_row, 1, group_zero);
         expect_handoff(row);
         write.rows.push_back(row);
         group_row = row;
@@ -316,7 +317,7 @@ module cv_sram_tb;
       end
     end
 
-    if (group_row >= 0 && !group_applied) refuse_handoff(group_row, group_zero);
+    if (group_row >= 0 && !group_applied) refuse_handoff(group_row, 1, group_zero);
     foreach (write.rows[i]) pending_rows[write.rows[i]]++;
     foreach (r_expect[i]) begin
       foreach (r_expect[i].beat_addr[j]) begin
