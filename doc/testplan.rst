@@ -856,7 +856,8 @@ Triggers and the checkpoint sequence
        into every active lane and into the spare slot at offset 8k.
      - ``boot_checkpoint`` 301 to 303; state-port monitor and slot compare in every run;
        ``sram_state_rate`` 109 (the step within 2 x 512 + 64 cycles, two state-port requests per
-       word)
+       word); ``resync_slot_contention`` 225, 1225, 2225 (slot writes held back by ring reads
+       while the lane writes go on, every lane WRITE checked against the voted word)
      - pass
      - ``cp_state_eight_in_flight``
    * - CK-12
@@ -2688,15 +2689,6 @@ Rows that no test kills
      - loop bound of ``g_correct`` in ``cv_undo_replay``, ``<`` to ``<=``
      - waived
      - does not build: slang rejects the index one past the row.
-   * - M39
-     - capture-mode lane write of ``cv_seq_state_engine``, ``==`` to ``!=``
-     - known issue
-     - The faulty copy sends the lanes the word at the head of the slot-write stage instead of the
-       voted word. Since word writes to one slot row are chained at one a cycle, the head is the
-       voted word unless a slot write is held back while the lane write waits. No test arranges
-       that, and ``upset_aw_l1`` 32, ``resync_state_upset`` 221 and ``rejoin_mixed`` 277 all pass
-       with the fault. A resync with a state-word upset and word-port contention in its state step
-       is needed to kill it.
 
 Each control was run once by hand: M18's proof fails with the gate check changed to
 ``< DEPTH - 1``, M17's gate does not elaborate at 32 KiB, and M36's step check fails with the
@@ -2741,3 +2733,12 @@ Some kills are weaker than the count suggests.
   with the row run alone (killed).
 - M20 stops the sequencer at its reset state, so its test runs to the testbench's 400,000-cycle
   watchdog, which takes about eight minutes on a loaded machine.
+- M39 sends the lanes the head of the slot-write stage instead of the voted word in the state
+  step of a checkpoint or resync. The two differ only while a slot write is held back at the
+  word port, which no test arranged until ``resync_slot_contention`` 225. That test gives every
+  scratch state word a value of its own, changes 96 unread words in lane 2 during the state step
+  of a resync, and starts ring reads back to back until the resync ends. The ring reads share the
+  word port with the slot writes, which then wait (84 cycles on seed 225), and the faulty copy
+  leaves upset words unrepaired in lane 2 and some words unwritten in every lane. The row was run
+  alone through ``scripts/mutants.py`` (killed). The test then runs on to the testbench's cycle
+  limit, because the lanes no longer agree.

@@ -341,6 +341,74 @@
     expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
+  // STATE STEP BEHIND A BUSY WORD PORT
+  // Every scratch word gets a value of its own in all three lanes, so a lane WRITE that carries
+  // the word of another index, or none, is caught. Lane 0's AW upset asks for a resync, and once
+  // its state step runs a block of unread words is changed in lane 2. Ring reads are then
+  // started back to back until the sequence ends. They take the word port in the cycles between
+  // slot writes, so some slot writes of voted words are held back.
+  localparam int unsigned CONTENTION_UPSETS = 96;
+  localparam int unsigned SCRATCH_FIRST = 22;  // first scratch word of the lane model
+
+  int unsigned slot_waits;  // cycles with a slot write of the sequencer not taken
+
+  always @(posedge clk)
+    if (rst_ni && u_dut.sequencer_word.req_valid && !u_dut.sequencer_word.req_ready)
+      slot_waits <= slot_waits + 1;
+
+  function automatic logic [STATE_DATA_W-1:0] scratch_pattern(input int unsigned index);
+    return {32'(seed) ^ 32'h5a5a_0000, 16'(index), 16'(index * 7 + 1)};
+  endfunction
+
+  task automatic test_resync_slot_contention();
+    int unsigned first;
+    int unsigned ring_index;
+    int unsigned opened;
+    logic [APB_DATA_W-1:0] value;
+    start_system(3'b111);
+    checked_lanes[0] = 1'b0;
+
+    // Scratch words, written between two clock edges in every lane
+    @(negedge clk);
+    for (int unsigned index = SCRATCH_FIRST; index < STATE_WORDS; index++) begin
+      g_lane[0].u_core.state_write(STATE_INDEX_W'(index), scratch_pattern(index));
+      g_lane[1].u_core.state_write(STATE_INDEX_W'(index), scratch_pattern(index));
+      g_lane[2].u_core.state_write(STATE_INDEX_W'(index), scratch_pattern(index));
+    end
+
+    upset_beat(0, UPSET_FLIP, CHAN_AW, 300, AXI_DATA_W'(48'h40));
+    wait_state_request(STATE_READ, 40_000);
+    opened = seq_closed;
+    first = unread_word(3'b111) - CONTENTION_UPSETS;
+    expect_true("a block of state words not yet read", first > SCRATCH_FIRST);
+    @(negedge clk);
+    for (int unsigned index = first; index < first + CONTENTION_UPSETS; index++)
+      g_lane[2].u_core.state_write(STATE_INDEX_W'(index),
+                                   lane_state_word(2, index) ^ (64'h1 << (index % 64)));
+
+    // A start refused while a read is busy is tried again
+    ring_index = 0;
+    slot_waits = 0;
+    while (seq_closed == opened && cycle < cycle_limit) begin
+      u_apb.write(REG_RING_READ, APB_DATA_W'(ring_index % RING_RECORDS), apb_error);
+      if (!apb_error) ring_index++;
+    end
+    $display("INFO ring reads started=%0d slot write wait cycles=%0d", ring_index, slot_waits);
+    expect_true("slot writes held back in the state step", slot_waits != 0);
+    for (int unsigned index = first; index < first + CONTENTION_UPSETS; index++)
+      expect_equal($sformatf("lane 2 word %0d after the vote", index), lane_state_word(2, index),
+                   scratch_pattern(index));
+
+    expect_true("the resync ended", seq_closed != opened);
+    finish_traffic(3'b111);
+    expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+    expect_lockstep(3'b111);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 0);
+    reg_read(REG_CNT_RESYNC, value);
+    expect_true("CNT_RESYNC counts the resync of lane 0", value != 0);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
   // A bit of a dirty line in lane 1 that its flush has not written back yet is flipped, so the
   // write-back beat is outvoted. The odd vote comes inside the checkpoint and asks for no resync,
   // because the flush and the state vote already repair lane 1.
@@ -1573,6 +1641,11 @@
       end
       "resync_state_upset": test_resync_state_upset();
       "resync_flush_upset": test_resync_flush_upset();
+      "resync_slot_contention": begin
+        insn_limit = 3000;
+        cycle_limit = 80_000;
+        test_resync_slot_contention();
+      end
       "replay_marked_ue", "replay_marked_upset": begin
         profile = PROFILE_SCRIPT;
         cycle_limit = 600_000;
