@@ -206,6 +206,7 @@ typedef struct {
   int count;
   irq_due_t halted[HALTED_EDGES];
   int halted_count;
+  int delivered; /* a pulse went out since the last commit */
 } irq_line_t;
 
 typedef struct hash_entry {
@@ -2344,6 +2345,20 @@ void cv_ref_recovery_reset(cv_ref_t *ref, int lane, int64_t cycle) {
   ref->mask_changed = cycle;
 }
 
+/* In DMR a missed step raises the full-reset request, and the lane that missed it has already
+   left the vote mask that STATUS then keeps. */
+void cv_ref_lane_missed(cv_ref_t *ref, int lane, int64_t cycle) {
+  unsigned bit;
+  if (ref->por_active || lane < 0 || lane >= CV_LANES) {
+    return;
+  }
+  bit = 1u << lane;
+  if (ref->mask & bit) {
+    ref->mask &= ~bit;
+    ref->mask_changed = cycle;
+  }
+}
+
 /* Every voted SRAM write has landed once the lanes are halted with nothing outstanding. */
 static void fold_all(cv_ref_t *ref) {
   size_t kept = 0;
@@ -2371,6 +2386,9 @@ void cv_ref_commit(cv_ref_t *ref, int64_t cycle) {
   memcpy(ref->image_unknown, ref->unknown, ref->config.sram_bytes / 8 + 1);
   cv_undo_commit(ref->undo);
   ref->output_committed = 0;
+  for (int line = 0; line < CV_IRQ_LINES; line++) {
+    ref->irq[line].delivered = 0;
+  }
   for (size_t i = 0; i < ref->held_count; i++) {
     if (!ref->held[i]->maybe_discarded) {
       ref->held[i]->committed = 1;
@@ -2419,6 +2437,17 @@ void cv_ref_rollback(cv_ref_t *ref, int64_t cycle) {
   }
   drop_all_transactions(ref);
   ref->output_committed = 0;
+
+  /* interrupts delivered since the commit are pending again and go out at R + 1. The rollback
+     is taken at the first halt fall, at most 3 cycles after R, so the edge is placed before R. */
+  for (int line = 0; line < CV_IRQ_LINES; line++) {
+    irq_line_t *irq = &ref->irq[line];
+    if (irq->delivered && irq->halted_count < HALTED_EDGES) {
+      irq->halted[irq->halted_count].cycle = cycle - 8;
+      irq->halted[irq->halted_count].optional = 0;
+      irq->halted_count++;
+    }
+  }
 }
 
 uint16_t cv_ref_image_compare(const cv_ref_t *ref, uint64_t offset, const uint64_t data[2]) {
@@ -3938,6 +3967,7 @@ static void lane_irq(cv_ref_t *ref, int64_t c, uint16_t seen_bits) {
     if (pulse && !check(ref, allowed)) {
       fail(ref, c, "unexpected interrupt pulse", "none", fmt(seen, TEXT, "line %d", line));
     }
+    irq->delivered |= pulse;
     if (required && !pulse && !check(ref, ref->sup_suspect)) {
       fail(ref, c, "interrupt pulse missing", fmt(expected, TEXT, "line %d", line), "none");
     }

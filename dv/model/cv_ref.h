@@ -477,6 +477,8 @@ void cv_ref_lane_port_upset(cv_ref_t *ref, int lane, int64_t from, int64_t until
 /* Recovery seen at the ports: a halt rising at common cycle c, and the end of a sequence */
 void cv_ref_halt_rise(cv_ref_t *ref, int64_t c);
 void cv_ref_recovery_reset(cv_ref_t *ref, int lane, int64_t cycle);
+/* In DMR a lane that misses a step of a sequence leaves the vote mask before the full-reset request. */
+void cv_ref_lane_missed(cv_ref_t *ref, int lane, int64_t cycle);
 /* A lane retired by the watchdog: its lane reset rose alone while the lanes run */
 void cv_ref_lane_retired(cv_ref_t *ref, int lane, int64_t cycle);
 void cv_ref_commit(cv_ref_t *ref, int64_t cycle);

@@ -67,6 +67,43 @@ module cv_apb_master
     pwrite_o = 1'b0;
   endtask
 
+  // Two writes back to back: the second setup phase comes in the cycle after the first access
+  // phase, so the second write lands two cycles after the first.
+  task automatic write_pair(input logic [APB_ADDR_W-1:0] first_addr,
+                            input logic [APB_DATA_W-1:0] first_data,
+                            input logic [APB_ADDR_W-1:0] second_addr,
+                            input logic [APB_DATA_W-1:0] second_data,
+                            output logic first_slverr, output logic second_slverr);
+    int unsigned waited;
+    @(negedge clk);
+    psel_o = 1'b1;
+    penable_o = 1'b0;
+    pwrite_o = 1'b1;
+    paddr_o = first_addr;
+    pwdata_o = first_data;
+    pstrb_o = '1;
+    for (int unsigned index = 0; index < 2; index++) begin
+      @(negedge clk);
+      penable_o = 1'b1;
+      waited = 0;
+      forever begin
+        @(posedge clk);
+        if (pready_i || waited >= WAIT_LIMIT) break;
+        waited++;
+      end
+      if (!pready_i) timeouts++;
+      if (index == 0) first_slverr = pslverr_i;
+      else second_slverr = pslverr_i;
+      transfers++;
+      @(negedge clk);
+      penable_o = 1'b0;
+      paddr_o = second_addr;
+      pwdata_o = second_data;
+    end
+    psel_o = 1'b0;
+    pwrite_o = 1'b0;
+  endtask
+
   task automatic write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
                        output logic slverr);
     logic [APB_DATA_W-1:0] unused;

@@ -1181,6 +1181,8 @@ module cv_tb_top
               state_pending[lane][0].op != STATE_FLUSH &&
               cycle - state_pending[lane][0].issued > STATE_RSP_LIMIT) begin
             seq_missed[lane] = 1'b1;
+            if ($countones(seq_active) == 2)
+              cv_ref_pkg::cv_ref_dpi_lane_missed(u_scoreboard.model, lane, longint'(cycle));
             for (int index = 0; index < STATE_WORDS; index++)
               if (!voted_known[index] && !vote_failed[index]) vote_state_word(index);
           end

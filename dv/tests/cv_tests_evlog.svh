@@ -685,6 +685,72 @@
     reg_expect(name, addr, APB_DATA_W'(expected));
   endtask
 
+  // CLEARS IN THE CYCLE OF AN EVENT
+  // A TMR injection fires in the cycle after its arming write and posts INJECTION in the cycle
+  // after that, where a write issued right behind the arming write lands. The flipped copy sets
+  // IRQ_STATUS bit 8 one cycle later, where a write issued as a separate transfer lands.
+  task automatic ev_inject_tmr_then_write(input logic [APB_ADDR_W-1:0] offset,
+                                          input int unsigned copy, input int unsigned bit_index,
+                                          input logic adjacent,
+                                          input logic [APB_ADDR_W-1:0] next_addr,
+                                          input logic [APB_DATA_W-1:0] next_data);
+    int unsigned armed_done;
+    logic arm_error;
+    logic error;
+    ev_unlock();
+    reg_write(REG_INJECT_ADDR, APB_DATA_W'(offset) | (APB_DATA_W'(copy) << 16) |
+                               (APB_DATA_W'(bit_index) << 24));
+    if (adjacent) begin
+      u_apb.write_pair(REG_INJECT_CTRL, ev_ctrl(INJECT_TMR, 0, 0, 0), next_addr, next_data,
+                       arm_error, error);
+      armed_done = apb_done_cycle - 2;
+    end else begin
+      u_apb.write(REG_INJECT_CTRL, ev_ctrl(INJECT_TMR, 0, 0, 0), arm_error);
+      armed_done = apb_done_cycle;
+      u_apb.write(next_addr, next_data, error);
+      expect_equal("write three cycles after the arming write", 64'(apb_done_cycle),
+                   64'(armed_done + 3));
+    end
+    expect_equal("PSLVERR on the arming write", 64'(arm_error), 0);
+    expect_equal($sformatf("PSLVERR on write of %03h", next_addr), 64'(error), 0);
+    ev_injections++;
+    cv_ref_pkg::cv_ref_dpi_evlog_tmr_injection(ev_model, longint'(armed_done), int'(offset), copy);
+    ev_mirror(EVT_INJECTION, int'(copy), armed_done + 2, armed_done + 2, "TMR injection");
+    ev_mirror(EVT_TMR_CORRECTED, 0, armed_done + 4, armed_done + 16,
+              "corrected copy after an injection");
+    repeat (32) @(negedge clk);
+  endtask
+
+  task automatic test_evlog_clear_race();
+    int unsigned head;
+    int unsigned wraps;
+    int unsigned drops;
+    logic [APB_DATA_W-1:0] value;
+    void'($urandom(seed));
+    ev_start(40, 110);
+
+    ev_inject_tmr(REG_LOG_HIGH_WATER, 0, 3, 1'b1);
+    reg_read(REG_IRQ_STATUS, value);
+    expect_true("IRQ_STATUS bit 8 after the first copy flip", value[IRQ_TMR]);
+    ev_inject_tmr_then_write(REG_LOG_HIGH_WATER, 1, 4, 1'b0, REG_IRQ_STATUS,
+                             APB_DATA_W'(1) << IRQ_TMR);
+    reg_read(REG_IRQ_STATUS, value);
+    expect_true("IRQ_STATUS bit 8 set again by the correction of the clearing cycle",
+                value[IRQ_TMR]);
+
+    ev_inject_tmr_then_write(REG_SCRUB_INTERVAL, 2, 5, 1'b1, REG_CNT_INJECTION, '0);
+    ev_expect_counter("CNT_INJECTION cleared in the cycle of an INJECTION event",
+                      REG_CNT_INJECTION, 1);
+    ev_expect_counter("CNT_TMR_CORRECTED", REG_CNT_TMR_CORRECTED, 3);
+
+    wait_done(3'b111, 200);
+    ev_ring_state(head, wraps, drops);
+    expect_equal("RING_WRAPS", 64'(wraps), 0);
+    expect_equal("RING_DROPS", 64'(drops), 0);
+    ev_check_ring(0, head, 1'b0, -1);
+    ev_expect_all_matched();
+  endtask
+
   // FLIGHT-SOFTWARE SELF-TEST
   task automatic test_evlog_selftest();
     logic [APB_ADDR_W-1:0] tmr_offset;
@@ -2280,6 +2346,7 @@
     found = 1'b1;
     case (name)
       "evlog_selftest": test_evlog_selftest();
+      "evlog_clear_race": test_evlog_clear_race();
       "evlog_ring_wrap": test_evlog_ring_wrap();
       "evlog_drop_burst": test_evlog_drop_burst();
       "evlog_ring_upset": test_evlog_ring_upset();

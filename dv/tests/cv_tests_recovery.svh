@@ -409,6 +409,284 @@
     expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
+  // INTERRUPT REPLAY AT A ROLLBACK
+  // An edge of line 3 is delivered while the lanes write SRAM rows, and a software rollback
+  // follows with no commit in between. Every lane must see line 3 again at lane-relative R + 1
+  // of the rollback's restart.
+  localparam int unsigned REPLAY_IRQ_LINE = 3;
+
+  int unsigned replay_irq_pulses[LANES];
+
+  always @(posedge clk)
+    for (int lane = 0; lane < LANES; lane++)
+      if (lane_irq_o[lane][REPLAY_IRQ_LINE]) replay_irq_pulses[lane] <= replay_irq_pulses[lane] + 1;
+
+  task automatic test_rollback_irq_replay();
+    int unsigned restart[LANES];
+    int unsigned replayed[LANES];
+    int unsigned halt_seen;
+    int unsigned closed;
+    load_rows_script(8);
+    start_system(3'b111);
+    wait_retired(3'b111, 6, 40_000);
+    for (int lane = 0; lane < LANES; lane++) replay_irq_pulses[lane] = 0;
+    @(negedge clk);
+    sys_irq_i[REPLAY_IRQ_LINE] = 1'b1;
+    repeat (2) @(negedge clk);
+    sys_irq_i[REPLAY_IRQ_LINE] = 1'b0;
+    repeat (20) @(negedge clk);
+    for (int lane = 0; lane < LANES; lane++)
+      expect_equal($sformatf("lane %0d pulses before the rollback", lane),
+                   64'(replay_irq_pulses[lane]), 1);
+
+    closed = seq_closed;
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+    wait (lane_halt_o == '1);
+    halt_seen = cycle;
+    for (int lane = 0; lane < LANES; lane++) begin
+      restart[lane] = 0;
+      replayed[lane] = 0;
+    end
+    while (cycle < halt_seen + 40_000 && (replayed[0] == 0 || replayed[1] == 0 || replayed[2] == 0))
+    begin
+      @(posedge clk);
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (restart[lane] == 0 && !lane_halt_o[lane]) restart[lane] = cycle;
+        if (restart[lane] != 0 && replayed[lane] == 0 && lane_irq_o[lane][REPLAY_IRQ_LINE])
+          replayed[lane] = cycle;
+      end
+    end
+    for (int lane = 0; lane < LANES; lane++)
+      expect_equal($sformatf("lane %0d line %0d again at restart + 1", lane, REPLAY_IRQ_LINE),
+                   64'(replayed[lane]), 64'(restart[lane] + 1));
+    while (seq_closed == closed && cycle < halt_seen + 40_000) @(negedge clk);
+    expect_true("rollback completed", seq_closed != closed && seq_last_rollback);
+    finish_traffic(3'b111);
+    for (int lane = 0; lane < LANES; lane++)
+      expect_equal($sformatf("lane %0d pulses", lane), 64'(replay_irq_pulses[lane]), 2);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 1);
+    expect_lockstep(3'b111);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  // UNCORRECTABLE SLOT WORD IN A ROLLBACK
+  // Two bits of the codeword that holds word 40 of slot 0, committed by the boot checkpoint, are
+  // flipped, so the load step of a software rollback reads it as uncorrectable.
+  localparam int unsigned SLOT_UE_WORD = 40;
+
+  task automatic test_rollback_slot_ue();
+    logic [AXI_ADDR_W-1:0] addr;
+    load_rows_script(8);
+    start_system(3'b111);
+    wait_retired(3'b111, 6, 40_000);
+    addr = SRAM_BASE + AXI_ADDR_W'(SRAM_BYTES - SYS_AREA_BYTES + SLOT_UE_WORD * 8);
+    @(negedge clk);
+    sram_flip(addr, 12);
+    sram_flip(addr, 70);
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+    wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 4000);
+    expect_full_reset_stop(3'b111);
+    expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+  endtask
+
+  // DRAIN STEP THAT DOES NOT END
+  // The fabric stops taking AR while a device read is presented, and a software rollback then
+  // finds the egress port busy for the whole of its drain limit.
+  task automatic test_rollback_drain_timeout();
+    int unsigned halt_seen;
+    script_op(0, OP_DELAY, 0, 0, 0, 0, 16'd600);
+    script_op(1, OP_NC_STORE, 4'd1, ROW_AREA, 8'd3, 3'd4, 0);
+    script_op(2, OP_FENCE, 0, 0, 0, 0, 0);
+    script_op(3, OP_DEV_LOAD, 4'd2, DEV_BASE + 48'h340, 0, 3'd3, 0);
+    script_op(4, OP_FENCE, 0, 0, 0, 0, 0);
+    start_system(3'b111);
+    fabric_freeze = 3'b100;
+    wait (m_arvalid_o);
+    repeat (20) @(negedge clk);
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+    wait (lane_halt_o == '1);
+    halt_seen = cycle;
+    wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 4000);
+    expect_true("full-reset request after the halt and drain limits",
+                cycle >= halt_seen + 4096);
+    expect_true("AR still presented", m_arvalid_o);
+    expect_full_reset_stop(3'b111);
+    expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+
+    // The fabric takes the AR again, so the voted read leaves and is answered
+    fabric_freeze = '0;
+    repeat (200) @(negedge clk);
+    expect_true("AR taken once the fabric runs", !m_arvalid_o);
+  endtask
+
+  // MISSED STATE STEP IN DMR
+  // Lane 2 is retired, and in the next checkpoint lane 1 stops answering its state requests, so
+  // it misses the state step while the lanes run in DMR.
+  task automatic test_checkpoint_missed_dmr();
+    logic [APB_DATA_W-1:0] value;
+    start_system(3'b111);
+    repeat (1500) @(negedge clk);
+    retire_lanes(3'b011);
+    repeat (500) @(negedge clk);
+    reg_read(REG_STATUS, value);
+    expect_true("STATUS DMR", value[STATUS_DMR_BIT]);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_state_request(STATE_READ, 40_000);
+    force g_lane[1].u_core.state_rsp_valid_o = 1'b0;
+    wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 4000);
+    expect_full_reset_stop(3'b011);
+    release g_lane[1].u_core.state_rsp_valid_o;
+    expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+  endtask
+
+  // LANE LOST IN THE LOAD STEP
+  // Lane 1 stops answering in the load step of a software rollback, so it is left out of the
+  // vote mask at the restart. It rejoins at the next checkpoint through a lane reset.
+  task automatic test_rollback_lane_lost();
+    int unsigned closed;
+    logic [APB_DATA_W-1:0] value;
+    load_rows_script(8);
+    start_system(3'b111);
+    wait_retired(3'b111, 6, 40_000);
+    closed = seq_closed;
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+    wait_state_request(STATE_WRITE, 40_000);
+    force g_lane[1].u_core.state_rsp_valid_o = 1'b0;
+    wait (seq_missed[1] || cycle > cycle_limit - 4000);
+    vote_mask = 3'b101;
+    checked_lanes = 3'b101;
+    release g_lane[1].u_core.state_rsp_valid_o;
+    while (seq_closed == closed && sup_fault_o != RAIL_FAULT && cycle < cycle_limit - 4000)
+      @(negedge clk);
+    expect_equal("two-rail fault indication after the load step", 64'(sup_fault_o),
+                 64'(RAIL_HEALTHY));
+    if (seq_closed == closed) begin
+      show_sequencer();
+      expect_true("rollback completed", 1'b0);
+      return;
+    end
+    expect_true("the sequence was a rollback", seq_last_rollback);
+    repeat (20) @(negedge clk);
+    reg_read(REG_STATUS, value);
+    expect_equal("STATUS vote mask without lane 1", 64'(value[STATUS_ACTIVE_LSB+:3]), 64'(3'b101));
+    expect_true("STATUS not DMR", !value[STATUS_DMR_BIT]);
+    expect_true("lane 1 still halted", lane_halt_o[1]);
+
+    closed = seq_closed;
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    while (seq_closed == closed && cycle < cycle_limit - 4000) @(negedge clk);
+    vote_mask = 3'b111;
+    checked_lanes = 3'b111;
+    expect_equal("lane 1 rejoins at the checkpoint", 64'(seq_last_rejoin), 64'(3'b010));
+    wait_done(3'b111, 200);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 1);
+    expect_lockstep(3'b111);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  // RESTART THAT WAITS TOO LONG
+  // Lane 0 is retired, so device writes are held, and it is enabled again before a checkpoint.
+  // The restart into TMR mode waits for the committed held writes, whose B responses the fabric
+  // holds back, and raises the full-reset request after 65,536 cycles.
+  task automatic test_restart_wait_timeout();
+    int unsigned state_seen;
+    load_device_script(600, 8, 6000, 4);
+    start_system(3'b111);
+    retire_lanes(3'b110);
+    wait_retired(3'b110, 10, 20_000);
+    fabric_b_hold = 1'b1;
+    reg_write(REG_CTRL, 32'b111);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_state_request(STATE_READ, 20_000);
+    state_seen = cycle;
+    wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 4000);
+    expect_true("full-reset request after the restart limit", cycle >= state_seen + 65_536);
+    expect_full_reset_stop(3'b110);
+    expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+
+    // The committed held writes still drain once their B responses come
+    fabric_b_hold = 1'b0;
+    repeat (2000) @(negedge clk);
+  endtask
+
+  // MISSED FLUSH
+  // Lane 1 does not answer FLUSH, so after 32,768 cycles it has missed the flush step. It is
+  // reset within the same checkpoint, left out of the state vote and written with the voted
+  // state, and the lanes run on in lockstep.
+  task automatic test_checkpoint_missed_flush();
+    start_system(3'b111);
+    repeat (2000) @(negedge clk);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_state_request(STATE_FLUSH, 40_000);
+    force g_lane[1].u_core.state_rsp_valid_o = 1'b0;
+    wait (lane_reset_o[1] || cycle > cycle_limit - 4000);
+    release g_lane[1].u_core.state_rsp_valid_o;
+    wait_sequences(1, 60_000);
+    expect_true("lane 1 reset in the checkpoint", seq_last_reset[1]);
+    finish_traffic(3'b111);
+    reg_expect("CNT_LANE_RESET", REG_CNT_LANE_RESET, 1);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 0);
+    expect_lockstep(3'b111);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  // MISSED STATE STEP IN TWO LANES
+  // Lanes 1 and 2 stop answering their state requests together in a checkpoint of an epoch
+  // that has written devices, so the sequence cannot roll back and the full-reset request is
+  // raised.
+  task automatic test_checkpoint_missed_twice();
+    logic [APB_DATA_W-1:0] value;
+    start_system(3'b111);
+    repeat (3000) @(negedge clk);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_true("SEQ_STATUS output-committed", value[SEQ_STATUS_OUTPUT_COMMITTED_BIT]);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+
+    // Silenced before either lane can answer its first READ
+    wait_state_request(STATE_READ, 40_000);
+    force g_lane[1].u_core.state_rsp_valid_o = 1'b0;
+    force g_lane[2].u_core.state_rsp_valid_o = 1'b0;
+    wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 4000);
+    expect_full_reset_stop(3'b111);
+    release g_lane[1].u_core.state_rsp_valid_o;
+    release g_lane[2].u_core.state_rsp_valid_o;
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 0);
+    expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+  endtask
+
+  // HOLD IN THE FLUSH STEP
+  // One line that the flush has not reached yet is changed in lanes 1 and 2, each at another
+  // bit, so its write-back beat has three different copies. HOLD turns the checkpoint into a
+  // rollback at once, and the epoch has written devices, so the full-reset request follows.
+  task automatic test_checkpoint_hold_flush();
+    logic [APB_DATA_W-1:0] value;
+    int index;
+    start_system(3'b111);
+    repeat (3000) @(negedge clk);
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_state_request(STATE_FLUSH, 40_000);
+    index = -1;
+    for (int line = L1_BYTES / 64 - 1; line >= 0 && index < 0; line--)
+      if (g_lane[1].u_core.l1_valid[line] && g_lane[1].u_core.l1_dirty[line] &&
+          line > int'(g_lane[1].u_core.flush_cursor) + 2)
+        index = line;
+    expect_true("a dirty line left to flush", index >= 0);
+    if (index >= 0) begin
+      g_lane[1].u_core.l1_data[index][1][17] ^= 1'b1;
+      g_lane[2].u_core.l1_data[index][1][18] ^= 1'b1;
+    end
+    wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 4000);
+    expect_full_reset_stop(3'b111);
+    reg_read(REG_STATUS, value);
+    expect_true("STATUS HOLD", value[STATUS_HOLD_BIT]);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_true("SEQ_STATUS output-committed", value[SEQ_STATUS_OUTPUT_COMMITTED_BIT]);
+    reg_read(REG_CNT_NO_MAJORITY, value);
+    expect_true("CNT_NO_MAJORITY counts the write-back beat", value != 0);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 0);
+    expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+  endtask
+
   // A bit of a dirty line in lane 1 that its flush has not written back yet is flipped, so the
   // write-back beat is outvoted. The odd vote comes inside the checkpoint and asks for no resync,
   // because the flush and the state vote already repair lane 1.
@@ -1641,6 +1919,34 @@
       end
       "resync_state_upset": test_resync_state_upset();
       "resync_flush_upset": test_resync_flush_upset();
+      "rollback_irq_replay": begin
+        profile = PROFILE_SCRIPT;
+        test_rollback_irq_replay();
+      end
+      "rollback_slot_ue": begin
+        profile = PROFILE_SCRIPT;
+        test_rollback_slot_ue();
+      end
+      "rollback_drain_timeout": begin
+        profile = PROFILE_SCRIPT;
+        cycle_limit = 60_000;
+        test_rollback_drain_timeout();
+      end
+      "checkpoint_missed_dmr": test_checkpoint_missed_dmr();
+      "checkpoint_missed_twice": test_checkpoint_missed_twice();
+      "rollback_lane_lost": begin
+        profile = PROFILE_SCRIPT;
+        test_rollback_lane_lost();
+      end
+      "restart_wait_timeout": begin
+        profile = PROFILE_SCRIPT;
+        test_restart_wait_timeout();
+      end
+      "checkpoint_missed_flush": begin
+        insn_limit = 3000;
+        test_checkpoint_missed_flush();
+      end
+      "checkpoint_hold_flush": test_checkpoint_hold_flush();
       "resync_slot_contention": begin
         insn_limit = 3000;
         cycle_limit = 80_000;
