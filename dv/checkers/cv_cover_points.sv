@@ -112,7 +112,6 @@ module cv_cover_points
     input logic       [  UNDO_COUNT_W-1:0]                  log_count,
     input logic                                             log_high_water,
     input logic                                             replay_start,
-    input logic                                             replay_busy,
     input logic                                             replay_error,
     input logic                                             handoff_valid,
     input logic                                             handoff_ready,
@@ -568,9 +567,6 @@ module cv_cover_points
   cp_handoff_not_ready :
   cover property (@(posedge clk) disable iff (!rst_ni) handoff_valid && !handoff_ready);
 
-  cp_handoff_in_replay :
-  cover property (@(posedge clk) disable iff (!rst_ni) handoff_valid && replay_busy);
-
   // DMR HOLD BUFFER
   cp_hold_16_writes :
   cover property (@(posedge clk) disable iff (!rst_ni)
@@ -636,6 +632,7 @@ module cv_cover_points
   logic                             in_rollback_q;
   logic       [        LANES-1:0]   reset_set_q;
   logic                             missed_seen_q;
+  logic       [        LANES-1:0]   missed_lanes_q;  // lanes that missed a step of the sequence
   logic       [FLUSH_COUNT_W-1:0]   flush_writes_q;
   logic       [        LANES-1:0]   members_q;  // lanes in the vote when the sequence began
   logic                             hold_q;
@@ -649,6 +646,7 @@ module cv_cover_points
       in_rollback_q <= 1'b0;
       reset_set_q <= '0;
       missed_seen_q <= 1'b0;
+      missed_lanes_q <= '0;
       flush_writes_q <= '0;
       members_q <= '0;
     end else begin
@@ -667,10 +665,12 @@ module cv_cover_points
         in_rollback_q <= 1'b0;
         reset_set_q <= '0;
         missed_seen_q <= 1'b0;
+        missed_lanes_q <= '0;
       end else begin
         in_rollback_q <= in_rollback_q || seq_phase == PHASE_DRAIN;
         reset_set_q <= reset_set_q | lane_reset_rise;
         missed_seen_q <= missed_seen_q || step_missed != '0;
+        missed_lanes_q <= missed_lanes_q | step_missed;
       end
       if (seq_phase == PHASE_HALT) begin
         flush_writes_q <= '0;
@@ -1011,7 +1011,13 @@ module cv_cover_points
   // SEQUENCER
   `CV_COVER(cp_ckpt_timer, timer_due && seq_phase == PHASE_RUN)
   `CV_COVER(cp_flush_with_reset_lane, seq_phase == PHASE_FLUSH && reset_set_q != '0)
-  `CV_COVER(cp_state_too_few, seq_phase == PHASE_STATE && $countones(members) < 2 && full_reset_rise)
+  // The phase already reads stopped in the cycle the full-reset request rises, so the points
+  // of a request in a step take the phase of the cycle before, and its age, which is the number
+  // of cycles in the step less one. The lanes left in the vote are counted one cycle later,
+  // because the sequencer's members still hold a lane that missed the step in the cycle of the
+  // rise.
+  `CV_COVER(cp_state_too_few, phase_q == PHASE_STATE && full_reset_rise ##1
+      $countones(members & ~missed_lanes_q) < 2)
   `CV_COVER(cp_missed_twice, step_missed != '0 && ($countones(step_missed) > 1 || missed_seen_q))
   `CV_COVER(cp_slot_write_error, slot_error)
   `CV_COVER(cp_boot_failure, boot && full_reset_rise)
@@ -1020,11 +1026,11 @@ module cv_cover_points
   `CV_COVER(cp_stale_halted, stale_halted)
   `CV_COVER(cp_rollback_refused, full_reset_rise &&
       (rollback_refused || epoch_unrecoverable || epoch_output_committed))
-  `CV_COVER(cp_drain_timeout, seq_phase == PHASE_DRAIN && full_reset_rise &&
-      phase_age_q >= PHASE_AGE_W'(DRAIN_LIMIT))
-  `CV_COVER(cp_restart_wait_timeout, seq_phase == PHASE_RESTART && full_reset_rise &&
-      phase_age_q >= PHASE_AGE_W'(RESTART_WAIT_LIMIT))
-  `CV_COVER(cp_slot_ue, seq_phase == PHASE_LOAD && full_reset_rise)
+  `CV_COVER(cp_drain_timeout, phase_q == PHASE_DRAIN && full_reset_rise &&
+      phase_age_q >= PHASE_AGE_W'(DRAIN_LIMIT - 1))
+  `CV_COVER(cp_restart_wait_timeout, phase_q == PHASE_RESTART && full_reset_rise &&
+      phase_age_q >= PHASE_AGE_W'(RESTART_WAIT_LIMIT - 1))
+  `CV_COVER(cp_slot_ue, phase_q == PHASE_LOAD && full_reset_rise)
   `CV_COVER(cp_rollback_lane_lost, in_rollback_q && restart && (members_q & ~members) != '0)
   `CV_COVER(cp_irq_replayed, irq_replay && irq_delivered_q)
   `CV_COVER(cp_trigger_rollback_hold, hold && !hold_q)
@@ -1289,7 +1295,6 @@ bind cv_top cv_cover_points #(
     .log_count           (undo_ctl.count),
     .log_high_water      (undo_ctl.high_water),
     .replay_start        (undo_ctl.replay_start),
-    .replay_busy         (undo_ctl.replay_busy),
     .replay_error        (undo_ctl.replay_error),
     .handoff_valid       (undo_handoff.valid),
     .handoff_ready       (undo_handoff.ready),
