@@ -764,14 +764,16 @@ Where requests meet
      - ``cp_hold_null_beat``
    * - RM-7
      - Software writes an event counter in the cycle an event counts, and the counter reads 1.
-     - not covered
-     - not covered
+     - ``evlog_clear_race`` 497 (``CNT_INJECTION`` written in the cycle a TMR injection posts its
+       ``INJECTION`` event, by a write right behind the arming write, reads 1)
+     - pass
      - ``cp_counter_write_with_event``
    * - RM-8
      - Software clears an ``IRQ_STATUS`` bit in the cycle its event arrives, and the bit stays
        set.
-     - not covered
-     - not covered
+     - ``evlog_clear_race`` 497 (bit 8 cleared in the cycle the correction of an injected copy
+       flip sets it again)
+     - pass
      - ``cp_irq_clear_with_event``
 
 Checkpoint, resync and rollback
@@ -848,8 +850,9 @@ Triggers and the checkpoint sequence
      - ``cp_flush_with_reset_lane``
    * - CK-10
      - A lane that does not answer FLUSH within 32,768 cycles has missed the step.
-     - not covered
-     - not covered
+     - ``checkpoint_missed_flush`` 269 (lane 1 silent from its FLUSH, reset in the checkpoint,
+       lockstep and one ``CNT_LANE_RESET`` after it)
+     - pass
      - ``cp_missed_flush``
    * - CK-11
      - State step: READ k before WRITE k for 512 words, up to 8 in flight, the voted word written
@@ -882,8 +885,8 @@ Triggers and the checkpoint sequence
      - ``cp_missed_state``
    * - CK-15
      - Fewer than two voting lanes raise the full-reset request.
-     - not covered
-     - not covered
+     - ``checkpoint_missed_dmr`` 248 (DMR, lane 1 silent in the state step)
+     - pass
      - ``cp_state_too_few``
    * - CK-16
      - Commit in one cycle: slot flip, log emptied, held writes committed, interrupt record
@@ -907,13 +910,18 @@ Triggers and the checkpoint sequence
    * - CK-19
      - A second missed step, or missed steps by two lanes, turn the sequence into a rollback. A
        missed step in DMR raises the full-reset request.
-     - not covered
-     - not covered
+     - ``checkpoint_missed_twice`` 249 (lanes 1 and 2 silent in one state step of an
+       output-committed epoch: the rollback is refused and the full-reset request raised);
+       ``checkpoint_missed_dmr`` 248 (DMR). No test shows a completed rollback after two missed
+       steps
+     - partial (rollback completed)
      - ``cp_missed_twice``, ``cp_missed_in_dmr``
    * - CK-20
      - HOLD before the commit turns a checkpoint into a rollback at once.
-     - not covered
-     - not covered
+     - ``checkpoint_hold_flush`` 268 (a write-back beat with three different copies in the flush
+       step, so HOLD; the rollback's drain step follows and, the epoch being output-committed,
+       the full-reset request). No test completes such a rollback
+     - partial (rollback completed)
      - ``cp_hold_in_checkpoint``
    * - CK-21
      - A spare-slot write answered with an error raises the full-reset request.
@@ -978,8 +986,9 @@ Rollback sequence
      - ``cp_rollback_refused``
    * - RB-3
      - Drain step, with the full-reset request after 4,096 cycles.
-     - ``replay_log_ce`` 241 (drain ends); no test reaches the time-out
-     - partial (time-out not tested on purpose)
+     - ``replay_log_ce`` 241 (drain ends); ``rollback_drain_timeout`` 247 (a device read held at
+       the egress port by the fabric, full-reset request after 4,096 cycles of drain)
+     - pass
      - ``cp_drain_timeout``
    * - RB-4
      - Reset step: ``LANE_RESET_LEN`` cycles (16 from reset) in every active lane.
@@ -1002,15 +1011,17 @@ Rollback sequence
    * - RB-7
      - Load step: the committed slot is written into every active lane. An uncorrectable slot word
        raises the full-reset request.
-     - ``replay_log_ce`` 241 (lockstep after the load); the slot error is not covered
-     - partial (slot error)
+     - ``replay_log_ce`` 241 (lockstep after the load); ``rollback_slot_ue`` 246 (two bits flipped
+       in one codeword of the committed slot, full-reset request in the load step)
+     - pass
      - ``cp_slot_ue``
    * - RB-8
      - Discard: uncommitted held writes dropped, epoch flags cleared, interrupts delivered since
        the commit set pending again.
-     - hold ``discard`` 5; ``dr11_rollback_draining`` 274; replicator checker for
-       the interrupts, with no test that drives an interrupt before a rollback
-     - partial (interrupt replay)
+     - hold ``discard`` 5; ``dr11_rollback_draining`` 274; ``rollback_irq_replay`` 245 (an edge
+       delivered before a software rollback arrives again at R + 1 in every lane, and the
+       reference model expects it)
+     - pass
      - ``cp_irq_replayed``
    * - RB-9
      - Restart as in the checkpoint, ``ROLLBACK`` posted.
@@ -1021,8 +1032,10 @@ Rollback sequence
      - A lane that does not halt after the reset step or answer a load WRITE is left out at the
        restart. Fewer than two lanes, or a replay longer than 4,096 cycles, raise the full-reset
        request.
-     - not covered
-     - not covered
+     - ``rollback_lane_lost`` 250 to 2250, a known issue: lane 1 silent in the load step of a
+       software rollback. The design sets ``STATUS.DMR`` and raises the full-reset request instead
+       of restarting with lanes 0 and 2
+     - known issue
      - ``cp_rollback_lane_lost``
    * - RB-11
      - The restart waits until the SRAM controller is idle, and requests that arrive during a
@@ -1033,8 +1046,9 @@ Rollback sequence
    * - RB-12
      - A restart that waits more than 65,536 cycles for committed held writes raises the
        full-reset request.
-     - not covered
-     - not covered
+     - ``restart_wait_timeout`` 270 (lane 0 enabled again in DMR, the fabric holding back the B
+       responses of the committed held writes)
+     - pass
      - ``cp_restart_wait_timeout``
    * - RB-13
      - The full-reset request: ``sup_fault_o`` 10, ``STATUS.FULL_RESET``, every lane halted, and
@@ -1110,9 +1124,11 @@ Undo log
      - ``cp_handoff_two_banks``, ``cp_handoff_not_ready``
    * - UL-7
      - A replay row is taken only when no lane write waits in the controller.
-     - SRAM ``replay_order``
+     - SRAM ``replay_order``. The case has no cover point, because in the block the drain step
+       waits for an idle SRAM controller and the lanes are halted and reset before the replay, so
+       no lane write can wait beside a replay row, and the SRAM bench binds no cover points
      - pass
-     - ``cp_replay_behind_lane_write``
+     - none
    * - UL-8
      - The row address is kept under six check bits of its own.
      - undo ``undo_correctable_entry``, ``undo_uncorrectable_address``
@@ -1141,9 +1157,11 @@ Undo log
      - none
    * - UL-13
      - A row handed over while a replay runs is treated as a row that finds the log full.
+     - not covered. The case cannot occur in the block, because the lanes are halted and reset
+       before the replay (Undo log, case table), so it has no cover point, and the undo bench
+       does not drive it
      - not covered
-     - not covered
-     - ``cp_handoff_in_replay``
+     - none
    * - UL-14
      - ``REPLAY_ERROR`` carries the offset of the lowest failing codeword and its syndrome, or 0
        for a marked codeword, or the address code's syndrome for a bad address.
@@ -1303,8 +1321,8 @@ Where recovery meets traffic
      - ``cp_irq_d_equals_h``
    * - RT-2
      - Interrupt delivered, then a rollback: delivered again at R + 1.
-     - not covered
-     - not covered
+     - ``rollback_irq_replay`` 245
+     - pass
      - ``cp_irq_replayed``
    * - RT-3
      - Resync request during a sequence.
@@ -2430,8 +2448,9 @@ counters (``dv/coverage.vlt``), apart from the cover points. We count as follows
 - A branch is one arm of an ``if`` (the ``else`` arm counts even where it is not written), one
   ``case`` item or ``default``, or one arm of a ``?:``, summed over every instance and parameter
   set.
-- A cover point is one ``cover property`` in ``dv/checkers/cv_cover_points.sv``, bound into
-  ``cv_top``, so only top-level runs count it.
+- A cover point is one ``cover property`` in a checker file named
+  ``dv/checkers/cv_cover_points*.sv``. Those files are bound into ``cv_top`` or, for the replay
+  point, into ``cv_undo_replay`` inside it, so only top-level runs count them.
 
 The target fails when lines or branches fall below 90% after the exclusions, when a test fails,
 when a run leaves no coverage file, or when an exclusion matches no counted point. It also fails
@@ -2541,8 +2560,8 @@ Every other RTL file reaches 100% of its lines and branches. The files below mis
 Cover points
 ~~~~~~~~~~~~
 
-The cover-point column of the tables above names 164 cover points, counting a case named on its
-own (such as ``cp_irq_line_15``) as a name. 121 of them are written, as 222 points, because the
+The cover-point column of the tables above names 162 cover points, counting a case named on its
+own (such as ``cp_irq_line_15``) as a name. 124 of them are written, as 225 points, because the
 per-lane, per-channel, per-kind and per-value names are split into one point per case (for example
 ``cp_vote_odd_lane_w_l1`` or ``cp_record_code_strike``). The results table above counts the 128
 points that were written at the time of that run.
@@ -2557,23 +2576,36 @@ for these points (``reg_write_corners`` 78, ``rollback_in_checkpoint`` 265,
 the SRAM controller, and the other 22 (the twelve above and ten added since) on the current RTL.
 The runs were made while the points were being written, so some ran on a build that held fewer
 points, and a point whose definition changed counts only from runs of its final form. Every run
-passed, and 198 of the 222 points were hit in at least one of them. The 24 that were not are the
-following.
+passed, and 198 of the 222 points were hit in at least one of them. Of the 24 that were not,
+and of the four points written since, the following are still not hit after the runs described
+below.
 
 - Listed as unreachable: ``cp_counter_saturate`` (see Exclusions).
 - Stimulus that no top-level test gives. The lane models issue no exclusive access and no FIXED
   burst, and WRAP only for 4-beat line fills, so ``cp_exclusive`` and the FIXED 1 and 16 and WRAP
   2 and 16 cases of ``cp_burst_kind_len`` need a change of the lane model.
 - Rules the tables list as not covered or partial: ``cp_request_during_sequence``,
-  ``cp_request_during_rollback``, ``cp_hold_in_checkpoint``, ``cp_drain_timeout``,
-  ``cp_restart_wait_timeout``, ``cp_slot_ue``, ``cp_state_too_few``,
-  ``cp_rollback_lane_lost``, ``cp_irq_replayed``, ``cp_counter_write_with_event``,
-  ``cp_irq_clear_with_event`` and ``cp_handoff_in_replay``.
+  ``cp_request_during_rollback`` and ``cp_rollback_lane_lost``. The watchdog asks for no resync
+  for an episode opened while a sequence is under way, and no test has found a request that meets
+  one. ``rollback_lane_lost`` 250 drives the last case and fails (Known issues).
 - Cases that no top-level test reaches although the rule is covered otherwise:
   ``cp_read_ue_in_burst``, ``cp_grant_first_cycle_after_flush``,
-  ``cp_handoff_not_ready`` (reached in the undo bench, which binds no cover points),
-  ``cp_sup_reset_queue_full``, ``cp_sup_reset_stray_other_id`` and
+  ``cp_handoff_not_ready`` and ``cp_log_events_same_cycle`` (reached in the undo bench, which
+  binds no cover points), ``cp_sup_reset_queue_full``, ``cp_sup_reset_stray_other_id`` and
   ``cp_access_first_cycle_b_sup``.
+
+The points of the sequencer, recovery, undo-log and event-log rules were run again after the
+tests for them were added. We ran the first seed of ``resync_slot_contention``,
+``rollback_irq_replay``, ``rollback_slot_ue``, ``rollback_drain_timeout``,
+``checkpoint_missed_dmr``, ``checkpoint_missed_twice``, ``checkpoint_hold_flush``,
+``checkpoint_missed_flush``, ``restart_wait_timeout``, ``rollback_lane_lost`` and
+``evlog_clear_race``, and ``replay_log_ce`` 241, ``replay_marked_ue`` 243, ``seq_registers`` 311
+and ``log_flush_unrecoverable`` 282, on the counting top-level build. They hit
+``cp_counter_write_with_event``, ``cp_irq_clear_with_event``, ``cp_irq_replayed``,
+``cp_slot_ue``, ``cp_drain_timeout``, ``cp_restart_wait_timeout``, ``cp_state_too_few``,
+``cp_missed_in_dmr``, ``cp_missed_twice``, ``cp_missed_flush``, ``cp_hold_in_checkpoint``,
+``cp_row_logged_twice``, ``cp_log_old_ue`` and ``cp_replay_ce``. The other points were not run
+again.
 
 Until each of them is hit, written out of the plan with its reason or listed as unreachable,
 ``make coverage`` fails.
@@ -2587,9 +2619,18 @@ narrower or wider than the rule as follows.
 - ``cp_record_code`` is taken where events enter the log, before the queue, so an event dropped
   at a full queue also counts.
 - ``cp_slot_ue``, ``cp_state_too_few``, ``cp_drain_timeout`` and ``cp_restart_wait_timeout`` are
-  the full-reset request rising in the load, state, drain or restart step, the last two only after
-  4,096 and 65,536 cycles in the step. ``cp_rollback_refused`` is the full-reset request rising
-  while the rollback window is closed or the epoch is unrecoverable or output-committed.
+  the full-reset request rising right after a cycle of the load, state, drain or restart step,
+  because the phase already reads stopped in the cycle of the rise, the last two only after 4,096
+  and 65,536 cycles in the step. ``cp_state_too_few`` counts, one cycle after the rise, the lanes
+  of the vote less those that missed a step of the sequence. ``cp_rollback_refused`` is the
+  full-reset request rising while the rollback window is closed or the epoch is unrecoverable or
+  output-committed.
+- ``cp_row_logged_twice`` and ``cp_log_old_ue`` are read at the log's hand-off port: a row handed
+  over again since the log was last emptied (commit, replay or either reset), and a hand-off with
+  a codeword marked uncorrectable. ``cp_log_events_same_cycle`` is two undo-log records on
+  consecutive cycles in rank order, which also counts events raised one cycle apart.
+- ``cp_replay_ce`` decodes each entry that the replay reads, in the cycle after the read, and
+  counts a corrected codeword with mark 0. An address error is not counted.
 - ``cp_early_release_slots`` and ``_beats`` are the hold buffer's early-release condition with 16
   writes held, or with fewer (so the beats ran out). ``cp_hold_null_at_full_queue`` is HOLD with
   the device W queue full, and ``cp_grant_full_boundary`` a lane 0 beat refused with 8 in the
@@ -2615,8 +2656,7 @@ not show, or cycle arithmetic that the scoreboard holds. They are listed here by
   ``cp_patrol_wrap``, ``cp_idle_with_patrol``, ``cp_bank_conflict``,
   ``cp_same_row_back_to_back``, ``cp_writeback_dropped``, ``cp_read_write_overlap``,
   ``cp_partial_on_ue``, ``cp_full_write_on_ue``, ``cp_handoff_two_banks``,
-  ``cp_replay_behind_lane_write``, ``cp_row_logged_twice``, ``cp_wrap_reenters_row``,
-  ``cp_zero_strobe_row``, ``cp_log_old_ue``, ``cp_log_events_same_cycle`` and ``cp_replay_ce``.
+  ``cp_wrap_reenters_row`` and ``cp_zero_strobe_row``.
 - Cycle arithmetic against t, S, A or R: ``cp_latency_idle``, ``cp_latency_behind_stall``,
   ``cp_latency_exception_held``, ``cp_device_beat_beside_sram``, ``cp_grant_r_plus_2``,
   ``cp_w_grant_at_t_s_2``, ``cp_w_grant_after_aw_stall``, ``cp_irq_d_equals_h`` and
