@@ -316,4 +316,4 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table's report to the SRAM controller has top-level tests only (the SRAM bench holds it low), and the lost-read tests always use the same script of eight 16-beat reads with distinct IDs, so no lost read has a younger read of its own ID or a device read behind it |
 | lane lost in a rollback | `rollback_lane_lost` 250 fails and is listed as a known issue. When lane 1 does not answer a WRITE of a software rollback's load step within 256 cycles, the design sets `STATUS.DMR`, raises the full-reset request and leaves every lane halted. The interface specification (Rollback sequence) leaves such a lane out of the vote mask at the restart, lets the other two run on without DMR, and raises the request only with fewer than two lanes left |
 | mutants | M33 does not build and is waived. M39 is killed by `resync_slot_contention` 225 only through slot writes held back by ring reads; no other word-port user is shown to hold them back, and the test runs on to the testbench's cycle limit after the first errors. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone. The sequencer's part of the rule, a discard only after a drain step that ended with the port and order tables idle and with no lane granted since, is proved (`make formal`, `sequencer_rule`). That these flags mean every held write is placed and answered is asserted in every top-level run and not proved. M20 is killed by the 400,000-cycle watchdog. M05 and M06 now name tests that the step-order monitor (`dmr_to_tmr_register` 276) and the step-time check (`seq_registers` 311) fail; the two rows were run through `scripts/mutants.py` after the change and both were killed. The script cannot name a test that shares its case label with others (`ladder_climb_l0`, `replay_log_ce`) |
-| testbench reach | the ladder check in every run takes the lane, cause and cycle of each strike from the watchdog's own STRIKE record and checks only whether it opens an episode and its rung, so a strike the watchdog misses or invents is not caught by it, faults that name no lane are not fed to it, and the harness still tells a checkpoint halt from a rollback halt by the sequencer's state; the model's recovery window is counted from the lane-relative restart cycle, so a strike within a few cycles of a window's end could be judged differently (not seen); a sequence is closed only on a halt fall of a lane under no outbound upset, so when the upset lane is the first to see halt fall the close comes one or two cycles late, and no run has yet placed a control-delay upset inside a sequence; the boot-slot check takes slot 1 at the first state READ, which assumes the power-on fill has ended by then; the unit benches flip one copy of one register per unit to show the correction flag; the step-time check bounds the flush, state and load steps only by the time they sit with nothing in flight, not by their throughput, so a state step as slow as the one of about 1,480 cycles before the word port was pipelined would pass it; it counts a lane that the ladder resets among the lanes the halt step waits for, which only loosens the bound, and it reads where each step begins and ends from the sequencer's state register; HOLD raised late in the halt step of a rollback is tested in TMR only (`hold_late_in_halt`), not in DMR; the step-order monitor takes a lane reset alone inside a sequence as a reset of step 2 unless the reference model has retired the lane, and takes any lane reset rise within 16 cycles of a supervisor request as the entry to a reset, so a reset of step 2 that close to a request that is not honored goes unchecked; the held-write W hold-off at the egress has an assertion but no cover point; reference-model errors that are found only at the end of a run, after the verdict is printed (a voted beat that never left, for example), do not fail the test; the reference model learns that a lane which misses a step leaves the vote mask only in a sequence that began with two lanes; the event-record model assumes a record leaves the queue head within 64 cycles and reaches its bank within 16 cycles of the hand-over, which the specification does not give, and the testbench, not the model, decides which events most actions post; the voter and undo-log self-test benches take their programs from seeds written into the bench, and nothing shows that the datapath with injection idle equals the one without it, because that needs an equivalence check against a build with the injection logic removed, which the RTL does not offer |
+| testbench reach | the ladder check in every run takes the lane, cause and cycle of each strike from the watchdog's own STRIKE record and checks only whether it opens an episode and its rung, so a strike the watchdog misses or invents is not caught by it, faults that name no lane are not fed to it, and the harness still tells a checkpoint halt from a rollback halt by the sequencer's state; the model's recovery window is counted from the lane-relative restart cycle, so a strike within a few cycles of a window's end could be judged differently. This was seen once, in a trial that held lane 1's heartbeat across a resync with `RECOVERY_WINDOW` 1: the strike 2 cycles after the restart was at rung 2 and the model expected rung 1, and the design then retired the lane. The trial was not kept as a test; a sequence is closed only on a halt fall of a lane under no outbound upset, so when the upset lane is the first to see halt fall the close comes one or two cycles late, and no run has yet placed a control-delay upset inside a sequence; the boot-slot check takes slot 1 at the first state READ, which assumes the power-on fill has ended by then; the unit benches flip one copy of one register per unit to show the correction flag; the step-time check bounds the flush, state and load steps only by the time they sit with nothing in flight, not by their throughput, so a state step as slow as the one of about 1,480 cycles before the word port was pipelined would pass it; it counts a lane that the ladder resets among the lanes the halt step waits for, which only loosens the bound, and it reads where each step begins and ends from the sequencer's state register; HOLD raised late in the halt step of a rollback is tested in TMR only (`hold_late_in_halt`), not in DMR; the step-order monitor takes a lane reset alone inside a sequence as a reset of step 2 unless the reference model has retired the lane, and takes any lane reset rise within 16 cycles of a supervisor request as the entry to a reset, so a reset of step 2 that close to a request that is not honored goes unchecked; the held-write W hold-off at the egress has an assertion but no cover point; reference-model errors that are found only at the end of a run, after the verdict is printed (a voted beat that never left, for example), do not fail the test; the reference model learns that a lane which misses a step leaves the vote mask only in a sequence that began with two lanes; the event-record model assumes a record leaves the queue head within 64 cycles and reaches its bank within 16 cycles of the hand-over, which the specification does not give, and the testbench, not the model, decides which events most actions post; the voter and undo-log self-test benches take their programs from seeds written into the bench, and nothing shows that the datapath with injection idle equals the one without it, because that needs an equivalence check against a build with the injection logic removed, which the RTL does not offer |
