@@ -25,8 +25,10 @@ lint_off -rule MULTIDRIVEN -file "*rtl/core/cv_lane_outbound.sv" -match "*rsp_lo
 lint_off -rule MULTIDRIVEN -file "*rtl/prim/cv_tmr_copy.sv" -match "*copy_q*"
 lint_off -rule MULTIDRIVEN -file "*rtl/prim/cv_sync.sv" -match "*stage_q*"
 lint_off -rule MULTIDRIVEN -file "*rtl/core/cv_router_ar_table.sv" -match "*entry_q*"
-lint_off -rule MULTIDRIVEN -file "*rtl/sram/cv_sram_row_pipe.sv" -match "*'s?_data_q'*"
-lint_off -rule MULTIDRIVEN -file "*rtl/sram/cv_sram_row_pipe.sv" -match "*'s?_raw_q'*"
+lint_off -rule MULTIDRIVEN -file "*rtl/sram/cv_sram_row_fetch.sv" -match "*'s?_data_q'*"
+lint_off -rule MULTIDRIVEN -file "*rtl/sram/cv_sram_row_fetch.sv" -match "*'s?_raw_q'*"
+lint_off -rule MULTIDRIVEN -file "*rtl/sram/cv_sram_row_merge.sv" -match "*'s?_data_q'*"
+lint_off -rule MULTIDRIVEN -file "*rtl/sram/cv_sram_row_merge.sv" -match "*'s?_raw_q'*"
 lint_off -rule MULTIDRIVEN -file "*rtl/sram/cv_sram_write_merge.sv" -match "*'open_data_q'*"
 lint_off -rule MULTIDRIVEN -file "*rtl/sram/cv_sram_write_merge.sv" -match "*'cand_data_q'*"
 // The sequence monitor clears the lanes that left for a watchdog lane reset when a sequence

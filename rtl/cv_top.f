@@ -87,6 +87,8 @@ rtl/sram/cv_sram_ctrl.sv
 rtl/sram/cv_sram_fill.sv
 rtl/sram/cv_sram_queue.sv
 rtl/sram/cv_sram_read_pipe.sv
+rtl/sram/cv_sram_row_fetch.sv
+rtl/sram/cv_sram_row_merge.sv
 rtl/sram/cv_sram_row_pipe.sv
 rtl/sram/cv_sram_syndrome.sv
 rtl/sram/cv_sram_write_merge.sv

@@ -2752,19 +2752,19 @@ module cv_sram_tb;
       case (target)
         DATA_OPEN: dut.u_write_merge.open_data_q.parity[position] ^= 1'b1;
         DATA_CAND: dut.u_write_merge.cand_data_q.parity[position] ^= 1'b1;
-        DATA_S1: dut.u_row_pipe.s1_data_q.parity[position] ^= 1'b1;
-        DATA_S2: dut.u_row_pipe.s2_data_q.parity[position] ^= 1'b1;
-        default: dut.u_row_pipe.s3_data_q.parity[position] ^= 1'b1;
+        DATA_S1: dut.u_row_pipe.u_fetch.s1_data_q.parity[position] ^= 1'b1;
+        DATA_S2: dut.u_row_pipe.u_fetch.s2_data_q.parity[position] ^= 1'b1;
+        default: dut.u_row_pipe.u_merge.s3_data_q.parity[position] ^= 1'b1;
       endcase
       return;
     end
     case (target)
       DATA_OPEN: dut.u_write_merge.open_data_q.data[codeword][data_bit] ^= 1'b1;
       DATA_CAND: dut.u_write_merge.cand_data_q.data[codeword][data_bit] ^= 1'b1;
-      DATA_S1: dut.u_row_pipe.s1_data_q.data[codeword][data_bit] ^= 1'b1;
-      DATA_S2: dut.u_row_pipe.s2_data_q.data[codeword][data_bit] ^= 1'b1;
-      DATA_S3: dut.u_row_pipe.s3_data_q.data[codeword][data_bit] ^= 1'b1;
-      default: dut.u_row_pipe.s3_raw_q[ROW_WORDS*data_bit+codeword] ^= 1'b1;
+      DATA_S1: dut.u_row_pipe.u_fetch.s1_data_q.data[codeword][data_bit] ^= 1'b1;
+      DATA_S2: dut.u_row_pipe.u_fetch.s2_data_q.data[codeword][data_bit] ^= 1'b1;
+      DATA_S3: dut.u_row_pipe.u_merge.s3_data_q.data[codeword][data_bit] ^= 1'b1;
+      default: dut.u_row_pipe.u_merge.s3_raw_q[ROW_WORDS*data_bit+codeword] ^= 1'b1;
     endcase
   endfunction
 
@@ -2963,7 +2963,7 @@ module cv_sram_tb;
           (dut.u_row_pipe.s3_q.ctrl.kind inside {cv_row_pkg::OP_FIX, cv_row_pkg::OP_SCRUB});
     end
     if (seen) begin
-      dut.u_row_pipe.s3_raw_q[$urandom_range(ROW_BITS - 1)] ^= 1'b1;
+      dut.u_row_pipe.u_merge.s3_raw_q[$urandom_range(ROW_BITS - 1)] ^= 1'b1;
       expected_events.push_back(7);
       fix_cases++;
     end
@@ -3038,9 +3038,9 @@ module cv_sram_tb;
     end
     if (seen) begin
       case (target)
-        DATA_S1: dut.u_row_pipe.s1_data_q.data[k][code_bit] ^= 1'b1;
-        DATA_S2: dut.u_row_pipe.s2_raw_q[ROW_WORDS*code_bit+k] ^= 1'b1;
-        default: dut.u_row_pipe.s3_raw_q[ROW_WORDS*code_bit+k] ^= 1'b1;
+        DATA_S1: dut.u_row_pipe.u_fetch.s1_data_q.data[k][code_bit] ^= 1'b1;
+        DATA_S2: dut.u_row_pipe.u_fetch.s2_raw_q[ROW_WORDS*code_bit+k] ^= 1'b1;
+        default: dut.u_row_pipe.u_merge.s3_raw_q[ROW_WORDS*code_bit+k] ^= 1'b1;
       endcase
       planted[row*ROW_WORDS+k] = ECC_CODE_W'(1) << code_bit;
       data_flips[2][target]++;

@@ -1437,12 +1437,12 @@
     word = position / cv_row_pkg::WORD_BYTES;
     data_bit = 8 * (position % cv_row_pkg::WORD_BYTES) + $urandom % 8;
     case (stage)
-      0: u_dut.u_sram_ctrl.u_row_pipe.s1_data_q.data[word][data_bit] =
-          ~u_dut.u_sram_ctrl.u_row_pipe.s1_data_q.data[word][data_bit];
-      1: u_dut.u_sram_ctrl.u_row_pipe.s2_data_q.data[word][data_bit] =
-          ~u_dut.u_sram_ctrl.u_row_pipe.s2_data_q.data[word][data_bit];
-      default: u_dut.u_sram_ctrl.u_row_pipe.s3_data_q.data[word][data_bit] =
-          ~u_dut.u_sram_ctrl.u_row_pipe.s3_data_q.data[word][data_bit];
+      0: u_dut.u_sram_ctrl.u_row_pipe.u_fetch.s1_data_q.data[word][data_bit] =
+          ~u_dut.u_sram_ctrl.u_row_pipe.u_fetch.s1_data_q.data[word][data_bit];
+      1: u_dut.u_sram_ctrl.u_row_pipe.u_fetch.s2_data_q.data[word][data_bit] =
+          ~u_dut.u_sram_ctrl.u_row_pipe.u_fetch.s2_data_q.data[word][data_bit];
+      default: u_dut.u_sram_ctrl.u_row_pipe.u_merge.s3_data_q.data[word][data_bit] =
+          ~u_dut.u_sram_ctrl.u_row_pipe.u_merge.s3_data_q.data[word][data_bit];
     endcase
     return int'(position);
   endfunction

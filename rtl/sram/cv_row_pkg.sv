@@ -63,6 +63,13 @@ package cv_row_pkg;
     logic [ROW_WORDS-1:0][ECC_DATA_W-1:0]  data;
   } op_data_t;
 
+  // Row bytes of a row pipeline stage with their check bits or byte parity, in plain flops
+  typedef struct packed {
+    logic [ROW_STRB_W-1:0]                 parity;
+    logic [ROW_WORDS-1:0][ECC_CHECK_W-1:0] check;
+    logic [ROW_WORDS-1:0][ECC_DATA_W-1:0]  data;
+  } row_payload_t;
+
   // Row pipeline stage before the write
   typedef struct packed {
     logic     valid;

@@ -78,7 +78,7 @@ module cv_sram_row_pipe
     logic                   b_push;
     logic                   rsp;
     logic                   error;
-    logic                   upset;    // dropped, so a row forwarded from here is tainted
+    logic                   upset;     // dropped, so a row forwarded from here is tainted
     logic [AXI_ID_W-1:0]    id;
     logic [ORDER_IDX_W-1:0] tag;
   } done_t;
@@ -93,14 +93,7 @@ module cv_sram_row_pipe
     logic [ORDER_IDX_W-1:0] tag;
   } b_entry_t;
 
-  // Row bytes with their check bits or byte parity, in plain flops. The strobes travel apart,
-  // triplicated.
-  typedef struct packed {
-    logic [ROW_STRB_W-1:0]                 parity;
-    logic [ROW_WORDS-1:0][ECC_CHECK_W-1:0] check;
-    logic [ROW_WORDS-1:0][ECC_DATA_W-1:0]  data;
-  } stage_data_t;
-
+  // The row bytes travel in plain flops in the children, the strobes apart and triplicated.
   typedef struct packed {
     logic [ROW_STRB_W-1:0] s1;
     logic [ROW_STRB_W-1:0] s2;
@@ -125,18 +118,14 @@ module cv_sram_row_pipe
   misc_t misc_q;
   misc_t misc_d;
 
-  stage_data_t s1_data_q;
-  stage_data_t s2_data_q;
-  stage_data_t s3_data_q;
   strobes_t strobes_q;
   strobes_t strobes_d;
-  sram_row_t s2_raw_q;
-  sram_row_t s3_raw_q;
-  logic [ROW_WORDS-1:0][ECC_CHECK_W-1:0] encoded_q;
-  sram_row_t s4_new_q;
-  sram_row_t s4_old_q;
+  row_payload_t s2_data;
+  sram_row_t s2_raw;
+  sram_row_t s4_new;
+  sram_row_t s4_old;
   word_mark_e [ROW_WORDS-1:0] s4_mark_q;
-  logic [STATE_DATA_W-1:0] s4_rdata_q;
+  logic [STATE_DATA_W-1:0] s4_rdata;
 
   logic s3_last;
   logic s3_advance;
@@ -238,12 +227,8 @@ module cv_sram_row_pipe
   end
 
   // STAGE 1, MACRO READ IN FLIGHT
-  // The macro output is defined only in the cycle after the read, so the first stall cycle
-  // copies the row into a register and the stage leaves from that copy.
   logic held_q;
   logic held_d;
-  sram_row_t s1_row;
-  sram_row_t s1_held_q;
 
   assign s1_d = stall ? s1_q : '{
           valid: issue,
@@ -253,23 +238,33 @@ module cv_sram_row_pipe
           ctrl: next_op
       };
   assign held_d = stall;
-  assign s1_row = held_q ? s1_held_q :
-      s1_q.forward ? s4_new_q : bank_data_i[s1_q.ctrl.row_addr[SRAM_BANK_W-1:0]];
 
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      s1_data_q <= '{
+  // STAGE 1 AND 2 ROW BYTES
+  row_payload_t payload;
+
+  assign payload = '{
           parity: cand_data_i[pick].parity,
           check: cand_data_i[pick].check,
           data: cand_data_i[pick].data
       };
-    end
-    if (stall && !held_q) begin
-      s1_held_q <= s1_row;
-    end
-  end
 
-  // STAGE 2, SYNDROMES
+  cv_sram_row_fetch u_fetch (
+      .clk          (clk),
+      .issue_i      (issue),
+      .payload_i    (payload),
+      .stall_i      (stall),
+      .held_i       (held_q),
+      .forward_i    (s1_q.forward),
+      .replay_i     (s1_q.ctrl.kind == OP_REPLAY),
+      .bank_i       (s1_q.ctrl.row_addr[SRAM_BANK_W-1:0]),
+      .bank_data_i  (bank_data_i),
+      .forward_row_i(s4_new),
+      .payload_o    (s2_data),
+      .row_o        (s2_raw),
+      .syndrome_o   (syndrome_d)
+  );
+
+  // STAGE 2
   // A row forwarded from a stage-4 write that was dropped is not what the RAM holds, so the
   // operation that took it is dropped too.
   always_comb begin
@@ -280,67 +275,15 @@ module cv_sram_row_pipe
     end
   end
 
-  // A replay row reads no bank, so stage 2 takes the row itself. Its syndromes then check the
-  // copy that stage 3 writes.
-  row_words_t s1_replay_words;
-
-  always_comb begin
-    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
-      s1_replay_words[word] = '{check: s1_data_q.check[word], data: s1_data_q.data[word]};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!stall) begin
-      s2_data_q <= s1_data_q;
-      s2_raw_q  <= (s1_q.ctrl.kind == OP_REPLAY) ? row_join(s1_replay_words) : s1_row;
-    end
-  end
-
-  row_words_t s2_words;
-
-  assign s2_words = row_split(s2_raw_q);
-
-  for (genvar word = 0; word < ROW_WORDS; word++) begin : g_syndrome
-    cv_sram_syndrome u_syndrome (
-        .word_i    (s2_words[word]),
-        .syndrome_o(syndrome_d[word])
-    );
-  end
-
   // STAGE 3, CORRECT, MERGE AND ENCODE
-  // A row with n partly written codewords stays here n cycles, one encode per cycle.
-  row_words_t raw_words;
-  row_words_t fixed_words;
-  row_words_t new_words;
-  row_words_t old_words;
-  logic [ROW_WORDS-1:0] single_error;
-  logic [ROW_WORDS-1:0] double_error;
-  logic [ROW_WORDS-1:0] whole;
-  logic [ROW_WORDS-1:0] kept;
-  logic [ROW_WORDS-1:0][ECC_DATA_W-1:0] merged;
+  logic [ ROW_WORDS-1:0] single_error;
+  logic [ ROW_WORDS-1:0] double_error;
+  logic [ ROW_WORDS-1:0] whole;
+  logic [ ROW_WORDS-1:0] kept;
+  logic [ ROW_WORDS-1:0] fixes;
+  logic [ ROW_WORDS-1:0] new_bad;
+  logic [ ROW_WORDS-1:0] old_bad;
   logic [WORD_SEL_W-1:0] current;
-  logic [ECC_DATA_W-1:0] encode_data;
-  ecc_check_t encode_check;
-
-  assign raw_words = row_split(s3_raw_q);
-
-  for (genvar word = 0; word < ROW_WORDS; word++) begin : g_correct
-    cv_sram_correct u_correct (
-        .word_i         (raw_words[word]),
-        .syndrome_i     (syndrome_q[word]),
-        .word_o         (fixed_words[word]),
-        .corrected_o    (single_error[word]),
-        .uncorrectable_o(double_error[word])
-    );
-
-    assign whole[word] = (strobes_q.s3[word*WORD_BYTES+:WORD_BYTES] == '1);
-
-    for (genvar lane_byte = 0; lane_byte < WORD_BYTES; lane_byte++) begin : g_byte
-      assign merged[word][lane_byte*8+:8] = strobes_q.s3[word*WORD_BYTES+lane_byte] ?
-          s3_data_q.data[word][lane_byte*8+:8] : fixed_words[word].data[lane_byte*8+:8];
-    end
-  end
 
   always_comb begin
     current = '0;
@@ -353,84 +296,57 @@ module cv_sram_row_pipe
 
   assign s3_last = ((pending_q & (pending_q - 1'b1)) == '0);
   assign s3_advance = !s3_q.valid || s3_last;
-  assign encode_data = merged[current];
 
-  cv_secded_enc u_encode (
-      .data_i (encode_data),
-      .check_o(encode_check)
+  cv_sram_row_merge u_merge (
+      .clk           (clk),
+      .load_i        (!stall && s3_advance),
+      .chain_i       (s2_q.chain),
+      .payload_i     (s2_data),
+      .row_i         (s2_raw),
+      .kind_i        (s3_q.ctrl.kind),
+      .word_sel_i    (s3_q.ctrl.word_sel),
+      .half_sel_i    (s3_q.ctrl.half_sel),
+      .full_i        (s3_q.ctrl.full),
+      .encode_i      (s3_q.ctrl.encode),
+      .strobe_i      (strobes_q.s3),
+      .syndrome_i    (syndrome_q),
+      .pending_i     (pending_q),
+      .current_i     (current),
+      .encode_step_i (!stall && s3_q.valid && (pending_q != '0)),
+      .finish_i      (!stall && s3_q.valid && s3_last),
+      .single_error_o(single_error),
+      .double_error_o(double_error),
+      .whole_o       (whole),
+      .kept_o        (kept),
+      .fixes_o       (fixes),
+      .new_bad_o     (new_bad),
+      .old_bad_o     (old_bad),
+      .new_row_o     (s4_new),
+      .old_row_o     (s4_old),
+      .rdata_o       (s4_rdata)
   );
 
-  always_ff @(posedge clk) begin
-    if (!stall && s3_q.valid && (pending_q != '0)) begin
-      encoded_q[current] <= encode_check;
-    end
-  end
-
   // DATA CHECKS
-  // Bytes to be re-encoded are checked against their parity, and every codeword of the old row
-  // against the parity bit of the syndrome taken in stage 2, because a flop upset in stage 3 would
-  // otherwise land under fresh check bits. The checks run beside the merge and encode path and
-  // act in the last stage-3 cycle. The stage flops hold still until then, so an upset in an
-  // earlier cycle of the stage is still seen.
-  logic [ROW_WORDS-1:0] new_bad;
-  logic [ROW_WORDS-1:0] old_bad;
+  // An operation that read the row is dropped when stage 3 finds an upset byte or codeword, or
+  // when its row came from a dropped write.
   logic reads_row;
   logic upset;
-
-  always_comb begin
-    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
-      new_bad[word] = s3_q.ctrl.encode[word] &&
-          (((byte_parity(s3_data_q.data[word]) ^ s3_data_q.parity[word*WORD_BYTES+:WORD_BYTES]) &
-          strobes_q.s3[word*WORD_BYTES+:WORD_BYTES]) != '0);
-      old_bad[word] = (^raw_words[word]) != syndrome_q[word][ECC_SYND_W-1];
-    end
-  end
 
   assign reads_row = s3_q.ctrl.touches_row && (s3_q.ctrl.kind != OP_REPLAY);
   assign upset = reads_row && ((new_bad != '0) || (old_bad != '0) || s3_q.tainted);
 
   // ROW RESULT
   logic row_bad;
-  logic [ROW_WORDS-1:0] selected;
-  logic [ROW_WORDS-1:0] reported;
-  logic [ROW_WORDS-1:0] fixes;
   logic [ROW_WORDS-1:0] written;
   logic row_write;
   logic op_error;
-  logic [ECC_DATA_W-1:0] read_data;
 
   assign row_bad = (double_error != '0);
-  // A partly written codeword over an uncorrectable one keeps its old bits. A codeword whose
-  // every byte is written does not depend on its old bits and is always replaced.
-  assign kept = s3_q.ctrl.encode & ~whole & double_error;
   assign written = s3_q.ctrl.full | (s3_q.ctrl.encode & ~kept);
 
-  // CORRECTED CODEWORDS
-  // A correction is written back only with an event. The patrol reports its row and a word read
-  // its own codeword. A fix after a lane read carries the reported syndrome in the check bits of
-  // its codeword and repairs only that error, so a newer error waits for its own report. Nothing
-  // is corrected in a row that holds an uncorrectable codeword, because a SECDED correction next
-  // to it may be false.
-  always_comb begin
-    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
-      selected[word] = (s3_q.ctrl.word_sel == WORD_SEL_W'(word));
-      reported[word] = (syndrome_q[word] == s3_data_q.check[word]);
-    end
-    unique case (s3_q.ctrl.kind)
-      OP_SCRUB: fixes = single_error;
-      OP_WORD_READ: fixes = single_error & selected;
-      OP_FIX: fixes = single_error & selected & reported;
-      default: fixes = '0;
-    endcase
-    if (row_bad) begin
-      fixes = '0;
-    end
-  end
-
-  // OLD ROW FOR THE LOG
-  // A row that holds an uncorrectable codeword is logged as read, so its replay restores it bit
-  // for bit and never lands a correction that may be false. Each codeword is marked with its
-  // syndrome class, which the replay checks in place of the correction.
+  // OLD ROW MARKS FOR THE LOG
+  // Each codeword of a row that holds an uncorrectable codeword is marked with its syndrome
+  // class, which the replay checks in place of the correction.
   word_mark_e [ROW_WORDS-1:0] old_mark;
 
   always_comb begin
@@ -445,40 +361,7 @@ module cv_sram_row_pipe
     end
   end
 
-  always_comb begin
-    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
-      old_words[word] = row_bad ? raw_words[word] : fixed_words[word];
-      if (s3_q.ctrl.kind == OP_REPLAY) begin
-        new_words[word] = raw_words[word];
-      end else if (s3_q.ctrl.full[word]) begin
-        new_words[word] = '{check: s3_data_q.check[word], data: s3_data_q.data[word]};
-      end else if (s3_q.ctrl.encode[word]) begin
-        if (kept[word]) begin
-          new_words[word] = raw_words[word];
-        end else begin
-          new_words[word] = '{
-              check:
-              (
-              pending_q[word] && (current == WORD_SEL_W'(word))
-              ) ?
-              encode_check
-              :
-              encoded_q[word],
-              data: merged[word]
-          };
-        end
-      end else if (fixes[word]) begin
-        new_words[word] = fixed_words[word];
-      end else begin
-        new_words[word] = raw_words[word];
-      end
-    end
-  end
-
   assign row_write = s3_q.ctrl.touches_row && ((written | fixes) != '0) && !upset;
-
-  assign read_data = double_error[s3_q.ctrl.word_sel] ? raw_words[s3_q.ctrl.word_sel].data :
-      fixed_words[s3_q.ctrl.word_sel].data;
 
   always_comb begin
     unique case (s3_q.ctrl.kind)
@@ -514,13 +397,6 @@ module cv_sram_row_pipe
 
   assign syndrome_next = (!stall && s3_advance) ? (s2_q.chain ? chain_syndrome : syndrome_d) :
       syndrome_q;
-
-  always_ff @(posedge clk) begin
-    if (!stall && s3_advance) begin
-      s3_data_q <= s2_data_q;
-      s3_raw_q  <= s2_q.chain ? row_join(new_words) : s2_raw_q;
-    end
-  end
 
   // STAGE STROBES
   // A flipped strobe would merge the wrong bytes under fresh check bits, so the strobes move
@@ -562,14 +438,6 @@ module cv_sram_row_pipe
           id: s3_q.ctrl.id,
           tag: s3_q.ctrl.tag
       };
-
-  always_ff @(posedge clk) begin
-    if (!stall && s3_q.valid && s3_last) begin
-      s4_new_q   <= row_join(new_words);
-      s4_old_q   <= row_join(old_words);
-      s4_rdata_q <= s3_q.ctrl.half_sel ? read_data[ECC_DATA_W-1:HALF_W] : read_data[HALF_W-1:0];
-    end
-  end
 
   // A flipped mark would log a clean codeword as marked, where it loses its SECDED protection, so
   // the marks are triplicated.
@@ -622,15 +490,15 @@ module cv_sram_row_pipe
   // STAGE 4, ROW WRITE AND HAND-OFF
   assign write_o = s4_done && s4_q.write;
   assign write_row_addr_o = s4_q.row_addr;
-  assign write_data_o = s4_new_q;
+  assign write_data_o = s4_new;
 
   assign handoff_valid_o = s4_q.valid && s4_q.handoff;
   assign handoff_row_addr_o = s4_q.row_addr;
-  assign handoff_row_o = s4_old_q;
+  assign handoff_row_o = s4_old;
   assign handoff_mark_o = s4_mark_q;
 
   assign rsp_valid_o = s4_done && s4_q.rsp;
-  assign rsp_rdata_o = s4_rdata_q;
+  assign rsp_rdata_o = s4_rdata;
   assign rsp_error_o = s4_q.error;
 
   assign rec_written_o = write_o && (s4_q.kind == OP_REC_WRITE);
@@ -653,22 +521,22 @@ module cv_sram_row_pipe
       .DEPTH    (B_DEPTH),
       .CHECKED_W($bits(b_entry_t))
   ) u_b_queue (
-      .clk            (clk),
-      .rst_ni         (rst_ni),
-      .push_i         (s4_done && s4_q.b_push),
-      .push_data_i    (b_push),
-      .pop_i          (b_valid_o && b_ready_i),
-      .head_o         (b_head),
-      .empty_o        (b_empty),
-      .full_o         (unused_b_queue_full),
-      .count_o        (b_count),
+      .clk                (clk),
+      .rst_ni             (rst_ni),
+      .push_i             (s4_done && s4_q.b_push),
+      .push_data_i        (b_push),
+      .pop_i              (b_valid_o && b_ready_i),
+      .head_o             (b_head),
+      .empty_o            (b_empty),
+      .full_o             (unused_b_queue_full),
+      .count_o            (b_count),
       .uncorrectable_o    (b_lost),
       .uncorrectable_new_o(b_error_o),
-      .tmr_corrected_o(corrected[2])
+      .tmr_corrected_o    (corrected[2])
   );
 
   assign b_valid_o = !b_empty && !b_lost;
-  assign b_lost_o  = b_lost;
+  assign b_lost_o = b_lost;
   assign b_o = b_head.b;
   assign b_tag_o = b_head.tag;
 
@@ -734,8 +602,7 @@ module cv_sram_row_pipe
         MARK_UE_ODD:
         class_lost[word] = !(double_error[word] && syndrome_q[word][ECC_SYND_W-1]) &&
             (syndrome_q[word] != '0);
-        MARK_UE_EVEN:
-        class_lost[word] = !(double_error[word] && !syndrome_q[word][ECC_SYND_W-1]);
+        MARK_UE_EVEN: class_lost[word] = !(double_error[word] && !syndrome_q[word][ECC_SYND_W-1]);
         default: class_lost[word] = double_error[word];
       endcase
       // A flip after the stage-2 syndrome on a codeword that already has an error may make it
@@ -749,12 +616,11 @@ module cv_sram_row_pipe
   cv_tmr_reg #(
       .WIDTH(1)
   ) u_replay_bad (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (1'b1),
-      .d_i        (!stall && s3_q.valid && s3_last && (s3_q.ctrl.kind == OP_REPLAY) &&
-                   (class_lost != '0)),
-      .q_o        (replay_bad),
+      .clk(clk),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i(!stall && s3_q.valid && s3_last && (s3_q.ctrl.kind == OP_REPLAY) && (class_lost != '0)),
+      .q_o(replay_bad),
       .corrected_o(corrected[4])
   );
 
@@ -766,15 +632,14 @@ module cv_sram_row_pipe
   cv_tmr_reg #(
       .WIDTH(2)
   ) u_dropped (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (1'b1),
-      .d_i        ({
-                      !stall && s3_q.valid && s3_last && upset &&
-                          (s3_q.ctrl.kind == OP_LANE_WRITE),
-                      !stall && s3_q.valid && s3_last && upset
-                  }),
-      .q_o        (dropped),
+      .clk(clk),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i({
+        !stall && s3_q.valid && s3_last && upset && (s3_q.ctrl.kind == OP_LANE_WRITE),
+        !stall && s3_q.valid && s3_last && upset
+      }),
+      .q_o(dropped),
       .corrected_o(corrected[6])
   );
 
