@@ -310,7 +310,9 @@ model:
 synth:
 	$(MAKE) -C syn synth BUILD=$(CURDIR)/$(BUILD)/syn_full SRAM_BYTES=$(SRAM_FULL)
 
-# Synthesis of the 64 KiB build only, with its cells by unit and by part of the split units
+# Synthesis of the 64 KiB build only, with its cells by unit and by part of the split units.
+# With UNIT=<instance> it synthesizes that unit or part alone, as make pnr does, and prints its
+# cells by part.
 netlist:
 	$(MAKE) -C syn netlist BUILD=$(CURDIR)/$(BUILD)/syn_64k SRAM_BYTES=$(SRAM_LAYOUT)
 

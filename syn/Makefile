@@ -25,9 +25,14 @@ synth:
 	python3 units.py $(BUILD) config.mk
 	python3 report.py $(BUILD) synth
 
+# With UNIT, the unit or part alone as the top, by its own parts
 netlist:
 	$(ORFS) synth
+ifeq ($(UNIT),)
 	python3 units.py $(BUILD) config.mk
+else
+	python3 units.py --unit $(UNIT) $(WORK) config.mk
+endif
 
 # Boundary times of the ports between units, from the whole netlist at the slow corner
 budgets: netlist

@@ -38,8 +38,9 @@ UNITS                      = u_reset_ctrl:cv_reset_ctrl \
 
 # PARTS OF LARGE UNITS
 # A unit above the 40,000 cells that one layout takes here is laid out by its children, which
-# synthesis keeps as modules of their own. The widths are the $bits of the types that the parent
-# passes, because a parameter value cannot name a package type here.
+# synthesis keeps as modules of their own, and so is a part that is itself too large (the row
+# pipeline). The widths are the $bits of the types that the parent passes, because a parameter
+# value cannot name a package type here.
 SRAM_ROWS                  = $(shell echo $$(($(SRAM_BYTES) / 64 / 8)))
 PARTS                      = u_router.u_ar_queue:cv_router_queue:WIDTH=77 \
                              u_router.u_aw_queue:cv_router_queue:WIDTH=77 \
@@ -54,6 +55,8 @@ PARTS                      = u_router.u_ar_queue:cv_router_queue:WIDTH=77 \
                              u_sram_ctrl.u_replay_slot:cv_sram_queue:WIDTH=570:DEPTH=1:CHECKED_W=22 \
                              u_sram_ctrl.u_scrubber:cv_scrubber:ROWS=$(SRAM_ROWS) \
                              u_sram_ctrl.u_row_pipe:cv_sram_row_pipe \
+                             u_sram_ctrl.u_row_pipe.u_fetch:cv_sram_row_fetch \
+                             u_sram_ctrl.u_row_pipe.u_merge:cv_sram_row_merge \
                              u_sram_ctrl.u_arb:cv_sram_arb \
                              u_sram_ctrl.g_bank[0].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
                              u_sram_ctrl.g_bank[1].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
@@ -76,6 +79,9 @@ $(error UNIT must name one instance of UNITS or PARTS, not "$(UNIT)")
 endif
 UNIT_PARAMETER             = $(subst =, ,$(wordlist 3,9,$(subst :, ,$(UNIT_ENTRY))))
 export DESIGN_NAME         = $(word 2,$(subst :, ,$(UNIT_ENTRY)))
+# A split part synthesized alone keeps its own parts, named after their path below it
+UNIT_PARTS                 = $(filter $(UNIT).%,$(PARTS))
+export SYNTH_KEEP_MODULES  = $(foreach part,$(UNIT_PARTS),$(word 2,$(subst :, ,$(part)))$$$(DESIGN_NAME).$(patsubst $(UNIT).%,%,$(word 1,$(subst :, ,$(part)))))
 export VERILOG_TOP_PARAMS  = $(UNIT_PARAMETER)
 # Interface ports of a unit become flat ports named after the interface signal
 export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports

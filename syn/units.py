@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Print the cells of every top-level unit of cv_top from the synthesis statistics."""
+"""Print the cells of every top-level unit of cv_top, or of one unit or part synthesized alone,
+from the synthesis statistics."""
 
 import glob
 import re
@@ -56,12 +57,12 @@ def read_modules(text):
     return modules
 
 
-def instance_path(module):
-    return "cv_top" if module == "cv_top" else module.partition("$")[2]
+def instance_path(module, top="cv_top"):
+    return top if module == top else module.partition("$")[2]
 
 
-def inside(module, prefix):
-    path = instance_path(module)
+def inside(module, prefix, top="cv_top"):
+    path = instance_path(module, top)
     return path == prefix or path.startswith(prefix + ".")
 
 
@@ -73,19 +74,119 @@ def sums(entries):
     return cells - macros, flops, macros, area
 
 
-def read_list(config, name):
-    """Instance names of one list of the flow configuration."""
-    text = open(config).read().replace("\\\n", " ")
+def config_text(config):
+    return open(config).read().replace("\\\n", " ")
+
+
+def list_entries(text, name):
+    """Entries of one list of the flow configuration."""
     match = re.search(rf"^{name}\s*=(.*)$", text, re.MULTILINE)
     if not match:
-        sys.exit(f"units: no {name} list in {config}")
-    return [pair.split(":")[0] for pair in match.group(1).split()]
+        sys.exit(f"units: no {name} list in the flow configuration")
+    return match.group(1).split()
+
+
+def read_list(config, name):
+    """Instance names of one list of the flow configuration."""
+    return [pair.split(":")[0] for pair in list_entries(config_text(config), name)]
 
 
 def layouts(units, parts):
-    """Units laid out whole, then the parts of the units that are split."""
-    split = [unit for unit in units if any(part.startswith(unit + ".") for part in parts)]
-    return [unit for unit in units if unit not in split] + parts, split
+    """Units and parts laid out whole, and the split ones, whose parts are listed below them."""
+    split = [name for name in units + parts if any(part.startswith(name + ".") for part in parts)]
+    return [name for name in units + parts if name not in split], split
+
+
+def direct_parts(name, parts):
+    """Parts of a split unit or part that no other part below it holds."""
+    below = [part for part in parts if part.startswith(name + ".")]
+    return [part for part in below
+            if not any(part.startswith(other + ".") for other in below if other != part)]
+
+
+def slash_path(name, instances):
+    """Instance path with a slash at every boundary of a kept module, as timing tools name it."""
+    characters = list(name)
+    for other in instances:
+        if name.startswith(other + "."):
+            characters[len(other)] = "/"
+    return "".join(characters)
+
+
+def split_tables(unit_list, parts, members, modules):
+    """Print one table for each split unit or part; return the own logic above the limit."""
+    too_large = []
+    for unit in unit_list:
+        print()
+        print(f"| {unit} part | module | standard cells | flops | macros |")
+        print("|---|---|---|---|---|")
+        _, found = members(unit)
+        left = set(found)
+        for part in direct_parts(unit, parts):
+            module, part_found = members(part)
+            left -= set(part_found)
+            figures = sums([modules[name] for name in part_found])
+            print(f"| {part} | {module} | {figures[0]:,} | {figures[1]:,} | {figures[2]} |")
+        figures = sums([modules[name] for name in left])
+        print(f"| (own logic of {unit}) | | {figures[0]:,} | {figures[1]:,} | {figures[2]} |")
+        if figures[0] > LAYOUT_LIMIT:
+            too_large.append(f"{unit}(own logic)")
+    return too_large
+
+
+def unit_alone(unit, root, config):
+    """Cells of one unit or part synthesized alone as the top, by its parts and own logic."""
+    text = config_text(config)
+    entries = [entry.split(":") for name in ("UNITS", "PARTS") for entry in list_entries(text, name)]
+    design = next((entry[1] for entry in entries if entry[0] == unit), None)
+    if design is None:
+        sys.exit(f"units: {unit} is not in UNITS or PARTS")
+    parts = [entry[0][len(unit) + 1:] for entry in entries if entry[0].startswith(unit + ".")]
+    hits = glob.glob(f"{glob.escape(root)}/**/synth_stat.txt", recursive=True)
+    if not hits:
+        sys.exit(f"units: no synth_stat.txt under {root}")
+    text = open(hits[0]).read()
+    modules = read_modules(text)
+    if design not in modules:
+        sys.exit(f"units: {design} statistics not found")
+    # A design without kept submodules prints no hierarchy section, only its own cells.
+    total = re.search(rf"^\s+(\d+)\s+\S+\s+{re.escape(design)}$", text, re.MULTILINE)
+    if total:
+        total = int(total.group(1))
+    elif len(modules) == 1 and "=== design hierarchy ===" not in text:
+        total = modules[design]["cells"]
+    else:
+        sys.exit(f"units: {design} statistics not found")
+
+    def members(instance):
+        found = [module for module in modules if inside(module, instance, design)]
+        top = [module for module in found if instance_path(module, design) == instance]
+        if len(top) != 1:
+            name = unit + instance[len(design):]
+            sys.exit(f"units: {name} is not a module of its own in the netlist (flattened?)")
+        return top[0].partition("$")[0], found
+
+    print(f"| {unit} part | module | standard cells | flops | macros |")
+    print("|---|---|---|---|---|")
+    left = set(modules)
+    too_large = []
+    for part in direct_parts(design, [design + "." + part for part in parts]):
+        module, found = members(part)
+        left -= set(found)
+        figures = sums([modules[name] for name in found])
+        print(f"| {unit}.{part[len(design) + 1:]} | {module} | {figures[0]:,} | {figures[1]:,} | {figures[2]} |")
+        if figures[0] > LAYOUT_LIMIT:
+            too_large.append(f"{unit}.{part[len(design) + 1:]}")
+    figures = sums([modules[name] for name in left])
+    print(f"| (own logic of {unit}) | | {figures[0]:,} | {figures[1]:,} | {figures[2]} |")
+    if figures[0] > LAYOUT_LIMIT:
+        too_large.append(f"{unit}(own logic)")
+    grand = sums(modules.values())
+    print(f"| total | {design} | {grand[0]:,} | {grand[1]:,} | {grand[2]} |")
+    if grand[0] + grand[2] != total:
+        sys.exit(f"units: module sums give {grand[0] + grand[2]} cells, the hierarchy {total}")
+    if too_large:
+        print(f"above {LAYOUT_LIMIT:,} standard cells: {' '.join(too_large)}")
 
 
 def main():
@@ -94,11 +195,11 @@ def main():
         parts = read_list(sys.argv[2], "PARTS")
         instances = layouts(units, parts)[0]
         if sys.argv[1] == "--paths":
-            # Timing tools separate the levels of the netlist with a slash
-            for unit in units:
-                instances = [name.replace(unit + ".", unit + "/", 1) if name.startswith(unit + ".")
-                             else name for name in instances]
+            instances = [slash_path(name, units + parts) for name in instances]
         print(" ".join(instances))
+        return
+    if sys.argv[1] == "--unit":
+        unit_alone(*sys.argv[2:5])
         return
     enforce_limit = sys.argv[1] == "--limit"
     root, config = sys.argv[2:4] if enforce_limit else sys.argv[1:3]
@@ -141,26 +242,9 @@ def main():
     if grand[0] + grand[2] != int(total.group(1)):
         sys.exit(f"units: unit sums give {grand[0] + grand[2]} cells, the hierarchy {total.group(1)}")
 
-    # Split units by part, with the parent's own logic, which no layout holds
+    # Split units and parts by part, with the parent's own logic, which no layout holds
     laid_out, split = layouts(units, parts)
-    too_large = []
-    for unit in split:
-        print()
-        print(f"| {unit} part | module | standard cells | flops | macros |")
-        print("|---|---|---|---|---|")
-        _, found = members(unit)
-        left = set(found)
-        for part in parts:
-            if not part.startswith(unit + "."):
-                continue
-            module, part_found = members(part)
-            left -= set(part_found)
-            figures = sums([modules[name] for name in part_found])
-            print(f"| {part} | {module} | {figures[0]:,} | {figures[1]:,} | {figures[2]} |")
-        figures = sums([modules[name] for name in left])
-        print(f"| (own logic of {unit}) | | {figures[0]:,} | {figures[1]:,} | {figures[2]} |")
-        if figures[0] > LAYOUT_LIMIT:
-            too_large.append(f"{unit}(own logic)")
+    too_large = split_tables(split, parts, members, modules)
 
     for instance in laid_out:
         _, found = members(instance)
