@@ -74,6 +74,14 @@ def sums(entries):
     return cells - macros, flops, macros, area
 
 
+def stat_files(root):
+    """The statistics of the run in root itself, not of a unit run in a folder below it."""
+    hits = glob.glob(f"{glob.escape(root)}/reports/**/synth_stat.txt", recursive=True)
+    if len(hits) != 1:
+        sys.exit(f"units: {len(hits)} synth_stat.txt files under {root}/reports, expected one")
+    return hits
+
+
 def config_text(config):
     return open(config).read().replace("\\\n", " ")
 
@@ -142,9 +150,7 @@ def unit_alone(unit, root, config):
     if design is None:
         sys.exit(f"units: {unit} is not in UNITS or PARTS")
     parts = [entry[0][len(unit) + 1:] for entry in entries if entry[0].startswith(unit + ".")]
-    hits = glob.glob(f"{glob.escape(root)}/**/synth_stat.txt", recursive=True)
-    if not hits:
-        sys.exit(f"units: no synth_stat.txt under {root}")
+    hits = stat_files(root)
     text = open(hits[0]).read()
     modules = read_modules(text)
     if design not in modules:
@@ -205,9 +211,7 @@ def main():
     root, config = sys.argv[2:4] if enforce_limit else sys.argv[1:3]
     units = read_list(config, "UNITS")
     parts = read_list(config, "PARTS")
-    hits = glob.glob(f"{glob.escape(root)}/**/synth_stat.txt", recursive=True)
-    if not hits:
-        sys.exit(f"units: no synth_stat.txt under {root}")
+    hits = stat_files(root)
     text = open(hits[0]).read()
     modules = read_modules(text)
     total = TOTAL.search(text)
