@@ -173,6 +173,20 @@ codeword it re-encoded, its own for the others). Every other same-row request st
 the last stage-3 cycle of the youngest operation of its row and takes the row from stage 4. The
 word slot holds two entries, so it takes a request in every cycle while its head issues.
 
+The row pipeline (``cv_sram_row_pipe``) keeps the requester select, the same-row order, the
+triplicated stage registers, the write responses and the events in its own logic. The row bytes
+sit in two children, so that each can be laid out alone:
+
+- ``cv_sram_row_fetch`` holds stages 1 and 2. It takes the picked requester's bytes with their
+  check bits and byte parity, selects the bank row or the forwarded stage-4 row, keeps the copy
+  made in the first stall cycle and computes the stage-2 syndromes.
+- ``cv_sram_row_merge`` holds stage 3 and the rows of stage 4. It corrects, merges and encodes,
+  runs the two data checks and registers the new row, the old row and the read data.
+
+The parent turns the codeword flags of stage 3 (corrected, uncorrectable, kept, fixed and the
+two checks) into the operation's result, the log marks and the events in the same cycle, and
+the syndromes of stage 2 go into its triplicated stage register.
+
 The old row on the hand-off is corrected, unless it holds an uncorrectable codeword. Such a row
 is handed over as read, because a correction next to an uncorrectable codeword may be false. A
 2-bit mark per codeword (``word_mark_e``) gives the log its syndrome class. Stage 3 forms the

@@ -81,7 +81,7 @@ Python 3 must be on the path.
 | `make coverage` | runs `make test` and merges its line, branch and cover-point counts; fails below 90 % of lines or branches, on a cover point that no run hit unless `dv/cover_point_exclusions.txt` lists it with a reason, and on a cover point named in `doc/testplan.rst` that is not written |
 | `make model` | rumur on both protocol models and on their planted faults (outside CI) |
 | `make synth` | full-size (1 MiB) synthesis on ASAP7 and post-synthesis timing (outside CI, needs `FLOW_HOME`) |
-| `make netlist` | synthesis of the 64 KiB build with its cells by unit and by part of the split units (outside CI, needs `FLOW_HOME`) |
+| `make netlist` | synthesis of the 64 KiB build with its cells by unit and by part of the split units (outside CI, needs `FLOW_HOME`); `UNIT=<instance>` synthesizes one unit or part alone, as `make pnr` does, with its cells by part |
 | `make budgets` | port budgets of the units (`syn/port_budgets.tcl`) from the timing of the `make netlist` netlist (outside CI) |
 | `make pnr` | layout of the 64 KiB build, unit by unit and part by part, from the same configuration (outside CI, needs `FLOW_HOME`); `UNIT=<instance>` lays out one unit or part |
 | `make gls` | Icarus run of the `make netlist` netlist from unknown flops and RAM contents through reset, checking the control outputs for unknown values (outside CI, needs `FLOW_HOME`) |
@@ -157,11 +157,11 @@ was not timed.
 ## Synthesis and layout
 
 Synthesis keeps every top-level instance of `cv_top` as a module of its own, and so it does
-with the children of the three units that are too large for one layout (the `PARTS` list of
-`syn/config.mk`). Cells inside a unit or part may be flattened into it, except the three copies
-of every triplicated register, which keep their own modules. `make netlist` synthesizes the
-64 KiB build and prints the table below (standard cells without the macros). The 1 MiB build
-differs in the SRAM controller and its macros.
+with the children of the three units and of the one part that are too large for one layout (the
+`PARTS` list of `syn/config.mk`). Cells inside a unit or part may be flattened into it, except
+the three copies of every triplicated register, which keep their own modules. `make netlist`
+synthesizes the 64 KiB build and prints the table below (standard cells without the macros).
+The 1 MiB build differs in the SRAM controller and its macros.
 
 | unit instance | module | standard cells | flops | macros |
 |---|---|---|---|---|
@@ -170,20 +170,20 @@ differs in the SRAM controller and its macros.
 | `g_ingress[1].u_ingress` | `cv_lane_ingress` | 16,178 | 2,863 | 0 |
 | `g_ingress[2].u_ingress` | `cv_lane_ingress` | 16,234 | 2,863 | 0 |
 | `u_voter` | `cv_voter` | 15,155 | 1,897 | 0 |
-| `u_router` | `cv_router` | 50,120 | 8,951 | 0 |
+| `u_router` | `cv_router` | 50,271 | 8,960 | 0 |
 | `u_hold_buffer` | `cv_hold_buffer` | 45,964 | 5,337 | 1 |
 | `u_egress` | `cv_egress` | 24,370 | 3,520 | 0 |
 | `u_resp_merge` | `cv_resp_merge` | 12,879 | 1,676 | 0 |
-| `u_replicator` | `cv_replicator` | 10,348 | 1,143 | 0 |
-| `u_sequencer` | `cv_sequencer` | 32,741 | 5,655 | 0 |
-| `u_sram_ctrl` | `cv_sram_ctrl` | 126,676 | 16,292 | 24 |
-| `u_undo_log` | `cv_undo_log` | 12,581 | 2,005 | 3 |
+| `u_replicator` | `cv_replicator` | 10,591 | 1,143 | 0 |
+| `u_sequencer` | `cv_sequencer` | 33,117 | 5,655 | 0 |
+| `u_sram_ctrl` | `cv_sram_ctrl` | 134,598 | 16,766 | 24 |
+| `u_undo_log` | `cv_undo_log` | 12,744 | 2,013 | 3 |
 | `u_watchdog` | `cv_watchdog` | 6,695 | 1,139 | 0 |
-| `u_word_arb` | `cv_word_arb` | 652 | 54 | 0 |
-| `u_event_log` | `cv_event_log` | 16,102 | 3,474 | 0 |
-| `u_regfile` | `cv_regfile` | 30,748 | 3,645 | 0 |
+| `u_word_arb` | `cv_word_arb` | 654 | 54 | 0 |
+| `u_event_log` | `cv_event_log` | 16,393 | 3,492 | 0 |
+| `u_regfile` | `cv_regfile` | 32,031 | 3,645 | 0 |
 | (top level and anything not listed) | `cv_top` | 0 | 0 | 0 |
-| total |  | 433,758 | 63,398 | 28 |
+| total |  | 444,189 | 63,907 | 28 |
 
 The 64 KiB build is about ten times the 40,000 cells that one layout takes here, so `make pnr`
 lays it out unit by unit. A unit is synthesized again from its own RTL as the top, with the
@@ -193,27 +193,27 @@ configuration (`syn/config.mk`) and constraints (`syn/constraint.sdc`) of the wh
 synthesizes the block, prints the table and lays out every unit and part in turn. It stops
 after the table while any of them is above the limit.
 
-The router, the hold buffer and the SRAM controller are laid out by their children instead.
-The children's widths in `PARTS` are the sizes of the types that the parent passes, written out
-as numbers. From the same `make netlist`:
+The router, the hold buffer and the SRAM controller are laid out by their children instead, and
+so is the SRAM controller's row pipeline. The children's widths in `PARTS` are the sizes of the
+types that the parent passes, written out as numbers. From the same `make netlist`:
 
 | part | module | standard cells | flops | macros |
 |---|---|---|---|---|
 | `u_router.u_ar_queue` | `cv_router_queue` | 10,616 | 1,881 | 0 |
 | `u_router.u_aw_queue` | `cv_router_queue` | 10,616 | 1,881 | 0 |
 | `u_router.u_w_queue` | `cv_router_queue` | 20,042 | 3,729 | 0 |
-| `u_router.u_ar_table` | `cv_router_ar_table` | 8,245 | 1,460 | 0 |
+| `u_router.u_ar_table` | `cv_router_ar_table` | 8,396 | 1,469 | 0 |
 | (own logic of u_router) |  | 601 | 0 | 0 |
 | `u_hold_buffer.u_beats` | `cv_hold_beats` | 3,417 | 525 | 1 |
 | (own logic of u_hold_buffer) |  | 42,547 | 4,812 | 0 |
 | `u_sram_ctrl.u_fill` | `cv_sram_fill` | 140 | 27 | 0 |
-| `u_sram_ctrl.u_read_pipe` | `cv_sram_read_pipe` | 23,863 | 2,618 | 0 |
-| `u_sram_ctrl.u_write_merge` | `cv_sram_write_merge` | 33,741 | 6,201 | 0 |
-| `u_sram_ctrl.u_word_slot` | `cv_sram_queue` | 1,721 | 264 | 0 |
+| `u_sram_ctrl.u_read_pipe` | `cv_sram_read_pipe` | 23,758 | 2,618 | 0 |
+| `u_sram_ctrl.u_write_merge` | `cv_sram_write_merge` | 34,836 | 6,329 | 0 |
+| `u_sram_ctrl.u_word_slot` | `cv_sram_queue` | 2,655 | 366 | 0 |
 | `u_sram_ctrl.u_rec_slot` | `cv_sram_queue` | 892 | 206 | 0 |
 | `u_sram_ctrl.u_replay_slot` | `cv_sram_queue` | 2,303 | 623 | 0 |
 | `u_sram_ctrl.u_scrubber` | `cv_scrubber` | 1,722 | 264 | 0 |
-| `u_sram_ctrl.u_row_pipe` | `cv_sram_row_pipe` | 50,507 | 5,928 | 0 |
+| `u_sram_ctrl.u_row_pipe` | `cv_sram_row_pipe` | 56,414 | 6,163 | 0 |
 | `u_sram_ctrl.u_arb` | `cv_sram_arb` | 37 | 3 | 0 |
 | `u_sram_ctrl.g_bank[0].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
 | `u_sram_ctrl.g_bank[1].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
@@ -223,11 +223,37 @@ as numbers. From the same `make netlist`:
 | `u_sram_ctrl.g_bank[5].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
 | `u_sram_ctrl.g_bank[6].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
 | `u_sram_ctrl.g_bank[7].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
-| (own logic of u_sram_ctrl) |  | 2,214 | 158 | 0 |
+| (own logic of u_sram_ctrl) |  | 2,305 | 167 | 0 |
+| `u_sram_ctrl.u_row_pipe.u_fetch` | `cv_sram_row_fetch` | 19,580 | 2,320 | 0 |
+| `u_sram_ctrl.u_row_pipe.u_merge` | `cv_sram_row_merge` | 22,361 | 2,356 | 0 |
+| (own logic of u_sram_ctrl.u_row_pipe) |  | 14,473 | 1,487 | 0 |
 
-The router splits well, with 601 cells left in its own logic. The SRAM controller's row
-pipeline (50,507) and the hold buffer's own logic (42,547) stay above the limit, and no layout
-holds the parents' own logic (see Known issues).
+The router splits well, with 601 cells left in its own logic. The row pipeline keeps its
+control, triplicated stage state, write responses and events, and its row bytes sit in two
+children, stages 1 and 2 in `cv_sram_row_fetch` and stage 3 with the rows of stage 4 in
+`cv_sram_row_merge` (Covellite-TMR microarchitecture, Protected memory). A unit or part
+synthesized alone, as `make pnr` does, comes out a little different.
+`make netlist UNIT=<instance>` runs that synthesis and prints its cells by part:
+
+| `make netlist UNIT=...` | standard cells | flops | macros |
+|---|---|---|---|
+| `u_sram_ctrl.u_row_pipe` | 58,326 | 6,170 | 0 |
+| of which `u_fetch` | 19,566 | 2,320 | 0 |
+| of which `u_merge` | 21,935 | 2,356 | 0 |
+| of which its own logic | 16,825 | 1,494 | 0 |
+| `u_sram_ctrl.u_row_pipe.u_fetch` | 19,566 | 2,320 | 0 |
+| `u_sram_ctrl.u_row_pipe.u_merge` | 18,561 | 2,356 | 0 |
+
+Before the split, the same synthesis of the row pipeline alone gave 62,920 cells, 49,945 of them
+and 4,676 plain flops in the row pipeline's module itself, outside its triplicated registers,
+write-response queue and correction modules. It was run by hand through the flow with
+`UNIT=u_sram_ctrl.u_row_pipe`, because the `UNIT` option of `make netlist` came with the split.
+In `make netlist` of the tree just before the split the row pipeline had 55,816 cells, 51,006 of
+them in its own module, so the split costs about 600 cells there. Outside the row pipeline that
+run gave the same figures as above, apart from 4 cells in `u_word_arb`.
+
+The hold buffer's own logic (42,547) stays above the limit, and no layout holds the parents'
+own logic (see Known issues).
 
 ### Layout results
 
@@ -301,17 +327,17 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
 | CI run time | the half-hour aim was met once on an idle eight-core machine (1,205 s); beside other builds the same run took 1,744 s, and a two-core machine was not timed, so it is not known to fit the 120-minute limit. To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
 | simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
-| `make pnr` | not every unit and part has been laid out with the composed budgets (see the layout table in Synthesis and layout). `u_sram_ctrl.u_row_pipe` and the hold buffer's own logic are above 40,000 cells, so `make pnr` without `UNIT` stops after the table. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
-| cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (126,676), the router (50,120) and the hold buffer (45,964) hold most of them, then the sequencer (32,741), the register file (30,748) and the three lane ingresses (about 16,200 each) |
+| `make pnr` | not every unit and part has been laid out with the composed budgets (see the layout table in Synthesis and layout). The hold buffer's own logic is above 40,000 cells, so `make pnr` without `UNIT` stops after the table. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
+| cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (134,598), the router (50,271) and the hold buffer (45,964) hold most of them, then the sequencer (33,117), the register file (32,031) and the three lane ingresses (about 16,200 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are those of this RTL; the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
 | gate-level simulation | `make gls` fails. The 64 KiB netlist leaves reset with every checked control output known for the first 121 checked cycles (137 cycles after `rst_ni` rises), and then `lane_halt_o`, `lane_reset_o`, `irq_error_o`, `sup_fault_o` and later the ready and valid outputs turn unknown (54,268 of 72,000 checks over 4,000 cycles). The first unknown signal between units is the voter's `tmr_corrected_o`, one cycle after the voter's reset ends. Its `u_aw_added` register loads the burst length of the lane AW heads, which come from FIFO storage without reset, in a cycle that adds no burst, and the copy compare of `cv_tmr_reg` reports its three equal unknown copies as an unknown correction. In silicon those copies would hold equal values. A cycle later the voter's owed W-beat count `u_owed`, which is control state, turns unknown too, and this was not traced further. The unknown correction flags reach the register file's correction event, the event log and the SRAM controller's record slot. No top-level test has been run on the netlist |
 | formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is not proved, so no proof says that all its beats eventually leave. Only its AW is proved to leave within a bound, and the hold bench checks the beats. The egress as a whole (`cv_egress`) is not proved, so neither single release nor the order of held writes is proved at the egress port itself. The rollback rule is proved on the sequencer only as far as its drain flags, and the step from an idle port and empty order tables to every held write being placed and answered is asserted in every top-level run and not proved. The strengthening invariants of the hold-buffer proofs are in the harness only, not in the bench checkers. The harness does not stop a B for a direct write that is not owed, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces the AW release bound holds trivially |
 | coverage | 43 of the 164 cover point names in `doc/testplan.rst` are not written, and 26 of the 222 written points are not hit by `make test` (among them FIXED bursts of 1 and 16 beats, WRAP bursts of 2 and 16 beats and exclusive accesses, which the lane models never issue, requests during a sequence or a rollback, HOLD inside a checkpoint, the drain and restart-wait timeouts and interrupt replay). Each gap is listed by name in `dv/cover_point_exclusions.txt`, so `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage) |
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
 | port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget, which does not hold a path through a unit to the period; no fixed margin is kept for the wire between units, only each unit's share of the slack; only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module; the budgets are timed with an ideal clock, so an output that leaves a flop with a boundary time under the clock tree latency of its layout fails after clock tree synthesis (the record port `events.event_rec` of the voter and of the watchdog, boundary 103 ps, misses by 172.1 and 161.2 ps); a port with no timed path in the whole netlist (an address bit the receiver ignores, for example) keeps the default budget, so a unit laid out alone may fail on a path the block does not have (`u_word_arb`) |
-| SRAM row pipeline above the layout limit | `u_sram_ctrl.u_row_pipe` has 50,507 cells, 45,883 of them in its own logic with 4,590 plain flops (the row bytes and check bits of each stage). It needs its stage registers and its stage-3 correct, merge and encode datapath moved into child modules, for example one module for a stage's row register and one for the merge, so that each part holds under 40,000 cells. Keeping its existing syndrome, correction and encoder children as modules was not measured |
+| SRAM row pipeline parts | the row pipeline is laid out by its two parts, `u_fetch` and `u_merge` (19,566 and 18,561 cells synthesized alone), and neither has been laid out yet. Their ports have no entries in `syn/port_budgets.tcl`, which was written before the split, so they keep the default 55 % budget until `make budgets` is run again. `u_fetch` has 6,749 port bits, 4,384 of them the eight bank rows, and how its pins place was not tried |
 | hold buffer above the layout limit | only `u_beats` (3,417 cells) is a child module; the hold buffer's own logic holds 42,547 cells, of which 16,752 are the sixteen held-write entries (triplicated) and about 23,000 the steering, ring pointers and per-entry search. The entries and the search over them must move into a child module of their own to bring both sides under 40,000 cells |
-| parents of split units | no layout holds the own logic of the router (601 cells), the SRAM controller (2,214) or the hold buffer, and the parts are not assembled under their parents |
+| parents of split units | no layout holds the own logic of the router (601 cells), the SRAM controller (2,305), the SRAM controller's row pipeline (14,473) or the hold buffer, and the parts are not assembled under their parents |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table's report to the SRAM controller has top-level tests only (the SRAM bench holds it low), and the lost-read tests always use the same script of eight 16-beat reads with distinct IDs, so no lost read has a younger read of its own ID or a device read behind it |
 | mutants | M33 does not build and is waived. M39 (the capture-mode lane write in `cv_seq_state_engine`) survives and is listed as a known issue: since the word port takes a slot write every cycle, the stage head it writes to the lanes is the voted word unless a slot write is held back while the lane write waits, and no test arranges that stall, so a test with word-port contention in the state step of a resync with a state-word upset is still needed. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone. The sequencer's part of the rule, a discard only after a drain step that ended with the port and order tables idle and with no lane granted since, is proved (`make formal`, `sequencer_rule`). That these flags mean every held write is placed and answered is asserted in every top-level run and not proved. M20 is killed by the 400,000-cycle watchdog. M05 and M06 now name tests that the step-order monitor (`dmr_to_tmr_register` 276) and the step-time check (`seq_registers` 311) fail; the two rows were run through `scripts/mutants.py` after the change and both were killed. The script cannot name a test that shares its case label with others (`ladder_climb_l0`, `replay_log_ce`) |
