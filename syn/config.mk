@@ -67,6 +67,8 @@ PARTS                      = u_router.u_ar_queue:cv_router_queue:WIDTH=77 \
                              u_sram_ctrl.g_bank[6].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
                              u_sram_ctrl.g_bank[7].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS)
 
+PIN_DENSE_PARTS            = u_sram_ctrl.u_row_pipe.u_fetch u_sram_ctrl.u_row_pipe.u_merge
+
 UNIT                      ?=
 
 ifeq ($(UNIT),)
@@ -85,6 +87,14 @@ export SYNTH_KEEP_MODULES  = $(foreach part,$(UNIT_PARTS),$(word 2,$(subst :, ,$
 export VERILOG_TOP_PARAMS  = $(UNIT_PARAMETER)
 # Interface ports of a unit become flat ports named after the interface signal
 export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports
+# The row pipeline's parts carry whole rows on their ports, and the fetch part alone has 6,749
+# port bits, about twice the pin positions of M4 and M5 two tracks apart on the edge of its die.
+# Their pins go on M4 to M7, one track apart.
+ifneq ($(filter $(UNIT),$(PIN_DENSE_PARTS)),)
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+endif
 endif
 export ADDER_MAP_FILE      :=
 
