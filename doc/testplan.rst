@@ -2672,7 +2672,7 @@ Rows that no test kills
        queued count below ``DEVICE_QUEUE_DEPTH``, which equals the channel depth, so the credit
        check never decides a grant.
    * - M36
-     - discard branch of ``cv_hold_buffer``, ``placed_age > commit_age`` to ``>=``
+     - discard branch of ``cv_hold_ring``, ``placed_age > commit_age`` to ``>=``
      - proved, under the rollback rule
      - sby proves by induction (``formal/hold_place.sby``, shell ``formal/cv_hold_buffer_eq.sv``)
        that a beat is placed only while ``placed`` is behind ``tail``, assuming that a discard

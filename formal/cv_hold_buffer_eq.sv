@@ -129,7 +129,7 @@ module cv_hold_buffer_eq
       a_steer_held : assert (held_steered == u_hold.ring_q.tail - u_hold.ring_q.placed);
       a_issued_committed : assert (u_hold.issued_age <= u_hold.commit_age);
       a_issued_placed : assert (u_hold.issued_age <= u_hold.placed_age);
-      a_posted_placed : assert (u_hold.posted_age <= u_hold.placed_age);
+      a_posted_placed : assert (u_hold.u_ring.posted_age <= u_hold.placed_age);
       a_committed_tail : assert (u_hold.commit_age <= u_hold.tail_age);
       a_placed_tail : assert (u_hold.placed_age <= u_hold.tail_age);
       a_tail_size : assert (32'(u_hold.tail_age) <= HOLD_WRITES);

@@ -239,7 +239,7 @@ module cv_hold_buffer_fv
   assert property (@(posedge clk) disable iff (!rst_por_ni)
       u_hold.tail_age <= PTR_W'(HOLD_WRITES) && u_hold.commit_age <= u_hold.tail_age
       && u_hold.issued_age <= u_hold.commit_age && u_hold.issued_age <= u_hold.placed_age
-      && u_hold.placed_age <= u_hold.tail_age && u_hold.posted_age <= u_hold.placed_age);
+      && u_hold.placed_age <= u_hold.tail_age && u_hold.u_ring.posted_age <= u_hold.placed_age);
 
   steering_count :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
@@ -275,10 +275,27 @@ module cv_hold_buffer_fv
       && (u_release.placed_q
       || u_release.place_ahead_q == PTR_W'(u_release.slot_q - u_hold.ring_q.placed))));
 
+  // AW of the watched write's slot, from the slot table and the payload table
+  logic [HOLD_WRITE_IDX_W-1:0] watched_index;
+  axi_ax_t slot_aw;
+
+  assign watched_index = u_release.slot_q[HOLD_WRITE_IDX_W-1:0];
+
+  always_comb begin
+    slot_aw.id = u_hold.u_entries.entry_q[watched_index].id;
+    slot_aw.addr = u_hold.u_payload.payload_q[watched_index].addr;
+    slot_aw.len = u_hold.u_entries.entry_q[watched_index].len;
+    slot_aw.size = u_hold.u_payload.payload_q[watched_index].size;
+    slot_aw.burst = u_hold.u_payload.payload_q[watched_index].burst;
+    slot_aw.lock = u_hold.u_payload.payload_q[watched_index].lock;
+    slot_aw.cache = u_hold.u_payload.payload_q[watched_index].cache;
+    slot_aw.prot = u_hold.u_payload.payload_q[watched_index].prot;
+    slot_aw.qos = u_hold.u_payload.payload_q[watched_index].qos;
+  end
+
   watched_entry_kept :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
-      !watched_in_ring
-      || u_hold.entry_q[u_release.slot_q[HOLD_WRITE_IDX_W-1:0]].aw == u_release.aw_q);
+      !watched_in_ring || slot_aw == u_release.aw_q);
 
   // W side
   localparam int unsigned SLOTS = 3;  // output queue slots of the beat store
@@ -318,13 +335,13 @@ module cv_hold_buffer_fv
     for (int unsigned offset = 0; offset < HOLD_WRITES; offset++) begin
       index = HOLD_WRITE_IDX_W'(u_hold.ring_q.head + PTR_W'(offset));
       if (PTR_W'(offset) < u_hold.tail_age) begin
-        prefix_ok &= (u_hold.entry_q[index].b_done == (PTR_W'(offset) < answered_age));
-        lens_ok &= (u_hold.entry_q[index].aw.len == len_q);
+        prefix_ok &= (u_hold.u_entries.entry_q[index].b_done == (PTR_W'(offset) < answered_age));
+        lens_ok &= (u_hold.u_entries.entry_q[index].len == len_q);
       end
       index = HOLD_WRITE_IDX_W'(u_hold.ring_q.head + answered_age + PTR_W'(offset));
       if (PTR_W'(offset) < u_hold.issued_age - answered_age) begin
         ids_ok &= (sent_id_q[BURST_IDX_W'(answered_q + (BURST_IDX_W + 1)'(offset))]
-            == u_hold.entry_q[index].aw.id);
+            == u_hold.u_entries.entry_q[index].id);
       end
     end
   end
@@ -455,7 +472,7 @@ module cv_hold_buffer_fv
   assign partial = u_hold.ring_q.beat_place - read_base
       - BEAT_PTR_W'(u_hold.placed_age - read_age) * burst_beats;
   assign steer_head_held = u_hold.live_q.count != '0 && u_hold.live_q.held[u_hold.live_q.read_ptr];
-  assign chosen = u_hold.entry_q[u_release.slot_q[HOLD_WRITE_IDX_W-1:0]].first_beat
+  assign chosen = u_hold.u_entries.entry_q[watched_index].first_beat
       + BEAT_PTR_W'(u_release.beat_sel_q);
 
   always_comb begin
@@ -464,7 +481,7 @@ module cv_hold_buffer_fv
     for (int unsigned offset = 0; offset < HOLD_WRITES; offset++) begin
       index = HOLD_WRITE_IDX_W'(u_hold.ring_q.head + PTR_W'(offset));
       if (PTR_W'(offset) < u_hold.tail_age) begin
-        first_beats_ok &= (u_hold.entry_q[index].first_beat
+        first_beats_ok &= (u_hold.u_entries.entry_q[index].first_beat
             == read_base + BEAT_PTR_W'(PTR_W'(offset) - read_age) * burst_beats);
       end
     end

@@ -8,6 +8,7 @@ smtbmc bitwuzla
 [script]
 read_slang -D FORMAL \
     cv_pkg.sv \
+    cv_hold_pkg.sv \
     cv_secded_pkg.sv \
     cv_lanetime_if.sv \
     cv_hold_ctl_if.sv \
@@ -22,6 +23,9 @@ read_slang -D FORMAL \
     cv_secded_enc.sv \
     cv_secded_dec.sv \
     cv_hold_beats.sv \
+    cv_hold_entries.sv \
+    cv_hold_payload.sv \
+    cv_hold_ring.sv \
     cv_hold_buffer.sv \
     cv_hold_release_sva.sv \
     cv_hold_buffer_fv.sv \
@@ -30,6 +34,7 @@ prep -top cv_hold_buffer_fv
 
 [files]
 ../rtl/pkg/cv_pkg.sv
+../rtl/core/cv_hold_pkg.sv
 ../rtl/prim/cv_secded_pkg.sv
 ../rtl/if/cv_lanetime_if.sv
 ../rtl/if/cv_hold_ctl_if.sv
@@ -44,6 +49,9 @@ prep -top cv_hold_buffer_fv
 ../rtl/prim/cv_secded_enc.sv
 ../rtl/prim/cv_secded_dec.sv
 ../rtl/core/cv_hold_beats.sv
+../rtl/core/cv_hold_entries.sv
+../rtl/core/cv_hold_payload.sv
+../rtl/core/cv_hold_ring.sv
 ../rtl/core/cv_hold_buffer.sv
 ../dv/checkers/cv_hold_release_sva.sv
 cv_hold_buffer_fv.sv

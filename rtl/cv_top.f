@@ -3,6 +3,7 @@ rtl/prim/cv_secded_pkg.sv
 rtl/sram/cv_row_pkg.sv
 rtl/core/cv_undo_pkg.sv
 rtl/core/cv_seq_pkg.sv
+rtl/core/cv_hold_pkg.sv
 rtl/if/cv_cfg_if.sv
 rtl/if/cv_egress_rsp_if.sv
 rtl/if/cv_event_if.sv
@@ -37,6 +38,9 @@ rtl/prim/cv_tmr_copy.sv
 rtl/prim/cv_tmr_reg.sv
 rtl/prim/cv_vote3.sv
 rtl/core/cv_hold_beats.sv
+rtl/core/cv_hold_entries.sv
+rtl/core/cv_hold_payload.sv
+rtl/core/cv_hold_ring.sv
 rtl/core/cv_hold_buffer.sv
 rtl/core/cv_egress.sv
 rtl/core/cv_egress_buffer.sv

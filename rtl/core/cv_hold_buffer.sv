@@ -1,6 +1,7 @@
 // DMR hold buffer for device writes, between the router and the egress port.
 module cv_hold_buffer
   import cv_pkg::*;
+  import cv_hold_pkg::*;
 (
     input  logic                      clk,
     input  logic                      rst_por_ni,
@@ -16,49 +17,7 @@ module cv_hold_buffer
     output logic                      tmr_corrected_o
 );
 
-  localparam int unsigned PTR_W = HOLD_WRITE_IDX_W + 1;
-  localparam int unsigned BEAT_PTR_W = HOLD_BEAT_IDX_W + 1;
-  localparam int unsigned STEER_DEPTH = MAX_OUTSTANDING;
-  localparam int unsigned STEER_PTR_W = $clog2(STEER_DEPTH);
-  localparam int unsigned STEER_COUNT_W = STEER_PTR_W + 1;
-  localparam int unsigned OPEN_W = $clog2(MAX_OUTSTANDING + 1);
   localparam int unsigned SPACE_W = AXI_LEN_W + 2;
-
-  typedef logic [PTR_W-1:0] write_ptr_t;
-  typedef logic [BEAT_PTR_W-1:0] beat_ptr_t;
-
-  typedef struct packed {
-    axi_ax_t   aw;
-    beat_ptr_t first_beat;
-    logic      b_done;
-  } entry_t;
-
-  // Write pointers carry a wrap bit. In age order head <= aw_issue <= commit <= tail and
-  // head <= posted <= placed <= tail.
-  typedef struct packed {
-    write_ptr_t           head;           // oldest write, freed when its B is back
-    write_ptr_t           aw_issue;       // next AW to send
-    write_ptr_t           w_read;         // write whose beats are being read
-    write_ptr_t           commit;         // first uncommitted write
-    write_ptr_t           placed;         // first write still taking beats
-    write_ptr_t           posted;         // next posted OKAY
-    write_ptr_t           tail;           // next free slot
-    beat_ptr_t            beat_alloc;
-    beat_ptr_t            beat_place;
-    beat_ptr_t            beat_read;
-    logic [AXI_LEN_W-1:0] read_beat;      // beat number inside the write being read
-    logic                 output_commit;
-  } ring_t;
-
-  // Steering of the router's W beats and the direct writes owed a B, in all and per ID
-  typedef struct packed {
-    logic [STEER_DEPTH-1:0]         held;
-    logic [STEER_PTR_W-1:0]         read_ptr;
-    logic [STEER_PTR_W-1:0]         write_ptr;
-    logic [STEER_COUNT_W-1:0]       count;
-    logic [OPEN_W-1:0]              direct_open;
-    logic [AXI_IDS-1:0][OPEN_W-1:0] direct_open_id;
-  } live_t;
 
   typedef struct packed {
     logic   valid;
@@ -69,16 +28,11 @@ module cv_hold_buffer
   write_ptr_t commit_age;
   write_ptr_t placed_age;
   write_ptr_t issued_age;
-  write_ptr_t posted_age;
   write_ptr_t tail_age;
 
   ring_t ring_q;
-  ring_t ring_d;
   live_t live_q;
   live_t live_d;
-  entry_t [HOLD_WRITES-1:0] entry_q;
-  entry_t [HOLD_WRITES-1:0] entry_d;
-  logic [HOLD_WRITES-1:0] entry_en;
   event_slot_t event_q;
   event_slot_t event_d;
 
@@ -86,9 +40,11 @@ module cv_hold_buffer
   logic live_corrected;
   logic event_corrected;
   logic beats_corrected;
-  logic [HOLD_WRITES-1:0] entry_corrected;
+  logic entries_corrected;
+  logic payload_corrected;
 
   axi_ax_t aw_in;
+  payload_t take_payload;
   axi_w_t w_in;
   logic [SPACE_W-1:0] aw_beats;
   logic [SPACE_W-1:0] beats_used;
@@ -103,7 +59,7 @@ module cv_hold_buffer
   logic direct_valid;
   logic direct_take;
   logic early;
-  write_ptr_t keep;
+  write_idx_t keep_idx;
 
   logic steer_valid;
   logic steer_held;
@@ -115,6 +71,9 @@ module cv_hold_buffer
   logic drain_aw_valid;
   logic drain_aw_take;
   axi_ax_t issue_aw;
+  logic [AXI_ID_W-1:0] issue_id;
+  logic [AXI_LEN_W-1:0] issue_len;
+  payload_t issue_payload;
 
   logic [AXI_LEN_W-1:0] read_len;
   logic read_ok;
@@ -128,19 +87,17 @@ module cv_hold_buffer
   logic held_b;
   logic held_b_found;
   logic held_b_error;
-  logic [HOLD_WRITE_IDX_W-1:0] held_b_index;
+  write_idx_t held_b_index;
+  logic [AXI_ADDR_W-1:0] held_b_addr;
   logic forward_b;
   logic direct_b_done;
   logic [AXI_ID_W-1:0] posted_id;
   logic posted_valid;
   logic posted_take;
+  logic head_done;
   logic head_free;
-
-  assign commit_age = ring_q.commit - ring_q.head;
-  assign placed_age = ring_q.placed - ring_q.head;
-  assign issued_age = ring_q.aw_issue - ring_q.head;
-  assign posted_age = ring_q.posted - ring_q.head;
-  assign tail_age   = ring_q.tail - ring_q.head;
+  beat_ptr_t commit_beat;
+  beat_ptr_t keep_beat;
 
   // VOTED PAYLOADS
   cv_vote3 #(
@@ -184,7 +141,6 @@ module cv_hold_buffer
   assign early = voted.aw_valid && intake_open && lanetime.dmr && !fits && drained
       && (ring_q.commit != ring_q.tail) && (commit_age < placed_age);
 
-  assign issue_aw = entry_q[ring_q.aw_issue[HOLD_WRITE_IDX_W-1:0]].aw;
   assign drain_aw_valid = (ring_q.aw_issue != ring_q.commit) && (issued_age < placed_age)
       && (live_q.direct_open == '0);
   assign drain_aw_take = drain_aw_valid && device.aw_ready;
@@ -210,7 +166,6 @@ module cv_hold_buffer
   assign steer_pop = voted.w_valid && voted.w_ready && w_in.last;
 
   // Placed beats take the RAM port first, and the drain reads in the free cycles.
-  assign read_len = entry_q[ring_q.w_read[HOLD_WRITE_IDX_W-1:0]].aw.len;
   assign read_last = (ring_q.read_beat == read_len);
   assign read_ok = (ring_q.w_read != ring_q.aw_issue) && beats_ready;
   assign read_issue = read_ok && !w_place;
@@ -251,27 +206,11 @@ module cv_hold_buffer
   assign merge_rsp.r_next = egress_rsp.r_next;
 
   // WRITE RESPONSES
-  // Same-ID B responses return in order, so a held B belongs to the oldest sent write of its ID.
   assign held_b = egress_rsp.b_valid && egress_rsp.b_held;
-
-  always_comb begin
-    logic [HOLD_WRITE_IDX_W-1:0] index;
-    held_b_found = 1'b0;
-    held_b_index = '0;
-    for (int unsigned offset = 0; offset < HOLD_WRITES; offset++) begin
-      index = ring_q.head[HOLD_WRITE_IDX_W-1:0] + HOLD_WRITE_IDX_W'(offset);
-      if (!held_b_found && (PTR_W'(offset) < issued_age) && !entry_q[index].b_done
-          && (entry_q[index].aw.id == egress_rsp.b.id)) begin
-        held_b_found = 1'b1;
-        held_b_index = index;
-      end
-    end
-  end
 
   // A posted OKAY waits while an older direct write of its ID still owes its B, so the merge
   // never pairs the OKAY with that older write.
   assign forward_b = egress_rsp.b_valid && !egress_rsp.b_held;
-  assign posted_id = entry_q[ring_q.posted[HOLD_WRITE_IDX_W-1:0]].aw.id;
   assign posted_valid = rst_ni && (ring_q.posted != ring_q.placed)
       && (live_q.direct_open_id[posted_id] == '0);
   assign posted_take = posted_valid && !forward_b && merge_rsp.b_ready;
@@ -284,122 +223,96 @@ module cv_hold_buffer
   assign merge_rsp.b.resp = forward_b ? egress_rsp.b.resp : RESP_OKAY;
 
   assign head_free = (ring_q.head != ring_q.aw_issue) && (ring_q.head != ring_q.posted)
-      && entry_q[ring_q.head[HOLD_WRITE_IDX_W-1:0]].b_done;
+      && head_done;
 
   // HELD WRITES
-  always_comb begin
-    for (int unsigned index = 0; index < HOLD_WRITES; index++) begin
-      entry_d[index]  = entry_q[index];
-      entry_en[index] = 1'b0;
-      if (held_b && held_b_found && (held_b_index == HOLD_WRITE_IDX_W'(index))) begin
-        entry_d[index].b_done = 1'b1;
-        entry_en[index] = 1'b1;
-      end
-      if (hold_take && (ring_q.tail[HOLD_WRITE_IDX_W-1:0] == HOLD_WRITE_IDX_W'(index))) begin
-        entry_d[index].aw = aw_in;
-        entry_d[index].first_beat = ring_q.beat_alloc;
-        entry_d[index].b_done = 1'b0;
-        entry_en[index] = 1'b1;
-      end
-    end
-  end
+  cv_hold_entries u_entries (
+      .clk              (clk),
+      .rst_por_ni       (rst_por_ni),
+      .take_i           (hold_take),
+      .take_idx_i       (ring_q.tail[HOLD_WRITE_IDX_W-1:0]),
+      .take_id_i        (aw_in.id),
+      .take_len_i       (aw_in.len),
+      .take_first_beat_i(ring_q.beat_alloc),
+      .held_b_i         (held_b),
+      .held_b_id_i      (egress_rsp.b.id),
+      .head_idx_i       (ring_q.head[HOLD_WRITE_IDX_W-1:0]),
+      .issued_age_i     (issued_age),
+      .held_b_found_o   (held_b_found),
+      .held_b_idx_o     (held_b_index),
+      .head_done_o      (head_done),
+      .issue_idx_i      (ring_q.aw_issue[HOLD_WRITE_IDX_W-1:0]),
+      .issue_id_o       (issue_id),
+      .issue_len_o      (issue_len),
+      .read_idx_i       (ring_q.w_read[HOLD_WRITE_IDX_W-1:0]),
+      .read_len_o       (read_len),
+      .posted_idx_i     (ring_q.posted[HOLD_WRITE_IDX_W-1:0]),
+      .posted_id_o      (posted_id),
+      .commit_idx_i     (ring_q.commit[HOLD_WRITE_IDX_W-1:0]),
+      .commit_beat_o    (commit_beat),
+      .keep_idx_i       (keep_idx),
+      .keep_beat_o      (keep_beat),
+      .corrected_o      (entries_corrected)
+  );
 
-  for (genvar index = 0; index < HOLD_WRITES; index++) begin : g_entry
-    cv_tmr_reg #(
-        .WIDTH($bits(entry_t))
-    ) u_entry (
-        .clk        (clk),
-        .rst_ni     (rst_por_ni),
-        .en_i       (entry_en[index]),
-        .d_i        (entry_d[index]),
-        .q_o        (entry_q[index]),
-        .corrected_o(entry_corrected[index])
-    );
-  end
+  assign take_payload.addr  = aw_in.addr;
+  assign take_payload.size  = aw_in.size;
+  assign take_payload.burst = aw_in.burst;
+  assign take_payload.lock  = aw_in.lock;
+  assign take_payload.cache = aw_in.cache;
+  assign take_payload.prot  = aw_in.prot;
+  assign take_payload.qos   = aw_in.qos;
+
+  cv_hold_payload u_payload (
+      .clk            (clk),
+      .rst_por_ni     (rst_por_ni),
+      .take_i         (hold_take),
+      .take_idx_i     (ring_q.tail[HOLD_WRITE_IDX_W-1:0]),
+      .take_payload_i (take_payload),
+      .issue_idx_i    (ring_q.aw_issue[HOLD_WRITE_IDX_W-1:0]),
+      .issue_payload_o(issue_payload),
+      .held_b_idx_i   (held_b_index),
+      .held_b_addr_o  (held_b_addr),
+      .corrected_o    (payload_corrected)
+  );
+
+  assign issue_aw.id = issue_id;
+  assign issue_aw.addr = issue_payload.addr;
+  assign issue_aw.len = issue_len;
+  assign issue_aw.size = issue_payload.size;
+  assign issue_aw.burst = issue_payload.burst;
+  assign issue_aw.lock = issue_payload.lock;
+  assign issue_aw.cache = issue_payload.cache;
+  assign issue_aw.prot = issue_payload.prot;
+  assign issue_aw.qos = issue_payload.qos;
 
   // RING POINTERS
-  // A supervisor reset keeps the committed writes that are wholly placed and drops the rest.
-  assign keep = (commit_age <= placed_age) ? ring_q.commit : ring_q.placed;
-
-  always_comb begin
-    beat_ptr_t commit_beat;
-    beat_ptr_t keep_beat;
-    commit_beat = entry_q[ring_q.commit[HOLD_WRITE_IDX_W-1:0]].first_beat;
-    keep_beat = entry_q[keep[HOLD_WRITE_IDX_W-1:0]].first_beat;
-
-    ring_d = ring_q;
-    ring_d.output_commit = direct_take || early;
-
-    if (hold_take) begin
-      ring_d.tail = ring_q.tail + 1'b1;
-      ring_d.beat_alloc = ring_q.beat_alloc + BEAT_PTR_W'(aw_beats);
-    end
-    if (w_place) begin
-      ring_d.beat_place = ring_q.beat_place + 1'b1;
-      if (w_in.last) begin
-        ring_d.placed = ring_q.placed + 1'b1;
-      end
-    end
-    if (posted_take) begin
-      ring_d.posted = ring_q.posted + 1'b1;
-    end
-    if (drain_aw_take) begin
-      ring_d.aw_issue = ring_q.aw_issue + 1'b1;
-    end
-    if (read_issue) begin
-      ring_d.beat_read = ring_q.beat_read + 1'b1;
-      ring_d.read_beat = read_last ? '0 : ring_q.read_beat + 1'b1;
-      if (read_last) begin
-        ring_d.w_read = ring_q.w_read + 1'b1;
-      end
-    end
-    if (head_free) begin
-      ring_d.head = ring_q.head + 1'b1;
-    end
-
-    // COMMIT AND DISCARD
-    if (ctl.commit) begin
-      ring_d.commit = ring_q.tail;
-    end else if (ctl.discard) begin
-      ring_d.tail = ring_q.commit;
-      if (ring_q.commit != ring_q.tail) begin
-        ring_d.beat_alloc = commit_beat;
-        ring_d.beat_place = commit_beat;
-      end
-      if (placed_age > commit_age) begin
-        ring_d.placed = ring_q.commit;
-      end
-      if (posted_age > commit_age) begin
-        ring_d.posted = ring_q.commit;
-      end
-    end else if (early) begin
-      ring_d.commit = ring_q.commit + 1'b1;
-    end
-
-    // SUPERVISOR RESET
-    // Posted OKAYs still owed are dropped with the lanes that were waiting for them.
-    if (!rst_ni) begin
-      ring_d.output_commit = 1'b0;
-      ring_d.tail = keep;
-      ring_d.commit = keep;
-      ring_d.placed = keep;
-      ring_d.posted = keep;
-      if (keep != ring_q.tail) begin
-        ring_d.beat_alloc = keep_beat;
-        ring_d.beat_place = keep_beat;
-      end
-    end
-  end
-
-  cv_tmr_reg #(
-      .WIDTH($bits(ring_t))
-  ) u_ring (
-      .clk        (clk),
-      .rst_ni     (rst_por_ni),
-      .en_i       (1'b1),
-      .d_i        (ring_d),
-      .q_o        (ring_q),
-      .corrected_o(ring_corrected)
+  cv_hold_ring u_ring (
+      .clk          (clk),
+      .rst_por_ni   (rst_por_ni),
+      .rst_ni       (rst_ni),
+      .commit_i     (ctl.commit),
+      .discard_i    (ctl.discard),
+      .take_i       (hold_take),
+      .take_beats_i (BEAT_PTR_W'(aw_beats)),
+      .place_i      (w_place),
+      .place_last_i (w_in.last),
+      .posted_i     (posted_take),
+      .issue_i      (drain_aw_take),
+      .read_i       (read_issue),
+      .read_last_i  (read_last),
+      .free_i       (head_free),
+      .early_i      (early),
+      .direct_i     (direct_take),
+      .commit_beat_i(commit_beat),
+      .keep_beat_i  (keep_beat),
+      .ring_o       (ring_q),
+      .keep_idx_o   (keep_idx),
+      .commit_age_o (commit_age),
+      .placed_age_o (placed_age),
+      .issued_age_o (issued_age),
+      .tail_age_o   (tail_age),
+      .corrected_o  (ring_corrected)
   );
 
   // STEERING AND DIRECT WRITES
@@ -443,7 +356,7 @@ module cv_hold_buffer
     if (held_b_error) begin
       event_d.rec.kind = EVT_HELD_B_ERROR;
       event_d.rec.lane = '0;
-      event_d.rec.addr = entry_q[held_b_index].aw.addr;
+      event_d.rec.addr = held_b_addr;
       event_d.rec.syndrome = '0;
     end
   end
@@ -469,6 +382,6 @@ module cv_hold_buffer
   assign status.held_writes = tail_age;
 
   assign tmr_corrected_o = ring_corrected || live_corrected || event_corrected || beats_corrected
-      || (entry_corrected != '0);
+      || entries_corrected || payload_corrected;
 
 endmodule
