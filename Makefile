@@ -80,7 +80,7 @@ time_start    = @mkdir -p $(TIMES)/start && date +%s > $(TIMES)/start/$(1)
 time_end      = @echo $$(( $$(date +%s) - $$(cat $(TIMES)/start/$(1)) )) > $(TIMES)/$(1)
 bench         = build-$(notdir $(patsubst %/,%,$(dir $@)))
 
-.PHONY: all ci lint test regress elab coverage mutants formal model synth netlist budgets pnr gls clean
+.PHONY: all ci lint test regress elab coverage mutants formal model synth netlist budgets parts pnr gls clean
 
 all: lint test elab
 
@@ -317,6 +317,10 @@ netlist:
 # Port budgets of the units (syn/port_budgets.tcl) from the timing of that netlist
 budgets:
 	$(MAKE) -C syn budgets BUILD=$(CURDIR)/$(BUILD)/syn_64k SRAM_BYTES=$(SRAM_LAYOUT)
+
+# Cells of the parts of one split unit, synthesized alone (UNIT=u_hold_buffer, for example)
+parts:
+	$(MAKE) -C syn parts BUILD=$(CURDIR)/$(BUILD)/parts SRAM_BYTES=$(SRAM_LAYOUT)
 
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(CURDIR)/$(BUILD)/pnr SRAM_BYTES=$(SRAM_LAYOUT)

@@ -11,7 +11,7 @@ WORK       = $(BUILD)$(if $(UNIT),/$(subst [,_,$(subst ],,$(UNIT))))
 ORFS       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk SRAM_BYTES=$(SRAM_BYTES) \
              WORK_HOME=$(WORK) NUM_CORES=$(NPROC)
 
-.PHONY: synth netlist budgets pnr
+.PHONY: synth netlist budgets parts pnr
 
 NLDM       = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 FLOORPLAN  = $(BUILD)/results/asap7/covellite_tmr/base/2_1_floorplan
@@ -28,6 +28,12 @@ synth:
 netlist:
 	$(ORFS) synth
 	python3 units.py $(BUILD) config.mk
+
+# One unit that is laid out by its parts, synthesized alone, with the cells of each part and of
+# its own logic
+parts:
+	$(ORFS) synth
+	python3 units.py --unit $(WORK) config.mk $(UNIT)
 
 # Boundary times of the ports between units, from the whole netlist at the slow corner
 budgets: netlist

@@ -46,6 +46,9 @@ PARTS                      = u_router.u_ar_queue:cv_router_queue:WIDTH=77 \
                              u_router.u_w_queue:cv_router_queue:WIDTH=154 \
                              u_router.u_ar_table:cv_router_ar_table \
                              u_hold_buffer.u_beats:cv_hold_beats \
+                             u_hold_buffer.u_entries:cv_hold_entries \
+                             u_hold_buffer.u_payload:cv_hold_payload \
+                             u_hold_buffer.u_ring:cv_hold_ring \
                              u_sram_ctrl.u_fill:cv_sram_fill:ROWS=$(SRAM_ROWS) \
                              u_sram_ctrl.u_read_pipe:cv_sram_read_pipe:SRAM_BYTES=$(SRAM_BYTES) \
                              u_sram_ctrl.u_write_merge:cv_sram_write_merge:SRAM_BYTES=$(SRAM_BYTES) \
@@ -77,6 +80,9 @@ endif
 UNIT_PARAMETER             = $(subst =, ,$(wordlist 3,9,$(subst :, ,$(UNIT_ENTRY))))
 export DESIGN_NAME         = $(word 2,$(subst :, ,$(UNIT_ENTRY)))
 export VERILOG_TOP_PARAMS  = $(UNIT_PARAMETER)
+# The parts of a split unit stay modules of their own when the unit is synthesized alone
+UNIT_PARTS                 = $(filter $(UNIT).%,$(PARTS))
+export SYNTH_KEEP_MODULES  = $(foreach part,$(UNIT_PARTS),$(word 2,$(subst :, ,$(part)))$$$(DESIGN_NAME).$(patsubst $(UNIT).%,%,$(word 1,$(subst :, ,$(part)))))
 # Interface ports of a unit become flat ports named after the interface signal
 export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports
 endif

@@ -88,7 +88,57 @@ def layouts(units, parts):
     return [unit for unit in units if unit not in split] + parts, split
 
 
+def unit_parts(root, config, unit):
+    """Cells of the parts and of the own logic of one split unit, synthesized alone."""
+    parts = [part for part in read_list(config, "PARTS") if part.startswith(unit + ".")]
+    if not parts:
+        sys.exit(f"units: {unit} has no parts in {config}")
+    hits = glob.glob(f"{glob.escape(root)}/**/synth_stat.txt", recursive=True)
+    if not hits:
+        sys.exit(f"units: no synth_stat.txt under {root}")
+    text = open(hits[0]).read()
+    modules = read_modules(text)
+    tops = [module for module in modules if "$" not in module]
+    if len(tops) != 1:
+        sys.exit(f"units: {root} does not hold one unit synthesized alone")
+    top = tops[0]
+    total = re.search(rf"^\s+(\d+)\s+\S+\s+{re.escape(top)}$", text, re.MULTILINE)
+    if not total:
+        sys.exit(f"units: {top} statistics not found")
+
+    print(f"| {unit} part | module | standard cells | flops | macros |")
+    print("|---|---|---|---|---|")
+    left = set(modules)
+    grand = [0, 0, 0]
+    too_large = []
+    for part in parts:
+        prefix = f"{top}.{part[len(unit) + 1:]}"
+        found = [module for module in modules if inside(module, prefix)]
+        heads = [module for module in found if instance_path(module) == prefix]
+        if len(heads) != 1:
+            sys.exit(f"units: {prefix} is not a module of its own in the netlist (flattened?)")
+        left -= set(found)
+        figures = sums([modules[name] for name in found])
+        grand = [a + b for a, b in zip(grand, figures[:3])]
+        print(f"| {part} | {heads[0].partition('$')[0]} | {figures[0]:,} | {figures[1]:,} | {figures[2]} |")
+        if figures[0] > LAYOUT_LIMIT:
+            too_large.append(part)
+    figures = sums([modules[name] for name in left])
+    grand = [a + b for a, b in zip(grand, figures[:3])]
+    print(f"| (own logic of {unit}) | {top} | {figures[0]:,} | {figures[1]:,} | {figures[2]} |")
+    print(f"| total | | {grand[0]:,} | {grand[1]:,} | {grand[2]} |")
+    if figures[0] > LAYOUT_LIMIT:
+        too_large.append(f"{unit}(own logic)")
+    if grand[0] + grand[2] != int(total.group(1)):
+        sys.exit(f"units: part sums give {grand[0] + grand[2]} cells, the hierarchy {total.group(1)}")
+    if too_large:
+        print(f"above {LAYOUT_LIMIT:,} standard cells: {' '.join(too_large)}")
+
+
 def main():
+    if sys.argv[1] == "--unit":
+        unit_parts(*sys.argv[2:5])
+        return
     if sys.argv[1] in ("--list", "--paths"):
         units = read_list(sys.argv[2], "UNITS")
         parts = read_list(sys.argv[2], "PARTS")
