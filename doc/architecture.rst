@@ -299,6 +299,25 @@ and its beats into ``cv_hold_beats``, a 64-entry RAM behind one wrapper. Each be
 lanes' W check bits and gains check bits over its strobes, and is corrected on the way out. The
 ring is ordered by four pointers (head, next AW to send, commit and tail), each with a wrap bit.
 
+The buffer is split into modules that the layout flow can place one at a time:
+
+- ``cv_hold_entries`` keeps each slot's ID, length, first beat and B mark, and searches the
+  slots for the write that a held B belongs to;
+- ``cv_hold_payload`` keeps the rest of each slot's AW (address, size, burst, lock, cache,
+  protection and QoS), which only travels to the device;
+- ``cv_hold_ring`` keeps the ring pointers and moves them on intake, placement, drain, commit,
+  discard and supervisor reset;
+- ``cv_hold_beats`` keeps the beats;
+- ``cv_hold_buffer`` itself votes the payloads, decides intake and W steering, and holds the
+  steering queue, the response path and the event slot.
+
+Synthesized alone (``make parts UNIT=u_hold_buffer``), the four parts hold 9,833, 24,140, 1,363
+and 3,618 cells and the parent's own logic 6,223, against the 40,000 that one layout takes. The
+two slot tables stay in flops. They hold 320 and 1,040 bits per copy, under the 4,096 bits at
+which the flow asks for a macro. The slot table is read at six addresses in one cycle and
+searched across all sixteen slots, and the payload table is read at two, which neither a one-port
+RAM nor a 1R1W register file offers.
+
 Commit moves the commit pointer to the tail. Committed writes drain in order, AW first and then
 its beats, in cycles the egress leaves free. A held write leaves only when no direct write waits
 for its B, and a direct write in TMR mode leaves only when no held write waits to be sent or for

@@ -82,6 +82,7 @@ Python 3 must be on the path.
 | `make model` | rumur on both protocol models and on their planted faults (outside CI) |
 | `make synth` | full-size (1 MiB) synthesis on ASAP7 and post-synthesis timing (outside CI, needs `FLOW_HOME`) |
 | `make netlist` | synthesis of the 64 KiB build with its cells by unit and by part of the split units (outside CI, needs `FLOW_HOME`) |
+| `make parts` | synthesis of one split unit alone (`UNIT=u_hold_buffer`, for example) with the cells of each part and of its own logic (outside CI, needs `FLOW_HOME`) |
 | `make budgets` | port budgets of the units (`syn/port_budgets.tcl`) from the timing of the `make netlist` netlist (outside CI) |
 | `make pnr` | layout of the 64 KiB build, unit by unit and part by part, from the same configuration (outside CI, needs `FLOW_HOME`); `UNIT=<instance>` lays out one unit or part |
 | `make gls` | Icarus run of the `make netlist` netlist from unknown flops and RAM contents through reset, checking the control outputs for unknown values (outside CI, needs `FLOW_HOME`) |
@@ -108,7 +109,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | cells, 1 MiB build | | 419,422 cells, 468,192 um2 with the macros | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +178.2 ps, no negative data-path slack, on the APB read path from `paddr_i` to `prdata_o` | `make synth` |
 | layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | see the layout table in Synthesis and layout; laid out so far from this RTL with the composed port budgets: `u_reset_ctrl` and the router's AR table `u_router.u_ar_table` meet every figure, `u_voter`, `u_word_arb` and `u_watchdog` miss setup at the slow corner by 172.1, 353.4 and 161.2 ps. Every other unit and part not run with these budgets | `make pnr UNIT=...` |
-| cells, 64 KiB build | | 433,786 cells (28 of them macros), 133,354 um2 with the macros; three copies of every triplicated register (230 each), each with its flops; by unit and part in Synthesis and layout | `make netlist` |
+| cells, 64 KiB build | | 433,786 cells (28 of them macros), 133,354 um2 with the macros; three copies of every triplicated register (230 each), each with its flops; by unit and part in Synthesis and layout, before the hold buffer was split | `make netlist` |
 
 ## Simulation speed
 
@@ -204,8 +205,6 @@ as numbers. From the same `make netlist`:
 | `u_router.u_w_queue` | `cv_router_queue` | 20,042 | 3,729 | 0 |
 | `u_router.u_ar_table` | `cv_router_ar_table` | 8,245 | 1,460 | 0 |
 | (own logic of u_router) |  | 601 | 0 | 0 |
-| `u_hold_buffer.u_beats` | `cv_hold_beats` | 3,417 | 525 | 1 |
-| (own logic of u_hold_buffer) |  | 42,547 | 4,812 | 0 |
 | `u_sram_ctrl.u_fill` | `cv_sram_fill` | 140 | 27 | 0 |
 | `u_sram_ctrl.u_read_pipe` | `cv_sram_read_pipe` | 23,863 | 2,618 | 0 |
 | `u_sram_ctrl.u_write_merge` | `cv_sram_write_merge` | 33,741 | 6,201 | 0 |
@@ -226,8 +225,28 @@ as numbers. From the same `make netlist`:
 | (own logic of u_sram_ctrl) |  | 2,214 | 158 | 0 |
 
 The router splits well, with 601 cells left in its own logic. The SRAM controller's row
-pipeline (50,507) and the hold buffer's own logic (42,547) stay above the limit, and no layout
-holds the parents' own logic (see Known issues).
+pipeline (50,507) stays above the limit, and no layout holds the parents' own logic (see Known
+issues).
+
+The hold buffer was split into its beat store, its held-write slots with the B search, the AW
+payload of those slots and its ring pointers after that run, and `make netlist` has not been run
+since, so its figures above (45,964 cells) are those of the RTL before the split. In that netlist
+its own logic held 42,547 cells. `make parts UNIT=u_hold_buffer` synthesizes a split unit alone
+with the same flow configuration, keeps its parts as modules and prints their cells. For this
+RTL:
+
+| part | module | standard cells | flops | macros |
+|---|---|---|---|---|
+| `u_hold_buffer.u_beats` | `cv_hold_beats` | 3,618 | 525 | 1 |
+| `u_hold_buffer.u_entries` | `cv_hold_entries` | 9,833 | 960 | 0 |
+| `u_hold_buffer.u_payload` | `cv_hold_payload` | 24,140 | 3,120 | 0 |
+| `u_hold_buffer.u_ring` | `cv_hold_ring` | 1,363 | 195 | 0 |
+| (own logic of u_hold_buffer) |  | 6,223 | 537 | 0 |
+| total |  | 45,177 | 5,337 | 1 |
+
+Every part and the parent's own logic are now under 30,000 cells. The same synthesis of the RTL
+before the split gave 47,930 cells, 44,040 of them in the parent's own logic, so a unit
+synthesized alone comes out a few percent above its share of the whole netlist.
 
 ### Layout results
 
@@ -301,7 +320,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
 | CI run time | the half-hour aim was met once on an idle eight-core machine (1,205 s); beside other builds the same run took 1,744 s, and a two-core machine was not timed, so it is not known to fit the 120-minute limit. To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
 | simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
-| `make pnr` | not every unit and part has been laid out with the composed budgets (see the layout table in Synthesis and layout). `u_sram_ctrl.u_row_pipe` and the hold buffer's own logic are above 40,000 cells, so `make pnr` without `UNIT` stops after the table. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
+| `make pnr` | not every unit and part has been laid out with the composed budgets (see the layout table in Synthesis and layout). `u_sram_ctrl.u_row_pipe` is above 40,000 cells, so `make pnr` without `UNIT` stops after the table. No part of the hold buffer has been laid out since its split. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
 | cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (126,676), the router (50,120) and the hold buffer (45,964) hold most of them, then the sequencer (32,741), the register file (30,748) and the three lane ingresses (about 16,200 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are those of this RTL; the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
 | gate-level simulation | `make gls` fails. The 64 KiB netlist leaves reset with every checked control output known for the first 121 checked cycles (137 cycles after `rst_ni` rises), and then `lane_halt_o`, `lane_reset_o`, `irq_error_o`, `sup_fault_o` and later the ready and valid outputs turn unknown (54,268 of 72,000 checks over 4,000 cycles). The first unknown signal between units is the voter's `tmr_corrected_o`, one cycle after the voter's reset ends. Its `u_aw_added` register loads the burst length of the lane AW heads, which come from FIFO storage without reset, in a cycle that adds no burst, and the copy compare of `cv_tmr_reg` reports its three equal unknown copies as an unknown correction. In silicon those copies would hold equal values. A cycle later the voter's owed W-beat count `u_owed`, which is control state, turns unknown too, and this was not traced further. The unknown correction flags reach the register file's correction event, the event log and the SRAM controller's record slot. No top-level test has been run on the netlist |
@@ -310,8 +329,8 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
 | port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget, which does not hold a path through a unit to the period; no fixed margin is kept for the wire between units, only each unit's share of the slack; only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module; the budgets are timed with an ideal clock, so an output that leaves a flop with a boundary time under the clock tree latency of its layout fails after clock tree synthesis (the record port `events.event_rec` of the voter and of the watchdog, boundary 103 ps, misses by 172.1 and 161.2 ps); a port with no timed path in the whole netlist (an address bit the receiver ignores, for example) keeps the default budget, so a unit laid out alone may fail on a path the block does not have (`u_word_arb`) |
 | SRAM row pipeline above the layout limit | `u_sram_ctrl.u_row_pipe` has 50,507 cells, 45,883 of them in its own logic with 4,590 plain flops (the row bytes and check bits of each stage). It needs its stage registers and its stage-3 correct, merge and encode datapath moved into child modules, for example one module for a stage's row register and one for the merge, so that each part holds under 40,000 cells. Keeping its existing syndrome, correction and encoder children as modules was not measured |
-| hold buffer above the layout limit | only `u_beats` (3,417 cells) is a child module; the hold buffer's own logic holds 42,547 cells, of which 16,752 are the sixteen held-write entries (triplicated) and about 23,000 the steering, ring pointers and per-entry search. The entries and the search over them must move into a child module of their own to bring both sides under 40,000 cells |
-| parents of split units | no layout holds the own logic of the router (601 cells), the SRAM controller (2,214) or the hold buffer, and the parts are not assembled under their parents |
+| hold buffer parts | `make netlist` and `make budgets` have not been run since the hold buffer was split, so the whole-netlist cell tables show it before the split and `syn/port_budgets.tcl` has no boundary times for `cv_hold_entries`, `cv_hold_payload` and `cv_hold_ring`. Their ports keep the default 55 % budget, which no path through a part can meet, and every slot read is such a path (a ring pointer in, a slot field out) |
+| parents of split units | no layout holds the own logic of the router (601 cells), the SRAM controller (2,214) or the hold buffer (6,223 synthesized alone), and the parts are not assembled under their parents |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table's report to the SRAM controller has top-level tests only (the SRAM bench holds it low), and the lost-read tests always use the same script of eight 16-beat reads with distinct IDs, so no lost read has a younger read of its own ID or a device read behind it |
 | mutants | M33 does not build and is waived. M39 (the capture-mode lane write in `cv_seq_state_engine`) survives and is listed as a known issue: since the word port takes a slot write every cycle, the stage head it writes to the lanes is the voted word unless a slot write is held back while the lane write waits, and no test arranges that stall, so a test with word-port contention in the state step of a resync with a state-word upset is still needed. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone. The sequencer's part of the rule, a discard only after a drain step that ended with the port and order tables idle and with no lane granted since, is proved (`make formal`, `sequencer_rule`). That these flags mean every held write is placed and answered is asserted in every top-level run and not proved. M20 is killed by the 400,000-cycle watchdog. M05 and M06 now name tests that the step-order monitor (`dmr_to_tmr_register` 276) and the step-time check (`seq_registers` 311) fail; the two rows were run through `scripts/mutants.py` after the change and both were killed. The script cannot name a test that shares its case label with others (`ladder_climb_l0`, `replay_log_ce`) |
