@@ -25,7 +25,7 @@ module cv_hold_payload
 
     cv_tmr_reg #(
         .WIDTH($bits(payload_t))
-    ) u_payload (
+    ) u_slot (
         .clk        (clk),
         .rst_ni     (rst_por_ni),
         .en_i       (payload_en[index]),
