@@ -108,7 +108,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | cells, 1 MiB build | | 419,422 cells, 468,192 um2 with the macros | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +178.2 ps, no negative data-path slack, on the APB read path from `paddr_i` to `prdata_o` | `make synth` |
 | layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | see the layout table in Synthesis and layout; laid out so far from this RTL with the composed port budgets: `u_reset_ctrl` and the router's AR table `u_router.u_ar_table` meet every figure, `u_voter`, `u_word_arb` and `u_watchdog` miss setup at the slow corner by 172.1, 353.4 and 161.2 ps. Every other unit and part not run with these budgets | `make pnr UNIT=...` |
-| cells, 64 KiB build | | 433,786 cells (28 of them macros), 133,354 um2 with the macros; three copies of every triplicated register (230 each), each with its flops; by unit and part in Synthesis and layout | `make netlist` |
+| cells, 64 KiB build | | 433,786 cells (28 of them macros), 133,354 um2 with the macros; three copies of every triplicated register (230 each), each with its flops; by unit and part in Synthesis and layout, before the hold buffer was split | `make netlist` |
 
 ## Simulation speed
 
@@ -204,8 +204,6 @@ types that the parent passes, written out as numbers. From the same `make netlis
 | `u_router.u_w_queue` | `cv_router_queue` | 20,042 | 3,729 | 0 |
 | `u_router.u_ar_table` | `cv_router_ar_table` | 8,396 | 1,469 | 0 |
 | (own logic of u_router) |  | 601 | 0 | 0 |
-| `u_hold_buffer.u_beats` | `cv_hold_beats` | 3,417 | 525 | 1 |
-| (own logic of u_hold_buffer) |  | 42,547 | 4,812 | 0 |
 | `u_sram_ctrl.u_fill` | `cv_sram_fill` | 140 | 27 | 0 |
 | `u_sram_ctrl.u_read_pipe` | `cv_sram_read_pipe` | 23,758 | 2,618 | 0 |
 | `u_sram_ctrl.u_write_merge` | `cv_sram_write_merge` | 34,836 | 6,329 | 0 |
@@ -252,8 +250,24 @@ In `make netlist` of the tree just before the split the row pipeline had 55,816 
 them in its own module, so the split costs about 600 cells there. Outside the row pipeline that
 run gave the same figures as above, apart from 4 cells in `u_word_arb`.
 
-The hold buffer's own logic (42,547) stays above the limit, and no layout holds the parents'
-own logic (see Known issues).
+The hold buffer was split into its beat store, its held-write slots with the B search, the AW
+payload of those slots and its ring pointers after the `make netlist` run above, so its figures
+there are those of the RTL before the split (45,964 cells, 42,547 in its own logic).
+The hold buffer synthesized alone with the same flow call as `make netlist UNIT=u_hold_buffer`
+(measured through an earlier make target that printed the same table) gives for this RTL:
+
+| part | module | standard cells | flops | macros |
+|---|---|---|---|---|
+| `u_hold_buffer.u_beats` | `cv_hold_beats` | 3,618 | 525 | 1 |
+| `u_hold_buffer.u_entries` | `cv_hold_entries` | 9,833 | 960 | 0 |
+| `u_hold_buffer.u_payload` | `cv_hold_payload` | 24,140 | 3,120 | 0 |
+| `u_hold_buffer.u_ring` | `cv_hold_ring` | 1,363 | 195 | 0 |
+| (own logic of u_hold_buffer) |  | 6,223 | 537 | 0 |
+| total |  | 45,177 | 5,337 | 1 |
+
+Every part and the own logic of the hold buffer and of the row pipeline are now under 30,000
+cells. The same synthesis of the hold buffer before the split gave 47,930 cells, 44,040 of them
+in its own logic. No layout holds the parents' own logic (see Known issues).
 
 ### Layout results
 
@@ -331,17 +345,17 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
 | CI run time | the half-hour aim was met once on an idle eight-core machine (1,205 s); beside other builds the same run took 1,744 s, and a two-core machine was not timed, so it is not known to fit the 120-minute limit. To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
 | simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
-| `make pnr` | not every unit and part has been laid out with the composed budgets (see the layout table in Synthesis and layout). The hold buffer's own logic is above 40,000 cells, so `make pnr` without `UNIT` stops after the table. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
+| `make pnr` | not every unit and part has been laid out with the composed budgets (see the layout table in Synthesis and layout). No part of the hold buffer has been laid out since its split. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
 | cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (134,598), the router (50,271) and the hold buffer (45,964) hold most of them, then the sequencer (33,117), the register file (32,031) and the three lane ingresses (about 16,200 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are those of this RTL; the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
 | gate-level simulation | `make gls` fails. The 64 KiB netlist leaves reset with every checked control output known for the first 121 checked cycles (137 cycles after `rst_ni` rises), and then `lane_halt_o`, `lane_reset_o`, `irq_error_o`, `sup_fault_o` and later the ready and valid outputs turn unknown (54,268 of 72,000 checks over 4,000 cycles). The first unknown signal between units is the voter's `tmr_corrected_o`, one cycle after the voter's reset ends. Its `u_aw_added` register loads the burst length of the lane AW heads, which come from FIFO storage without reset, in a cycle that adds no burst, and the copy compare of `cv_tmr_reg` reports its three equal unknown copies as an unknown correction. In silicon those copies would hold equal values. A cycle later the voter's owed W-beat count `u_owed`, which is control state, turns unknown too, and this was not traced further. The unknown correction flags reach the register file's correction event, the event log and the SRAM controller's record slot. No top-level test has been run on the netlist |
-| formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is not proved, so no proof says that all its beats eventually leave. Only its AW is proved to leave within a bound, and the hold bench checks the beats. The egress as a whole (`cv_egress`) is not proved, so neither single release nor the order of held writes is proved at the egress port itself. The rollback rule is proved on the sequencer only as far as its drain flags, and the step from an idle port and empty order tables to every held write being placed and answered is asserted in every top-level run and not proved. The strengthening invariants of the hold-buffer proofs are in the harness only, not in the bench checkers. The harness does not stop a B for a direct write that is not owed, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces the AW release bound holds trivially |
+| formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is not proved, so no proof says that all its beats eventually leave. Only its AW is proved to leave within a bound, and the hold bench checks the beats. The egress as a whole (`cv_egress`) is not proved, so neither single release nor the order of held writes is proved at the egress port itself. The rollback rule is proved on the sequencer only as far as its drain flags, and the step from an idle port and empty order tables to every held write being placed and answered is asserted in every top-level run and not proved. The strengthening invariants of the hold-buffer proofs are in the harness only, not in the bench checkers. The harness does not stop a B for a direct write that is not owed, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces the AW release bound holds trivially. On a machine shared with other builds `hold_order_wide` took 1,669 s and once 3,350 s, close to the 3,600 s limit of `scripts/formal.py`. The RTL before the hold buffer's split took 1,740 s beside the first of those runs, so the split did not slow it |
 | coverage | 38 of the 162 cover point names in `doc/testplan.rst` are not written, and 15 of the 225 written points are not hit by the runs made (among them FIXED bursts of 1 and 16 beats, WRAP bursts of 2 and 16 beats and exclusive accesses, which the lane models never issue, resync requests during a sequence or a rollback, a lane lost in a rollback's load step, whose test fails, and two undo-log events in one cycle), and the SRAM controller's points read the links between its parts (test plan, Code coverage). The points added or hit since the last full run were counted on single runs of their tests, not by `make coverage`. Each gap is listed by name in `dv/cover_point_exclusions.txt`, so `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage) |
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
 | port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget, which does not hold a path through a unit to the period; no fixed margin is kept for the wire between units, only each unit's share of the slack; only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module; the budgets are timed with an ideal clock, so an output that leaves a flop with a boundary time under the clock tree latency of its layout fails after clock tree synthesis (the record port `events.event_rec` of the voter and of the watchdog, boundary 103 ps, misses by 172.1 and 161.2 ps); a port with no timed path in the whole netlist (an address bit the receiver ignores, for example) keeps the default budget, so a unit laid out alone may fail on a path the block does not have (`u_word_arb`) |
 | SRAM row pipeline parts | the row pipeline is laid out by its two parts, `u_fetch` and `u_merge` (19,566 and 18,561 cells synthesized alone), and `make pnr` of either stops in clock tree synthesis. Both carry whole rows on their ports, `u_fetch` 6,749 port bits (4,384 of them the eight bank rows) and `u_merge` 2,473. At the pin spacing of the other units `u_fetch` stopped at pin placement (3,268 positions on its die edge), so both parts place their pins on M4 to M7 one track apart (`PIN_DENSE_PARTS` in `syn/config.mk`), and then pin placement and global and detailed placement pass. In the hold repair after clock tree synthesis both reach the flow's buffer limit: `u_fetch` starts with 1,723 failing endpoints (worst -132 ps) and stops after 5,269 hold buffers, `u_merge` starts with 1,522 (worst -163 ps) and stops after 4,628. The failing registers load straight from the ports (the stage-1 bytes and stall copy, the stage-3 rows). Those paths start at the 55.5 ps minimum input delay of a port between units, and the budgets do not count the part's own clock tree latency. `u_merge` also misses setup by 882 ps before repair (830 ps after) on its stage-3 flags (`fixes_o`, `kept_o`), which pass from the syndrome input through the correction to the outputs in one cycle. Neither part has entries in `syn/port_budgets.tcl`, which was written before the split, so both ends of that path keep the default 55 % of the period. `make budgets` has not been run again. The row pipeline as one part had 10,124 port bits and the same registers loaded from its ports. Moving the bank select into the SRAM controller would take the bank rows off `u_fetch`, but it changes the row pipeline's ports |
-| hold buffer above the layout limit | only `u_beats` (3,417 cells) is a child module; the hold buffer's own logic holds 42,547 cells, of which 16,752 are the sixteen held-write entries (triplicated) and about 23,000 the steering, ring pointers and per-entry search. The entries and the search over them must move into a child module of their own to bring both sides under 40,000 cells |
-| parents of split units | no layout holds the own logic of the router (601 cells), the SRAM controller (2,305), the SRAM controller's row pipeline (14,473) or the hold buffer, and the parts are not assembled under their parents |
+| hold buffer parts | `make netlist` and `make budgets` have not been run since the hold buffer was split, so the whole-netlist cell tables show it before the split and `syn/port_budgets.tcl` has no boundary times for `cv_hold_entries`, `cv_hold_payload` and `cv_hold_ring`. Their ports keep the default 55 % budget, which no path through a part can meet, and every slot read is such a path (a ring pointer in, a slot field out) |
+| parents of split units | no layout holds the own logic of the router (601 cells), the SRAM controller (2,214) or the hold buffer (6,223 synthesized alone), and the parts are not assembled under their parents |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table's report to the SRAM controller has top-level tests only (the SRAM bench holds it low), and the lost-read tests always use the same script of eight 16-beat reads with distinct IDs, so no lost read has a younger read of its own ID or a device read behind it |
 | lane lost in a rollback | `rollback_lane_lost` 250 fails and is listed as a known issue. When lane 1 does not answer a WRITE of a software rollback's load step within 256 cycles, the design sets `STATUS.DMR`, raises the full-reset request and leaves every lane halted. The interface specification (Rollback sequence) leaves such a lane out of the vote mask at the restart, lets the other two run on without DMR, and raises the request only with fewer than two lanes left |
