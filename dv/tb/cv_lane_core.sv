@@ -111,6 +111,7 @@ module cv_lane_core
     logic [3:0] rs;
     logic [3:0] rt;
     logic [15:0] imm;
+    logic lock;  // exclusive access
   } op_t;
 
   localparam int unsigned LINE_BYTES = 64;
@@ -200,6 +201,7 @@ module cv_lane_core
     logic [AXI_ADDR_W-1:0] addr;
     logic [AXI_LEN_W-1:0] len;
     logic [AXI_BURST_W-1:0] burst;
+    logic lock;
     logic [7:0] beat;
     logic [3:0] rd;
     logic [31:0] issued_at;  // clock count of the AR handshake
@@ -213,6 +215,8 @@ module cv_lane_core
     logic [AXI_ID_W-1:0] id;
     logic [AXI_ADDR_W-1:0] addr;
     logic [AXI_LEN_W-1:0] len;
+    logic [AXI_BURST_W-1:0] burst;
+    logic lock;
     logic device;
     logic [31:0] serial_first;
   } write_entry_t;
@@ -224,6 +228,7 @@ module cv_lane_core
     logic [AXI_LEN_W-1:0] len;
     logic [AXI_SIZE_W-1:0] size;
     logic [AXI_BURST_W-1:0] burst;
+    logic lock;
     logic [AXI_CACHE_W-1:0] cache;
   } ax_item_t;
 
@@ -411,6 +416,23 @@ module cv_lane_core
     return {addr[AXI_ADDR_W-1:6], 6'h0};
   endfunction
 
+  // First and last byte a burst of 16-byte beats touches
+  // An INCR burst is taken from its start address, as the program gives it.
+  function automatic logic [AXI_ADDR_W-1:0] burst_low(input logic [AXI_ADDR_W-1:0] start,
+                                                      input logic [AXI_LEN_W-1:0] len,
+                                                      input logic [AXI_BURST_W-1:0] burst);
+    if (burst == BURST_WRAP) return start & ~(AXI_ADDR_W'((32'(len) + 1) * 16) - 1);
+    if (burst == BURST_FIXED) return {start[AXI_ADDR_W-1:4], 4'h0};
+    return start;
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] burst_high(input logic [AXI_ADDR_W-1:0] start,
+                                                       input logic [AXI_LEN_W-1:0] len,
+                                                       input logic [AXI_BURST_W-1:0] burst);
+    if (burst == BURST_FIXED) return {start[AXI_ADDR_W-1:4], 4'hf};
+    return burst_low(start, len, burst) + AXI_ADDR_W'((32'(len) + 1) * 16) - 1;
+  endfunction
+
   function automatic logic write_overlaps(input logic [AXI_ADDR_W-1:0] first,
                                           input logic [AXI_ADDR_W-1:0] last);
     for (int slot = 0; slot < OUTSTANDING; slot++) begin
@@ -419,6 +441,10 @@ module cv_lane_core
         logic [AXI_ADDR_W-1:0] high;
         low  = {writes[slot].addr[AXI_ADDR_W-1:4], 4'h0};
         high = low + AXI_ADDR_W'((32'(writes[slot].len) + 1) * 16) - 1;
+        if (writes[slot].burst != BURST_INCR) begin
+          low  = burst_low(writes[slot].addr, writes[slot].len, writes[slot].burst);
+          high = burst_high(writes[slot].addr, writes[slot].len, writes[slot].burst);
+        end
         if (!(high < first || low > last)) return 1'b1;
       end
     end
@@ -433,6 +459,10 @@ module cv_lane_core
         logic [AXI_ADDR_W-1:0] high;
         low  = {reads[slot].addr[AXI_ADDR_W-1:6], 6'h0};
         high = {reads[slot].addr[AXI_ADDR_W-1:4], 4'h0} + AXI_ADDR_W'((32'(reads[slot].len) + 1) * 16) - 1;
+        if (reads[slot].kind != READ_FILL && reads[slot].burst != BURST_INCR) begin
+          low  = burst_low(reads[slot].addr, reads[slot].len, reads[slot].burst);
+          high = burst_high(reads[slot].addr, reads[slot].len, reads[slot].burst);
+        end
         if (!(high < first || low > last)) return 1'b1;
       end
     end
@@ -541,7 +571,7 @@ module cv_lane_core
 
   function automatic void forget_write(input write_entry_t entry);
     for (int beat = 0; beat <= int'(entry.len); beat++)
-      unknown_beat[beat_key(beat_address(entry.addr, entry.len, BURST_INCR, beat))] = 1'b1;
+      unknown_beat[beat_key(beat_address(entry.addr, entry.len, entry.burst, beat))] = 1'b1;
   endfunction
 
   bit trace;
@@ -552,7 +582,8 @@ module cv_lane_core
                                      input logic [AXI_ADDR_W-1:0] addr,
                                      input logic [AXI_LEN_W-1:0] len,
                                      input logic [AXI_SIZE_W-1:0] size,
-                                     input logic [AXI_BURST_W-1:0] burst, input logic [3:0] rd);
+                                     input logic [AXI_BURST_W-1:0] burst, input logic [3:0] rd,
+                                     input logic lock);
     int slot;
     ax_item_t item;
     slot = free_read_slot();
@@ -566,6 +597,7 @@ module cv_lane_core
         addr: addr,
         len: len,
         burst: burst,
+        lock: lock,
         beat: 8'd0,
         rd: rd,
         issued_at: '0
@@ -578,6 +610,7 @@ module cv_lane_core
         len: len,
         size: size,
         burst: burst,
+        lock: lock,
         cache: (kind == READ_DEVICE) ? 4'h0 : 4'hf
     };
     ar_queue.push_back(item);
@@ -588,7 +621,8 @@ module cv_lane_core
   function automatic int push_write(input logic [AXI_ID_W-1:0] id,
                                     input logic [AXI_ADDR_W-1:0] addr,
                                     input logic [AXI_LEN_W-1:0] len,
-                                    input logic [AXI_SIZE_W-1:0] size, input logic device);
+                                    input logic [AXI_SIZE_W-1:0] size, input logic device,
+                                    input logic [AXI_BURST_W-1:0] burst, input logic lock);
     int slot;
     ax_item_t item;
     slot = free_write_slot();
@@ -601,6 +635,8 @@ module cv_lane_core
         id: id,
         addr: addr,
         len: len,
+        burst: burst,
+        lock: lock,
         device: device,
         serial_first: serial_next
     };
@@ -611,7 +647,8 @@ module cv_lane_core
         addr: addr,
         len: len,
         size: size,
-        burst: BURST_INCR,
+        burst: burst,
+        lock: lock,
         cache: device ? 4'h0 : 4'hf
     };
     aw_queue.push_back(item);
@@ -639,7 +676,8 @@ module cv_lane_core
   function automatic logic write_back(input int unsigned index);
     int slot;
     if (write_overlaps(l1_tag[index], l1_tag[index] + LINE_BYTES - 1)) return 1'b0;
-    slot = push_write(AXI_ID_W'(index), l1_tag[index], AXI_LEN_W'(LINE_BEATS - 1), 3'd4, 1'b0);
+    slot = push_write(AXI_ID_W'(index), l1_tag[index], AXI_LEN_W'(LINE_BEATS - 1), 3'd4, 1'b0,
+                      BURST_INCR, 1'b0);
     if (slot < 0) return 1'b0;
     for (int beat = 0; beat < LINE_BEATS; beat++) begin
       push_w(slot, beat == 0, l1_data[index][beat], '1, beat == LINE_BEATS - 1);
@@ -857,7 +895,7 @@ module cv_lane_core
         end
         if (write_overlaps(line, line + LINE_BYTES - 1)) return 1'b0;
         if (!push_read(READ_FILL, op.id, {op.addr[AXI_ADDR_W-1:4], 4'h0}, AXI_LEN_W'(LINE_BEATS - 1),
-                       3'd4, BURST_WRAP, op.rd))
+                       3'd4, BURST_WRAP, op.rd, 1'b0))
           return 1'b0;
         l1_valid[index] = 1'b0;
         l1_tag[index] = line;
@@ -868,35 +906,44 @@ module cv_lane_core
       end
 
       OP_DEV_LOAD, OP_DEV_BURST_RD: begin
-        if (!push_read(READ_DEVICE, op.id, op.addr, op.len, op.size, BURST_INCR, op.rd))
+        if (!push_read(READ_DEVICE, op.id, op.addr, op.len, op.size, BURST_INCR, op.rd, 1'b0))
           return 1'b0;
         device_reads++;
         return 1'b1;
       end
 
       OP_NC_LOAD: begin
-        if (write_overlaps(op.addr, op.addr + AXI_ADDR_W'((32'(op.len) + 1) * 16) - 1))
+        if (write_overlaps(burst_low(op.addr, op.len, op.burst),
+                           burst_high(op.addr, op.len, op.burst)))
           return 1'b0;
-        return push_read(READ_UNCACHED, op.id, op.addr, op.len, op.size, BURST_INCR, op.rd);
+        return push_read(READ_UNCACHED, op.id, op.addr, op.len, op.size, op.burst, op.rd, op.lock);
       end
 
       OP_DEV_STORE, OP_DEV_BURST_WR, OP_NC_STORE, OP_NC_STORE_ORDERED: begin
         logic device;
         device = op.kind != OP_NC_STORE && op.kind != OP_NC_STORE_ORDERED;
 
+        // Only uncached stores take the burst kind and lock of the program
+        if (op.kind != OP_NC_STORE) begin
+          op.burst = BURST_INCR;
+          op.lock  = 1'b0;
+        end
+
         // A store waits for every access to its bytes, so the shadow copy stays exact. The
         // ordered store of a script waits for reads only, because SRAM writes to one row take
         // effect in voted order.
         if (op.kind == OP_NC_STORE &&
-            write_overlaps(op.addr, op.addr + AXI_ADDR_W'((32'(op.len) + 1) * 16) - 1))
+            write_overlaps(burst_low(op.addr, op.len, op.burst),
+                           burst_high(op.addr, op.len, op.burst)))
           return 1'b0;
-        if (!device && read_overlaps(op.addr, op.addr + AXI_ADDR_W'((32'(op.len) + 1) * 16) - 1))
+        if (!device && read_overlaps(burst_low(op.addr, op.len, op.burst),
+                                     burst_high(op.addr, op.len, op.burst)))
           return 1'b0;
-        slot = push_write(op.id, op.addr, op.len, op.size, device);
+        slot = push_write(op.id, op.addr, op.len, op.size, device, op.burst, op.lock);
         if (slot < 0) return 1'b0;
         for (int beat = 0; beat <= int'(op.len); beat++) begin
           logic [AXI_ADDR_W-1:0] at;
-          at = beat_address(op.addr, op.len, BURST_INCR, beat);
+          at = beat_address(op.addr, op.len, op.burst, beat);
           if (op.len == 0) begin
             at = op.addr;
             strb = size_strobe(op.addr, op.size);
@@ -974,6 +1021,10 @@ module cv_lane_core
     end
     beats_read++;
     at = beat_address(reads[slot].addr, reads[slot].len, reads[slot].burst, int'(reads[slot].beat));
+    if (reads[slot].lock && rresp_i != RESP_OKAY) begin
+      errors++;
+      $display("LANE %m cycle=%0d exclusive read answered %0d, OKAY expected", lane_cycle, rresp_i);
+    end
     if (rresp_i != RESP_OKAY) slverr_reads++;
     case (reads[slot].kind)
       READ_FILL: begin
@@ -1020,6 +1071,10 @@ module cv_lane_core
     if (trace)
       $display("TRACE %m cycle=%0d B id=%0d resp=%0d addr=%h", lane_cycle, bid_i, bresp_i,
                writes[slot].addr);
+    if (writes[slot].lock && bresp_i != RESP_OKAY) begin
+      errors++;
+      $display("LANE %m cycle=%0d exclusive write answered %0d, OKAY expected", lane_cycle, bresp_i);
+    end
     if (bresp_i != RESP_OKAY) begin
       slverr_writes++;
       forget_write(writes[slot]);
@@ -1377,7 +1432,7 @@ module cv_lane_core
     arlen_o <= ar_item.len;
     arsize_o <= ar_item.size;
     arburst_o <= ar_item.burst;
-    arlock_o <= 1'b0;
+    arlock_o <= ar_item.lock;
     arcache_o <= ar_item.cache;
     arprot_o <= 3'b000;
     arqos_o <= '0;
@@ -1387,7 +1442,7 @@ module cv_lane_core
     awlen_o <= aw_item.len;
     awsize_o <= aw_item.size;
     awburst_o <= aw_item.burst;
-    awlock_o <= 1'b0;
+    awlock_o <= aw_item.lock;
     awcache_o <= aw_item.cache;
     awprot_o <= 3'b000;
     awqos_o <= '0;

@@ -2304,10 +2304,19 @@ module cv_tb_top
                            input logic [AXI_ID_W-1:0] id, input logic [AXI_ADDR_W-1:0] addr,
                            input logic [AXI_LEN_W-1:0] len, input logic [AXI_SIZE_W-1:0] size,
                            input logic [15:0] imm);
+    script_access(index, kind, id, addr, len, size, BURST_INCR, 1'b0, imm);
+  endtask
+
+  // An uncached access with its own burst kind, and exclusive when lock is set
+  task automatic script_access(input int unsigned index, input logic [3:0] kind,
+                               input logic [AXI_ID_W-1:0] id, input logic [AXI_ADDR_W-1:0] addr,
+                               input logic [AXI_LEN_W-1:0] len, input logic [AXI_SIZE_W-1:0] size,
+                               input axi_burst_e burst, input logic lock,
+                               input logic [15:0] imm);
     for (int lane = 0; lane < LANES; lane++) begin
       case (lane)
         0: begin
-          g_lane[0].u_core.script[index] = {kind, id, addr, len, size, BURST_INCR, 12'h0, imm};
+          g_lane[0].u_core.script[index] = {kind, id, addr, len, size, burst, 12'h0, imm, lock};
           g_lane[0].u_core.script_length = index + 1;
         end
         1: begin

@@ -506,7 +506,7 @@
   // With +frozen_trace, lane 0's program counter, the operation it waits on and its read slots
   // are printed whenever the program counter moves or an AR is taken while the port is frozen.
   localparam int unsigned FROZEN_OP_W = 4 + AXI_ID_W + AXI_ADDR_W + AXI_LEN_W + AXI_SIZE_W +
-      AXI_BURST_W + 3 * 4 + 16;  // packed operation of the lane model, kind first
+      AXI_BURST_W + 3 * 4 + 16 + 1;  // packed operation of the lane model, kind first
 
   logic frozen_trace;
   logic [63:0] frozen_trace_pc;

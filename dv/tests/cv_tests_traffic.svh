@@ -222,6 +222,89 @@
     endcase
   endtask
 
+  // FIXED, WRAP AND EXCLUSIVE ACCESSES
+  // Each round writes a known line, then FIXED writes of 1 and 16 beats, WRAP reads of 2 and 16
+  // beats over them, and an exclusive write and read. The lane models check every read beat
+  // against their shadow memory and every exclusive response for OKAY.
+  localparam int unsigned BURST_ROUNDS = 4;
+
+  task automatic load_burst_script(input logic [AXI_ADDR_W-1:0] base);
+    int unsigned op;
+    op = 0;
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd50);
+    for (int unsigned round = 0; round < BURST_ROUNDS; round++) begin
+      logic [AXI_ADDR_W-1:0] area;
+      logic [AXI_ID_W-1:0] id;
+      area = base + AXI_ADDR_W'(round * 48'h400);
+      id = AXI_ID_W'(round * 3);
+      script_op(op++, OP_NC_STORE, id, area, 8'd3, 3'd4, 0);
+      script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+      script_access(op++, OP_NC_STORE, id + 1, area + 48'h100, 8'd0, 3'd4, BURST_FIXED, 1'b0, 0);
+      script_access(op++, OP_NC_STORE, id + 2, area + 48'h110, 8'd15, 3'd4, BURST_FIXED, 1'b0, 0);
+      script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+      script_access(op++, OP_NC_LOAD, id, area + 48'h10, 8'd1, 3'd4, BURST_WRAP, 1'b0, 0);
+      script_access(op++, OP_NC_LOAD, id + 1, area + AXI_ADDR_W'(48'h100 + round * 48'h30), 8'd15,
+                    3'd4, BURST_WRAP, 1'b0, 0);
+      script_access(op++, OP_NC_STORE, id + 2, area + 48'h200, 8'd0, 3'd4, BURST_INCR, 1'b1, 0);
+      script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+      script_access(op++, OP_NC_LOAD, id, area + 48'h200, 8'd0, 3'd4, BURST_INCR, 1'b1, 0);
+      script_access(op++, OP_NC_LOAD, id + 1, area + 48'h100, 8'd1, 3'd4, BURST_INCR, 1'b0, 0);
+      script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'(seed % 40));
+      script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+      script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd20);
+    end
+  endtask
+
+  // Lane-port handshakes counted by kind: FIXED 1 and 16 beats, WRAP 2 and 16 beats, exclusive
+  // AW and AR
+  localparam int unsigned BURST_KINDS = 6;
+
+  int unsigned burst_seen[LANES][BURST_KINDS];
+
+  initial
+    for (int lane = 0; lane < LANES; lane++)
+      for (int kind = 0; kind < BURST_KINDS; kind++) burst_seen[lane][kind] = 0;
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_awvalid_i[lane] && lane_awready_o[lane]) begin
+        if (lane_awburst_i[lane] == BURST_FIXED && lane_awlen_i[lane] == 8'd0)
+          burst_seen[lane][0] <= burst_seen[lane][0] + 1;
+        if (lane_awburst_i[lane] == BURST_FIXED && lane_awlen_i[lane] == 8'd15)
+          burst_seen[lane][1] <= burst_seen[lane][1] + 1;
+        if (lane_awlock_i[lane]) burst_seen[lane][4] <= burst_seen[lane][4] + 1;
+      end
+      if (lane_arvalid_i[lane] && lane_arready_o[lane]) begin
+        if (lane_arburst_i[lane] == BURST_WRAP && lane_arlen_i[lane] == 8'd1)
+          burst_seen[lane][2] <= burst_seen[lane][2] + 1;
+        if (lane_arburst_i[lane] == BURST_WRAP && lane_arlen_i[lane] == 8'd15)
+          burst_seen[lane][3] <= burst_seen[lane][3] + 1;
+        if (lane_arlock_i[lane]) burst_seen[lane][5] <= burst_seen[lane][5] + 1;
+      end
+    end
+  end
+
+  function automatic string burst_kind_name(input int kind);
+    case (kind)
+      0: return "FIXED writes of 1 beat";
+      1: return "FIXED writes of 16 beats";
+      2: return "WRAP reads of 2 beats";
+      3: return "WRAP reads of 16 beats";
+      4: return "exclusive writes";
+      default: return "exclusive reads";
+    endcase
+  endfunction
+
+  task automatic test_burst_kinds();
+    start_system(3'b111);
+    finish_traffic(3'b111);
+    for (int lane = 0; lane < LANES; lane++)
+      for (int kind = 0; kind < BURST_KINDS; kind++)
+        expect_equal($sformatf("lane %0d %s", lane, burst_kind_name(kind)),
+                     64'(burst_seen[lane][kind]), 64'(BURST_ROUNDS));
+    expect_clean_counters();
+  endtask
+
   // TEST TABLE
   task automatic run_traffic_test(input string name, output logic found);
     found = 1'b1;
@@ -269,6 +352,11 @@
             fabric_freeze = '0;
           end
         join
+      end
+      "burst_kinds": begin
+        profile = PROFILE_SCRIPT;
+        load_burst_script(SRAM_BASE + 48'h1_0000 + 48'h1000 * AXI_ADDR_W'(seed % 4));
+        test_burst_kinds();
       end
       "deadlock_merge": begin
         profile = PROFILE_SCRIPT;
