@@ -22,6 +22,7 @@ dv/checkers/cv_event_slots_sva.sv
 dv/checkers/cv_event_log_sva.sv
 dv/checkers/cv_word_arb_sva.sv
 dv/checkers/cv_cover_points.sv
+dv/checkers/cv_cover_points_axi.sv
 dv/tb/cv_step_order_check.sv
 dv/tb/cv_step_time_check.sv
 dv/tb/cv_recovery_check.sv

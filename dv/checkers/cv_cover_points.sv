@@ -1052,8 +1052,6 @@ module cv_cover_points
       (ar_queued == DEVICE_COUNT_W'(DEVICE_QUEUE_DEPTH) ||
       aw_queued == DEVICE_COUNT_W'(DEVICE_QUEUE_DEPTH) ||
       w_queued == DEVICE_COUNT_W'(DEVICE_QUEUE_DEPTH)))
-  `CV_COVER(cp_sup_reset_stray_other_id, supervisor_reset && egress_valid &&
-      egress_rec.kind == EVT_STRAY_RSP && (m_reads_q != '0 || m_writes_q != '0))
   `CV_COVER(cp_reset_with_records, sup_reset_rise && ranked_any_q)
 
   // REGISTERS AND EVENT LOG
