@@ -453,29 +453,41 @@
   end
 
   task automatic test_irq_checkpoint();
+    int unsigned begun;
     int unsigned issued;
     int unsigned delay;
+    int unsigned write_cycles;
+    int unsigned first_edge;
     int unsigned edge_at[SYS_IRQ_W];
     start_system(3'b111);
     repeat (1500) @(negedge clk);
+    begun = cycle;
     request_sequence(SEQ_CMD_CHECKPOINT_BIT);
     issued = cycle;
+    write_cycles = issued - begun;
     wait_sequences(1, 60_000);
     delay = seq_last_halt - issued;
     $display("INFO halt at lane-relative %0d, %0d cycles after the command", seq_last_halt, delay);
 
+    // The command is written so that the halt is expected 12 cycles after the first edge, which
+    // may be before the command itself.
     repeat (1500) @(negedge clk);
     irq_record_on = 1'b1;
-    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
-    issued = cycle;
-    for (int line = 0; line < SYS_IRQ_W; line++) begin
-      edge_at[line] = issued + delay + line - 12;
-      while (cycle < edge_at[line]) @(negedge clk);
-      edge_at[line] = cycle;
-      sys_irq_i[line] = 1'b1;
-      @(negedge clk);
-      sys_irq_i[line] = 1'b0;
-    end
+    first_edge = cycle + 20;
+    fork
+      begin
+        while (cycle < first_edge + 12 - delay - write_cycles) @(negedge clk);
+        request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+      end
+      for (int line = 0; line < SYS_IRQ_W; line++) begin
+        edge_at[line] = first_edge + line;
+        while (cycle < edge_at[line]) @(negedge clk);
+        edge_at[line] = cycle;
+        sys_irq_i[line] = 1'b1;
+        @(negedge clk);
+        sys_irq_i[line] = 1'b0;
+      end
+    join
     wait_sequences(1, 60_000);
     repeat (100) @(negedge clk);
     irq_record_on = 1'b0;
@@ -487,13 +499,20 @@
         expect_equal($sformatf("lane %0d line %0d pulse against lane 0 (lane-relative)", lane,
                                line), 64'(irq_lane_cycle[lane][line][0]),
                      64'(irq_lane_cycle[0][line].size() != 0 ? irq_lane_cycle[0][line][0] : 0));
-        expect_true($sformatf("lane %0d line %0d pulse at c + 4 before the halt or at R + 1",
-                              lane, line),
-                    (irq_lane_cycle[lane][line][0] == edge_at[line] + 4 &&
-                     edge_at[line] + 4 < seq_last_halt) ||
-                    irq_lane_cycle[lane][line][0] == seq_last_restart + 1);
+        // An edge due no later than the halt is delivered when due, a later one at R + 1
+        if (edge_at[line] + 4 <= seq_last_halt)
+          expect_equal($sformatf("lane %0d line %0d pulse at c + 4 = %0d, halt at %0d", lane,
+                                 line, edge_at[line] + 4, seq_last_halt),
+                       64'(irq_lane_cycle[lane][line][0]), 64'(edge_at[line] + 4));
+        else
+          expect_equal($sformatf("lane %0d line %0d pulse at R + 1, c + 4 = %0d after the halt",
+                                 lane, line, edge_at[line] + 4),
+                       64'(irq_lane_cycle[lane][line][0]), 64'(seq_last_restart + 1));
       end
     end
+    for (int line = 0; line < SYS_IRQ_W; line++)
+      if (edge_at[line] + 4 == seq_last_halt)
+        $display("INFO line %0d due at the halt, lane-relative %0d", line, seq_last_halt);
     finish_traffic(3'b111);
     expect_lockstep(3'b111);
     expect_clean_counters();
@@ -805,6 +824,45 @@
       expect_equal("read after the drain returns the held write", 64'(device_d_reads[1]), 1);
     end
     expect_single_release();
+  endtask
+
+  // HB-9: a direct write of ID 5 waits for its B when lane 2 retires, and the next write of ID 5
+  // is held with a posted OKAY. The lanes get that OKAY only after the older B.
+  int unsigned lane_b_id5[LANES];
+
+  initial for (int lane = 0; lane < LANES; lane++) lane_b_id5[lane] = 0;
+
+  always @(posedge clk)
+    for (int lane = 0; lane < LANES; lane++)
+      if (lane_bvalid_o[lane] && lane_bid_o[lane] == 4'd5)
+        lane_b_id5[lane] <= lane_b_id5[lane] + 1;
+
+  task automatic test_posted_okay_waits();
+    script_op(0, OP_DELAY, 0, 0, 0, 0, 16'd600);
+    script_op(1, OP_DEV_STORE, 4'd5, DEVICE_D, 0, 3'd3, 0);
+    script_op(2, OP_DELAY, 0, 0, 0, 0, 16'd300);
+    script_op(3, OP_DEV_STORE, 4'd5, DEVICE_D + 48'h40, 0, 3'd3, 0);
+    script_op(4, OP_FENCE, 0, 0, 0, 0, 0);
+    u_fabric.add_b_hold_range(DEVICE_D, DEVICE_D + 48'hf);
+    start_system(3'b111);
+    while (u_fabric.held_b_count() != 1) @(negedge clk);
+    retire_lanes(3'b011);
+    wait_retired(3'b011, 4, 20_000);
+    repeat (300) @(negedge clk);
+    for (int lane = 0; lane < 2; lane++)
+      expect_equal($sformatf("lane %0d B responses of ID 5 while the older B is held", lane),
+                   64'(lane_b_id5[lane]), 0);
+    u_fabric.clear_b_hold_ranges();
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    wait_sequences(1, 60_000);
+    wait_held_drained(20_000);
+    wait_done(3'b011, 200);
+    for (int lane = 0; lane < 2; lane++)
+      expect_equal($sformatf("lane %0d B responses of ID 5", lane), 64'(lane_b_id5[lane]), 2);
+    expect_single_release();
+    expect_equal("device writes out of program order", 64'(order_errors), 0);
+    for (int lane = 0; lane < 2; lane++)
+      expect_equal($sformatf("lane %0d stray responses", lane), 64'(lane_strays(lane)), 0);
   endtask
 
   // Return from DMR to TMR: D is written once in DMR mode and once after the return. The held
@@ -1611,6 +1669,10 @@
       "dr11_rollback_draining": begin
         profile = PROFILE_SCRIPT;
         test_rollback_while_draining();
+      end
+      "posted_okay_waits": begin
+        profile = PROFILE_SCRIPT;
+        test_posted_okay_waits();
       end
       "dr13_posted_okay": begin
         profile = PROFILE_SCRIPT;

@@ -22,6 +22,20 @@
   endtask
 
 
+  // Twelve device reads with no fence, more than the AR queue and the port hold together
+  task automatic load_queue_full_script();
+    script_op(0, OP_DELAY, 0, 0, 0, 0, 16'd600);
+    for (int unsigned op = 0; op < 12; op++)
+      script_op(1 + op, OP_DEV_LOAD, 4'(op), DEV_BASE + 48'h600 + 48'(op * 8), 0, 3'd3, 0);
+    script_op(13, OP_FENCE, 0, 0, 0, 0, 0);
+  endtask
+
+  function automatic logic device_queue_full();
+    return u_dut.route.ar_queued == DEVICE_COUNT_W'(DEVICE_QUEUE_DEPTH) ||
+        u_dut.route.aw_queued == DEVICE_COUNT_W'(DEVICE_QUEUE_DEPTH) ||
+        u_dut.route.w_queued == DEVICE_COUNT_W'(DEVICE_QUEUE_DEPTH);
+  endfunction
+
   task automatic test_supervisor_mid_traffic(input int unsigned variant);
     logic [APB_DATA_W-1:0] value;
     start_system(3'b111);
@@ -38,11 +52,19 @@
         // Mid-read with a slow device: reads are open at the egress port
         wait (egress_ar_count >= 20);
       end
-      default: begin
+      3: begin
         // AWVALID presented with AWREADY low
         fabric_freeze = 3'b001;
         wait (m_awvalid_o);
         repeat (3) @(negedge clk);
+      end
+      default: begin
+        // AR frozen until the device AR queue holds 8 voted beats
+        int unsigned start;
+        fabric_freeze = 3'b100;
+        start = cycle;
+        while (cycle < start + 20_000 && !device_queue_full()) @(negedge clk);
+        expect_true("a device queue full before the reset", device_queue_full());
       end
     endcase
     lanetime_enable = 1'b0;
@@ -243,6 +265,11 @@
       "reset_sup_awstall": begin
         profile = PROFILE_DEVICE;
         test_supervisor_mid_traffic(3);
+      end
+      "reset_sup_queue_full": begin
+        profile = PROFILE_SCRIPT;
+        load_queue_full_script();
+        test_supervisor_mid_traffic(4);
       end
       "reset_sup_after_por": test_sup_after_por();
       "reset_sup_stray": begin

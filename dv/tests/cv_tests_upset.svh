@@ -174,6 +174,41 @@
     expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
+  // One check bit of the W beat at the head of lane 1's W FIFO is flipped, so its copy differs
+  // from the others in check bits only. Lanes 0 and 2 outvote it and lane 1 is named.
+  task automatic test_w_check_bit_upset();
+    logic [APB_DATA_W-1:0] value;
+    int unsigned start;
+    int unsigned head;
+    logic flipped;
+    start_system(3'b111);
+    checked_lanes[1] = 1'b0;
+    repeat (300 + seed % 200) @(negedge clk);
+    start = cycle;
+    flipped = 1'b0;
+    while (!flipped && cycle < start + 20_000) begin
+      @(negedge clk);
+      if (u_dut.g_ingress[1].u_ingress.u_w_fifo.count_q != '0) begin
+        u_scoreboard.lane_upset(1);
+        head = int'(u_dut.g_ingress[1].u_ingress.u_w_fifo.read_ptr_q);
+        u_dut.g_ingress[1].u_ingress.u_w_fifo.slot_q[head][$bits(axi_w_t)-1-seed%ECC_CHECK_W] =
+            !u_dut.g_ingress[1].u_ingress.u_w_fifo.slot_q[head][$bits(axi_w_t)-1-seed%ECC_CHECK_W];
+        flipped = 1'b1;
+      end
+    end
+    expect_true("a W beat waited in lane 1's FIFO", flipped);
+    finish_traffic(3'b111);
+    reg_read(REG_CNT_ODD_LANE1, value);
+    expect_true("CNT_ODD_LANE1 names the upset lane", value != 0);
+    reg_expect("CNT_ODD_LANE0", REG_CNT_ODD_LANE0, 0);
+    reg_expect("CNT_ODD_LANE2", REG_CNT_ODD_LANE2, 0);
+    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
+    reg_read(REG_STATUS, value);
+    expect_true("no HOLD", !value[STATUS_HOLD_BIT]);
+    expect_lockstep(3'b111);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
   // One copy of the ID, response and last bits of a buffered egress R beat or B response is
   // flipped while the entry holds a response. +upset_copy=N pins the copy, and +egress_buffer=r
   // or +egress_buffer=b flips in that buffer only.
@@ -714,6 +749,10 @@
       "tmr_copy_upset": test_tmr_copy_upset();
       "egress_buffer_upset": test_egress_buffer_upset();
       "fifo_pointer_upset": test_fifo_pointer_upset();
+      "w_check_bit_upset": begin
+        insn_limit = 2000;
+        test_w_check_bit_upset();
+      end
       "device_queue_upset": begin
         profile = PROFILE_DEVICE;
         test_device_queue_upset();
