@@ -397,7 +397,9 @@ Request path
    * - RQ-11
      - Two copies agree when both have no beat or every payload bit is equal, W check bits
        included.
-     - voter checker; ``upset_w_l0`` 34 to ``upset_w_l2`` 36 (one data bit)
+     - voter checker; ``upset_w_l0`` 34 to ``upset_w_l2`` 36 (one data bit);
+       ``w_check_bit_upset`` 116 (one check bit of the W beat at the head of lane 1's W FIFO, lane
+       1 named and no HOLD)
      - pass
      - ``cp_vote_check_bits_only`` (copies differ only in check bits)
    * - RQ-12
@@ -475,7 +477,7 @@ Request path
        agreed on.
      - ``odd_ar_drop_address`` 412 (lane 2 drops a device AR)
      - pass
-     - ``cp_vote_majority_no_beat``
+     - ``cp_vote_odd_lane`` (AR, lane 2)
    * - RQ-23
      - With the egress port frozen a channel takes at most 8 beats in front of the egress release
        stage and the 2 beats of the port, and the traffic finishes once the port moves again.
@@ -553,8 +555,9 @@ Response and interrupt path
      - ``cp_irq_line_15``
    * - RP-8
      - Several edges of one line before its delivery make one pulse.
-     - not covered
-     - not covered
+     - scoreboard (interrupt pulses against the model) in every run; ``irq_halted`` 63 (line 2
+       rises twice while the lanes are halted and arrives once, at R + 1)
+     - pass
      - ``cp_irq_edges_merged``
    * - RP-9
      - ``sys_irq_i`` is synchronized in three copies, so one upset neither makes nor loses an
@@ -567,8 +570,9 @@ Response and interrupt path
    * - RP-10
      - Around a halt, an edge with d no later than H is delivered at d, a later one at the later
        of d and R + 1, and pending edges are delivered together.
-     - ``irq_checkpoint_skew`` 251 to 253 (edges from 8 cycles before to 6 after the halt);
-       ``irq_halted`` 63
+     - ``irq_checkpoint_skew`` 251 to 253 (edges from 8 cycles before to 6 after the halt, the
+       command written so that the halt falls where the first checkpoint put it; line 8 is due
+       exactly at the halt and arrives then); ``irq_halted`` 63
      - pass
      - ``cp_irq_d_equals_h``, ``cp_irq_pending_several``
    * - RP-11
@@ -623,7 +627,9 @@ Shared SRAM
      - ``cp_partial_on_ue``, ``cp_full_write_on_ue``
    * - SM-5
      - Exclusive accesses get OKAY.
-     - SRAM random tests (one access in 16 is exclusive)
+     - SRAM random tests (one access in 16 is exclusive); ``burst_kinds`` 141 (an exclusive SRAM
+       write and read in each of four rounds, the lane models fail any answer but OKAY, and the
+       read returns the written data)
      - pass
      - ``cp_exclusive``
    * - SM-6
@@ -635,7 +641,9 @@ Shared SRAM
      - ``cp_system_area_write``
    * - SM-7
      - INCR, WRAP and FIXED bursts up to 256 beats and narrow transfers.
-     - SRAM ``random_traffic``, ``random_backpressure``
+     - SRAM ``random_traffic``, ``random_backpressure``; ``burst_kinds`` 141 (FIXED writes of 1 and
+       16 beats and WRAP reads of 2 and 16 beats from the lanes, every beat read back against the
+       lane models' memory image and compared with the model)
      - pass
      - ``cp_burst_kind_len`` (each kind at 1 and at its longest length), ``cp_narrow_size``
    * - SM-8
@@ -1257,7 +1265,9 @@ DMR hold buffer and the order on the egress port
    * - HB-9
      - A posted OKAY waits while an older device write of its ID, released before the
        retirement, waits for its B.
-     - hold ``retire_mid_burst`` 18 and 19
+     - hold ``retire_mid_burst`` 18 and 19; ``posted_okay_waits`` 278 (a direct write of ID 5
+       keeps its B through the retirement of lane 2, and the voting lanes see no B of ID 5 until
+       it is let go, then both)
      - pass
      - ``cp_posted_okay_waits``
    * - HB-10
@@ -1367,8 +1377,10 @@ Resets
    * - RS-6
      - Voted beats in the device queues are dropped, and no W beat of a device burst passes
        toward the port before its AW.
-     - router and egress checkers during the supervisor tests
-     - checker
+     - router and egress checkers during the supervisor tests; ``reset_sup_queue_full`` 79 (AR
+       frozen until the device AR queue holds 8 voted reads, then a supervisor reset, and every
+       egress beat after it matches the model)
+     - partial (the W order only by the checkers)
      - ``cp_sup_reset_queue_full``
    * - RS-7
      - The reset synchronizers and the filter are held in three copies, so one upset flop resets
@@ -2541,7 +2553,7 @@ Cover points
 ~~~~~~~~~~~~
 
 The cover-point column of the tables above names 164 cover points, counting a case named on its
-own (such as ``cp_irq_line_15``) as a name. 121 of them are written, as 222 points, because the
+own (such as ``cp_irq_line_15``) as a name. 142 of them are written, as 247 points, because the
 per-lane, per-channel, per-kind and per-value names are split into one point per case (for example
 ``cp_vote_odd_lane_w_l1`` or ``cp_record_code_strike``). The results table above counts the 128
 points that were written at the time of that run.
@@ -2556,13 +2568,17 @@ for these points (``reg_write_corners`` 78, ``rollback_in_checkpoint`` 265,
 the SRAM controller, and the other 22 (the twelve above and ten added since) on the current RTL.
 The runs were made while the points were being written, so some ran on a build that held fewer
 points, and a point whose definition changed counts only from runs of its final form. Every run
-passed, and 198 of the 222 points were hit in at least one of them. The 24 that were not are the
-following.
+passed, and 198 of the 222 points were hit in at least one of them.
+
+The 26 points of the request, response, interrupt and hold-buffer paths sit in
+``dv/checkers/cv_cover_points_axi.sv``, with ``cp_sup_reset_stray_other_id`` moved there. We
+counted them on the counting top-level build over the first seeds of 23 test names, four of them
+added for these points (``burst_kinds`` 141, ``w_check_bit_upset`` 116, ``reset_sup_queue_full``
+79 and ``posted_okay_waits`` 278), together with the burst, exclusive and queue points of the
+other file. Every run passed, and 25 of the 26 points were hit. The points that no such run hit
+are the following.
 
 - Listed as unreachable: ``cp_counter_saturate`` (see Exclusions).
-- Stimulus that no top-level test gives. The lane models issue no exclusive access and no FIXED
-  burst, and WRAP only for 4-beat line fills, so ``cp_exclusive`` and the FIXED 1 and 16 and WRAP
-  2 and 16 cases of ``cp_burst_kind_len`` need a change of the lane model.
 - Rules the tables list as not covered or partial: ``cp_request_during_sequence``,
   ``cp_request_during_rollback``, ``cp_hold_in_checkpoint``, ``cp_drain_timeout``,
   ``cp_restart_wait_timeout``, ``cp_slot_ue``, ``cp_state_too_few``,
@@ -2570,9 +2586,12 @@ following.
   ``cp_irq_clear_with_event`` and ``cp_handoff_in_replay``.
 - Cases that no top-level test reaches although the rule is covered otherwise:
   ``cp_read_ue_in_burst``, ``cp_grant_first_cycle_after_flush``,
-  ``cp_handoff_not_ready`` (reached in the undo bench, which binds no cover points),
-  ``cp_sup_reset_queue_full``, ``cp_sup_reset_stray_other_id`` and
-  ``cp_access_first_cycle_b_sup``.
+  ``cp_handoff_not_ready`` (reached in the undo bench, which binds no cover points) and
+  ``cp_access_first_cycle_b_sup``. A supervisor reset does not reset the egress B channel, so a
+  B arrives in the first cycle after it only with cycle-exact timing.
+- ``cp_direct_waits_held``. Every restart into TMR mode waits for committed held writes, so a
+  direct write meets them only after a supervisor reset in DMR mode, and no test has that case
+  yet. The hold bench reaches it (``tmr_after_commit`` 20).
 
 Until each of them is hit, written out of the plan with its reason or listed as unreachable,
 ``make coverage`` fails.
@@ -2602,27 +2621,51 @@ narrower or wider than the rule as follows.
   writes, because committed writes must drain before any discard.
 - ``cp_trigger_rollback_watchdog`` is the sequencer's rollback request for a fault that names no
   lane, taken only without HOLD, because that request also rises in runs that hold.
+- ``cp_latency_idle`` (one point per S) and ``cp_w_grant_at_t_s_2`` time a device AR or AW, or
+  any AW, from lane 0's handshake. The idle case needs a beat presented on an egress channel that
+  showed nothing in the cycle before. ``cp_latency_behind_stall`` is an AR or AW presented in the
+  cycle after a beat that waited at least one cycle was accepted.
+- ``cp_latency_exception_held`` is the first presentation of an AW with egress ID bit 4, and
+  ``cp_held_aw_ahead_of_w`` such an AW accepted while an earlier burst still owes W beats.
+- ``cp_w_grant_after_aw_stall`` is the W grant rising in the cycle after a device AW was passed
+  to the egress port, with the egress AW channel stalled two cycles before. It does not tell
+  whether that AW waited for the stall.
+- ``cp_vote_majority_no_beat`` is exactly one lane handing over a beat at one lane-relative cycle
+  in TMR, read from the lane ports with the loaded offsets. ``cp_vote_check_bits_only`` is two
+  lanes whose W heads leave together with equal data, strobes and last and different check bits.
+- ``cp_order_table_16`` counts voted reads and writes from their order entry to their last R
+  beat or B issued to the lanes, cleared by a supervisor reset. ``cp_same_id_sram_then_device``
+  is a device entry taken for an ID whose older open entries include an SRAM one, for reads or
+  writes. ``cp_device_beat_beside_sram`` takes the destination from the majority address of the
+  voted AR or AW.
+- ``cp_r_contest`` is split by winner and counts an egress R beat that waits for its ID's order as
+  ready. ``cp_b_two_ready`` is an SRAM and an egress B valid in one cycle.
+- ``cp_irq_edges_merged`` is a second rising edge of a line while lane 0 has not had the pulse of
+  the first, within 3 cycles of it or while lane 0's halt is high. ``cp_irq_d_equals_h`` is a
+  pulse in the cycle in which halt rises, at lane 0. ``cp_irq_sync_upset`` is the outputs of the
+  three ``sys_irq_i`` synchronizer copies differing.
+- ``cp_held_waits_direct_b`` is the B of the last open direct write taken while committed held
+  writes are not drained, ``cp_direct_waits_held`` a direct AW reaching the hold buffer in TMR
+  mode while they are not drained, and ``cp_posted_okay_waits`` a write taken into the hold
+  buffer while a direct write of its ID is open on the egress port.
+- ``cp_sup_reset_stray_other_id`` is a ``STRAY_RSP`` record during a supervisor reset or the
+  drain after it, while another egress ID is owed, from per-ID counts at the egress port.
 
 The names that are not written need state that the top-level ports, event records and status do
 not show, or cycle arithmetic that the scoreboard holds. They are listed here by what they need.
 
-- The internal queues, counts and arbitration of one unit: ``cp_order_table_16``,
-  ``cp_vote_check_bits_only``, ``cp_vote_majority_no_beat``, ``cp_r_contest``,
-  ``cp_r_buffer_pass``, ``cp_b_two_ready``, ``cp_outbound_r_corrected``,
-  ``cp_held_aw_ahead_of_w``, ``cp_held_waits_direct_b``, ``cp_direct_waits_held``,
-  ``cp_posted_okay_waits``, ``cp_held_beat_ue``, ``cp_patrol_overdue``, ``cp_patrol_same_row``,
+- The internal queues, counts and arbitration of one unit: ``cp_outbound_r_corrected`` (the
+  correction inside each lane's outbound register), ``cp_held_beat_ue``, ``cp_patrol_overdue``,
+  ``cp_patrol_same_row``,
   ``cp_patrol_wrap``, ``cp_idle_with_patrol``, ``cp_bank_conflict``,
   ``cp_same_row_back_to_back``, ``cp_writeback_dropped``, ``cp_read_write_overlap``,
   ``cp_partial_on_ue``, ``cp_full_write_on_ue``, ``cp_handoff_two_banks``,
   ``cp_replay_behind_lane_write``, ``cp_row_logged_twice``, ``cp_wrap_reenters_row``,
   ``cp_zero_strobe_row``, ``cp_log_old_ue``, ``cp_log_events_same_cycle`` and ``cp_replay_ce``.
-- Cycle arithmetic against t, S, A or R: ``cp_latency_idle``, ``cp_latency_behind_stall``,
-  ``cp_latency_exception_held``, ``cp_device_beat_beside_sram``, ``cp_grant_r_plus_2``,
-  ``cp_w_grant_at_t_s_2``, ``cp_w_grant_after_aw_stall``, ``cp_irq_d_equals_h`` and
-  ``cp_irq_edges_merged``.
-- Reads followed by ID across destinations: ``cp_same_id_sram_then_device``.
-- An upset placed by the testbench: ``cp_irq_sync_upset``, ``cp_sup_filter_upset`` and
-  ``cp_classify_upset_site``.
+- An upset placed by the testbench: ``cp_sup_filter_upset`` (the filter copies show at no port
+  or interface, and no test upsets them) and ``cp_classify_upset_site`` (the classification
+  upsets sit in the lane models and the testbench, and the classification runs only on the build
+  without counters).
 
 Mutants
 -------
