@@ -395,7 +395,9 @@ module cv_cover_points_axi
   end
 
   // ALIGNED LANE HANDSHAKES
-  // Each lane's handshake of lane-relative t is delayed to common cycle t + S.
+  // Each lane's handshake of lane-relative t is delayed to common cycle t + S. A reset is entered
+  // in one absolute cycle, so a lane with a small offset may take a beat that the others never
+  // see, and such a beat is dropped unvoted. The lone beat therefore counts outside a reset only.
   logic [LANES-1:0][MAX_OFFSET:0][2:0] beat_age_q;
   logic [LANES-1:0][2:0] aligned;
 
@@ -427,7 +429,8 @@ module cv_cover_points_axi
   always_comb begin
     lone_beat = 1'b0;
     for (int unsigned channel = 0; channel < LANES; channel++) begin
-      lone_beat |= vote_mask == '1 && !dmr && skew >= offset[0] && skew >= offset[1] &&
+      lone_beat |= vote_mask == '1 && !dmr && !supervisor_reset && skew >= offset[0] &&
+          skew >= offset[1] &&
           skew >= offset[2] &&
           $countones({aligned[2][channel], aligned[1][channel], aligned[0][channel]}) == 1;
     end
