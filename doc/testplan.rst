@@ -1397,7 +1397,9 @@ Resets
        in the first cycle after the reset, which the fall of lane 0's reset confirms, completes in
        the next cycle; after ``rst_ni``, ``m_rready_o`` is low in the last reset cycle and high in
        the first one after); ``reset_por_mid`` 71, ``reset_por_flush`` 291 to 293,
-       ``reset_sup_stray`` 77; APB checker; SRAM ``fill_reset``, ``supervisor_mid_traffic``
+       ``reset_sup_stray`` 77; ``stray_at_reset_end`` 406 (a stray B timed to reach the egress
+       port in the first cycle after a supervisor reset is taken there); APB checker; SRAM
+       ``fill_reset``, ``supervisor_mid_traffic``
      - pass
      - ``cp_access_first_cycle`` (per reset and port)
    * - RS-9
@@ -1421,7 +1423,9 @@ Resets
        every owed response is back.
      - ``stray_per_id`` 404 (ID 1 owed a B, a B for ID 3 arrives; counters, ``LAST_EVENT_INFO``
        for the stray B, the ``RSP_DROPPED`` record of the owed B in the ring, and the egress port
-       are checked)
+       are checked); ``stray_at_reset_end`` 406 (two stray B responses for ID 3 while ID 1 is
+       owed, the second in the first cycle after a second supervisor reset, both recorded in the
+       ring)
      - pass
      - ``cp_sup_reset_stray_other_id``
 
@@ -2572,10 +2576,10 @@ passed, and 198 of the 222 points were hit in at least one of them.
 
 The 26 points of the request, response, interrupt and hold-buffer paths sit in
 ``dv/checkers/cv_cover_points_axi.sv``, with ``cp_sup_reset_stray_other_id`` moved there. We
-counted them on the counting top-level build over the first seeds of 23 test names, four of them
+counted them on the counting top-level build over the first seeds of 24 test names, five of them
 added for these points (``burst_kinds`` 141, ``w_check_bit_upset`` 116, ``reset_sup_queue_full``
-79 and ``posted_okay_waits`` 278), together with the burst, exclusive and queue points of the
-other file. Every run passed, and 25 of the 26 points were hit. The points that no such run hit
+79, ``posted_okay_waits`` 278 and ``stray_at_reset_end`` 406), together with the burst,
+exclusive, queue and first-cycle points of the other file. Every run passed, and 25 of the 26 points were hit. The points that no such run hit
 are the following.
 
 - Listed as unreachable: ``cp_counter_saturate`` (see Exclusions).
@@ -2586,9 +2590,7 @@ are the following.
   ``cp_irq_clear_with_event`` and ``cp_handoff_in_replay``.
 - Cases that no top-level test reaches although the rule is covered otherwise:
   ``cp_read_ue_in_burst``, ``cp_grant_first_cycle_after_flush``,
-  ``cp_handoff_not_ready`` (reached in the undo bench, which binds no cover points) and
-  ``cp_access_first_cycle_b_sup``. A supervisor reset does not reset the egress B channel, so a
-  B arrives in the first cycle after it only with cycle-exact timing.
+  ``cp_handoff_not_ready`` (reached in the undo bench, which binds no cover points).
 - ``cp_direct_waits_held``. Every restart into TMR mode waits for committed held writes, so a
   direct write meets them only after a supervisor reset in DMR mode, and no test has that case
   yet. The hold bench reaches it (``tmr_after_commit`` 20).
@@ -2631,7 +2633,7 @@ narrower or wider than the rule as follows.
   to the egress port, with the egress AW channel stalled two cycles before. It does not tell
   whether that AW waited for the stall.
 - ``cp_vote_majority_no_beat`` is exactly one lane handing over a beat at one lane-relative cycle
-  in TMR, read from the lane ports with the loaded offsets. ``cp_vote_check_bits_only`` is two
+  in TMR outside a supervisor reset, read from the lane ports with the loaded offsets. ``cp_vote_check_bits_only`` is two
   lanes whose W heads leave together with equal data, strobes and last and different check bits.
 - ``cp_order_table_16`` counts voted reads and writes from their order entry to their last R
   beat or B issued to the lanes, cleared by a supervisor reset. ``cp_same_id_sram_then_device``

@@ -355,6 +355,83 @@
   endtask
 
 
+  // STRAY B IN THE FIRST CYCLE AFTER A SUPERVISOR RESET
+  // A supervisor reset does not reset the egress B channel, so the stray B is timed. A first
+  // reset gives the cycles from the request's fall to the first cycle after the reset, and a
+  // stray B sent in the drain after it the cycles from the trigger to the B on the port. A second
+  // stray is then sent to reach the port in the first cycle after a second reset, while ID 1 is
+  // still owed, and is taken and posted as a stray like the first.
+  task automatic send_stray_b();
+    u_fabric.stray_id = STRAY_OTHER_ID;
+    fabric_stray_b = 1'b1;
+    @(negedge clk);
+    fabric_stray_b = 1'b0;
+  endtask
+
+  task automatic test_stray_at_reset_end();
+    int unsigned request_low;
+    int unsigned reset_delay;
+    int unsigned trigger;
+    int unsigned stray_delay;
+    u_fabric.add_b_hold_range(STRAY_OWED_ADDR, STRAY_OWED_ADDR + 48'hf);
+    start_system(3'b111);
+    while (u_fabric.held_b_count() != 1) @(negedge clk);
+    repeat (20) @(negedge clk);
+    lanetime_enable = 1'b0;
+
+    supervisor_reset(12);
+    request_low = cycle;
+    while (u_dut.status.supervisor_reset) @(negedge clk);
+    reset_delay = cycle - request_low;
+    wait (lane_reset_o[0]);
+    wait (!lane_reset_o[0]);
+    @(negedge clk);
+    trigger = cycle;
+    send_stray_b();
+    while (!(m_bvalid_i && stray_b_shown)) @(negedge clk);
+    stray_delay = cycle - trigger;
+    expect_true("stray B taken", m_bready_o);
+    $display("INFO reset ends %0d cycles after the request falls, a stray B shows %0d after",
+             reset_delay, stray_delay);
+    expect_true("stray B can be sent before the reset ends", stray_delay <= reset_delay);
+    repeat (20) @(negedge clk);
+
+    supervisor_reset(12);
+    request_low = cycle;
+    fork
+      begin
+        while (cycle < request_low + reset_delay - stray_delay) @(negedge clk);
+        send_stray_b();
+      end
+      while (u_dut.status.supervisor_reset) @(negedge clk);
+    join
+    expect_equal("first cycle after the second reset", 64'(cycle), 64'(request_low + reset_delay));
+    expect_true("stray B on the port in the first cycle after the reset",
+                m_bvalid_i && stray_b_shown);
+    expect_true("stray B taken in the first cycle after the reset", m_bready_o);
+    wait (lane_reset_o[0]);
+    wait (!lane_reset_o[0]);
+    repeat (4) @(negedge clk);
+    // The second reset cleared the count of the first stray, and the ring keeps both records
+    reg_expect("CNT_RSP_DROPPED after the second stray B", REG_CNT_RSP_DROPPED, 1);
+    expect_ring_event("after the two stray B responses", EVT_STRAY_RSP, 2);
+
+    // The owed B comes back and is dropped once the lanes run again
+    lanetime_enable = 1'b1;
+    restart_checked = 1'b0;
+    reg_write(REG_LANE_OFFSET, 32'(lane_offset));
+    wait_running(3'b111);
+    u_fabric.clear_b_hold_ranges();
+    wait (m_bvalid_i && m_bready_o && !stray_b_shown && m_bid_i == STRAY_OWED_ID);
+    finish_traffic(3'b111);
+    for (int lane = 0; lane < LANES; lane++)
+      expect_equal($sformatf("lane %0d stray responses", lane), 64'(lane_strays(lane)), 0);
+    reg_expect("CNT_RSP_DROPPED at the end", REG_CNT_RSP_DROPPED, 2);
+    reg_expect("CNT_NO_MAJORITY", REG_CNT_NO_MAJORITY, 0);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+
   // ODD-LANE EVENT ADDRESSES
   // Four device bursts of four beats. One W beat of lane 1 inside the third burst is flipped, and
   // the event must carry the start address of that burst.
@@ -1043,6 +1120,11 @@
         profile = PROFILE_SCRIPT;
         load_stray_script();
         test_stray_per_id();
+      end
+      "stray_at_reset_end": begin
+        profile = PROFILE_SCRIPT;
+        load_stray_script();
+        test_stray_at_reset_end();
       end
       "odd_w_address": begin
         profile = PROFILE_SCRIPT;
