@@ -907,7 +907,9 @@ Triggers and the checkpoint sequence
      - none
    * - CK-18
      - A restart into TMR mode waits until every committed held write is sent and answered.
-     - ``dmr_to_tmr_drain`` 262, ``dmr_to_tmr_register`` 276; hold ``tmr_after_commit`` 20,
+     - ``dmr_to_tmr_drain`` 262, ``dmr_to_tmr_register`` 276; ``sup_reset_restart_waits`` 268 (a
+       committed held write's B is held for 4,000 cycles after a supervisor reset in DMR mode, and
+       no lane runs or hands over a write until it is answered); hold ``tmr_after_commit`` 20,
        ``sup_reset_tmr`` 17
      - pass
      - ``cp_tmr_restart_waits``
@@ -1282,9 +1284,12 @@ DMR hold buffer and the order on the egress port
      - A held write leaves only when no direct device write waits for its B, and in TMR a direct
        write passes only when no committed or released held write waits.
      - hold ``retire_mid_burst`` 18 and 19, ``tmr_after_commit`` 20; ``held_write_after_retire``
-       261
+       261. The TMR half is reached in the hold bench only. At the top level every restart into
+       TMR mode, the one after a supervisor reset included, waits until every committed or
+       released held write is answered (see CK-18), so no direct write meets one, and the plan
+       names no cover point for it.
      - pass
-     - ``cp_held_waits_direct_b``, ``cp_direct_waits_held``
+     - ``cp_held_waits_direct_b``
    * - HB-12
      - A supervisor reset discards uncommitted held writes and their owed OKAYs. Committed writes
        and their drain are reset only by ``rst_ni``, a cut held write keeps sending its beats,
@@ -2556,8 +2561,8 @@ Every other RTL file reaches 100% of its lines and branches. The files below mis
 Cover points
 ~~~~~~~~~~~~
 
-The cover-point column of the tables above names 164 cover points, counting a case named on its
-own (such as ``cp_irq_line_15``) as a name. 142 of them are written, as 247 points, because the
+The cover-point column of the tables above names 163 cover points, counting a case named on its
+own (such as ``cp_irq_line_15``) as a name. 141 of them are written, as 246 points, because the
 per-lane, per-channel, per-kind and per-value names are split into one point per case (for example
 ``cp_vote_odd_lane_w_l1`` or ``cp_record_code_strike``). The results table above counts the 128
 points that were written at the time of that run.
@@ -2574,13 +2579,13 @@ The runs were made while the points were being written, so some ran on a build t
 points, and a point whose definition changed counts only from runs of its final form. Every run
 passed, and 198 of the 222 points were hit in at least one of them.
 
-The 26 points of the request, response, interrupt and hold-buffer paths sit in
+The 25 points of the request, response, interrupt and hold-buffer paths sit in
 ``dv/checkers/cv_cover_points_axi.sv``, with ``cp_sup_reset_stray_other_id`` moved there. We
 counted them on the counting top-level build over the first seeds of 24 test names, five of them
 added for these points (``burst_kinds`` 141, ``w_check_bit_upset`` 116, ``reset_sup_queue_full``
 79, ``posted_okay_waits`` 278 and ``stray_at_reset_end`` 406), together with the burst,
-exclusive, queue and first-cycle points of the other file. Every run passed, and 25 of the 26 points were hit. The points that no such run hit
-are the following.
+exclusive, queue and first-cycle points of the other file. Every run passed, and all 25 points
+were hit. The points of both files that no run hit are the following.
 
 - Listed as unreachable: ``cp_counter_saturate`` (see Exclusions).
 - Rules the tables list as not covered or partial: ``cp_request_during_sequence``,
@@ -2591,9 +2596,6 @@ are the following.
 - Cases that no top-level test reaches although the rule is covered otherwise:
   ``cp_read_ue_in_burst``, ``cp_grant_first_cycle_after_flush``,
   ``cp_handoff_not_ready`` (reached in the undo bench, which binds no cover points).
-- ``cp_direct_waits_held``. Every restart into TMR mode waits for committed held writes, so a
-  direct write meets them only after a supervisor reset in DMR mode, and no test has that case
-  yet. The hold bench reaches it (``tmr_after_commit`` 20).
 
 Until each of them is hit, written out of the plan with its reason or listed as unreachable,
 ``make coverage`` fails.
@@ -2647,9 +2649,8 @@ narrower or wider than the rule as follows.
   pulse in the cycle in which halt rises, at lane 0. ``cp_irq_sync_upset`` is the outputs of the
   three ``sys_irq_i`` synchronizer copies differing.
 - ``cp_held_waits_direct_b`` is the B of the last open direct write taken while committed held
-  writes are not drained, ``cp_direct_waits_held`` a direct AW reaching the hold buffer in TMR
-  mode while they are not drained, and ``cp_posted_okay_waits`` a write taken into the hold
-  buffer while a direct write of its ID is open on the egress port.
+  writes are not drained, and ``cp_posted_okay_waits`` a write taken into the hold buffer while a
+  direct write of its ID is open on the egress port.
 - ``cp_sup_reset_stray_other_id`` is a ``STRAY_RSP`` record during a supervisor reset or the
   drain after it, while another egress ID is owed, from per-ID counts at the egress port.
 

@@ -537,8 +537,6 @@ module cv_cover_points_axi
   `CV_COVER(cp_held_aw_ahead_of_w, m_awvalid && m_awready && m_awid[EGRESS_ID_W-1] &&
       w_owed_q > 0)
   `CV_COVER(cp_held_waits_direct_b, direct_b_last && !hold_drained && held_writes != '0)
-  // A direct AW reaches the hold buffer while committed held writes are still owed.
-  `CV_COVER(cp_direct_waits_held, !dmr && device_aw_valid && !hold_drained)
   `CV_COVER(cp_posted_okay_waits, dmr && device_aw_valid && device_aw_ready &&
       direct_by_id_q[majority_id(device_aw_copy)] != '0)
 endmodule

@@ -700,8 +700,13 @@
   // once and its B is taken without a dropped or stray response.
   // B is held off only from the state step on. Held off before, the early-released write keeps
   // its slot, the new write is never placed and the lanes cannot halt for the checkpoint.
-  task automatic test_supervisor_reset_keeps_held();
+  // With hold_cycles beyond the boot checkpoint, the restart into TMR mode after the reset must
+  // wait for the committed held write's B, so no lane runs or hands over a write meanwhile.
+  task automatic test_supervisor_reset_keeps_held(input int unsigned hold_cycles);
     logic [APB_DATA_W-1:0] value;
+    int unsigned voted_before;
+    int unsigned lane_writes;
+    int unsigned lanes_running;
     load_device_script(600, HOLD_WRITES + 1, 30000, 0);
     start_system(3'b111);
     retire_lanes(3'b110);
@@ -723,7 +728,21 @@
     lanetime_enable = 1'b1;
     restart_checked = 1'b0;
     reg_write(REG_LANE_OFFSET, 32'(lane_offset));
-    repeat (1000) @(negedge clk);
+    voted_before = voted_aw_seen;
+    lane_writes = 0;
+    lanes_running = 0;
+    repeat (hold_cycles) begin
+      @(negedge clk);
+      if (lane_awvalid_i[1] && lane_awready_o[1]) lane_writes++;
+      if (lane_halt_o != '1) lanes_running++;
+    end
+    if (hold_cycles > 1000) begin
+      expect_equal("cycles with a lane running while a committed held write waits",
+                   64'(lanes_running), 0);
+      expect_equal("lane writes while a committed held write waits", 64'(lane_writes), 0);
+      expect_equal("direct writes sent while a committed held write waits",
+                   64'(voted_aw_seen - voted_before), 0);
+    end
     fabric_b_hold = 1'b0;
     wait_running(3'b111);
     wait_done(3'b111, 200);
@@ -1663,7 +1682,11 @@
       end
       "supervisor_reset_keeps_held": begin
         profile = PROFILE_SCRIPT;
-        test_supervisor_reset_keeps_held();
+        test_supervisor_reset_keeps_held(1000);
+      end
+      "sup_reset_restart_waits": begin
+        profile = PROFILE_SCRIPT;
+        test_supervisor_reset_keeps_held(4000);
       end
       "dr2_cold_cache": test_cold_cache();
       "dr11_rollback_draining": begin
