@@ -100,9 +100,9 @@ The status column uses five words.
 
 Top-level statuses come from the last full top-level run and the last run of the 32 KiB list
 before the undo-log marks and the SRAM queue checks. Tests added or changed since, and the added
-second and third seeds, come from their own runs on the bench without counters. ``make test``
-runs the first seed of each name in the top-level, 32 KiB and SRAM lists, and ``make regress`` runs
-every seed.
+second and third seeds, come from their own runs on the bench without counters or the counting
+bench. ``make test`` runs the first seed of each name in the top-level, 32 KiB and SRAM lists, and
+``make regress`` runs every seed.
 Unit statuses are from runs of the hold, undo, SRAM, voter, router queue, event log, register
 file, watchdog and lane model benches, all of which passed. SRAM
 ``patrol_pass`` runs on the 1 MiB build and the other SRAM tests on the 64 KiB build.
