@@ -125,9 +125,9 @@ The status column uses five words.
 
 Top-level statuses come from the last full top-level run and the last run of the 32 KiB list
 before the undo-log marks and the SRAM queue checks. Tests added or changed since, and the added
-second and third seeds, come from their own runs on the bench without counters. ``make test``
-runs the first seed of each name in the top-level, 32 KiB and SRAM lists, and ``make regress`` runs
-every seed.
+second and third seeds, come from their own runs on the bench without counters or the counting
+bench. ``make test`` runs the first seed of each name in the top-level, 32 KiB and SRAM lists, and
+``make regress`` runs every seed.
 Unit statuses are from runs of the hold, undo, SRAM, voter, router queue, event log, register
 file, watchdog and lane model benches, all of which passed. SRAM
 ``patrol_pass`` runs on the 1 MiB build and the other SRAM tests on the 64 KiB build.
@@ -422,7 +422,9 @@ Request path
    * - RQ-11
      - Two copies agree when both have no beat or every payload bit is equal, W check bits
        included.
-     - voter checker; ``upset_w_l0`` 34 to ``upset_w_l2`` 36 (one data bit)
+     - voter checker; ``upset_w_l0`` 34 to ``upset_w_l2`` 36 (one data bit);
+       ``w_check_bit_upset`` 116 (one check bit of the W beat at the head of lane 1's W FIFO, lane
+       1 named and no HOLD)
      - pass
      - ``cp_vote_check_bits_only`` (copies differ only in check bits)
    * - RQ-12
@@ -500,7 +502,7 @@ Request path
        agreed on.
      - ``odd_ar_drop_address`` 412 (lane 2 drops a device AR)
      - pass
-     - ``cp_vote_majority_no_beat``
+     - ``cp_vote_odd_lane`` (AR, lane 2)
    * - RQ-23
      - With the egress port frozen a channel takes at most 8 beats in front of the egress release
        stage and the 2 beats of the port, and the traffic finishes once the port moves again.
@@ -578,8 +580,9 @@ Response and interrupt path
      - ``cp_irq_line_15``
    * - RP-8
      - Several edges of one line before its delivery make one pulse.
-     - not covered
-     - not covered
+     - scoreboard (interrupt pulses against the model) in every run; ``irq_halted`` 63 (line 2
+       rises twice while the lanes are halted and arrives once, at R + 1)
+     - pass
      - ``cp_irq_edges_merged``
    * - RP-9
      - ``sys_irq_i`` is synchronized in three copies, so one upset neither makes nor loses an
@@ -592,8 +595,9 @@ Response and interrupt path
    * - RP-10
      - Around a halt, an edge with d no later than H is delivered at d, a later one at the later
        of d and R + 1, and pending edges are delivered together.
-     - ``irq_checkpoint_skew`` 251 to 253 (edges from 8 cycles before to 6 after the halt);
-       ``irq_halted`` 63
+     - ``irq_checkpoint_skew`` 251 to 253 (edges from 8 cycles before to 6 after the halt, the
+       command written so that the halt falls where the first checkpoint put it; line 8 is due
+       exactly at the halt and arrives then); ``irq_halted`` 63
      - pass
      - ``cp_irq_d_equals_h``, ``cp_irq_pending_several``
    * - RP-11
@@ -652,7 +656,9 @@ Shared SRAM
      - ``cp_partial_on_ue``, ``cp_full_write_on_ue``
    * - SM-5
      - Exclusive accesses get OKAY.
-     - SRAM random tests (one access in 16 is exclusive)
+     - SRAM random tests (one access in 16 is exclusive); ``burst_kinds`` 141 (an exclusive SRAM
+       write and read in each of four rounds, the lane models fail any answer but OKAY, and the
+       read returns the written data)
      - pass
      - ``cp_exclusive``
    * - SM-6
@@ -664,7 +670,9 @@ Shared SRAM
      - ``cp_system_area_write``
    * - SM-7
      - INCR, WRAP and FIXED bursts up to 256 beats and narrow transfers.
-     - SRAM ``random_traffic``, ``random_backpressure``
+     - SRAM ``random_traffic``, ``random_backpressure``; ``burst_kinds`` 141 (FIXED writes of 1 and
+       16 beats and WRAP reads of 2 and 16 beats from the lanes, every beat read back against the
+       lane models' memory image and compared with the model)
      - pass
      - ``cp_burst_kind_len`` (each kind at 1 and at its longest length), ``cp_narrow_size``
    * - SM-8
@@ -937,7 +945,9 @@ Triggers and the checkpoint sequence
      - none
    * - CK-18
      - A restart into TMR mode waits until every committed held write is sent and answered.
-     - ``dmr_to_tmr_drain`` 262, ``dmr_to_tmr_register`` 276; hold ``tmr_after_commit`` 20,
+     - ``dmr_to_tmr_drain`` 262, ``dmr_to_tmr_register`` 276; ``sup_reset_restart_waits`` 268 (a
+       committed held write's B is held for 4,000 cycles after a supervisor reset in DMR mode, and
+       no lane runs or hands over a write until it is answered); hold ``tmr_after_commit`` 20,
        ``sup_reset_tmr`` 17
      - pass
      - ``cp_tmr_restart_waits``
@@ -1313,7 +1323,9 @@ DMR hold buffer and the order on the egress port
    * - HB-9
      - A posted OKAY waits while an older device write of its ID, released before the
        retirement, waits for its B.
-     - hold ``retire_mid_burst`` 18 and 19
+     - hold ``retire_mid_burst`` 18 and 19; ``posted_okay_waits`` 278 (a direct write of ID 5
+       keeps its B through the retirement of lane 2, and the voting lanes see no B of ID 5 until
+       it is let go, then both)
      - pass
      - ``cp_posted_okay_waits``
    * - HB-10
@@ -1328,9 +1340,12 @@ DMR hold buffer and the order on the egress port
      - A held write leaves only when no direct device write waits for its B, and in TMR a direct
        write passes only when no committed or released held write waits.
      - hold ``retire_mid_burst`` 18 and 19, ``tmr_after_commit`` 20; ``held_write_after_retire``
-       261
+       261. The TMR half is reached in the hold bench only. At the top level every restart into
+       TMR mode, the one after a supervisor reset included, waits until every committed or
+       released held write is answered (see CK-18), so no direct write meets one, and the plan
+       names no cover point for it.
      - pass
-     - ``cp_held_waits_direct_b``, ``cp_direct_waits_held``
+     - ``cp_held_waits_direct_b``
    * - HB-12
      - A supervisor reset discards uncommitted held writes and their owed OKAYs. Committed writes
        and their drain are reset only by ``rst_ni``, a cut held write keeps sending its beats,
@@ -1423,8 +1438,10 @@ Resets
    * - RS-6
      - Voted beats in the device queues are dropped, and no W beat of a device burst passes
        toward the port before its AW.
-     - router and egress checkers during the supervisor tests
-     - checker
+     - router and egress checkers during the supervisor tests; ``reset_sup_queue_full`` 79 (AR
+       frozen until the device AR queue holds 8 voted reads, then a supervisor reset, and every
+       egress beat after it matches the model)
+     - partial (the W order only by the checkers)
      - ``cp_sup_reset_queue_full``
    * - RS-7
      - The reset synchronizers and the filter are held in three copies, so one upset flop resets
@@ -1441,7 +1458,9 @@ Resets
        in the first cycle after the reset, which the fall of lane 0's reset confirms, completes in
        the next cycle; after ``rst_ni``, ``m_rready_o`` is low in the last reset cycle and high in
        the first one after); ``reset_por_mid`` 71, ``reset_por_flush`` 291 to 293,
-       ``reset_sup_stray`` 77; APB checker; SRAM ``fill_reset``, ``supervisor_mid_traffic``
+       ``reset_sup_stray`` 77; ``stray_at_reset_end`` 406 (a stray B timed to reach the egress
+       port in the first cycle after a supervisor reset is taken there); APB checker; SRAM
+       ``fill_reset``, ``supervisor_mid_traffic``
      - pass
      - ``cp_access_first_cycle`` (per reset and port)
    * - RS-9
@@ -1465,7 +1484,9 @@ Resets
        every owed response is back.
      - ``stray_per_id`` 404 (ID 1 owed a B, a B for ID 3 arrives; counters, ``LAST_EVENT_INFO``
        for the stray B, the ``RSP_DROPPED`` record of the owed B in the ring, and the egress port
-       are checked)
+       are checked); ``stray_at_reset_end`` 406 (two stray B responses for ID 3 while ID 1 is
+       owed, the second in the first cycle after a second supervisor reset, both recorded in the
+       ring)
      - pass
      - ``cp_sup_reset_stray_other_id``
 
@@ -2619,8 +2640,8 @@ Every other RTL file reaches 100% of its lines and branches. The files below mis
 Cover points
 ~~~~~~~~~~~~
 
-The cover-point column of the tables above names 162 cover points, counting a case named on its
-own (such as ``cp_irq_line_15``) as a name. 124 of them are written, as 225 points, because the
+The cover-point column of the tables above names 163 cover points, counting a case named on its
+own (such as ``cp_irq_line_15``) as a name. 141 of them are written, as 246 points, because the
 per-lane, per-channel, per-kind and per-value names are split into one point per case (for example
 ``cp_vote_odd_lane_w_l1`` or ``cp_record_code_strike``). The results table above counts the 222
 points that were written at the time of that run.
@@ -2635,14 +2656,17 @@ for these points (``reg_write_corners`` 78, ``rollback_in_checkpoint`` 265,
 the SRAM controller, and the other 22 (the twelve above and ten added since) on the current RTL.
 The runs were made while the points were being written, so some ran on a build that held fewer
 points, and a point whose definition changed counts only from runs of its final form. Every run
-passed, and 198 of the 222 points were hit in at least one of them. Of the 24 that were not,
-and of the four points written since, the following are still not hit after the runs described
-below.
+passed, and 198 of the 222 points were hit in at least one of them.
+
+The 25 points of the request, response, interrupt and hold-buffer paths sit in
+``dv/checkers/cv_cover_points_axi.sv``, with ``cp_sup_reset_stray_other_id`` moved there. We
+counted them on the counting top-level build over the first seeds of 24 test names, five of them
+added for these points (``burst_kinds`` 141, ``w_check_bit_upset`` 116, ``reset_sup_queue_full``
+79, ``posted_okay_waits`` 278 and ``stray_at_reset_end`` 406), together with the burst,
+exclusive, queue and first-cycle points of the other file. Every run passed, and all 25 points
+were hit. The points of all the cover files that no run hit are the following.
 
 - Listed as unreachable: ``cp_counter_saturate`` (see Exclusions).
-- Stimulus that no top-level test gives. The lane models issue no exclusive access and no FIXED
-  burst, and WRAP only for 4-beat line fills, so ``cp_exclusive`` and the FIXED 1 and 16 and WRAP
-  2 and 16 cases of ``cp_burst_kind_len`` need a change of the lane model.
 - Rules the tables list as not covered or partial: ``cp_request_during_sequence``,
   ``cp_request_during_rollback`` and ``cp_rollback_lane_lost``. The watchdog asks for no resync
   for an episode opened while a sequence is under way, and no test has found a request that meets
@@ -2650,8 +2674,7 @@ below.
 - Cases that no top-level test reaches although the rule is covered otherwise:
   ``cp_grant_first_cycle_after_flush``,
   ``cp_handoff_not_ready`` and ``cp_log_events_same_cycle`` (reached in the undo bench, which
-  binds no cover points), ``cp_sup_reset_queue_full``, ``cp_sup_reset_stray_other_id`` and
-  ``cp_access_first_cycle_b_sup``.
+  binds no cover points).
 
 The points of the sequencer, recovery, undo-log and event-log rules were run again after the
 tests for them were added. We ran the first seed of ``resync_slot_contention``,
@@ -2740,6 +2763,34 @@ narrower or wider than the rule as follows.
   writes, because committed writes must drain before any discard.
 - ``cp_trigger_rollback_watchdog`` is the sequencer's rollback request for a fault that names no
   lane, taken only without HOLD, because that request also rises in runs that hold.
+- ``cp_latency_idle`` (one point per S) and ``cp_w_grant_at_t_s_2`` time a device AR or AW, or
+  any AW, from lane 0's handshake. The idle case needs a beat presented on an egress channel that
+  showed nothing in the cycle before. ``cp_latency_behind_stall`` is an AR or AW presented in the
+  cycle after a beat that waited at least one cycle was accepted.
+- ``cp_latency_exception_held`` is the first presentation of an AW with egress ID bit 4, and
+  ``cp_held_aw_ahead_of_w`` such an AW accepted while an earlier burst still owes W beats.
+- ``cp_w_grant_after_aw_stall`` is the W grant rising in the cycle after a device AW was passed
+  to the egress port, with the egress AW channel stalled two cycles before. It does not tell
+  whether that AW waited for the stall.
+- ``cp_vote_majority_no_beat`` is exactly one lane handing over a beat at one lane-relative cycle
+  in TMR outside a supervisor reset, read from the lane ports with the loaded offsets. ``cp_vote_check_bits_only`` is two
+  lanes whose W heads leave together with equal data, strobes and last and different check bits.
+- ``cp_order_table_16`` counts voted reads and writes from their order entry to their last R
+  beat or B issued to the lanes, cleared by a supervisor reset. ``cp_same_id_sram_then_device``
+  is a device entry taken for an ID whose older open entries include an SRAM one, for reads or
+  writes. ``cp_device_beat_beside_sram`` takes the destination from the majority address of the
+  voted AR or AW.
+- ``cp_r_contest`` is split by winner and counts an egress R beat that waits for its ID's order as
+  ready. ``cp_b_two_ready`` is an SRAM and an egress B valid in one cycle.
+- ``cp_irq_edges_merged`` is a second rising edge of a line while lane 0 has not had the pulse of
+  the first, within 3 cycles of it or while lane 0's halt is high. ``cp_irq_d_equals_h`` is a
+  pulse in the cycle in which halt rises, at lane 0. ``cp_irq_sync_upset`` is the outputs of the
+  three ``sys_irq_i`` synchronizer copies differing.
+- ``cp_held_waits_direct_b`` is the B of the last open direct write taken while committed held
+  writes are not drained, and ``cp_posted_okay_waits`` a write taken into the hold buffer while a
+  direct write of its ID is open on the egress port.
+- ``cp_sup_reset_stray_other_id`` is a ``STRAY_RSP`` record during a supervisor reset or the
+  drain after it, while another egress ID is owed, from per-ID counts at the egress port.
 
 The points of the SRAM controller watch its lane port and the links between its parts: the row
 pipeline's requests and takes, the bank read ports, the row write, the undo-log hand-off, the
@@ -2778,18 +2829,12 @@ None of them names a signal inside the row pipeline.
 The names that are not written need state that the top-level ports, event records and status do
 not show, or cycle arithmetic that the scoreboard holds. They are listed here by what they need.
 
-- The internal queues, counts and arbitration of one unit: ``cp_order_table_16``,
-  ``cp_vote_check_bits_only``, ``cp_vote_majority_no_beat``, ``cp_r_contest``,
-  ``cp_r_buffer_pass``, ``cp_b_two_ready``, ``cp_outbound_r_corrected``,
-  ``cp_held_aw_ahead_of_w``, ``cp_held_waits_direct_b``, ``cp_direct_waits_held``,
-  ``cp_posted_okay_waits``.
-- Cycle arithmetic against t, S, A or R: ``cp_latency_idle``, ``cp_latency_behind_stall``,
-  ``cp_latency_exception_held``, ``cp_device_beat_beside_sram``, ``cp_grant_r_plus_2``,
-  ``cp_w_grant_at_t_s_2``, ``cp_w_grant_after_aw_stall``, ``cp_irq_d_equals_h`` and
-  ``cp_irq_edges_merged``.
-- Reads followed by ID across destinations: ``cp_same_id_sram_then_device``.
-- An upset placed by the testbench: ``cp_irq_sync_upset``, ``cp_sup_filter_upset`` and
-  ``cp_classify_upset_site``.
+- The internal queues, counts and arbitration of one unit: ``cp_outbound_r_corrected`` (the
+  correction inside each lane's outbound register).
+- An upset placed by the testbench: ``cp_sup_filter_upset`` (the filter copies show at no port
+  or interface, and no test upsets them) and ``cp_classify_upset_site`` (the classification
+  upsets sit in the lane models and the testbench, and the classification runs only on the build
+  without counters).
 
 Mutants
 -------
