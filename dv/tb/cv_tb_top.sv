@@ -2528,6 +2528,9 @@ module cv_tb_top
   function automatic string verdict();
     int unsigned own_errors;
     int unsigned own_checks;
+
+    // The model's end-of-run checks (beats and responses still owed) must count before the verdict
+    u_scoreboard.report();
     own_errors = errors;
     own_checks = checks;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -2543,7 +2546,9 @@ module cv_tb_top
     own_errors += step_time_errors;
     own_checks += step_time_checks;
     if (assertion_failures() != 0) return $sformatf("%0d assertion(s) fired", assertion_failures());
-    if (model_errors != 0) return $sformatf("reference model errors=%0d", model_errors);
+    if (u_scoreboard.error_count != 0) begin
+      return $sformatf("reference model errors=%0d", u_scoreboard.error_count);
+    end
     if (own_errors != 0) return $sformatf("testbench errors=%0d", own_errors);
     if (model_checks == 0) return "reference model made no checks";
     if (own_checks == 0) return "testbench made no checks";
