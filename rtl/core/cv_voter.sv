@@ -336,8 +336,11 @@ module cv_voter
   // OWED W BEATS
   // A burst is added to the owed beats one cycle late so that the egress ready does not reach
   // the adder. The grant decision takes this cycle's add directly instead.
-  assign aw_added_d = lanetime.restart ? '0 : '{valid: burst_add, len: burst_add_len};
-  assign give_back  = w_slot_granted && !w_slot_beat;
+  // Only an added burst loads its length, so the copies never take a length that no burst
+  // brought.
+  assign aw_added_d.valid = !lanetime.restart && burst_add;
+  assign aw_added_d.len = aw_added_d.valid ? burst_add_len : '0;
+  assign give_back = w_slot_granted && !w_slot_beat;
 
   always_comb begin
     owed_d = owed_q - OWED_W'(grant_w) + OWED_W'(give_back);

@@ -60,6 +60,7 @@ module cv_voter_channel
   logic [LANES-1:0] head_token;
   logic head_token_valid;
   logic [LANES-1:0] has_beat;
+  logic [LANES-1:0][WIDTH-1:0] known_head;
   logic [PAIRS-1:0] agree;
   logic full_vote;
   logic agreed;
@@ -217,13 +218,20 @@ module cv_voter_channel
   assign odd_stray_o = !majority_beat;
 
   // PAYLOAD COPIES
+  // A lane with an empty FIFO gives zeros to the vote, because its head is FIFO storage without
+  // reset and the router decodes the copies in every cycle. Two agreeing lanes with beats still
+  // outvote it, so a released copy is unchanged.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_known
+    assign known_head[lane] = head_valid_i[lane] ? head_i[lane] : '0;
+  end
+
   for (genvar copy = 0; copy < LANES; copy++) begin : g_copy
     cv_vote3 #(
         .WIDTH(WIDTH)
     ) u_vote (
-        .a_i(head_i[0]),
-        .b_i(head_i[1]),
-        .c_i(head_i[2]),
+        .a_i(known_head[0]),
+        .b_i(known_head[1]),
+        .c_i(known_head[2]),
         .y_o(copy_o[copy])
     );
   end
