@@ -224,16 +224,22 @@ module cv_sram_read_pipe
   beat_t [STAGES:1] stage_d;
   logic [ECC_SYND_W-1:0] syndrome_q;
   logic [ECC_SYND_W-1:0] syndrome_d;
+  logic [ECC_SYND_W-1:0] syndrome_next;
 
+  // Stage 1 and the syndrome load only with a beat, because the AR queue storage and the macro
+  // output behind them have no reset.
   always_comb begin
-    stage_d[1] = '{
-        valid: issue,
-        row_addr: beat_addr[SRAM_OFFSET_W-1:BANK_SEL_LSB],
-        word_sel: beat_addr[BANK_SEL_LSB-1:WORD_SEL_LSB],
-        id: beat_id,
-        tag: beat_tag,
-        last: beat_last
-    };
+    stage_d[1] = '0;
+    if (issue) begin
+      stage_d[1] = '{
+          valid: 1'b1,
+          row_addr: beat_addr[SRAM_OFFSET_W-1:BANK_SEL_LSB],
+          word_sel: beat_addr[BANK_SEL_LSB-1:WORD_SEL_LSB],
+          id: beat_id,
+          tag: beat_tag,
+          last: beat_last
+      };
+    end
     for (int unsigned stage = 2; stage <= STAGES; stage++) begin
       stage_d[stage] = stage_q[stage-1];
     end
@@ -245,7 +251,7 @@ module cv_sram_read_pipe
       .clk        (clk),
       .rst_ni     (rst_ni),
       .en_i       (1'b1),
-      .d_i        ({stage_d, syndrome_d}),
+      .d_i        ({stage_d, syndrome_next}),
       .q_o        ({stage_q, syndrome_q}),
       .corrected_o(corrected[2])
   );
@@ -268,6 +274,8 @@ module cv_sram_read_pipe
       .word_i    (s2_word_q),
       .syndrome_o(syndrome_d)
   );
+
+  assign syndrome_next = stage_q[2].valid ? syndrome_d : '0;
 
   always_ff @(posedge clk) begin
     s3_word_q <= s2_word_q;

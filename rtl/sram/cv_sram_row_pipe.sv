@@ -512,8 +512,17 @@ module cv_sram_row_pipe
     end
   end
 
-  assign syndrome_next = (!stall && s3_advance) ? (s2_q.chain ? chain_syndrome : syndrome_d) :
-      syndrome_q;
+  // An operation that leaves the row alone takes zero syndromes, because its raw row is a RAM
+  // output without a read behind it.
+  always_comb begin
+    syndrome_next = syndrome_q;
+    if (!stall && s3_advance) begin
+      syndrome_next = '0;
+      if (s2_q.valid && s2_q.ctrl.touches_row) begin
+        syndrome_next = s2_q.chain ? chain_syndrome : syndrome_d;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!stall && s3_advance) begin
@@ -549,19 +558,29 @@ module cv_sram_row_pipe
       .corrected_o(corrected[3])
   );
 
-  assign s4_d = stall ? s4_q : '{
-          valid: s3_q.valid && s3_last,
-          kind: s3_q.ctrl.kind,
-          row_addr: s3_q.ctrl.row_addr,
-          write: row_write,
-          handoff: s3_q.ctrl.logged && row_write,
-          b_push: (s3_q.ctrl.kind == OP_LANE_WRITE) && s3_q.ctrl.last,
-          rsp: (s3_q.ctrl.kind == OP_WORD_WRITE) || (s3_q.ctrl.kind == OP_WORD_READ),
-          error: op_error,
-          upset: upset,
-          id: s3_q.ctrl.id,
-          tag: s3_q.ctrl.tag
-      };
+  // Stage 4 loads only with an operation, because the row checks of an empty stage 3 read a RAM
+  // output without a read behind it.
+  always_comb begin
+    s4_d = s4_q;
+    if (!stall) begin
+      s4_d = '0;
+      if (s3_q.valid && s3_last) begin
+        s4_d = '{
+            valid: 1'b1,
+            kind: s3_q.ctrl.kind,
+            row_addr: s3_q.ctrl.row_addr,
+            write: row_write,
+            handoff: s3_q.ctrl.logged && row_write,
+            b_push: (s3_q.ctrl.kind == OP_LANE_WRITE) && s3_q.ctrl.last,
+            rsp: (s3_q.ctrl.kind == OP_WORD_WRITE) || (s3_q.ctrl.kind == OP_WORD_READ),
+            error: op_error,
+            upset: upset,
+            id: s3_q.ctrl.id,
+            tag: s3_q.ctrl.tag
+        };
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!stall && s3_q.valid && s3_last) begin
