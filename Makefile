@@ -80,7 +80,7 @@ time_start    = @mkdir -p $(TIMES)/start && date +%s > $(TIMES)/start/$(1)
 time_end      = @echo $$(( $$(date +%s) - $$(cat $(TIMES)/start/$(1)) )) > $(TIMES)/$(1)
 bench         = build-$(notdir $(patsubst %/,%,$(dir $@)))
 
-.PHONY: all ci lint test regress elab coverage mutants formal model synth netlist budgets pnr gls clean
+.PHONY: all ci lint test regress elab coverage mutants formal model synth netlist budgets pnr gls gls_rtl gls_test clean
 
 all: lint test elab
 
@@ -335,6 +335,55 @@ gls:
 	  dv/gls/cv_gls_tb.sv $(GLS_NETLIST) $(GLS_CELLS)
 	vvp -n $(BUILD)/gls/cv_gls_tb | tee $(BUILD)/gls/reset.log
 	grep -q '^1 passed, 0 failed$$' $(BUILD)/gls/reset.log
+
+# The same reset check on the RTL, read by yosys into a netlist of generic cells that starts from
+# unknown flops as well. It needs no flow and runs in one to two minutes, so unknowns can be traced
+# by RTL name before a synthesis.
+gls_rtl:
+	mkdir -p $(BUILD)/gls_rtl
+	yosys -q -l $(BUILD)/gls_rtl/yosys.log -p "read_verilog -lib $(filter dv/gls/fakeram%,$(wildcard dv/gls/*.v)); \
+	  read_slang -D CV_ASAP7_MACROS -f $(RTL_F) --top cv_top -G SRAM_BYTES=$(SRAM_LAYOUT); \
+	  hierarchy -top cv_top; proc; opt_clean; bwmuxmap; write_verilog -noattr $(BUILD)/gls_rtl/cv_top.v"
+	iverilog -g2012 -o $(BUILD)/gls_rtl/cv_gls_tb -s cv_gls_tb rtl/pkg/cv_pkg.sv dv/gls/*.v \
+	  dv/gls/cv_gls_tb.sv $(BUILD)/gls_rtl/cv_top.v
+	vvp -n $(BUILD)/gls_rtl/cv_gls_tb | tee $(BUILD)/gls_rtl/reset.log
+	grep -q '^1 passed, 0 failed$$' $(BUILD)/gls_rtl/reset.log
+
+# The top-level testbench runs one test on the same netlist, with the reference model and every
+# check on the top-level ports. It is built without the bound checkers and the probes that name
+# RTL internals, and only with the traffic and interrupt test areas. The ASAP7 cell models use
+# UDPs and specify blocks, so scripts/gls_cells.py writes a copy of the netlist into the build
+# folder with every cell replaced by its Liberty function.
+GLS_LIBS      = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_*.lib*)
+GLS_TB_BIN   := $(BUILD)/gls_tb/Vcv_tb_top
+GLS_TB_NET   := $(BUILD)/gls_tb/cv_top_gls.v
+GLS_TB_SRC   := dv/tb/cv_ref_pkg.sv dv/checkers/cv_axi_sva.sv dv/checkers/cv_apb_sva.sv \
+                dv/checkers/cv_lanetime_sva.sv dv/tb/cv_step_order_check.sv \
+                dv/tb/cv_recovery_check.sv dv/tb/cv_scoreboard.sv dv/tb/cv_lane_core.sv \
+                dv/tb/cv_axi_fabric.sv dv/tb/cv_apb_master.sv dv/tb/cv_upset.sv dv/tb/cv_tb_top.sv
+GLS_TEST     ?= irq_same_cycle
+GLS_SEED     ?= 61
+
+$(GLS_TB_NET): $(GLS_NETLIST) scripts/gls_cells.py
+	@mkdir -p $(dir $@)
+	python3 scripts/gls_cells.py --netlist $(GLS_NETLIST) --out $@ $(GLS_LIBS)
+
+# The netlist model is about 600 MB of C++, so the bench is compiled at -O0 to keep the build short.
+$(GLS_TB_BIN): SIM_OPT := -O0
+$(GLS_TB_BIN): $(GLS_TB_NET) $(GLS_TB_SRC) $(wildcard dv/gls/*.v) $(wildcard dv/tests/*.svh) \
+               $(MODEL_C)
+	$(VERILATOR) $(PLAIN_FLAGS) +define+CV_TB_ONLY +define+CV_TB_GLS +define+CV_TB_AREA_TRAFFIC \
+	  +define+CV_TB_AREA_IRQ +incdir+dv/tests -Mdir $(dir $@) $(filter %_pkg.sv,$(RTL_SRC)) \
+	  $(GLS_TB_SRC) $(wildcard dv/gls/*.v) $(GLS_TB_NET) $(MODEL_C) \
+	  --top-module cv_tb_top -GSRAM_BYTES=$(SRAM_LAYOUT) -o $(notdir $@)
+	$(call COMPILE_MODEL,cv_tb_top)
+
+gls_test:
+	test -f $(GLS_NETLIST) || $(MAKE) netlist
+	$(MAKE) $(GLS_TB_BIN)
+	$(GLS_TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(GLS_SEED) +test=$(GLS_TEST) \
+	  +seed=$(GLS_SEED) | tee $(BUILD)/gls_tb/$(GLS_TEST)_$(GLS_SEED).log
+	grep -q '^TEST $(GLS_TEST) seed=$(GLS_SEED) PASS$$' $(BUILD)/gls_tb/$(GLS_TEST)_$(GLS_SEED).log
 
 clean:
 	rm -rf $(BUILD)

@@ -283,6 +283,7 @@ module cv_recovery_check
     end
   endfunction
 
+`ifndef CV_TB_GLS
   // SRAM BACKDOOR
   function automatic logic [ROW_BITS-1:0] read_row(input longint unsigned offset);
     int unsigned row;
@@ -357,5 +358,28 @@ module cv_recovery_check
     expect_true(cycle, $sformatf("checkpoint slot %0d holds the committed words", slot),
                 committed_known && mismatches == 0);
   endfunction
+
+`else
+  // The gate-level bench reads no RAM contents, so the lane-area image and the checkpoint slots
+  // are not compared there. Every comparison left out is counted.
+  int unsigned backdoor_skipped = 0;
+
+  function automatic void check_image(input chandle model, input longint cycle,
+                                      output int unsigned mismatches,
+                                      output int unsigned uncorrectable);
+    mismatches = 0;
+    uncorrectable = 0;
+    backdoor_skipped++;
+  endfunction
+
+  function automatic void check_slot(input longint cycle, input int slot,
+                                     output int unsigned mismatches);
+    mismatches = 0;
+    backdoor_skipped++;
+  endfunction
+
+  final $display("INFO gate-level bench left out %0d recovery image and slot comparisons",
+                 backdoor_skipped);
+`endif
 
 endmodule

@@ -152,9 +152,14 @@ module cv_tb_top
   logic [LANES-1:0] checked_lanes;  // lanes whose own checks count
 
   // DUT
+  // The netlist of the gate-level bench is synthesized for one SRAM size and takes no parameter.
+`ifdef CV_TB_GLS
+  cv_top u_dut (
+`else
   cv_top #(
       .SRAM_BYTES(SRAM_BYTES)
   ) u_dut (
+`endif
       .clk                   (clk),
       .rst_ni                (rst_ni),
       .lane_awvalid_i        (lane_awvalid_i),
@@ -626,6 +631,7 @@ module cv_tb_top
   logic [31:0] step_time_errors;
   logic [31:0] step_time_checks;
 
+`ifndef CV_TB_GLS
   cv_step_time_check u_step_time (
       .clk                   (clk),
       .rst_ni                (rst_ni),
@@ -649,6 +655,12 @@ module cv_tb_top
       .errors_o              (step_time_errors),
       .checks_o              (step_time_checks)
   );
+`else
+  // The netlist has no sequencer state to read, so the gate-level bench leaves step lengths
+  // unchecked.
+  assign step_time_errors = 0;
+  assign step_time_checks = 0;
+`endif
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_sva
     cv_axi_sva #(
@@ -1265,6 +1277,7 @@ module cv_tb_top
   logic lane_image_valid;
   int unsigned image_mismatches;
 
+`ifndef CV_TB_GLS
   function automatic sram_row_t sram_row(input int unsigned bank, input int unsigned row);
     case (bank)
       0: return u_dut.u_sram_ctrl.g_bank[0].u_bank.u_ram.mem[row];
@@ -1337,6 +1350,32 @@ module cv_tb_top
     last_slot = slot_matches[1] && (last_slot != 1 || !slot_matches[0]) ? 1 : 0;
   endfunction
 
+`else
+  // The gate-level bench reads no RAM contents. The lane-area image and the checkpoint slots
+  // are not compared there, and every comparison left out is counted.
+  int unsigned backdoor_skipped = 0;
+
+  function automatic void copy_lane_area();
+    lane_image_valid = 1'b1;
+  endfunction
+
+  function automatic void compare_lane_area();
+    backdoor_skipped++;
+  endfunction
+
+  function automatic void check_slot();
+    backdoor_skipped++;
+  endfunction
+
+  function automatic logic [STATE_DATA_W-1:0] slot_word(input int unsigned slot,
+                                                        input int unsigned index);
+    return '0;
+  endfunction
+
+  final $display("INFO gate-level bench left out %0d lane-area and slot comparisons",
+                 backdoor_skipped);
+
+`endif
   // LANE BOOKKEEPING AT A LANE RESET
   function automatic void copy_image_from_0(input int target);
     case (target)
@@ -1519,6 +1558,7 @@ module cv_tb_top
       cv_ref_pkg::cv_ref_dpi_ladder_reset(ladder_ref, 32'(LANES'('1)));
       ladder_enabled = '1;
       ladder_rejoin = '0;
+`ifndef CV_TB_GLS
     end else if (u_dut.u_watchdog.u_cv_watchdog_sva.event_valid != '0) begin
       logic halted_before;
 
@@ -1546,6 +1586,7 @@ module cv_tb_top
           end
         end
       end
+`endif
     end
     ladder_sup_last = u_scoreboard.sup_reset_seen;
   end
@@ -1583,6 +1624,7 @@ module cv_tb_top
     halted = (lane_halt_o & vote_mask) != '0;
     if (!rst_ni) begin
       watchdog_leaving = '0;
+`ifndef CV_TB_GLS
     end else if (watchdog_follow && halted && !watchdog_halt_last && !seq_open &&
                  (lane_reset_o & vote_mask) == '0 &&
                  u_dut.u_sequencer.control_q.state == cv_seq_pkg::SEQ_HALT) begin
@@ -1596,6 +1638,7 @@ module cv_tb_top
           cv_ref_pkg::cv_ref_dpi_recovery_reset(u_scoreboard.model, lane, longint'(cycle));
         end
       end
+`endif
     end
     watchdog_halt_last = halted;
   end
@@ -1937,6 +1980,7 @@ module cv_tb_top
     expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
+`ifndef CV_TB_GLS
   // SRAM ROW UPSETS
   // Physical bit 4b + k of a row is bit b of codeword k, so one flip lands in one codeword.
   // The row is changed in place and the scoreboard is told, so the model knows the error
@@ -1992,6 +2036,8 @@ module cv_tb_top
     u_scoreboard.sram_upset(64'(offset), phys);
   endtask
 
+`endif
+
   // Hamming position of data bit j: the j-th position from 3 on that is not a power of two
   function automatic int unsigned data_position(input int unsigned data_bit);
     int unsigned position;
@@ -2017,12 +2063,14 @@ module cv_tb_top
   initial sync_output_bit = -1;
 
   always @(posedge clk) begin
+`ifndef CV_TB_GLS
     logic [3:0] stages;
     stages = u_dut.u_reset_ctrl.g_copy[1].u_sync.stage_q;
     if (rst_ni && stages != sync_stages_q && $countones(stages ^ sync_stages_q) == 1)
       for (int stage = 0; stage < 4; stage++)
         if (stages[stage] != sync_stages_q[stage]) sync_output_bit <= stage;
     sync_stages_q <= stages;
+`endif
     if (rst_ni && (lane_reset_o & ~reset_last) != '0) lane_reset_rises <= lane_reset_rises + 1;
     reset_last <= lane_reset_o;
   end
@@ -2334,6 +2382,12 @@ module cv_tb_top
   localparam logic [3:0] OP_DELAY = 4'd11;
 
   // TESTS
+  // The gate-level bench takes the traffic and interrupt areas only, without the tests that read
+  // or write RTL internals.
+`ifdef CV_TB_GLS
+  `include "cv_tests_traffic.svh"
+  `include "cv_tests_irq.svh"
+`else
   `include "cv_tests_traffic.svh"
   `include "cv_tests_upset.svh"
   `include "cv_tests_irq.svh"
@@ -2344,6 +2398,7 @@ module cv_tb_top
   `include "cv_tests_classify.svh"
   `include "cv_tests_evlog.svh"
   `include "cv_tests_mixed.svh"
+`endif
 
   // STIMULUS DEFAULTS AND TEST TABLE
   // Every test area looks up the test name in a process of its own. Verilator inlines a task into

@@ -87,6 +87,7 @@
     expect_clean_counters();
   endtask
 
+`ifndef CV_TB_GLS
   // SYNCHRONIZER UPSET
   // One flop of one copy of the sys_irq_i synchronizer is flipped at a random cycle from 4
   // before to 5 after an edge, on the edge's line or on another one. The two other copies
@@ -152,6 +153,8 @@
     expect_clean_counters();
   endtask
 
+`endif
+
   // TEST TABLE
   task automatic run_irq_test(input string name, output logic found);
     found = 1'b1;
@@ -159,7 +162,9 @@
       "irq_same_cycle": test_irq(0);
       "irq_skew_window": test_irq(1);
       "irq_halted": test_irq_halted();
+`ifndef CV_TB_GLS
       "irq_sync_upset": test_irq_sync_upset();
+`endif
       default: found = 1'b0;
     endcase
   endtask
