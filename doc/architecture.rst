@@ -31,7 +31,8 @@ the present mask says which FIFOs hold a copy. Tokens wait in a triplicated queu
 channel's head is blocked. Otherwise the arriving token is voted in the same cycle. A lane that is
 missing a beat, or holds one the others lack, simply loses the vote, so one upset in one lane's
 grant delay or FIFO pointer never stalls the other two. Three majority voters drive three copies
-of the voted payload.
+of the voted payload. A lane whose FIFO is empty gives zeros to them, because FIFO storage has no
+reset and the router decodes the copies in every cycle. Two agreeing lanes with beats outvote it.
 
 The router decodes the destination from each copy and votes the three decisions. Outside HOLD
 a voted beat never waits for its destination. A device beat passes to the egress release stage

@@ -85,6 +85,8 @@ Python 3 must be on the path.
 | `make budgets` | port budgets of the units (`syn/port_budgets.tcl`) from the timing of the `make netlist` netlist (outside CI) |
 | `make pnr` | layout of the 64 KiB build, unit by unit and part by part, from the same configuration (outside CI, needs `FLOW_HOME`); `UNIT=<instance>` lays out one unit or part |
 | `make gls` | Icarus run of the `make netlist` netlist from unknown flops and RAM contents through reset, checking the control outputs for unknown values (outside CI, needs `FLOW_HOME`) |
+| `make gls_rtl` | the same reset check on the RTL, which yosys reads into generic cells that also start unknown; needs no flow and runs in one to two minutes (outside CI) |
+| `make gls_test` | the top-level testbench on the `make netlist` netlist in Verilator, with the cells written from their Liberty functions by `scripts/gls_cells.py`; runs one test, `GLS_TEST` with seed `GLS_SEED` (by default `irq_same_cycle` 61), and passes on its `PASS` line (outside CI, needs `FLOW_HOME`) |
 
 The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 
@@ -108,6 +110,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | cells, 1 MiB build | | 419,422 cells, 468,192 um2 with the macros | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +178.2 ps, no negative data-path slack, on the APB read path from `paddr_i` to `prdata_o` | `make synth` |
 | layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | see the layout table in Synthesis and layout; laid out so far from this RTL with the composed port budgets: `u_reset_ctrl` and the router's AR table `u_router.u_ar_table` meet every figure, `u_voter`, `u_word_arb` and `u_watchdog` miss setup at the slow corner by 172.1, 353.4 and 161.2 ps. Every other unit and part not run with these budgets | `make pnr UNIT=...` |
+| gate-level simulation, 64 KiB netlist | from X in Icarus, every control output known after reset, and one top-level test passes | 72,000 checks over 4,000 cycles with no unknown; `irq_same_cycle` 61 (the default) and `traffic_s0` 11 pass on the netlist with the reference model's checks on | `make gls`, `make gls_test` |
 | cells, 64 KiB build | | 433,786 cells (28 of them macros), 133,354 um2 with the macros; three copies of every triplicated register (230 each), each with its flops; by unit and part in Synthesis and layout | `make netlist` |
 
 ## Simulation speed
@@ -290,6 +293,66 @@ reset paths cut. A port on a path with negative slack there has no window to sha
 default 55 % budget, so a path that passes through a unit on such ports is not held to the
 period (82 of the 30,134 timed port bits).
 
+### Gate-level simulation
+
+`make gls` simulates the `make netlist` netlist in Icarus with the ASAP7 cell models. Every flop
+and RAM word starts unknown, `rst_ni` is held low for 32 cycles with every input at zero, and
+after 16 more cycles the control outputs (ready, valid, interrupt, halt, reset, APB and fault
+outputs) are checked for unknown bits in each of the next 4,000 cycles. `make gls_rtl` runs the
+same check on the RTL read into generic cells by yosys, where every signal keeps its RTL name,
+so an unknown is traced there first and then confirmed in the netlist.
+
+On the RTL before the fixes below, the netlist failed 54,280 of 72,000 checks, from checked
+cycle 121 on (137 cycles after `rst_ni` rises). A netlist with the SRAM fixes and the length fix
+alone still failed the same checks, and the voter's copies were the remaining source. The
+unknowns came from registers that took unreset data in cycles that did not use it:
+
+| unit | register | unknown source | fix |
+|---|---|---|---|
+| voter | copies of `voted`, `u_burst` state, `u_owed`, `u_aw_added` | the copies were the majority of the three lane FIFO heads, which are FIFO storage without reset. The router decodes them in every cycle, and in the netlist the unknown destination `route.aw_dest` reached the next state of `u_burst` in the first cycle after reset (it was the only unknown input in the cone of `u_burst.state_d[5]`), and from there `u_owed` and `u_aw_added`. `u_aw_added` also loaded the burst length when no burst was added | a lane with an empty FIFO gives zeros to the vote, and `u_aw_added` takes a length only with an added burst |
+| SRAM read pipeline | stage 1 and syndrome of `u_stage` | AR queue head and macro output in cycles without a beat | loaded only with a beat |
+| SRAM row pipeline | syndromes in `u_stages`, stage 4 in `u_done` | raw row of an empty stage, a macro output without a read | zero syndromes for an operation that leaves the row alone, stage 4 loaded only with an operation |
+
+In silicon the three copies of each of these registers would have held equal, if arbitrary,
+values, so the unknown correction flags that `cv_tmr_reg` reported (its copy compare takes three
+equal unknown copies as an unknown correction) were simulator pessimism. So was the unknown
+burst state: in the RTL no burst is added while no AW is pushed or waiting, whatever destination
+the router decodes, and `make gls_rtl` kept `u_burst` known with the same unknown lane heads.
+The unknown correction flags reached the register file's correction event, the event log and
+the SRAM controller's record slot, and from there the control outputs.
+
+With the fixes, `make gls` passes: 72,000 checks over 4,000 cycles and no unknown. At 11 and at
+148 cycles after `rst_ni` rises, 155 of the 26,026 flop bits that synthesis mapped with a
+synchronous reset still held unknown values, all of them payload beside a known valid flag: the
+address fields of the voter's event records, taken from a raw lane head (96), the syndromes of
+the undo log's replay stages (39) and the address of the register file's injection event (20).
+In `make netlist` the voter grew from 15,155 to 16,363 cells, most of it for the masking of the
+copies, which puts one AND gate on the path from the lane heads to the voted copies. The SRAM
+controller went from 134,000 to 132,184 cells. The port budgets were not recomputed.
+
+`make gls_test` runs the top-level testbench on the same netlist in Verilator. The ASAP7 cell
+models use UDPs and specify blocks, so `scripts/gls_cells.py` writes a copy of the netlist into
+the build folder with each of its 442,785 cell instances (72 cell types) replaced by the function
+of its Liberty group (RVT, typical corner): a continuous assignment for a gate and a clocked
+process for a flop. The bench is built with `CV_TB_GLS`, and only with the traffic and interrupt
+test areas. It keeps the reference model, the scoreboard, the AXI and APB protocol checkers on
+the lane, egress and register ports, the lane-time checker, the step-order check and the
+testbench's own checks on the ports. It leaves out the bound checkers and cover points, the
+step-time check (it reads the sequencer state), the ladder model's strike feed (it reads the
+watchdog's checker), the comparisons of the lane-area image and the checkpoint slots (they read
+the RAM model, and the bench counts and prints each one it leaves out) and `irq_sync_upset`. Flops
+start from random values, as in every top-level run.
+
+| run | result |
+|---|---|
+| `irq_same_cycle` 61, default of `make gls_test` | PASS: 40,778 cycles, 913,756 reference-model checks, 32,695 own checks, 40 interrupt edges delivered to each lane on its due cycle, 5 checkpoints; 78 s CPU. Five slot comparisons were left out |
+| `traffic_s0` 11 | PASS: 49,469 cycles, 1,070,126 reference-model checks, 33,055 own checks, 5 checkpoints; 111 s CPU. Five slot comparisons were left out |
+| `irq_same_cycle` 61 on a copy of the netlist with one cell changed (the majority cell of egress address bit 5, `m_araddr_o[5]`, inverted) | FAIL (reference model errors=1,051): every one of the 1,051 egress ARs left with bit 5 of its address flipped, and the lane models reported 6,564 read beats with wrong data |
+
+The bench took 9.5 minutes to build with two jobs (250 s of it in Verilator), and the netlist copy
+about 15 s. The cell tables above come from an earlier `make netlist`. On this RTL it gives
+442,785 standard cells.
+
 ## Known issues
 
 Each line is a feature not yet built, a missed target or a failing test kept in the suite.
@@ -304,7 +367,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | `make pnr` | not every unit and part has been laid out with the composed budgets (see the layout table in Synthesis and layout). `u_sram_ctrl.u_row_pipe` and the hold buffer's own logic are above 40,000 cells, so `make pnr` without `UNIT` stops after the table. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
 | cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (126,676), the router (50,120) and the hold buffer (45,964) hold most of them, then the sequencer (32,741), the register file (30,748) and the three lane ingresses (about 16,200 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are those of this RTL; the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
-| gate-level simulation | `make gls` fails. The 64 KiB netlist leaves reset with every checked control output known for the first 121 checked cycles (137 cycles after `rst_ni` rises), and then `lane_halt_o`, `lane_reset_o`, `irq_error_o`, `sup_fault_o` and later the ready and valid outputs turn unknown (54,268 of 72,000 checks over 4,000 cycles). The first unknown signal between units is the voter's `tmr_corrected_o`, one cycle after the voter's reset ends. Its `u_aw_added` register loads the burst length of the lane AW heads, which come from FIFO storage without reset, in a cycle that adds no burst, and the copy compare of `cv_tmr_reg` reports its three equal unknown copies as an unknown correction. In silicon those copies would hold equal values. A cycle later the voter's owed W-beat count `u_owed`, which is control state, turns unknown too, and this was not traced further. The unknown correction flags reach the register file's correction event, the event log and the SRAM controller's record slot. No top-level test has been run on the netlist |
+| gate-level simulation | `make gls` and `make gls_test` run the synthesis netlist before placement without delays, so they check no timing, and no netlist after layout has been simulated. `make gls` holds every input at zero, so it does not look for unknowns that only traffic would wake. `make gls_test` has run `irq_same_cycle` 61 and `traffic_s0` 11 only. Its bench holds only the traffic and interrupt areas and leaves out the bound checkers, the step-time check, the ladder model's strike feed and the lane-area image and checkpoint slot comparisons (see Gate-level simulation). `scripts/gls_cells.py` reads the typical-corner RVT Liberty files and stops at a flop with an asynchronous clear or preset or at a clock gate, which the netlist does not use today |
 | formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is not proved, so no proof says that all its beats eventually leave. Only its AW is proved to leave within a bound, and the hold bench checks the beats. The egress as a whole (`cv_egress`) is not proved, so neither single release nor the order of held writes is proved at the egress port itself. The rollback rule is proved on the sequencer only as far as its drain flags, and the step from an idle port and empty order tables to every held write being placed and answered is asserted in every top-level run and not proved. The strengthening invariants of the hold-buffer proofs are in the harness only, not in the bench checkers. The harness does not stop a B for a direct write that is not owed, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces the AW release bound holds trivially |
 | coverage | 43 of the 164 cover point names in `doc/testplan.rst` are not written, and 26 of the 222 written points are not hit by `make test` (among them FIXED bursts of 1 and 16 beats, WRAP bursts of 2 and 16 beats and exclusive accesses, which the lane models never issue, requests during a sequence or a rollback, HOLD inside a checkpoint, the drain and restart-wait timeouts and interrupt replay). Each gap is listed by name in `dv/cover_point_exclusions.txt`, so `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage) |
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
