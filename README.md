@@ -317,7 +317,8 @@ In silicon the three copies of each of these registers would have held equal, if
 values, so the unknown correction flags that `cv_tmr_reg` reported (its copy compare takes three
 equal unknown copies as an unknown correction) were simulator pessimism. So was the unknown
 burst state: in the RTL no burst is added while no AW is pushed or waiting, whatever destination
-the router decodes, and `make gls_rtl` kept `u_burst` known with the same unknown lane heads.
+the router decodes, and `make gls_rtl` run before the copies were masked kept `u_burst` known
+while `route.aw_dest` was unknown.
 The unknown correction flags reached the register file's correction event, the event log and
 the SRAM controller's record slot, and from there the control outputs.
 
@@ -345,7 +346,7 @@ start from random values, as in every top-level run.
 
 | run | result |
 |---|---|
-| `irq_same_cycle` 61, default of `make gls_test` | PASS: 40,778 cycles, 913,756 reference-model checks, 32,695 own checks, 40 interrupt edges delivered to each lane on its due cycle, 5 checkpoints; 78 s CPU. Five slot comparisons were left out |
+| `irq_same_cycle` 61, default of `make gls_test` | PASS: 40,778 cycles, 913,756 reference-model checks, 32,695 own checks, 40 interrupt edges delivered to each lane on its due cycle, 5 checkpoints; 78 and 125 s CPU in two runs on a loaded machine. Five slot comparisons were left out |
 | `traffic_s0` 11 | PASS: 49,469 cycles, 1,070,126 reference-model checks, 33,055 own checks, 5 checkpoints; 111 s CPU. Five slot comparisons were left out |
 | `irq_same_cycle` 61 on a copy of the netlist with one cell changed (the majority cell of egress address bit 5, `m_araddr_o[5]`, inverted) | FAIL (reference model errors=1,051): every one of the 1,051 egress ARs left with bit 5 of its address flipped, and the lane models reported 6,564 read beats with wrong data |
 
