@@ -1047,8 +1047,9 @@ Held writes and the device traffic that is not held share the egress port in thi
        waiting for its B
    * - a direct write against held writes
      - in TMR mode it passes only when no committed or released held write waits to be sent or
-       for its B. A restart into TMR mode already waits for this, so the wait can only occur
-       after a supervisor reset in DMR mode.
+       for its B. Every restart into TMR mode already waits for this, the boot restart after a
+       supervisor reset in DMR mode included, so the rule is a second guard that the lanes cannot
+       reach.
 
 W beats of held and direct writes therefore never interleave on the port, and a held write and a
 direct write never pass each other in the interconnect.

@@ -415,7 +415,6 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | gate-level simulation | `make gls` and `make gls_test` run the synthesis netlist before placement without delays, so they check no timing, and no netlist after layout has been simulated. `make gls` holds every input at zero, so it does not look for unknowns that only traffic would wake. `make gls_test` has run `irq_same_cycle` 61 and `traffic_s0` 11 only. Its bench holds only the traffic and interrupt areas and leaves out the bound checkers, the step-time check, the ladder model's strike feed and the lane-area image and checkpoint slot comparisons (see Gate-level simulation). `scripts/gls_cells.py` reads the typical-corner RVT Liberty files and stops at a flop with an asynchronous clear or preset or at a clock gate, which the netlist does not use today |
 | formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is not proved, so no proof says that all its beats eventually leave. Only its AW is proved to leave within a bound, and the hold bench checks the beats. The egress as a whole (`cv_egress`) is not proved, so neither single release nor the order of held writes is proved at the egress port itself. The rollback rule is proved on the sequencer only as far as its drain flags, and the step from an idle port and empty order tables to every held write being placed and answered is asserted in every top-level run and not proved. The strengthening invariants of the hold-buffer proofs are in the harness only, not in the bench checkers. The harness does not stop a B for a direct write that is not owed, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces the AW release bound holds trivially. On a machine shared with other builds `hold_order_wide` took 1,669 s and once 3,350 s, close to the 3,600 s limit of `scripts/formal.py`. The RTL before the hold buffer's split took 1,740 s beside the first of those runs, so the split did not slow it |
 | coverage | 22 of the 163 cover point names in `doc/testplan.rst` are not written, and 18 of the 246 written points are not hit by `make test` (among them requests during a sequence or a rollback, HOLD inside a checkpoint, the drain and restart-wait timeouts and interrupt replay). Each gap is listed by name in `dv/cover_point_exclusions.txt`, so `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage) |
-| direct write against held writes | the interface specification (Order on the egress port) says a direct write in TMR mode can wait for a committed or released held write after a supervisor reset in DMR mode, but the rule that every restart into TMR mode waits for committed held writes covers the boot restart after that reset too, and `sup_reset_restart_waits` shows the lanes stay halted until the held write is answered. The direct-write wait is therefore reached only in the hold bench (`tmr_after_commit`), and one of the two statements should be reworded |
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
 | port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget, which does not hold a path through a unit to the period; no fixed margin is kept for the wire between units, only each unit's share of the slack; only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module; the budgets are timed with an ideal clock, so an output that leaves a flop with a boundary time under the clock tree latency of its layout fails after clock tree synthesis (the record port `events.event_rec` of the voter and of the watchdog, boundary 103 ps, misses by 172.1 and 161.2 ps); a port with no timed path in the whole netlist (an address bit the receiver ignores, for example) keeps the default budget, so a unit laid out alone may fail on a path the block does not have (`u_word_arb`) |
 | SRAM row pipeline parts | the row pipeline is laid out by its two parts, `u_fetch` and `u_merge` (19,566 and 18,561 cells synthesized alone), and `make pnr` of either stops in clock tree synthesis. Both carry whole rows on their ports, `u_fetch` 6,749 port bits (4,384 of them the eight bank rows) and `u_merge` 2,473. At the pin spacing of the other units `u_fetch` stopped at pin placement (3,268 positions on its die edge), so both parts place their pins on M4 to M7 one track apart (`PIN_DENSE_PARTS` in `syn/config.mk`), and then pin placement and global and detailed placement pass. In the hold repair after clock tree synthesis both reach the flow's buffer limit: `u_fetch` starts with 1,723 failing endpoints (worst -132 ps) and stops after 5,269 hold buffers, `u_merge` starts with 1,522 (worst -163 ps) and stops after 4,628. The failing registers load straight from the ports (the stage-1 bytes and stall copy, the stage-3 rows). Those paths start at the 55.5 ps minimum input delay of a port between units, and the budgets do not count the part's own clock tree latency. `u_merge` also misses setup by 882 ps before repair (830 ps after) on its stage-3 flags (`fixes_o`, `kept_o`), which pass from the syndrome input through the correction to the outputs in one cycle. Neither part has entries in `syn/port_budgets.tcl`, which was written before the split, so both ends of that path keep the default 55 % of the period. `make budgets` has not been run again. The row pipeline as one part had 10,124 port bits and the same registers loaded from its ports. Moving the bank select into the SRAM controller would take the bank rows off `u_fetch`, but it changes the row pipeline's ports |
