@@ -65,6 +65,7 @@ VOTER_TB_SRC := dv/checkers/cv_lane_ingress_sva.sv dv/checkers/cv_voter_sva.sv \
 QUEUE_TB_SRC := dv/checkers/cv_router_queue_sva.sv dv/unit/cv_router_queue_tb.sv
 UNDO_TB_SRC  := dv/checkers/cv_undo_log_sva.sv dv/unit/cv_undo_log_tb.sv
 HOLD_TB_SRC  := dv/checkers/cv_hold_buffer_sva.sv dv/checkers/cv_hold_release_sva.sv \
+                dv/checkers/cv_egress_release_sva.sv \
                 dv/checkers/cv_egress_sva.sv dv/checkers/cv_egress_stage_sva.sv dv/unit/cv_hold_buffer_tb.sv
 EVLOG_TB_SRC := dv/checkers/cv_event_log_sva.sv dv/checkers/cv_word_arb_sva.sv \
                 dv/checkers/cv_event_slots_sva.sv \

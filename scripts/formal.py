@@ -28,11 +28,24 @@ HOLD_ORDER_PROPERTIES = [
     "beats_in_order", "beats_placed_in_turn", "watched_beats_placed", "watched_beat_stored",
     "watched_aw_released_in_bound", "watched_aw_wait"]
 
+EGRESS_RELEASE_PROPERTIES = [
+    "aw_in_flight", "watched_aw_intact", "watched_aw_in_bound", "port_w_owed", "bursts_owed",
+    "watched_w_intact", "watched_w_in_bound", "watched_held_w_after_aw"]
+
 PROOFS = [
     {"name": "voter_channel", "sby": "voter_channel.sby", "sizes": {},
      "note": "WIDTH=4, DEPTH=4"},
     {"name": "voter_hold", "sby": "voter_hold.sby", "sizes": {}, "note": "shipped sizes"},
     {"name": "egress_stage", "sby": "egress_stage.sby", "sizes": {}, "note": "WIDTH=4"},
+    {"name": "egress_release", "sby": "egress_release.sby",
+     "sizes": {"MAX_OUTSTANDING": 2, "AXI_LEN_W": 1, "AXI_ID_W": 1, "EGRESS_ID_W": 2,
+               "AXI_ADDR_W": 1, "AXI_DATA_W": 8},
+     "note": "MAX_OUTSTANDING=2, bursts of 1 or 2 beats, 2 IDs, 8 data bits",
+     "only": EGRESS_RELEASE_PROPERTIES},
+    {"name": "egress_release_cover", "sby": "egress_release_cover.sby",
+     "sizes": {"MAX_OUTSTANDING": 2, "AXI_LEN_W": 1, "AXI_ID_W": 1, "EGRESS_ID_W": 2,
+               "AXI_ADDR_W": 1, "AXI_DATA_W": 8},
+     "note": "MAX_OUTSTANDING=2, bursts of 1 or 2 beats, 2 IDs, 8 data bits"},
     {"name": "hold_order", "sby": "hold_order.sby",
      "sizes": {"HOLD_WRITES": 2, "HOLD_BEATS": 2, "MAX_OUTSTANDING": 2, "AXI_ADDR_W": 1,
                "AXI_ID_W": 1, "AXI_LEN_W": 2},
