@@ -1,0 +1,20 @@
+bind cv_hold_buffer_fv cv_hold_b_rule_fv u_b_rule (
+    .clk           (clk),
+    .rst_por_ni    (rst_por_ni),
+    .rst_ni        (rst_ni),
+    .voted_aw_valid(voted.aw_valid),
+    .voted_aw_ready(voted.aw_ready),
+    .merge_b_valid (merge_rsp.b_valid),
+    .merge_b_ready (merge_rsp.b_ready),
+    .aw_valid      (device.aw_valid),
+    .aw_ready      (device.aw_ready),
+    .aw_held       (device.aw_held),
+    .aw_id         (device.aw_copy[0].id),
+    .w_valid       (device.w_valid),
+    .w_ready       (device.w_ready),
+    .w_last        (device.w_copy[0].last),
+    .b_valid       (egress_rsp.b_valid),
+    .b_ready       (egress_rsp.b_ready),
+    .b_held        (egress_rsp.b_held),
+    .b_id          (egress_rsp.b.id)
+);
