@@ -10,6 +10,8 @@ dv/checkers/cv_router_queue_sva.sv
 dv/checkers/cv_hold_buffer_sva.sv
 dv/checkers/cv_egress_sva.sv
 dv/checkers/cv_egress_release_sva.sv
+dv/checkers/cv_hold_answered_sva.sv
+dv/checkers/cv_order_idle_sva.sv
 dv/checkers/cv_resp_merge_sva.sv
 dv/checkers/cv_replicator_sva.sv
 dv/checkers/cv_sequencer_sva.sv
