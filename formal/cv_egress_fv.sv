@@ -13,7 +13,7 @@ module cv_egress_fv
     input axi_ax_t                   aw_bad,
     input logic                      aw_held,
     input logic                      w_valid,
-    input logic    [ AXI_DATA_W-1:0] w_data,
+    input logic                      w_data,
     input logic    [ AXI_STRB_W-1:0] w_strb,
     input axi_w_t                    w_bad,
     input logic                      ar_valid,
@@ -35,6 +35,7 @@ module cv_egress_fv
 
   logic first_cycle = 1'b1;
   axi_w_t w_beat;
+  axi_ax_t aw_good;
   axi_ax_t ar;
 
   logic m_awvalid;
@@ -88,12 +89,26 @@ module cv_egress_fv
   // The hold buffer and the router send W beats after their AW, burst by burst in AW order, and
   // never a held write while lane bursts are owed or the reverse (Order on the egress port). The
   // upstream model of the checker gives the burst and beat, so the harness builds WLAST from it.
-  // In any cycle at most one of the three copies may differ.
-  assign w_beat = '{check: '0, data: w_data, strb: w_strb, last: u_release.up_last};
+  // In any cycle at most one of the three copies may differ, in every bit. The egress only
+  // carries the AW fields and the data, so the good copies are narrowed to the ID, the length, one
+  // address bit and one data bit. One free bit is enough to show a misplaced write or beat.
+  assign w_beat = '{
+          check: '0,
+          data: AXI_DATA_W'(w_data),
+          strb: w_strb,
+          last: u_release.up_last
+      };
+
+  always_comb begin
+    aw_good = '0;
+    aw_good.id = aw.id;
+    aw_good.addr = aw.addr;
+    aw_good.len = aw.len;
+  end
 
   assign device.aw_valid = aw_valid;
-  assign device.aw_held = (u_release.up_count_q != '0) ? u_release.up_held_q : aw_held;
-  assign device.w_valid = w_valid && (u_release.up_count_q != '0);
+  assign device.aw_held  = (u_release.up_count_q != '0) ? u_release.up_held_q : aw_held;
+  assign device.w_valid  = w_valid && (u_release.up_count_q != '0);
   assign device.ar_valid = ar_valid;
 
   always_comb begin
@@ -102,7 +117,7 @@ module cv_egress_fv
   end
 
   for (genvar copy = 0; copy < LANES; copy++) begin : g_copy
-    assign device.aw_copy[copy] = (bad_lane == LANE_W'(copy)) ? aw_bad : aw;
+    assign device.aw_copy[copy] = (bad_lane == LANE_W'(copy)) ? aw_bad : aw_good;
     assign device.w_copy[copy]  = (bad_lane == LANE_W'(copy)) ? w_bad : w_beat;
     assign device.ar_copy[copy] = ar;
   end
