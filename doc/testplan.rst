@@ -155,7 +155,8 @@ Invariants and targets
      - scoreboard and write-order monitor in every run; hold ``dmr_random`` 12 to 16,
        ``retire_mid_burst`` 18 and 19; the top-level DMR cases (see the DMR hold buffer);
        unbounded proofs of single release and order at the hold buffer's device side at 2 and
-       4 writes, and on the egress stage (see Formal proofs)
+       4 writes, on the egress stage and on the whole egress port at 2 open bursts (see Formal
+       proofs)
      - pass
      - ``cp_device_write_held`` (write held, committed and drained), ``cp_device_write_direct``
    * - IV-6
@@ -1825,19 +1826,27 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/`` and prints one line per property
 with its result, then ``N passed, N failed``. It fails when a property fails, is undecided or was
-not reported, and when a cover point is not reached. It is not part of ``ci``. The properties live
+not reported, and when a cover point is not reached. It is part of ``ci``. The properties live
 in the checkers ``cv_voter_channel_sva``, ``cv_voter_hold_sva``, ``cv_egress_stage_sva``,
-``cv_hold_release_sva`` and ``cv_rollback_rule_sva``. Each is one clocked expression, because the
+``cv_egress_release_sva``, ``cv_hold_release_sva``, ``cv_hold_answered_sva``,
+``cv_order_idle_sva`` and ``cv_rollback_rule_sva``. Each is one clocked expression, because the
 Yosys front end takes no implication or sequence, so SymbiYosys and Verilator read the same text.
-The voter bench binds the two voter checkers, the hold bench binds the egress stage and release
-checkers, and the top-level bench binds the rollback-rule checker to the sequencer. The hold
-bench's 44 tests passed with the release checker as it is now, and six recovery tests of the
-top-level bench (``held_write_after_retire``, ``dmr_to_tmr_drain``, ``rollback_restart_drain``,
-``supervisor_reset_keeps_held``, ``dr11_rollback_draining``, ``dr13_posted_okay``, on the bench
-built with only the recovery area) passed with the rollback-rule checker. The full top-level
-suite was not run with it. A harness
+The voter bench binds the two voter checkers, and the hold bench binds the egress stage, egress
+release and hold release checkers. The top-level bench binds the egress release checker to the
+egress, the placed-and-answered and order-idle checkers to the top level, and the rollback-rule
+checker to the sequencer. The hold bench's 45 tests passed with the egress release checker
+as it is now. Eighteen top-level tests passed with the new checkers on the full bench without
+counters: ``held_write_after_retire`` 261, ``dmr_to_tmr_drain`` 262, ``rollback_restart_drain``
+263, ``supervisor_reset_keeps_held`` 264, ``dr11_rollback_draining`` 274, ``dr13_posted_okay``
+275, the seven ``reset_*`` tests 71 to 77, ``traffic_s0`` 11, ``early_release_beats`` 267,
+``retire_lane`` 81, ``dmr_to_tmr_register`` 276 and ``hold_full_w_queues`` 601. The full
+top-level suite was not run with them. A harness
 drives the unit's inputs from free signals, holds reset in the first cycle and adds only the
 assumptions and narrowings named below.
+
+In the latest ``make formal`` on this eight-core machine, beside other builds, all 182 properties
+and cover points passed, three of them bounded, in 1,488 s of wall time. ``hold_order_wide`` set
+that time (388 s in the earlier clean-clone CI run), and the runs added here took at most 578 s.
 
 The voter rule is proved with ``abc pdr`` on one channel with 4-bit payloads and a 4-deep token
 queue, and on the whole voter at its shipped sizes, where it is proved for the AW, W and AR
@@ -1901,9 +1910,30 @@ committed and wholly placed. ``watched_aw_released_in_bound`` fails when its AW 
 wait. ``watched_released_in_bound`` fails when the last beat has not left after
 3 x ``HOLD_BEATS`` + ``HOLD_WRITES`` + 8 of them. That bound is the sum of the older AWs and beats
 ahead, the write's own beats, one placement of a newer beat per beat read out, and the read
-pipeline. It is not proved. ``abc pdr`` did not converge on it alone in 20 minutes at the smallest
-sizes (bound 16), and no invariant ties the count to the beats left ahead of the write. Both are
-checked in the hold bench, where the bounds are 16 and 216 cycles.
+pipeline. The run ``hold_release`` proves it unbounded with ``abc pdr`` at the smallest sizes
+(bound 16), together with every property of ``hold_order``, on the same harness and package. Run
+alone, ``abc pdr`` did not converge on it in 20 minutes. Run with the others it was proved after
+542 s of a 578 s run, in ``make formal`` beside other builds. At 4 writes and 8 beats it is not proved: ``abc pdr`` on the whole set, with the
+neighbours' rules below, was stopped undecided after 25 minutes with 3 of its 36 properties
+proved, and an earlier start was stopped after 3 minutes. K-induction was not tried, because no
+invariant ties the count to the beats left ahead of the write. Both bounds are checked in the hold bench, where they are 16 and
+216 cycles. The cover run ``hold_release_cover`` (depth 10) reaches a write that is due, with its
+AW sent, after 4 serviced cycles (``due_after_aw_waits``, step 8), so the count does grow while
+beats are owed.
+
+The bounds count serviced cycles, so a trace in which no cycle is serviced meets them trivially.
+In ``hold_order`` and ``hold_order_wide`` the device may return a B without ID bit 4 that no
+direct write owes, and more device writes may be open than the order tables hold. Both wrap the
+buffer's count of open direct writes and end the serviced cycles. ``hold_release``,
+``hold_release_cover`` and ``hold_answer`` add the neighbours' rules (``cv_hold_b_rule_fv``) that
+close this: every B answers a write of its own kind and ID whose last beat has left the device
+side and that has no B yet, and no direct B comes during or after a supervisor reset for a write
+sent before it, because the egress drops those in its drain. A list of the AWs sent tells which
+write a last beat ends. Its assertion ``rule_list_fits`` says that the list never overflows, so
+the rule forgets no write. ``abc pdr`` did not prove it within 18 minutes in ``hold_release``, so
+that run leaves it out, and ``hold_answer`` checks it to depth 12. The rules also keep at most
+``MAX_OUTSTANDING`` device writes open between the buffer's intake and its B to the merge, as the
+order tables do, because more open direct writes wrap the same count.
 
 The rollback rule is proved on the sequencer at its shipped sizes by k-induction (``smtbmc`` with
 yices, depth 3), with every input free and one strengthening invariant, ``quiet_through_restore``:
@@ -1912,15 +1942,90 @@ the rule without the invariant in 28 s to 86 s, but one run went on for more tha
 the run uses k-induction. A discard comes only when the drain step before it ended with the egress port and
 both order tables idle (``egress_idle`` and ``resp_idle``) and no lane has been granted since, and
 it lasts one cycle. A cover run at 2 state words and a 2-cycle boot reset reaches a discard at
-step 78. The step from these
-flags to the hold buffer's pointers, that an idle port and empty order tables mean every held
-write is wholly placed and answered, rests on the response merge and is not proved.
-``a_discard_after_placed`` checks it in every top-level run.
+step 78.
 
-The egress stage is proved with a 4-bit payload. The proofs stop at the device side of the hold
-buffer and at one egress stage. Their combination in ``cv_egress``, with the null beats of its
-drain, is not proved, so the order of held writes and the single release are not proved on the
-egress port itself.
+The step from these flags to the hold buffer, that idle order tables mean every device write the
+buffer took since the last supervisor reset is wholly placed and answered, is split in two parts
+that meet at the B responses the buffer hands to the merge. Only ``resp_idle`` is needed for it.
+
+- ``idle_means_answered`` (run ``order_idle``, ``abc pdr``, 2 order-table entries and 2 IDs):
+  with the merge's order tables idle, every device write allocated since reset has had its B
+  from the buffer. The harness drives the router's allocations freely and lets a B of an ID come
+  only while a device write of that ID is open. This part is proved.
+- ``answer_owed`` and ``answer_after_place`` (run ``hold_answer``, ``smtbmc`` with Bitwuzla, at
+  2 writes and 2 beats): the buffer hands the merge a B of an ID only while a write of that ID
+  that it took since the last supervisor reset is unanswered, a last beat comes only for a taken
+  write, and every answered write is wholly placed. This part is bounded at depth 12. Its harness
+  uses the buffer's ports only and discards only when nothing taken is unanswered, as the first
+  part and the router's rule give.
+
+With the router's rule that the buffer takes a device write only after its order-table entry is
+allocated, the B responses then equal the writes taken, so nothing taken is unanswered or
+unplaced. The top-level bench checks the router's rule (``intake_allocated``), the merge
+harness's rule (``answer_allocated``) and the conclusion (``answered_when_idle``) in every run.
+That these port-level counts equal the hold buffer's pointers, in which the hold harness and
+M36's proof state the discard rule, follows from the posted pointer advancing exactly with a
+posted OKAY and the placed pointer exactly with a placed last beat. We read that from the RTL and
+did not prove it.
+
+The hold part did not close unbounded in three attempts with ``abc pdr``: a composed run of the
+buffer and the merge (stopped undecided after 18 minutes with two IDs and after 4 minutes with
+one), the port-level harness above (10 minutes, and 6 more with the three copies of every
+triplicated register merged), and the two properties added to the hold harness with all its
+strengthening invariants (18 minutes, in which all the others were proved). An inductive proof
+needs invariants that tie the counts to the ring and steering pointers, which the port-level
+harness cannot name.
+
+The egress stage is proved with a 4-bit payload. The whole egress port (``cv_egress``) is proved
+unbounded by ``abc pdr`` in the run ``egress_release``, at the smallest sizes where device writes
+collide in it: 2 open bursts (``MAX_OUTSTANDING``), bursts of 1 or 2 beats (``AXI_LEN_W`` 1),
+2 IDs, a 1-bit address and 8 data bits, one of them free. The harness watches one device write
+chosen freely at the egress input, and the checker ``cv_egress_release_sva`` finds it on the port
+by counting the AWs and bursts ahead of it. Two models run beside the port. One lists the bursts whose device beats
+are still owed upstream, and the other the bursts whose last beat has not left the port. The
+properties say the following.
+
+- The k-th AW on the port is the k-th AW taken, unchanged in every field and with ID bit 4 as
+  taken, and it leaves within two AW-ready cycles (``watched_aw_intact``, ``watched_aw_in_bound``,
+  ``aw_in_flight``).
+- Every W beat on the port belongs to an owed burst and carries WLAST exactly on the last beat of
+  its AW's length, so bursts leave whole and in AW order (``port_w_owed``), and at most
+  ``MAX_OUTSTANDING`` + 2 bursts are owed (``bursts_owed``).
+- The watched write's chosen beat leaves unchanged, within two W-ready cycles of its intake. A
+  beat of a lane burst cut by a supervisor reset before the beat came leaves as a null beat with
+  zero data and strobes, and a held burst is never cut (``watched_w_intact``,
+  ``watched_w_in_bound``).
+- A held burst shows no beat on the port before its AW has been shown
+  (``watched_held_w_after_aw``).
+
+The harness adds these rules for the device side, and leaves every other input free, supervisor
+reset, responses, strays and reads included.
+
+- W beats come after their AW, burst by burst in AW order, with WLAST on the last beat of the
+  length. A supervisor reset ends every lane burst still owed upstream, and held bursts keep
+  coming.
+- Held and lane bursts are never owed at the egress input together (Order on the egress port in
+  the interface specification).
+- In any cycle one of the three copies of AW and W may differ from the others in every bit. The
+  two good copies are narrowed to the ID, the length, one address bit, one data bit and the
+  strobe, and their other fields are zero. One free bit is enough to show a misplaced write or
+  beat, as in the hold-buffer harness, and the egress stage proof covers the carrying of wider
+  payloads.
+
+The bench checker asserts the first two rules (``upstream_w_after_aw``, ``upstream_one_kind``) in
+the hold bench and the top-level bench, and the harness builds its inputs to them. Together with
+the hold-buffer runs this proves that every held write leaves the egress port exactly once, in
+order, unchanged, and only once committed and wholly placed, or is dropped by a discard or a
+supervisor reset only while uncommitted or not wholly placed, and that every lane write leaves
+the port whole or, when a supervisor reset cuts it, is finished with null strobes. The joint
+between the two proofs is an assume-guarantee step. The egress proof's rules for held bursts are
+among the hold buffer's proved properties (W after AW, beats once each and in order, WLAST on the
+last), while the rules for lane bursts and the rule that the two kinds are never owed together
+are checked in simulation only. The run took 472 s in ``make formal`` beside other builds, and
+136 s alone. The cover run ``egress_release_cover`` (``smtbmc`` with Bitwuzla, depth 20) reaches
+a compared beat of a 2-beat burst, a null beat of a cut lane burst, a held beat sent during the
+drain, a held beat waiting for its AW, a write taken behind two AWs, 4 bursts owed and a watched
+write finished, at steps 3 to 6.
 
 .. list-table::
    :header-rows: 1
@@ -2084,10 +2189,59 @@ egress port itself.
    * - ``watched_released_in_bound``: a committed, wholly placed write has sent its last beat
        within 3 x ``HOLD_BEATS`` + ``HOLD_WRITES`` + 8 serviced cycles
      - hold buffer
-     - none
-     - none
-     - not proved
-     - not run
+     - abc pdr
+     - unbounded at 2 writes
+     - proved
+     - 578 s
+   * - ``rule_list_fits``: the device-side rule's list of sent AWs never overflows
+     - hold buffer harness
+     - smtbmc bitwuzla
+     - 12, at 2 writes
+     - bounded
+     - 473 s
+   * - ``answer_owed``: a B reaches the merge only for a write of its ID that the buffer took
+       since the last supervisor reset and has not answered, and a last beat only for a taken
+       write; ``answer_after_place``: every answered write is wholly placed
+     - hold buffer
+     - smtbmc bitwuzla
+     - 12, at 2 writes
+     - bounded
+     - 473 s
+   * - ``idle_means_answered``: with the order tables idle, every device write allocated since
+       reset has had its B from the buffer
+     - response merge
+     - abc pdr
+     - unbounded
+     - proved
+     - 7 s
+   * - ``aw_in_flight``, ``watched_aw_intact``, ``watched_aw_in_bound``: the k-th AW on the port
+       is the k-th taken, unchanged with ID bit 4, within two AW-ready cycles
+     - egress
+     - abc pdr
+     - unbounded at 2 open bursts
+     - proved
+     - 472 s
+   * - ``port_w_owed``, ``bursts_owed``: every W beat belongs to an owed burst, with WLAST on its
+       last beat, and at most ``MAX_OUTSTANDING`` + 2 bursts are owed
+     - egress
+     - abc pdr
+     - unbounded at 2 open bursts
+     - proved
+     - 472 s
+   * - ``watched_w_intact``, ``watched_w_in_bound``: the chosen beat leaves unchanged within two
+       W-ready cycles, or as a null beat when a supervisor reset cut its lane burst; a held beat
+       is never null
+     - egress
+     - abc pdr
+     - unbounded at 2 open bursts
+     - proved
+     - 472 s
+   * - ``watched_held_w_after_aw``: a held burst shows no beat before its AW
+     - egress
+     - abc pdr
+     - unbounded at 2 open bursts
+     - proved
+     - 472 s
    * - ``discard_after_quiet_drain``: a discard comes only after a drain step that ended with the
        egress port and both order tables idle, with no lane granted since
      - sequencer
@@ -2140,6 +2294,28 @@ applied to copies outside the tree and never to the design.
        that does not advance when a beat read is issued in the same cycle, and a beat read twice
      - the earlier bounded hold-buffer run, before the tags were narrowed
      - each caught within 12 cycles
+   * - ``cv_egress``: a held burst takes null beats in the drain like a lane burst
+     - ``egress_release``
+     - ``watched_w_intact`` fails at step 6, ``watched_held_w_after_aw`` at 8, ``port_w_owed``
+       and ``bursts_owed`` at 17 and ``watched_w_in_bound`` at 69. In the hold bench, on a
+       copy, ``sup_reset`` 8, 32 and 33 fail ``port_w_owed`` (and 32 ``watched_w_intact``)
+       beside the older egress checker
+   * - ``cv_egress``: a held W beat enters without waiting for its AW to reach the output stage
+     - bounded run of ``egress_release`` at depth 14
+     - ``watched_held_w_after_aw`` fails at step 6
+   * - ``cv_egress``: every null beat carries WLAST
+     - bounded run of ``egress_release`` at depth 14
+     - ``port_w_owed`` fails at step 6
+   * - ``cv_hold_buffer``: a posted OKAY goes once a write is taken, before it is placed
+     - bounded run of ``hold_release`` at depth 12 with only ``answer_owed`` and
+       ``answer_after_place``
+     - ``answer_after_place`` fails at step 4
+   * - ``cv_resp_merge``: ``resp_idle`` ignores the write table
+     - ``order_idle``
+     - ``idle_means_answered`` fails at step 3
+   * - ``cv_hold_buffer``: the beat store is read only while no voted W beat waits
+     - bounded run of ``hold_release`` at depth 26 with only ``watched_released_in_bound``
+     - fails at step 21. An earlier ``abc pdr`` run of the whole set found no trace in 33 minutes
    * - ``cv_voter_channel`` takes lanes 0 and 1 as agreeing whatever their payloads,
        ``cv_voter`` leaves W errors out of HOLD, ``cv_egress_stage`` keeps its output after a
        handshake

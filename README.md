@@ -77,7 +77,7 @@ Python 3 must be on the path.
 | `make regress` | `make test` with every seed of every list, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests included (outside CI) |
 | `make elab` | Yosys reads both builds and finds no latch, loop, undriven or multiply driven net |
 | `make mutants` | applies each row of `dv/mutants.tsv` to a copy and runs its test; a top-level row builds the bench with only the test area that holds its test; a row noted as proved in `dv/mutant_notes.tsv` is proved equivalent again by yosys or SymbiYosys on its copy; prints the counts |
-| `make formal` | SymbiYosys on the voter, egress stage, hold buffer and sequencer properties |
+| `make formal` | SymbiYosys on the voter, egress stage, egress port, hold buffer, response merge and sequencer properties, all runs side by side |
 | `make coverage` | runs `make test` and merges its line, branch and cover-point counts; fails below 90 % of lines or branches, on a cover point that no run hit unless `dv/cover_point_exclusions.txt` lists it with a reason, and on a cover point named in `doc/testplan.rst` that is not written |
 | `make model` | rumur on both protocol models and on their planted faults (outside CI) |
 | `make synth` | full-size (1 MiB) synthesis on ASAP7 and post-synthesis timing (outside CI, needs `FLOW_HOME`) |
@@ -102,7 +102,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | checkpoint state step, 512 state words | | 1,035 cycles in the boot checkpoint, slot writes 2.00 cycles apart, paced by the state port (1,484 cycles and 2.87 before word writes to one row were chained); the SRAM word port alone takes 64 writes to 8 rows at 1.00 cycle each | `make test` (`sram_state_rate` 109, SRAM `word_rate`) |
 | single-lane upsets masked without rollback, 1,024 upsets on fixed seeds | 99 %, no data corruption | 1,024 of 1,024 (100 %) masked, no rollback, full reset, corruption or hang, no memory-image or device-write mismatch; every part passes (run on the classification build without coverage counters, in a run of `.ci/run` on a clean clone of this design) | `make test` (`classify` 401 to 408) |
 | RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 98.0 % (2,043 of 2,085), branches 97.3 % (763 of 784); 195 of 222 cover points hit, and 121 of the 164 cover point names of `doc/testplan.rst` written; the other 27 points and 43 names are listed by name (Known issues, coverage). From a run of `.ci/run` on a clean clone of this design | `make coverage` |
-| formal proofs | ordering, ownership, nothing lost or duplicated | 128 properties and cover points pass: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, single release at the hold buffer's device side proved unbounded by k-induction at 2 writes and 2 beats and at 4 writes and 8 beats (every held write leaves once, in order, unchanged, committed and wholly placed, with its beats once each and in order, or is dropped only while uncommitted or not wholly placed, and the AW of a committed write leaves within `HOLD_WRITES` cycles in which the device side takes AW and W and no direct write owes its B), and the rollback rule proved unbounded on the sequencer at shipped sizes. The runs go side by side and took 1,107 s of wall time in a run of `.ci/run` on a clean clone of this design | `make formal` |
+| formal proofs | ordering, ownership, nothing lost or duplicated | 182 properties and cover points pass, 3 of them bounded: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, single release on the whole egress port proved unbounded by `abc pdr` at 2 open bursts of 1 or 2 beats and 2 IDs (every device write taken leaves the port once, in order, unchanged and whole with WLAST on its last beat, a lane burst cut by a supervisor reset is finished with null strobes, a held burst is never cut and never shows a beat before its AW), single release at the hold buffer's device side proved unbounded by k-induction at 2 writes and 2 beats and at 4 writes and 8 beats (every held write leaves once, in order, unchanged, committed and wholly placed, with its beats once each and in order, or is dropped only while uncommitted or not wholly placed, and the AW of a committed write leaves within `HOLD_WRITES` cycles in which the device side takes AW and W and no direct write owes its B), the last beat of a committed write leaving within 3 x `HOLD_BEATS` + `HOLD_WRITES` + 8 such cycles proved by `abc pdr` at 2 writes and 2 beats, the rollback rule proved unbounded on the sequencer at shipped sizes, and the step from idle order tables to every device write the hold buffer took being placed and answered proved on the response merge and bounded at depth 12 on the hold buffer at 2 writes and 2 beats. The runs go side by side and took 1,488 s of wall time in `make formal` on this eight-core machine beside other builds, set by `hold_order_wide` (1,488 s); the new runs took at most 578 s (`hold_release`) | `make formal` |
 | mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 45 killed, 3 proved equivalent by a tool in every run (M17, M18, M36), 1 waived because it does not build (M33), 1 known issue (M39, a survivor since the word port was pipelined, see Known issues). From a run of `.ci/run` on a clean clone of this design. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
 | CI run (`.ci/run` on a clean clone) | about 30 minutes | 1,205 s (20 minutes) on eight cores for a clean clone of this design, with no other build beside it: test 865 s (its longest list, the top-level first seeds, 646 s), formal 1,108 s, mutants 850 s, side by side; `make ci` prints the table of job times. An earlier clean clone of this design took 1,744 s beside other builds. A machine with two cores was not timed | `.ci/run` |
 | cells, 1 MiB build | | 419,422 cells, 468,192 um2 with the macros | `make synth` |
@@ -305,7 +305,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (126,676), the router (50,120) and the hold buffer (45,964) hold most of them, then the sequencer (32,741), the register file (30,748) and the three lane ingresses (about 16,200 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are those of this RTL; the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
 | gate-level simulation | `make gls` fails. The 64 KiB netlist leaves reset with every checked control output known for the first 121 checked cycles (137 cycles after `rst_ni` rises), and then `lane_halt_o`, `lane_reset_o`, `irq_error_o`, `sup_fault_o` and later the ready and valid outputs turn unknown (54,268 of 72,000 checks over 4,000 cycles). The first unknown signal between units is the voter's `tmr_corrected_o`, one cycle after the voter's reset ends. Its `u_aw_added` register loads the burst length of the lane AW heads, which come from FIFO storage without reset, in a cycle that adds no burst, and the copy compare of `cv_tmr_reg` reports its three equal unknown copies as an unknown correction. In silicon those copies would hold equal values. A cycle later the voter's owed W-beat count `u_owed`, which is control state, turns unknown too, and this was not traced further. The unknown correction flags reach the register file's correction event, the event log and the SRAM controller's record slot. No top-level test has been run on the netlist |
-| formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is not proved, so no proof says that all its beats eventually leave. Only its AW is proved to leave within a bound, and the hold bench checks the beats. The egress as a whole (`cv_egress`) is not proved, so neither single release nor the order of held writes is proved at the egress port itself. The rollback rule is proved on the sequencer only as far as its drain flags, and the step from an idle port and empty order tables to every held write being placed and answered is asserted in every top-level run and not proved. The strengthening invariants of the hold-buffer proofs are in the harness only, not in the bench checkers. The harness does not stop a B for a direct write that is not owed, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces the AW release bound holds trivially |
+| formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is proved at 2 writes and 2 beats only. At 4 writes and 8 beats `abc pdr` was stopped undecided after 25 minutes with 3 of its 36 properties proved (an earlier start after 3 minutes), and k-induction was not tried, because no invariant ties the count to the beats left ahead of the write. The egress port is proved at 2 open bursts of 1 or 2 beats only. The rules its proof takes from the device side for lane bursts (W beats after their AW and in AW order, no beat of a lane burst after a supervisor reset) and the rule that held and lane bursts are never owed together are checked in the benches and not proved. The step from idle order tables to every device write being placed and answered is proved on the response merge only. The hold buffer's part (`answer_owed`, `answer_after_place`) is bounded at depth 12 at 2 writes and 2 beats, because `abc pdr` did not converge on it in three attempts of 4 to 18 minutes and a port-level harness cannot name the invariants that k-induction needs. The two parts are joined by the router's rule that a write's order-table entry is allocated before the hold buffer takes it, which is checked in every top-level run and not proved, and that the port-level counts match the hold buffer's pointers, in which the hold harness and M36's proof state the discard rule, is read from the RTL and not proved. The device-side rules of `hold_release` keep a list of the AWs sent, whose bound (`rule_list_fits`) is checked only to depth 12 in `hold_answer`. The strengthening invariants of the hold-buffer proofs are in the harness only, not in the bench checkers. `hold_order` and `hold_order_wide` still let the device return a B that no direct write owes and let more device writes be open than the order tables hold, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces their AW release bound holds trivially; `hold_release` has both rules, at 2 writes and 2 beats. `make formal` took 1,488 s beside other builds, over the 20 minutes aimed at, because the induction step of `hold_order_wide` took that long under the load (388 s in the earlier clean-clone CI run), while the new runs took at most 578 s beside it |
 | coverage | 43 of the 164 cover point names in `doc/testplan.rst` are not written, and 26 of the 222 written points are not hit by `make test` (among them FIXED bursts of 1 and 16 beats, WRAP bursts of 2 and 16 beats and exclusive accesses, which the lane models never issue, requests during a sequence or a rollback, HOLD inside a checkpoint, the drain and restart-wait timeouts and interrupt replay). Each gap is listed by name in `dv/cover_point_exclusions.txt`, so `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage) |
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
 | port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget, which does not hold a path through a unit to the period; no fixed margin is kept for the wire between units, only each unit's share of the slack; only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module; the budgets are timed with an ideal clock, so an output that leaves a flop with a boundary time under the clock tree latency of its layout fails after clock tree synthesis (the record port `events.event_rec` of the voter and of the watchdog, boundary 103 ps, misses by 172.1 and 161.2 ps); a port with no timed path in the whole netlist (an address bit the receiver ignores, for example) keeps the default budget, so a unit laid out alone may fail on a path the block does not have (`u_word_arb`) |
@@ -314,5 +314,5 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | parents of split units | no layout holds the own logic of the router (601 cells), the SRAM controller (2,214) or the hold buffer, and the parts are not assembled under their parents |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table's report to the SRAM controller has top-level tests only (the SRAM bench holds it low), and the lost-read tests always use the same script of eight 16-beat reads with distinct IDs, so no lost read has a younger read of its own ID or a device read behind it |
-| mutants | M33 does not build and is waived. M39 (the capture-mode lane write in `cv_seq_state_engine`) survives and is listed as a known issue: since the word port takes a slot write every cycle, the stage head it writes to the lanes is the voted word unless a slot write is held back while the lane write waits, and no test arranges that stall, so a test with word-port contention in the state step of a resync with a state-word upset is still needed. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone. The sequencer's part of the rule, a discard only after a drain step that ended with the port and order tables idle and with no lane granted since, is proved (`make formal`, `sequencer_rule`). That these flags mean every held write is placed and answered is asserted in every top-level run and not proved. M20 is killed by the 400,000-cycle watchdog. M05 and M06 now name tests that the step-order monitor (`dmr_to_tmr_register` 276) and the step-time check (`seq_registers` 311) fail; the two rows were run through `scripts/mutants.py` after the change and both were killed. The script cannot name a test that shares its case label with others (`ladder_climb_l0`, `replay_log_ce`) |
+| mutants | M33 does not build and is waived. M39 (the capture-mode lane write in `cv_seq_state_engine`) survives and is listed as a known issue: since the word port takes a slot write every cycle, the stage head it writes to the lanes is the voted word unless a slot write is held back while the lane write waits, and no test arranges that stall, so a test with word-port contention in the state step of a resync with a state-word upset is still needed. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone. The sequencer's part of the rule, a discard only after a drain step that ended with the port and order tables idle and with no lane granted since, is proved (`make formal`, `sequencer_rule`). That idle order tables mean every device write the hold buffer took since the last supervisor reset is wholly placed and answered is split in two parts: the response merge's part is proved (`order_idle`), the hold buffer's part is bounded at depth 12 (`hold_answer`), and the router's allocation rule that joins them is checked in every top-level run. The last link, from those port-level counts to the hold buffer's pointers in which M36's proof states the rule, is read from the RTL and not proved. M20 is killed by the 400,000-cycle watchdog. M05 and M06 now name tests that the step-order monitor (`dmr_to_tmr_register` 276) and the step-time check (`seq_registers` 311) fail; the two rows were run through `scripts/mutants.py` after the change and both were killed. The script cannot name a test that shares its case label with others (`ladder_climb_l0`, `replay_log_ce`) |
 | testbench reach | the ladder check in every run takes the lane, cause and cycle of each strike from the watchdog's own STRIKE record and checks only whether it opens an episode and its rung, so a strike the watchdog misses or invents is not caught by it, faults that name no lane are not fed to it, and the harness still tells a checkpoint halt from a rollback halt by the sequencer's state; the model's recovery window is counted from the lane-relative restart cycle, so a strike within a few cycles of a window's end could be judged differently (not seen); a sequence is closed only on a halt fall of a lane under no outbound upset, so when the upset lane is the first to see halt fall the close comes one or two cycles late, and no run has yet placed a control-delay upset inside a sequence; the boot-slot check takes slot 1 at the first state READ, which assumes the power-on fill has ended by then; the unit benches flip one copy of one register per unit to show the correction flag; the step-time check bounds the flush, state and load steps only by the time they sit with nothing in flight, not by their throughput, so a state step as slow as the one of about 1,480 cycles before the word port was pipelined would pass it; it counts a lane that the ladder resets among the lanes the halt step waits for, which only loosens the bound, and it reads where each step begins and ends from the sequencer's state register; HOLD raised late in the halt step of a rollback is tested in TMR only (`hold_late_in_halt`), not in DMR; the step-order monitor takes a lane reset alone inside a sequence as a reset of step 2 unless the reference model has retired the lane, and takes any lane reset rise within 16 cycles of a supervisor request as the entry to a reset, so a reset of step 2 that close to a request that is not honored goes unchecked; the held-write W hold-off at the egress has an assertion but no cover point; the event-record model assumes a record leaves the queue head within 64 cycles and reaches its bank within 16 cycles of the hand-over, which the specification does not give, and the testbench, not the model, decides which events most actions post; the voter and undo-log self-test benches take their programs from seeds written into the bench, and nothing shows that the datapath with injection idle equals the one without it, because that needs an equivalence check against a build with the injection logic removed, which the RTL does not offer |
