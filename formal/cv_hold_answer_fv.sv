@@ -25,7 +25,6 @@ module cv_hold_answer_fv
   logic first_cycle = 1'b1;
   logic [AXI_LEN_W-1:0] len_q;  // never written, so a free constant
   logic [AXI_LEN_W-1:0] beat_q;
-  logic [AXI_IDS-1:0][HOLD_WRITE_IDX_W+2:0] unanswered;
   logic nothing_owed;
   logic aw_take;
   axi_ax_t aw;
@@ -104,7 +103,7 @@ module cv_hold_answer_fv
   always_comb begin
     nothing_owed = 1'b1;
     for (int unsigned id = 0; id < AXI_IDS; id++) begin
-      nothing_owed &= (unanswered[id] == '0);
+      nothing_owed &= (u_answered.unanswered_q[id] == '0);
     end
     if (discard) begin
       assume (nothing_owed && !aw_valid);
@@ -166,19 +165,18 @@ module cv_hold_answer_fv
 
   // PLACED AND ANSWERED
   cv_hold_answered_sva u_answered (
-      .clk         (clk),
-      .rst_ni      (rst_ni),
-      .aw_valid    (voted.aw_valid),
-      .aw_ready    (voted.aw_ready),
-      .aw_copy     (voted.aw_copy),
-      .w_valid     (voted.w_valid),
-      .w_ready     (voted.w_ready),
-      .w_copy      (voted.w_copy),
-      .b_valid     (merge_rsp.b_valid),
-      .b_ready     (merge_rsp.b_ready),
-      .b_id        (merge_rsp.b.id),
-      .resp_idle   (1'b0),
-      .unanswered_o(unanswered)
+      .clk      (clk),
+      .rst_ni   (rst_ni),
+      .aw_valid (voted.aw_valid),
+      .aw_ready (voted.aw_ready),
+      .aw_copy  (voted.aw_copy),
+      .w_valid  (voted.w_valid),
+      .w_ready  (voted.w_ready),
+      .w_copy   (voted.w_copy),
+      .b_valid  (merge_rsp.b_valid),
+      .b_ready  (merge_rsp.b_ready),
+      .b_id     (merge_rsp.b.id),
+      .resp_idle(1'b0)
   );
 
   // REACH

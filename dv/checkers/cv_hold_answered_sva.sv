@@ -4,19 +4,18 @@ module cv_hold_answered_sva
 #(
     localparam int unsigned COUNT_W = HOLD_WRITE_IDX_W + 3
 ) (
-    input  logic                                clk,
-    input  logic                                rst_ni,
-    input  logic                                aw_valid,
-    input  logic                                aw_ready,
-    input  axi_ax_t [   LANES-1:0]              aw_copy,
-    input  logic                                w_valid,
-    input  logic                                w_ready,
-    input  axi_w_t  [   LANES-1:0]              w_copy,
-    input  logic                                b_valid,
-    input  logic                                b_ready,
-    input  logic    [AXI_ID_W-1:0]              b_id,
-    input  logic                                resp_idle,
-    output logic    [ AXI_IDS-1:0][COUNT_W-1:0] unanswered_o
+    input logic                   clk,
+    input logic                   rst_ni,
+    input logic                   aw_valid,
+    input logic                   aw_ready,
+    input axi_ax_t [   LANES-1:0] aw_copy,
+    input logic                   w_valid,
+    input logic                   w_ready,
+    input axi_w_t  [   LANES-1:0] w_copy,
+    input logic                   b_valid,
+    input logic                   b_ready,
+    input logic    [AXI_ID_W-1:0] b_id,
+    input logic                   resp_idle
 );
 
   // The rollback's discard relies on this together with the order tables: every write the buffer
@@ -59,7 +58,6 @@ module cv_hold_answered_sva
     end
   end
 
-  assign unanswered_o = unanswered_q;
 
   answer_owed :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -78,18 +76,17 @@ endmodule
 
 `ifndef FORMAL
 bind cv_top cv_hold_answered_sva u_cv_hold_answered_sva (
-    .clk         (clk),
-    .rst_ni      (rst_sys_n),
-    .aw_valid    (device_voted.aw_valid),
-    .aw_ready    (device_voted.aw_ready),
-    .aw_copy     (device_voted.aw_copy),
-    .w_valid     (device_voted.w_valid),
-    .w_ready     (device_voted.w_ready),
-    .w_copy      (device_voted.w_copy),
-    .b_valid     (held_rsp.b_valid),
-    .b_ready     (held_rsp.b_ready),
-    .b_id        (held_rsp.b.id),
-    .resp_idle   (drain.resp_idle),
-    .unanswered_o()
+    .clk      (clk),
+    .rst_ni   (rst_sys_n),
+    .aw_valid (device_voted.aw_valid),
+    .aw_ready (device_voted.aw_ready),
+    .aw_copy  (device_voted.aw_copy),
+    .w_valid  (device_voted.w_valid),
+    .w_ready  (device_voted.w_ready),
+    .w_copy   (device_voted.w_copy),
+    .b_valid  (held_rsp.b_valid),
+    .b_ready  (held_rsp.b_ready),
+    .b_id     (held_rsp.b.id),
+    .resp_idle(drain.resp_idle)
 );
 `endif
