@@ -1913,13 +1913,13 @@ ahead, the write's own beats, one placement of a newer beat per beat read out, a
 pipeline. The run ``hold_release`` proves it unbounded with ``abc pdr`` at the smallest sizes
 (bound 16), together with every property of ``hold_order``, on the same harness and package. Run
 alone, ``abc pdr`` did not converge on it in 20 minutes. Run with the others it was proved after
-542 s of a 578 s run, in ``make formal`` beside other builds. At 4 writes and 8 beats it is not proved: ``abc pdr`` on the whole set, with the
-neighbours' rules below, was stopped undecided after 25 minutes with 3 of its 36 properties
-proved, and an earlier start was stopped after 3 minutes. K-induction was not tried, because no
-invariant ties the count to the beats left ahead of the write. Both bounds are checked in the hold bench, where they are 16 and
-216 cycles. The cover run ``hold_release_cover`` (depth 10) reaches a write that is due, with its
-AW sent, after 4 serviced cycles (``due_after_aw_waits``, step 8), so the count does grow while
-beats are owed.
+542 s of a 578 s run, in ``make formal`` beside other builds. At 4 writes and 8 beats it is not
+proved: ``abc pdr`` on the whole set, with the neighbours' rules below, was stopped undecided
+after 25 minutes with 3 of its 36 properties proved, and an earlier start was stopped after
+3 minutes. K-induction was not tried, because no invariant ties the count to the beats left ahead
+of the write. Both bounds are checked in the hold bench, where they are 16 and 216 cycles. The
+cover run ``hold_release_cover`` (depth 10) reaches a write that is due, with its AW sent, after
+4 serviced cycles (``due_after_aw_waits``, step 8), so the count does grow while beats are owed.
 
 The bounds count serviced cycles, so a trace in which no cycle is serviced meets them trivially.
 In ``hold_order`` and ``hold_order_wide`` the device may return a B without ID bit 4 that no
@@ -1972,9 +1972,9 @@ The hold part did not close unbounded in three attempts with ``abc pdr``: a comp
 buffer and the merge (stopped undecided after 18 minutes with two IDs and after 4 minutes with
 one), the port-level harness above (10 minutes, and 6 more with the three copies of every
 triplicated register merged), and the two properties added to the hold harness with all its
-strengthening invariants (18 minutes, in which all the others were proved). An inductive proof
-needs invariants that tie the counts to the ring and steering pointers, which the port-level
-harness cannot name.
+strengthening invariants (18 minutes, in which all the others but ``rule_list_fits`` were
+proved). An inductive proof needs invariants that tie the counts to the ring and steering
+pointers, which the port-level harness cannot name.
 
 The egress stage is proved with a 4-bit payload. The whole egress port (``cv_egress``) is proved
 unbounded by ``abc pdr`` in the run ``egress_release``, at the smallest sizes where device writes
