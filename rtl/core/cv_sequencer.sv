@@ -40,6 +40,7 @@ module cv_sequencer
     logic [LANES-1:0]   members;     // lanes in the vote after the restart
     logic [LANES-1:0]   excluded;    // members out of the vote until the restart
     logic [LANES-1:0]   joining;     // members that join at the restart
+    logic [LANES-1:0]   left_out;    // lanes a rollback left out of the vote until they rejoin
     logic [LANES-1:0]   reset_due;   // lanes still to be reset in this sequence
     logic [LANES-1:0]   reset_done;  // lanes reset in this sequence
     logic [LANES-1:0]   late;        // lanes reset after the state step
@@ -76,6 +77,7 @@ module cv_sequencer
       members: {LANES{1'b1}},
       excluded: '0,
       joining: '0,
+      left_out: '0,
       reset_due: '0,
       reset_done: '0,
       late: '0,
@@ -207,7 +209,8 @@ module cv_sequencer
   assign in_checkpoint = !control_q.rollback && !running && (control_q.state != SEQ_STOPPED) &&
       (control_q.state != SEQ_COMMIT) && (control_q.state != SEQ_RESTART_WAIT);
   assign allowed = cfg.lane_enable & ~pending_q.retired & ~recover.retire_req;
-  assign dmr = ($countones(control_q.members & ~control_q.joining) == 2);
+  // A lane that a rollback left out is not retired, so it does not count toward DMR.
+  assign dmr = ($countones((control_q.members & ~control_q.joining) | control_q.left_out) == 2);
 
   cv_seq_requests u_requests (
       .clk(clk),
@@ -276,6 +279,7 @@ module cv_sequencer
     // Retirement takes effect in every state.
     control_d.members = control_q.members & allowed;
     control_d.joining = control_q.joining & allowed;
+    control_d.left_out = control_q.left_out & allowed;
 
     // Missed steps of a checkpoint: the first lane is reset once, anything more rolls back.
     unique case (control_q.state)
@@ -430,6 +434,7 @@ module cv_sequencer
         if (halt_seen || halt_timeout) begin
           miss = halt_seen ? '0 : (halt_expected & ~halted);
           control_d.members = control_d.members & ~miss;
+          control_d.left_out = control_d.left_out | miss;
           control_d.state = ($countones(control_d.members) < 2) ? SEQ_STOPPED : SEQ_REPLAY;
         end
       end
@@ -447,6 +452,7 @@ module cv_sequencer
       SEQ_LOAD: begin
         miss = engine_missed & control_q.members;
         control_d.members = control_d.members & ~miss;
+        control_d.left_out = control_d.left_out | miss;
         if (engine_done) begin
           control_d.state = (engine_slot_error || ($countones(control_d.members) < 2)) ?
               SEQ_STOPPED : SEQ_DISCARD;
@@ -467,6 +473,7 @@ module cv_sequencer
           control_d.rolled = control_q.rollback;
           control_d.excluded = '0;
           control_d.joining = '0;
+          control_d.left_out = control_d.left_out & ~control_d.members;
           control_d.reset_due = '0;
           control_d.reset_done = '0;
           control_d.late = '0;
