@@ -32,6 +32,7 @@ module cv_sequencer_sva
     input logic                                            drained,
     input logic                                            full_reset_req,
     input logic       [           LANES-1:0]               step_missed,
+    input logic       [           LANES-1:0]               retire_req,
     input logic       [                 1:0]               sup_fault,
     input logic                                            fault_req,
     input logic                                            stopping,
@@ -51,6 +52,9 @@ module cv_sequencer_sva
   int unsigned slot_writes;
   int unsigned slot_open;
   logic [LANE_RESET_LEN_W:0] reset_run;  // cycles with every lane in reset, saturating
+  seq_phase_e phase_q;
+  logic after_drain;  // a rollback has passed its drain step
+  logic [LANES-1:0] left_out;  // lanes lost in a rollback after its drain step
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
@@ -76,6 +80,26 @@ module cv_sequencer_sva
       reset_run <= '0;
     end else if (reset_run != '1) begin
       reset_run <= reset_run + 1'b1;
+    end
+  end
+
+  // LANES LEFT OUT BY A ROLLBACK
+  // Only rollbacks have a drain step. A lane that misses a step after it is left out of the vote
+  // until a restart takes it back, and a retirement replaces that.
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      phase_q <= PHASE_BOOT;
+      after_drain <= 1'b0;
+      left_out <= '0;
+    end else begin
+      phase_q <= phase;
+      if (restart) begin
+        after_drain <= 1'b0;
+      end else if (phase_q == PHASE_DRAIN && phase != PHASE_DRAIN) begin
+        after_drain <= 1'b1;
+      end
+      left_out <= (left_out | (after_drain ? step_missed : '0)) & lane_enable & ~retire_req &
+          ~(restart ? vote_mask : '0);
     end
   end
 
@@ -163,7 +187,7 @@ module cv_sequencer_sva
 
   dmr_two_lanes :
   assert property (@(posedge clk) disable iff (!rst_ni) running |-> dmr == ($countones(
-      vote_mask
+      vote_mask | left_out
   ) == 2));
 
   // STATE PORT
@@ -260,6 +284,7 @@ bind cv_sequencer cv_sequencer_sva u_cv_sequencer_sva (
     .drained        (hold.drained),
     .full_reset_req (status.full_reset_req),
     .step_missed    (recover.step_missed),
+    .retire_req     (recover.retire_req),
     .sup_fault      (sup_fault_o),
     .fault_req      (recover.fault_req),
     .stopping       (control_d.state == SEQ_STOPPED),

@@ -279,6 +279,7 @@ struct cv_ref {
   int64_t full_reset_at;
   int ladder_retired;           /* the watchdog retired a lane, so two lanes run with the request up */
   unsigned ladder_out;          /* lanes retired by the watchdog, kept out until a reset */
+  unsigned left_out;            /* lanes a rollback left out of the vote, back at the next commit */
   int64_t fault_unexplained_at; /* request seen outside HOLD and sequences, waiting for a retirement */
   int hold_grant_reported;
   w_allow_t *allow;
@@ -1884,6 +1885,7 @@ static void clear_requests(cv_ref_t *ref) {
 static void reset_registers(cv_ref_t *ref, int64_t cycle) {
   ref->ctrl = CV_CTRL_RESET;
   ref->ladder_out = 0;
+  ref->left_out = 0;
   ref->lane_offset = CV_LANE_OFFSET_RESET;
   ref->sram_base = CV_SRAM_BASE_RESET;
   ref->scrub = CV_SCRUB_INTERVAL_RESET;
@@ -2340,19 +2342,38 @@ void cv_ref_recovery_reset(cv_ref_t *ref, int lane, int64_t cycle) {
   if (ref->sequence_mask & ~ref->sequence_reset) {
     ref->mask &= ~(1u << lane);
   } else {
-    ref->mask = ref->sequence_mask;
+    ref->mask = ref->sequence_mask & ~ref->left_out;
   }
   ref->mask_changed = cycle;
 }
 
+/* A lane that does not answer a WRITE of a rollback's load step, or does not come back from the
+   rollback's reset, stays out of the vote mask from the restart until the next checkpoint. It is
+   not retired, so it does not make the two other lanes a DMR pair. */
+void cv_ref_lane_left_out(cv_ref_t *ref, int lane, int64_t cycle) {
+  unsigned bit;
+  if (ref->por_active || lane < 0 || lane >= CV_LANES) {
+    return;
+  }
+  bit = 1u << lane;
+  ref->left_out |= bit;
+  ref->sequence_mask &= ~bit;
+  if (ref->mask & bit) {
+    ref->mask &= ~bit;
+    ref->mask_changed = cycle;
+  }
+}
+
 /* In DMR a missed step raises the full-reset request, and the lane that missed it has already
-   left the vote mask that STATUS then keeps. */
+   left the vote mask that STATUS then keeps. A lane lost in a rollback's load step is reset
+   again, and that reset does not put it back. */
 void cv_ref_lane_missed(cv_ref_t *ref, int lane, int64_t cycle) {
   unsigned bit;
   if (ref->por_active || lane < 0 || lane >= CV_LANES) {
     return;
   }
   bit = 1u << lane;
+  ref->sequence_mask &= ~bit;
   if (ref->mask & bit) {
     ref->mask &= ~bit;
     ref->mask_changed = cycle;
@@ -2383,6 +2404,7 @@ void cv_ref_commit(cv_ref_t *ref, int64_t cycle) {
     set_unknown(ref, offset, 1);
   }
   memcpy(ref->image, ref->mem, ref->config.sram_bytes);
+  ref->left_out = 0;
   memcpy(ref->image_unknown, ref->unknown, ref->config.sram_bytes / 8 + 1);
   cv_undo_commit(ref->undo);
   ref->output_committed = 0;
@@ -2518,7 +2540,7 @@ int64_t cv_ref_halt_fall(cv_ref_t *ref, int lane, int64_t cycle) {
 
   unsigned enabled = ref->ctrl & ~ref->ladder_out & 0x7u;
 
-  if (ref->por_active || !(enabled & (1u << lane))) {
+  if (ref->por_active || !(enabled & ~ref->left_out & (1u << lane))) {
     return -1;
   }
   if (ref->running && !ref->halting) {
@@ -2531,7 +2553,7 @@ int64_t cv_ref_halt_fall(cv_ref_t *ref, int lane, int64_t cycle) {
   }
 
   /* a restart into TMR mode waits for every committed held write and its B */
-  if (popcount3(enabled) == 3u) {
+  if (popcount3(enabled & ~ref->left_out) == 3u) {
     for (size_t i = 0; i < ref->held_count; i++) {
       const held_t *held = ref->held[i];
       if (held->maybe_discarded || !held->committed) {
@@ -2546,8 +2568,8 @@ int64_t cv_ref_halt_fall(cv_ref_t *ref, int lane, int64_t cycle) {
   }
 
   ref->offsets = ref->lane_offset & 0x3fu;
-  ref->mask = enabled;
-  ref->run_mask = ref->mask;
+  ref->mask = enabled & ~ref->left_out;
+  ref->run_mask = enabled;
   ref->sequence_reset = 0;
   ref->skew = cv_skew(ref->offsets, ref->mask);
   ref->restart = cycle - (int64_t)cv_ref_active_offset(ref, lane);

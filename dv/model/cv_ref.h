@@ -479,6 +479,8 @@ void cv_ref_halt_rise(cv_ref_t *ref, int64_t c);
 void cv_ref_recovery_reset(cv_ref_t *ref, int lane, int64_t cycle);
 /* In DMR a lane that misses a step of a sequence leaves the vote mask before the full-reset request. */
 void cv_ref_lane_missed(cv_ref_t *ref, int lane, int64_t cycle);
+/* A lane lost in a rollback stays out of the vote mask until the next checkpoint */
+void cv_ref_lane_left_out(cv_ref_t *ref, int lane, int64_t cycle);
 /* A lane retired by the watchdog: its lane reset rose alone while the lanes run */
 void cv_ref_lane_retired(cv_ref_t *ref, int lane, int64_t cycle);
 void cv_ref_commit(cv_ref_t *ref, int64_t cycle);

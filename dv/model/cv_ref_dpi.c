@@ -194,6 +194,8 @@ void cv_ref_dpi_recovery_reset(void *handle, int lane, int64_t cycle) { cv_ref_r
 
 void cv_ref_dpi_lane_missed(void *handle, int lane, int64_t cycle) { cv_ref_lane_missed(model(handle), lane, cycle); }
 
+void cv_ref_dpi_lane_left_out(void *handle, int lane, int64_t cycle) { cv_ref_lane_left_out(model(handle), lane, cycle); }
+
 void cv_ref_dpi_commit(void *handle, int64_t cycle) { cv_ref_commit(model(handle), cycle); }
 
 void cv_ref_dpi_rollback(void *handle, int64_t cycle) { cv_ref_rollback(model(handle), cycle); }

@@ -123,6 +123,12 @@ module cv_recovery_check
   function automatic void lane_reset(input int lane);
     pending[lane].delete();
     if (!open) sequence_start(active);
+
+    // A lane reset again in the load step has missed a WRITE, and the rollback leaves it out
+    if (load_mode && reset_set[lane]) begin
+      active[lane] = 1'b0;
+      return;
+    end
     reset_set[lane] = 1'b1;
     if ((active & ~reset_set) == '0) begin
       load_mode = 1'b1;

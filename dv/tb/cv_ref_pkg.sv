@@ -81,6 +81,7 @@ package cv_ref_pkg;
   import "DPI-C" function void cv_ref_dpi_halt_rise(chandle handle, longint c);
   import "DPI-C" function void cv_ref_dpi_recovery_reset(chandle handle, int lane, longint cycle);
   import "DPI-C" function void cv_ref_dpi_lane_missed(chandle handle, int lane, longint cycle);
+  import "DPI-C" function void cv_ref_dpi_lane_left_out(chandle handle, int lane, longint cycle);
   import "DPI-C" function void cv_ref_dpi_lane_retired(chandle handle, int lane, longint cycle);
   import "DPI-C" function void cv_ref_dpi_commit(chandle handle, longint cycle);
   import "DPI-C" function void cv_ref_dpi_rollback(chandle handle, longint cycle);

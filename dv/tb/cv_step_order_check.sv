@@ -42,6 +42,7 @@ module cv_step_order_check
   logic [LANES-1:0] late;  // in reset at or after the first FLUSH
   logic [LANES-1:0] missed;  // a state-port request went unanswered past its limit
   logic [LANES-1:0] step_reset;  // reset alone inside the sequence, so a reset of step 2
+  logic rolled;  // the reset step of a rollback or the entry to a reset came in the sequence
   int sup_recent;  // cycles left in which a lane reset rise may be the entry to a reset
   pending_t pending[LANES][$];
 
@@ -75,6 +76,7 @@ module cv_step_order_check
     late = '0;
     missed = '0;
     step_reset = '0;
+    rolled = 1'b0;
   endfunction
 
   // The monitor uses blocking assignments, so every event of a cycle sees the ones before it
@@ -100,9 +102,10 @@ module cv_step_order_check
     end else begin
       // SEQUENCE OPEN AND CLOSE
       if (!open && (halt & ~halt_last & ~reset) != '0) start_sequence(reset_last);
+      // A lane that misses a load WRITE after the reset step of a rollback stays in reset.
       if (open && (halt_last & ~halt & ~reset) != '0) begin
         for (int lane = 0; lane < LANES; lane++)
-          if (step_reset[lane] && run_mask_i[lane])
+          if (step_reset[lane] && run_mask_i[lane] && !(rolled && missed[lane]))
             expect_true($sformatf("lane %0d reset of step 2 (rise at %0d) ends before the restart",
                                   lane, rise_cycle[lane]), !reset[lane]);
         open = 1'b0;
@@ -138,6 +141,7 @@ module cv_step_order_check
       end
       if (group) begin
         start_sequence('0);
+        rolled = 1'b1;
         for (int lane = 0; lane < LANES; lane++) pending[lane].delete();
       end else begin
         for (int lane = 0; lane < LANES; lane++) begin

@@ -1181,8 +1181,12 @@ module cv_tb_top
               state_pending[lane][0].op != STATE_FLUSH &&
               cycle - state_pending[lane][0].issued > STATE_RSP_LIMIT) begin
             seq_missed[lane] = 1'b1;
+            // Every active lane has been reset once a rollback reaches its load step, and a lane
+            // lost there stays out of the vote until the next checkpoint.
             if ($countones(seq_active) == 2)
               cv_ref_pkg::cv_ref_dpi_lane_missed(u_scoreboard.model, lane, longint'(cycle));
+            else if ((seq_reset & seq_active) == seq_active)
+              cv_ref_pkg::cv_ref_dpi_lane_left_out(u_scoreboard.model, lane, longint'(cycle));
             for (int index = 0; index < STATE_WORDS; index++)
               if (!voted_known[index] && !vote_failed[index]) vote_state_word(index);
           end
@@ -1443,7 +1447,7 @@ module cv_tb_top
       if (state_traffic != 0 && rollback) begin
         seq_rollbacks++;
         for (int lane = 0; lane < LANES; lane++)
-          if (seq_active[lane])
+          if (seq_active[lane] && !seq_missed[lane])
             expect_equal($sformatf("lane %0d WRITE requests of the rollback load", lane),
                          64'(seq_writes[lane]), 64'(STATE_WORDS));
         if (lane_image_valid) compare_lane_area();

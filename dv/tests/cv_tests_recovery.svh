@@ -570,7 +570,7 @@
     reg_read(REG_STATUS, value);
     expect_equal("STATUS vote mask without lane 1", 64'(value[STATUS_ACTIVE_LSB+:3]), 64'(3'b101));
     expect_true("STATUS not DMR", !value[STATUS_DMR_BIT]);
-    expect_true("lane 1 still halted", lane_halt_o[1]);
+    expect_true("lane 1 held in reset", lane_reset_o[1]);
 
     closed = seq_closed;
     request_sequence(SEQ_CMD_CHECKPOINT_BIT);
@@ -582,6 +582,45 @@
     reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 1);
     expect_lockstep(3'b111);
     expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  // TWO LANES LOST IN THE LOAD STEP
+  // Lanes 1 and 2 stop answering in the load step of a software rollback, so only lane 0 is left
+  // and the full-reset request is raised.
+  task automatic test_rollback_two_lanes_lost();
+    logic [APB_DATA_W-1:0] value;
+    load_rows_script(8);
+    start_system(3'b111);
+    wait_retired(3'b111, 6, 40_000);
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+    wait_state_request(STATE_WRITE, 40_000);
+    force g_lane[1].u_core.state_rsp_valid_o = 1'b0;
+    force g_lane[2].u_core.state_rsp_valid_o = 1'b0;
+    wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 4000);
+    expect_full_reset_stop(3'b111);
+    reg_read(REG_STATUS, value);
+    expect_equal("STATUS vote mask with lane 0 only", 64'(value[STATUS_ACTIVE_LSB+:3]),
+                 64'(3'b001));
+    release g_lane[1].u_core.state_rsp_valid_o;
+    release g_lane[2].u_core.state_rsp_valid_o;
+    expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
+  endtask
+
+  // LANE LOST IN A ROLLBACK IN DMR
+  // Lane 2 is retired, and lane 1 stops answering in the load step of a software rollback, so
+  // only lane 0 is left and the full-reset request is raised.
+  task automatic test_rollback_dmr_lane_lost();
+    load_rows_script(8);
+    start_system(3'b111);
+    retire_lanes(3'b011);
+    wait_retired(3'b011, 6, 40_000);
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+    wait_state_request(STATE_WRITE, 40_000);
+    force g_lane[1].u_core.state_rsp_valid_o = 1'b0;
+    wait (sup_fault_o == RAIL_FAULT || cycle > cycle_limit - 4000);
+    expect_full_reset_stop(3'b011);
+    release g_lane[1].u_core.state_rsp_valid_o;
+    expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
   endtask
 
   // RESTART THAT WAITS TOO LONG
@@ -1937,6 +1976,14 @@
       "rollback_lane_lost": begin
         profile = PROFILE_SCRIPT;
         test_rollback_lane_lost();
+      end
+      "rollback_two_lanes_lost": begin
+        profile = PROFILE_SCRIPT;
+        test_rollback_two_lanes_lost();
+      end
+      "rollback_dmr_lane_lost": begin
+        profile = PROFILE_SCRIPT;
+        test_rollback_dmr_lane_lost();
       end
       "restart_wait_timeout": begin
         profile = PROFILE_SCRIPT;
