@@ -268,7 +268,10 @@ field in ``cv_tmr_reg``. A request register (``cv_seq_requests``) holds the trig
 while a sequence runs, the checkpoint timer and the recovery cycle count, so nothing is lost
 between the trigger and the next restart. The machine keeps three lane sets through a sequence:
 the members of the vote after the restart, the members excluded until the restart (a lane reset
-inside the sequence), and the lanes still due a reset.
+inside the sequence), and the lanes still due a reset. A fourth set holds the lanes that a
+rollback left out of the vote. They stay out of the members until the next checkpoint takes them
+back through a lane reset, and they count as present when the sequencer decides DMR, because
+they are not retired.
 
 The state port is driven by ``cv_seq_state_engine``, which serves the flush, the state capture
 and the load of the committed slot. It issues one request per cycle from a registered output,

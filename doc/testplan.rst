@@ -1066,10 +1066,13 @@ Rollback sequence
      - A lane that does not halt after the reset step or answer a load WRITE is left out at the
        restart. Fewer than two lanes, or a replay longer than 4,096 cycles, raise the full-reset
        request.
-     - ``rollback_lane_lost`` 250 to 2250, a known issue: lane 1 silent in the load step of a
-       software rollback. The design sets ``STATUS.DMR`` and raises the full-reset request instead
-       of restarting with lanes 0 and 2
-     - known issue
+     - ``rollback_lane_lost`` 250 to 2250 (lane 1 silent in the load step of a software
+       rollback, so lanes 0 and 2 restart without DMR and lane 1 rejoins at the next checkpoint);
+       ``rollback_two_lanes_lost`` 298 to 2298 (lanes 1 and 2 silent, full-reset request);
+       ``rollback_dmr_lane_lost`` 299 to 2299 (lane 2 retired and lane 1 silent, full-reset
+       request). No test holds a lane out of halt after the reset step or lets the replay run
+       past 4,096 cycles
+     - partial
      - ``cp_rollback_lane_lost``
    * - RB-11
      - The restart waits until the SRAM controller is idle, and requests that arrive during a
@@ -1515,7 +1518,8 @@ Registers
      - ``STATUS`` fields: vote mask, skew, HOLD, running, SRAM_READY, full-reset request, DMR.
      - every boot (mask, skew, running, SRAM_READY); HOLD in ``three_differ`` 51 and 52; full-reset
        request in the full-reset tests; DMR in ``retire_lane`` 81, and DMR low with a lane left out
-       inside the boot checkpoint in ``boot_missed_step`` 321 to 323
+       inside the boot checkpoint in ``boot_missed_step`` 321 to 323 and after the restart of a
+       rollback that lost a lane in ``rollback_lane_lost`` 250
      - pass
      - none
    * - RG-7
@@ -2643,15 +2647,18 @@ below.
 - Stimulus that no top-level test gives. The lane models issue no exclusive access and no FIXED
   burst, and WRAP only for 4-beat line fills, so ``cp_exclusive`` and the FIXED 1 and 16 and WRAP
   2 and 16 cases of ``cp_burst_kind_len`` need a change of the lane model.
-- Rules the tables list as not covered or partial: ``cp_request_during_sequence``,
-  ``cp_request_during_rollback`` and ``cp_rollback_lane_lost``. The watchdog asks for no resync
-  for an episode opened while a sequence is under way, and no test has found a request that meets
-  one. ``rollback_lane_lost`` 250 drives the last case and fails (Known issues).
+- Rules the tables list as not covered or partial: ``cp_request_during_sequence`` and
+  ``cp_request_during_rollback``. The watchdog asks for no resync for an episode opened while a
+  sequence is under way, and no test has found a request that meets one.
 - Cases that no top-level test reaches although the rule is covered otherwise:
   ``cp_grant_first_cycle_after_flush``,
   ``cp_handoff_not_ready`` and ``cp_log_events_same_cycle`` (reached in the undo bench, which
   binds no cover points), ``cp_sup_reset_queue_full``, ``cp_sup_reset_stray_other_id`` and
   ``cp_access_first_cycle_b_sup``.
+
+``cp_rollback_lane_lost`` was among them while ``rollback_lane_lost`` failed. Once the design
+restarted with the two remaining lanes, ``rollback_lane_lost`` 250 hit it once on a counting
+build of the recovery test area alone.
 
 The points of the sequencer, recovery, undo-log and event-log rules were run again after the
 tests for them were added. We ran the first seed of ``resync_slot_contention``,
@@ -2879,7 +2886,9 @@ Results
 In a rehearsal of the CI run on a clean clone of this design, ``make mutants`` judged all 50
 rows: 46 killed, 3 proved equivalent, 1 waived, no known issue and no failure. That run came
 before the step-order monitor and the step-time check were added to the testbench. Since then
-only M05 and M06 have been run, each alone.
+only M05 and M06 have been run, each alone. After the sequencer kept a lane lost in a rollback
+out of DMR, the four sequencer rows (M05, M06, M20 and M42) were pointed at their moved lines and
+run together through ``scripts/mutants.py`` (``--only``), and all four were killed.
 
 Some kills are weaker than the count suggests.
 

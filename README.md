@@ -306,7 +306,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are those of this RTL; the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
 | gate-level simulation | `make gls` fails. The 64 KiB netlist leaves reset with every checked control output known for the first 121 checked cycles (137 cycles after `rst_ni` rises), and then `lane_halt_o`, `lane_reset_o`, `irq_error_o`, `sup_fault_o` and later the ready and valid outputs turn unknown (54,268 of 72,000 checks over 4,000 cycles). The first unknown signal between units is the voter's `tmr_corrected_o`, one cycle after the voter's reset ends. Its `u_aw_added` register loads the burst length of the lane AW heads, which come from FIFO storage without reset, in a cycle that adds no burst, and the copy compare of `cv_tmr_reg` reports its three equal unknown copies as an unknown correction. In silicon those copies would hold equal values. A cycle later the voter's owed W-beat count `u_owed`, which is control state, turns unknown too, and this was not traced further. The unknown correction flags reach the register file's correction event, the event log and the SRAM controller's record slot. No top-level test has been run on the netlist |
 | formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is not proved, so no proof says that all its beats eventually leave. Only its AW is proved to leave within a bound, and the hold bench checks the beats. The egress as a whole (`cv_egress`) is not proved, so neither single release nor the order of held writes is proved at the egress port itself. The rollback rule is proved on the sequencer only as far as its drain flags, and the step from an idle port and empty order tables to every held write being placed and answered is asserted in every top-level run and not proved. The strengthening invariants of the hold-buffer proofs are in the harness only, not in the bench checkers. The harness does not stop a B for a direct write that is not owed, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces the AW release bound holds trivially |
-| coverage | 38 of the 162 cover point names in `doc/testplan.rst` are not written, and 15 of the 225 written points are not hit by the runs made (among them FIXED bursts of 1 and 16 beats, WRAP bursts of 2 and 16 beats and exclusive accesses, which the lane models never issue, resync requests during a sequence or a rollback, a lane lost in a rollback's load step, whose test fails, and two undo-log events in one cycle), and the SRAM controller's points read the links between its parts (test plan, Code coverage). The points added or hit since the last full run were counted on single runs of their tests, not by `make coverage`. Each gap is listed by name in `dv/cover_point_exclusions.txt`, so `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage) |
+| coverage | 38 of the 162 cover point names in `doc/testplan.rst` are not written, and 14 of the 225 written points are not hit by the runs made (among them FIXED bursts of 1 and 16 beats, WRAP bursts of 2 and 16 beats and exclusive accesses, which the lane models never issue, resync requests during a sequence or a rollback, and two undo-log events in one cycle), and the SRAM controller's points read the links between its parts (test plan, Code coverage). The points added or hit since the last full run were counted on single runs of their tests, not by `make coverage`. Each gap is listed by name in `dv/cover_point_exclusions.txt`, so `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage) |
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
 | port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget, which does not hold a path through a unit to the period; no fixed margin is kept for the wire between units, only each unit's share of the slack; only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module; the budgets are timed with an ideal clock, so an output that leaves a flop with a boundary time under the clock tree latency of its layout fails after clock tree synthesis (the record port `events.event_rec` of the voter and of the watchdog, boundary 103 ps, misses by 172.1 and 161.2 ps); a port with no timed path in the whole netlist (an address bit the receiver ignores, for example) keeps the default budget, so a unit laid out alone may fail on a path the block does not have (`u_word_arb`) |
 | SRAM row pipeline above the layout limit | `u_sram_ctrl.u_row_pipe` has 50,507 cells, 45,883 of them in its own logic with 4,590 plain flops (the row bytes and check bits of each stage). It needs its stage registers and its stage-3 correct, merge and encode datapath moved into child modules, for example one module for a stage's row register and one for the merge, so that each part holds under 40,000 cells. Keeping its existing syndrome, correction and encoder children as modules was not measured |
@@ -314,6 +314,6 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | parents of split units | no layout holds the own logic of the router (601 cells), the SRAM controller (2,214) or the hold buffer, and the parts are not assembled under their parents |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table's report to the SRAM controller has top-level tests only (the SRAM bench holds it low), and the lost-read tests always use the same script of eight 16-beat reads with distinct IDs, so no lost read has a younger read of its own ID or a device read behind it |
-| lane lost in a rollback | `rollback_lane_lost` 250 fails and is listed as a known issue. When lane 1 does not answer a WRITE of a software rollback's load step within 256 cycles, the design sets `STATUS.DMR`, raises the full-reset request and leaves every lane halted. The interface specification (Rollback sequence) leaves such a lane out of the vote mask at the restart, lets the other two run on without DMR, and raises the request only with fewer than two lanes left |
-| mutants | M33 does not build and is waived. M39 is killed by `resync_slot_contention` 225 only through slot writes held back by ring reads; no other word-port user is shown to hold them back, and the test runs on to the testbench's cycle limit after the first errors. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone. The sequencer's part of the rule, a discard only after a drain step that ended with the port and order tables idle and with no lane granted since, is proved (`make formal`, `sequencer_rule`). That these flags mean every held write is placed and answered is asserted in every top-level run and not proved. M20 is killed by the 400,000-cycle watchdog. M05 and M06 now name tests that the step-order monitor (`dmr_to_tmr_register` 276) and the step-time check (`seq_registers` 311) fail; the two rows were run through `scripts/mutants.py` after the change and both were killed. The script cannot name a test that shares its case label with others (`ladder_climb_l0`, `replay_log_ce`) |
-| testbench reach | the ladder check in every run takes the lane, cause and cycle of each strike from the watchdog's own STRIKE record and checks only whether it opens an episode and its rung, so a strike the watchdog misses or invents is not caught by it, faults that name no lane are not fed to it, and the harness still tells a checkpoint halt from a rollback halt by the sequencer's state; the model's recovery window is counted from the lane-relative restart cycle, so a strike within a few cycles of a window's end could be judged differently. This was seen once, in a trial that held lane 1's heartbeat across a resync with `RECOVERY_WINDOW` 1: the strike 2 cycles after the restart was at rung 2 and the model expected rung 1, and the design then retired the lane. The trial was not kept as a test; a sequence is closed only on a halt fall of a lane under no outbound upset, so when the upset lane is the first to see halt fall the close comes one or two cycles late, and no run has yet placed a control-delay upset inside a sequence; the boot-slot check takes slot 1 at the first state READ, which assumes the power-on fill has ended by then; the unit benches flip one copy of one register per unit to show the correction flag; the step-time check bounds the flush, state and load steps only by the time they sit with nothing in flight, not by their throughput, so a state step as slow as the one of about 1,480 cycles before the word port was pipelined would pass it; it counts a lane that the ladder resets among the lanes the halt step waits for, which only loosens the bound, and it reads where each step begins and ends from the sequencer's state register; HOLD raised late in the halt step of a rollback is tested in TMR only (`hold_late_in_halt`), not in DMR; the step-order monitor takes a lane reset alone inside a sequence as a reset of step 2 unless the reference model has retired the lane, and takes any lane reset rise within 16 cycles of a supervisor request as the entry to a reset, so a reset of step 2 that close to a request that is not honored goes unchecked; the held-write W hold-off at the egress has an assertion but no cover point; reference-model errors that are found only at the end of a run, after the verdict is printed (a voted beat that never left, for example), do not fail the test; the reference model learns that a lane which misses a step leaves the vote mask only in a sequence that began with two lanes; the event-record model assumes a record leaves the queue head within 64 cycles and reaches its bank within 16 cycles of the hand-over, which the specification does not give, and the testbench, not the model, decides which events most actions post; the voter and undo-log self-test benches take their programs from seeds written into the bench, and nothing shows that the datapath with injection idle equals the one without it, because that needs an equivalence check against a build with the injection logic removed, which the RTL does not offer |
+| two lanes after a rollback | A lane that a rollback leaves out, because it did not answer a WRITE of the load step within 256 cycles, is not retired. The other two lanes therefore run on without `STATUS.DMR` until the left-out lane joins at the next checkpoint (`rollback_lane_lost` 250 to 2250). In the design their device writes are not held then, and a strike on them climbs the ladder as in TMR, but no test strikes them in that state. The interface specification defines DMR by a retired lane and does not say how the watchdog treats two voting lanes that are not a DMR pair. A rung-3 retirement in that state would leave one lane in the vote. The specification does not cover that case, the voter's assertion `dmr_mask_has_two_lanes` would fail, and no test drives it. The testbench tells the reference model of a left-out lane only when it misses a load WRITE. A lane that does not come back from the rollback's reset step is left out by the design in the same way, but no test drives that case |
+| mutants | M33 does not build and is waived. M39 is killed by `resync_slot_contention` 225 only through slot writes held back by ring reads; no other word-port user is shown to hold them back, and the test runs on to the testbench's cycle limit after the first errors. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone. The sequencer's part of the rule, a discard only after a drain step that ended with the port and order tables idle and with no lane granted since, is proved (`make formal`, `sequencer_rule`). That these flags mean every held write is placed and answered is asserted in every top-level run and not proved. M20 is killed by the 400,000-cycle watchdog. M05 and M06 now name tests that the step-order monitor (`dmr_to_tmr_register` 276) and the step-time check (`seq_registers` 311) fail; the two rows were run through `scripts/mutants.py` after the change and both were killed. The four sequencer rows (M05, M06, M20, M42) were run again through `scripts/mutants.py` after the sequencer change for a lane lost in a rollback, and all four were killed. The script cannot name a test that shares its case label with others (`ladder_climb_l0`, `replay_log_ce`) |
+| testbench reach | the ladder check in every run takes the lane, cause and cycle of each strike from the watchdog's own STRIKE record and checks only whether it opens an episode and its rung, so a strike the watchdog misses or invents is not caught by it, faults that name no lane are not fed to it, and the harness still tells a checkpoint halt from a rollback halt by the sequencer's state; the model's recovery window is counted from the lane-relative restart cycle, so a strike within a few cycles of a window's end could be judged differently. This was seen once, in a trial that held lane 1's heartbeat across a resync with `RECOVERY_WINDOW` 1: the strike 2 cycles after the restart was at rung 2 and the model expected rung 1, and the design then retired the lane. The trial was not kept as a test; a sequence is closed only on a halt fall of a lane under no outbound upset, so when the upset lane is the first to see halt fall the close comes one or two cycles late, and no run has yet placed a control-delay upset inside a sequence; the boot-slot check takes slot 1 at the first state READ, which assumes the power-on fill has ended by then; the unit benches flip one copy of one register per unit to show the correction flag; the step-time check bounds the flush, state and load steps only by the time they sit with nothing in flight, not by their throughput, so a state step as slow as the one of about 1,480 cycles before the word port was pipelined would pass it; it counts a lane that the ladder resets among the lanes the halt step waits for, which only loosens the bound, and it reads where each step begins and ends from the sequencer's state register; HOLD raised late in the halt step of a rollback is tested in TMR only (`hold_late_in_halt`), not in DMR; the step-order monitor takes a lane reset alone inside a sequence as a reset of step 2 unless the reference model has retired the lane, and takes any lane reset rise within 16 cycles of a supervisor request as the entry to a reset, so a reset of step 2 that close to a request that is not honored goes unchecked; the held-write W hold-off at the egress has an assertion but no cover point; reference-model errors that are found only at the end of a run, after the verdict is printed (a voted beat that never left, for example), do not fail the test; the reference model learns that a lane which misses a step leaves the vote mask only in a sequence that began with two lanes or in the load step of a rollback; the event-record model assumes a record leaves the queue head within 64 cycles and reaches its bank within 16 cycles of the hand-over, which the specification does not give, and the testbench, not the model, decides which events most actions post; the voter and undo-log self-test benches take their programs from seeds written into the bench, and nothing shows that the datapath with injection idle equals the one without it, because that needs an equivalence check against a build with the injection logic removed, which the RTL does not offer |
