@@ -209,7 +209,7 @@ module cv_sequencer
   assign in_checkpoint = !control_q.rollback && !running && (control_q.state != SEQ_STOPPED) &&
       (control_q.state != SEQ_COMMIT) && (control_q.state != SEQ_RESTART_WAIT);
   assign allowed = cfg.lane_enable & ~pending_q.retired & ~recover.retire_req;
-  // A lane that a rollback left out is not retired, so it does not count toward DMR.
+  // A lane that a rollback left out is not retired, so it still counts when DMR is judged.
   assign dmr = ($countones((control_q.members & ~control_q.joining) | control_q.left_out) == 2);
 
   cv_seq_requests u_requests (
