@@ -548,8 +548,10 @@ Response and interrupt path
    * - RP-2
      - R data is corrected in each lane's outbound register, so one upset on the way does not
        reach a lane.
-     - not covered, because no test upsets the outbound path.
-     - not covered
+     - ``outbound_r_upset`` 127 (one code bit of each of four R beats flipped in the first stage
+       of lane 2's outbound traffic delay, each beat corrected at the lane, lane data and model
+       checks pass)
+     - pass
      - ``cp_outbound_r_corrected``
    * - RP-3
      - A response accepted at a reaches the lanes at a + 2 at the earliest.
@@ -1446,8 +1448,10 @@ Resets
    * - RS-7
      - The reset synchronizers and the filter are held in three copies, so one upset flop resets
        nothing.
-     - ``reset_sync_upset`` 111 (``rst_ni`` synchronizer); the supervisor filter is not covered
-     - partial (supervisor filter)
+     - ``reset_sync_upset`` 111 (``rst_ni`` synchronizer); ``sup_filter_upset`` 117 (one filter
+       copy set to its honoring count with the request low, and no reset follows). A copy that
+       loses its count while a request is honored is not tested
+     - partial (filter copy cleared during a request)
      - ``cp_sup_filter_upset``
    * - RS-8
      - In reset no port takes a transfer, and an access in the first cycle after a reset is
@@ -2689,6 +2693,19 @@ and ``log_flush_unrecoverable`` 282, on the counting top-level build. They hit
 ``cp_row_logged_twice``, ``cp_log_old_ue`` and ``cp_replay_ce``. The other points were not run
 again.
 
+Two points watch state that no port shows. ``cp_outbound_r_corrected``
+(``dv/checkers/cv_cover_points_outbound.sv``) is bound to every lane's outbound register and is an
+R beat presented to a lane in a cycle in which the register's decoder corrects the word.
+``cp_sup_filter_upset`` (``dv/checkers/cv_cover_points_reset.sv``) is a cycle in which exactly one
+copy of the supervisor filter honors the request. The copies count in step from one synchronized
+request, so only an upset reaches it. We built the upset test area alone with counters and ran
+the three seeds of ``outbound_r_upset`` (127, 1127, 2127) and ``sup_filter_upset`` (117, 1117,
+2117). Every run passed, the first point was hit four times in each outbound run and the second
+once in each filter run, and neither was hit by the other test. To show that the tests can fail,
+we flipped two code bits per beat instead of one (the lane-data checks and the replicator
+assertion failed) and set two filter copies instead of one (the lane-reset, ``SCRUB_INTERVAL``
+and ``RESET_CAUSE`` checks failed), on a copy of the testbench.
+
 Until each of them is hit, written out of the plan with its reason or listed as unreachable,
 ``make coverage`` fails.
 
@@ -2829,12 +2846,9 @@ None of them names a signal inside the row pipeline.
 The names that are not written need state that the top-level ports, event records and status do
 not show, or cycle arithmetic that the scoreboard holds. They are listed here by what they need.
 
-- The internal queues, counts and arbitration of one unit: ``cp_outbound_r_corrected`` (the
-  correction inside each lane's outbound register).
-- An upset placed by the testbench: ``cp_sup_filter_upset`` (the filter copies show at no port
-  or interface, and no test upsets them) and ``cp_classify_upset_site`` (the classification
-  upsets sit in the lane models and the testbench, and the classification runs only on the build
-  without counters).
+- An upset placed by the testbench: ``cp_classify_upset_site`` (the classification upsets sit in
+  the lane models and the testbench, and the classification runs only on the build without
+  counters).
 
 Mutants
 -------

@@ -27,6 +27,8 @@ dv/checkers/cv_cover_points_hold.sv
 dv/checkers/cv_cover_points_seq.sv
 dv/checkers/cv_cover_points_replay.sv
 dv/checkers/cv_cover_points_axi.sv
+dv/checkers/cv_cover_points_outbound.sv
+dv/checkers/cv_cover_points_reset.sv
 dv/tb/cv_step_order_check.sv
 dv/tb/cv_step_time_check.sv
 dv/tb/cv_recovery_check.sv

@@ -128,6 +128,24 @@
     expect_clean_counters();
   endtask
 
+  // One copy of the supervisor request filter is deposited at its honoring count in mid-traffic
+  // while the request is low.
+  localparam int unsigned SUP_FILTER_W = $clog2(SUP_FILTER_CYCLES + 1);
+
+  task automatic test_sup_filter_upset();
+    int unsigned rises;
+    start_system(3'b111);
+    reg_write(REG_SCRUB_INTERVAL, 32'd777);
+    repeat (600 + seed % 100) @(negedge clk);
+    rises = lane_reset_rises;
+    u_dut.u_reset_ctrl.filter_q[seed%3] = SUP_FILTER_W'(SUP_FILTER_CYCLES);
+    finish_traffic(3'b111);
+    expect_equal("lane resets after the filter upset", 64'(lane_reset_rises - rises), 0);
+    reg_expect("SCRUB_INTERVAL kept", REG_SCRUB_INTERVAL, 32'd777);
+    reg_expect("RESET_CAUSE", REG_RESET_CAUSE, 32'(1 << CAUSE_POWER_ON_BIT));
+    expect_clean_counters();
+  endtask
+
   // One copy of a voter and an egress TMR register are flipped in mid-traffic.
   task automatic test_tmr_copy_upset();
     logic [APB_DATA_W-1:0] value;
@@ -208,6 +226,52 @@
     expect_lockstep(3'b111);
     expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
+
+  // Single code bits of R beats are flipped in lane 2's outbound traffic delay, one beat at a
+  // time. The R word sits below the R valid bit and ID at the top of each delay stage.
+  localparam int unsigned TRAFFIC_R_VALID = TRAFFIC_W - 1;
+  localparam int unsigned TRAFFIC_R_WORD = TRAFFIC_W - 1 - AXI_ID_W - ECC_CODE_W;
+  localparam int unsigned OUTBOUND_FLIPS = 4;
+
+  `define OUTBOUND_UPSET_LANE u_dut.u_replicator.g_lane[2].u_outbound
+
+  task automatic test_outbound_r_upset();
+    int unsigned flips;
+    int unsigned corrections;
+    int unsigned code_bit;
+    int unsigned start;
+    start_system(3'b111);
+    expect_true("lane 2 has an outbound delay stage", `OUTBOUND_UPSET_LANE.offset_i != '0);
+    repeat (300 + seed % 200) @(negedge clk);
+    start = cycle;
+    flips = 0;
+    corrections = 0;
+    while (flips < OUTBOUND_FLIPS && cycle < start + 50_000) begin
+      @(negedge clk);
+      if (`OUTBOUND_UPSET_LANE.u_traffic_delay.tap[1][TRAFFIC_R_VALID]) begin
+        code_bit = (seed + 41 * flips) % ECC_CODE_W;
+        `OUTBOUND_UPSET_LANE.u_traffic_delay.tap[1][TRAFFIC_R_WORD+code_bit] =
+            !`OUTBOUND_UPSET_LANE.u_traffic_delay.tap[1][TRAFFIC_R_WORD+code_bit];
+        flips++;
+
+        // The flipped beat leaves the delay within MAX_OFFSET cycles
+        for (int unsigned wait_cycle = 0; wait_cycle <= MAX_OFFSET; wait_cycle++) begin
+          @(negedge clk);
+          if (`OUTBOUND_UPSET_LANE.rvalid_o && `OUTBOUND_UPSET_LANE.u_r_decode.corrected_o)
+            corrections++;
+        end
+        repeat (50) @(negedge clk);
+      end
+    end
+    expect_equal("R beats upset in lane 2's outbound delay", 64'(flips), 64'(OUTBOUND_FLIPS));
+    expect_equal("corrections at lane 2's outbound register", 64'(corrections),
+                 64'(OUTBOUND_FLIPS));
+    finish_traffic(3'b111);
+    expect_clean_counters();
+    expect_lockstep(3'b111);
+  endtask
+
+  `undef OUTBOUND_UPSET_LANE
 
   // One copy of the ID, response and last bits of a buffered egress R beat or B response is
   // flipped while the entry holds a response. +upset_copy=N pins the copy, and +egress_buffer=r
@@ -747,6 +811,14 @@
       end
       "reset_sync_upset": test_reset_sync_upset();
       "tmr_copy_upset": test_tmr_copy_upset();
+      "sup_filter_upset": begin
+        insn_limit = 2000;
+        test_sup_filter_upset();
+      end
+      "outbound_r_upset": begin
+        insn_limit = 2000;
+        test_outbound_r_upset();
+      end
       "egress_buffer_upset": test_egress_buffer_upset();
       "fifo_pointer_upset": test_fifo_pointer_upset();
       "w_check_bit_upset": begin
