@@ -1167,9 +1167,13 @@ Undo log
    * - UL-6
      - The old row is handed over in the cycle its row write issues, one per cycle, and the write
        waits while the log is not ready.
-     - SRAM ``handoff_pair``, ``handoff_stall``; hand-off timing check in every SRAM test
+     - SRAM ``handoff_pair``, ``handoff_stall``; hand-off timing check in every SRAM test. The
+       wait is reached only in the SRAM bench, whose log model stalls. The undo log takes every
+       hand-off, because a low ready would stall the bank pipeline, and its checker asserts ready
+       in every cycle out of reset, so no top-level run can show a refused hand-off and that case
+       has no cover point
      - pass
-     - ``cp_handoff_two_banks``, ``cp_handoff_not_ready``
+     - ``cp_handoff_two_banks``
    * - UL-7
      - A replay row is taken only when no lane write waits in the controller.
      - SRAM ``replay_order``. The case has no cover point, because in the block the drain step
@@ -1228,7 +1232,9 @@ Undo log
    * - UL-16
      - Events of one cycle leave one per cycle in the order ``REPLAY_ERROR``, ``LOG_OVERFLOW``,
        ``OUTPUT_COMMIT``.
-     - undo ``undo_output_commit`` (overflow with output commit)
+     - undo ``undo_output_commit`` (overflow with output commit). At the top level a
+       ``REPLAY_ERROR`` stops the replay while the lanes are halted, so no other undo-log event can
+       come with it there
      - partial (``REPLAY_ERROR`` with another event)
      - ``cp_log_events_same_cycle``
    * - UL-17
@@ -2559,8 +2565,8 @@ nor an unwritten plan name, fails the target, so an entry cannot outlive its rea
 listed because it cannot be hit: ``cp_counter_saturate``, because a counter saturates only after
 2^32 - 1 events of its kind, far more than any simulated run gives. The saturation rule of RG-9
 therefore stays unchecked. The other entries are coverage gaps, kept in the README known issues:
-25 written points that no test of ``make test`` hits yet and 29 plan names with no point written
-yet. Listing them keeps the target able to fail on a new gap.
+five written points that no test of ``make test`` hits yet and one plan name with no point
+written yet. Listing them keeps the target able to fail on a new gap.
 
 Results
 ~~~~~~~
@@ -2676,9 +2682,8 @@ were hit. The points of all the cover files that no run hit are the following.
   for an episode opened while a sequence is under way, and no test has found a request that meets
   one. ``rollback_lane_lost`` 250 drives the last case and fails (Known issues).
 - Cases that no top-level test reaches although the rule is covered otherwise:
-  ``cp_grant_first_cycle_after_flush``,
-  ``cp_handoff_not_ready`` and ``cp_log_events_same_cycle`` (reached in the undo bench, which
-  binds no cover points).
+  ``cp_grant_first_cycle_after_flush`` and ``cp_log_events_same_cycle`` (reached in the undo
+  bench, which binds no cover points).
 
 The points of the sequencer, recovery, undo-log and event-log rules were run again after the
 tests for them were added. We ran the first seed of ``resync_slot_contention``,

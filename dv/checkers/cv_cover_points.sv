@@ -113,8 +113,6 @@ module cv_cover_points
     input logic                                             log_high_water,
     input logic                                             replay_start,
     input logic                                             replay_error,
-    input logic                                             handoff_valid,
-    input logic                                             handoff_ready,
     input logic       [DEVICE_COUNT_W-1:0]                  ar_queued,
     input logic       [DEVICE_COUNT_W-1:0]                  aw_queued,
     input logic       [DEVICE_COUNT_W-1:0]                  w_queued,
@@ -563,9 +561,6 @@ module cv_cover_points
   cp_output_commit :
   cover property (@(posedge clk) disable iff (!rst_ni)
       undo_valid && undo_rec.kind == EVT_OUTPUT_COMMIT);
-
-  cp_handoff_not_ready :
-  cover property (@(posedge clk) disable iff (!rst_ni) handoff_valid && !handoff_ready);
 
   // DMR HOLD BUFFER
   cp_hold_16_writes :
@@ -1310,8 +1305,6 @@ bind cv_top cv_cover_points #(
     .log_high_water      (undo_ctl.high_water),
     .replay_start        (undo_ctl.replay_start),
     .replay_error        (undo_ctl.replay_error),
-    .handoff_valid       (undo_handoff.valid),
-    .handoff_ready       (undo_handoff.ready),
     .ar_queued           (route.ar_queued),
     .aw_queued           (route.aw_queued),
     .w_queued            (route.w_queued),
