@@ -1232,7 +1232,9 @@ Undo log
    * - UL-16
      - Events of one cycle leave one per cycle in the order ``REPLAY_ERROR``, ``LOG_OVERFLOW``,
        ``OUTPUT_COMMIT``.
-     - undo ``undo_output_commit`` (overflow with output commit). At the top level a
+     - undo ``undo_output_commit`` (overflow with output commit); ``log_overflow_commit`` 283
+       (three epochs, each with a full log, one more row write and, after a delay of 6 to 8, the
+       first device write, so the two records leave close together). At the top level a
        ``REPLAY_ERROR`` stops the replay while the lanes are halted, so no other undo-log event can
        come with it there
      - partial (``REPLAY_ERROR`` with another event)
@@ -2565,7 +2567,7 @@ nor an unwritten plan name, fails the target, so an entry cannot outlive its rea
 listed because it cannot be hit: ``cp_counter_saturate``, because a counter saturates only after
 2^32 - 1 events of its kind, far more than any simulated run gives. The saturation rule of RG-9
 therefore stays unchecked. The other entries are coverage gaps, kept in the README known issues:
-five written points that no test of ``make test`` hits yet and one plan name with no point
+four written points that no test of ``make test`` hits yet and one plan name with no point
 written yet. Listing them keeps the target able to fail on a new gap.
 
 Results
@@ -2682,8 +2684,7 @@ were hit. The points of all the cover files that no run hit are the following.
   for an episode opened while a sequence is under way, and no test has found a request that meets
   one. ``rollback_lane_lost`` 250 drives the last case and fails (Known issues).
 - Cases that no top-level test reaches although the rule is covered otherwise:
-  ``cp_grant_first_cycle_after_flush`` and ``cp_log_events_same_cycle`` (reached in the undo
-  bench, which binds no cover points).
+  ``cp_grant_first_cycle_after_flush``.
 
 The points of the sequencer, recovery, undo-log and event-log rules were run again after the
 tests for them were added. We ran the first seed of ``resync_slot_contention``,
@@ -2710,6 +2711,13 @@ once in each filter run, and neither was hit by the other test. To show that the
 we flipped two code bits per beat instead of one (the lane-data checks and the replicator
 assertion failed) and set two filter copies instead of one (the lane-reset, ``SCRUB_INTERVAL``
 and ``RESET_CAUSE`` checks failed), on a copy of the testbench.
+
+``cp_log_events_same_cycle`` is hit by ``log_overflow_commit``. On the recovery test area alone
+with counters its three seeds (283, 1283, 2283) passed in 9 s each and hit the point twice each.
+In every run the first device write placed after a delay of 6 behind the overflowing row posted
+``OUTPUT_COMMIT`` one cycle before ``LOG_OVERFLOW``, and with a delay of 7 or 8 one cycle behind
+it. The gap is taken from these runs and can be moved with ``+overflow_gap``, so a change
+of the write or egress latency can leave the point unhit while the test still passes.
 
 Until each of them is hit, written out of the plan with its reason or listed as unreachable,
 ``make coverage`` fails.

@@ -1347,6 +1347,67 @@
     expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
   endtask
 
+  // Each trial fills the undo log with four 64-row bursts, then stores one more row and, after
+  // a gap, the first device write of the epoch, so LOG_OVERFLOW and OUTPUT_COMMIT are posted close
+  // together. A checkpoint between trials empties the log and clears both epoch flags.
+  localparam int unsigned OVERFLOW_TRIALS = 3;
+
+  int unsigned undo_overflow_cycle;
+  int unsigned undo_commit_cycle;
+
+  always @(posedge clk) begin
+    if (rst_ni && u_dut.undo_events.valid[0]) begin
+      if (u_dut.undo_events.event_rec[0].kind == EVT_LOG_OVERFLOW) undo_overflow_cycle <= cycle;
+      if (u_dut.undo_events.event_rec[0].kind == EVT_OUTPUT_COMMIT) undo_commit_cycle <= cycle;
+    end
+  end
+
+  task automatic test_log_overflow_commit();
+    logic [APB_DATA_W-1:0] value;
+    int unsigned op;
+    int unsigned gap;
+    int unsigned start;
+    if (!$value$plusargs("overflow_gap=%d", gap)) gap = 6;
+    op = 0;
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd1000);
+    for (int unsigned trial = 0; trial < OVERFLOW_TRIALS; trial++) begin
+      for (int unsigned burst = 0; burst < 4; burst++)
+        script_op(op++, OP_NC_STORE, 4'(burst), ROW_AREA + AXI_ADDR_W'(burst * 4096), 8'd255, 3'd4,
+                  0);
+      script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+      script_op(op++, OP_NC_STORE, 4'd5, ROW_AREA + 48'h4000, 8'd0, 3'd4, 0);
+      if (gap + trial > 0) script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'(gap + trial));
+      script_op(op++, OP_DEV_STORE, 4'd6, DEV_BASE + 48'h200, 0, 3'd3, 0);
+      script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+      script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd5000);
+    end
+    start_system(3'b111);
+    reg_write(REG_LOG_HIGH_WATER, 32'd256);
+    for (int unsigned trial = 0; trial < OVERFLOW_TRIALS; trial++) begin
+      undo_overflow_cycle = 0;
+      undo_commit_cycle = 0;
+      start = cycle;
+      while ((undo_overflow_cycle == 0 || undo_commit_cycle == 0) && cycle < start + 20_000)
+        @(negedge clk);
+      expect_true("LOG_OVERFLOW posted", undo_overflow_cycle != 0);
+      expect_true("OUTPUT_COMMIT posted", undo_commit_cycle != 0);
+      $display("INFO trial %0d gap %0d: OUTPUT_COMMIT %0d cycles after LOG_OVERFLOW", trial,
+               gap + trial, int'(undo_commit_cycle) - int'(undo_overflow_cycle));
+      reg_read(REG_SEQ_STATUS, value);
+      expect_true("SEQ_STATUS epoch unrecoverable", value[SEQ_STATUS_UNRECOVERABLE_BIT]);
+      expect_true("SEQ_STATUS output-committed", value[SEQ_STATUS_OUTPUT_COMMITTED_BIT]);
+      reg_read(REG_IRQ_STATUS, value);
+      expect_true("IRQ_STATUS LOG_OVERFLOW", value[IRQ_LOG]);
+      request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+      wait_sequences(1, 40_000);
+      reg_read(REG_SEQ_STATUS, value);
+      expect_true("SEQ_STATUS flags cleared by the commit",
+                  !value[SEQ_STATUS_UNRECOVERABLE_BIT] && !value[SEQ_STATUS_OUTPUT_COMMITTED_BIT]);
+    end
+    finish_traffic(3'b111);
+    expect_lockstep(3'b111);
+  endtask
+
   // RESETS IN MID-RECOVERY
   // An APB read is started while the reset is still on, so it completes in the first cycle
   // after the reset ends. The lanes are halted then, so their first access comes after the
@@ -2088,6 +2149,10 @@
       "log_high_water": begin
         profile = PROFILE_SCRIPT;
         test_log_high_water();
+      end
+      "log_overflow_commit": begin
+        profile = PROFILE_SCRIPT;
+        test_log_overflow_commit();
       end
       "log_flush_unrecoverable": begin
         profile = PROFILE_SCRIPT;
