@@ -2717,7 +2717,11 @@ with counters its three seeds (283, 1283, 2283) passed in 9 s each and hit the p
 In every run the first device write placed after a delay of 6 behind the overflowing row posted
 ``OUTPUT_COMMIT`` one cycle before ``LOG_OVERFLOW``, and with a delay of 7 or 8 one cycle behind
 it. The gap is taken from these runs and can be moved with ``+overflow_gap``, so a change
-of the write or egress latency can leave the point unhit while the test still passes.
+of the write or egress latency can leave the point unhit while the test still passes. The
+script runs its epochs on fixed delays, not in step with the test's checkpoints, so an epoch whose
+log does not overflow can take the overflow of the next epoch's rows as its own. With three
+bursts in place of four, on a copy of the testbench, the first epoch passed that way and the
+later epochs failed their checks.
 
 Until each of them is hit, written out of the plan with its reason or listed as unreachable,
 ``make coverage`` fails.
