@@ -549,8 +549,10 @@ Response and interrupt path
    * - RP-2
      - R data is corrected in each lane's outbound register, so one upset on the way does not
        reach a lane.
-     - not covered, because no test upsets the outbound path.
-     - not covered
+     - ``outbound_r_upset`` 127 (one code bit of each of four R beats flipped in the first stage
+       of lane 2's outbound traffic delay, each beat corrected at the lane, lane data and model
+       checks pass)
+     - pass
      - ``cp_outbound_r_corrected``
    * - RP-3
      - A response accepted at a reaches the lanes at a + 2 at the earliest.
@@ -1169,9 +1171,13 @@ Undo log
    * - UL-6
      - The old row is handed over in the cycle its row write issues, one per cycle, and the write
        waits while the log is not ready.
-     - SRAM ``handoff_pair``, ``handoff_stall``; hand-off timing check in every SRAM test
+     - SRAM ``handoff_pair``, ``handoff_stall``; hand-off timing check in every SRAM test. The
+       wait is reached only in the SRAM bench, whose log model stalls. The undo log takes every
+       hand-off, because a low ready would stall the bank pipeline, and its checker asserts ready
+       in every cycle out of reset, so no top-level run can show a refused hand-off and that case
+       has no cover point
      - pass
-     - ``cp_handoff_two_banks``, ``cp_handoff_not_ready``
+     - ``cp_handoff_two_banks``
    * - UL-7
      - A replay row is taken only when no lane write waits in the controller.
      - SRAM ``replay_order``. The case has no cover point, because in the block the drain step
@@ -1230,7 +1236,11 @@ Undo log
    * - UL-16
      - Events of one cycle leave one per cycle in the order ``REPLAY_ERROR``, ``LOG_OVERFLOW``,
        ``OUTPUT_COMMIT``.
-     - undo ``undo_output_commit`` (overflow with output commit)
+     - undo ``undo_output_commit`` (overflow with output commit); ``log_overflow_commit`` 283
+       (three epochs, each with a full log, one more row write and, after a delay of 6 to 8, the
+       first device write, so the two records leave close together). At the top level a
+       ``REPLAY_ERROR`` stops the replay while the lanes are halted, so no other undo-log event can
+       come with it there
      - partial (``REPLAY_ERROR`` with another event)
      - ``cp_log_events_same_cycle``
    * - UL-17
@@ -1450,8 +1460,10 @@ Resets
    * - RS-7
      - The reset synchronizers and the filter are held in three copies, so one upset flop resets
        nothing.
-     - ``reset_sync_upset`` 111 (``rst_ni`` synchronizer); the supervisor filter is not covered
-     - partial (supervisor filter)
+     - ``reset_sync_upset`` 111 (``rst_ni`` synchronizer); ``sup_filter_upset`` 117 (one filter
+       copy set to its honoring count with the request low, and no reset follows). A copy that
+       loses its count while a request is honored is not tested
+     - partial (filter copy cleared during a request)
      - ``cp_sup_filter_upset``
    * - RS-8
      - In reset no port takes a transfer, and an access in the first cycle after a reset is
@@ -2735,8 +2747,8 @@ nor an unwritten plan name, fails the target, so an entry cannot outlive its rea
 listed because it cannot be hit: ``cp_counter_saturate``, because a counter saturates only after
 2^32 - 1 events of its kind, far more than any simulated run gives. The saturation rule of RG-9
 therefore stays unchecked. The other entries are coverage gaps, kept in the README known issues:
-25 written points that no test of ``make test`` hits yet and 29 plan names with no point written
-yet. Listing them keeps the target able to fail on a new gap.
+four written points that no test of ``make test`` hits yet and one plan name with no point
+written yet. Listing them keeps the target able to fail on a new gap.
 
 Results
 ~~~~~~~
@@ -2851,9 +2863,7 @@ were hit. The points of all the cover files that no run hit are the following.
   ``cp_request_during_rollback``. The watchdog asks for no resync for an episode opened while a
   sequence is under way, and no test has found a request that meets one.
 - Cases that no top-level test reaches although the rule is covered otherwise:
-  ``cp_grant_first_cycle_after_flush``,
-  ``cp_handoff_not_ready`` and ``cp_log_events_same_cycle`` (reached in the undo bench, which
-  binds no cover points).
+  ``cp_grant_first_cycle_after_flush``.
 
 ``cp_rollback_lane_lost`` was among them while ``rollback_lane_lost`` failed. Once the design
 restarted with the two remaining lanes, ``rollback_lane_lost`` 250 hit it once on a counting
@@ -2871,6 +2881,30 @@ and ``log_flush_unrecoverable`` 282, on the counting top-level build. They hit
 ``cp_missed_in_dmr``, ``cp_missed_twice``, ``cp_missed_flush``, ``cp_hold_in_checkpoint``,
 ``cp_row_logged_twice``, ``cp_log_old_ue`` and ``cp_replay_ce``. The other points were not run
 again.
+
+Two points watch state that no port shows. ``cp_outbound_r_corrected``
+(``dv/checkers/cv_cover_points_outbound.sv``) is bound to every lane's outbound register and is an
+R beat presented to a lane in a cycle in which the register's decoder corrects the word.
+``cp_sup_filter_upset`` (``dv/checkers/cv_cover_points_reset.sv``) is a cycle in which exactly one
+copy of the supervisor filter honors the request. The copies count in step from one synchronized
+request, so only an upset reaches it. We built the upset test area alone with counters and ran
+the three seeds of ``outbound_r_upset`` (127, 1127, 2127) and ``sup_filter_upset`` (117, 1117,
+2117). Every run passed, the first point was hit four times in each outbound run and the second
+once in each filter run, and neither was hit by the other test. To show that the tests can fail,
+we flipped two code bits per beat instead of one (the lane-data checks and the replicator
+assertion failed) and set two filter copies instead of one (the lane-reset, ``SCRUB_INTERVAL``
+and ``RESET_CAUSE`` checks failed), on a copy of the testbench.
+
+``cp_log_events_same_cycle`` is hit by ``log_overflow_commit``. On the recovery test area alone
+with counters its three seeds (283, 1283, 2283) passed in 9 s each and hit the point twice each.
+In every run the first device write placed after a delay of 6 behind the overflowing row posted
+``OUTPUT_COMMIT`` one cycle before ``LOG_OVERFLOW``, and with a delay of 7 or 8 one cycle behind
+it. The gap is taken from these runs and can be moved with ``+overflow_gap``, so a change
+of the write or egress latency can leave the point unhit while the test still passes. The
+script runs its epochs on fixed delays, not in step with the test's checkpoints, so an epoch whose
+log does not overflow can take the overflow of the next epoch's rows as its own. With three
+bursts in place of four, on a copy of the testbench, the first epoch passed that way and the
+later epochs failed their checks.
 
 Until each of them is hit, written out of the plan with its reason or listed as unreachable,
 ``make coverage`` fails.
@@ -3012,12 +3046,9 @@ None of them names a signal inside the row pipeline.
 The names that are not written need state that the top-level ports, event records and status do
 not show, or cycle arithmetic that the scoreboard holds. They are listed here by what they need.
 
-- The internal queues, counts and arbitration of one unit: ``cp_outbound_r_corrected`` (the
-  correction inside each lane's outbound register).
-- An upset placed by the testbench: ``cp_sup_filter_upset`` (the filter copies show at no port
-  or interface, and no test upsets them) and ``cp_classify_upset_site`` (the classification
-  upsets sit in the lane models and the testbench, and the classification runs only on the build
-  without counters).
+- An upset placed by the testbench: ``cp_classify_upset_site`` (the classification upsets sit in
+  the lane models and the testbench, and the classification runs only on the build without
+  counters).
 
 Mutants
 -------
