@@ -3,6 +3,19 @@ set design $::env(DESIGN_NAME)
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# PORT CLOCK
+# A unit laid out alone times its ports against a virtual clock that arrives clock_insertion ps
+# after the edge, as its neighbours' flops will after clock tree synthesis. Source latency is
+# kept when the flow marks every clock as propagated.
+set clock_insertion 150
+if {$design eq "cv_top"} {
+  set io_clock clk
+} else {
+  create_clock -name clk_io -period $clk_period
+  set_clock_latency -source $clock_insertion [get_clocks clk_io]
+  set io_clock clk_io
+}
+
 # PORT BUDGETS
 # A block port leaves 70 % of the period to the unit. A port between two units takes its
 # boundary time from port_budgets.tcl (make budgets): the sender's output must be there by that
@@ -13,7 +26,7 @@ set block_min [expr {$clk_period * 0.05}]
 set unit_max [expr {$clk_period * 0.55}]
 set unit_min [expr {$clk_period * 0.025}]
 set uncertainty 20
-set_clock_uncertainty $uncertainty [get_clocks clk]
+set_clock_uncertainty $uncertainty [all_clocks]
 
 set budget_file [file join [file dirname $::env(SDC_FILE)] port_budgets.tcl]
 if {$design ne "cv_top" && [file exists $budget_file]} {
@@ -55,14 +68,14 @@ set outputs [all_outputs]
 foreach port $inputs {
   set key "$design,[get_full_name $port]"
   if {[block_port $design $port]} {
-    set_input_delay -max $block_max -clock clk $port
-    set_input_delay -min $block_min -clock clk $port
+    set_input_delay -max $block_max -clock $io_clock $port
+    set_input_delay -min $block_min -clock $io_clock $port
   } elseif {[info exists boundary($key)]} {
-    set_input_delay -max $boundary($key) -clock clk $port
-    set_input_delay -min $unit_min -clock clk $port
+    set_input_delay -max $boundary($key) -clock $io_clock $port
+    set_input_delay -min $unit_min -clock $io_clock $port
   } else {
-    set_input_delay -max $unit_max -clock clk $port
-    set_input_delay -min $unit_min -clock clk $port
+    set_input_delay -max $unit_max -clock $io_clock $port
+    set_input_delay -min $unit_min -clock $io_clock $port
   }
 }
 
@@ -71,14 +84,14 @@ foreach port $inputs {
 foreach port $outputs {
   set key "$design,[get_full_name $port]"
   if {[block_port $design $port]} {
-    set_output_delay -max $block_max -clock clk $port
-    set_output_delay -min $block_min -clock clk $port
+    set_output_delay -max $block_max -clock $io_clock $port
+    set_output_delay -min $block_min -clock $io_clock $port
   } elseif {[info exists boundary($key)]} {
-    set_output_delay -max [expr {$clk_period - $uncertainty - $boundary($key)}] -clock clk $port
-    set_output_delay -min [expr {-$unit_min}] -clock clk $port
+    set_output_delay -max [expr {$clk_period - $uncertainty - $boundary($key)}] -clock $io_clock $port
+    set_output_delay -min [expr {-$unit_min}] -clock $io_clock $port
   } else {
-    set_output_delay -max $unit_max -clock clk $port
-    set_output_delay -min [expr {-$unit_min}] -clock clk $port
+    set_output_delay -max $unit_max -clock $io_clock $port
+    set_output_delay -min [expr {-$unit_min}] -clock $io_clock $port
   }
 }
 
