@@ -4,9 +4,10 @@ set design $::env(DESIGN_NAME)
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # PORT CLOCK
-# A unit laid out alone times its ports against a virtual clock that arrives clock_insertion ps
-# after the edge, as its neighbours' flops will after clock tree synthesis. Source latency is
-# kept when the flow marks every clock as propagated.
+# A unit laid out alone times its ports between units against a virtual clock that arrives
+# clock_insertion ps after the edge, as its neighbours' flops will after clock tree synthesis.
+# Source latency is kept when the flow marks every clock as propagated. Block ports stay on clk,
+# because the block's budgets count from the edge at its clock pin.
 set clock_insertion 150
 if {$design eq "cv_top"} {
   set io_clock clk
@@ -20,7 +21,8 @@ if {$design eq "cv_top"} {
 # A block port leaves 70 % of the period to the unit. A port between two units takes its
 # boundary time from port_budgets.tcl (make budgets): the sender's output must be there by that
 # time, and the receiver's input starts from it. A port without an entry (no timed path in the
-# whole netlist, or a reset) leaves 45 % to each side, so 10 % stays for the wire.
+# whole netlist, negative slack there, or a reset) leaves 45 % to each side, so 10 % stays for
+# the wire.
 set block_max [expr {$clk_period * 0.30}]
 set block_min [expr {$clk_period * 0.05}]
 set unit_max [expr {$clk_period * 0.55}]
@@ -65,17 +67,20 @@ proc block_port {design port} {
 
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
+set default_inputs {}
+set default_outputs {}
 foreach port $inputs {
   set key "$design,[get_full_name $port]"
   if {[block_port $design $port]} {
-    set_input_delay -max $block_max -clock $io_clock $port
-    set_input_delay -min $block_min -clock $io_clock $port
+    set_input_delay -max $block_max -clock clk $port
+    set_input_delay -min $block_min -clock clk $port
   } elseif {[info exists boundary($key)]} {
     set_input_delay -max $boundary($key) -clock $io_clock $port
     set_input_delay -min $unit_min -clock $io_clock $port
   } else {
     set_input_delay -max $unit_max -clock $io_clock $port
     set_input_delay -min $unit_min -clock $io_clock $port
+    lappend default_inputs $port
   }
 }
 
@@ -84,15 +89,27 @@ foreach port $inputs {
 foreach port $outputs {
   set key "$design,[get_full_name $port]"
   if {[block_port $design $port]} {
-    set_output_delay -max $block_max -clock $io_clock $port
-    set_output_delay -min $block_min -clock $io_clock $port
+    set_output_delay -max $block_max -clock clk $port
+    set_output_delay -min $block_min -clock clk $port
   } elseif {[info exists boundary($key)]} {
     set_output_delay -max [expr {$clk_period - $uncertainty - $boundary($key)}] -clock $io_clock $port
     set_output_delay -min [expr {-$unit_min}] -clock $io_clock $port
   } else {
     set_output_delay -max $unit_max -clock $io_clock $port
     set_output_delay -min [expr {-$unit_min}] -clock $io_clock $port
+    lappend default_outputs $port
   }
+}
+
+# PASS-THROUGH PATHS
+# The default budgets leave a signal due from its sender at 45 % of the period and take it at
+# the receiver at 55 %. A path from one such port straight to another gets the 10 % between
+# them, so that the three units add up to the period. set_max_delay keeps the external delays
+# and the source latency in the path, so the limit adds them to the 10 %.
+set pass_window [expr {2 * $unit_max - $clk_period}]
+if {[llength $default_inputs] > 0 && [llength $default_outputs] > 0} {
+  set_max_delay [expr {$clock_insertion + 2 * $unit_max + $pass_window}] \
+    -from $default_inputs -to $default_outputs
 }
 
 # SYNCHRONIZER INPUTS
