@@ -4,17 +4,28 @@ set design $::env(DESIGN_NAME)
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # PORT CLOCK
-# A unit laid out alone times its ports between units against a virtual clock that arrives
-# clock_insertion ps after the edge, as its neighbours' flops will after clock tree synthesis.
-# Source latency is kept when the flow marks every clock as propagated. Block ports stay on clk,
-# because the block's budgets count from the edge at its clock pin.
-set clock_insertion 150
-if {$design eq "cv_top"} {
-  set io_clock clk
-} else {
-  create_clock -name clk_io -period $clk_period
-  set_clock_latency -source $clock_insertion [get_clocks clk_io]
-  set io_clock clk_io
+# A boundary time from make budgets counts from the clock edge at the flops on both sides of the
+# port, because the whole netlist is timed with an ideal clock. A unit laid out alone takes that
+# edge from the clock pin of one of its own registers, which stands for its neighbour's flops
+# after clock tree synthesis at every corner. Block ports and ports without a boundary time count
+# from the edge at the unit's clock pin.
+set port_reference {}
+if {$design ne "cv_top"} {
+  set first {}
+  foreach pin [all_registers -clock clk -clock_pins] {
+    if {$first eq {} || [string compare [get_full_name $pin] $first] < 0} {
+      set first [get_full_name $pin]
+      set port_reference $pin
+    }
+  }
+}
+proc boundary_delay {direction minmax value port} {
+  global port_reference
+  if {$port_reference eq {}} {
+    set_${direction}_delay -$minmax $value -clock clk $port
+  } else {
+    set_${direction}_delay -$minmax $value -clock clk -reference_pin $port_reference $port
+  }
 }
 
 # PORT BUDGETS
@@ -75,11 +86,11 @@ foreach port $inputs {
     set_input_delay -max $block_max -clock clk $port
     set_input_delay -min $block_min -clock clk $port
   } elseif {[info exists boundary($key)]} {
-    set_input_delay -max $boundary($key) -clock $io_clock $port
-    set_input_delay -min $unit_min -clock $io_clock $port
+    boundary_delay input max $boundary($key) $port
+    boundary_delay input min $unit_min $port
   } else {
-    set_input_delay -max $unit_max -clock $io_clock $port
-    set_input_delay -min $unit_min -clock $io_clock $port
+    set_input_delay -max $unit_max -clock clk $port
+    set_input_delay -min $unit_min -clock clk $port
     lappend default_inputs $port
   }
 }
@@ -92,11 +103,11 @@ foreach port $outputs {
     set_output_delay -max $block_max -clock clk $port
     set_output_delay -min $block_min -clock clk $port
   } elseif {[info exists boundary($key)]} {
-    set_output_delay -max [expr {$clk_period - $uncertainty - $boundary($key)}] -clock $io_clock $port
-    set_output_delay -min [expr {-$unit_min}] -clock $io_clock $port
+    boundary_delay output max [expr {$clk_period - $uncertainty - $boundary($key)}] $port
+    boundary_delay output min [expr {-$unit_min}] $port
   } else {
-    set_output_delay -max $unit_max -clock $io_clock $port
-    set_output_delay -min [expr {-$unit_min}] -clock $io_clock $port
+    set_output_delay -max $unit_max -clock clk $port
+    set_output_delay -min [expr {-$unit_min}] -clock clk $port
     lappend default_outputs $port
   }
 }
@@ -105,11 +116,10 @@ foreach port $outputs {
 # The default budgets leave a signal due from its sender at 45 % of the period and take it at
 # the receiver at 55 %. A path from one such port straight to another gets the 10 % between
 # them, so that the three units add up to the period. set_max_delay keeps the external delays
-# and the source latency in the path, so the limit adds them to the 10 %.
+# in the path, so the limit adds them to the 10 %.
 set pass_window [expr {2 * $unit_max - $clk_period}]
 if {[llength $default_inputs] > 0 && [llength $default_outputs] > 0} {
-  set_max_delay [expr {$clock_insertion + 2 * $unit_max + $pass_window}] \
-    -from $default_inputs -to $default_outputs
+  set_max_delay [expr {2 * $unit_max + $pass_window}] -from $default_inputs -to $default_outputs
 }
 
 # SYNCHRONIZER INPUTS

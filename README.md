@@ -258,14 +258,8 @@ A unit laid out alone sees its ports through input and output delays, and these 
 along every path between units.
 
 - A port of a unit that is also a port of `cv_top` keeps the block's budget: at most 666 ps
-  (30 % of the 2,220 ps period) and at least 111 ps (5 %), in and out. It is timed against `clk`
-  itself, from the edge at the unit's clock pin, which stands for the block's.
-- A port between two units is timed against a virtual clock (`clk_io`) with 150 ps of source
-  latency. It stands for the neighbour's flops, which sit behind a clock tree of their own (160 to
-  170 ps in the unit layouts), while the unit's own flops see its propagated tree. The boundary
-  times therefore count from the edge at the flops on both sides, as in `make budgets`, where the
-  clock is ideal. The flow marks every clock as propagated after clock tree synthesis, and the
-  virtual clock keeps its source latency then.
+  (30 % of the 2,220 ps period) and at least 111 ps (5 %), in and out, counted from the clock
+  edge at the unit's clock pin, which stands for the block's.
 - A port between two units has a boundary time from `syn/port_budgets.tcl`. The sender's output
   must be there by that time, and the receiver's input starts from it. `make budgets` writes the
   file with OpenSTA from the whole 64 KiB netlist at the slow corner. For each port it takes the
@@ -274,14 +268,21 @@ along every path between units.
   taken as ending at the clock edge. Every unit on that path then keeps about the same share of
   its slack, and that share must also pay for the wires at its ports. A module laid out for
   several instances takes the tightest time of each port.
+- The whole netlist is timed with an ideal clock, so a boundary time counts from the clock edge
+  at the flops on both sides. A unit laid out alone takes that edge from the clock pin of one of
+  its own registers (the first by name) through `-reference_pin`. After clock tree synthesis the
+  port times then move with the unit's own clock tree latency at each corner, as the
+  neighbour's flops would, and only the skew between that register and the others is left. A
+  part without registers (an SRAM bank) counts from the edge at its clock pin.
 - A port between units without a timed path in the whole netlist or with negative slack there,
   and every port driven by the reset controller (the units' resets and the supervisor reset
-  among them), keeps 55 % of the period as input and output delay. The sender's output is then
-  due at 45 % of the period and the receiver takes it at 55 %.
+  among them), keeps 55 % of the period as input and output delay, counted from the edge at the
+  unit's clock pin. The sender's output is then due at 45 % of the period and the receiver takes
+  it at 55 %.
 - A path that enters a unit at one such port and leaves it at another gets the 10 % between
   those two times (222 ps, less the 20 ps uncertainty), so that sender, unit and receiver add up
-  to the period. The SDC sets it with `set_max_delay`, which keeps the external delays and the
-  clock's source latency in the path, so the limit is 2,814 ps.
+  to the period. The SDC sets it with `set_max_delay`, which keeps the external delays in the
+  path, so the limit is 2,664 ps.
 - The minimum input delay of a port between units is 55.5 ps (2.5 %), and the sender's minimum
   output delay is -55.5 ps, so the sender holds its output for as long as the receiver assumes.
 - Only pins that feed two-flop synchronizers are untimed (`sup_reset_req_i`, `sys_irq_i`, and
