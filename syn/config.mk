@@ -49,7 +49,7 @@ PARTS                      = u_router.u_ar_queue:cv_router_queue:WIDTH=77 \
                              u_sram_ctrl.u_fill:cv_sram_fill:ROWS=$(SRAM_ROWS) \
                              u_sram_ctrl.u_read_pipe:cv_sram_read_pipe:SRAM_BYTES=$(SRAM_BYTES) \
                              u_sram_ctrl.u_write_merge:cv_sram_write_merge:SRAM_BYTES=$(SRAM_BYTES) \
-                             u_sram_ctrl.u_word_slot:cv_sram_queue:WIDTH=85:DEPTH=1:CHECKED_W=85 \
+                             u_sram_ctrl.u_word_slot:cv_sram_queue:WIDTH=85:DEPTH=2:CHECKED_W=85 \
                              u_sram_ctrl.u_rec_slot:cv_sram_queue:WIDTH=157:DEPTH=1:CHECKED_W=20 \
                              u_sram_ctrl.u_replay_slot:cv_sram_queue:WIDTH=570:DEPTH=1:CHECKED_W=22 \
                              u_sram_ctrl.u_scrubber:cv_scrubber:ROWS=$(SRAM_ROWS) \

@@ -122,6 +122,21 @@ if {[llength $default_inputs] > 0 && [llength $default_outputs] > 0} {
   set_max_delay [expr {2 * $unit_max + $pass_window}] -from $default_inputs -to $default_outputs
 }
 
+# CONSTANT PORTS
+# Every address on the SRAM word port is 8-byte aligned and lies below the SRAM size, so its low
+# three bits and those from log2(SRAM_BYTES) up are zero from both requesters of the word
+# arbiter. The whole netlist has no path through them, and case analysis keeps the arbiter laid
+# out alone from timing its address multiplexer on those bits.
+if {$design eq "cv_word_arb"} {
+  set size_bits [expr {int(round(log($::env(SRAM_BYTES)) / log(2)))}]
+  foreach port $inputs {
+    if {[regexp {^(sequencer|event_log)\.req_addr\[([0-9]+)\]$} [get_full_name $port] -> host bit] &&
+        ($bit < 3 || $bit >= $size_bits)} {
+      set_case_analysis 0 $port
+    }
+  }
+}
+
 # SYNCHRONIZER INPUTS
 # These pins only feed two-flop synchronizers, so no path from them is timed. Inside cv_top the
 # units get rst_ni from the reset controller, already synchronized, and a unit laid out alone

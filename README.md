@@ -283,6 +283,11 @@ along every path between units.
   those two times (222 ps, less the 20 ps uncertainty), so that sender, unit and receiver add up
   to the period. The SDC sets it with `set_max_delay`, which keeps the external delays in the
   path, so the limit is 2,664 ps.
+- Every address on the SRAM word port is 8-byte aligned and lies below the SRAM size, so bits 2
+  to 0 and 19 to 16 (in the 64 KiB build) are zero from both requesters of the word arbiter, and
+  the whole netlist has no path through them. The SDC sets those input bits of `cv_word_arb` to
+  zero by case analysis, so that the arbiter laid out alone does not time its address
+  multiplexer on them.
 - The minimum input delay of a port between units is 55.5 ps (2.5 %), and the sender's minimum
   output delay is -55.5 ps, so the sender holds its output for as long as the receiver assumes.
 - Only pins that feed two-flop synchronizers are untimed (`sup_reset_req_i`, `sys_irq_i`, and
