@@ -6,7 +6,7 @@ export DESIGN_NICKNAME     = covellite_tmr
 SRAM_BYTES                ?= 65536
 PROJECT_ROOT              := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export VERILOG_FILES       = $(addprefix $(PROJECT_ROOT)/,$(shell grep -v '^[-+/]' $(PROJECT_ROOT)/rtl/cv_top.f))
+export VERILOG_FILES      := $(addprefix $(PROJECT_ROOT)/,$(shell grep -v '^[-+/]' $(PROJECT_ROOT)/rtl/cv_top.f))
 export VERILOG_DEFINES     = -D CV_ASAP7_MACROS
 export VERILOG_TOP_PARAMS  = SRAM_BYTES $(SRAM_BYTES)
 export SDC_FILE            = $(PROJECT_ROOT)/syn/constraint.sdc
@@ -40,7 +40,7 @@ UNITS                      = u_reset_ctrl:cv_reset_ctrl \
 # A unit above the 40,000 cells that one layout takes here is laid out by its children, which
 # synthesis keeps as modules of their own. The widths are the $bits of the types that the parent
 # passes, because a parameter value cannot name a package type here.
-SRAM_ROWS                  = $(shell echo $$(($(SRAM_BYTES) / 64 / 8)))
+SRAM_ROWS                 := $(shell echo $$(($(SRAM_BYTES) / 64 / 8)))
 PARTS                      = u_router.u_ar_queue:cv_router_queue:WIDTH=77 \
                              u_router.u_aw_queue:cv_router_queue:WIDTH=77 \
                              u_router.u_w_queue:cv_router_queue:WIDTH=154 \
@@ -70,11 +70,11 @@ ifeq ($(UNIT),)
 # The frontend names each module after its instance path
 export SYNTH_KEEP_MODULES  = $(foreach unit,$(UNITS) $(PARTS),$(word 2,$(subst :, ,$(unit)))$$cv_top.$(word 1,$(subst :, ,$(unit))))
 else
-UNIT_ENTRY                 = $(filter $(UNIT):%,$(UNITS) $(PARTS))
+UNIT_ENTRY                := $(filter $(UNIT):%,$(UNITS) $(PARTS))
 ifneq ($(words $(UNIT_ENTRY)),1)
 $(error UNIT must name one instance of UNITS or PARTS, not "$(UNIT)")
 endif
-UNIT_PARAMETER             = $(subst =, ,$(wordlist 3,9,$(subst :, ,$(UNIT_ENTRY))))
+UNIT_PARAMETER            := $(subst =, ,$(wordlist 3,9,$(subst :, ,$(UNIT_ENTRY))))
 export DESIGN_NAME         = $(word 2,$(subst :, ,$(UNIT_ENTRY)))
 export VERILOG_TOP_PARAMS  = $(UNIT_PARAMETER)
 # Interface ports of a unit become flat ports named after the interface signal
