@@ -231,26 +231,42 @@ holds the parents' own logic (see Known issues).
 
 ### Layout results
 
-Each row is a `make pnr UNIT=...` run of this RTL with the port budgets below, with its
-standard cells after synthesis, the worst setup and hold slack of the routed layout at the slow
-(WC) and fast (BC) corners, and the router's DRC count.
+Each row is a `make pnr UNIT=...` run with its standard cells after synthesis, the worst setup
+and hold slack of the routed layout at the slow (WC) and fast (BC) corners, and the router's DRC
+count. The RTL of every row is that of commit 031395a. The commit column names the tree that
+was run, which differs only in the constraints (`syn/constraint.sdc`) and the flow
+configuration. Rows of 6170b07 timed the ports between units against a virtual clock with a
+fixed 150 ps source latency, and rows of 4d89d8f and later take the clock edge from one of the
+unit's registers (see Port budgets).
 
-| unit or part | cells | setup WC | hold WC | setup BC | hold BC | DRC errors | routed |
-|---|---|---|---|---|---|---|---|
-| `u_reset_ctrl` | 71 | +604.3 ps | +47.9 ps | +808.1 ps | +14.3 ps | 0 | yes |
-| `u_voter` | 10,669 | -172.1 ps | +51.6 ps | -39.9 ps | +17.2 ps | 0 | yes, setup missed |
-| `u_word_arb` | 660 | -353.4 ps | +35.0 ps | -293.8 ps | +11.6 ps | 0 | yes, setup missed |
-| `u_watchdog` | 6,393 | -161.2 ps | +33.8 ps | -31.9 ps | +13.2 ps | 0 | yes, setup missed |
-| `u_router.u_ar_table` | 8,490 | +66.4 ps | +51.6 ps | +219.4 ps | +31.3 ps | 0 | yes |
+| unit or part | commit | cells | setup WC | hold WC | setup BC | hold BC | DRC errors | routed |
+|---|---|---|---|---|---|---|---|---|
+| `u_reset_ctrl` | 4d89d8f | 71 | +604.3 ps | +47.9 ps | +808.1 ps | +14.3 ps | 0 | yes |
+| `u_voter` | 6170b07 | 10,453 | -69.3 ps | +20.8 ps | +21.1 ps | -93.8 ps | 0 | yes, setup and hold missed |
+| `u_watchdog` | 6170b07 | 7,718 | -11.8 ps | +14.6 ps | +119.9 ps | -102.1 ps | 0 | yes, setup and hold missed |
+| `u_word_arb` | 4d89d8f | 658 | -347.1 ps | +40.1 ps | -244.1 ps | +10.0 ps | 0 | yes, setup missed |
 
-The worst paths of the voter and of the watchdog leave a flop for the event log's record port
-(`events.event_rec`), whose boundary time is 103 ps because the event log needs the rest of the period before placement.
-The budgets are timed with an ideal clock, so the clock tree latency of the laid-out unit
-(160 to 170 ps here) comes out of such a small window. The word arbiter's worst path runs from
-the sequencer's word request address to the SRAM's (`sequencer.req_addr[1]` to
-`sram.req_addr[1]`). No timed path of the whole netlist uses that bit, so both ports keep the
-default 55 % budget, and the unit laid out alone times a path through it that the block does not
-have. Its other paths are not reported.
+The virtual clock moved the port times by the clock tree latency at the slow corner, where the
+voter's and the watchdog's trees are 160 to 170 ps late. At the fast corner the trees are about
+half as late, so the record port `events.event_rec`, which leaves a flop, missed hold by 93.8
+and 102.1 ps against the fixed 150 ps. Block ports were moved by the same 150 ps, although the
+block's budgets count from its clock pin. The SDC now takes the edge from a register of the
+unit, which follows the tree at every corner.
+
+The voter's worst setup paths pass straight through it, from `lane_req[0].arrive_aw` to
+`voted.aw_valid` (443 ps between the boundary times, missed by 69.3 ps) and from the lane AW
+heads to `voted.aw_copy` (82 ps, missed by 41.5 ps). These figures do not depend on the clock
+latency, because both ends of such a path move with it. `make budgets` gives each unit a share
+of a path's slack in proportion to its delay before placement, where the voter's part is one
+majority gate. The layout adds an input and an output buffer at the unit's ports and the wires,
+which that share does not pay for. The watchdog's setup miss is on `events.event_rec` (boundary
+time 103 ps), which leaves a flop whose clock-to-output delay alone is about 100 ps at the slow
+corner.
+
+The word arbiter's first run with the new edge still missed setup on paths from
+`sequencer.req_valid`, its multiplexer select, to the address bits that the whole netlist
+drives as zero (`sram.req_addr[16]` and `[2:0]`), whose outputs keep the default budget. The
+SDC now sets those address bits to zero by case analysis (see Port budgets).
 
 ### Port budgets
 
