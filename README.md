@@ -244,7 +244,8 @@ unit's registers (see Port budgets).
 | `u_reset_ctrl` | 4d89d8f | 71 | +604.3 ps | +47.9 ps | +808.1 ps | +14.3 ps | 0 | yes |
 | `u_voter` | 6170b07 | 10,453 | -69.3 ps | +20.8 ps | +21.1 ps | -93.8 ps | 0 | yes, setup and hold missed |
 | `u_watchdog` | 6170b07 | 7,718 | -11.8 ps | +14.6 ps | +119.9 ps | -102.1 ps | 0 | yes, setup and hold missed |
-| `u_word_arb` | 4d89d8f | 658 | -347.1 ps | +40.1 ps | -244.1 ps | +10.0 ps | 0 | yes, setup missed |
+| `u_word_arb` | c8971c3 | 658 | +52.4 ps | +39.9 ps | +103.1 ps | +11.5 ps | 0 | yes |
+| `u_sram_ctrl.u_fill` | f0bda24 | 140 | +17.3 ps | +29.3 ps | +116.0 ps | +2.3 ps | 0 | yes |
 
 The virtual clock moved the port times by the clock tree latency at the slow corner, where the
 voter's and the watchdog's trees are 160 to 170 ps late. At the fast corner the trees are about
@@ -263,10 +264,11 @@ which that share does not pay for. The watchdog's setup miss is on `events.event
 time 103 ps), which leaves a flop whose clock-to-output delay alone is about 100 ps at the slow
 corner.
 
-The word arbiter's first run with the new edge still missed setup on paths from
-`sequencer.req_valid`, its multiplexer select, to the address bits that the whole netlist
-drives as zero (`sram.req_addr[16]` and `[2:0]`), whose outputs keep the default budget. The
-SDC now sets those address bits to zero by case analysis (see Port budgets).
+The word arbiter's run at 4d89d8f still missed setup by 347.1 ps (244.1 ps at BC), on paths
+from `sequencer.req_valid`, its multiplexer select, to the address bits that both requesters
+drive as zero (`sram.req_addr[16]` and `[2:0]`), whose outputs keep the default budget. With
+those bits set to zero by case analysis (see Port budgets) it meets every figure, and its worst
+path runs from `sram.req_ready` to `sequencer.req_ready`.
 
 ### Port budgets
 
