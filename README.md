@@ -245,6 +245,7 @@ unit's registers (see Port budgets).
 | `u_voter` | 6170b07 | 10,453 | -69.3 ps | +20.8 ps | +21.1 ps | -93.8 ps | 0 | yes, setup and hold missed |
 | `u_watchdog` | 6170b07 | 7,718 | -11.8 ps | +14.6 ps | +119.9 ps | -102.1 ps | 0 | yes, setup and hold missed |
 | `u_word_arb` | c8971c3 | 658 | +52.4 ps | +39.9 ps | +103.1 ps | +11.5 ps | 0 | yes |
+| `u_sram_ctrl.u_arb` | 3b3b4b7 | 37 | -32.5 ps | +20.8 ps | +19.4 ps | +10.2 ps | 0 | yes, setup missed |
 | `u_sram_ctrl.u_fill` | f0bda24 | 140 | +17.3 ps | +29.3 ps | +116.0 ps | +2.3 ps | 0 | yes |
 
 The virtual clock moved the port times by the clock tree latency at the slow corner, where the
@@ -263,6 +264,9 @@ majority gate. The layout adds an input and an output buffer at the unit's ports
 which that share does not pay for. The watchdog's setup miss is on `events.event_rec` (boundary
 time 103 ps), which leaves a flop whose clock-to-output delay alone is about 100 ps at the slow
 corner.
+
+The SRAM arbiter misses setup in the same way, from `row_req_i` to `row_grant_o` (65 ps
+between the boundary times), where its one gate takes 51 ps and the two port buffers 47 ps.
 
 The word arbiter's run at 4d89d8f still missed setup by 347.1 ps (244.1 ps at BC), on paths
 from `sequencer.req_valid`, its multiplexer select, to the address bits that both requesters
