@@ -245,6 +245,7 @@ unit's registers (see Port budgets).
 | `u_voter` | 6170b07 | 10,453 | -69.3 ps | +20.8 ps | +21.1 ps | -93.8 ps | 0 | yes, setup and hold missed |
 | `u_watchdog` | 6170b07 | 7,718 | -11.8 ps | +14.6 ps | +119.9 ps | -102.1 ps | 0 | yes, setup and hold missed |
 | `u_word_arb` | c8971c3 | 658 | +52.4 ps | +39.9 ps | +103.1 ps | +11.5 ps | 0 | yes |
+| `u_router.u_ar_table` | c8971c3 | 8,536 | -404.7 ps | +73.7 ps | +61.2 ps | +14.0 ps | 0 | yes, setup missed |
 | `u_sram_ctrl.u_arb` | 3b3b4b7 | 37 | -32.5 ps | +20.8 ps | +19.4 ps | +10.2 ps | 0 | yes, setup missed |
 | `u_sram_ctrl.u_rec_slot` | 500fc35 | 893 | -37.2 ps | +34.6 ps | +37.6 ps | -16.9 ps | 0 | yes, setup and hold missed |
 | `u_sram_ctrl.u_fill` | f0bda24 | 140 | +17.3 ps | +29.3 ps | +116.0 ps | +2.3 ps | 0 | yes |
@@ -274,6 +275,12 @@ buffer that the slow corner would accept.
 
 The SRAM arbiter misses setup in the same way as the voter, from `row_req_i` to `row_grant_o` (65 ps
 between the boundary times), where its one gate takes 51 ps and the two port buffers 47 ps.
+
+The router's AR table misses setup by 404.7 ps on `ar_valid_o` (boundary time 453 ps). The
+output is the issue register's valid bit gated by the SECDED check of the issued entry
+(`cv_secded_dec`), so a syndrome tree of about 600 ps lies between the flop and the port. This
+is an RTL timing fault: the check must finish a cycle earlier and be registered with the entry.
+An earlier run of the AR table, recorded here before with +66.4 ps, was not reproduced.
 
 The word arbiter's run at 4d89d8f still missed setup by 347.1 ps (244.1 ps at BC), on paths
 from `sequencer.req_valid`, its multiplexer select, to the address bits that both requesters
