@@ -244,11 +244,13 @@ unit's registers (see Port budgets).
 | `u_reset_ctrl` | 4d89d8f | 71 | +604.3 ps | +47.9 ps | +808.1 ps | +14.3 ps | 0 | yes |
 | `u_voter` | 6170b07 | 10,453 | -69.3 ps | +20.8 ps | +21.1 ps | -93.8 ps | 0 | yes, setup and hold missed |
 | `u_watchdog` | 6170b07 | 7,718 | -11.8 ps | +14.6 ps | +119.9 ps | -102.1 ps | 0 | yes, setup and hold missed |
+| `u_watchdog` | aea35a3 | 7,718 | -26.3 ps | +43.4 ps | +43.5 ps | -18.2 ps | 0 | yes, setup and hold missed |
 | `u_word_arb` | c8971c3 | 658 | +52.4 ps | +39.9 ps | +103.1 ps | +11.5 ps | 0 | yes |
 | `u_router.u_ar_table` | c8971c3 | 8,536 | -404.7 ps | +73.7 ps | +61.2 ps | +14.0 ps | 0 | yes, setup missed |
 | `u_sram_ctrl.g_bank[0].u_bank` | 8992762 | 1,195 | -128.6 ps | +104.7 ps | -112.8 ps | +44.4 ps | 0 | yes, setup missed |
 | `u_sram_ctrl.u_arb` | 3b3b4b7 | 37 | -32.5 ps | +20.8 ps | +19.4 ps | +10.2 ps | 0 | yes, setup missed |
 | `u_sram_ctrl.u_rec_slot` | 500fc35 | 893 | -37.2 ps | +34.6 ps | +37.6 ps | -16.9 ps | 0 | yes, setup and hold missed |
+| `u_sram_ctrl.u_word_slot` | d36dd91 | 3,205 | -182.5 ps | +22.3 ps | +11.5 ps | -1.7 ps | 0 | yes, setup and hold missed |
 | `u_sram_ctrl.u_fill` | f0bda24 | 140 | +17.3 ps | +29.3 ps | +116.0 ps | +2.3 ps | 0 | yes |
 
 The virtual clock moved the port times by the clock tree latency at the slow corner, where the
@@ -256,7 +258,10 @@ voter's and the watchdog's trees are 160 to 170 ps late. At the fast corner the 
 half as late, so the record port `events.event_rec`, which leaves a flop, missed hold by 93.8
 and 102.1 ps against the fixed 150 ps. Block ports were moved by the same 150 ps, although the
 block's budgets count from its clock pin. The SDC now takes the edge from a register of the
-unit, which follows the tree at every corner.
+unit, which follows the tree at every corner. With it the watchdog's fast-corner hold miss on
+the record port shrinks to 18.2 ps, and its slow-corner setup miss there is 26.3 ps, because
+the flop that drives the port takes 107 ps from clock to output against a boundary time of
+103 ps.
 
 The voter's worst setup paths pass straight through it, from `lane_req[0].arrive_aw` to
 `voted.aw_valid` (443 ps between the boundary times, missed by 69.3 ps) and from the lane AW
@@ -273,6 +278,12 @@ boundary time of 101 ps is less than the 111 ps clock-to-output delay of the flo
 them at the slow corner. At the fast corner the same outputs miss hold by 16.9 ps, because the
 receiver's minimum input delay and the uncertainty (75.5 ps) leave the flow no room for a hold
 buffer that the slow corner would accept.
+
+The word slot of the SRAM controller (laid out at its depth of two, which `PARTS` gave as one
+before) misses setup by 182.5 ps from `push_data_i` (boundary time 1,865 ps) and by 145.0 ps
+from `pop_i` (2,021 ps) into its slots and checked head. Both inputs come late because the word
+request runs from the sequencer through the word arbiter and the SRAM controller's own logic in
+the same cycle, and the slot's share of that path before placement was small.
 
 The SRAM bank stands for all eight banks, which are one module with the same parameters. Its
 read data (`read_data_o`) has a boundary time of 218 ps, which is exactly the clock-to-output
