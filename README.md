@@ -254,7 +254,7 @@ unit's registers (see Port budgets).
 | `u_sram_ctrl.u_fill` | f0bda24 | 140 | +17.3 ps | +29.3 ps | +116.0 ps | +2.3 ps | 0 | yes |
 
 The virtual clock moved the port times by the clock tree latency at the slow corner, where the
-voter's and the watchdog's trees are 160 to 170 ps late. At the fast corner the trees are about
+units' clock trees are 100 to 170 ps late. At the fast corner the trees are about
 half as late, so the record port `events.event_rec`, which leaves a flop, missed hold by 93.8
 and 102.1 ps against the fixed 150 ps. Block ports were moved by the same 150 ps, although the
 block's budgets count from its clock pin. The SDC now takes the edge from a register of the
@@ -269,9 +269,7 @@ heads to `voted.aw_copy` (82 ps, missed by 41.5 ps). These figures do not depend
 latency, because both ends of such a path move with it. `make budgets` gives each unit a share
 of a path's slack in proportion to its delay before placement, where the voter's part is one
 majority gate. The layout adds an input and an output buffer at the unit's ports and the wires,
-which that share does not pay for. The watchdog's setup miss is on `events.event_rec` (boundary
-time 103 ps), which leaves a flop whose clock-to-output delay alone is about 100 ps at the slow
-corner.
+which that share does not pay for.
 
 The record slot of the SRAM controller misses setup on its head outputs (`head_o`), whose
 boundary time of 101 ps is less than the 111 ps clock-to-output delay of the flop that drives
@@ -290,8 +288,9 @@ read data (`read_data_o`) has a boundary time of 218 ps, which is exactly the cl
 delay of the macro model at both corners, so the output buffer and the wire from the macro pins
 to the port (129 ps) miss setup at both corners.
 
-The SRAM arbiter misses setup in the same way as the voter, from `row_req_i` to `row_grant_o` (65 ps
-between the boundary times), where its one gate takes 51 ps and the two port buffers 47 ps.
+The SRAM arbiter misses setup in the same way as the voter, from `row_req_i` to `row_grant_o`
+(65 ps between the boundary times), where its one gate takes 51 ps and the two port buffers
+47 ps.
 
 The router's AR table misses setup by 404.7 ps on `ar_valid_o` (boundary time 453 ps). The
 output is the issue register's valid bit gated by the SECDED check of the issued entry
