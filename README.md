@@ -251,6 +251,8 @@ unit's registers (see Port budgets).
 | `u_sram_ctrl.u_arb` | 3b3b4b7 | 37 | -32.5 ps | +20.8 ps | +19.4 ps | +10.2 ps | 0 | yes, setup missed |
 | `u_sram_ctrl.u_rec_slot` | 500fc35 | 893 | -37.2 ps | +34.6 ps | +37.6 ps | -16.9 ps | 0 | yes, setup and hold missed |
 | `u_sram_ctrl.u_word_slot` | d36dd91 | 3,205 | -182.5 ps | +22.3 ps | +11.5 ps | -1.7 ps | 0 | yes, setup and hold missed |
+| `u_sram_ctrl.u_replay_slot` | d36dd91 | 2,309 | -71.0 ps | +21.3 ps | +21.8 ps | -18.0 ps | 0 | yes, setup and hold missed |
+| `u_sram_ctrl.u_scrubber` | d36dd91 | 1,763 | +20.1 ps | +29.7 ps | +213.7 ps | +27.2 ps | 0 | yes |
 | `u_sram_ctrl.u_fill` | f0bda24 | 140 | +17.3 ps | +29.3 ps | +116.0 ps | +2.3 ps | 0 | yes |
 
 The virtual clock moved the port times by the clock tree latency at the slow corner, where the
@@ -271,9 +273,9 @@ of a path's slack in proportion to its delay before placement, where the voter's
 majority gate. The layout adds an input and an output buffer at the unit's ports and the wires,
 which that share does not pay for.
 
-The record slot of the SRAM controller misses setup on its head outputs (`head_o`), whose
-boundary time of 101 ps is less than the 111 ps clock-to-output delay of the flop that drives
-them at the slow corner. At the fast corner the same outputs miss hold by 16.9 ps, because the
+The record and replay slots of the SRAM controller miss setup on their head outputs
+(`head_o`), whose boundary times of 101 and 104 ps are less than the 111 ps clock-to-output
+delay of the flops that drive them at the slow corner. At the fast corner the same outputs miss hold by 16.9 and 18.0 ps, because the
 receiver's minimum input delay and the uncertainty (75.5 ps) leave the flow no room for a hold
 buffer that the slow corner would accept.
 
@@ -377,7 +379,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is not proved, so no proof says that all its beats eventually leave. Only its AW is proved to leave within a bound, and the hold bench checks the beats. The egress as a whole (`cv_egress`) is not proved, so neither single release nor the order of held writes is proved at the egress port itself. The rollback rule is proved on the sequencer only as far as its drain flags, and the step from an idle port and empty order tables to every held write being placed and answered is asserted in every top-level run and not proved. The strengthening invariants of the hold-buffer proofs are in the harness only, not in the bench checkers. The harness does not stop a B for a direct write that is not owed, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces the AW release bound holds trivially |
 | coverage | 43 of the 164 cover point names in `doc/testplan.rst` are not written, and 26 of the 222 written points are not hit by `make test` (among them FIXED bursts of 1 and 16 beats, WRAP bursts of 2 and 16 beats and exclusive accesses, which the lane models never issue, requests during a sequence or a rollback, HOLD inside a checkpoint, the drain and restart-wait timeouts and interrupt replay). Each gap is listed by name in `dv/cover_point_exclusions.txt`, so `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage) |
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
-| port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget; no fixed allowance is kept for the wire between units or for the input and output buffers that each layout adds at its ports, so a unit that passes a signal straight through gets only its share of the path's slack in proportion to its delay before placement, which the two buffers alone can exceed (the voter misses setup by 69.3 ps from `lane_req[0].arrive_aw` to `voted.aw_valid` and by 41.5 ps on the AW copies, and the SRAM arbiter by 32.5 ps from `row_req_i` to `row_grant_o`). The fix belongs in `make budgets`, which should count a fixed delay for the port buffers of every unit a path crosses, and it needs the whole netlist again; a flop output whose boundary time is close to the flop's own clock-to-output delay cannot meet it (`events.event_rec` of the voter and of the watchdog, 103 ps, `head_o` of the SRAM record slot, 101 ps, and the read data of an SRAM bank, 218 ps, the macro's own access time); only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module; the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered; ports without a boundary time count from the unit's clock pin and the others from that register, so a path between the two kinds is timed from two edges that differ by the clock tree latency; the always-zero bits of the word port address are set by case analysis from the RTL, not read from the whole netlist, so a change of the word port's alignment must update the SDC |
+| port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget; no fixed allowance is kept for the wire between units or for the input and output buffers that each layout adds at its ports, so a unit that passes a signal straight through gets only its share of the path's slack in proportion to its delay before placement, which the two buffers alone can exceed (the voter misses setup by 69.3 ps from `lane_req[0].arrive_aw` to `voted.aw_valid` and by 41.5 ps on the AW copies, and the SRAM arbiter by 32.5 ps from `row_req_i` to `row_grant_o`). The fix belongs in `make budgets`, which should count a fixed delay for the port buffers of every unit a path crosses, and it needs the whole netlist again; a flop output whose boundary time is close to the flop's own clock-to-output delay cannot meet it (`events.event_rec` of the voter and of the watchdog, 103 ps, `head_o` of the SRAM record and replay slots, 101 and 104 ps, and the read data of an SRAM bank, 218 ps, the macro's own access time); only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module; the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered; ports without a boundary time count from the unit's clock pin and the others from that register, so a path between the two kinds is timed from two edges that differ by the clock tree latency; the always-zero bits of the word port address are set by case analysis from the RTL, not read from the whole netlist, so a change of the word port's alignment must update the SDC |
 | SRAM row pipeline above the layout limit | `u_sram_ctrl.u_row_pipe` has 50,507 cells, 45,883 of them in its own logic with 4,590 plain flops (the row bytes and check bits of each stage). It needs its stage registers and its stage-3 correct, merge and encode datapath moved into child modules, for example one module for a stage's row register and one for the merge, so that each part holds under 40,000 cells. Keeping its existing syndrome, correction and encoder children as modules was not measured |
 | hold buffer above the layout limit | only `u_beats` (3,417 cells) is a child module; the hold buffer's own logic holds 42,547 cells, of which 16,752 are the sixteen held-write entries (triplicated) and about 23,000 the steering, ring pointers and per-entry search. The entries and the search over them must move into a child module of their own to bring both sides under 40,000 cells |
 | parents of split units | no layout holds the own logic of the router (601 cells), the SRAM controller (2,214) or the hold buffer, and the parts are not assembled under their parents |
