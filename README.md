@@ -251,6 +251,7 @@ unit's registers (see Port budgets).
 | `u_sram_ctrl.u_arb` | 3b3b4b7 | 37 | -32.5 ps | +20.8 ps | +19.4 ps | +10.2 ps | 0 | yes, setup missed |
 | `u_sram_ctrl.u_rec_slot` | 500fc35 | 893 | -37.2 ps | +34.6 ps | +37.6 ps | -16.9 ps | 0 | yes, setup and hold missed |
 | `u_sram_ctrl.u_word_slot` | d36dd91 | 3,205 | -182.5 ps | +22.3 ps | +11.5 ps | -1.7 ps | 0 | yes, setup and hold missed |
+| `u_hold_buffer.u_beats` | b03700b | 3,986 | +31.3 ps | +21.2 ps | +74.8 ps | +7.3 ps | 0 | yes |
 | `u_sram_ctrl.u_replay_slot` | d36dd91 | 2,309 | -71.0 ps | +21.3 ps | +21.8 ps | -18.0 ps | 0 | yes, setup and hold missed |
 | `u_sram_ctrl.u_scrubber` | d36dd91 | 1,763 | +20.1 ps | +29.7 ps | +213.7 ps | +27.2 ps | 0 | yes |
 | `u_sram_ctrl.u_fill` | f0bda24 | 140 | +17.3 ps | +29.3 ps | +116.0 ps | +2.3 ps | 0 | yes |
