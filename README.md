@@ -271,7 +271,8 @@ the flop that drives the port takes 107 ps from clock to output against a bounda
 The voter's worst setup paths pass straight through it, from `lane_req[0].arrive_aw` to
 `voted.aw_valid` (443 ps between the boundary times, missed by 74.9 ps) and from the lane AW
 heads to `voted.aw_copy` (82 ps, missed by 44.2 ps). With the virtual clock they missed by 69.3
-and 41.5 ps, because both ends of such a path move with the clock edge alike. `make budgets` gives each unit a share
+and 41.5 ps. Both ends of such a path move with the clock edge alike, so the difference comes
+from the layouts themselves. `make budgets` gives each unit a share
 of a path's slack in proportion to its delay before placement, where the voter's part is one
 majority gate. The layout adds an input and an output buffer at the unit's ports and the wires,
 which that share does not pay for.
