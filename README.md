@@ -107,7 +107,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | CI run (`.ci/run` on a clean clone) | about 30 minutes | 1,205 s (20 minutes) on eight cores for a clean clone of this design, with no other build beside it: test 865 s (its longest list, the top-level first seeds, 646 s), formal 1,108 s, mutants 850 s, side by side; `make ci` prints the table of job times. An earlier clean clone of this design took 1,744 s beside other builds. A machine with two cores was not timed | `.ci/run` |
 | cells, 1 MiB build | | 419,422 cells, 468,192 um2 with the macros | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +178.2 ps, no negative data-path slack, on the APB read path from `paddr_i` to `prdata_o` | `make synth` |
-| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | see the layout table in Synthesis and layout. Laid out so far from RTL 031395a with the composed port budgets and the current constraints, every net routed with no DRC error: `u_reset_ctrl`, `u_word_arb`, `u_replicator`, `u_hold_buffer.u_beats`, `u_sram_ctrl.u_fill` and `u_sram_ctrl.u_scrubber` meet every figure; at the slow corner `u_router.u_ar_table` misses setup by 404.7 ps, `u_sram_ctrl.u_word_slot` by 182.5 ps, an SRAM bank by 128.6 ps (112.8 ps at the fast corner), `u_voter` by 74.9 ps, `u_sram_ctrl.u_replay_slot` by 71.0 ps, `u_sram_ctrl.u_rec_slot` by 37.2 ps, `u_sram_ctrl.u_arb` by 32.5 ps and `u_watchdog` by 26.3 ps, and the slots, the voter and the watchdog also miss hold at the fast corner by 1.7 to 18.2 ps. Every other unit and part has not been laid out with these constraints | `make pnr UNIT=...` |
+| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | see the layout table in Synthesis and layout. Laid out so far from RTL 031395a with the composed port budgets and the current constraints, every net routed with no DRC error: `u_reset_ctrl`, `u_word_arb`, `u_replicator`, `u_hold_buffer.u_beats`, `u_sram_ctrl.u_fill` and `u_sram_ctrl.u_scrubber` meet every figure; at the slow corner `u_router.u_ar_queue` (and so `u_aw_queue`) misses setup by 756.3 ps (697.7 ps at the fast corner), `u_router.u_ar_table` by 404.7 ps, `u_sram_ctrl.u_word_slot` by 182.5 ps, an SRAM bank by 128.6 ps (112.8 ps at the fast corner), `u_voter` by 74.9 ps, `u_sram_ctrl.u_replay_slot` by 71.0 ps, `u_sram_ctrl.u_rec_slot` by 37.2 ps, `u_sram_ctrl.u_arb` by 32.5 ps and `u_watchdog` by 26.3 ps, and the slots, the voter and the watchdog also miss hold at the fast corner by 1.7 to 18.2 ps. Every other unit and part has not been laid out with these constraints | `make pnr UNIT=...` |
 | cells, 64 KiB build | | 433,786 cells (28 of them macros), 133,354 um2 with the macros; three copies of every triplicated register (230 each), each with its flops; by unit and part in Synthesis and layout | `make netlist` |
 
 ## Simulation speed
@@ -248,6 +248,7 @@ unit's registers (see Port budgets).
 | `u_watchdog` | aea35a3 | 7,718 | -26.3 ps | +43.4 ps | +43.5 ps | -18.2 ps | 0 | yes, setup and hold missed |
 | `u_replicator` | 6e59cea | 13,609 | +60.2 ps | +45.0 ps | +219.2 ps | +12.9 ps | 0 | yes |
 | `u_word_arb` | c8971c3 | 658 | +52.4 ps | +39.9 ps | +103.1 ps | +11.5 ps | 0 | yes |
+| `u_router.u_ar_queue` | c97e21e | 10,668 | -756.3 ps | +39.4 ps | -697.7 ps | +8.7 ps | 0 | yes, setup missed |
 | `u_router.u_ar_table` | c8971c3 | 8,536 | -404.7 ps | +73.7 ps | +61.2 ps | +14.0 ps | 0 | yes, setup missed |
 | `u_sram_ctrl.g_bank[0].u_bank` | 8992762 | 1,195 | -128.6 ps | +104.7 ps | -112.8 ps | +44.4 ps | 0 | yes, setup missed |
 | `u_sram_ctrl.u_arb` | 3b3b4b7 | 37 | -32.5 ps | +20.8 ps | +19.4 ps | +10.2 ps | 0 | yes, setup missed |
@@ -297,6 +298,11 @@ to the port (129 ps) miss setup at both corners.
 The SRAM arbiter misses setup in the same way as the voter, from `row_req_i` to `row_grant_o`
 (65 ps between the boundary times), where its one gate takes 51 ps and the two port buffers
 47 ps.
+
+The router's AR queue stands for the AW queue too (same module and width). Its worst paths
+pass straight through it from `in_copy_i` to `out_copy_o` and miss setup by 756.3 ps, because
+the module takes the latest input time and the earliest output time of every instance of
+`cv_router_queue` (1,426 and 780 ps), which leave such a path less than nothing.
 
 The router's AR table misses setup by 404.7 ps on `ar_valid_o` (boundary time 453 ps). The
 output is the issue register's valid bit gated by the SECDED check of the issued entry
@@ -376,14 +382,14 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
 | CI run time | the half-hour aim was met once on an idle eight-core machine (1,205 s); beside other builds the same run took 1,744 s, and a two-core machine was not timed, so it is not known to fit the 120-minute limit. To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
 | simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
-| `make pnr` | not every unit and part has been laid out with the current constraints. Not run for lack of time: `u_router.u_aw_queue` (same module as `u_ar_queue`), `u_undo_log`, `u_resp_merge`, `u_event_log`, the three lane ingresses, `u_router.u_w_queue`, `u_sram_ctrl.u_read_pipe`, `u_egress`, `u_regfile`, `u_sequencer` and `u_sram_ctrl.u_write_merge`; `u_sram_ctrl.u_row_pipe` and the hold buffer's own logic are above 40,000 cells and are being split, so `make pnr` without `UNIT` stops after the table. Of the units that ran, most miss setup or hold on their ports because of the port budgets (see port budgets below), and the router's AR table also because of its checked issue valid. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
+| `make pnr` | not every unit and part has been laid out with the current constraints. Not run for lack of time: `u_undo_log`, `u_resp_merge`, `u_event_log`, the three lane ingresses, `u_router.u_w_queue`, `u_sram_ctrl.u_read_pipe`, `u_egress`, `u_regfile`, `u_sequencer` and `u_sram_ctrl.u_write_merge`; `u_sram_ctrl.u_row_pipe` and the hold buffer's own logic are above 40,000 cells and are being split, so `make pnr` without `UNIT` stops after the table. Of the units that ran, most miss setup or hold on their ports because of the port budgets (see port budgets below), and the router's AR table also because of its checked issue valid. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
 | cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (126,676), the router (50,120) and the hold buffer (45,964) hold most of them, then the sequencer (32,741), the register file (30,748) and the three lane ingresses (about 16,200 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are those of this RTL; the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
 | gate-level simulation | `make gls` fails. The 64 KiB netlist leaves reset with every checked control output known for the first 121 checked cycles (137 cycles after `rst_ni` rises), and then `lane_halt_o`, `lane_reset_o`, `irq_error_o`, `sup_fault_o` and later the ready and valid outputs turn unknown (54,268 of 72,000 checks over 4,000 cycles). The first unknown signal between units is the voter's `tmr_corrected_o`, one cycle after the voter's reset ends. Its `u_aw_added` register loads the burst length of the lane AW heads, which come from FIFO storage without reset, in a cycle that adds no burst, and the copy compare of `cv_tmr_reg` reports its three equal unknown copies as an unknown correction. In silicon those copies would hold equal values. A cycle later the voter's owed W-beat count `u_owed`, which is control state, turns unknown too, and this was not traced further. The unknown correction flags reach the register file's correction event, the event log and the SRAM controller's record slot. No top-level test has been run on the netlist |
 | formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is not proved, so no proof says that all its beats eventually leave. Only its AW is proved to leave within a bound, and the hold bench checks the beats. The egress as a whole (`cv_egress`) is not proved, so neither single release nor the order of held writes is proved at the egress port itself. The rollback rule is proved on the sequencer only as far as its drain flags, and the step from an idle port and empty order tables to every held write being placed and answered is asserted in every top-level run and not proved. The strengthening invariants of the hold-buffer proofs are in the harness only, not in the bench checkers. The harness does not stop a B for a direct write that is not owed, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces the AW release bound holds trivially |
 | coverage | 43 of the 164 cover point names in `doc/testplan.rst` are not written, and 26 of the 222 written points are not hit by `make test` (among them FIXED bursts of 1 and 16 beats, WRAP bursts of 2 and 16 beats and exclusive accesses, which the lane models never issue, requests during a sequence or a rollback, HOLD inside a checkpoint, the drain and restart-wait timeouts and interrupt replay). Each gap is listed by name in `dv/cover_point_exclusions.txt`, so `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage) |
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
-| port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget; no fixed allowance is kept for the wire between units or for the input and output buffers that each layout adds at its ports, so a unit that passes a signal straight through gets only its share of the path's slack in proportion to its delay before placement, which the two buffers alone can exceed (the voter misses setup by 74.9 ps from `lane_req[0].arrive_aw` to `voted.aw_valid` and by 44.2 ps on the AW copies, and the SRAM arbiter by 32.5 ps from `row_req_i` to `row_grant_o`). The fix belongs in `make budgets`, which should count a fixed delay for the port buffers of every unit a path crosses, and it needs the whole netlist again; a flop output whose boundary time is close to the flop's own clock-to-output delay cannot meet it (`events.event_rec` of the voter and of the watchdog, 103 ps, `head_o` of the SRAM record and replay slots, 101 and 104 ps, and the read data of an SRAM bank, 218 ps, the macro's own access time); only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module; the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered; ports without a boundary time count from the unit's clock pin and the others from that register, so a path between the two kinds is timed from two edges that differ by the clock tree latency; the always-zero bits of the word port address are set by case analysis from the RTL, not read from the whole netlist, so a change of the word port's alignment must update the SDC |
+| port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget; no fixed allowance is kept for the wire between units or for the input and output buffers that each layout adds at its ports, so a unit that passes a signal straight through gets only its share of the path's slack in proportion to its delay before placement, which the two buffers alone can exceed (the voter misses setup by 74.9 ps from `lane_req[0].arrive_aw` to `voted.aw_valid` and by 44.2 ps on the AW copies, and the SRAM arbiter by 32.5 ps from `row_req_i` to `row_grant_o`). The fix belongs in `make budgets`, which should count a fixed delay for the port buffers of every unit a path crosses, and it needs the whole netlist again; a flop output whose boundary time is close to the flop's own clock-to-output delay cannot meet it (`events.event_rec` of the voter and of the watchdog, 103 ps, `head_o` of the SRAM record and replay slots, 101 and 104 ps, and the read data of an SRAM bank, 218 ps, the macro's own access time); only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module, so a path straight through the AR queue gets less than nothing (it misses setup by 756.3 ps); the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered; ports without a boundary time count from the unit's clock pin and the others from that register, so a path between the two kinds is timed from two edges that differ by the clock tree latency; the always-zero bits of the word port address are set by case analysis from the RTL, not read from the whole netlist, so a change of the word port's alignment must update the SDC |
 | SRAM row pipeline above the layout limit | `u_sram_ctrl.u_row_pipe` has 50,507 cells, 45,883 of them in its own logic with 4,590 plain flops (the row bytes and check bits of each stage). It needs its stage registers and its stage-3 correct, merge and encode datapath moved into child modules, for example one module for a stage's row register and one for the merge, so that each part holds under 40,000 cells. Keeping its existing syndrome, correction and encoder children as modules was not measured |
 | hold buffer above the layout limit | only `u_beats` (3,417 cells) is a child module; the hold buffer's own logic holds 42,547 cells, of which 16,752 are the sixteen held-write entries (triplicated) and about 23,000 the steering, ring pointers and per-entry search. The entries and the search over them must move into a child module of their own to bring both sides under 40,000 cells |
 | parents of split units | no layout holds the own logic of the router (601 cells), the SRAM controller (2,214) or the hold buffer, and the parts are not assembled under their parents |
