@@ -6,7 +6,7 @@ export DESIGN_NICKNAME     = covellite_tmr
 SRAM_BYTES                ?= 65536
 PROJECT_ROOT              := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export VERILOG_FILES       = $(addprefix $(PROJECT_ROOT)/,$(shell grep -v '^[-+/]' $(PROJECT_ROOT)/rtl/cv_top.f))
+export VERILOG_FILES      := $(addprefix $(PROJECT_ROOT)/,$(shell grep -v '^[-+/]' $(PROJECT_ROOT)/rtl/cv_top.f))
 export VERILOG_DEFINES     = -D CV_ASAP7_MACROS
 export VERILOG_TOP_PARAMS  = SRAM_BYTES $(SRAM_BYTES)
 export SDC_FILE            = $(PROJECT_ROOT)/syn/constraint.sdc
@@ -41,7 +41,7 @@ UNITS                      = u_reset_ctrl:cv_reset_ctrl \
 # synthesis keeps as modules of their own, and so is a part that is itself too large (the row
 # pipeline). The widths are the $bits of the types that the parent passes, because a parameter
 # value cannot name a package type here.
-SRAM_ROWS                  = $(shell echo $$(($(SRAM_BYTES) / 64 / 8)))
+SRAM_ROWS                 := $(shell echo $$(($(SRAM_BYTES) / 64 / 8)))
 PARTS                      = u_router.u_ar_queue:cv_router_queue:WIDTH=77 \
                              u_router.u_aw_queue:cv_router_queue:WIDTH=77 \
                              u_router.u_w_queue:cv_router_queue:WIDTH=154 \
@@ -53,7 +53,7 @@ PARTS                      = u_router.u_ar_queue:cv_router_queue:WIDTH=77 \
                              u_sram_ctrl.u_fill:cv_sram_fill:ROWS=$(SRAM_ROWS) \
                              u_sram_ctrl.u_read_pipe:cv_sram_read_pipe:SRAM_BYTES=$(SRAM_BYTES) \
                              u_sram_ctrl.u_write_merge:cv_sram_write_merge:SRAM_BYTES=$(SRAM_BYTES) \
-                             u_sram_ctrl.u_word_slot:cv_sram_queue:WIDTH=85:DEPTH=1:CHECKED_W=85 \
+                             u_sram_ctrl.u_word_slot:cv_sram_queue:WIDTH=85:DEPTH=2:CHECKED_W=85 \
                              u_sram_ctrl.u_rec_slot:cv_sram_queue:WIDTH=157:DEPTH=1:CHECKED_W=20 \
                              u_sram_ctrl.u_replay_slot:cv_sram_queue:WIDTH=570:DEPTH=1:CHECKED_W=22 \
                              u_sram_ctrl.u_scrubber:cv_scrubber:ROWS=$(SRAM_ROWS) \
@@ -78,19 +78,16 @@ ifeq ($(UNIT),)
 # The frontend names each module after its instance path
 export SYNTH_KEEP_MODULES  = $(foreach unit,$(UNITS) $(PARTS),$(word 2,$(subst :, ,$(unit)))$$cv_top.$(word 1,$(subst :, ,$(unit))))
 else
-UNIT_ENTRY                 = $(filter $(UNIT):%,$(UNITS) $(PARTS))
+UNIT_ENTRY                := $(filter $(UNIT):%,$(UNITS) $(PARTS))
 ifneq ($(words $(UNIT_ENTRY)),1)
 $(error UNIT must name one instance of UNITS or PARTS, not "$(UNIT)")
 endif
-UNIT_PARAMETER             = $(subst =, ,$(wordlist 3,9,$(subst :, ,$(UNIT_ENTRY))))
+UNIT_PARAMETER            := $(subst =, ,$(wordlist 3,9,$(subst :, ,$(UNIT_ENTRY))))
 export DESIGN_NAME         = $(word 2,$(subst :, ,$(UNIT_ENTRY)))
 # A split part synthesized alone keeps its own parts, named after their path below it
 UNIT_PARTS                 = $(filter $(UNIT).%,$(PARTS))
 export SYNTH_KEEP_MODULES  = $(foreach part,$(UNIT_PARTS),$(word 2,$(subst :, ,$(part)))$$$(DESIGN_NAME).$(patsubst $(UNIT).%,%,$(word 1,$(subst :, ,$(part)))))
 export VERILOG_TOP_PARAMS  = $(UNIT_PARAMETER)
-# The parts of a split unit stay modules of their own when the unit is synthesized alone
-UNIT_PARTS                 = $(filter $(UNIT).%,$(PARTS))
-export SYNTH_KEEP_MODULES  = $(foreach part,$(UNIT_PARTS),$(word 2,$(subst :, ,$(part)))$$$(DESIGN_NAME).$(patsubst $(UNIT).%,%,$(word 1,$(subst :, ,$(part)))))
 # Interface ports of a unit become flat ports named after the interface signal
 export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports
 # The row pipeline's parts carry whole rows on their ports, and the fetch part alone has 6,749

@@ -109,7 +109,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | CI run (`.ci/run` on a clean clone) | about 30 minutes | 1,205 s (20 minutes) on eight cores for a clean clone of this design, with no other build beside it: test 865 s (its longest list, the top-level first seeds, 646 s), formal 1,108 s, mutants 850 s, side by side; `make ci` prints the table of job times. An earlier clean clone of this design took 1,744 s beside other builds. A machine with two cores was not timed | `.ci/run` |
 | cells, 1 MiB build | | 419,422 cells, 468,192 um2 with the macros | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +178.2 ps, no negative data-path slack, on the APB read path from `paddr_i` to `prdata_o` | `make synth` |
-| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | see the layout table in Synthesis and layout; laid out so far from this RTL with the composed port budgets: `u_reset_ctrl` and the router's AR table `u_router.u_ar_table` meet every figure, `u_voter`, `u_word_arb` and `u_watchdog` miss setup at the slow corner by 172.1, 353.4 and 161.2 ps. Every other unit and part not run with these budgets | `make pnr UNIT=...` |
+| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | see the layout table in Synthesis and layout. Laid out so far from RTL 031395a (before the hold buffer and row pipeline splits and the gate-level fixes of the voter and the SRAM pipelines) with the composed port budgets and the current constraints, every net routed with no DRC error: `u_reset_ctrl`, `u_word_arb`, `u_replicator`, `u_hold_buffer.u_beats`, `u_sram_ctrl.u_fill` and `u_sram_ctrl.u_scrubber` meet every figure; at the slow corner `u_router.u_ar_queue` (and so `u_aw_queue`) misses setup by 756.3 ps (697.7 ps at the fast corner), `u_router.u_ar_table` by 404.7 ps, `u_sram_ctrl.u_word_slot` by 182.5 ps, an SRAM bank by 128.6 ps (112.8 ps at the fast corner), `u_voter` by 74.9 ps, `u_sram_ctrl.u_replay_slot` by 71.0 ps, `u_sram_ctrl.u_rec_slot` by 37.2 ps, `u_sram_ctrl.u_arb` by 32.5 ps and `u_watchdog` by 26.3 ps, and the slots, the voter and the watchdog also miss hold at the fast corner by 1.7 to 18.2 ps. Every other unit and part has not been laid out with these constraints | `make pnr UNIT=...` |
 | gate-level simulation, 64 KiB netlist | from X in Icarus, every control output known after reset, and one top-level test passes | 72,000 checks over 4,000 cycles with no unknown; `irq_same_cycle` 61 (the default) and `traffic_s0` 11 pass on the netlist with the reference model's checks on | `make gls`, `make gls_test` |
 | cells, 64 KiB build | | 433,786 cells (28 of them macros), 133,354 um2 with the macros; three copies of every triplicated register (230 each), each with its flops; by unit and part in Synthesis and layout, before the hold buffer was split | `make netlist` |
 
@@ -274,26 +274,90 @@ in its own logic. No layout holds the parents' own logic (see Known issues).
 
 ### Layout results
 
-Each row is a `make pnr UNIT=...` run of this RTL with the port budgets below, with its
-standard cells after synthesis, the worst setup and hold slack of the routed layout at the slow
-(WC) and fast (BC) corners, and the router's DRC count.
+Each row is a `make pnr UNIT=...` run with its standard cells after synthesis, the worst setup
+and hold slack of the routed layout at the slow (WC) and fast (BC) corners, and the router's DRC
+count. The RTL of every row is that of commit 031395a. The commit column names the tree that
+was run, which differs only in the constraints (`syn/constraint.sdc`) and the flow
+configuration. Rows of 6170b07 timed the ports between units against a virtual clock with a
+fixed 150 ps source latency, and rows of 4d89d8f and later take the clock edge from one of the
+unit's registers (see Port budgets).
 
-| unit or part | cells | setup WC | hold WC | setup BC | hold BC | DRC errors | routed |
-|---|---|---|---|---|---|---|---|
-| `u_reset_ctrl` | 71 | +604.3 ps | +47.9 ps | +808.1 ps | +14.3 ps | 0 | yes |
-| `u_voter` | 10,669 | -172.1 ps | +51.6 ps | -39.9 ps | +17.2 ps | 0 | yes, setup missed |
-| `u_word_arb` | 660 | -353.4 ps | +35.0 ps | -293.8 ps | +11.6 ps | 0 | yes, setup missed |
-| `u_watchdog` | 6,393 | -161.2 ps | +33.8 ps | -31.9 ps | +13.2 ps | 0 | yes, setup missed |
-| `u_router.u_ar_table` | 8,490 | +66.4 ps | +51.6 ps | +219.4 ps | +31.3 ps | 0 | yes |
+| unit or part | commit | cells | setup WC | hold WC | setup BC | hold BC | DRC errors | routed |
+|---|---|---|---|---|---|---|---|---|
+| `u_reset_ctrl` | 4d89d8f | 71 | +604.3 ps | +47.9 ps | +808.1 ps | +14.3 ps | 0 | yes |
+| `u_voter` | 6170b07 | 10,453 | -69.3 ps | +20.8 ps | +21.1 ps | -93.8 ps | 0 | yes, setup and hold missed |
+| `u_voter` | b03700b | 10,453 | -74.9 ps | +45.7 ps | +19.0 ps | -17.3 ps | 0 | yes, setup and hold missed |
+| `u_watchdog` | 6170b07 | 7,718 | -11.8 ps | +14.6 ps | +119.9 ps | -102.1 ps | 0 | yes, setup and hold missed |
+| `u_watchdog` | aea35a3 | 7,718 | -26.3 ps | +43.4 ps | +43.5 ps | -18.2 ps | 0 | yes, setup and hold missed |
+| `u_replicator` | 6e59cea | 13,609 | +60.2 ps | +45.0 ps | +219.2 ps | +12.9 ps | 0 | yes |
+| `u_word_arb` | c8971c3 | 658 | +52.4 ps | +39.9 ps | +103.1 ps | +11.5 ps | 0 | yes |
+| `u_router.u_ar_queue` | c97e21e | 10,668 | -756.3 ps | +39.4 ps | -697.7 ps | +8.7 ps | 0 | yes, setup missed |
+| `u_router.u_ar_table` | c8971c3 | 8,536 | -404.7 ps | +73.7 ps | +61.2 ps | +14.0 ps | 0 | yes, setup missed |
+| `u_sram_ctrl.g_bank[0].u_bank` | 8992762 | 1,195 | -128.6 ps | +104.7 ps | -112.8 ps | +44.4 ps | 0 | yes, setup missed |
+| `u_sram_ctrl.u_arb` | 3b3b4b7 | 37 | -32.5 ps | +20.8 ps | +19.4 ps | +10.2 ps | 0 | yes, setup missed |
+| `u_sram_ctrl.u_rec_slot` | 500fc35 | 893 | -37.2 ps | +34.6 ps | +37.6 ps | -16.9 ps | 0 | yes, setup and hold missed |
+| `u_sram_ctrl.u_word_slot` | d36dd91 | 3,205 | -182.5 ps | +22.3 ps | +11.5 ps | -1.7 ps | 0 | yes, setup and hold missed |
+| `u_hold_buffer.u_beats` | b03700b | 3,986 | +31.3 ps | +21.2 ps | +74.8 ps | +7.3 ps | 0 | yes |
+| `u_sram_ctrl.u_replay_slot` | d36dd91 | 2,309 | -71.0 ps | +21.3 ps | +21.8 ps | -18.0 ps | 0 | yes, setup and hold missed |
+| `u_sram_ctrl.u_scrubber` | d36dd91 | 1,763 | +20.1 ps | +29.7 ps | +213.7 ps | +27.2 ps | 0 | yes |
+| `u_sram_ctrl.u_fill` | f0bda24 | 140 | +17.3 ps | +29.3 ps | +116.0 ps | +2.3 ps | 0 | yes |
 
-The worst paths of the voter and of the watchdog leave a flop for the event log's record port
-(`events.event_rec`), whose boundary time is 103 ps because the event log needs the rest of the period before placement.
-The budgets are timed with an ideal clock, so the clock tree latency of the laid-out unit
-(160 to 170 ps here) comes out of such a small window. The word arbiter's worst path runs from
-the sequencer's word request address to the SRAM's (`sequencer.req_addr[1]` to
-`sram.req_addr[1]`). No timed path of the whole netlist uses that bit, so both ports keep the
-default 55 % budget, and the unit laid out alone times a path through it that the block does not
-have. Its other paths are not reported.
+The virtual clock moved the port times by the clock tree latency at the slow corner, where the
+units' clock trees are 100 to 170 ps late. At the fast corner the trees are about
+half as late, so the record port `events.event_rec`, which leaves a flop, missed hold by 93.8
+and 102.1 ps against the fixed 150 ps. Block ports were moved by the same 150 ps, although the
+block's budgets count from its clock pin. The SDC now takes the edge from a register of the
+unit, which follows the tree at every corner. With it the fast-corner hold misses on the record
+port shrink to 17.3 ps (voter) and 18.2 ps (watchdog), and the watchdog's and its slow-corner setup miss there is 26.3 ps, because
+the flop that drives the port takes 107 ps from clock to output against a boundary time of
+103 ps.
+
+The voter's worst setup paths pass straight through it, from `lane_req[0].arrive_aw` to
+`voted.aw_valid` (443 ps between the boundary times, missed by 74.9 ps) and from the lane AW
+heads to `voted.aw_copy` (82 ps, missed by 44.2 ps). With the virtual clock they missed by 69.3
+and 41.5 ps. Both ends of such a path move with the clock edge alike, so the difference comes
+from the layouts themselves. `make budgets` gives each unit a share
+of a path's slack in proportion to its delay before placement, where the voter's part is one
+majority gate. The layout adds an input and an output buffer at the unit's ports and the wires,
+which that share does not pay for.
+
+The record and replay slots of the SRAM controller miss setup on their head outputs
+(`head_o`), whose boundary times of 101 and 104 ps are less than the 111 ps clock-to-output
+delay of the flops that drive them at the slow corner. At the fast corner the same outputs miss hold by 16.9 and 18.0 ps, because the
+receiver's minimum input delay and the uncertainty (75.5 ps) leave the flow no room for a hold
+buffer that the slow corner would accept.
+
+The word slot of the SRAM controller (laid out at its depth of two, which `PARTS` gave as one
+before) misses setup by 182.5 ps from `push_data_i` (boundary time 1,865 ps) and by 145.0 ps
+from `pop_i` (2,021 ps) into its slots and checked head. Both inputs come late because the word
+request runs from the sequencer through the word arbiter and the SRAM controller's own logic in
+the same cycle, and the slot's share of that path before placement was small.
+
+The SRAM bank stands for all eight banks, which are one module with the same parameters. Its
+read data (`read_data_o`) has a boundary time of 218 ps, which is exactly the clock-to-output
+delay of the macro model at both corners, so the output buffer and the wire from the macro pins
+to the port (129 ps) miss setup at both corners.
+
+The SRAM arbiter misses setup in the same way as the voter, from `row_req_i` to `row_grant_o`
+(65 ps between the boundary times), where its one gate takes 51 ps and the two port buffers
+47 ps.
+
+The router's AR queue stands for the AW queue too (same module and width). Its worst paths
+pass straight through it from `in_copy_i` to `out_copy_o` and miss setup by 756.3 ps, because
+the module takes the latest input time and the earliest output time of every instance of
+`cv_router_queue` (1,426 and 780 ps), which leave such a path less than nothing.
+
+The router's AR table misses setup by 404.7 ps on `ar_valid_o` (boundary time 453 ps). The
+output is the issue register's valid bit gated by the SECDED check of the issued entry
+(`cv_secded_dec`), so a syndrome tree of about 600 ps lies between the flop and the port. This
+is an RTL timing fault: the check must finish a cycle earlier and be registered with the entry.
+An earlier run of the AR table, recorded here before with +66.4 ps, was not reproduced.
+
+The word arbiter's run at 4d89d8f still missed setup by 347.1 ps (244.1 ps at BC), on paths
+from `sequencer.req_valid`, its multiplexer select, to the address bits that both requesters
+drive as zero (`sram.req_addr[16]` and `[2:0]`), whose outputs keep the default budget. With
+those bits set to zero by case analysis (see Port budgets) it meets every figure, and its worst
+path runs from `sram.req_ready` to `sequencer.req_ready`.
 
 The two parts of the row pipeline, `u_sram_ctrl.u_row_pipe.u_fetch` and `u_merge`, were placed
 but stopped in the hold repair after clock tree synthesis (see Known issues, SRAM row pipeline
@@ -305,7 +369,8 @@ A unit laid out alone sees its ports through input and output delays, and these 
 along every path between units.
 
 - A port of a unit that is also a port of `cv_top` keeps the block's budget: at most 666 ps
-  (30 % of the 2,220 ps period) and at least 111 ps (5 %), in and out.
+  (30 % of the 2,220 ps period) and at least 111 ps (5 %), in and out, counted from the clock
+  edge at the unit's clock pin, which stands for the block's.
 - A port between two units has a boundary time from `syn/port_budgets.tcl`. The sender's output
   must be there by that time, and the receiver's input starts from it. `make budgets` writes the
   file with OpenSTA from the whole 64 KiB netlist at the slow corner. For each port it takes the
@@ -314,10 +379,26 @@ along every path between units.
   taken as ending at the clock edge. Every unit on that path then keeps about the same share of
   its slack, and that share must also pay for the wires at its ports. A module laid out for
   several instances takes the tightest time of each port.
+- The whole netlist is timed with an ideal clock, so a boundary time counts from the clock edge
+  at the flops on both sides. A unit laid out alone takes that edge from the clock pin of one of
+  its own registers (the first by name) through `-reference_pin`. After clock tree synthesis the
+  port times then move with the unit's own clock tree latency at each corner, as the
+  neighbour's flops would, and only the skew between that register and the others is left.
+  Macros count as registers here, so an SRAM bank takes the clock pin of its first macro.
 - A port between units without a timed path in the whole netlist or with negative slack there,
   and every port driven by the reset controller (the units' resets and the supervisor reset
-  among them), keeps 55 % of the period as input and output delay, so the two sides use at most
-  90 %.
+  among them), keeps 55 % of the period as input and output delay, counted from the edge at the
+  unit's clock pin. The sender's output is then due at 45 % of the period and the receiver takes
+  it at 55 %.
+- A path that enters a unit at one such port and leaves it at another gets the 10 % between
+  those two times (222 ps, less the 20 ps uncertainty), so that sender, unit and receiver add up
+  to the period. The SDC sets it with `set_max_delay`, which keeps the external delays in the
+  path, so the limit is 2,664 ps.
+- Every address on the SRAM word port is 8-byte aligned and lies below the SRAM size, so bits 2
+  to 0 and 19 to 16 (in the 64 KiB build) are zero from both requesters of the word arbiter, and
+  the whole netlist has no path through them. The SDC sets those input bits of `cv_word_arb` to
+  zero by case analysis, so that the arbiter laid out alone does not time its address
+  multiplexer on them.
 - The minimum input delay of a port between units is 55.5 ps (2.5 %), and the sender's minimum
   output delay is -55.5 ps, so the sender holds its output for as long as the receiver assumes.
 - Only pins that feed two-flop synchronizers are untimed (`sup_reset_req_i`, `sys_irq_i`, and
@@ -409,14 +490,14 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
 | CI run time | the half-hour aim was met once on an idle eight-core machine (1,205 s); beside other builds the same run took 1,744 s, and a two-core machine was not timed, so it is not known to fit the 120-minute limit. To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
 | simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
-| `make pnr` | not every unit and part has been laid out with the composed budgets (see the layout table in Synthesis and layout). No part of the hold buffer has been laid out since its split. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
+| `make pnr` | not every unit and part has been laid out with the current constraints. Not run for lack of time: `u_undo_log`, `u_resp_merge`, `u_event_log`, the three lane ingresses, `u_router.u_w_queue`, `u_sram_ctrl.u_read_pipe`, `u_egress`, `u_regfile`, `u_sequencer` and `u_sram_ctrl.u_write_merge`; the parts of the hold buffer and of the row pipeline, split after these runs, have no port budgets because `make budgets` has not been run again, and no part of the hold buffer has been laid out. Of the units that ran, most miss setup or hold on their ports because of the port budgets (see port budgets below), and the router's AR table also because of its checked issue valid. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
 | cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (134,598), the router (50,271) and the hold buffer (45,964) hold most of them, then the sequencer (33,117), the register file (32,031) and the three lane ingresses (about 16,200 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are those of this RTL; the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
 | gate-level simulation | `make gls` and `make gls_test` run the synthesis netlist before placement without delays, so they check no timing, and no netlist after layout has been simulated. `make gls` holds every input at zero, so it does not look for unknowns that only traffic would wake. `make gls_test` has run `irq_same_cycle` 61 and `traffic_s0` 11 only. Its bench holds only the traffic and interrupt areas and leaves out the bound checkers, the step-time check, the ladder model's strike feed and the lane-area image and checkpoint slot comparisons (see Gate-level simulation). `scripts/gls_cells.py` reads the typical-corner RVT Liberty files and stops at a flop with an asynchronous clear or preset or at a clock gate, which the netlist does not use today |
 | formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is proved at 2 writes and 2 beats only. At 4 writes and 8 beats `abc pdr` was stopped undecided after 25 minutes with 3 of its 36 properties proved (an earlier start after 3 minutes), and k-induction was not tried, because no invariant ties the count to the beats left ahead of the write. The egress port is proved at 2 open bursts of 1 or 2 beats only. The rules its proof takes from the device side for lane bursts (W beats after their AW and in AW order, no beat of a lane burst after a supervisor reset) and the rule that held and lane bursts are never owed together are checked in the benches and not proved. The step from idle order tables to every device write being placed and answered is proved on the response merge only. The hold buffer's part (`answer_owed`, `answer_after_place`) is bounded at depth 12 at 2 writes and 2 beats, because `abc pdr` did not converge on it in three attempts of 4 to 18 minutes and a port-level harness cannot name the invariants that k-induction needs. The two parts are joined by the router's rule that a write's order-table entry is allocated before the hold buffer takes it, which is checked in every top-level run and not proved, and that the port-level counts match the hold buffer's pointers, in which the hold harness and M36's proof state the discard rule, is read from the RTL and not proved. The device-side rules of `hold_release` keep a list of the AWs sent, whose bound (`rule_list_fits`) is checked only to depth 12 in `hold_answer`. The strengthening invariants of the hold-buffer proofs are in the harness only, not in the bench checkers. `hold_order` and `hold_order_wide` still let the device return a B that no direct write owes and let more device writes be open than the order tables hold, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces their AW release bound holds trivially; `hold_release` has both rules, at 2 writes and 2 beats. `make formal` took 1,488 s beside other builds, over the 20 minutes aimed at, because the induction step of `hold_order_wide` took that long under the load (388 s in the earlier clean-clone CI run), while the new runs took at most 578 s beside it On a machine shared with other builds `hold_order_wide` took 1,669 s and once 3,350 s, close to the 3,600 s limit of `scripts/formal.py`. The RTL before the hold buffer's split took 1,740 s beside the first of those runs, so the split did not slow it |
 | coverage | `dv/cover_point_exclusions.txt` lists one cover point name of `doc/testplan.rst` that is not written (`cp_classify_upset_site`) and four written points that `make test` does not hit: the saturated counter, which no simulated run reaches, requests during a sequence or a rollback, and a lane grant in the first cycle after the flush step. `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage). The outbound R correction, the supervisor filter upset and two undo-log records in successive cycles were last counted on one-area benches with counters, not by `make coverage`, and the last depends on a gap taken from measured runs |
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
-| port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget, which does not hold a path through a unit to the period; no fixed margin is kept for the wire between units, only each unit's share of the slack; only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module; the budgets are timed with an ideal clock, so an output that leaves a flop with a boundary time under the clock tree latency of its layout fails after clock tree synthesis (the record port `events.event_rec` of the voter and of the watchdog, boundary 103 ps, misses by 172.1 and 161.2 ps); a port with no timed path in the whole netlist (an address bit the receiver ignores, for example) keeps the default budget, so a unit laid out alone may fail on a path the block does not have (`u_word_arb`) |
+| port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget; no fixed allowance is kept for the wire between units or for the input and output buffers that each layout adds at its ports, so a unit that passes a signal straight through gets only its share of the path's slack in proportion to its delay before placement, which the two buffers alone can exceed (the voter misses setup by 74.9 ps from `lane_req[0].arrive_aw` to `voted.aw_valid` and by 44.2 ps on the AW copies, and the SRAM arbiter by 32.5 ps from `row_req_i` to `row_grant_o`). The fix belongs in `make budgets`, which should count a fixed delay for the port buffers of every unit a path crosses, and it needs the whole netlist again; a flop output whose boundary time is close to the flop's own clock-to-output delay cannot meet it (`events.event_rec` of the voter and of the watchdog, 103 ps, `head_o` of the SRAM record and replay slots, 101 and 104 ps, and the read data of an SRAM bank, 218 ps, the macro's own access time); only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module, so a path straight through the AR queue gets less than nothing (it misses setup by 756.3 ps); the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered; ports without a boundary time count from the unit's clock pin and the others from that register, so a path between the two kinds is timed from two edges that differ by the clock tree latency; the always-zero bits of the word port address are set by case analysis from the RTL, not read from the whole netlist, so a change of the word port's alignment must update the SDC |
 | SRAM row pipeline parts | the row pipeline is laid out by its two parts, `u_fetch` and `u_merge` (19,566 and 18,561 cells synthesized alone), and `make pnr` of either stops in clock tree synthesis. Both carry whole rows on their ports, `u_fetch` 6,749 port bits (4,384 of them the eight bank rows) and `u_merge` 2,473. At the pin spacing of the other units `u_fetch` stopped at pin placement (3,268 positions on its die edge), so both parts place their pins on M4 to M7 one track apart (`PIN_DENSE_PARTS` in `syn/config.mk`), and then pin placement and global and detailed placement pass. In the hold repair after clock tree synthesis both reach the flow's buffer limit: `u_fetch` starts with 1,723 failing endpoints (worst -132 ps) and stops after 5,269 hold buffers, `u_merge` starts with 1,522 (worst -163 ps) and stops after 4,628. The failing registers load straight from the ports (the stage-1 bytes and stall copy, the stage-3 rows). Those paths start at the 55.5 ps minimum input delay of a port between units, and the budgets do not count the part's own clock tree latency. `u_merge` also misses setup by 882 ps before repair (830 ps after) on its stage-3 flags (`fixes_o`, `kept_o`), which pass from the syndrome input through the correction to the outputs in one cycle. Neither part has entries in `syn/port_budgets.tcl`, which was written before the split, so both ends of that path keep the default 55 % of the period. `make budgets` has not been run again. The row pipeline as one part had 10,124 port bits and the same registers loaded from its ports. Moving the bank select into the SRAM controller would take the bank rows off `u_fetch`, but it changes the row pipeline's ports |
 | hold buffer parts | `make netlist` and `make budgets` have not been run since the hold buffer was split, so the whole-netlist cell tables show it before the split and `syn/port_budgets.tcl` has no boundary times for `cv_hold_entries`, `cv_hold_payload` and `cv_hold_ring`. Their ports keep the default 55 % budget, which no path through a part can meet, and every slot read is such a path (a ring pointer in, a slot field out) |
 | parents of split units | no layout holds the own logic of the router (601 cells), the SRAM controller (2,214) or the hold buffer (6,223 synthesized alone), and the parts are not assembled under their parents |
