@@ -2754,7 +2754,7 @@ Results
 ~~~~~~~
 
 The figures after exclusions and the cover points come from the counts of a run of
-``.ci/run`` on a clean clone of this design, in which all 276 runs of ``make test`` passed. The
+``.ci/run`` on a clean clone of this design, in which every run of ``make test`` passed. The
 figures without exclusions and the table of files below come from an earlier CI run, on the RTL
 before the SRAM row-stage check, the router AR table check and the rollback halt under HOLD.
 
@@ -2767,14 +2767,14 @@ before the SRAM row-stage check, the router AR table check and the rollback halt
      - percent
      - target
    * - lines, after exclusions
-     - 2,043
-     - 2,085
+     - 2,053
+     - 2,095
      - 98.0
      - 90
    * - branches, after exclusions
-     - 763
-     - 784
-     - 97.3
+     - 781
+     - 794
+     - 98.4
      - 90
    * - lines, no exclusions (earlier run)
      - 1,930
@@ -2787,9 +2787,9 @@ before the SRAM row-stage check, the router AR table check and the rollback halt
      - 97.5
      -
    * - cover points
-     - 195
-     - 222
-     - 87.8
+     - 269
+     - 273
+     - 98.5
      - all, or listed
 
 Every other RTL file reaches 100% of its lines and branches. The files below miss the rest.
@@ -2832,119 +2832,33 @@ Every other RTL file reaches 100% of its lines and branches. The files below mis
 Cover points
 ~~~~~~~~~~~~
 
-The cover-point column of the tables above names 163 cover points, counting a case named on its
-own (such as ``cp_irq_line_15``) as a name. 141 of them are written, as 246 points, because the
+The cover-point column of the tables above names 160 cover points, counting a case named on its
+own (such as ``cp_irq_line_15``) as a name. 159 of them are written, as 273 points, because the
 per-lane, per-channel, per-kind and per-value names are split into one point per case (for example
-``cp_vote_odd_lane_w_l1`` or ``cp_record_code_strike``). The results table above counts the 222
-points that were written at the time of that run.
+``cp_vote_odd_lane_w_l1`` or ``cp_record_code_strike``). The points sit in the checker files
+``dv/checkers/cv_cover_points*.sv``, each bound to the unit whose ports or links it reads. In the
+run of the results table 269 of the 273 points were hit. The others, and the one name that is not
+written, are listed in ``dv/cover_point_exclusions.txt`` with their reasons:
 
-The 222 points have not been through a full ``make test``. We ran the first seed of each of the
-132 test names of ``dv/tests/tests.list`` on the counting top-level build, twelve of them added
-for these points (``reg_write_corners`` 78, ``rollback_in_checkpoint`` 265,
-``evlog_rsp_low_lanes`` 514, ``three_differ_aw`` 56, ``three_differ_w`` 57, ``long_write_dmr``
-266, ``early_release_beats`` 267, ``sram_system_area_write`` 107, ``sram_correct_check_bit`` 108,
-``sram_correct_c8`` 109, ``sram_position_ue`` 110 and ``sram_mbu_with_ue`` 118), and
-``recovery_ext`` 201 on the 32 KiB build. 110 of them ran on the RTL before the latest changes to
-the SRAM controller, and the other 22 (the twelve above and ten added since) on the current RTL.
-The runs were made while the points were being written, so some ran on a build that held fewer
-points, and a point whose definition changed counts only from runs of its final form. Every run
-passed, and 198 of the 222 points were hit in at least one of them.
+- ``cp_counter_saturate`` needs 2^32 - 1 counted events of one kind.
+- ``cp_request_during_sequence`` and ``cp_request_during_rollback``: the watchdog asks for no
+  resync for an episode opened while a sequence is under way, and no test has found a request
+  that meets one.
+- ``cp_grant_first_cycle_after_flush``: the lane models answer FLUSH only after the B of their
+  last write-back, and halted lanes start nothing else.
+- ``cp_classify_upset_site`` is not written. The classification upsets are placed by the lane
+  models and the testbench, and the classification runs only on the build without counters.
 
-The 25 points of the request, response, interrupt and hold-buffer paths sit in
-``dv/checkers/cv_cover_points_axi.sv``, with ``cp_sup_reset_stray_other_id`` moved there. We
-counted them on the counting top-level build over the first seeds of 24 test names, five of them
-added for these points (``burst_kinds`` 141, ``w_check_bit_upset`` 116, ``reset_sup_queue_full``
-79, ``posted_okay_waits`` 278 and ``stray_at_reset_end`` 406), together with the burst,
-exclusive, queue and first-cycle points of the other file. Every run passed, and all 25 points
-were hit. The points of all the cover files that no run hit are the following.
+``cp_direct_waits_held`` was taken out of the plan, because every restart into TMR mode waits for
+the committed held writes (Interface, Order on the egress port), and so were
+``cp_handoff_in_replay``, ``cp_replay_behind_lane_write`` and ``cp_handoff_not_ready``, because the
+lanes are halted and reset before a replay and the undo log takes every hand-off.
 
-- Listed as unreachable: ``cp_counter_saturate`` (see Exclusions).
-- Rules the tables list as not covered or partial: ``cp_request_during_sequence`` and
-  ``cp_request_during_rollback``. The watchdog asks for no resync for an episode opened while a
-  sequence is under way, and no test has found a request that meets one.
-- Cases that no top-level test reaches although the rule is covered otherwise:
-  ``cp_grant_first_cycle_after_flush``.
-
-``cp_rollback_lane_lost`` was among them while ``rollback_lane_lost`` failed. Once the design
-restarted with the two remaining lanes, ``rollback_lane_lost`` 250 hit it once on a counting
-build of the recovery test area alone.
-
-The points of the sequencer, recovery, undo-log and event-log rules were run again after the
-tests for them were added. We ran the first seed of ``resync_slot_contention``,
-``rollback_irq_replay``, ``rollback_slot_ue``, ``rollback_drain_timeout``,
-``checkpoint_missed_dmr``, ``checkpoint_missed_twice``, ``checkpoint_hold_flush``,
-``checkpoint_missed_flush``, ``restart_wait_timeout``, ``rollback_lane_lost`` and
-``evlog_clear_race``, and ``replay_log_ce`` 241, ``replay_marked_ue`` 243, ``seq_registers`` 311
-and ``log_flush_unrecoverable`` 282, on the counting top-level build. They hit
-``cp_counter_write_with_event``, ``cp_irq_clear_with_event``, ``cp_irq_replayed``,
-``cp_slot_ue``, ``cp_drain_timeout``, ``cp_restart_wait_timeout``, ``cp_state_too_few``,
-``cp_missed_in_dmr``, ``cp_missed_twice``, ``cp_missed_flush``, ``cp_hold_in_checkpoint``,
-``cp_row_logged_twice``, ``cp_log_old_ue`` and ``cp_replay_ce``. The other points were not run
-again.
-
-Two points watch state that no port shows. ``cp_outbound_r_corrected``
-(``dv/checkers/cv_cover_points_outbound.sv``) is bound to every lane's outbound register and is an
-R beat presented to a lane in a cycle in which the register's decoder corrects the word.
-``cp_sup_filter_upset`` (``dv/checkers/cv_cover_points_reset.sv``) is a cycle in which exactly one
-copy of the supervisor filter honors the request. The copies count in step from one synchronized
-request, so only an upset reaches it. We built the upset test area alone with counters and ran
-the three seeds of ``outbound_r_upset`` (127, 1127, 2127) and ``sup_filter_upset`` (117, 1117,
-2117). Every run passed, the first point was hit four times in each outbound run and the second
-once in each filter run, and neither was hit by the other test. To show that the tests can fail,
-we flipped two code bits per beat instead of one (the lane-data checks and the replicator
-assertion failed) and set two filter copies instead of one (the lane-reset, ``SCRUB_INTERVAL``
-and ``RESET_CAUSE`` checks failed), on a copy of the testbench.
-
-``cp_log_events_same_cycle`` is hit by ``log_overflow_commit``. On the recovery test area alone
-with counters its three seeds (283, 1283, 2283) passed in 9 s each and hit the point twice each.
-In every run the first device write placed after a delay of 6 behind the overflowing row posted
-``OUTPUT_COMMIT`` one cycle before ``LOG_OVERFLOW``, and with a delay of 7 or 8 one cycle behind
-it. The gap is taken from these runs and can be moved with ``+overflow_gap``, so a change
-of the write or egress latency can leave the point unhit while the test still passes. The
-script runs its epochs on fixed delays, not in step with the test's checkpoints, so an epoch whose
-log does not overflow can take the overflow of the next epoch's rows as its own. With three
-bursts in place of four, on a copy of the testbench, the first epoch passed that way and the
-later epochs failed their checks.
-
-Until each of them is hit, written out of the plan with its reason or listed as unreachable,
-``make coverage`` fails.
-
-``cp_read_ue_in_burst`` was among them. It missed because the ``SRAM_UE`` record leaves in the
-cycle of the SLVERR beat at lane 0, and the point took only a record from an earlier cycle. It now
-takes the two within 255 cycles of each other in either order, and ``sram_uncorrectable`` 102 hits
-it. That test now also checks that the upset codeword, the first beat of a 4-beat load, is the
-only SLVERR beat at lane 0 and that one ``SRAM_UE`` record is posted.
-
-The 22 points of the SRAM controller (``dv/checkers/cv_cover_points_sram.sv``) and
-``cp_held_beat_ue`` of the hold buffer (``dv/checkers/cv_cover_points_hold.sv``) were written
-later, with the SRAM test ``zero_strobe_row``, the hold test ``ram_ue`` and the take checks of
-``sram_patrol_lane_race`` and ``sram_same_row_pair``. We counted them on the first seed of every
-test of the SRAM list on the counting SRAM build, on hold ``ram_ue`` 46 to 48 and ``ram_upset``
-11 on the hold build, and on ``sram_uncorrectable`` 102, ``sram_patrol_lane_race`` 107 and
-``sram_same_row_pair`` 108 on a counting top-level build that holds only the SRAM test area. All
-runs passed and all 23 points were hit in a first-seed run:
-
-.. list-table::
-   :header-rows: 1
-
-   * - points
-     - first-seed runs that hit them
-   * - ``cp_bank_conflict``, ``cp_handoff_two_banks``, ``cp_idle_with_patrol``,
-       ``cp_read_write_overlap``, ``cp_wrap_reenters_row``, ``cp_zero_strobe_row``
-     - SRAM ``random_traffic`` 1 and others
-   * - ``cp_patrol_wrap`` (all 8 banks), ``cp_patrol_overdue``,
-       ``cp_patrol_same_row_write_first``, ``cp_writeback_dropped_patrol``
-     - SRAM ``scrub_race`` 8
-   * - ``cp_patrol_same_row_patrol_first``
-     - SRAM ``random_traffic`` 1, ``random_upsets`` 4, ``scrub_race`` 8
-   * - ``cp_same_row_back_to_back``
-     - SRAM ``scrub_race`` 8 and others; ``sram_same_row_pair`` 108
-   * - ``cp_partial_on_ue``, ``cp_full_write_on_ue``
-     - SRAM ``partial_on_ue`` 13
-   * - ``cp_writeback_dropped_correction``
-     - SRAM ``correction_race`` 9
-   * - ``cp_held_beat_ue``
-     - hold ``ram_ue`` 46
+Tests written only to reach points were checked once with a broken expectation on a copy of the
+testbench, and each failed. ``log_overflow_commit`` places the first device write of an epoch 6
+to 8 cycles behind the overflowing row (``+overflow_gap``), a gap taken from its own runs, so a
+change of the write or egress latency can leave ``cp_log_events_same_cycle`` unhit while the test
+still passes, and its epochs run on fixed delays, not in step with the checkpoints.
 
 Several points read the rule through what the ports, status and event records show, and are
 narrower or wider than the rule as follows.
@@ -3135,12 +3049,8 @@ only moved were pointed at the same text on the new line. No row was redrawn.
 Results
 ~~~~~~~
 
-In a rehearsal of the CI run on a clean clone of this design, ``make mutants`` judged all 50
-rows: 46 killed, 3 proved equivalent, 1 waived, no known issue and no failure. That run came
-before the step-order monitor and the step-time check were added to the testbench. Since then
-only M05 and M06 have been run, each alone. After the sequencer kept a lane lost in a rollback
-out of DMR, the four sequencer rows (M05, M06, M20 and M42) were pointed at their moved lines and
-run together through ``scripts/mutants.py`` (``--only``), and all four were killed.
+In a run of ``.ci/run`` on a clean clone of this design, ``make mutants`` judged all 50 rows:
+46 killed, 3 proved equivalent, 1 waived, no known issue and no failure.
 
 Some kills are weaker than the count suggests.
 

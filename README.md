@@ -96,19 +96,19 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 |---|---|---|---|
 | egress latency variation over 100,000 random transactions with backpressure | 0 cycles | 0 cycles over 208,347 device beats on seed 93 in a run of `.ci/run` on a clean clone of this design, every beat presented at its presentation cycle. Seeds 1093 and 2093 (208,531 and 207,980 beats, 0 cycles) were last run on earlier RTL | `make test` (`egress_latency` 93), `make regress` (1093, 2093) |
 | sustained throughput with no backpressure | one beat per cycle on AW, W and AR | 96 AR in 96 cycles, 16 AW in 16, 64 W in 64 | `make test` (`throughput`) |
-| recovery, one lane diverged, 32 KiB dirty per lane in external memory, 40-cycle interconnect | 8,000 cycles | 3,203 cycles at worst from the first divergent lane request to the restart, over seeds 201, 202 and 203 (3,203, 3,167 and 3,167 cycles; 201 on this design, 202 and 203 on the tree just before the last replicator fix, which left 201 unchanged). Each seed chooses the line addresses and their order, the upset line, word and bit and the background traffic, and the upset lane is the seed modulo 3 | `make test` builds `build/tb_l1_32k/Vcv_tb_top` and runs `recovery_ext` 201 from `dv/tests/tests_l1_32k.list`, `make regress` runs 202 and 203 too |
-| recovery, as above with the dirty lines in the shared SRAM | 8,000 cycles | 3,130 cycles at worst, over seeds 211, 212 and 213 (3,130 cycles on each; 211 on this design, 212 and 213 on the tree just before the last replicator fix, which left 211 unchanged) | as above (`recovery_sram` 211 in `make test`, 212 and 213 in `make regress`) |
+| recovery, one lane diverged, 32 KiB dirty per lane in external memory, 40-cycle interconnect | 8,000 cycles | 3,203 cycles at worst from the first divergent lane request to the restart, over seeds 201, 202 and 203 (3,203, 3,167 and 3,167 cycles; 201 in a run of `.ci/run` on a clean clone of this design, 202 and 203 on earlier RTL). Each seed chooses the line addresses and their order, the upset line, word and bit and the background traffic, and the upset lane is the seed modulo 3 | `make test` builds `build/tb_l1_32k/Vcv_tb_top` and runs `recovery_ext` 201 from `dv/tests/tests_l1_32k.list`, `make regress` runs 202 and 203 too |
+| recovery, as above with the dirty lines in the shared SRAM | 8,000 cycles | 3,130 cycles at worst, over seeds 211, 212 and 213 (3,130 cycles on each; 211 in a run of `.ci/run` on a clean clone of this design, 212 and 213 on earlier RTL) | as above (`recovery_sram` 211 in `make test`, 212 and 213 in `make regress`) |
 | full 1 MiB patrol pass at SCRUB_INTERVAL 1024 | 10 ms | 2,096,436 cycles, 4.66 ms | `make test` (SRAM `patrol_pass`) |
 | patrol share of bank cycles at SCRUB_INTERVAL 1024 | at most 1/64 | 1/1024 | `make test` (SRAM `patrol_share`) |
 | undo-log replay of 256 entries | | 517 cycles through the SRAM replay slot | `make test` (undo-log bench) |
 | checkpoint state step, 512 state words | | 1,035 cycles in the boot checkpoint, slot writes 2.00 cycles apart, paced by the state port (1,484 cycles and 2.87 before word writes to one row were chained); the SRAM word port alone takes 64 writes to 8 rows at 1.00 cycle each | `make test` (`sram_state_rate` 109, SRAM `word_rate`) |
 | single-lane upsets masked without rollback, 1,024 upsets on fixed seeds | 99 %, no data corruption | 1,024 of 1,024 (100 %) masked, no rollback, full reset, corruption or hang, no memory-image or device-write mismatch; every part passes (run on the classification build without coverage counters, in a run of `.ci/run` on a clean clone of this design) | `make test` (`classify` 401 to 408) |
-| RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 98.0 % (2,043 of 2,085), branches 97.3 % (763 of 784); 195 of 222 cover points hit, and 121 of the 164 cover point names of `doc/testplan.rst` written; the other 27 points and 43 names are listed by name (Known issues, coverage). From a run of `.ci/run` on a clean clone of this design, before the 23 points of the SRAM controller and the hold buffer were written | `make coverage` |
-| formal proofs | ordering, ownership, nothing lost or duplicated | 182 properties and cover points pass, 3 of them bounded: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, single release on the whole egress port proved unbounded by `abc pdr` at 2 open bursts of 1 or 2 beats and 2 IDs (every device write taken leaves the port once, in order, unchanged and whole with WLAST on its last beat, a lane burst cut by a supervisor reset is finished with null strobes, a held burst is never cut and never shows a beat before its AW), single release at the hold buffer's device side proved unbounded by k-induction at 2 writes and 2 beats and at 4 writes and 8 beats (every held write leaves once, in order, unchanged, committed and wholly placed, with its beats once each and in order, or is dropped only while uncommitted or not wholly placed, and the AW of a committed write leaves within `HOLD_WRITES` cycles in which the device side takes AW and W and no direct write owes its B), the last beat of a committed write leaving within 3 x `HOLD_BEATS` + `HOLD_WRITES` + 8 such cycles proved by `abc pdr` at 2 writes and 2 beats, the rollback rule proved unbounded on the sequencer at shipped sizes, and the step from idle order tables to every device write the hold buffer took being placed and answered proved on the response merge and bounded at depth 12 on the hold buffer at 2 writes and 2 beats. The runs go side by side and took 1,488 s of wall time in `make formal` on this eight-core machine beside other builds, set by `hold_order_wide` (1,488 s); the new runs took at most 578 s (`hold_release`) | `make formal` |
-| mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 45 killed, 3 proved equivalent by a tool in every run (M17, M18, M36), 1 waived because it does not build (M33) and 1 survivor (M39), in a run of `.ci/run` on a clean clone of the design before `resync_slot_contention` was added. M39 now names that test and was killed when its row was run alone through `scripts/mutants.py`; the whole table has not been run since. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
-| CI run (`.ci/run` on a clean clone) | about 30 minutes | 1,205 s (20 minutes) on eight cores for a clean clone of this design, with no other build beside it: test 865 s (its longest list, the top-level first seeds, 646 s), formal 1,108 s, mutants 850 s, side by side; `make ci` prints the table of job times. An earlier clean clone of this design took 1,744 s beside other builds. A machine with two cores was not timed | `.ci/run` |
-| cells, 1 MiB build | | 419,422 cells, 468,192 um2 with the macros | `make synth` |
-| clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +178.2 ps, no negative data-path slack, on the APB read path from `paddr_i` to `prdata_o` | `make synth` |
+| RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 98.0 % (2,053 of 2,095), branches 98.4 % (781 of 794); 269 of 273 cover points hit, and 159 of the 160 cover point names of `doc/testplan.rst` written; the other 4 points and 1 name are listed by name with their reasons (Known issues, coverage). From a run of `.ci/run` on a clean clone of this design | `make coverage` |
+| formal proofs | ordering, ownership, nothing lost or duplicated | 182 properties and cover points pass, 3 of them bounded: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, single release on the whole egress port proved unbounded by `abc pdr` at 2 open bursts of 1 or 2 beats and 2 IDs (every device write taken leaves the port once, in order, unchanged and whole with WLAST on its last beat, a lane burst cut by a supervisor reset is finished with null strobes, a held burst is never cut and never shows a beat before its AW), single release at the hold buffer's device side proved unbounded by k-induction at 2 writes and 2 beats and at 4 writes and 8 beats (every held write leaves once, in order, unchanged, committed and wholly placed, with its beats once each and in order, or is dropped only while uncommitted or not wholly placed, and the AW of a committed write leaves within `HOLD_WRITES` cycles in which the device side takes AW and W and no direct write owes its B), the last beat of a committed write leaving within 3 x `HOLD_BEATS` + `HOLD_WRITES` + 8 such cycles proved by `abc pdr` at 2 writes and 2 beats, the rollback rule proved unbounded on the sequencer at shipped sizes, and the step from idle order tables to every device write the hold buffer took being placed and answered proved on the response merge and bounded at depth 12 on the hold buffer at 2 writes and 2 beats. The runs go side by side and took 1,372 s of wall time in a run of `.ci/run` on a clean clone of this design, beside a full synthesis for most of it | `make formal` |
+| mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36) and 1 waived because it does not build (M33), in a run of `.ci/run` on a clean clone of this design. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
+| CI run (`.ci/run` on a clean clone) | about 30 minutes | 1,484 s (25 minutes) on eight cores for a clean clone of this design, beside a full `make synth` for its first 19 minutes: test 1,153 s (the top-level first seeds 882 s), formal 1,372 s, mutants 1,078 s, side by side; `make ci` prints the table of job times. An earlier clean clone took 1,205 s with nothing beside it. A machine with two cores was not timed | `.ci/run` |
+| cells, 1 MiB build | | 442,446 cells, 471,005 um2 with the macros (three copies of each of the 252 triplicated registers, each with its flops) | `make synth` |
+| clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +146.6 ps, no negative data-path slack, from the patrol scrubber's address register to a slot of the SRAM write merge's AW queue | `make synth` |
 | layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | see the layout table in Synthesis and layout. Laid out so far from RTL 031395a (before the hold buffer and row pipeline splits and the gate-level fixes of the voter and the SRAM pipelines) with the composed port budgets and the current constraints, every net routed with no DRC error: `u_reset_ctrl`, `u_word_arb`, `u_replicator`, `u_hold_buffer.u_beats`, `u_sram_ctrl.u_fill` and `u_sram_ctrl.u_scrubber` meet every figure; at the slow corner `u_router.u_ar_queue` (and so `u_aw_queue`) misses setup by 756.3 ps (697.7 ps at the fast corner), `u_router.u_ar_table` by 404.7 ps, `u_sram_ctrl.u_word_slot` by 182.5 ps, an SRAM bank by 128.6 ps (112.8 ps at the fast corner), `u_voter` by 74.9 ps, `u_sram_ctrl.u_replay_slot` by 71.0 ps, `u_sram_ctrl.u_rec_slot` by 37.2 ps, `u_sram_ctrl.u_arb` by 32.5 ps and `u_watchdog` by 26.3 ps, and the slots, the voter and the watchdog also miss hold at the fast corner by 1.7 to 18.2 ps. Every other unit and part has not been laid out with these constraints | `make pnr UNIT=...` |
 | gate-level simulation, 64 KiB netlist | from X in Icarus, every control output known after reset, and one top-level test passes | 72,000 checks over 4,000 cycles with no unknown; `irq_same_cycle` 61 (the default) and `traffic_s0` 11 pass on the netlist with the reference model's checks on | `make gls`, `make gls_test` |
 | cells, 64 KiB build | | 433,786 cells (28 of them macros), 133,354 um2 with the macros; three copies of every triplicated register (230 each), each with its flops; by unit and part in Synthesis and layout, before the hold buffer was split | `make netlist` |
@@ -485,10 +485,11 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 
 | item | reason |
 |---|---|
+| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) and the netlist checks of the requirements. Of 17 units and parts laid out, 6 meet every figure and 11 miss setup or hold, mostly on their port budgets and once on an RTL path (the router's AR table), 11 units and parts have not been laid out, and the new parts of the hold buffer and the row pipeline have no port budgets (see `make pnr`, port budgets and Layout results). The known issues below also hold two cases that could corrupt data or stall the lanes, both after two faults: two log upsets in one marked undo-log codeword (undo-log marks) and a rung-3 retirement while a lane left out by a rollback is still out (two lanes after a rollback) |
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
 | patrol and same-row tests at the top level | `sram_patrol_lane_race` finds the patrol's row and phase from probe upsets and takes the patrol to walk one row of the bank every interval, upward, which the specification does not state; the test fails if the probes show otherwise. No lane write lands between a patrol's bank read and its write-back of the same row, because the row pipeline takes a same-row operation only in the last stage-3 cycle of the one ahead, so the write-back drop rule itself is not reached at the top level for the patrol. A patrol taken within 3 cycles behind a whole-line or same-codeword write reads the bank after that write and writes nothing back, which the test checks. For the same reason two lane writes to one row enter the row pipeline 3 cycles apart at the closest, not on consecutive cycles, and `sram_same_row_pair` shows the second taken before the first has written its row. Both tests read the take cycles from the link between the SRAM controller's requesters and its row pipeline, an internal net that a restructured controller must keep. Their seeds 1107, 2107, 1108 and 2108 passed once after the change, on a counting build of the SRAM test area |
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
-| CI run time | the half-hour aim was met once on an idle eight-core machine (1,205 s); beside other builds the same run took 1,744 s, and a two-core machine was not timed, so it is not known to fit the 120-minute limit. To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
+| CI run time | the half-hour aim is met on eight cores (1,205 s idle, 1,484 s for this design beside a full synthesis), but a two-core machine was not timed, so it is not known to fit the 120-minute limit. The CPU time of the run is about 174 minutes (169 minutes user), so two cores would need close to 90 minutes if the jobs shared them evenly, and the formal job alone runs 16 proofs side by side. To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
 | simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
 | `make pnr` | not every unit and part has been laid out with the current constraints. Not run for lack of time: `u_undo_log`, `u_resp_merge`, `u_event_log`, the three lane ingresses, `u_router.u_w_queue`, `u_sram_ctrl.u_read_pipe`, `u_egress`, `u_regfile`, `u_sequencer` and `u_sram_ctrl.u_write_merge`; the parts of the hold buffer and of the row pipeline, split after these runs, have no port budgets because `make budgets` has not been run again, and no part of the hold buffer has been laid out. Of the units that ran, most miss setup or hold on their ports because of the port budgets (see port budgets below), and the router's AR table also because of its checked issue valid. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
 | cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (134,598), the router (50,271) and the hold buffer (45,964) hold most of them, then the sequencer (33,117), the register file (32,031) and the three lane ingresses (about 16,200 each) |
