@@ -110,8 +110,8 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | cells, 1 MiB build | | 442,446 cells, 471,005 um2 with the macros (three copies of each of the 252 triplicated registers, each with its flops) | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +146.6 ps, no negative data-path slack, from the patrol scrubber's address register to a slot of the SRAM write merge's AW queue | `make synth` |
 | layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | see the layout table in Synthesis and layout. Laid out so far from RTL 031395a (before the hold buffer and row pipeline splits and the gate-level fixes of the voter and the SRAM pipelines) with the composed port budgets and the current constraints, every net routed with no DRC error: `u_reset_ctrl`, `u_word_arb`, `u_replicator`, `u_hold_buffer.u_beats`, `u_sram_ctrl.u_fill` and `u_sram_ctrl.u_scrubber` meet every figure; at the slow corner `u_router.u_ar_queue` (and so `u_aw_queue`) misses setup by 756.3 ps (697.7 ps at the fast corner), `u_router.u_ar_table` by 404.7 ps, `u_sram_ctrl.u_word_slot` by 182.5 ps, an SRAM bank by 128.6 ps (112.8 ps at the fast corner), `u_voter` by 74.9 ps, `u_sram_ctrl.u_replay_slot` by 71.0 ps, `u_sram_ctrl.u_rec_slot` by 37.2 ps, `u_sram_ctrl.u_arb` by 32.5 ps and `u_watchdog` by 26.3 ps, and the slots, the voter and the watchdog also miss hold at the fast corner by 1.7 to 18.2 ps. Every other unit and part has not been laid out with these constraints | `make pnr UNIT=...` |
-| gate-level simulation, 64 KiB netlist | from X in Icarus, every control output known after reset, and one top-level test passes | 72,000 checks over 4,000 cycles with no unknown; `irq_same_cycle` 61 (the default) and `traffic_s0` 11 pass on the netlist with the reference model's checks on | `make gls`, `make gls_test` |
-| cells, 64 KiB build | | 433,786 cells (28 of them macros), 133,354 um2 with the macros; three copies of every triplicated register (230 each), each with its flops; by unit and part in Synthesis and layout, before the hold buffer was split | `make netlist` |
+| gate-level simulation, 64 KiB netlist | from X in Icarus, every control output known after reset, and one top-level test passes | 72,000 checks over 4,000 cycles with no unknown, and `irq_same_cycle` 61 (the default) passes on the netlist with the reference model's checks on, both on a clean clone of this design; `traffic_s0` 11 also passed on the netlist of the RTL before the unit splits | `make gls`, `make gls_test` |
+| cells, 64 KiB build | | 443,284 standard cells and 28 macros, 134,611 um2 with the macros, on a clean clone of this design; the tables by unit and part in Synthesis and layout come from earlier runs (433,786 cells before the splits and the gate-level fixes) | `make netlist` |
 
 ## Simulation speed
 
@@ -476,8 +476,12 @@ start from random values, as in every top-level run.
 | `irq_same_cycle` 61 on a copy of the netlist with one cell changed (the majority cell of egress address bit 5, `m_araddr_o[5]`, inverted) | FAIL (reference model errors=1,051): every one of the 1,051 egress ARs left with bit 5 of its address flipped, and the lane models reported 6,564 read beats with wrong data |
 
 The bench took 9.5 minutes to build with two jobs (250 s of it in Verilator), and the netlist copy
-about 15 s. The cell tables above come from an earlier `make netlist`. On this RTL it gives
-442,785 standard cells.
+about 15 s. These runs used the RTL before the hold buffer and row pipeline splits and the fix for a
+lane lost in a rollback. On a clean clone of this design, `make netlist`, `make gls` and
+`make gls_test` were run again in turn: the netlist has 443,284 standard cells, `make gls` found no
+unknown in its 72,000 checks, and `irq_same_cycle` 61 passed on the netlist (40,778 cycles,
+913,756 reference-model checks, 101 s CPU, five slot comparisons left out). The cell tables above
+come from an earlier `make netlist`.
 
 ## Known issues
 
