@@ -1819,6 +1819,17 @@ syndrome reported in events is {p, position}.
 
 In a row, bit b of codeword k (bits 0 to 127 data, 128 to 136 check) is physical bit 4b + k.
 
+The code corrects one error and detects two in a codeword. Three or more errors in one codeword
+can be taken for a single error and miscorrected, or for no error at all. The bank interleave
+keeps a cluster of up to four adjacent upsets in a row to one bit per codeword, and the patrol
+scrubber reports a row with errors in two or more codewords as ``MBU`` (see Shared SRAM).
+
+A logged codeword that already holds an error carries its syndrome class as a mark (see Undo
+log), and the replay checks the class, not the error. Two further upsets in such a codeword that
+keep its class are therefore not detected, as for three errors in a clean codeword. A mark 2 or 3
+codeword is then written back still uncorrectable, and a mark 1 codeword is written back with its
+single error at another position, which the next read corrects to the wrong data.
+
 Rules fixed for the recovery units
 ----------------------------------
 
