@@ -60,6 +60,8 @@ rtl/core/cv_replicator.sv
 rtl/core/cv_resp_merge.sv
 rtl/core/cv_router.sv
 rtl/core/cv_router_ar_table.sv
+rtl/core/cv_router_ctrl.sv
+rtl/core/cv_router_pass.sv
 rtl/core/cv_router_queue.sv
 rtl/core/cv_seq_counter.sv
 rtl/core/cv_seq_lane_time.sv

@@ -42,7 +42,8 @@ UNITS                      = u_reset_ctrl:cv_reset_ctrl \
 # pipeline). The widths are the $bits of the types that the parent passes, because a parameter
 # value cannot name a package type here.
 SRAM_ROWS                 := $(shell echo $$(($(SRAM_BYTES) / 64 / 8)))
-PARTS                      = u_router.u_ar_queue:cv_router_queue:WIDTH=77 \
+PARTS                      = u_router.u_ctrl:cv_router_ctrl:SRAM_BYTES=$(SRAM_BYTES) \
+                             u_router.u_ar_queue:cv_router_queue:WIDTH=77 \
                              u_router.u_aw_queue:cv_router_queue:WIDTH=77 \
                              u_router.u_w_queue:cv_router_queue:WIDTH=154 \
                              u_router.u_ar_table:cv_router_ar_table \

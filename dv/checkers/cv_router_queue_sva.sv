@@ -10,9 +10,9 @@ module cv_router_queue_sva
     input logic                          rst_ni,
     input logic                          in_valid,
     input logic                          in_ready,
-    input logic                          out_valid,
+    input logic [  LANES-1:0][WIDTH-1:0] in_copy,
     input logic                          out_ready,
-    input logic [  LANES-1:0][WIDTH-1:0] out_copy,
+    input logic [  LANES-1:0][WIDTH-1:0] head_copy,
     input logic [COUNT_W-1:0]            count,
     input logic                          empty
 );
@@ -28,12 +28,16 @@ module cv_router_queue_sva
 
   a_head_stable :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      out_valid && !out_ready |=> out_valid && out_copy == $past(
-      out_copy
+      !empty && !out_ready |=> !empty && head_copy == $past(
+      head_copy
   ));
 
-  a_valid_from_queue_or_vote :
-  assert property (@(posedge clk) disable iff (!rst_ni) out_valid == (!empty || in_valid));
+  // A beat offered to an empty queue that the egress refuses becomes its head
+  a_refused_pass_queued :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      empty && in_valid && !out_ready |=> !empty && head_copy == $past(
+      in_copy
+  ));
 
 endmodule
 
@@ -46,9 +50,9 @@ bind cv_router_queue cv_router_queue_sva #(
     .rst_ni   (rst_ni),
     .in_valid (in_valid_i),
     .in_ready (in_ready_o),
-    .out_valid(out_valid_o),
+    .in_copy  (in_copy_i),
     .out_ready(out_ready_i),
-    .out_copy (out_copy_o),
+    .head_copy(head_copy_o),
     .count    (state_q.count),
     .empty    (state_q.empty)
 );

@@ -43,6 +43,9 @@ module cv_router_sva
     input logic    [              DEVICE_COUNT_W-1:0]               ar_queued,
     input logic    [              DEVICE_COUNT_W-1:0]               aw_queued,
     input logic    [              DEVICE_COUNT_W-1:0]               w_queued,
+    input logic                                                     ar_offered,
+    input logic                                                     aw_offered,
+    input logic                                                     w_offered,
     input logic                                                     rd_alloc_valid,
     input logic                                                     rd_alloc_ready,
     input dest_e                                                    rd_alloc_dest,
@@ -339,6 +342,19 @@ module cv_router_sva
       device_w_valid |-> (w_queue_model.size() != 0) ? device_w_copy == w_queue_model[0] :
       (w_release && w_dest == DEST_DEVICE && device_w_copy == voted_w_copy));
 
+  // A device beat is presented from its queue, or straight from the vote while the queue is empty
+  a_device_valid_from_queue_or_vote :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      device_ar_valid == (ar_queued != '0 || ar_offered) &&
+      device_aw_valid == (aw_queued != '0 || aw_offered) &&
+      device_w_valid == (w_queued != '0 || w_offered));
+
+  a_offered_device_beat :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      ar_offered == (voted_ar_valid && ar_dest == DEST_DEVICE && rd_alloc_ready) &&
+      aw_offered == (voted_aw_valid && aw_dest == DEST_DEVICE && wr_alloc_ready) &&
+      w_offered == (voted_w_valid && route_w_dest == DEST_DEVICE));
+
   a_aw_passed_is_take :
   assert property (@(posedge clk) disable iff (!rst_ni) route_aw_passed == device_aw_take);
 
@@ -479,6 +495,9 @@ bind cv_router cv_router_sva #(
     .ar_queued          (route.ar_queued),
     .aw_queued          (route.aw_queued),
     .w_queued           (route.w_queued),
+    .ar_offered         (ar_queue_valid),
+    .aw_offered         (aw_queue_valid),
+    .w_offered          (w_queue_valid),
     .rd_alloc_valid     (order.rd_alloc_valid),
     .rd_alloc_ready     (order.rd_alloc_ready),
     .rd_alloc_dest      (order.rd_alloc_dest),

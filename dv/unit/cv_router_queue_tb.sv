@@ -1,4 +1,4 @@
-// Unit testbench of the router device queue against a reference queue.
+// Unit testbench of the router device queue and its pass stage against a reference queue.
 module cv_router_queue_tb;
   import cv_pkg::*;
 
@@ -23,6 +23,8 @@ module cv_router_queue_tb;
   logic out_valid;
   logic out_ready;
   logic [LANES-1:0][WIDTH-1:0] out_copy;
+  logic queue_empty;
+  logic [LANES-1:0][WIDTH-1:0] queue_head;
   logic [COUNT_W-1:0] count;
   logic corrected;
 
@@ -42,6 +44,7 @@ module cv_router_queue_tb;
     forever #1 clk = ~clk;
   end
 
+  // The router offers a device beat to both, as here
   cv_router_queue #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
@@ -51,11 +54,22 @@ module cv_router_queue_tb;
       .in_valid_i (in_valid),
       .in_ready_o (in_ready),
       .in_copy_i  (in_copy),
-      .out_valid_o(out_valid),
       .out_ready_i(out_ready),
-      .out_copy_o (out_copy),
+      .empty_o    (queue_empty),
+      .head_copy_o(queue_head),
       .count_o    (count),
       .corrected_o(corrected)
+  );
+
+  cv_router_pass #(
+      .WIDTH(WIDTH)
+  ) u_pass (
+      .in_valid_i   (in_valid),
+      .in_copy_i    (in_copy),
+      .queue_empty_i(queue_empty),
+      .queue_head_i (queue_head),
+      .out_valid_o  (out_valid),
+      .out_copy_o   (out_copy)
   );
 
   // STIMULUS

@@ -11,9 +11,9 @@ module cv_router_queue
     input  logic                          in_valid_i,
     output logic                          in_ready_o,
     input  logic [  LANES-1:0][WIDTH-1:0] in_copy_i,
-    output logic                          out_valid_o,
     input  logic                          out_ready_i,
-    output logic [  LANES-1:0][WIDTH-1:0] out_copy_o,
+    output logic                          empty_o,
+    output logic [  LANES-1:0][WIDTH-1:0] head_copy_o,
     output logic [COUNT_W-1:0]            count_o,
     output logic                          corrected_o
 );
@@ -37,6 +37,8 @@ module cv_router_queue
   logic pop;
 
   // HANDSHAKES
+  // The beat that passes an empty queue is selected outside (cv_router_pass), so every input
+  // here ends in a register and every output starts from one.
   assign full = (state_q.count == COUNT_W'(DEPTH));
   assign take = in_valid_i && !full;
   assign pass = state_q.empty && out_ready_i;
@@ -44,7 +46,6 @@ module cv_router_queue
   assign pop = !state_q.empty && out_ready_i;
 
   assign in_ready_o = !full;
-  assign out_valid_o = !state_q.empty || in_valid_i;
 
   // POINTERS, COUNT AND EMPTY FLAG
   always_comb begin
@@ -80,10 +81,8 @@ module cv_router_queue
     end
   end
 
-  for (genvar copy = 0; copy < LANES; copy++) begin : g_head
-    assign out_copy_o[copy] = state_q.empty ? in_copy_i[copy] : slot_q[state_q.read_ptr][copy];
-  end
-
+  assign head_copy_o = slot_q[state_q.read_ptr];
+  assign empty_o = state_q.empty;
   assign count_o = state_q.count;
 
 endmodule
