@@ -24,6 +24,7 @@ module cv_router_queue_tb;
   logic out_ready;
   logic [LANES-1:0][WIDTH-1:0] out_copy;
   logic queue_empty;
+  logic out_take;
   logic [LANES-1:0][WIDTH-1:0] queue_head;
   logic [COUNT_W-1:0] count;
   logic corrected;
@@ -55,6 +56,7 @@ module cv_router_queue_tb;
       .in_ready_o (in_ready),
       .in_copy_i  (in_copy),
       .out_ready_i(out_ready),
+      .out_take_o (out_take),
       .empty_o    (queue_empty),
       .head_copy_o(queue_head),
       .count_o    (count),
@@ -135,6 +137,11 @@ module cv_router_queue_tb;
       end
       if (out_valid != (queued != 0 || in_valid)) begin
         $display("ERROR: out_valid %0b with %0d queued", out_valid, queued);
+        errors <= errors + 1;
+      end
+      if (out_take != (out_valid && out_ready)) begin
+        $display("ERROR: take flag %0b with valid %0b and ready %0b", out_take, out_valid,
+                 out_ready);
         errors <= errors + 1;
       end
       if (32'(count) != queued) begin

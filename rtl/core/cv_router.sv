@@ -27,6 +27,8 @@ module cv_router
   logic w_queue_ready;
   logic w_queue_empty;
   axi_w_t [LANES-1:0] w_queue_head;
+  logic unused_ar_take;
+  logic unused_w_take;
   logic table_write;
   axi_ax_t table_payload;
   logic [2:0] queue_corrected;
@@ -56,7 +58,6 @@ module cv_router
       .table_write_o    (table_write),
       .table_payload_o  (table_payload),
       .aw_dest_o        (route.aw_dest),
-      .aw_passed_o      (route.aw_passed),
       .w_dest_i         (route.w_dest),
       .ar_queue_valid_o (ar_queue_valid),
       .ar_queue_ready_i (ar_queue_ready),
@@ -76,6 +77,10 @@ module cv_router
   );
 
   // DEVICE QUEUES
+  // The voter adds a device burst to its owed W beats only once the AW has left here, so no W
+  // beat of the burst can reach the device side ahead of its AW. The take flag comes from the AW
+  // queue rather than the control part, because the hold buffer's AW READY depends on the AW's
+  // length, which the control part drives.
   cv_router_queue #(
       .WIDTH($bits(axi_ax_t))
   ) u_ar_queue (
@@ -85,6 +90,7 @@ module cv_router
       .in_ready_o (ar_queue_ready),
       .in_copy_i  (voted.ar_copy),
       .out_ready_i(device.ar_ready),
+      .out_take_o (unused_ar_take),
       .empty_o    (ar_queue_empty),
       .head_copy_o(ar_queue_head),
       .count_o    (route.ar_queued),
@@ -100,6 +106,7 @@ module cv_router
       .in_ready_o (aw_queue_ready),
       .in_copy_i  (voted.aw_copy),
       .out_ready_i(device.aw_ready),
+      .out_take_o (route.aw_passed),
       .empty_o    (aw_queue_empty),
       .head_copy_o(aw_queue_head),
       .count_o    (route.aw_queued),
@@ -115,6 +122,7 @@ module cv_router
       .in_ready_o (w_queue_ready),
       .in_copy_i  (voted.w_copy),
       .out_ready_i(device.w_ready),
+      .out_take_o (unused_w_take),
       .empty_o    (w_queue_empty),
       .head_copy_o(w_queue_head),
       .count_o    (route.w_queued),

@@ -27,7 +27,6 @@ module cv_router_ctrl
     output axi_ax_t                        table_payload_o,
     // VOTER ROUTE
     output dest_e                          aw_dest_o,
-    output logic                           aw_passed_o,
     input  dest_e                          w_dest_i,
     // DEVICE QUEUES
     output logic                           ar_queue_valid_o,
@@ -177,10 +176,7 @@ module cv_router_ctrl
 
   assign device.aw_held = 1'b0;
 
-  // The voter adds a device burst to its owed W beats only once the AW has left here, so no W
-  // beat of the burst can reach the device side ahead of its AW.
   assign aw_dest_o = dest_e'(aw_dest_voted);
-  assign aw_passed_o = device.aw_valid && device.aw_ready;
 
   // WRITE DATA
   // The voter names the destination of its oldest open burst, which is the burst of every W beat

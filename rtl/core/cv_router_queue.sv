@@ -12,6 +12,7 @@ module cv_router_queue
     output logic                          in_ready_o,
     input  logic [  LANES-1:0][WIDTH-1:0] in_copy_i,
     input  logic                          out_ready_i,
+    output logic                          out_take_o,
     output logic                          empty_o,
     output logic [  LANES-1:0][WIDTH-1:0] head_copy_o,
     output logic [COUNT_W-1:0]            count_o,
@@ -37,8 +38,8 @@ module cv_router_queue
   logic pop;
 
   // HANDSHAKES
-  // The beat that passes an empty queue is selected outside (cv_router_pass), so every input
-  // here ends in a register and every output starts from one.
+  // The beat that passes an empty queue is selected outside (cv_router_pass), so apart from the
+  // take flag every input here ends in a register and every output starts from one.
   assign full = (state_q.count == COUNT_W'(DEPTH));
   assign take = in_valid_i && !full;
   assign pass = state_q.empty && out_ready_i;
@@ -46,6 +47,7 @@ module cv_router_queue
   assign pop = !state_q.empty && out_ready_i;
 
   assign in_ready_o = !full;
+  assign out_take_o = (!state_q.empty || in_valid_i) && out_ready_i;
 
   // POINTERS, COUNT AND EMPTY FLAG
   always_comb begin
