@@ -404,8 +404,8 @@ module cv_router_sva
   assert property (@(posedge clk) disable iff (!rst_ni)
       sram_ar_valid |-> sram_ar == start_head_payload);
 
-  // A presented AR stays until taken, unless its entry turns out not to decode. Such a drop is
-  // reported in the next cycle.
+  // A presented AR stays until taken, unless its issue register fails its check while the SRAM
+  // holds the AR back. It is then withdrawn in the next cycle, together with the report.
   a_sram_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_ni)
       sram_ar_valid && !sram_ar_ready |=> !sram_ar_valid || $stable(
@@ -413,11 +413,8 @@ module cv_router_sva
   ));
 
   a_sram_ar_drop_reported :
-  assert property (@(posedge clk) disable iff (!rst_ni) $past(
-      sram_ar_valid && !sram_ar_ready, 2
-  ) && !$past(
-      sram_ar_valid
-  ) |-> sram_ar_lost);
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      sram_ar_valid && !sram_ar_ready |=> sram_ar_valid || sram_ar_lost);
 
   // LOST TABLE ENTRIES
   // After a report the table presents no AR and takes no start until a reset, and it reports once.
@@ -444,12 +441,10 @@ module cv_router_sva
   a_no_start_after_lost :
   assert property (@(posedge clk) disable iff (!rst_ni) lost_seen |-> !sram_rd_start_ack);
 
-  // The failed entry was found in the cycle before its report and took no start then either.
+  // The failed entry is found at its start or while it is presented, and no start is taken
+  // in the cycle of its report.
   a_no_start_at_lost :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      sram_ar_lost |-> !sram_rd_start_ack && !$past(
-      sram_rd_start_ack
-  ));
+  assert property (@(posedge clk) disable iff (!rst_ni) sram_ar_lost |-> !sram_rd_start_ack);
 
 endmodule
 

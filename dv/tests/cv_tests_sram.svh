@@ -655,6 +655,199 @@
   endtask
 
 
+  // PATH OF AN AR TABLE ENTRY
+  // Two bits of one SRAM read are flipped in one cycle of its way through the router: the cycle
+  // its table entry is written, its first cycle in the table, the cycle the merge starts it, its
+  // first cycle in the issue register, a cycle in which the SRAM controller holds it back, the
+  // cycle the controller takes it, and the cycle after, when only its table entry is left. The
+  // outcome each rule of the specification gives is checked, and the reference model and the
+  // scoreboard judge every R beat that reaches the lanes.
+  typedef enum int unsigned {
+    PATH_WRITE,
+    PATH_TABLE,
+    PATH_START,
+    PATH_ISSUE,
+    PATH_HELD,
+    PATH_TAKEN,
+    PATH_AFTER
+  } table_path_e;
+
+  function automatic int unsigned open_sram_reads();
+    return $countones(u_dut.u_resp_merge.rd_valid & ~u_dut.u_resp_merge.rd_device);
+  endfunction
+
+  task automatic table_flip_entry(input int unsigned entry, input int unsigned first,
+                                  input int unsigned second);
+    u_dut.u_router.u_ar_table.entry_q[entry][first] =
+        ~u_dut.u_router.u_ar_table.entry_q[entry][first];
+    u_dut.u_router.u_ar_table.entry_q[entry][second] =
+        ~u_dut.u_router.u_ar_table.entry_q[entry][second];
+  endtask
+
+  task automatic table_flip_issue(input int unsigned first, input int unsigned second);
+    u_dut.u_router.u_ar_table.issue_entry_q[first] =
+        ~u_dut.u_router.u_ar_table.issue_entry_q[first];
+    u_dut.u_router.u_ar_table.issue_entry_q[second] =
+        ~u_dut.u_router.u_ar_table.issue_entry_q[second];
+  endtask
+
+  // Waits for the cycle of the path, flips two bits there before the clock edge and tells whether
+  // the controller takes the read's AR in that cycle.
+  task automatic table_path_upset(input table_path_e where, output logic found,
+                                  output axi_ax_t ar, output logic taken_now);
+    int unsigned start;
+    int unsigned first;
+    int unsigned second;
+    int unsigned entry;
+    logic [ORDER_IDX_W-1:0] last_written;
+    logic [ORDER_IDX_W-1:0] last_started;
+    logic [ORDER_IDX_W-1:0] last_taken;
+    logic written_before;
+    logic started_before;
+    logic taken_before;
+    logic held_before;
+    start = cycle;
+    found = 1'b0;
+    taken_now = 1'b0;
+    entry = 0;
+    ar = '0;
+    written_before = 1'b0;
+    started_before = 1'b0;
+    taken_before = 1'b0;
+    held_before = 1'b0;
+    last_written = '0;
+    last_started = '0;
+    last_taken = '0;
+    first = $urandom % TABLE_ENTRY_W;
+    second = (first + 1 + $urandom % (TABLE_ENTRY_W - 1)) % TABLE_ENTRY_W;
+    while (!found && cycle < start + QUEUE_FIND_LIMIT) begin
+      logic writing;
+      logic starting;
+      logic issued;
+      logic taking;
+      logic enough;
+      @(negedge clk);
+      writing = u_dut.order.rd_alloc_valid && u_dut.order.rd_alloc_ready &&
+          u_dut.order.rd_alloc_dest == DEST_SRAM;
+      starting = u_dut.order.sram_rd_start_valid && u_dut.order.sram_rd_start_ack;
+      issued = u_dut.sram.ar_valid;
+      taking = issued && u_dut.sram.ar_ready;
+      // Older reads are still open, so the read waits behind them
+      enough = open_sram_reads() >= 2;
+      taken_now = taking;
+      unique case (where)
+        PATH_WRITE: begin
+          found = writing && enough;
+          entry = 32'(u_dut.order.rd_alloc_idx);
+        end
+        PATH_TABLE: begin
+          found = written_before && enough && !(starting &&
+                                                u_dut.order.sram_rd_start_idx == last_written);
+          entry = 32'(last_written);
+        end
+        PATH_START: begin
+          found = starting && enough;
+          entry = 32'(u_dut.order.sram_rd_start_idx);
+        end
+        PATH_ISSUE: begin
+          found = started_before && issued && u_dut.sram.ar_tag == last_started;
+          entry = 32'(last_started);
+        end
+        PATH_HELD: begin
+          found = held_before && issued && !taking && enough;
+          entry = 32'(u_dut.sram.ar_tag);
+        end
+        PATH_TAKEN: begin
+          found = taking && enough;
+          entry = 32'(u_dut.sram.ar_tag);
+        end
+        default: begin
+          found = taken_before && enough;
+          entry = 32'(last_taken);
+        end
+      endcase
+      if (found) begin
+        // A read being written is taken from the vote, the others from their table entry
+        if (where == PATH_WRITE) ar = u_dut.u_router.table_payload;
+        else ar = axi_ax_t'(u_dut.u_router.u_ar_table.entry_q[entry][$bits(axi_ax_t)-1:0]);
+        if (where inside {PATH_ISSUE, PATH_HELD, PATH_TAKEN}) table_flip_issue(first, second);
+        else table_flip_entry(entry, first, second);
+      end
+      written_before = writing;
+      last_written = u_dut.order.rd_alloc_idx;
+      started_before = starting;
+      last_started = u_dut.order.sram_rd_start_idx;
+      taken_before = taking;
+      last_taken = u_dut.sram.ar_tag;
+      held_before = issued && !taking;
+    end
+    expect_true($sformatf("path cycle %s reached within %0d cycles", where.name(),
+                          QUEUE_FIND_LIMIT), found);
+    if (!found) return;
+    $display("INFO cycle=%0d %s: order entry %0d id=%0d addr=%h, bits %0d and %0d flipped, %0d SRAM reads open, AR taken in this cycle %0b",
+             cycle, where.name(), entry, ar.id, ar.addr, first, second, open_sram_reads(),
+             taken_now);
+  endtask
+
+  task automatic test_table_path(input table_path_e where);
+    logic found;
+    axi_ax_t upset;
+    logic taken_now;
+    logic lost;
+    int unsigned position;
+    int unsigned flipped_at;
+    int unsigned records;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [ECC_SYND_W-1:0] syndrome;
+    logic [APB_DATA_W-1:0] value;
+    load_queue_script(QUEUE_AR_TABLE);
+    start_system(3'b111);
+    wait_retired(3'b111, QUEUE_BURSTS + 2, 40_000);
+    queue_watch_start();
+    table_path_upset(where, found, upset, taken_now);
+    if (!found) return;
+    flipped_at = cycle;
+    position = int'(upset.id) - 1;
+    expect_true("upset read is one of the script's bursts",
+                position < QUEUE_BURSTS && upset.addr == QUEUE_AREA + AXI_ADDR_W'(position * 1024));
+
+    // The write replaces the flipped bits, a started read has left the table, and an AR taken in
+    // the flip cycle comes from the table copy. Every other cycle loses the read.
+    lost = where inside {PATH_TABLE, PATH_START, PATH_HELD} || (where == PATH_ISSUE && !taken_now);
+    if (lost) begin
+      u_scoreboard.sram_queue_upset(QUEUE_AR_TABLE, '0);
+      wait (sup_fault_o == RAIL_FAULT || cycle > flipped_at + QUEUE_FAULT_LIMIT);
+      expect_true($sformatf("full-reset request within %0d cycles", QUEUE_FAULT_LIMIT),
+                  sup_fault_o == RAIL_FAULT);
+      expect_full_reset_stop(3'b111);
+      queue_watch = 1'b0;
+      expect_equal("R beats of the lost read", 64'(queue_r_beats[1+position]), 0);
+      for (int unsigned burst = 0; burst < QUEUE_BURSTS; burst++)
+        expect_true($sformatf("read %0d whole or not performed", burst),
+                    queue_r_beats[1+burst] == TABLE_BEATS || queue_r_beats[1+burst] == 0);
+      queue_expect_record(QUEUE_AR_TABLE);
+      queue_supervisor_restart();
+      return;
+    end
+
+    finish_traffic(3'b111);
+    queue_watch = 1'b0;
+    for (int unsigned burst = 0; burst < QUEUE_BURSTS; burst++)
+      expect_equal($sformatf("R beats of read %0d", burst), 64'(queue_r_beats[1+burst]),
+                   64'(TABLE_BEATS));
+    reg_read(REG_STATUS, value);
+    expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
+    ev_find_records(EVT_QUEUE_UE, records, addr, syndrome);
+    expect_equal("QUEUE_UE records", 64'(records), 0);
+    if (where inside {PATH_ISSUE, PATH_TAKEN}) begin
+      ev_find_recent(EVT_TMR_CORRECTED, AXI_ADDR_W'(1), 16, found);
+      expect_true("TMR_CORRECTED record of the router among the last 16 in the ring", found);
+    end
+    expect_lockstep(3'b111);
+    expect_clean_counters();
+  endtask
+
+
   // PATROL AGAINST A LANE WRITE
   // The patrol runs at its shortest interval. One codeword of a row holds a single-bit upset, and a
   // lane writes the row at a swept distance from the patrol's visit: the whole line, a few bytes of
@@ -1825,6 +2018,34 @@
       "router_table_ce": begin
         profile = PROFILE_SCRIPT;
         test_table_corrected();
+      end
+      "router_path_write": begin
+        profile = PROFILE_SCRIPT;
+        test_table_path(PATH_WRITE);
+      end
+      "router_path_table": begin
+        profile = PROFILE_SCRIPT;
+        test_table_path(PATH_TABLE);
+      end
+      "router_path_start": begin
+        profile = PROFILE_SCRIPT;
+        test_table_path(PATH_START);
+      end
+      "router_path_issue": begin
+        profile = PROFILE_SCRIPT;
+        test_table_path(PATH_ISSUE);
+      end
+      "router_path_held": begin
+        profile = PROFILE_SCRIPT;
+        test_table_path(PATH_HELD);
+      end
+      "router_path_taken": begin
+        profile = PROFILE_SCRIPT;
+        test_table_path(PATH_TAKEN);
+      end
+      "router_path_after": begin
+        profile = PROFILE_SCRIPT;
+        test_table_path(PATH_AFTER);
       end
       "sram_row_upset_lane": begin
         profile = PROFILE_SCRIPT;
