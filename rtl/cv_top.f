@@ -28,6 +28,7 @@ rtl/if/cv_recover_if.sv
 rtl/if/cv_inject_if.sv
 rtl/if/cv_ring_read_if.sv
 rtl/prim/cv_fifo.sv
+rtl/prim/cv_keep_reg.sv
 rtl/prim/cv_lane_delay.sv
 rtl/prim/cv_ram_sp.sv
 rtl/prim/cv_reset_ctrl.sv

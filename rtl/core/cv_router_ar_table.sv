@@ -100,9 +100,18 @@ module cv_router_ar_table
   always_ff @(posedge clk) begin
     if (issue_load) begin
       issue_entry_q <= entry_q[start_idx_i];
-      spare_entry_q <= entry_q[start_idx_i];
     end
   end
+
+  // Synthesis would merge two equal registers, so the spare sits in a kept module
+  cv_keep_reg #(
+      .WIDTH($bits(entry_t))
+  ) u_spare (
+      .clk (clk),
+      .en_i(issue_load),
+      .d_i (entry_q[start_idx_i]),
+      .q_o (spare_entry_q)
+  );
 
   // CORRECTION ON THE WAY OUT
   // The spare stands in when the issue register fails its check, so an upset in the cycle the
