@@ -39,14 +39,23 @@ a voted beat never waits for its destination. A device beat passes to the egress
 in its vote cycle when its channel's device queue is empty and the egress takes it, and waits in
 the device queue otherwise. SRAM AW and W beats go into the SRAM controller's input queues, and
 SRAM ARs are parked in a table indexed by their read order-table entry, kept with SECDED check
-bits, until the response merge lets them start. A started entry is copied into a single-copy
-issue register beside the triplicated tag and decoded on its way to the SRAM AR queue, so the
-merge's pick and the table read stay off the decoder. The decoder's uncorrectable flag gates the
-AR's VALID and the issue register's pop and reload, so a failed entry is never presented and
-never leaves. It sets a sticky lost flag in the triplicated issue state, which stops every later
-start, and a one-cycle report that the SRAM controller posts as ``QUEUE_UE`` 7 together with its
-full-reset request. By count of logic levels the flag's path into the start acknowledge is no
-longer than the decoded AR into the SRAM queue's encoder, but it has not been timed.
+bits, until the response merge lets them start.
+
+Each table entry has a check of its own, a syndrome and its uncorrectable flag taken straight from
+the entry's flops, because the merge's pick arrives about 1.5 ns into the cycle and leaves no time
+for a decoder behind the table read. The start selects only its entry's flag, and the entry with
+its check bits is copied into a single-copy issue register and an equal spare, beside the
+triplicated tag, valid, lost and report flags. VALID to the SRAM controller is the voted valid
+flag, and the start acknowledge depends only on that flag, the lost flag and the controller's
+READY. Both registers are decoded on the way out, and the spare's corrected AR is sent when the
+issue register does not decode. The issue register's flag is registered too: while the AR is held
+back, a failed issue register clears the valid flag and sets lost and report, so the AR is
+withdrawn one cycle later. An entry that fails its check at the start never sets the valid flag.
+The lost flag stops every later start, and the one-cycle report goes to the SRAM controller, which
+posts ``QUEUE_UE`` 9 together with its full-reset request. The spare sits in ``cv_keep_reg``, because
+synthesis would otherwise merge two equal registers. The sixteen checks and the spare with its
+decoder take the table from 8,536 cells (synthesized alone for its earlier layout) to 20,861
+(``make netlist UNIT=u_router.u_ar_table``).
 
 .. list-table::
    :header-rows: 1
@@ -62,7 +71,8 @@ longer than the decoded AR into the SRAM queue's encoder, but it has not been ti
    * - SRAM AR table
      - ``cv_router_ar_table``
      - 16
-     - SECDED check bits per entry, issue tag and flags in ``cv_tmr_reg``
+     - SECDED check bits per entry, kept in the issue register and its spare, issue tag and
+       flags in ``cv_tmr_reg``
    * - open bursts with destination, add pointer and passed-on count
      - ``cv_voter_burst``
      - 16
@@ -82,6 +92,23 @@ pointer is written on every vote of a device beat the queue can take, and only t
 on whether the beat passed straight through, which keeps the egress READY off the slot enables.
 The head select uses the empty flag, which sits in ``cv_tmr_reg`` because a single flop there
 would switch all three copies at once.
+
+The router is laid out by its parts, and ``cv_router`` itself holds only their instances and the
+wires between them:
+
+- ``cv_router_ctrl`` makes the decisions of the vote cycle: the destination decode and its vote,
+  order allocation, the accept conditions, W steering, the voted single payloads of the SRAM side
+  and the table write. Its ``cv_router_pass`` instances present each channel's queue head, or the
+  voted beat itself while the queue is empty. The part has no register.
+- ``cv_router_queue`` keeps one device queue with its pointers. Its inputs end in registers and
+  its outputs leave registers, except the take flag (queue head or passing beat taken by the
+  egress), which the AW queue gives to the voter as the passed AW.
+- ``cv_router_ar_table`` keeps the SRAM read table and its issue register.
+
+A beat that passes an empty queue crosses the control part once, from the voter's copies to the
+egress, which keeps the egress latency at S + 3. The passed AW comes from the AW queue and not
+from the control part, because the hold buffer's AW READY depends on the AW length that the
+control part drives, so the path would otherwise leave the control part and come back into it.
 
 The grant takes the registered counts. Let N be the slots granted and not yet arrived, a the slot
 arriving this cycle, U the tokens waiting in the voter, Q_D the device queue count and Q_S the

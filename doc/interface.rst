@@ -477,16 +477,31 @@ controller acts as below.
      - the request touches no row and is answered with an error
    * - router AR table
      - 9
-     - the read is not performed, nor is any SRAM read started after it, and the full-reset
+     - the read is not performed, nor is any SRAM read performed after it, and the full-reset
        request is raised
 
 The router parks every SRAM read in an AR table entry, indexed by its read order entry and kept
-under check bits of its own over every AR field, until the response merge starts it. A
-single-bit error there is corrected on the way to the controller, and counts as a corrected
-copy of the router (``TMR_CORRECTED`` with unit 1). An entry that cannot be corrected is never
-sent to the controller. Its burst length is lost with it, so the lanes cannot be given the right
-number of R beats. The router starts no SRAM read after it until a reset, and the controller
-reports it as queue 9.
+under check bits of its own over every AR field, until the response merge starts it. The entry is
+checked in the cycle the merge starts it, and it is then copied with its check bits into the
+router's issue register and a spare of it. From the next cycle on the AR is presented to the
+controller, corrected on its way there. A single-bit error in the entry or in the issue register
+counts as a corrected copy of the router (``TMR_CORRECTED`` with unit 1).
+
+An entry that cannot be corrected at its start is never sent to the controller. The start is
+acknowledged, but its burst length is lost, so the lanes cannot be given the right number of R
+beats. The router sends no SRAM read after it until a reset, and reports it one cycle after the
+start. The controller posts it as queue 9. An issue register that cannot be corrected is handled
+by the cycle in which it fails:
+
+- while the controller holds the AR back, the AR is withdrawn in the next cycle and reported in
+  that cycle, as a lost entry;
+- in the cycle the controller takes the AR, the spare is sent instead, which counts as a corrected
+  copy of the router.
+
+Only when the issue register and its spare both fail in the cycle the controller takes the AR, which
+needs two multi-bit upsets, is a damaged AR performed. It is reported one cycle later as a lost
+entry, and the R beats of that read that reach the lanes before the full-reset request can have
+the wrong data and number.
 
 An AR, R, AW or B entry carries the order-table entry that routes its response, so once the entry
 is lost the response cannot be routed. Without it the lanes cannot halt and a rollback cannot
