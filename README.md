@@ -229,7 +229,8 @@ types that the parent passes, written out as numbers. From the same `make netlis
 | `u_sram_ctrl.u_row_pipe.u_merge` | `cv_sram_row_merge` | 22,361 | 2,356 | 0 |
 | (own logic of u_sram_ctrl.u_row_pipe) |  | 14,473 | 1,487 | 0 |
 
-The router splits well, with 601 cells left in its own logic. The row pipeline keeps its
+The router rows are those of the RTL before its own logic moved into a part of its own and
+before the AR table's check moved to the start (see Router parts below). The row pipeline keeps its
 control, triplicated stage state, write responses and events, and its row bytes sit in two
 children, stages 1 and 2 in `cv_sram_row_fetch` and stage 3 with the rows of stage 4 in
 `cv_sram_row_merge` (Covellite-TMR microarchitecture, Protected memory). A unit or part
@@ -271,6 +272,68 @@ The hold buffer synthesized alone with the same flow call as `make netlist UNIT=
 Every part and the own logic of the hold buffer and of the row pipeline are now under 30,000
 cells. The same synthesis of the hold buffer before the split gave 47,930 cells, 44,040 of them
 in its own logic. No layout holds the parents' own logic (see Known issues).
+
+### Router parts
+
+`cv_router` holds only the instances of its parts and the wires between them (the SRAM AW tag,
+which is the write order entry, and the SRAM W fill count for the voter). Each part synthesized
+alone with `make netlist UNIT=u_router.<part>`, one at a time:
+
+| part | module | standard cells | flops | macros |
+|---|---|---|---|---|
+| `u_router.u_ctrl` | `cv_router_ctrl` | 2,653 | 0 | 0 |
+| `u_router.u_ar_queue` | `cv_router_queue` | 10,003 | 1,881 | 0 |
+| `u_router.u_w_queue` | `cv_router_queue` | 19,783 | 3,729 | 0 |
+| `u_router.u_ar_table` | `cv_router_ar_table` | 20,861 | 1,555 | 0 |
+
+`u_router.u_aw_queue` is the same module at the same width as the AR queue and was not
+synthesized on its own. The control part holds the router's former own logic and the head
+selects of the three queues (`cv_router_pass`), which moved out of the queues. The table grew
+by the check of every entry and the spare issue register with its decoder (Covellite-TMR
+microarchitecture, Request path).
+
+Every input of a queue now ends in a register and every output leaves one, apart from the take
+flag, so the three instances of `cv_router_queue` no longer share a path straight through. The
+paths that still run straight from an input of a router part to one of its outputs are these:
+
+| part | from | to | reason |
+|---|---|---|---|
+| `u_ctrl` | `voted.*_copy` | `device.*_copy` | a beat that passes an empty device queue reaches the egress release stage in its vote cycle, for the egress latency of S + 3 |
+| `u_ctrl` | AR and AW addresses of `voted.*_copy`, `cfg.sram_base` | `voted.ar_ready`, `voted.aw_ready`, the order allocations, `route.aw_dest`, `sram.aw_valid`, `device.ar_valid`, `device.aw_valid`, the queue VALIDs, the table write | the destination is decoded and voted in the vote cycle, because a voted beat is taken in that cycle (Queue bounds) |
+| `u_ctrl` | `voted.*_valid` | the order allocations, `sram.aw_valid`, `sram.w_valid`, `device.*_valid`, the queue VALIDs, the table write | handshake VALID |
+| `u_ctrl` | `order.*_alloc_ready`, `sram.aw_ready`, `sram.w_ready`, the queues' `in_ready_o` | `voted.*_ready`, the order allocations, `sram.aw_valid`, the queue VALIDs | handshake READY, each from a register at its source |
+| `u_ctrl` | `route.w_dest` | `voted.w_ready`, `sram.w_valid`, `device.w_valid`, the W queue VALID | W steering by the voter's oldest open burst, a register in the voter |
+| `u_ctrl` | `voted.*_copy` | `sram.aw`, `sram.w`, the order allocation IDs, the table payload | the voted single payloads, which the SRAM queues and the table take in the vote cycle |
+| `u_ctrl` | the queues' `empty_o` and `head_copy_o` | `device.*_valid`, `device.*_copy` | the head select, from queue registers |
+| `u_ctrl` | the queues' and the table's `corrected_o` | `tmr_corrected_o` | an OR of flags that leave registers |
+| `u_*_queue` | `in_valid_i`, `out_ready_i` | `out_take_o` | handshake, the take flag, which the AW queue gives to the voter as the passed AW |
+| `u_ar_table` | `start_valid_i`, `ar_ready_i` | `start_ack_o` | handshake, a start is taken while the issue register is free or handed over |
+
+The control part has no register, so every one of its paths is in the list. No cycle was added:
+the device path, the SRAM side and the table keep their cycles, and the traffic tests show an
+egress latency deviation of 0. No single-cycle path passes through a part twice. The passed AW
+comes from the AW queue and not from the control part, because the hold buffer's AW READY
+depends on the AW length that the control part drives. That path still leaves the AW queue (its
+head) and comes back into it (READY into its pointers), from register to register. This was read
+from the READY equations of the egress, the hold buffer and the SRAM controller and from the
+merge's start and allocation, which depend on their own registers.
+
+Setup timing of the synthesized parts at the slow corner before placement, with each part's SDC
+and the present `syn/port_budgets.tcl`, which predates the split (OpenSTA on the netlists of the
+runs above):
+
+- `u_ar_table` meets every figure: worst slack +129.0 ps on `ar_o` (975 ps against a boundary
+  time of 1,104 ps), `ar_valid_o` at 172 ps against 453 ps, `start_ack_o` at 1,697.5 ps against
+  1,845 ps, and `start_idx_i` into the issue registers at 1,907 ps (+284.2 ps).
+- `u_ar_queue` and `u_w_queue` meet on every register (slot writes +308.0 and +287.7 ps), but
+  `out_take_o` misses by 631.9 ps, because the new port has no boundary time and keeps the
+  default 45 % output budget while `in_valid_i` keeps its old time of 1,581 ps.
+- `u_ctrl` has no boundary times at all. Its longest path before placement is 394 ps, from
+  `cfg.sram_base` through the AW decode to `voted.aw_ready`, and the copies reach `device.*_copy`
+  in 200 ps.
+
+`make budgets` has to run again before these parts can be laid out, and none of them has been
+laid out since the change.
 
 ### Layout results
 
@@ -345,12 +408,15 @@ The SRAM arbiter misses setup in the same way as the voter, from `row_req_i` to 
 The router's AR queue stands for the AW queue too (same module and width). Its worst paths
 pass straight through it from `in_copy_i` to `out_copy_o` and miss setup by 756.3 ps, because
 the module takes the latest input time and the earliest output time of every instance of
-`cv_router_queue` (1,426 and 780 ps), which leave such a path less than nothing.
+`cv_router_queue` (1,426 and 780 ps), which leave such a path less than nothing. The head select
+has since moved into the router's control part (see Router parts).
 
 The router's AR table misses setup by 404.7 ps on `ar_valid_o` (boundary time 453 ps). The
 output is the issue register's valid bit gated by the SECDED check of the issued entry
 (`cv_secded_dec`), so a syndrome tree of about 600 ps lies between the flop and the port. This
 is an RTL timing fault: the check must finish a cycle earlier and be registered with the entry.
+The check has since moved to the start cycle, and `ar_valid_o` now leaves the voted valid flag
+(see Router parts).
 An earlier run of the AR table, recorded here before with +66.4 ps, was not reproduced.
 
 The word arbiter's run at 4d89d8f still missed setup by 347.1 ps (244.1 ps at BC), on paths
@@ -489,23 +555,23 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 
 | item | reason |
 |---|---|
-| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) and the netlist checks of the requirements. Of 17 units and parts laid out, 6 meet every figure and 11 miss setup or hold, mostly on their port budgets and once on an RTL path (the router's AR table), 11 units and parts have not been laid out, and the new parts of the hold buffer and the row pipeline have no port budgets (see `make pnr`, port budgets and Layout results). The known issues below also hold two cases that could corrupt data or stall the lanes, both after two faults: two log upsets in one marked undo-log codeword (undo-log marks) and a rung-3 retirement while a lane left out by a rollback is still out (two lanes after a rollback) |
+| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) and the netlist checks of the requirements. Of 17 units and parts laid out, 6 meet every figure and 11 miss setup or hold, mostly on their port budgets and once on an RTL path (the router's AR table, changed since and not laid out again), 11 units and parts have not been laid out, and the new parts of the hold buffer and the row pipeline have no port budgets (see `make pnr`, port budgets and Layout results). The known issues below also hold two cases that could corrupt data or stall the lanes, both after two faults: two log upsets in one marked undo-log codeword (undo-log marks) and a rung-3 retirement while a lane left out by a rollback is still out (two lanes after a rollback) |
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
 | patrol and same-row tests at the top level | `sram_patrol_lane_race` finds the patrol's row and phase from probe upsets and takes the patrol to walk one row of the bank every interval, upward, which the specification does not state; the test fails if the probes show otherwise. No lane write lands between a patrol's bank read and its write-back of the same row, because the row pipeline takes a same-row operation only in the last stage-3 cycle of the one ahead, so the write-back drop rule itself is not reached at the top level for the patrol. A patrol taken within 3 cycles behind a whole-line or same-codeword write reads the bank after that write and writes nothing back, which the test checks. For the same reason two lane writes to one row enter the row pipeline 3 cycles apart at the closest, not on consecutive cycles, and `sram_same_row_pair` shows the second taken before the first has written its row. Both tests read the take cycles from the link between the SRAM controller's requesters and its row pipeline, an internal net that a restructured controller must keep. Their seeds 1107, 2107, 1108 and 2108 passed once after the change, on a counting build of the SRAM test area |
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
 | CI run time | the half-hour aim is met on eight cores (1,205 s idle, 1,484 s for this design beside a full synthesis), but a two-core machine was not timed, so it is not known to fit the 120-minute limit. The CPU time of the run is about 174 minutes (169 minutes user), so two cores would need close to 90 minutes if the jobs shared them evenly, and the formal job alone runs 16 proofs side by side. To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
 | simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
-| `make pnr` | not every unit and part has been laid out with the current constraints. Not run for lack of time: `u_undo_log`, `u_resp_merge`, `u_event_log`, the three lane ingresses, `u_router.u_w_queue`, `u_sram_ctrl.u_read_pipe`, `u_egress`, `u_regfile`, `u_sequencer` and `u_sram_ctrl.u_write_merge`; the parts of the hold buffer and of the row pipeline, split after these runs, have no port budgets because `make budgets` has not been run again, and no part of the hold buffer has been laid out. Of the units that ran, most miss setup or hold on their ports because of the port budgets (see port budgets below), and the router's AR table also because of its checked issue valid. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
-| cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (134,598), the router (50,271) and the hold buffer (45,964) hold most of them, then the sequencer (33,117), the register file (32,031) and the three lane ingresses (about 16,200 each) |
+| `make pnr` | not every unit and part has been laid out with the current constraints. Not run for lack of time: `u_undo_log`, `u_resp_merge`, `u_event_log`, the three lane ingresses, `u_router.u_w_queue`, `u_sram_ctrl.u_read_pipe`, `u_egress`, `u_regfile`, `u_sequencer` and `u_sram_ctrl.u_write_merge`; the parts of the hold buffer and of the row pipeline, split after these runs, have no port budgets because `make budgets` has not been run again, and no part of the hold buffer has been laid out. Of the units that ran, most miss setup or hold on their ports because of the port budgets (see port budgets below). The router's parts were changed after their runs: the AR table's issue valid now leaves a register, the queues' head select moved into the new control part `u_router.u_ctrl`, and none of the router's parts has been laid out again. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
+| cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (134,598), the router (50,271) and the hold buffer (45,964) hold most of them, then the sequencer (33,117), the register file (32,031) and the three lane ingresses (about 16,200 each). The router's parts synthesized alone now add up to 63,303, because the AR table grew from 8,536 to 20,861 cells for the check of each entry and the spare issue register |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are those of this RTL; the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
 | gate-level simulation | `make gls` and `make gls_test` run the synthesis netlist before placement without delays, so they check no timing, and no netlist after layout has been simulated. `make gls` holds every input at zero, so it does not look for unknowns that only traffic would wake. `make gls_test` has run `irq_same_cycle` 61 and `traffic_s0` 11 only. Its bench holds only the traffic and interrupt areas and leaves out the bound checkers, the step-time check, the ladder model's strike feed and the lane-area image and checkpoint slot comparisons (see Gate-level simulation). `scripts/gls_cells.py` reads the typical-corner RVT Liberty files and stops at a flop with an asynchronous clear or preset or at a clock gate, which the netlist does not use today |
 | formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is proved at 2 writes and 2 beats only. At 4 writes and 8 beats `abc pdr` was stopped undecided after 25 minutes with 3 of its 36 properties proved (an earlier start after 3 minutes), and k-induction was not tried, because no invariant ties the count to the beats left ahead of the write. The egress port is proved at 2 open bursts of 1 or 2 beats only. The rules its proof takes from the device side for lane bursts (W beats after their AW and in AW order, no beat of a lane burst after a supervisor reset) and the rule that held and lane bursts are never owed together are checked in the benches and not proved. The step from idle order tables to every device write being placed and answered is proved on the response merge only. The hold buffer's part (`answer_owed`, `answer_after_place`) is bounded at depth 12 at 2 writes and 2 beats, because `abc pdr` did not converge on it in three attempts of 4 to 18 minutes and a port-level harness cannot name the invariants that k-induction needs. The two parts are joined by the router's rule that a write's order-table entry is allocated before the hold buffer takes it, which is checked in every top-level run and not proved, and that the port-level counts match the hold buffer's pointers, in which the hold harness and M36's proof state the discard rule, is read from the RTL and not proved. The device-side rules of `hold_release` keep a list of the AWs sent, whose bound (`rule_list_fits`) is checked only to depth 12 in `hold_answer`. The strengthening invariants of the hold-buffer proofs are in the harness only, not in the bench checkers. `hold_order` and `hold_order_wide` still let the device return a B that no direct write owes and let more device writes be open than the order tables hold, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces their AW release bound holds trivially; `hold_release` has both rules, at 2 writes and 2 beats. `make formal` took 1,488 s beside other builds, over the 20 minutes aimed at, because the induction step of `hold_order_wide` took that long under the load (388 s in the earlier clean-clone CI run), while the new runs took at most 578 s beside it On a machine shared with other builds `hold_order_wide` took 1,669 s and once 3,350 s, close to the 3,600 s limit of `scripts/formal.py`. The RTL before the hold buffer's split took 1,740 s beside the first of those runs, so the split did not slow it |
 | coverage | `dv/cover_point_exclusions.txt` lists one cover point name of `doc/testplan.rst` that is not written (`cp_classify_upset_site`) and four written points that `make test` does not hit: the saturated counter, which no simulated run reaches, requests during a sequence or a rollback, and a lane grant in the first cycle after the flush step. `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage). The outbound R correction, the supervisor filter upset and two undo-log records in successive cycles were last counted on one-area benches with counters, not by `make coverage`, and the last depends on a gap taken from measured runs |
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
-| port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget; no fixed allowance is kept for the wire between units or for the input and output buffers that each layout adds at its ports, so a unit that passes a signal straight through gets only its share of the path's slack in proportion to its delay before placement, which the two buffers alone can exceed (the voter misses setup by 74.9 ps from `lane_req[0].arrive_aw` to `voted.aw_valid` and by 44.2 ps on the AW copies, and the SRAM arbiter by 32.5 ps from `row_req_i` to `row_grant_o`). The fix belongs in `make budgets`, which should count a fixed delay for the port buffers of every unit a path crosses, and it needs the whole netlist again; a flop output whose boundary time is close to the flop's own clock-to-output delay cannot meet it (`events.event_rec` of the voter and of the watchdog, 103 ps, `head_o` of the SRAM record and replay slots, 101 and 104 ps, and the read data of an SRAM bank, 218 ps, the macro's own access time); only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module, so a path straight through the AR queue gets less than nothing (it misses setup by 756.3 ps); the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered; ports without a boundary time count from the unit's clock pin and the others from that register, so a path between the two kinds is timed from two edges that differ by the clock tree latency; the always-zero bits of the word port address are set by case analysis from the RTL, not read from the whole netlist, so a change of the word port's alignment must update the SDC |
+| port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget; no fixed allowance is kept for the wire between units or for the input and output buffers that each layout adds at its ports, so a unit that passes a signal straight through gets only its share of the path's slack in proportion to its delay before placement, which the two buffers alone can exceed (the voter misses setup by 74.9 ps from `lane_req[0].arrive_aw` to `voted.aw_valid` and by 44.2 ps on the AW copies, and the SRAM arbiter by 32.5 ps from `row_req_i` to `row_grant_o`). The fix belongs in `make budgets`, which should count a fixed delay for the port buffers of every unit a path crosses, and it needs the whole netlist again; a flop output whose boundary time is close to the flop's own clock-to-output delay cannot meet it (`events.event_rec` of the voter and of the watchdog, 103 ps, `head_o` of the SRAM record and replay slots, 101 and 104 ps, and the read data of an SRAM bank, 218 ps, the macro's own access time); only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module, and a path straight through the AR queue got less than nothing (it missed setup by 756.3 ps), which the move of the head select into the control part removes; the new ports of the router parts have no boundary time until `make budgets` runs again, so the queues' `out_take_o` misses its default output budget by 631.9 ps before placement and every path of `u_router.u_ctrl` gets only the 202 ps pass-through window against up to 394 ps of decode; the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered; ports without a boundary time count from the unit's clock pin and the others from that register, so a path between the two kinds is timed from two edges that differ by the clock tree latency; the always-zero bits of the word port address are set by case analysis from the RTL, not read from the whole netlist, so a change of the word port's alignment must update the SDC |
 | SRAM row pipeline parts | the row pipeline is laid out by its two parts, `u_fetch` and `u_merge` (19,566 and 18,561 cells synthesized alone), and `make pnr` of either stops in clock tree synthesis. Both carry whole rows on their ports, `u_fetch` 6,749 port bits (4,384 of them the eight bank rows) and `u_merge` 2,473. At the pin spacing of the other units `u_fetch` stopped at pin placement (3,268 positions on its die edge), so both parts place their pins on M4 to M7 one track apart (`PIN_DENSE_PARTS` in `syn/config.mk`), and then pin placement and global and detailed placement pass. In the hold repair after clock tree synthesis both reach the flow's buffer limit: `u_fetch` starts with 1,723 failing endpoints (worst -132 ps) and stops after 5,269 hold buffers, `u_merge` starts with 1,522 (worst -163 ps) and stops after 4,628. The failing registers load straight from the ports (the stage-1 bytes and stall copy, the stage-3 rows). Those paths start at the 55.5 ps minimum input delay of a port between units, and the budgets do not count the part's own clock tree latency. `u_merge` also misses setup by 882 ps before repair (830 ps after) on its stage-3 flags (`fixes_o`, `kept_o`), which pass from the syndrome input through the correction to the outputs in one cycle. Neither part has entries in `syn/port_budgets.tcl`, which was written before the split, so both ends of that path keep the default 55 % of the period. `make budgets` has not been run again. The row pipeline as one part had 10,124 port bits and the same registers loaded from its ports. Moving the bank select into the SRAM controller would take the bank rows off `u_fetch`, but it changes the row pipeline's ports |
 | hold buffer parts | `make netlist` and `make budgets` have not been run since the hold buffer was split, so the whole-netlist cell tables show it before the split and `syn/port_budgets.tcl` has no boundary times for `cv_hold_entries`, `cv_hold_payload` and `cv_hold_ring`. Their ports keep the default 55 % budget, which no path through a part can meet, and every slot read is such a path (a ring pointer in, a slot field out) |
-| parents of split units | no layout holds the own logic of the router (601 cells), the SRAM controller (2,214) or the hold buffer (6,223 synthesized alone), and the parts are not assembled under their parents |
+| parents of split units | no layout holds the own logic of the SRAM controller (2,214) or the hold buffer (6,223 synthesized alone); the router's former own logic is now the part `u_router.u_ctrl`, and the parts are not assembled under their parents |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table's report to the SRAM controller has top-level tests only (the SRAM bench holds it low), and the lost-read tests always use the same script of eight 16-beat reads with distinct IDs, so no lost read has a younger read of its own ID or a device read behind it |
 | two lanes after a rollback | A lane that a rollback leaves out, because it did not answer a WRITE of the load step within 256 cycles, is not retired. The other two lanes therefore run on without `STATUS.DMR` until the left-out lane joins at the next checkpoint (`rollback_lane_lost` 250 to 2250). In the design their device writes are not held then, and a strike on them climbs the ladder as in TMR, but no test strikes them in that state. The interface specification defines DMR by a retired lane and does not say how the watchdog treats two voting lanes that are not a DMR pair. A rung-3 retirement in that state would leave one lane in the vote. The specification does not cover that case, the voter's assertion `dmr_mask_has_two_lanes` would fail, and no test drives it. The testbench tells the reference model of a left-out lane only when it misses a load WRITE. A lane that does not come back from the rollback's reset step is left out by the design in the same way, but no test drives that case |
