@@ -386,7 +386,9 @@ Router AR table review
 ----------------------
 
 The change that stops a parked SRAM read whose AR table entry does not decode, and reports it as
-``QUEUE_UE`` 9, was reviewed before its RTL was written.
+``QUEUE_UE`` 9, was reviewed before its RTL was written. So was the later change that checks the entry at its start
+and presents the AR from a register (AT-5 and AT-6). The fix of AT-3, with the decoder's flag on
+the start acknowledge, was replaced by that change.
 
 .. list-table::
    :header-rows: 1
@@ -428,6 +430,28 @@ The change that stops a parked SRAM read whose AR table entry does not decode, a
      - low
      - The report is a bit of the triplicated issue state, so one upset copy is outvoted.
      - not covered (no test upsets a copy of the report bit)
+   * - AT-5
+     - With the check moved to the start, the AR is presented from a register. If the issue
+       register and its spare both fail in the cycle the SRAM takes the AR, which needs two
+       multi-bit upsets, the damaged AR is performed and reported only one cycle later.
+     - low
+     - Not closed in the router. The interface specification states the exception under Queue
+       entries. A poison bit carried with the AR into the SRAM AR queue would close it, but it
+       changes ``cv_sram_if`` and the controller's queue, whose direct push into a free head has
+       no check.
+     - not covered (no test fails both copies)
+   * - AT-6
+     - The proposed fallback to the table entry put a sixteen-way select by the issue tag and a
+       second decoder on ``ar_o``, about 1,040 to 1,110 ps in layout against its 1,104 ps
+       boundary time.
+     - medium
+     - The started entry is loaded into a spare register beside the issue register in the start
+       cycle, so ``ar_o`` has two decoders side by side and one 2:1 select. A registered copy of
+       the table entry, loaded a cycle after the start, was not taken, because an AR can be
+       taken in its first presented cycle. The part meets its port times before placement
+       (``ar_o`` at 975 ps), and it has not been laid out.
+     - ``router_path_taken`` and ``router_path_issue``; OpenSTA on ``make netlist
+       UNIT=u_router.u_ar_table``
 
 SRAM row data review
 --------------------

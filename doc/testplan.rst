@@ -733,9 +733,18 @@ Shared SRAM
        younger one, one ``QUEUE_UE`` record with queue 9, then a supervisor reset and the program
        again;
        ``router_table_ce`` 108, 1108 and 2108 (one bit, every read as the model predicts, no
-       full-reset request, a ``TMR_CORRECTED`` record for the router); router checker (no AR
-       after the report, no start from the cycle the failed entry is found, a presented AR
-       dropped only with a report);
+       full-reset request, a ``TMR_CORRECTED`` record for the router); ``router_path_write``
+       111, ``router_path_table`` 112, ``router_path_start`` 113, ``router_path_issue`` 114,
+       ``router_path_held`` 116, ``router_path_taken`` 117 and ``router_path_after`` 118, each
+       with second and third seeds 1000 and 2000 higher (two bits of one read flipped in the
+       cycle its entry is written, its first cycle in the table, its start cycle, its first
+       cycle in the issue register, a cycle the SRAM holds it back, the cycle the SRAM takes it
+       and the cycle after; a lost read gets no R beat, every other read all or none, one
+       ``QUEUE_UE`` 9 and a supervisor reset, a read taken from the spare or untouched gets
+       every beat, no ``QUEUE_UE`` and, from the spare, a ``TMR_CORRECTED`` record; every R beat
+       judged by the reference model); router checker (no AR after the report, no start in the
+       cycle of the report or after it, a presented AR withdrawn only with a report in the next
+       cycle);
        SRAM ``queue_ue_word`` (a poisoned word-slot entry answered with an
        error, ``QUEUE_UE`` 8)
      - partial (no top-level test of an R, B, write-back or replay-row entry)
