@@ -91,8 +91,8 @@ module cv_router_ar_table
 
   // ISSUE REGISTERS
   // The started entry is loaded with its check bits into the issue register and into a spare of
-  // it, and is presented from the next cycle on. VALID and the start acknowledge come from
-  // registers only. An entry that failed its check at the start is never presented.
+  // it, and is presented from the next cycle on. VALID leaves a register, and no decoder reaches
+  // the start acknowledge. An entry that failed its check at the start is never presented.
   assign issue_pass   = issue_q.valid && ar_ready_i;
   assign issue_load   = start_valid_i && !issue_q.lost && (!issue_q.valid || ar_ready_i);
   assign start_ack_o  = issue_load;
