@@ -738,8 +738,8 @@ Shared SRAM
        ``router_path_held`` 116, ``router_path_taken`` 117 and ``router_path_after`` 118, each
        with second and third seeds 1000 and 2000 higher (two bits of one read flipped in the
        cycle its entry is written, its first cycle in the table, its start cycle, its first
-       cycle in the issue register, a cycle the SRAM holds it back, the cycle the SRAM takes it
-       and the cycle after; a lost read gets no R beat, every other read all or none, one
+       cycle in the issue register with the SRAM holding it back, a later such cycle, the cycle
+       the SRAM takes it and the cycle after; a lost read gets no R beat, every other read all or none, one
        ``QUEUE_UE`` 9 and a supervisor reset, a read taken from the spare or untouched gets
        every beat, no ``QUEUE_UE`` and, from the spare, a ``TMR_CORRECTED`` record; every R beat
        judged by the reference model); router checker (no AR after the report, no start in the

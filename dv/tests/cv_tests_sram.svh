@@ -658,8 +658,9 @@
   // PATH OF AN AR TABLE ENTRY
   // Two bits of one SRAM read are flipped in one cycle of its way through the router: the cycle
   // its table entry is written, its first cycle in the table, the cycle the merge starts it, its
-  // first cycle in the issue register, a cycle in which the SRAM controller holds it back, the
-  // cycle the controller takes it, and the cycle after, when only its table entry is left. The
+  // first cycle in the issue register with the SRAM controller holding it back, a later such
+  // cycle, the cycle the controller takes it, and the cycle after, when only its table entry is
+  // left. The cycle the controller takes it can be the read's first in the issue register. The
   // outcome each rule of the specification gives is checked, and the reference model and the
   // scoreboard judge every R beat that reaches the lanes.
   typedef enum int unsigned {
@@ -750,7 +751,7 @@
           entry = 32'(u_dut.order.sram_rd_start_idx);
         end
         PATH_ISSUE: begin
-          found = started_before && issued && u_dut.sram.ar_tag == last_started;
+          found = started_before && issued && !taking && u_dut.sram.ar_tag == last_started;
           entry = 32'(last_started);
         end
         PATH_HELD: begin
