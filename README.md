@@ -555,7 +555,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 
 | item | reason |
 |---|---|
-| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) and the netlist checks of the requirements. Of 17 units and parts laid out, 6 meet every figure and 11 miss setup or hold, mostly on their port budgets and once on an RTL path (the router's AR table, changed since and not laid out again), 11 units and parts have not been laid out, and the new parts of the hold buffer and the row pipeline have no port budgets (see `make pnr`, port budgets and Layout results). The known issues below also hold two cases that could corrupt data or stall the lanes, both after two faults: two log upsets in one marked undo-log codeword (undo-log marks) and a rung-3 retirement while a lane left out by a rollback is still out (two lanes after a rollback) |
+| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) and the netlist checks of the requirements. Of 17 units and parts laid out, 6 meet every figure and 11 miss setup or hold, mostly on their port budgets and once on an RTL path (the router's AR table, changed since and not laid out again), 11 units and parts have not been laid out, and the new parts of the hold buffer and the row pipeline have no port budgets (see `make pnr`, port budgets and Layout results). The known issues below also hold three cases that could corrupt data or stall the lanes, each after two faults: two log upsets in one marked undo-log codeword (undo-log marks), a rung-3 retirement while a lane left out by a rollback is still out (two lanes after a rollback) and multi-bit upsets of both copies of an SRAM read in the router's issue registers in the cycle it leaves (router AR table, two failed copies) |
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
 | patrol and same-row tests at the top level | `sram_patrol_lane_race` finds the patrol's row and phase from probe upsets and takes the patrol to walk one row of the bank every interval, upward, which the specification does not state; the test fails if the probes show otherwise. No lane write lands between a patrol's bank read and its write-back of the same row, because the row pipeline takes a same-row operation only in the last stage-3 cycle of the one ahead, so the write-back drop rule itself is not reached at the top level for the patrol. A patrol taken within 3 cycles behind a whole-line or same-codeword write reads the bank after that write and writes nothing back, which the test checks. For the same reason two lane writes to one row enter the row pipeline 3 cycles apart at the closest, not on consecutive cycles, and `sram_same_row_pair` shows the second taken before the first has written its row. Both tests read the take cycles from the link between the SRAM controller's requesters and its row pipeline, an internal net that a restructured controller must keep. Their seeds 1107, 2107, 1108 and 2108 passed once after the change, on a counting build of the SRAM test area |
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
