@@ -840,6 +840,7 @@
     expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
     ev_find_records(EVT_QUEUE_UE, records, addr, syndrome);
     expect_equal("QUEUE_UE records", 64'(records), 0);
+    if (records != 0) $display("INFO QUEUE_UE record of queue %0d, syndrome %0d", addr, syndrome);
     if (where inside {PATH_ISSUE, PATH_TAKEN}) begin
       ev_find_recent(EVT_TMR_CORRECTED, AXI_ADDR_W'(1), 16, found);
       expect_true("TMR_CORRECTED record of the router among the last 16 in the ring", found);
