@@ -28,6 +28,7 @@ rtl/if/cv_recover_if.sv
 rtl/if/cv_inject_if.sv
 rtl/if/cv_ring_read_if.sv
 rtl/prim/cv_fifo.sv
+rtl/prim/cv_keep_reg.sv
 rtl/prim/cv_lane_delay.sv
 rtl/prim/cv_ram_sp.sv
 rtl/prim/cv_reset_ctrl.sv
@@ -60,6 +61,8 @@ rtl/core/cv_replicator.sv
 rtl/core/cv_resp_merge.sv
 rtl/core/cv_router.sv
 rtl/core/cv_router_ar_table.sv
+rtl/core/cv_router_ctrl.sv
+rtl/core/cv_router_pass.sv
 rtl/core/cv_router_queue.sv
 rtl/core/cv_seq_counter.sv
 rtl/core/cv_seq_lane_time.sv
