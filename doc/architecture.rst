@@ -174,19 +174,36 @@ codeword it re-encoded, its own for the others). Every other same-row request st
 the last stage-3 cycle of the youngest operation of its row and takes the row from stage 4. The
 word slot holds two entries, so it takes a request in every cycle while its head issues.
 
-The row pipeline (``cv_sram_row_pipe``) keeps the requester select, the same-row order, the
-triplicated stage registers, the write responses and the events in its own logic. The row bytes
-sit in two children, so that each can be laid out alone:
+The controller and its row pipeline (``cv_sram_row_pipe``) hold only instances and wires, so
+that each part can be laid out alone. The row pipeline has four parts:
 
+- ``cv_sram_row_control`` builds the row requests from the slot heads, the write merge, the
+  correction queue and the patrol, and holds the requester select, the same-row order, the
+  triplicated stage registers, the stage-3 codeword flags, the row result, the log marks and the
+  events.
 - ``cv_sram_row_fetch`` holds stages 1 and 2. It takes the picked requester's bytes with their
   check bits and byte parity, selects the bank row or the forwarded stage-4 row, keeps the copy
   made in the first stall cycle and computes the stage-2 syndromes.
 - ``cv_sram_row_merge`` holds stage 3 and the rows of stage 4. It corrects, merges and encodes,
-  runs the two data checks and registers the new row, the old row and the read data.
+  and registers the new row, the old row and the read data.
+- The B queue is a ``cv_sram_queue`` of its own.
 
-The parent turns the codeword flags of stage 3 (corrected, uncorrectable, kept, fixed and the
-two checks) into the operation's result, the log marks and the events in the same cycle, and
-the syndromes of stage 2 go into its triplicated stage register.
+The stage-3 flags (corrected, uncorrectable, kept and fixed) are decoded in the control part from
+its registered syndromes and strobes, and the merge part takes them as inputs to select its rows.
+The two data checks are split the same way. The merge part gives the byte parity and the
+codeword parity of its own stage registers, and the control part compares them with the strobes
+and the syndromes. A correction write-back compares its reported syndrome with the stage-2
+syndrome in the fetch part, and the result travels to stage 3 in the triplicated stage register.
+The fetch part repeats the control part's requester select, which is a small priority encoder,
+so that the bytes of the six requesters do not pass through the control part.
+
+The eight banks each decode their own reads and writes from the granted addresses.
+``cv_sram_bank_mux`` selects the row of each pipeline from the eight macro outputs by the bank of
+the read granted in the cycle before, which it holds in a triplicated register, because a flipped
+select would hand a whole row of another bank with valid check bits to the pipeline. It also
+forms the injected flips of a row write. ``cv_sram_report`` holds the event records, the queue
+error reports, the full-reset and rollback requests, the readies of the word, record and replay
+ports and the idle flag.
 
 The old row on the hand-off is corrected, unless it holds an uncorrectable codeword. Such a row
 is handed over as read, because a correction next to an uncorrectable codeword may be false. A

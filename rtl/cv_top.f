@@ -84,6 +84,7 @@ rtl/core/cv_event_log.sv
 rtl/core/cv_word_arb.sv
 rtl/sram/cv_scrubber.sv
 rtl/sram/cv_sram_arb.sv
+rtl/sram/cv_sram_bank_mux.sv
 rtl/sram/cv_sram_bank.sv
 rtl/sram/cv_sram_burst_addr.sv
 rtl/sram/cv_sram_correct.sv
@@ -91,6 +92,8 @@ rtl/sram/cv_sram_ctrl.sv
 rtl/sram/cv_sram_fill.sv
 rtl/sram/cv_sram_queue.sv
 rtl/sram/cv_sram_read_pipe.sv
+rtl/sram/cv_sram_report.sv
+rtl/sram/cv_sram_row_control.sv
 rtl/sram/cv_sram_row_fetch.sv
 rtl/sram/cv_sram_row_merge.sv
 rtl/sram/cv_sram_row_pipe.sv

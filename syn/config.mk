@@ -58,17 +58,21 @@ PARTS                      = u_router.u_ar_queue:cv_router_queue:WIDTH=77 \
                              u_sram_ctrl.u_replay_slot:cv_sram_queue:WIDTH=570:DEPTH=1:CHECKED_W=22 \
                              u_sram_ctrl.u_scrubber:cv_scrubber:ROWS=$(SRAM_ROWS) \
                              u_sram_ctrl.u_row_pipe:cv_sram_row_pipe \
+                             u_sram_ctrl.u_row_pipe.u_control:cv_sram_row_control:B_DEPTH=8 \
                              u_sram_ctrl.u_row_pipe.u_fetch:cv_sram_row_fetch \
                              u_sram_ctrl.u_row_pipe.u_merge:cv_sram_row_merge \
+                             u_sram_ctrl.u_row_pipe.u_b_queue:cv_sram_queue:WIDTH=10:DEPTH=8:CHECKED_W=10 \
                              u_sram_ctrl.u_arb:cv_sram_arb \
-                             u_sram_ctrl.g_bank[0].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
-                             u_sram_ctrl.g_bank[1].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
-                             u_sram_ctrl.g_bank[2].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
-                             u_sram_ctrl.g_bank[3].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
-                             u_sram_ctrl.g_bank[4].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
-                             u_sram_ctrl.g_bank[5].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
-                             u_sram_ctrl.g_bank[6].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
-                             u_sram_ctrl.g_bank[7].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS)
+                             u_sram_ctrl.u_bank_mux:cv_sram_bank_mux \
+                             u_sram_ctrl.u_report:cv_sram_report:QUEUES=10:UNITS=11 \
+                             u_sram_ctrl.g_bank[0].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS):BANK=0 \
+                             u_sram_ctrl.g_bank[1].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS):BANK=1 \
+                             u_sram_ctrl.g_bank[2].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS):BANK=2 \
+                             u_sram_ctrl.g_bank[3].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS):BANK=3 \
+                             u_sram_ctrl.g_bank[4].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS):BANK=4 \
+                             u_sram_ctrl.g_bank[5].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS):BANK=5 \
+                             u_sram_ctrl.g_bank[6].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS):BANK=6 \
+                             u_sram_ctrl.g_bank[7].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS):BANK=7
 
 PIN_DENSE_PARTS            = u_sram_ctrl.u_row_pipe.u_fetch u_sram_ctrl.u_row_pipe.u_merge
 

@@ -191,6 +191,9 @@ def unit_alone(unit, root, config):
     print(f"| total | {design} | {grand[0]:,} | {grand[1]:,} | {grand[2]} |")
     if grand[0] + grand[2] != total:
         sys.exit(f"units: module sums give {grand[0] + grand[2]} cells, the hierarchy {total}")
+    # Parts that are split again, by their own parts
+    below = [design + "." + part for part in parts]
+    too_large += split_tables(layouts([], below)[1], below, members, modules)
     if too_large:
         print(f"above {LAYOUT_LIMIT:,} standard cells: {' '.join(too_large)}")
 

@@ -33,7 +33,7 @@ module cv_cover_points_sram
     // Row pipeline requesters
     input logic     [CANDS-1:0] cand_valid,
     input op_ctrl_t [CANDS-1:0] cand_ctrl,
-    input op_data_t [CANDS-1:0] cand_data,
+    input logic     [CANDS-1:0][ROW_STRB_W-1:0] cand_strb,
     input logic     [CANDS-1:0] cand_take,
     input logic                 scrub_overdue,
     input logic                 fix_push,
@@ -453,7 +453,7 @@ module cv_cover_points_sram
   end
 
   `CV_COVER_SRAM(cp_wrap_reenters_row, reenters)
-  `CV_COVER_SRAM(cp_zero_strobe_row, lane_take && cand_data[CAND_LANE].strb == '0 &&
+  `CV_COVER_SRAM(cp_zero_strobe_row, lane_take && cand_strb[CAND_LANE] == '0 &&
       32'({lane_row, {BANK_SEL_LSB{1'b0}}}) < LANE_BYTES)
 
 endmodule
@@ -479,9 +479,9 @@ bind cv_sram_ctrl cv_cover_points_sram #(
     .b_valid          (lane.b_valid),
     .b_ready          (lane.b_ready),
     .b_tag            (lane.b_tag),
-    .cand_valid       (cand_valid),
-    .cand_ctrl        (cand_ctrl),
-    .cand_data        (cand_data),
+    .cand_valid       (u_row_pipe.u_control.cand_valid),
+    .cand_ctrl        (u_row_pipe.u_control.cand_ctrl),
+    .cand_strb        (u_row_pipe.u_control.cand_strb),
     .cand_take        (cand_take),
     .scrub_overdue    (scrub_overdue),
     .fix_push         (u_read_pipe.u_fix_queue.push_i),

@@ -1343,8 +1343,8 @@ module cv_sram_tb;
   int held_with_lane_read = 0;
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_row_pipe.stall && dut.u_row_pipe.s1_q.valid &&
-        dut.u_row_pipe.s1_q.ctrl.needs_read && !dut.u_row_pipe.s1_q.forward) begin
+    if (rst_n && dut.u_row_pipe.u_control.stall && dut.u_row_pipe.u_control.s1_q.valid &&
+        dut.u_row_pipe.u_control.s1_q.ctrl.needs_read && !dut.u_row_pipe.u_control.s1_q.forward) begin
       held_reads++;
       if (dut.read_grant) held_with_lane_read++;
     end
@@ -1967,9 +1967,9 @@ module cv_sram_tb;
         // strobes_t packs stage 1 highest and stage 3 lowest
         int offset = (4 - target) * STAGE_STRB_W + position;
         case (copy)
-          0: dut.u_row_pipe.u_strobes.g_copy[0].u_copy.copy_q[offset] ^= 1'b1;
-          1: dut.u_row_pipe.u_strobes.g_copy[1].u_copy.copy_q[offset] ^= 1'b1;
-          default: dut.u_row_pipe.u_strobes.g_copy[2].u_copy.copy_q[offset] ^= 1'b1;
+          0: dut.u_row_pipe.u_control.u_strobes.g_copy[0].u_copy.copy_q[offset] ^= 1'b1;
+          1: dut.u_row_pipe.u_control.u_strobes.g_copy[1].u_copy.copy_q[offset] ^= 1'b1;
+          default: dut.u_row_pipe.u_control.u_strobes.g_copy[2].u_copy.copy_q[offset] ^= 1'b1;
         endcase
       end
     endcase
@@ -1983,15 +1983,15 @@ module cv_sram_tb;
       1:
       if (dut.u_write_merge.cand_q.valid) return pick_strobe(dut.u_write_merge.cand_q.ctrl.encode);
       2:
-      if (dut.u_row_pipe.s1_q.valid && dut.u_row_pipe.s1_q.ctrl.kind == cv_row_pkg::OP_LANE_WRITE)
-        return pick_strobe(dut.u_row_pipe.s1_q.ctrl.encode);
+      if (dut.u_row_pipe.u_control.s1_q.valid && dut.u_row_pipe.u_control.s1_q.ctrl.kind == cv_row_pkg::OP_LANE_WRITE)
+        return pick_strobe(dut.u_row_pipe.u_control.s1_q.ctrl.encode);
       3:
-      if (dut.u_row_pipe.s2_q.valid && dut.u_row_pipe.s2_q.ctrl.kind == cv_row_pkg::OP_LANE_WRITE)
-        return pick_strobe(dut.u_row_pipe.s2_q.ctrl.encode);
+      if (dut.u_row_pipe.u_control.s2_q.valid && dut.u_row_pipe.u_control.s2_q.ctrl.kind == cv_row_pkg::OP_LANE_WRITE)
+        return pick_strobe(dut.u_row_pipe.u_control.s2_q.ctrl.encode);
       default:
-      if (dut.u_row_pipe.s3_q.valid && dut.u_row_pipe.s3_q.ctrl.kind == cv_row_pkg::OP_LANE_WRITE &&
-          dut.u_row_pipe.pending_q != '0)
-        return pick_strobe(dut.u_row_pipe.pending_q);
+      if (dut.u_row_pipe.u_control.s3_q.valid && dut.u_row_pipe.u_control.s3_q.ctrl.kind == cv_row_pkg::OP_LANE_WRITE &&
+          dut.u_row_pipe.u_control.pending_q != '0)
+        return pick_strobe(dut.u_row_pipe.u_control.pending_q);
     endcase
     return -1;
   endfunction
@@ -2144,7 +2144,7 @@ module cv_sram_tb;
   bit hold_after_logged = 0;
 
   always @(posedge clk) begin
-    if (hold_after_logged && dut.u_row_pipe.issue && dut.u_row_pipe.next_op.logged) begin
+    if (hold_after_logged && dut.u_row_pipe.u_control.issue && dut.u_row_pipe.u_control.next_op.logged) begin
       handoff_hold = 1;
       hold_after_logged = 0;
     end
@@ -2155,7 +2155,7 @@ module cv_sram_tb;
     void'(make_write(offset, 0, 4, BURST_INCR, 100));
     while (!handoff_hold) @(posedge clk);
     wait_cycles(8);
-    check(dut.u_row_pipe.stall, "row pipeline not stalled by a held hand-off");
+    check(dut.u_row_pipe.u_control.stall, "row pipeline not stalled by a held hand-off");
   endtask
 
   // A write that the controller never performs leaves the image and the expectations.
@@ -2772,19 +2772,19 @@ module cv_sram_tb;
       if (kind == cv_row_pkg::OP_LANE_WRITE && dut.u_write_merge.cand_q.valid)
         return pick_byte(dut.u_write_merge.cand_strb, dut.u_write_merge.cand_q.ctrl.encode, 1);
       DATA_S1:
-      if (dut.u_row_pipe.s1_q.valid && dut.u_row_pipe.s1_q.ctrl.kind == kind)
-        return pick_byte(dut.u_row_pipe.strobes_q.s1, dut.u_row_pipe.s1_q.ctrl.encode, 1);
+      if (dut.u_row_pipe.u_control.s1_q.valid && dut.u_row_pipe.u_control.s1_q.ctrl.kind == kind)
+        return pick_byte(dut.u_row_pipe.u_control.strobes_q.s1, dut.u_row_pipe.u_control.s1_q.ctrl.encode, 1);
       DATA_S2:
-      if (dut.u_row_pipe.s2_q.valid && dut.u_row_pipe.s2_q.ctrl.kind == kind)
-        return pick_byte(dut.u_row_pipe.strobes_q.s2, dut.u_row_pipe.s2_q.ctrl.encode, 1);
+      if (dut.u_row_pipe.u_control.s2_q.valid && dut.u_row_pipe.u_control.s2_q.ctrl.kind == kind)
+        return pick_byte(dut.u_row_pipe.u_control.strobes_q.s2, dut.u_row_pipe.u_control.s2_q.ctrl.encode, 1);
       DATA_S3:
-      if (dut.u_row_pipe.s3_q.valid && dut.u_row_pipe.s3_q.ctrl.kind == kind &&
-          dut.u_row_pipe.pending_q != '0)
-        return pick_byte(dut.u_row_pipe.strobes_q.s3, dut.u_row_pipe.pending_q, 1);
+      if (dut.u_row_pipe.u_control.s3_q.valid && dut.u_row_pipe.u_control.s3_q.ctrl.kind == kind &&
+          dut.u_row_pipe.u_control.pending_q != '0)
+        return pick_byte(dut.u_row_pipe.u_control.strobes_q.s3, dut.u_row_pipe.u_control.pending_q, 1);
       default:
-      if (dut.u_row_pipe.s3_q.valid && dut.u_row_pipe.s3_q.ctrl.kind == kind &&
-          dut.u_row_pipe.pending_q != '0)
-        return pick_byte(dut.u_row_pipe.strobes_q.s3, dut.u_row_pipe.pending_q, 0);
+      if (dut.u_row_pipe.u_control.s3_q.valid && dut.u_row_pipe.u_control.s3_q.ctrl.kind == kind &&
+          dut.u_row_pipe.u_control.pending_q != '0)
+        return pick_byte(dut.u_row_pipe.u_control.strobes_q.s3, dut.u_row_pipe.u_control.pending_q, 0);
     endcase
     return -1;
   endfunction
@@ -2878,8 +2878,8 @@ module cv_sram_tb;
   int pair_cases = 0;
 
   always @(negedge clk) begin
-    if (rst_n && dut.u_row_pipe.s1_q.valid && dut.u_row_pipe.s1_q.forward &&
-        dut.u_row_pipe.s4_q.valid && dut.u_row_pipe.s4_q.upset && !dut.u_row_pipe.stall)
+    if (rst_n && dut.u_row_pipe.u_control.s1_q.valid && dut.u_row_pipe.u_control.s1_q.forward &&
+        dut.u_row_pipe.u_control.s4_q.valid && dut.u_row_pipe.u_control.s4_q.upset && !dut.u_row_pipe.u_control.stall)
       tainted_forwards++;
   end
 
@@ -2944,7 +2944,7 @@ module cv_sram_tb;
         while (!chained && waited < 60) begin
           @(negedge clk);
           waited++;
-          chained = dut.u_row_pipe.s1_q.valid && dut.u_row_pipe.s1_q.chain;
+          chained = dut.u_row_pipe.u_control.s1_q.valid && dut.u_row_pipe.u_control.s1_q.chain;
         end
         catch_data(DATA_S3, cv_row_pkg::OP_WORD_WRITE, hit);
       end
@@ -3006,9 +3006,9 @@ module cv_sram_tb;
     while (!seen && waited < 300) begin
       @(negedge clk);
       waited++;
-      seen = dut.u_row_pipe.s3_q.valid &&
-          (dut.u_row_pipe.s3_q.ctrl.row_addr == cv_row_pkg::row_addr_t'(row)) &&
-          (dut.u_row_pipe.s3_q.ctrl.kind inside {cv_row_pkg::OP_FIX, cv_row_pkg::OP_SCRUB});
+      seen = dut.u_row_pipe.u_control.s3_q.valid &&
+          (dut.u_row_pipe.u_control.s3_q.ctrl.row_addr == cv_row_pkg::row_addr_t'(row)) &&
+          (dut.u_row_pipe.u_control.s3_q.ctrl.kind inside {cv_row_pkg::OP_FIX, cv_row_pkg::OP_SCRUB});
     end
     if (seen) begin
       dut.u_row_pipe.u_merge.s3_raw_q[$urandom_range(ROW_BITS - 1)] ^= 1'b1;
@@ -3079,9 +3079,9 @@ module cv_sram_tb;
       @(negedge clk);
       waited++;
       case (target)
-        DATA_S1: seen = dut.u_row_pipe.s1_q.valid && dut.u_row_pipe.s1_q.ctrl.kind == cv_row_pkg::OP_REPLAY;
-        DATA_S2: seen = dut.u_row_pipe.s2_q.valid && dut.u_row_pipe.s2_q.ctrl.kind == cv_row_pkg::OP_REPLAY;
-        default: seen = dut.u_row_pipe.s3_q.valid && dut.u_row_pipe.s3_q.ctrl.kind == cv_row_pkg::OP_REPLAY;
+        DATA_S1: seen = dut.u_row_pipe.u_control.s1_q.valid && dut.u_row_pipe.u_control.s1_q.ctrl.kind == cv_row_pkg::OP_REPLAY;
+        DATA_S2: seen = dut.u_row_pipe.u_control.s2_q.valid && dut.u_row_pipe.u_control.s2_q.ctrl.kind == cv_row_pkg::OP_REPLAY;
+        default: seen = dut.u_row_pipe.u_control.s3_q.valid && dut.u_row_pipe.u_control.s3_q.ctrl.kind == cv_row_pkg::OP_REPLAY;
       endcase
     end
     if (seen) begin
@@ -3157,9 +3157,9 @@ module cv_sram_tb;
   // mark with the reference.
   function automatic void flip_mark_copy(int copy, int position);
     case (copy)
-      0: dut.u_row_pipe.u_marks.g_copy[0].u_copy.copy_q[position] ^= 1'b1;
-      1: dut.u_row_pipe.u_marks.g_copy[1].u_copy.copy_q[position] ^= 1'b1;
-      default: dut.u_row_pipe.u_marks.g_copy[2].u_copy.copy_q[position] ^= 1'b1;
+      0: dut.u_row_pipe.u_control.u_marks.g_copy[0].u_copy.copy_q[position] ^= 1'b1;
+      1: dut.u_row_pipe.u_control.u_marks.g_copy[1].u_copy.copy_q[position] ^= 1'b1;
+      default: dut.u_row_pipe.u_control.u_marks.g_copy[2].u_copy.copy_q[position] ^= 1'b1;
     endcase
   endfunction
 

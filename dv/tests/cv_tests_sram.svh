@@ -739,10 +739,10 @@
       automatic logic [SRAM_ROW_ADDR_W-1:0] watched = SRAM_ROW_ADDR_W'(race_row * SRAM_BANKS +
                                                                         race_bank);
       if (u_dut.u_sram_ctrl.cand_take[cv_row_pkg::CAND_SCRUB] &&
-          u_dut.u_sram_ctrl.cand_ctrl[cv_row_pkg::CAND_SCRUB].row_addr == watched)
+          u_dut.u_sram_ctrl.scrub_row_addr == watched)
         race_patrol_take_at.push_back(cycle);
       if (u_dut.u_sram_ctrl.cand_take[cv_row_pkg::CAND_LANE] &&
-          u_dut.u_sram_ctrl.cand_ctrl[cv_row_pkg::CAND_LANE].row_addr == watched)
+          u_dut.u_sram_ctrl.lane_ctrl.row_addr == watched)
         race_lane_take_at.push_back(cycle);
       if (u_dut.u_sram_ctrl.row_grant && u_dut.u_sram_ctrl.row_scrub &&
           u_dut.u_sram_ctrl.row_addr == watched)
@@ -1551,23 +1551,23 @@
 
   function automatic logic row_stage_holds(input int unsigned stage, input cv_row_pkg::row_op_e kind);
     case (stage)
-      0: return u_dut.u_sram_ctrl.u_row_pipe.s1_q.valid &&
-                u_dut.u_sram_ctrl.u_row_pipe.s1_q.ctrl.kind == kind &&
-                u_dut.u_sram_ctrl.u_row_pipe.s1_q.ctrl.encode != '0;
-      1: return u_dut.u_sram_ctrl.u_row_pipe.s2_q.valid &&
-                u_dut.u_sram_ctrl.u_row_pipe.s2_q.ctrl.kind == kind &&
-                u_dut.u_sram_ctrl.u_row_pipe.s2_q.ctrl.encode != '0;
-      default: return u_dut.u_sram_ctrl.u_row_pipe.s3_q.valid &&
-                      u_dut.u_sram_ctrl.u_row_pipe.s3_q.ctrl.kind == kind &&
-                      u_dut.u_sram_ctrl.u_row_pipe.pending_q != '0;
+      0: return u_dut.u_sram_ctrl.u_row_pipe.u_control.s1_q.valid &&
+                u_dut.u_sram_ctrl.u_row_pipe.u_control.s1_q.ctrl.kind == kind &&
+                u_dut.u_sram_ctrl.u_row_pipe.u_control.s1_q.ctrl.encode != '0;
+      1: return u_dut.u_sram_ctrl.u_row_pipe.u_control.s2_q.valid &&
+                u_dut.u_sram_ctrl.u_row_pipe.u_control.s2_q.ctrl.kind == kind &&
+                u_dut.u_sram_ctrl.u_row_pipe.u_control.s2_q.ctrl.encode != '0;
+      default: return u_dut.u_sram_ctrl.u_row_pipe.u_control.s3_q.valid &&
+                      u_dut.u_sram_ctrl.u_row_pipe.u_control.s3_q.ctrl.kind == kind &&
+                      u_dut.u_sram_ctrl.u_row_pipe.u_control.pending_q != '0;
     endcase
   endfunction
 
   function automatic logic [cv_row_pkg::ROW_STRB_W-1:0] row_stage_strobes(input int unsigned stage);
     case (stage)
-      0: return u_dut.u_sram_ctrl.u_row_pipe.strobes_q.s1;
-      1: return u_dut.u_sram_ctrl.u_row_pipe.strobes_q.s2;
-      default: return u_dut.u_sram_ctrl.u_row_pipe.strobes_q.s3;
+      0: return u_dut.u_sram_ctrl.u_row_pipe.u_control.strobes_q.s1;
+      1: return u_dut.u_sram_ctrl.u_row_pipe.u_control.strobes_q.s2;
+      default: return u_dut.u_sram_ctrl.u_row_pipe.u_control.strobes_q.s3;
     endcase
   endfunction
 

@@ -81,6 +81,34 @@ package cv_row_pkg;
 
   typedef ecc_word_t [ROW_WORDS-1:0] row_words_t;
 
+  // SLOT ENTRIES
+  typedef struct packed {
+    logic                    write;
+    offset_t                 addr;
+    logic [STATE_DATA_W-1:0] wdata;
+  } word_entry_t;
+
+  // Addresses sit in the low bits, under the queue check bits. Data carries its own.
+  typedef struct packed {
+    ecc_word_t word;
+    offset_t   addr;
+  } rec_entry_t;
+
+  // The marks sit in the checked field with the address, which the slot holds in three copies.
+  typedef struct packed {
+    sram_row_t                  row;
+    word_mark_e [ROW_WORDS-1:0] mark;
+    row_addr_t                  row_addr;
+  } replay_entry_t;
+
+  // Write response queue entry
+  typedef struct packed {
+    rsp_b_t                 b;
+    logic [ORDER_IDX_W-1:0] tag;
+  } b_entry_t;
+
+  localparam int unsigned PICK_W = $clog2(CANDS);
+
   // INTERLEAVE
   function automatic row_words_t row_split(sram_row_t row);
     row_words_t words;
@@ -109,6 +137,26 @@ package cv_row_pkg;
       parity[index] = ^data[index*8+:8];
     end
     return parity;
+  endfunction
+
+  // REQUESTER SELECT
+  function automatic logic [PICK_W-1:0] row_pick(logic [CANDS-1:0] valid, logic overdue);
+    logic [PICK_W-1:0] pick;
+    pick = PICK_W'(CAND_SCRUB);
+    if (valid[CAND_REPLAY]) begin
+      pick = PICK_W'(CAND_REPLAY);
+    end else if (valid[CAND_SCRUB] && overdue) begin
+      pick = PICK_W'(CAND_SCRUB);
+    end else if (valid[CAND_FIX]) begin
+      pick = PICK_W'(CAND_FIX);
+    end else if (valid[CAND_WORD]) begin
+      pick = PICK_W'(CAND_WORD);
+    end else if (valid[CAND_REC]) begin
+      pick = PICK_W'(CAND_REC);
+    end else if (valid[CAND_LANE]) begin
+      pick = PICK_W'(CAND_LANE);
+    end
+    return pick;
   endfunction
 
   // ADDRESSES

@@ -31,25 +31,6 @@ module cv_sram_ctrl
     $error("cv_sram_ctrl: SRAM_BYTES must be a power of two from 32 KiB to 1 MiB");
   end
 
-  typedef struct packed {
-    logic                    write;
-    offset_t                 addr;
-    logic [STATE_DATA_W-1:0] wdata;
-  } word_entry_t;
-
-  // Addresses sit in the low bits, under the queue check bits. Data carries its own.
-  typedef struct packed {
-    ecc_word_t word;
-    offset_t   addr;
-  } rec_entry_t;
-
-  // The marks sit in the checked field with the address, which the slot holds in three copies.
-  typedef struct packed {
-    sram_row_t                  row;
-    word_mark_e [ROW_WORDS-1:0] mark;
-    row_addr_t                  row_addr;
-  } replay_entry_t;
-
   // Queue numbers of the QUEUE_UE event
   localparam int unsigned QUEUE_AR = 0;
   localparam int unsigned QUEUE_R = 1;
@@ -63,7 +44,9 @@ module cv_sram_ctrl
   localparam int unsigned QUEUE_AR_TABLE = 9;  // reported by the router
   localparam int unsigned QUEUES = 10;
 
-  logic [11:0] corrected;
+  localparam int unsigned UNITS = 11;
+
+  logic [UNITS-1:0] corrected;
 
   // LOST QUEUE ENTRIES
   logic read_lost;
@@ -92,6 +75,8 @@ module cv_sram_ctrl
 
   // BANK TRAFFIC
   sram_row_t [SRAM_BANKS-1:0] bank_data;
+  sram_row_t row_data;
+  sram_row_t read_data;
   logic read_req;
   row_addr_t read_addr;
   logic read_grant;
@@ -113,9 +98,9 @@ module cv_sram_ctrl
   row_addr_t fix_row_addr;
   logic [WORD_SEL_W-1:0] fix_word;
   logic [ECC_SYND_W-1:0] fix_syndrome;
-  logic [CANDS-1:0] cand_valid;
-  op_ctrl_t [CANDS-1:0] cand_ctrl;
-  op_data_t [CANDS-1:0] cand_data;
+  logic lane_valid;
+  op_ctrl_t lane_ctrl;
+  op_data_t lane_data;
   logic [CANDS-1:0] cand_take;
 
   cv_sram_read_pipe #(
@@ -131,7 +116,7 @@ module cv_sram_ctrl
       .read_req_o     (read_req),
       .read_row_addr_o(read_addr),
       .read_grant_i   (read_grant),
-      .bank_data_i    (bank_data),
+      .bank_row_i     (read_data),
       .r_valid_o      (lane.r_valid),
       .r_ready_i      (lane.r_ready),
       .r_o            (lane.r),
@@ -167,9 +152,9 @@ module cv_sram_ctrl
       .w_ready_o      (lane.w_ready),
       .w_i            (lane.w),
       .w_count_o      (lane.w_count),
-      .op_valid_o     (cand_valid[CAND_LANE]),
-      .op_ctrl_o      (cand_ctrl[CAND_LANE]),
-      .op_data_o      (cand_data[CAND_LANE]),
+      .op_valid_o     (lane_valid),
+      .op_ctrl_o      (lane_ctrl),
+      .op_data_o      (lane_data),
       .op_take_i      (cand_take[CAND_LANE]),
       .lost_o         (merge_lost),
       .queue_error_o  ({queue_error[QUEUE_W], queue_error[QUEUE_AW]}),
@@ -187,6 +172,9 @@ module cv_sram_ctrl
   logic rec_full;
   logic replay_empty;
   logic replay_full;
+  logic word_push;
+  logic rec_push;
+  logic replay_push;
 
   // Two entries, so a request is taken in every cycle while the head issues. The head is held in
   // three copies and the entry behind it under check bits.
@@ -200,7 +188,7 @@ module cv_sram_ctrl
   ) u_word_slot (
       .clk            (clk),
       .rst_ni         (rst_ni),
-      .push_i         (word.req_valid && word.req_ready),
+      .push_i         (word_push),
       .push_data_i    ({word.req_write, word.req_addr & OFFSET_MASK, word.req_wdata}),
       .pop_i          (cand_take[CAND_WORD]),
       .head_o         (word_head),
@@ -222,7 +210,7 @@ module cv_sram_ctrl
   ) u_rec_slot (
       .clk            (clk),
       .rst_ni         (rst_ni),
-      .push_i         (rec.req_valid && rec.req_ready),
+      .push_i         (rec_push),
       .push_data_i    ({rec.req_word, rec.req_addr & OFFSET_MASK}),
       .pop_i          (cand_take[CAND_REC]),
       .head_o         (rec_head),
@@ -244,7 +232,7 @@ module cv_sram_ctrl
   ) u_replay_slot (
       .clk            (clk),
       .rst_ni         (rst_ni),
-      .push_i         (replay.valid && replay.ready),
+      .push_i         (replay_push),
       .push_data_i    ({replay.row, replay.mark, replay.row_addr & ROW_ADDR_MASK}),
       .pop_i          (cand_take[CAND_REPLAY]),
       .head_o         (replay_head),
@@ -255,12 +243,6 @@ module cv_sram_ctrl
       .uncorrectable_new_o(unused_replay_slot_check[1]),
       .tmr_corrected_o(corrected[5])
   );
-
-  // A replay row waits until no lane write is left in the write merge. Replay rows go first at
-  // the row pipeline, so this keeps replay rows and lane writes in arrival order.
-  assign word.req_ready = enable && !word_full;
-  assign rec.req_ready  = enable && !rec_full;
-  assign replay.ready   = enable && !replay_full && merge_idle;
 
   // PATROL
   logic scrub_valid;
@@ -283,90 +265,6 @@ module cv_sram_ctrl
       .tmr_corrected_o(corrected[6])
   );
 
-  // ROW REQUESTS
-  row_words_t replay_words;
-  logic [WORD_SEL_W-1:0] word_sel;
-  logic [WORD_SEL_W-1:0] rec_sel;
-
-  // Word-port bytes get their parity from the voted head.
-  logic [STATE_DATA_W/8-1:0] word_parity;
-
-  always_comb begin
-    for (int unsigned index = 0; index < STATE_DATA_W / 8; index++) begin
-      word_parity[index] = ^word_head.wdata[index*8+:8];
-    end
-  end
-
-  assign replay_words = row_split(replay_head.row);
-  assign word_sel = word_head.addr[BANK_SEL_LSB-1:WORD_SEL_LSB];
-  assign rec_sel = rec_head.addr[BANK_SEL_LSB-1:WORD_SEL_LSB];
-
-  always_comb begin
-    cand_valid[CAND_REPLAY] = !replay_empty;
-    cand_ctrl[CAND_REPLAY] = '0;
-    cand_ctrl[CAND_REPLAY].kind = OP_REPLAY;
-    cand_ctrl[CAND_REPLAY].row_addr = replay_head.row_addr;
-    cand_ctrl[CAND_REPLAY].touches_row = 1'b1;
-    cand_ctrl[CAND_REPLAY].full = '1;
-    cand_ctrl[CAND_REPLAY].mark = replay_head.mark;
-    cand_data[CAND_REPLAY].strb = '1;
-    cand_data[CAND_REPLAY].parity = '0;
-    for (int unsigned index = 0; index < ROW_WORDS; index++) begin
-      cand_data[CAND_REPLAY].check[index] = replay_words[index].check;
-      cand_data[CAND_REPLAY].data[index]  = replay_words[index].data;
-    end
-
-    cand_valid[CAND_FIX] = fix_valid;
-    cand_ctrl[CAND_FIX] = '0;
-    cand_ctrl[CAND_FIX].kind = OP_FIX;
-    cand_ctrl[CAND_FIX].row_addr = fix_row_addr;
-    cand_ctrl[CAND_FIX].touches_row = 1'b1;
-    cand_ctrl[CAND_FIX].needs_read = 1'b1;
-    cand_ctrl[CAND_FIX].word_sel = fix_word;
-    cand_data[CAND_FIX] = '0;
-    cand_data[CAND_FIX].check[fix_word] = fix_syndrome;
-
-    // A poisoned head touches no row and is answered with an error.
-    cand_valid[CAND_WORD] = !word_empty;
-    cand_ctrl[CAND_WORD] = '0;
-    cand_ctrl[CAND_WORD].kind = word_head.write ? OP_WORD_WRITE : OP_WORD_READ;
-    cand_ctrl[CAND_WORD].row_addr = word_head.addr[SRAM_OFFSET_W-1:BANK_SEL_LSB];
-    cand_ctrl[CAND_WORD].touches_row = !word_poisoned;
-    cand_ctrl[CAND_WORD].needs_read = !word_poisoned;
-    cand_ctrl[CAND_WORD].refused = word_poisoned;
-    cand_ctrl[CAND_WORD].word_sel = word_sel;
-    cand_ctrl[CAND_WORD].half_sel = word_head.addr[$clog2(STATE_DATA_W/8)];
-    cand_ctrl[CAND_WORD].encode = (word_head.write && !word_poisoned) ?
-        ROW_WORDS'(1) << word_sel : '0;
-    cand_data[CAND_WORD].strb = (word_head.write && !word_poisoned) ?
-        ROW_STRB_W'(8'hff) << (8 * {word_sel, cand_ctrl[CAND_WORD].half_sel}) : '0;
-    cand_data[CAND_WORD].parity = {ROW_WORDS * HALVES{word_parity}};
-    cand_data[CAND_WORD].check = '0;
-    cand_data[CAND_WORD].data = {ROW_WORDS * HALVES{word_head.wdata}};
-
-    cand_valid[CAND_REC] = !rec_empty;
-    cand_ctrl[CAND_REC] = '0;
-    cand_ctrl[CAND_REC].kind = OP_REC_WRITE;
-    cand_ctrl[CAND_REC].row_addr = rec_head.addr[SRAM_OFFSET_W-1:BANK_SEL_LSB];
-    cand_ctrl[CAND_REC].touches_row = 1'b1;
-    cand_ctrl[CAND_REC].needs_read = 1'b1;
-    cand_ctrl[CAND_REC].word_sel = rec_sel;
-    cand_ctrl[CAND_REC].full = ROW_WORDS'(1) << rec_sel;
-    cand_data[CAND_REC].strb = ROW_STRB_W'({WORD_BYTES{1'b1}}) << (WORD_BYTES * rec_sel);
-    cand_data[CAND_REC].parity = '0;
-    cand_data[CAND_REC].check = {ROW_WORDS{rec_head.word.check}};
-    cand_data[CAND_REC].data = {ROW_WORDS{rec_head.word.data}};
-
-    cand_valid[CAND_SCRUB] = scrub_valid;
-    cand_ctrl[CAND_SCRUB] = '0;
-    cand_ctrl[CAND_SCRUB].kind = OP_SCRUB;
-    cand_ctrl[CAND_SCRUB].row_addr = scrub_row_addr;
-    cand_ctrl[CAND_SCRUB].touches_row = 1'b1;
-    cand_ctrl[CAND_SCRUB].needs_read = 1'b1;
-    cand_ctrl[CAND_SCRUB].overdue = scrub_overdue;
-    cand_data[CAND_SCRUB] = '0;
-  end
-
   // ROW PIPELINE
   logic   row_idle;
   logic   row_rollback;
@@ -379,16 +277,30 @@ module cv_sram_ctrl
       .clk               (clk),
       .rst_ni            (rst_ni),
       .enable_i          (enable),
-      .cand_valid_i      (cand_valid),
-      .cand_ctrl_i       (cand_ctrl),
-      .cand_data_i       (cand_data),
+      .replay_empty_i    (replay_empty),
+      .replay_head_i     (replay_head),
+      .fix_valid_i       (fix_valid),
+      .fix_row_addr_i    (fix_row_addr),
+      .fix_word_i        (fix_word),
+      .fix_syndrome_i    (fix_syndrome),
+      .word_empty_i      (word_empty),
+      .word_head_i       (word_head),
+      .word_poisoned_i   (word_poisoned),
+      .rec_empty_i       (rec_empty),
+      .rec_head_i        (rec_head),
+      .lane_valid_i      (lane_valid),
+      .lane_ctrl_i       (lane_ctrl),
+      .lane_data_i       (lane_data),
+      .scrub_valid_i     (scrub_valid),
+      .scrub_row_addr_i  (scrub_row_addr),
+      .scrub_overdue_i   (scrub_overdue),
       .cand_take_o       (cand_take),
       .read_req_o        (row_req),
       .read_row_addr_o   (row_addr),
       .read_scrub_o      (row_scrub),
       .read_overdue_o    (row_overdue),
       .read_grant_i      (row_grant),
-      .bank_data_i       (bank_data),
+      .bank_row_i        (row_data),
       .write_o           (row_write),
       .write_row_addr_o  (row_write_addr),
       .write_data_o      (row_write_data),
@@ -415,12 +327,9 @@ module cv_sram_ctrl
       .patrol_valid_o    (patrol_valid),
       .patrol_event_o    (patrol_event),
       .idle_o            (row_idle),
-      .tmr_corrected_o   (corrected[7])
+      .tmr_corrected_o   (corrected[7]),
+      .b_tmr_corrected_o (corrected[8])
   );
-
-  // IDLE FLAG
-  assign idle.sram_idle = enable && word_empty && rec_empty && replay_empty && merge_idle &&
-      read_idle && row_idle;
 
   // BANK ARBITRATION
   cv_sram_arb u_arb (
@@ -436,159 +345,105 @@ module cv_sram_ctrl
       .read_grant_o   (read_grant),
       .write_i        (row_write),
       .write_bank_i   (row_write_addr[SRAM_BANK_W-1:0]),
-      .tmr_corrected_o(corrected[8])
+      .tmr_corrected_o(corrected[9])
+  );
+
+  // BANK ROWS AND INJECTION
+  sram_row_t inject_flip;
+
+  cv_sram_bank_mux u_bank_mux (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .row_grant_i     (row_grant),
+      .row_bank_i      (row_addr[SRAM_BANK_W-1:0]),
+      .read_grant_i    (read_grant),
+      .read_bank_i     (read_addr[SRAM_BANK_W-1:0]),
+      .bank_data_i     (bank_data),
+      .row_data_o      (row_data),
+      .read_data_o     (read_data),
+      .write_i         (row_write),
+      .write_row_addr_i(row_write_addr),
+      .inject_arm_i    (inject.sram_arm),
+      .inject_addr_i   (inject.sram_addr),
+      .inject_bit0_i   (inject.flip_bit0),
+      .inject_bit1_i   (inject.flip_bit1),
+      .inject_two_i    (inject.flip_two),
+      .write_flip_o    (inject_flip),
+      .inject_fired_o  (inject.sram_fired),
+      .tmr_corrected_o (corrected[10])
   );
 
   // BANKS
-  // An armed injection flips one or two stored bits of the next row write to the row that holds
-  // its byte offset, after the row is encoded. Fill writes are not row writes.
-  row_addr_t inject_row_addr;
-  sram_row_t inject_flip;
-  logic inject_hit;
-  logic unused_inject_offset;
-
-  assign inject_row_addr = inject.sram_addr[SRAM_OFFSET_W-1:BANK_SEL_LSB];
-  assign unused_inject_offset = ^inject.sram_addr[BANK_SEL_LSB-1:0];
-  assign inject_hit = inject.sram_arm && row_write && (row_write_addr == inject_row_addr);
-  assign inject.sram_fired = inject_hit;
-
-  always_comb begin
-    inject_flip = '0;
-    if (inject_hit) begin
-      inject_flip[inject.flip_bit0] = 1'b1;
-      if (inject.flip_two) begin
-        inject_flip[inject.flip_bit1] = 1'b1;
-      end
-    end
-  end
-
   for (genvar bank = 0; bank < SRAM_BANKS; bank++) begin : g_bank
-    logic row_read;
-    logic lane_read;
-    logic bank_write;
-    logic [ROW_W-1:0] read_row;
-
-    assign row_read = row_grant && (row_addr[SRAM_BANK_W-1:0] == SRAM_BANK_W'(bank));
-    assign lane_read = read_grant && (read_addr[SRAM_BANK_W-1:0] == SRAM_BANK_W'(bank));
-    assign bank_write = row_write && (row_write_addr[SRAM_BANK_W-1:0] == SRAM_BANK_W'(bank));
-    assign read_row = row_read ? ROW_W'(row_addr[SRAM_ROW_ADDR_W-1:SRAM_BANK_W]) :
-        ROW_W'(read_addr[SRAM_ROW_ADDR_W-1:SRAM_BANK_W]);
-
     cv_sram_bank #(
-        .ROWS(ROWS)
+        .ROWS(ROWS),
+        .BANK(bank)
     ) u_bank (
         .clk         (clk),
         .fill_i      (fill),
         .fill_row_i  (fill_row),
-        .write_i     (bank_write),
-        .write_row_i (ROW_W'(row_write_addr[SRAM_ROW_ADDR_W-1:SRAM_BANK_W])),
+        .row_grant_i (row_grant),
+        .row_addr_i  (row_addr),
+        .read_grant_i(read_grant),
+        .read_addr_i (read_addr),
+        .write_i     (row_write),
+        .write_addr_i(row_write_addr),
         .write_data_i(row_write_data),
         .write_flip_i(inject_flip),
-        .read_i      (row_read || lane_read),
-        .read_row_i  (read_row),
         .read_data_o (bank_data[bank])
     );
   end
 
-  // FULL-RESET AND ROLLBACK REQUESTS
-  // A lost AR, R, AW or B entry carried the order tag that routes its response, so the lanes
-  // would wait for it for ever. A read lost in the router's AR table took its burst length with
-  // it. A replay row that does not decode leaves memory unlike its checkpoint image. The
-  // full-reset request stands until a reset. A refused W beat, and a lane write dropped for
-  // upset data, lost lane data that a rollback restores.
-  logic fatal_q;
-
+  // REPORTS
   assign queue_error[QUEUE_AR_TABLE] = lane.ar_lost;
 
-  cv_tmr_reg #(
-      .WIDTH(1)
-  ) u_fatal (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (1'b1),
-      .d_i        (fatal_q || read_lost || merge_lost || b_lost || queue_error[QUEUE_REPLAY] ||
-                   queue_error[QUEUE_AR_TABLE]),
-      .q_o        (fatal_q),
-      .corrected_o(corrected[10])
+  cv_sram_report #(
+      .QUEUES(QUEUES),
+      .UNITS (UNITS)
+  ) u_report (
+      .clk               (clk),
+      .rst_ni            (rst_ni),
+      .enable_i          (enable),
+      .word_valid_i      (word.req_valid),
+      .rec_valid_i       (rec.req_valid),
+      .replay_valid_i    (replay.valid),
+      .word_full_i       (word_full),
+      .rec_full_i        (rec_full),
+      .replay_full_i     (replay_full),
+      .word_ready_o      (word.req_ready),
+      .rec_ready_o       (rec.req_ready),
+      .replay_ready_o    (replay.ready),
+      .word_push_o       (word_push),
+      .rec_push_o        (rec_push),
+      .replay_push_o     (replay_push),
+      .word_empty_i      (word_empty),
+      .rec_empty_i       (rec_empty),
+      .replay_empty_i    (replay_empty),
+      .merge_idle_i      (merge_idle),
+      .read_idle_i       (read_idle),
+      .row_idle_i        (row_idle),
+      .sram_idle_o       (idle.sram_idle),
+      .read_lost_i       (read_lost),
+      .merge_lost_i      (merge_lost),
+      .b_lost_i          (b_lost),
+      .replay_error_i    (queue_error[QUEUE_REPLAY]),
+      .table_lost_i      (queue_error[QUEUE_AR_TABLE]),
+      .w_refused_i       (queue_error[QUEUE_W]),
+      .row_rollback_i    (row_rollback),
+      .queue_error_i     (queue_error),
+      .sram_fatal_o      (idle.sram_fatal),
+      .sram_rollback_o   (idle.sram_rollback),
+      .access_valid_i    (access_valid),
+      .access_event_i    (access_event),
+      .patrol_valid_i    (patrol_valid),
+      .patrol_event_i    (patrol_event),
+      .read_event_valid_i(read_event_valid),
+      .read_event_i      (read_event),
+      .read_event_take_o (read_event_take),
+      .event_valid_o     (events.valid),
+      .event_rec_o       (events.event_rec),
+      .unit_corrected_i  (corrected),
+      .tmr_corrected_o   (tmr_corrected_o)
   );
-
-  assign idle.sram_fatal = fatal_q;
-  assign idle.sram_rollback = queue_error[QUEUE_W] || row_rollback;
-
-  // QUEUE ERROR REPORTS
-  logic [QUEUES-1:0] queue_pending_q;
-  logic [QUEUES-1:0] queue_pending_d;
-  logic [QUEUES-1:0] queue_pick;
-  logic [$clog2(QUEUES)-1:0] queue_number;
-  logic queue_post;
-  event_t queue_event;
-
-  always_comb begin
-    queue_pick   = '0;
-    queue_number = '0;
-    for (int queue = QUEUES - 1; queue >= 0; queue--) begin
-      if (queue_pending_q[queue]) begin
-        queue_pick   = QUEUES'(1) << queue;
-        queue_number = $clog2(QUEUES)'(queue);
-      end
-    end
-  end
-
-  assign queue_post = (queue_pending_q != '0) && !access_valid;
-  assign queue_pending_d = (queue_pending_q & ~(queue_post ? queue_pick : '0)) | queue_error;
-  assign queue_event = '{
-          kind: EVT_QUEUE_UE,
-          lane: '0,
-          addr: AXI_ADDR_W'(queue_number),
-          syndrome: '0
-      };
-
-  cv_tmr_reg #(
-      .WIDTH(QUEUES)
-  ) u_queue_pending (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (1'b1),
-      .d_i        (queue_pending_d),
-      .q_o        (queue_pending_q),
-      .corrected_o(corrected[11])
-  );
-
-  // EVENTS
-  // Row-pipeline access events go first, then queue error reports. Read-pipeline events wait in
-  // their queue, which the read pipeline keeps from overflowing.
-  logic   [1:0] event_valid_q;
-  logic   [1:0] event_valid_d;
-  event_t [1:0] event_rec_q;
-
-  assign read_event_take = read_event_valid && !access_valid && !queue_post;
-  assign event_valid_d   = {patrol_valid, access_valid || queue_post || read_event_valid};
-
-  cv_tmr_reg #(
-      .WIDTH(2)
-  ) u_event_valid (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (1'b1),
-      .d_i        (event_valid_d),
-      .q_o        (event_valid_q),
-      .corrected_o(corrected[9])
-  );
-
-  always_ff @(posedge clk) begin
-    if (access_valid) begin
-      event_rec_q[0] <= access_event;
-    end else if (queue_post) begin
-      event_rec_q[0] <= queue_event;
-    end else begin
-      event_rec_q[0] <= read_event;
-    end
-    event_rec_q[1] <= patrol_event;
-  end
-
-  assign events.valid = event_valid_q;
-  assign events.event_rec = event_rec_q;
-
-  assign tmr_corrected_o = |corrected;
 
 endmodule

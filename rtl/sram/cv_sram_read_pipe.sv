@@ -19,7 +19,7 @@ module cv_sram_read_pipe
     output logic                       read_req_o,
     output row_addr_t                  read_row_addr_o,
     input  logic                       read_grant_i,
-    input  sram_row_t [SRAM_BANKS-1:0] bank_data_i,
+    input  sram_row_t                  bank_row_i,   // row of the bank read in the cycle before
 
     // Read data
     output logic                     r_valid_o,
@@ -263,7 +263,7 @@ module cv_sram_read_pipe
   ecc_word_t  s3_word_q;
   row_words_t macro_words;
 
-  assign macro_words = row_split(bank_data_i[stage_q[1].row_addr[SRAM_BANK_W-1:0]]);
+  assign macro_words = row_split(bank_row_i);
 
   always_ff @(posedge clk) begin
     s2_word_q <= macro_words[stage_q[1].word_sel];

@@ -12,9 +12,9 @@ module cv_sram_row_merge
     input sram_row_t    row_i,
 
     // Stage 3 control
-    input row_op_e kind_i,
     input logic [WORD_SEL_W-1:0] word_sel_i,
     input logic half_sel_i,
+    input logic replay_i,
     input logic [ROW_WORDS-1:0] full_i,  // taken whole with the given check bits
     input logic [ROW_WORDS-1:0] encode_i,  // written in part, merged and re-encoded
     input logic [ROW_STRB_W-1:0] strobe_i,
@@ -24,14 +24,14 @@ module cv_sram_row_merge
     input logic encode_step_i,  // encode the current codeword
     input logic finish_i,  // last stage-3 cycle
 
-    // Codewords of the stage-3 row
-    output logic [ROW_WORDS-1:0] single_error_o,
-    output logic [ROW_WORDS-1:0] double_error_o,
-    output logic [ROW_WORDS-1:0] whole_o,
-    output logic [ROW_WORDS-1:0] kept_o,
-    output logic [ROW_WORDS-1:0] fixes_o,
-    output logic [ROW_WORDS-1:0] new_bad_o,
-    output logic [ROW_WORDS-1:0] old_bad_o,
+    // Codeword flags of the stage-3 row from the control part
+    input logic [ROW_WORDS-1:0] double_error_i,
+    input logic [ROW_WORDS-1:0] kept_i,
+    input logic [ROW_WORDS-1:0] fixes_i,
+
+    // Data checks of the stage-3 row
+    output logic [ROW_STRB_W-1:0] byte_bad_o,   // byte against its parity bit
+    output logic [ ROW_WORDS-1:0] raw_parity_o, // overall parity of each codeword as read
 
     // Stage 4
     output sram_row_t                    new_row_o,
@@ -47,15 +47,14 @@ module cv_sram_row_merge
   logic [STATE_DATA_W-1:0] s4_rdata_q;
 
   // CORRECT, MERGE AND ENCODE
-  // A row with n partly written codewords stays here n cycles, one encode per cycle.
+  // A row with n partly written codewords stays here n cycles, one encode per cycle. The codeword
+  // flags come from the control part, which decodes the same registered syndromes.
   row_words_t raw_words;
   row_words_t fixed_words;
   row_words_t new_words;
   row_words_t old_words;
-  logic [ROW_WORDS-1:0] single_error;
-  logic [ROW_WORDS-1:0] double_error;
-  logic [ROW_WORDS-1:0] whole;
-  logic [ROW_WORDS-1:0] kept;
+  logic [ROW_WORDS-1:0] unused_single_error;
+  logic [ROW_WORDS-1:0] unused_double_error;
   logic [ROW_WORDS-1:0][ECC_DATA_W-1:0] merged;
   logic [ECC_DATA_W-1:0] encode_data;
   ecc_check_t encode_check;
@@ -67,11 +66,9 @@ module cv_sram_row_merge
         .word_i         (raw_words[word]),
         .syndrome_i     (syndrome_i[word]),
         .word_o         (fixed_words[word]),
-        .corrected_o    (single_error[word]),
-        .uncorrectable_o(double_error[word])
+        .corrected_o    (unused_single_error[word]),
+        .uncorrectable_o(unused_double_error[word])
     );
-
-    assign whole[word] = (strobe_i[word*WORD_BYTES+:WORD_BYTES] == '1);
 
     for (genvar lane_byte = 0; lane_byte < WORD_BYTES; lane_byte++) begin : g_byte
       assign merged[word][lane_byte*8+:8] = strobe_i[word*WORD_BYTES+lane_byte] ?
@@ -95,67 +92,34 @@ module cv_sram_row_merge
   // DATA CHECKS
   // Bytes to be re-encoded are checked against their parity, and every codeword of the old row
   // against the parity bit of the syndrome taken in stage 2, because a flop upset in stage 3 would
-  // otherwise land under fresh check bits. The checks run beside the merge and encode path and
-  // act in the last stage-3 cycle. The stage flops hold still until then, so an upset in an
-  // earlier cycle of the stage is still seen.
-  logic [ROW_WORDS-1:0] new_bad;
-  logic [ROW_WORDS-1:0] old_bad;
-
+  // otherwise land under fresh check bits. This part gives the parity of its own registers, and
+  // the control part compares it in the last stage-3 cycle. The stage flops hold still until
+  // then, so an upset in an earlier cycle of the stage is still seen.
   always_comb begin
     for (int unsigned word = 0; word < ROW_WORDS; word++) begin
-      new_bad[word] = encode_i[word] &&
-          (((byte_parity(s3_data_q.data[word]) ^ s3_data_q.parity[word*WORD_BYTES+:WORD_BYTES]) &
-            strobe_i[word*WORD_BYTES+:WORD_BYTES]) != '0);
-      old_bad[word] = (^raw_words[word]) != syndrome_i[word][ECC_SYND_W-1];
-    end
-  end
-
-  // ROW RESULT
-  logic row_bad;
-  logic [ROW_WORDS-1:0] selected;
-  logic [ROW_WORDS-1:0] reported;
-  logic [ROW_WORDS-1:0] fixes;
-  logic [ECC_DATA_W-1:0] read_data;
-
-  assign row_bad = (double_error != '0);
-  // A partly written codeword over an uncorrectable one keeps its old bits. A codeword whose
-  // every byte is written does not depend on its old bits and is always replaced.
-  assign kept = encode_i & ~whole & double_error;
-
-  // CORRECTED CODEWORDS
-  // A correction is written back only with an event. The patrol reports its row and a word read
-  // its own codeword. A fix after a lane read carries the reported syndrome in the check bits of
-  // its codeword and repairs only that error, so a newer error waits for its own report. Nothing
-  // is corrected in a row that holds an uncorrectable codeword, because a SECDED correction next
-  // to it may be false.
-  always_comb begin
-    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
-      selected[word] = (word_sel_i == WORD_SEL_W'(word));
-      reported[word] = (syndrome_i[word] == s3_data_q.check[word]);
-    end
-    unique case (kind_i)
-      OP_SCRUB: fixes = single_error;
-      OP_WORD_READ: fixes = single_error & selected;
-      OP_FIX: fixes = single_error & selected & reported;
-      default: fixes = '0;
-    endcase
-    if (row_bad) begin
-      fixes = '0;
+      byte_bad_o[word*WORD_BYTES+:WORD_BYTES] = byte_parity(s3_data_q.data[word]) ^
+          s3_data_q.parity[word*WORD_BYTES+:WORD_BYTES];
+      raw_parity_o[word] = ^raw_words[word];
     end
   end
 
   // NEW AND OLD ROW
   // A row that holds an uncorrectable codeword is logged as read, so its replay restores it bit
   // for bit and never lands a correction that may be false.
+  logic row_bad;
+  logic [ECC_DATA_W-1:0] read_data;
+
+  assign row_bad = (double_error_i != '0);
+
   always_comb begin
     for (int unsigned word = 0; word < ROW_WORDS; word++) begin
       old_words[word] = row_bad ? raw_words[word] : fixed_words[word];
-      if (kind_i == OP_REPLAY) begin
+      if (replay_i) begin
         new_words[word] = raw_words[word];
       end else if (full_i[word]) begin
         new_words[word] = '{check: s3_data_q.check[word], data: s3_data_q.data[word]};
       end else if (encode_i[word]) begin
-        if (kept[word]) begin
+        if (kept_i[word]) begin
           new_words[word] = raw_words[word];
         end else begin
           new_words[word] = '{
@@ -169,7 +133,7 @@ module cv_sram_row_merge
               data: merged[word]
           };
         end
-      end else if (fixes[word]) begin
+      end else if (fixes_i[word]) begin
         new_words[word] = fixed_words[word];
       end else begin
         new_words[word] = raw_words[word];
@@ -177,7 +141,7 @@ module cv_sram_row_merge
     end
   end
 
-  assign read_data = double_error[word_sel_i] ? raw_words[word_sel_i].data :
+  assign read_data = double_error_i[word_sel_i] ? raw_words[word_sel_i].data :
       fixed_words[word_sel_i].data;
 
   // STAGE REGISTERS
@@ -198,15 +162,8 @@ module cv_sram_row_merge
     end
   end
 
-  assign single_error_o = single_error;
-  assign double_error_o = double_error;
-  assign whole_o = whole;
-  assign kept_o = kept;
-  assign fixes_o = fixes;
-  assign new_bad_o = new_bad;
-  assign old_bad_o = old_bad;
   assign new_row_o = s4_new_q;
   assign old_row_o = s4_old_q;
-  assign rdata_o = s4_rdata_q;
+  assign rdata_o   = s4_rdata_q;
 
 endmodule

@@ -8,21 +8,35 @@ module cv_sram_row_pipe
     input logic enable_i,
 
     // Requesters
-    input  logic     [CANDS-1:0] cand_valid_i,
-    input  op_ctrl_t [CANDS-1:0] cand_ctrl_i,
-    input  op_data_t [CANDS-1:0] cand_data_i,
-    output logic     [CANDS-1:0] cand_take_o,
+    input  logic                           replay_empty_i,
+    input  replay_entry_t                  replay_head_i,
+    input  logic                           fix_valid_i,
+    input  row_addr_t                      fix_row_addr_i,
+    input  logic          [WORD_SEL_W-1:0] fix_word_i,
+    input  logic          [ECC_SYND_W-1:0] fix_syndrome_i,
+    input  logic                           word_empty_i,
+    input  word_entry_t                    word_head_i,
+    input  logic                           word_poisoned_i,
+    input  logic                           rec_empty_i,
+    input  rec_entry_t                     rec_head_i,
+    input  logic                           lane_valid_i,
+    input  op_ctrl_t                       lane_ctrl_i,
+    input  op_data_t                       lane_data_i,
+    input  logic                           scrub_valid_i,
+    input  row_addr_t                      scrub_row_addr_i,
+    input  logic                           scrub_overdue_i,
+    output logic          [     CANDS-1:0] cand_take_o,
 
     // Bank read and write
-    output logic                       read_req_o,
-    output row_addr_t                  read_row_addr_o,
-    output logic                       read_scrub_o,
-    output logic                       read_overdue_o,
-    input  logic                       read_grant_i,
-    input  sram_row_t [SRAM_BANKS-1:0] bank_data_i,
-    output logic                       write_o,
-    output row_addr_t                  write_row_addr_o,
-    output sram_row_t                  write_data_o,
+    output logic      read_req_o,
+    output row_addr_t read_row_addr_o,
+    output logic      read_scrub_o,
+    output logic      read_overdue_o,
+    input  logic      read_grant_i,
+    input  sram_row_t bank_row_i,        // row of the bank read in the cycle before
+    output logic      write_o,
+    output row_addr_t write_row_addr_o,
+    output sram_row_t write_data_o,
 
     // Undo-log hand-off
     input  logic                       handoff_ready_i,
@@ -61,480 +75,196 @@ module cv_sram_row_pipe
     output event_t patrol_event_o,
 
     output logic idle_o,
-    output logic tmr_corrected_o
+    output logic tmr_corrected_o,
+    output logic b_tmr_corrected_o
 );
 
   localparam int unsigned B_DEPTH = 8;
   localparam int unsigned B_COUNT_W = $clog2(B_DEPTH + 1);
-  localparam int unsigned HOLD_W = 2;
-  localparam int unsigned PICK_W = $clog2(CANDS);
 
-  typedef struct packed {
-    logic                   valid;
-    row_op_e                kind;
-    row_addr_t              row_addr;
-    logic                   write;
-    logic                   handoff;
-    logic                   b_push;
-    logic                   rsp;
-    logic                   error;
-    logic                   upset;     // dropped, so a row forwarded from here is tainted
-    logic [AXI_ID_W-1:0]    id;
-    logic [ORDER_IDX_W-1:0] tag;
-  } done_t;
-
-  typedef struct packed {
-    logic [HOLD_W-1:0] hold;
-    logic              burst_error;
-  } misc_t;
-
-  typedef struct packed {
-    rsp_b_t                 b;
-    logic [ORDER_IDX_W-1:0] tag;
-  } b_entry_t;
-
-  // The row bytes travel in plain flops in the children, the strobes apart and triplicated.
-  typedef struct packed {
-    logic [ROW_STRB_W-1:0] s1;
-    logic [ROW_STRB_W-1:0] s2;
-    logic [ROW_STRB_W-1:0] s3;
-  } strobes_t;
-
-  logic [6:0] corrected;
-
-  row_stage_t s1_q;
-  row_stage_t s2_q;
-  row_stage_t s3_q;
-  row_stage_t s1_d;
-  row_stage_t s2_d;
-  row_stage_t s3_d;
-  logic [ROW_WORDS-1:0] pending_q;
-  logic [ROW_WORDS-1:0] pending_d;
-  logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] syndrome_q;
-  logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] syndrome_d;
-  logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] syndrome_next;
-  done_t s4_q;
-  done_t s4_d;
-  misc_t misc_q;
-  misc_t misc_d;
-
-  strobes_t strobes_q;
-  strobes_t strobes_d;
+  // STAGE LINKS
+  logic issue;
+  logic stall;
+  logic held;
+  logic s1_forward;
+  logic s1_replay;
   row_payload_t s2_data;
   sram_row_t s2_raw;
+  logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] s2_syndrome;
+  logic [ROW_WORDS-1:0] s2_reported;
+  logic s3_load;
+  logic s3_chain;
+  logic [WORD_SEL_W-1:0] s3_word_sel;
+  logic s3_half_sel;
+  logic s3_replay;
+  logic [ROW_WORDS-1:0] s3_full;
+  logic [ROW_WORDS-1:0] s3_encode;
+  logic [ROW_STRB_W-1:0] s3_strobe;
+  logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] s3_syndrome;
+  logic [ROW_WORDS-1:0] s3_pending;
+  logic [WORD_SEL_W-1:0] s3_current;
+  logic s3_encode_step;
+  logic s3_finish;
+  logic [ROW_WORDS-1:0] s3_double_error;
+  logic [ROW_WORDS-1:0] s3_kept;
+  logic [ROW_WORDS-1:0] s3_fixes;
+  logic [ROW_STRB_W-1:0] s3_byte_bad;
+  logic [ROW_WORDS-1:0] s3_raw_parity;
   sram_row_t s4_new;
-  sram_row_t s4_old;
-  word_mark_e [ROW_WORDS-1:0] s4_mark_q;
-  logic [STATE_DATA_W-1:0] s4_rdata;
 
-  logic s3_last;
-  logic s3_advance;
-
-  // HAND-OFF STALL
-  // A logged row write waits in stage 4 until the undo log is ready, and every stage behind it
-  // holds.
-  logic stall;
-  logic s4_done;
-
-  assign stall   = s4_q.valid && s4_q.handoff && !handoff_ready_i;
-  assign s4_done = s4_q.valid && !stall;
-
-  // REQUESTER SELECT
-  logic [PICK_W-1:0] pick;
-  logic pick_valid;
-  op_ctrl_t next_op;
-
-  always_comb begin
-    pick = PICK_W'(CAND_SCRUB);
-    if (cand_valid_i[CAND_REPLAY]) begin
-      pick = PICK_W'(CAND_REPLAY);
-    end else if (cand_valid_i[CAND_SCRUB] && cand_ctrl_i[CAND_SCRUB].overdue) begin
-      pick = PICK_W'(CAND_SCRUB);
-    end else if (cand_valid_i[CAND_FIX]) begin
-      pick = PICK_W'(CAND_FIX);
-    end else if (cand_valid_i[CAND_WORD]) begin
-      pick = PICK_W'(CAND_WORD);
-    end else if (cand_valid_i[CAND_REC]) begin
-      pick = PICK_W'(CAND_REC);
-    end else if (cand_valid_i[CAND_LANE]) begin
-      pick = PICK_W'(CAND_LANE);
-    end
-  end
-
-  assign pick_valid = enable_i && (cand_valid_i != '0);
-  assign next_op = cand_ctrl_i[pick];
-
-  // SAME-ROW ORDER
-  // A row in stage 1 or 2, or in stage 3 before its last cycle, holds a younger request back.
-  // In its last stage-3 cycle the row is taken from stage 4 one cycle later instead of the macro.
-  // A word write may follow a word write of its row straight from stage 1 (a chain). It reads
-  // no bank and takes the row and syndromes of the write ahead when it enters stage 3. Only the
-  // stage-1 operation is compared then, because it is the youngest of its row and has itself
-  // waited or chained.
-  logic hit1;
-  logic hit2;
-  logic hit3;
-  logic chain;
-  logic blocked;
-  logic forward;
-
-  assign hit1 = s1_q.valid && s1_q.ctrl.touches_row && (s1_q.ctrl.row_addr == next_op.row_addr);
-  assign hit2 = s2_q.valid && s2_q.ctrl.touches_row && (s2_q.ctrl.row_addr == next_op.row_addr);
-  assign hit3 = s3_q.valid && s3_q.ctrl.touches_row && (s3_q.ctrl.row_addr == next_op.row_addr);
-  assign chain = next_op.touches_row && hit1 && (s1_q.ctrl.kind == OP_WORD_WRITE) &&
-      (next_op.kind == OP_WORD_WRITE);
-  assign blocked = next_op.touches_row && (hit1 ? !chain : (hit2 || (hit3 && !s3_last)));
-  assign forward = next_op.touches_row && !hit1 && hit3 && s3_last;
-
-  // ISSUE
-  logic b_needed;
-  logic b_credit;
-  logic [B_COUNT_W-1:0] b_count;
-  logic [2:0] b_inflight;
-  logic issue_ok;
-  logic needs_bank;
-  logic issue;
-  logic [2:0] encode_count;
-
-  assign b_needed = (next_op.kind == OP_LANE_WRITE) && next_op.last;
-  assign b_inflight = 3'(s1_q.valid && (s1_q.ctrl.kind == OP_LANE_WRITE) && s1_q.ctrl.last) +
-      3'(s2_q.valid && (s2_q.ctrl.kind == OP_LANE_WRITE) && s2_q.ctrl.last) +
-      3'(s3_q.valid && (s3_q.ctrl.kind == OP_LANE_WRITE) && s3_q.ctrl.last) +
-      3'(s4_q.valid && s4_q.b_push);
-  assign b_credit = !b_needed || (32'(b_count) + 32'(b_inflight) < B_DEPTH);
-
-  // A logged operation starts only while the undo log is ready.
-  assign issue_ok = pick_valid && !stall && (misc_q.hold == '0) && !blocked && b_credit &&
-      (!next_op.logged || handoff_ready_i);
-  assign needs_bank = next_op.needs_read && !forward && !chain;
-  assign issue = issue_ok && (!needs_bank || read_grant_i);
-
-  assign read_req_o = issue_ok && needs_bank;
-  assign read_row_addr_o = next_op.row_addr;
-  assign read_scrub_o = (pick == PICK_W'(CAND_SCRUB)) && !next_op.overdue;
-  assign read_overdue_o = (pick == PICK_W'(CAND_SCRUB)) && next_op.overdue;
-
-  always_comb begin
-    cand_take_o = '0;
-    cand_take_o[pick] = issue;
-  end
-
-  always_comb begin
-    encode_count = '0;
-    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
-      encode_count = encode_count + 3'(next_op.encode[word]);
-    end
-  end
-
-  // STAGE 1, MACRO READ IN FLIGHT
-  logic held_q;
-  logic held_d;
-
-  assign s1_d = stall ? s1_q : '{
-          valid: issue,
-          forward: forward,
-          chain: chain,
-          tainted: 1'b0,
-          ctrl: next_op
-      };
-  assign held_d = stall;
-
-  // STAGE 1 AND 2 ROW BYTES
-  row_payload_t payload;
-
-  assign payload = '{
-          parity: cand_data_i[pick].parity,
-          check: cand_data_i[pick].check,
-          data: cand_data_i[pick].data
-      };
-
-  cv_sram_row_fetch u_fetch (
-      .clk          (clk),
-      .issue_i      (issue),
-      .payload_i    (payload),
-      .stall_i      (stall),
-      .held_i       (held_q),
-      .forward_i    (s1_q.forward),
-      .replay_i     (s1_q.ctrl.kind == OP_REPLAY),
-      .bank_i       (s1_q.ctrl.row_addr[SRAM_BANK_W-1:0]),
-      .bank_data_i  (bank_data_i),
-      .forward_row_i(s4_new),
-      .payload_o    (s2_data),
-      .row_o        (s2_raw),
-      .syndrome_o   (syndrome_d)
-  );
-
-  // STAGE 2
-  // A row forwarded from a stage-4 write that was dropped is not what the RAM holds, so the
-  // operation that took it is dropped too.
-  always_comb begin
-    s2_d = s2_q;
-    if (!stall) begin
-      s2_d = s1_q;
-      s2_d.tainted = s1_q.forward && s4_q.upset;
-    end
-  end
-
-  // STAGE 3, CORRECT, MERGE AND ENCODE
-  logic [ ROW_WORDS-1:0] single_error;
-  logic [ ROW_WORDS-1:0] double_error;
-  logic [ ROW_WORDS-1:0] whole;
-  logic [ ROW_WORDS-1:0] kept;
-  logic [ ROW_WORDS-1:0] fixes;
-  logic [ ROW_WORDS-1:0] new_bad;
-  logic [ ROW_WORDS-1:0] old_bad;
-  logic [WORD_SEL_W-1:0] current;
-
-  always_comb begin
-    current = '0;
-    for (int word = ROW_WORDS - 1; word >= 0; word--) begin
-      if (pending_q[word]) begin
-        current = WORD_SEL_W'(word);
-      end
-    end
-  end
-
-  assign s3_last = ((pending_q & (pending_q - 1'b1)) == '0);
-  assign s3_advance = !s3_q.valid || s3_last;
-
-  cv_sram_row_merge u_merge (
-      .clk           (clk),
-      .load_i        (!stall && s3_advance),
-      .chain_i       (s2_q.chain),
-      .payload_i     (s2_data),
-      .row_i         (s2_raw),
-      .kind_i        (s3_q.ctrl.kind),
-      .word_sel_i    (s3_q.ctrl.word_sel),
-      .half_sel_i    (s3_q.ctrl.half_sel),
-      .full_i        (s3_q.ctrl.full),
-      .encode_i      (s3_q.ctrl.encode),
-      .strobe_i      (strobes_q.s3),
-      .syndrome_i    (syndrome_q),
-      .pending_i     (pending_q),
-      .current_i     (current),
-      .encode_step_i (!stall && s3_q.valid && (pending_q != '0)),
-      .finish_i      (!stall && s3_q.valid && s3_last),
-      .single_error_o(single_error),
-      .double_error_o(double_error),
-      .whole_o       (whole),
-      .kept_o        (kept),
-      .fixes_o       (fixes),
-      .new_bad_o     (new_bad),
-      .old_bad_o     (old_bad),
-      .new_row_o     (s4_new),
-      .old_row_o     (s4_old),
-      .rdata_o       (s4_rdata)
-  );
-
-  // DATA CHECKS
-  // An operation that read the row is dropped when stage 3 finds an upset byte or codeword, or
-  // when its row came from a dropped write.
-  logic reads_row;
-  logic upset;
-
-  assign reads_row = s3_q.ctrl.touches_row && (s3_q.ctrl.kind != OP_REPLAY);
-  assign upset = reads_row && ((new_bad != '0) || (old_bad != '0) || s3_q.tainted);
-
-  // ROW RESULT
-  logic row_bad;
-  logic [ROW_WORDS-1:0] written;
-  logic row_write;
-  logic op_error;
-
-  assign row_bad = (double_error != '0);
-  assign written = s3_q.ctrl.full | (s3_q.ctrl.encode & ~kept);
-
-  // OLD ROW MARKS FOR THE LOG
-  // Each codeword of a row that holds an uncorrectable codeword is marked with its syndrome
-  // class, which the replay checks in place of the correction.
-  word_mark_e [ROW_WORDS-1:0] old_mark;
-
-  always_comb begin
-    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
-      if (double_error[word]) begin
-        old_mark[word] = syndrome_q[word][ECC_SYND_W-1] ? MARK_UE_ODD : MARK_UE_EVEN;
-      end else if (row_bad && single_error[word]) begin
-        old_mark[word] = MARK_SINGLE;
-      end else begin
-        old_mark[word] = MARK_NONE;
-      end
-    end
-  end
-
-  assign row_write = s3_q.ctrl.touches_row && ((written | fixes) != '0) && !upset;
-
-  always_comb begin
-    unique case (s3_q.ctrl.kind)
-      OP_LANE_WRITE: op_error = s3_q.ctrl.refused || (kept != '0) || upset;
-      OP_WORD_WRITE: op_error = s3_q.ctrl.refused || kept[s3_q.ctrl.word_sel] || upset;
-      OP_WORD_READ: op_error = s3_q.ctrl.refused || double_error[s3_q.ctrl.word_sel] || upset;
-      default: op_error = 1'b0;
-    endcase
-  end
-
-  // PIPELINE ADVANCE
-  // A chained word write enters stage 3 as the write ahead of it leaves, and takes that write's
-  // new row with its syndromes: zero for the codeword it re-encoded, its own for the others.
-  logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] chain_syndrome;
-
-  always_comb begin
-    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
-      chain_syndrome[word] = (s3_q.ctrl.encode[word] && !kept[word]) ? '0 : syndrome_q[word];
-    end
-  end
-
-  always_comb begin
-    s3_d = s3_q;
-    pending_d = pending_q;
-    if (!stall && s3_advance) begin
-      s3_d = s2_q;
-      s3_d.tainted = s2_q.tainted || (s2_q.chain && upset);
-      pending_d = s2_q.ctrl.encode;
-    end else if (!stall) begin
-      pending_d[current] = 1'b0;
-    end
-  end
-
-  // An operation that leaves the row alone takes zero syndromes, because its raw row is a RAM
-  // output without a read behind it.
-  always_comb begin
-    syndrome_next = syndrome_q;
-    if (!stall && s3_advance) begin
-      syndrome_next = '0;
-      if (s2_q.valid && s2_q.ctrl.touches_row) begin
-        syndrome_next = s2_q.chain ? chain_syndrome : syndrome_d;
-      end
-    end
-  end
-
-  // STAGE STROBES
-  // A flipped strobe would merge the wrong bytes under fresh check bits, so the strobes move
-  // with the stages in triplicated registers. Their vote runs beside the stage-3 correction.
-  always_comb begin
-    strobes_d = strobes_q;
-    if (issue) begin
-      strobes_d.s1 = cand_data_i[pick].strb;
-    end
-    if (!stall) begin
-      strobes_d.s2 = strobes_q.s1;
-    end
-    if (!stall && s3_advance) begin
-      strobes_d.s3 = strobes_q.s2;
-    end
-  end
-
-  cv_tmr_reg #(
-      .WIDTH($bits(strobes_t))
-  ) u_strobes (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (1'b1),
-      .d_i        (strobes_d),
-      .q_o        (strobes_q),
-      .corrected_o(corrected[3])
-  );
-
-  // Stage 4 loads only with an operation, because the row checks of an empty stage 3 read a RAM
-  // output without a read behind it.
-  always_comb begin
-    s4_d = s4_q;
-    if (!stall) begin
-      s4_d = '0;
-      if (s3_q.valid && s3_last) begin
-        s4_d = '{
-            valid: 1'b1,
-            kind: s3_q.ctrl.kind,
-            row_addr: s3_q.ctrl.row_addr,
-            write: row_write,
-            handoff: s3_q.ctrl.logged && row_write,
-            b_push: (s3_q.ctrl.kind == OP_LANE_WRITE) && s3_q.ctrl.last,
-            rsp: (s3_q.ctrl.kind == OP_WORD_WRITE) || (s3_q.ctrl.kind == OP_WORD_READ),
-            error: op_error,
-            upset: upset,
-            id: s3_q.ctrl.id,
-            tag: s3_q.ctrl.tag
-        };
-      end
-    end
-  end
-
-  // A flipped mark would log a clean codeword as marked, where it loses its SECDED protection, so
-  // the marks are triplicated.
-  cv_tmr_reg #(
-      .WIDTH($bits(word_mark_e) * ROW_WORDS)
-  ) u_marks (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (!stall && s3_q.valid && s3_last),
-      .d_i        (old_mark),
-      .q_o        (s4_mark_q),
-      .corrected_o(corrected[5])
-  );
-
-  // BURST ERROR AND ISSUE SPACING
-  always_comb begin
-    misc_d = misc_q;
-    if (issue) begin
-      misc_d.hold = (encode_count > 3'd1) ? HOLD_W'(encode_count - 3'd1) : '0;
-    end else if (!stall && (misc_q.hold != '0)) begin
-      misc_d.hold = misc_q.hold - 1'b1;
-    end
-    if (s4_done && (s4_q.kind == OP_LANE_WRITE)) begin
-      misc_d.burst_error = s4_q.b_push ? 1'b0 : (misc_q.burst_error || s4_q.error);
-    end
-  end
-
-  cv_tmr_reg #(
-      .WIDTH($bits(row_stage_t) * 3 + ROW_WORDS + ROW_WORDS * ECC_SYND_W + 1)
-  ) u_stages (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (1'b1),
-      .d_i        ({s1_d, s2_d, s3_d, pending_d, syndrome_next, held_d}),
-      .q_o        ({s1_q, s2_q, s3_q, pending_q, syndrome_q, held_q}),
-      .corrected_o(corrected[0])
-  );
-
-  cv_tmr_reg #(
-      .WIDTH($bits(done_t) + $bits(misc_t))
-  ) u_done (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (1'b1),
-      .d_i        ({s4_d, misc_d}),
-      .q_o        ({s4_q, misc_q}),
-      .corrected_o(corrected[1])
-  );
-
-  // STAGE 4, ROW WRITE AND HAND-OFF
-  assign write_o = s4_done && s4_q.write;
-  assign write_row_addr_o = s4_q.row_addr;
-  assign write_data_o = s4_new;
-
-  assign handoff_valid_o = s4_q.valid && s4_q.handoff;
-  assign handoff_row_addr_o = s4_q.row_addr;
-  assign handoff_row_o = s4_old;
-  assign handoff_mark_o = s4_mark_q;
-
-  assign rsp_valid_o = s4_done && s4_q.rsp;
-  assign rsp_rdata_o = s4_rdata;
-  assign rsp_error_o = s4_q.error;
-
-  assign rec_written_o = write_o && (s4_q.kind == OP_REC_WRITE);
-
-  // WRITE RESPONSES
-  b_entry_t b_push;
+  // WRITE RESPONSE LINKS
+  logic b_push;
+  b_entry_t b_push_data;
+  logic b_pop;
   b_entry_t b_head;
   logic b_empty;
-
-  assign b_push = '{
-          b: '{id: s4_q.id, resp: (misc_q.burst_error || s4_q.error) ? RESP_SLVERR : RESP_OKAY},
-          tag: s4_q.tag
-      };
-
+  logic [B_COUNT_W-1:0] b_count;
   logic unused_b_queue_full;
-  logic b_lost;
 
+  // CONTROL
+  cv_sram_row_control #(
+      .B_DEPTH(B_DEPTH)
+  ) u_control (
+      .clk               (clk),
+      .rst_ni            (rst_ni),
+      .enable_i          (enable_i),
+      .replay_empty_i    (replay_empty_i),
+      .replay_row_addr_i (replay_head_i.row_addr),
+      .replay_mark_i     (replay_head_i.mark),
+      .fix_valid_i       (fix_valid_i),
+      .fix_row_addr_i    (fix_row_addr_i),
+      .fix_word_i        (fix_word_i),
+      .word_empty_i      (word_empty_i),
+      .word_write_i      (word_head_i.write),
+      .word_addr_i       (word_head_i.addr),
+      .word_poisoned_i   (word_poisoned_i),
+      .rec_empty_i       (rec_empty_i),
+      .rec_addr_i        (rec_head_i.addr),
+      .lane_valid_i      (lane_valid_i),
+      .lane_ctrl_i       (lane_ctrl_i),
+      .lane_strb_i       (lane_data_i.strb),
+      .scrub_valid_i     (scrub_valid_i),
+      .scrub_row_addr_i  (scrub_row_addr_i),
+      .scrub_overdue_i   (scrub_overdue_i),
+      .cand_take_o       (cand_take_o),
+      .read_req_o        (read_req_o),
+      .read_row_addr_o   (read_row_addr_o),
+      .read_scrub_o      (read_scrub_o),
+      .read_overdue_o    (read_overdue_o),
+      .read_grant_i      (read_grant_i),
+      .write_o           (write_o),
+      .write_row_addr_o  (write_row_addr_o),
+      .issue_o           (issue),
+      .stall_o           (stall),
+      .held_o            (held),
+      .s1_forward_o      (s1_forward),
+      .s1_replay_o       (s1_replay),
+      .syndrome_i        (s2_syndrome),
+      .reported_i        (s2_reported),
+      .load_o            (s3_load),
+      .chain_o           (s3_chain),
+      .word_sel_o        (s3_word_sel),
+      .half_sel_o        (s3_half_sel),
+      .replay_o          (s3_replay),
+      .full_o            (s3_full),
+      .encode_o          (s3_encode),
+      .strobe_o          (s3_strobe),
+      .syndrome_o        (s3_syndrome),
+      .pending_o         (s3_pending),
+      .current_o         (s3_current),
+      .encode_step_o     (s3_encode_step),
+      .finish_o          (s3_finish),
+      .double_error_o    (s3_double_error),
+      .kept_o            (s3_kept),
+      .fixes_o           (s3_fixes),
+      .byte_bad_i        (s3_byte_bad),
+      .raw_parity_i      (s3_raw_parity),
+      .handoff_ready_i   (handoff_ready_i),
+      .handoff_valid_o   (handoff_valid_o),
+      .handoff_row_addr_o(handoff_row_addr_o),
+      .handoff_mark_o    (handoff_mark_o),
+      .b_push_o          (b_push),
+      .b_push_data_o     (b_push_data),
+      .b_count_i         (b_count),
+      .b_empty_i         (b_empty),
+      .b_lost_i          (b_lost_o),
+      .b_valid_o         (b_valid_o),
+      .b_ready_i         (b_ready_i),
+      .b_pop_o           (b_pop),
+      .replay_error_o    (replay_error_o),
+      .data_error_o      (data_error_o),
+      .data_rollback_o   (data_rollback_o),
+      .rsp_valid_o       (rsp_valid_o),
+      .rsp_error_o       (rsp_error_o),
+      .rec_written_o     (rec_written_o),
+      .access_valid_o    (access_valid_o),
+      .access_event_o    (access_event_o),
+      .patrol_valid_o    (patrol_valid_o),
+      .patrol_event_o    (patrol_event_o),
+      .idle_o            (idle_o),
+      .tmr_corrected_o   (tmr_corrected_o)
+  );
+
+  // STAGES 1 AND 2
+  cv_sram_row_fetch u_fetch (
+      .clk            (clk),
+      .replay_empty_i (replay_empty_i),
+      .replay_row_i   (replay_head_i.row),
+      .fix_valid_i    (fix_valid_i),
+      .fix_word_i     (fix_word_i),
+      .fix_syndrome_i (fix_syndrome_i),
+      .word_empty_i   (word_empty_i),
+      .word_wdata_i   (word_head_i.wdata),
+      .rec_empty_i    (rec_empty_i),
+      .rec_word_i     (rec_head_i.word),
+      .lane_valid_i   (lane_valid_i),
+      .lane_data_i    (lane_data_i),
+      .scrub_valid_i  (scrub_valid_i),
+      .scrub_overdue_i(scrub_overdue_i),
+      .issue_i        (issue),
+      .stall_i        (stall),
+      .held_i         (held),
+      .forward_i      (s1_forward),
+      .replay_i       (s1_replay),
+      .bank_row_i     (bank_row_i),
+      .forward_row_i  (s4_new),
+      .payload_o      (s2_data),
+      .row_o          (s2_raw),
+      .syndrome_o     (s2_syndrome),
+      .reported_o     (s2_reported)
+  );
+
+  // STAGE 3 AND STAGE 4 ROWS
+  cv_sram_row_merge u_merge (
+      .clk           (clk),
+      .load_i        (s3_load),
+      .chain_i       (s3_chain),
+      .payload_i     (s2_data),
+      .row_i         (s2_raw),
+      .word_sel_i    (s3_word_sel),
+      .half_sel_i    (s3_half_sel),
+      .replay_i      (s3_replay),
+      .full_i        (s3_full),
+      .encode_i      (s3_encode),
+      .strobe_i      (s3_strobe),
+      .syndrome_i    (s3_syndrome),
+      .pending_i     (s3_pending),
+      .current_i     (s3_current),
+      .encode_step_i (s3_encode_step),
+      .finish_i      (s3_finish),
+      .double_error_i(s3_double_error),
+      .kept_i        (s3_kept),
+      .fixes_i       (s3_fixes),
+      .byte_bad_o    (s3_byte_bad),
+      .raw_parity_o  (s3_raw_parity),
+      .new_row_o     (s4_new),
+      .old_row_o     (handoff_row_o),
+      .rdata_o       (rsp_rdata_o)
+  );
+
+  assign write_data_o = s4_new;
+
+  // WRITE RESPONSES
   cv_sram_queue #(
       .WIDTH    ($bits(b_entry_t)),
       .DEPTH    (B_DEPTH),
@@ -542,140 +272,19 @@ module cv_sram_row_pipe
   ) u_b_queue (
       .clk                (clk),
       .rst_ni             (rst_ni),
-      .push_i             (s4_done && s4_q.b_push),
-      .push_data_i        (b_push),
-      .pop_i              (b_valid_o && b_ready_i),
+      .push_i             (b_push),
+      .push_data_i        (b_push_data),
+      .pop_i              (b_pop),
       .head_o             (b_head),
       .empty_o            (b_empty),
       .full_o             (unused_b_queue_full),
       .count_o            (b_count),
-      .uncorrectable_o    (b_lost),
+      .uncorrectable_o    (b_lost_o),
       .uncorrectable_new_o(b_error_o),
-      .tmr_corrected_o    (corrected[2])
+      .tmr_corrected_o    (b_tmr_corrected_o)
   );
 
-  assign b_valid_o = !b_empty && !b_lost;
-  assign b_lost_o = b_lost;
   assign b_o = b_head.b;
   assign b_tag_o = b_head.tag;
-
-  // ACCESS EVENTS
-  logic [WORD_SEL_W-1:0] access_word;
-  logic access_active;
-
-  assign access_word = (s3_q.ctrl.kind == OP_WORD_READ) ? s3_q.ctrl.word_sel : current;
-  assign access_active = s3_q.valid && s3_q.ctrl.touches_row &&
-      ((s3_q.ctrl.kind == OP_WORD_READ) || ((pending_q != '0) && !whole[current] &&
-      ((s3_q.ctrl.kind == OP_LANE_WRITE) || (s3_q.ctrl.kind == OP_WORD_WRITE))));
-  assign access_valid_o = !stall && access_active &&
-      (single_error[access_word] || double_error[access_word]);
-  assign access_event_o = '{
-          kind: double_error[access_word] ? EVT_SRAM_UE : EVT_SRAM_CE,
-          lane: '0,
-          addr: AXI_ADDR_W'(codeword_offset(s3_q.ctrl.row_addr, access_word)),
-          syndrome: syndrome_q[access_word]
-      };
-
-  // PATROL EVENTS
-  logic [ROW_WORDS-1:0] patrol_errors;
-  logic [WORD_SEL_W-1:0] patrol_word;
-  logic patrol_multi;
-
-  assign patrol_errors = single_error | double_error;
-  assign patrol_multi  = ((patrol_errors & (patrol_errors - 1'b1)) != '0);
-
-  always_comb begin
-    patrol_word = '0;
-    for (int word = ROW_WORDS - 1; word >= 0; word--) begin
-      if (patrol_errors[word]) begin
-        patrol_word = WORD_SEL_W'(word);
-      end
-    end
-  end
-
-  assign patrol_valid_o = !stall && s3_q.valid && (s3_q.ctrl.kind == OP_SCRUB) &&
-      (patrol_errors != '0);
-  assign patrol_event_o = '{
-          kind:
-          patrol_multi
-          ?
-          EVT_MBU
-          : (
-          double_error[patrol_word] ? EVT_PATROL_UE : EVT_PATROL_CE
-          ),
-          lane: '0,
-          addr: AXI_ADDR_W'(codeword_offset(s3_q.ctrl.row_addr, patrol_word)),
-          syndrome: syndrome_q[patrol_word]
-      };
-
-  // REPLAY ROW CHECK
-  // The undo log sends an uncorrectable codeword only under a UE mark, after checking that its
-  // syndrome still has the marked class. A codeword out of its class here was upset on its way.
-  // Under mark 0 or 1 only an uncorrectable codeword counts, as a single flip is corrected later.
-  logic [ROW_WORDS-1:0] class_lost;
-  logic replay_bad;
-
-  always_comb begin
-    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
-      unique case (s3_q.ctrl.mark[word])
-        MARK_UE_ODD:
-        class_lost[word] = !(double_error[word] && syndrome_q[word][ECC_SYND_W-1]) &&
-            (syndrome_q[word] != '0);
-        MARK_UE_EVEN: class_lost[word] = !(double_error[word] && !syndrome_q[word][ECC_SYND_W-1]);
-        default: class_lost[word] = double_error[word];
-      endcase
-      // A flip after the stage-2 syndrome on a codeword that already has an error may make it
-      // uncorrectable or alias it to a false correction.
-      if (old_bad[word] && (syndrome_q[word] != '0)) begin
-        class_lost[word] = 1'b1;
-      end
-    end
-  end
-
-  cv_tmr_reg #(
-      .WIDTH(1)
-  ) u_replay_bad (
-      .clk(clk),
-      .rst_ni(rst_ni),
-      .en_i(1'b1),
-      .d_i(!stall && s3_q.valid && s3_last && (s3_q.ctrl.kind == OP_REPLAY) && (class_lost != '0)),
-      .q_o(replay_bad),
-      .corrected_o(corrected[4])
-  );
-
-  assign replay_error_o = replay_bad;
-
-  // DROPPED OPERATIONS
-  logic [1:0] dropped;
-
-  cv_tmr_reg #(
-      .WIDTH(2)
-  ) u_dropped (
-      .clk(clk),
-      .rst_ni(rst_ni),
-      .en_i(1'b1),
-      .d_i({
-        !stall && s3_q.valid && s3_last && upset && (s3_q.ctrl.kind == OP_LANE_WRITE),
-        !stall && s3_q.valid && s3_last && upset
-      }),
-      .q_o(dropped),
-      .corrected_o(corrected[6])
-  );
-
-  assign data_error_o = dropped[0];
-  assign data_rollback_o = dropped[1];
-
-  // IDLE
-  // Patrol rows do not count. They keep same-row order with replay rows, so a patrol write-back
-  // lands before a replay row of its row or carries the replayed contents.
-  logic [3:0] busy;
-
-  assign busy[0] = s1_q.valid && (s1_q.ctrl.kind != OP_SCRUB);
-  assign busy[1] = s2_q.valid && (s2_q.ctrl.kind != OP_SCRUB);
-  assign busy[2] = s3_q.valid && (s3_q.ctrl.kind != OP_SCRUB);
-  assign busy[3] = s4_q.valid && (s4_q.kind != OP_SCRUB);
-  assign idle_o = (busy == '0) && b_empty;
-
-  assign tmr_corrected_o = |corrected;
 
 endmodule
