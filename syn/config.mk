@@ -94,9 +94,9 @@ export SYNTH_KEEP_MODULES  = $(foreach part,$(UNIT_PARTS),$(word 2,$(subst :, ,$
 export VERILOG_TOP_PARAMS  = $(UNIT_PARAMETER)
 # Interface ports of a unit become flat ports named after the interface signal
 export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports
-# The row pipeline's parts carry whole rows on their ports, and the fetch part alone has 6,749
-# port bits, about twice the pin positions of M4 and M5 two tracks apart on the edge of its die.
-# Their pins go on M4 to M7, one track apart.
+# The row pipeline's fetch and merge parts carry whole rows on their ports. The fetch part has
+# 3,745 port bits, more than the 3,268 pin positions of M4 and M5 two tracks apart on the edge of
+# its die. Their pins go on M4 to M7, one track apart.
 ifneq ($(filter $(UNIT),$(PIN_DENSE_PARTS)),)
 export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7

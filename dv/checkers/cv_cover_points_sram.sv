@@ -31,13 +31,18 @@ module cv_cover_points_sram
     input logic    [ORDER_IDX_W-1:0] b_tag,
 
     // Row pipeline requesters
-    input logic     [CANDS-1:0] cand_valid,
-    input op_ctrl_t [CANDS-1:0] cand_ctrl,
-    input logic     [CANDS-1:0][ROW_STRB_W-1:0] cand_strb,
-    input logic     [CANDS-1:0] cand_take,
-    input logic                 scrub_overdue,
-    input logic                 fix_push,
-    input logic                 fix_pop,
+    input logic                       lane_valid,
+    input op_ctrl_t                   lane_ctrl,
+    input logic      [ROW_STRB_W-1:0] lane_strb,
+    input row_addr_t                  word_row,
+    input row_addr_t                  rec_row,
+    input row_addr_t                  replay_row,
+    input row_addr_t                  scrub_row,
+    input row_addr_t                  fix_row,
+    input logic      [     CANDS-1:0] cand_take,
+    input logic                       scrub_overdue,
+    input logic                       fix_push,
+    input logic                       fix_pop,
 
     // Bank ports
     input logic      row_req,
@@ -109,7 +114,7 @@ module cv_cover_points_sram
   assign fix_take = cand_take[CAND_FIX];
   assign write_take = cand_take[CAND_LANE] || cand_take[CAND_WORD] || cand_take[CAND_REC] ||
       cand_take[CAND_REPLAY];
-  assign lane_row = cand_ctrl[CAND_LANE].row_addr;
+  assign lane_row = lane_ctrl.row_addr;
 
   // Recent lane writes, scrubs and other row writes, newest first
   row_addr_t [HISTORY-1:0] lane_rows_q;
@@ -124,9 +129,9 @@ module cv_cover_points_sram
 
   always_comb begin
     write_row = lane_row;
-    if (cand_take[CAND_WORD]) write_row = cand_ctrl[CAND_WORD].row_addr;
-    if (cand_take[CAND_REC]) write_row = cand_ctrl[CAND_REC].row_addr;
-    if (cand_take[CAND_REPLAY]) write_row = cand_ctrl[CAND_REPLAY].row_addr;
+    if (cand_take[CAND_WORD]) write_row = word_row;
+    if (cand_take[CAND_REC]) write_row = rec_row;
+    if (cand_take[CAND_REPLAY]) write_row = replay_row;
   end
 
   // The oldest lane write of the written row that is still unwritten lands now.
@@ -163,7 +168,7 @@ module cv_cover_points_sram
       end else begin
         lane_written_q <= lane_written_q | lands;
       end
-      scrub_rows_q <= {scrub_rows_q[PIPE_WINDOW-2:0], cand_ctrl[CAND_SCRUB].row_addr};
+      scrub_rows_q <= {scrub_rows_q[PIPE_WINDOW-2:0], scrub_row};
       scrub_live_q <= {scrub_live_q[PIPE_WINDOW-2:0], scrub_take};
       write_rows_q <= {write_rows_q[PIPE_WINDOW-2:0], write_row};
       write_live_q <= {write_live_q[PIPE_WINDOW-2:0], write_take};
@@ -259,17 +264,17 @@ module cv_cover_points_sram
       patrol_row_q <= '0;
       patrol_seen_q <= '0;
     end else if (scrub_take) begin
-      patrol_row_q[bank_of(cand_ctrl[CAND_SCRUB].row_addr)] <=
-          row_of(cand_ctrl[CAND_SCRUB].row_addr);
-      patrol_seen_q[bank_of(cand_ctrl[CAND_SCRUB].row_addr)] <= 1'b1;
+      patrol_row_q[bank_of(scrub_row)] <=
+          row_of(scrub_row);
+      patrol_seen_q[bank_of(scrub_row)] <= 1'b1;
     end
   end
 
   always_comb begin
     for (int unsigned bank = 0; bank < SRAM_BANKS; bank++) begin
       patrol_wrap[bank] = scrub_take &&
-          bank_of(cand_ctrl[CAND_SCRUB].row_addr) == SRAM_BANK_W'(bank) &&
-          row_of(cand_ctrl[CAND_SCRUB].row_addr) == '0 && patrol_seen_q[bank] &&
+          bank_of(scrub_row) == SRAM_BANK_W'(bank) &&
+          row_of(scrub_row) == '0 && patrol_seen_q[bank] &&
           32'(patrol_row_q[bank]) == ROWS - 1;
     end
   end
@@ -280,7 +285,7 @@ module cv_cover_points_sram
     write_behind_patrol = 1'b0;
     for (int unsigned index = 0; index < PIPE_WINDOW; index++) begin
       if (scrub_take && write_live_q[index] &&
-          write_rows_q[index] == cand_ctrl[CAND_SCRUB].row_addr) begin
+          write_rows_q[index] == scrub_row) begin
         patrol_behind_write = 1'b1;
       end
       if (write_take && scrub_live_q[index] && scrub_rows_q[index] == write_row) begin
@@ -295,7 +300,7 @@ module cv_cover_points_sram
     patrol_behind_lane = 1'b0;
     for (int unsigned index = 0; index < HISTORY; index++) begin
       if (scrub_take && lane_live_q[index] && !lane_written_q[index] && !lands[index] &&
-          lane_rows_q[index] == cand_ctrl[CAND_SCRUB].row_addr &&
+          lane_rows_q[index] == scrub_row &&
           now_q - lane_stamps_q[index] <= 32'(PIPE_WINDOW)) begin
         patrol_behind_lane = 1'b1;
       end
@@ -314,7 +319,7 @@ module cv_cover_points_sram
   `CV_COVER_SRAM(cp_patrol_same_row_patrol_first, write_behind_patrol)
   `CV_COVER_SRAM(cp_patrol_overdue, (row_grant && row_scrub && row_overdue && read_req &&
       bank_of(read_addr) == bank_of(row_addr)) ||
-      (scrub_take && scrub_overdue && cand_valid[CAND_LANE]))
+      (scrub_take && scrub_overdue && lane_valid))
   `CV_COVER_SRAM(cp_idle_with_patrol, sram_idle && row_req && row_scrub)
 
   // SAME-ROW LANE WRITES
@@ -364,7 +369,7 @@ module cv_cover_points_sram
     writeback_dropped = 1'b0;
     if (fix_take && fix_count_q != '0) begin
       for (int unsigned index = 0; index < HISTORY; index++) begin
-        if (lane_live_q[index] && lane_rows_q[index] == cand_ctrl[CAND_FIX].row_addr &&
+        if (lane_live_q[index] && lane_rows_q[index] == fix_row &&
             lane_stamps_q[index] >= fix_stamps_q[0]) begin
           writeback_dropped = 1'b1;
         end
@@ -430,9 +435,9 @@ module cv_cover_points_sram
   logic same_burst;
   logic reenters;
 
-  assign same_burst = in_burst_q && cand_ctrl[CAND_LANE].tag == burst_tag_q;
+  assign same_burst = in_burst_q && lane_ctrl.tag == burst_tag_q;
   assign reenters = lane_take && same_burst && burst_left_q && lane_row == burst_row_q &&
-      cand_ctrl[CAND_LANE].logged;
+      lane_ctrl.logged;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
@@ -441,8 +446,8 @@ module cv_cover_points_sram
       burst_row_q <= '0;
       burst_left_q <= 1'b0;
     end else if (lane_take) begin
-      in_burst_q <= !cand_ctrl[CAND_LANE].last;
-      burst_tag_q <= cand_ctrl[CAND_LANE].tag;
+      in_burst_q <= !lane_ctrl.last;
+      burst_tag_q <= lane_ctrl.tag;
       if (!same_burst) begin
         burst_row_q <= lane_row;
         burst_left_q <= 1'b0;
@@ -453,7 +458,7 @@ module cv_cover_points_sram
   end
 
   `CV_COVER_SRAM(cp_wrap_reenters_row, reenters)
-  `CV_COVER_SRAM(cp_zero_strobe_row, lane_take && cand_strb[CAND_LANE] == '0 &&
+  `CV_COVER_SRAM(cp_zero_strobe_row, lane_take && lane_strb == '0 &&
       32'({lane_row, {BANK_SEL_LSB{1'b0}}}) < LANE_BYTES)
 
 endmodule
@@ -479,9 +484,14 @@ bind cv_sram_ctrl cv_cover_points_sram #(
     .b_valid          (lane.b_valid),
     .b_ready          (lane.b_ready),
     .b_tag            (lane.b_tag),
-    .cand_valid       (u_row_pipe.u_control.cand_valid),
-    .cand_ctrl        (u_row_pipe.u_control.cand_ctrl),
-    .cand_strb        (u_row_pipe.u_control.cand_strb),
+    .lane_valid       (lane_valid),
+    .lane_ctrl        (lane_ctrl),
+    .lane_strb        (lane_data.strb),
+    .word_row         (word_head.addr[SRAM_OFFSET_W-1:BANK_SEL_LSB]),
+    .rec_row          (rec_head.addr[SRAM_OFFSET_W-1:BANK_SEL_LSB]),
+    .replay_row       (replay_head.row_addr),
+    .scrub_row        (scrub_row_addr),
+    .fix_row          (fix_row_addr),
     .cand_take        (cand_take),
     .scrub_overdue    (scrub_overdue),
     .fix_push         (u_read_pipe.u_fix_queue.push_i),

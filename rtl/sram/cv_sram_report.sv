@@ -2,8 +2,8 @@
 module cv_sram_report
   import cv_pkg::*;
 #(
-    parameter  int unsigned QUEUES  = 10,
-    parameter  int unsigned UNITS   = 12,             // corrected flags gathered
+    parameter int unsigned QUEUES = 10,
+    parameter int unsigned UNITS = 11,  // corrected flags gathered
     localparam int unsigned QUEUE_W = $clog2(QUEUES)
 ) (
     input logic clk,

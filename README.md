@@ -333,10 +333,12 @@ from `pop_i` (2,021 ps) into its slots and checked head. Both inputs come late b
 request runs from the sequencer through the word arbiter and the SRAM controller's own logic in
 the same cycle, and the slot's share of that path before placement was small.
 
-The SRAM bank stands for all eight banks, which are one module with the same parameters. Its
-read data (`read_data_o`) has a boundary time of 218 ps, which is exactly the clock-to-output
-delay of the macro model at both corners, so the output buffer and the wire from the macro pins
-to the port (129 ps) miss setup at both corners.
+The SRAM bank of that run stood for all eight banks, which were one module with the same
+parameters. Its read data (`read_data_o`) has a boundary time of 218 ps, which is exactly the
+clock-to-output delay of the macro model at both corners, so the output buffer and the wire from
+the macro pins to the port (129 ps) miss setup at both corners. Each bank now decodes its own
+reads and writes and takes its number as a parameter (`BANK`), and no bank has been laid out
+since.
 
 The SRAM arbiter misses setup in the same way as the voter, from `row_req_i` to `row_grant_o`
 (65 ps between the boundary times), where its one gate takes 51 ps and the two port buffers
@@ -359,9 +361,10 @@ drive as zero (`sram.req_addr[16]` and `[2:0]`), whose outputs keep the default 
 those bits set to zero by case analysis (see Port budgets) it meets every figure, and its worst
 path runs from `sram.req_ready` to `sequencer.req_ready`.
 
-The two parts of the row pipeline, `u_sram_ctrl.u_row_pipe.u_fetch` and `u_merge`, were placed
-but stopped in the hold repair after clock tree synthesis (see Known issues, SRAM row pipeline
-parts), so they have no row here.
+The fetch and merge parts of the row pipeline, `u_sram_ctrl.u_row_pipe.u_fetch` and `u_merge`,
+were placed before the SRAM controller was cut at its register seams, but stopped in the hold
+repair after clock tree synthesis (see Known issues, SRAM controller parts), so they have no row
+here.
 
 ### Port budgets
 
@@ -489,13 +492,13 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 
 | item | reason |
 |---|---|
-| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) and the netlist checks of the requirements. Of 17 units and parts laid out, 6 meet every figure and 11 miss setup or hold, mostly on their port budgets and once on an RTL path (the router's AR table), 11 units and parts have not been laid out, and the new parts of the hold buffer and the row pipeline have no port budgets (see `make pnr`, port budgets and Layout results). The known issues below also hold two cases that could corrupt data or stall the lanes, both after two faults: two log upsets in one marked undo-log codeword (undo-log marks) and a rung-3 retirement while a lane left out by a rollback is still out (two lanes after a rollback) |
+| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) and the netlist checks of the requirements. Of 17 units and parts laid out, 6 meet every figure and 11 miss setup or hold, mostly on their port budgets and once on an RTL path (the router's AR table), 11 units and parts have not been laid out, and the new parts of the hold buffer and of the SRAM controller have no port budgets (see `make pnr`, port budgets and Layout results). The known issues below also hold two cases that could corrupt data or stall the lanes, both after two faults: two log upsets in one marked undo-log codeword (undo-log marks) and a rung-3 retirement while a lane left out by a rollback is still out (two lanes after a rollback) |
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
-| patrol and same-row tests at the top level | `sram_patrol_lane_race` finds the patrol's row and phase from probe upsets and takes the patrol to walk one row of the bank every interval, upward, which the specification does not state; the test fails if the probes show otherwise. No lane write lands between a patrol's bank read and its write-back of the same row, because the row pipeline takes a same-row operation only in the last stage-3 cycle of the one ahead, so the write-back drop rule itself is not reached at the top level for the patrol. A patrol taken within 3 cycles behind a whole-line or same-codeword write reads the bank after that write and writes nothing back, which the test checks. For the same reason two lane writes to one row enter the row pipeline 3 cycles apart at the closest, not on consecutive cycles, and `sram_same_row_pair` shows the second taken before the first has written its row. Both tests read the take cycles from the link between the SRAM controller's requesters and its row pipeline, an internal net that a restructured controller must keep. Their seeds 1107, 2107, 1108 and 2108 passed once after the change, on a counting build of the SRAM test area |
+| patrol and same-row tests at the top level | `sram_patrol_lane_race` finds the patrol's row and phase from probe upsets and takes the patrol to walk one row of the bank every interval, upward, which the specification does not state; the test fails if the probes show otherwise. No lane write lands between a patrol's bank read and its write-back of the same row, because the row pipeline takes a same-row operation only in the last stage-3 cycle of the one ahead, so the write-back drop rule itself is not reached at the top level for the patrol. A patrol taken within 3 cycles behind a whole-line or same-codeword write reads the bank after that write and writes nothing back, which the test checks. For the same reason two lane writes to one row enter the row pipeline 3 cycles apart at the closest, not on consecutive cycles, and `sram_same_row_pair` shows the second taken before the first has written its row. Both tests read the take cycles from the link between the SRAM controller's requesters and its row pipeline, an internal net that a restructured controller must keep. Since the SRAM controller was cut at its register seams they read the take vector and the patrol and lane row addresses on that link in `cv_sram_ctrl`, and all three seeds of each passed once on a build of the SRAM test area without counters |
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
 | CI run time | the half-hour aim is met on eight cores (1,205 s idle, 1,484 s for this design beside a full synthesis), but a two-core machine was not timed, so it is not known to fit the 120-minute limit. The CPU time of the run is about 174 minutes (169 minutes user), so two cores would need close to 90 minutes if the jobs shared them evenly, and the formal job alone runs 16 proofs side by side. To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
 | simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
-| `make pnr` | not every unit and part has been laid out with the current constraints. Not run for lack of time: `u_undo_log`, `u_resp_merge`, `u_event_log`, the three lane ingresses, `u_router.u_w_queue`, `u_sram_ctrl.u_read_pipe`, `u_egress`, `u_regfile`, `u_sequencer` and `u_sram_ctrl.u_write_merge`; the parts of the hold buffer and of the row pipeline, split after these runs, have no port budgets because `make budgets` has not been run again, and no part of the hold buffer has been laid out. Of the units that ran, most miss setup or hold on their ports because of the port budgets (see port budgets below), and the router's AR table also because of its checked issue valid. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
+| `make pnr` | not every unit and part has been laid out with the current constraints. Not run for lack of time: `u_undo_log`, `u_resp_merge`, `u_event_log`, the three lane ingresses, `u_router.u_w_queue`, `u_sram_ctrl.u_read_pipe`, `u_egress`, `u_regfile`, `u_sequencer` and `u_sram_ctrl.u_write_merge`; the parts of the hold buffer and of the SRAM controller, split or cut again after these runs, have no port budgets because `make budgets` has not been run again, and no part of the hold buffer has been laid out. Of the units that ran, most miss setup or hold on their ports because of the port budgets (see port budgets below), and the router's AR table also because of its checked issue valid. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
 | cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (134,598), the router (50,271) and the hold buffer (45,964) hold most of them, then the sequencer (33,117), the register file (32,031) and the three lane ingresses (about 16,200 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are those of this RTL; the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
 | gate-level simulation | `make gls` and `make gls_test` run the synthesis netlist before placement without delays, so they check no timing, and no netlist after layout has been simulated. `make gls` holds every input at zero, so it does not look for unknowns that only traffic would wake. `make gls_test` has run `irq_same_cycle` 61 and `traffic_s0` 11 only. Its bench holds only the traffic and interrupt areas and leaves out the bound checkers, the step-time check, the ladder model's strike feed and the lane-area image and checkpoint slot comparisons (see Gate-level simulation). `scripts/gls_cells.py` reads the typical-corner RVT Liberty files and stops at a flop with an asynchronous clear or preset or at a clock gate, which the netlist does not use today |
@@ -503,9 +506,9 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | coverage | `dv/cover_point_exclusions.txt` lists one cover point name of `doc/testplan.rst` that is not written (`cp_classify_upset_site`) and four written points that `make test` does not hit: the saturated counter, which no simulated run reaches, requests during a sequence or a rollback, and a lane grant in the first cycle after the flush step. `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage). The outbound R correction, the supervisor filter upset and two undo-log records in successive cycles were last counted on one-area benches with counters, not by `make coverage`, and the last depends on a gap taken from measured runs |
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
 | port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget; no fixed allowance is kept for the wire between units or for the input and output buffers that each layout adds at its ports, so a unit that passes a signal straight through gets only its share of the path's slack in proportion to its delay before placement, which the two buffers alone can exceed (the voter misses setup by 74.9 ps from `lane_req[0].arrive_aw` to `voted.aw_valid` and by 44.2 ps on the AW copies, and the SRAM arbiter by 32.5 ps from `row_req_i` to `row_grant_o`). The fix belongs in `make budgets`, which should count a fixed delay for the port buffers of every unit a path crosses, and it needs the whole netlist again; a flop output whose boundary time is close to the flop's own clock-to-output delay cannot meet it (`events.event_rec` of the voter and of the watchdog, 103 ps, `head_o` of the SRAM record and replay slots, 101 and 104 ps, and the read data of an SRAM bank, 218 ps, the macro's own access time); only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module, so a path straight through the AR queue gets less than nothing (it misses setup by 756.3 ps); the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered; ports without a boundary time count from the unit's clock pin and the others from that register, so a path between the two kinds is timed from two edges that differ by the clock tree latency; the always-zero bits of the word port address are set by case analysis from the RTL, not read from the whole netlist, so a change of the word port's alignment must update the SDC |
-| SRAM row pipeline parts | the row pipeline is laid out by its two parts, `u_fetch` and `u_merge` (19,566 and 18,561 cells synthesized alone), and `make pnr` of either stops in clock tree synthesis. Both carry whole rows on their ports, `u_fetch` 6,749 port bits (4,384 of them the eight bank rows) and `u_merge` 2,473. At the pin spacing of the other units `u_fetch` stopped at pin placement (3,268 positions on its die edge), so both parts place their pins on M4 to M7 one track apart (`PIN_DENSE_PARTS` in `syn/config.mk`), and then pin placement and global and detailed placement pass. In the hold repair after clock tree synthesis both reach the flow's buffer limit: `u_fetch` starts with 1,723 failing endpoints (worst -132 ps) and stops after 5,269 hold buffers, `u_merge` starts with 1,522 (worst -163 ps) and stops after 4,628. The failing registers load straight from the ports (the stage-1 bytes and stall copy, the stage-3 rows). Those paths start at the 55.5 ps minimum input delay of a port between units, and the budgets do not count the part's own clock tree latency. `u_merge` also misses setup by 882 ps before repair (830 ps after) on its stage-3 flags (`fixes_o`, `kept_o`), which pass from the syndrome input through the correction to the outputs in one cycle. Neither part has entries in `syn/port_budgets.tcl`, which was written before the split, so both ends of that path keep the default 55 % of the period. `make budgets` has not been run again. The row pipeline as one part had 10,124 port bits and the same registers loaded from its ports. Moving the bank select into the SRAM controller would take the bank rows off `u_fetch`, but it changes the row pipeline's ports |
+| SRAM controller parts | the layout runs of the row pipeline's parts below are of the RTL before the SRAM controller was cut at its register seams, and none of the SRAM controller's new or changed parts (`u_row_pipe.u_control`, `u_fetch`, `u_merge`, `u_b_queue`, `u_bank_mux`, `u_report` and the banks, which now decode their own reads and writes) has been laid out since. Then `u_fetch` and `u_merge` (19,566 and 18,561 cells synthesized alone) stopped in clock tree synthesis. `u_fetch` had 6,749 port bits (4,384 of them the eight bank rows) and `u_merge` 2,473. At the pin spacing of the other units `u_fetch` stopped at pin placement (3,268 positions on its die edge), so both parts place their pins on M4 to M7 one track apart (`PIN_DENSE_PARTS` in `syn/config.mk`), and then pin placement and global and detailed placement passed. In the hold repair after clock tree synthesis both reached the flow's buffer limit: `u_fetch` started with 1,723 failing endpoints (worst -132 ps) and stopped after 5,269 hold buffers, `u_merge` started with 1,522 (worst -163 ps) and stopped after 4,628. The failing registers load straight from the ports (the stage-1 bytes and stall copy, the stage-3 rows), which the cut does not change. Those paths start at the 55.5 ps minimum input delay of a port between units, and the budgets do not count the part's own clock tree latency. `u_merge` also missed setup by 882 ps before repair (830 ps after) on its stage-3 flags (`fixes_o`, `kept_o`), which passed from the syndrome input through the correction to the outputs in one cycle. Those flags are now decoded and registered in `u_control`, and `u_merge` has no path from an input straight to an output. `u_fetch` now takes one bank row and has 3,745 port bits, still above the 3,268 positions, so it keeps the dense pins. `u_merge` has 2,523 port bits and also keeps them, because the pin placement of its die at the normal spacing has not been run. The eight bank rows moved to `u_bank_mux`, a part of about BANKMUX_CELLS cells with 6,097 port bits, whose die must be sized by its pins rather than its cells, which `syn/config.mk` does not do yet. No part of the SRAM controller has entries in `syn/port_budgets.tcl` for its new ports, because `make budgets` has not been run again |
 | hold buffer parts | `make netlist` and `make budgets` have not been run since the hold buffer was split, so the whole-netlist cell tables show it before the split and `syn/port_budgets.tcl` has no boundary times for `cv_hold_entries`, `cv_hold_payload` and `cv_hold_ring`. Their ports keep the default 55 % budget, which no path through a part can meet, and every slot read is such a path (a ring pointer in, a slot field out) |
-| parents of split units | no layout holds the own logic of the router (601 cells), the SRAM controller (2,214) or the hold buffer (6,223 synthesized alone), and the parts are not assembled under their parents |
+| parents of split units | no layout holds the own logic of the router (601 cells) or the hold buffer (6,223 synthesized alone), and the parts are not assembled under their parents. The SRAM controller and its row pipeline hold only instances and wires, with SRAMCTRL_OWN cells left in the SRAM controller's own module in `make netlist UNIT=u_sram_ctrl` |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table's report to the SRAM controller has top-level tests only (the SRAM bench holds it low), and the lost-read tests always use the same script of eight 16-beat reads with distinct IDs, so no lost read has a younger read of its own ID or a device read behind it |
 | two lanes after a rollback | A lane that a rollback leaves out, because it did not answer a WRITE of the load step within 256 cycles, is not retired. The other two lanes therefore run on without `STATUS.DMR` until the left-out lane joins at the next checkpoint (`rollback_lane_lost` 250 to 2250). In the design their device writes are not held then, and a strike on them climbs the ladder as in TMR, but no test strikes them in that state. The interface specification defines DMR by a retired lane and does not say how the watchdog treats two voting lanes that are not a DMR pair. A rung-3 retirement in that state would leave one lane in the vote. The specification does not cover that case, the voter's assertion `dmr_mask_has_two_lanes` would fail, and no test drives it. The testbench tells the reference model of a left-out lane only when it misses a load WRITE. A lane that does not come back from the rollback's reset step is left out by the design in the same way, but no test drives that case |
