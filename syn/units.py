@@ -176,12 +176,15 @@ def unit_alone(unit, root, config):
     print("|---|---|---|---|---|")
     left = set(modules)
     too_large = []
-    for part in direct_parts(design, [design + "." + part for part in parts]):
+    below = [design + "." + part for part in parts]
+    split = layouts([], below)[1]
+    for part in direct_parts(design, below):
         module, found = members(part)
         left -= set(found)
         figures = sums([modules[name] for name in found])
         print(f"| {unit}.{part[len(design) + 1:]} | {module} | {figures[0]:,} | {figures[1]:,} | {figures[2]} |")
-        if figures[0] > LAYOUT_LIMIT:
+        # A split part is laid out by its own parts, which the tables below check
+        if figures[0] > LAYOUT_LIMIT and part not in split:
             too_large.append(f"{unit}.{part[len(design) + 1:]}")
     figures = sums([modules[name] for name in left])
     print(f"| (own logic of {unit}) | | {figures[0]:,} | {figures[1]:,} | {figures[2]} |")
@@ -192,8 +195,7 @@ def unit_alone(unit, root, config):
     if grand[0] + grand[2] != total:
         sys.exit(f"units: module sums give {grand[0] + grand[2]} cells, the hierarchy {total}")
     # Parts that are split again, by their own parts
-    below = [design + "." + part for part in parts]
-    too_large += split_tables(layouts([], below)[1], below, members, modules)
+    too_large += split_tables(split, below, members, modules)
     if too_large:
         print(f"above {LAYOUT_LIMIT:,} standard cells: {' '.join(too_large)}")
 

@@ -229,29 +229,48 @@ types that the parent passes, written out as numbers. From the same `make netlis
 | `u_sram_ctrl.u_row_pipe.u_merge` | `cv_sram_row_merge` | 22,361 | 2,356 | 0 |
 | (own logic of u_sram_ctrl.u_row_pipe) |  | 14,473 | 1,487 | 0 |
 
-The router splits well, with 601 cells left in its own logic. The row pipeline keeps its
-control, triplicated stage state, write responses and events, and its row bytes sit in two
-children, stages 1 and 2 in `cv_sram_row_fetch` and stage 3 with the rows of stage 4 in
-`cv_sram_row_merge` (Covellite-TMR microarchitecture, Protected memory). A unit or part
-synthesized alone, as `make pnr` does, comes out a little different.
-`make netlist UNIT=<instance>` runs that synthesis and prints its cells by part:
+The router splits well, with 601 cells left in its own logic. The SRAM rows of the table above
+are of the RTL before the SRAM controller was cut at its register seams (see SRAM controller
+seams below), when the row pipeline still kept its control, triplicated stage state, write
+responses and events in its own logic. A unit or part synthesized alone, as `make pnr` does,
+comes out a little different. `make netlist UNIT=<instance>` runs that synthesis and prints its
+cells by part, and by the parts of a part that is split again. For the SRAM controller of this
+RTL, `make netlist UNIT=u_sram_ctrl` gives:
 
-| `make netlist UNIT=...` | standard cells | flops | macros |
-|---|---|---|---|
-| `u_sram_ctrl.u_row_pipe` | 58,326 | 6,170 | 0 |
-| of which `u_fetch` | 19,566 | 2,320 | 0 |
-| of which `u_merge` | 21,935 | 2,356 | 0 |
-| of which its own logic | 16,825 | 1,494 | 0 |
-| `u_sram_ctrl.u_row_pipe.u_fetch` | 19,566 | 2,320 | 0 |
-| `u_sram_ctrl.u_row_pipe.u_merge` | 18,561 | 2,356 | 0 |
+| part | module | standard cells | flops | macros |
+|---|---|---|---|---|
+| `u_sram_ctrl.u_fill` | `cv_sram_fill` | 140 | 27 | 0 |
+| `u_sram_ctrl.u_read_pipe` | `cv_sram_read_pipe` | 15,202 | 2,618 | 0 |
+| `u_sram_ctrl.u_write_merge` | `cv_sram_write_merge` | 33,701 | 6,329 | 0 |
+| `u_sram_ctrl.u_word_slot` | `cv_sram_queue` | 2,813 | 366 | 0 |
+| `u_sram_ctrl.u_rec_slot` | `cv_sram_queue` | 890 | 206 | 0 |
+| `u_sram_ctrl.u_replay_slot` | `cv_sram_queue` | 2,309 | 623 | 0 |
+| `u_sram_ctrl.u_scrubber` | `cv_scrubber` | 1,744 | 264 | 0 |
+| `u_sram_ctrl.u_row_pipe` (split, below) | `cv_sram_row_pipe` | 43,510 | 6,182 | 0 |
+| `u_sram_ctrl.u_arb` | `cv_sram_arb` | 38 | 3 | 0 |
+| `u_sram_ctrl.u_bank_mux` | `cv_sram_bank_mux` | 18,748 | 18 | 0 |
+| `u_sram_ctrl.u_report` | `cv_sram_report` | 441 | 167 | 0 |
+| `u_sram_ctrl.g_bank[0].u_bank` to `g_bank[7].u_bank` | `cv_sram_bank` | 1,215 to 1,217 each | 0 | 3 each |
+| (own logic of u_sram_ctrl) |  | 1 | 0 | 0 |
+| total | `cv_sram_ctrl` | 129,262 | 16,803 | 24 |
+| `u_sram_ctrl.u_row_pipe.u_control` | `cv_sram_row_control` | 8,095 | 1,335 | 0 |
+| `u_sram_ctrl.u_row_pipe.u_fetch` | `cv_sram_row_fetch` | 12,187 | 2,320 | 0 |
+| `u_sram_ctrl.u_row_pipe.u_merge` | `cv_sram_row_merge` | 22,142 | 2,356 | 0 |
+| `u_sram_ctrl.u_row_pipe.u_b_queue` | `cv_sram_queue` | 1,086 | 171 | 0 |
+| (own logic of u_sram_ctrl.u_row_pipe) |  | 0 | 0 | 0 |
 
-Before the split, the same synthesis of the row pipeline alone gave 62,920 cells, 49,945 of them
-and 4,676 plain flops in the row pipeline's module itself, outside its triplicated registers,
-write-response queue and correction modules. It was run by hand through the flow with
-`UNIT=u_sram_ctrl.u_row_pipe`, because the `UNIT` option of `make netlist` came with the split.
-In `make netlist` of the tree just before the split the row pipeline had 55,816 cells, 51,006 of
-them in its own module, so the split costs about 600 cells there. Outside the row pipeline that
-run gave the same figures as above, apart from 4 cells in `u_word_arb`.
+The one cell left in the SRAM controller's own module is a tie cell for the address bits above
+the SRAM size, which the slot pushes set to zero. The 8-to-1 selects of the two bank rows moved
+from the fetch part and the read pipeline into `u_bank_mux`, which is why the fetch part (12,187
+cells) and the read pipeline (15,202) are smaller than before and the bank select is large.
+Every part is under 30,000 cells except the write merge (33,701), which this cut did not touch.
+
+Before the split of the row pipeline, the same synthesis of the row pipeline alone gave 62,920
+cells, 49,945 of them and 4,676 plain flops in the row pipeline's module itself, outside its
+triplicated registers, write-response queue and correction modules. It was run by hand through
+the flow with `UNIT=u_sram_ctrl.u_row_pipe`, because the `UNIT` option of `make netlist` came
+with the split. With the fetch and merge parts split off it gave 58,326 cells (fetch 19,566,
+merge 21,935, own logic 16,825).
 
 The hold buffer was split into its beat store, its held-write slots with the B search, the AW
 payload of those slots and its ring pointers after the `make netlist` run above, so its figures
@@ -268,9 +287,46 @@ The hold buffer synthesized alone with the same flow call as `make netlist UNIT=
 | (own logic of u_hold_buffer) |  | 6,223 | 537 | 0 |
 | total |  | 45,177 | 5,337 | 1 |
 
-Every part and the own logic of the hold buffer and of the row pipeline are now under 30,000
-cells. The same synthesis of the hold buffer before the split gave 47,930 cells, 44,040 of them
-in its own logic. No layout holds the parents' own logic (see Known issues).
+Every part and the own logic of the hold buffer are now under 30,000 cells. The same synthesis
+of the hold buffer before the split gave 47,930 cells, 44,040 of them in its own logic. No layout
+holds the own logic of the router or the hold buffer (see Known issues).
+
+### SRAM controller seams
+
+The SRAM controller and its row pipeline hold only instances and wires, and their parts meet at
+register seams (Covellite-TMR microarchitecture, Protected memory). The stage-3 flags of the row
+pipeline (`kept`, `fixes` and the corrected and uncorrectable flags) are decoded in
+`cv_sram_row_control` from its own registered syndromes and strobes, and `cv_sram_row_merge`
+takes them as inputs. The merge part gives the byte and codeword parity of its own stage
+registers for the data checks, so no path runs from the control part through the correction and
+back in one cycle.
+
+The paths below still run from an input of an SRAM part straight to one of its outputs.
+`scripts/thru_paths.py` lists them from the RTL of every part of `PARTS` under `u_sram_ctrl`,
+each elaborated alone by yosys, with the cone search stopped at flops and RAMs. The fetch and
+merge parts, the slots, the B queue, the banks and the power-on fill have none.
+
+| part | from | to | reason |
+|---|---|---|---|
+| `u_arb` | `row_req_i`, `read_req_i`, their banks, `row_scrub_i`, `row_overdue_i`, `write_i`, `write_bank_i` | `row_grant_o`, `read_grant_o` | bank request and grant, granted in the cycle of the request |
+| `u_row_pipe.u_control` | requester valids and heads (`*_empty_i`, `*_valid_i`, word, record, replay, correction, lane and patrol fields), `enable_i`, `b_count_i` | `read_req_o`, `read_row_addr_o`, `read_scrub_o`, `read_overdue_o`, `cand_take_o`, `issue_o` | requester select: the bank request goes out and the take goes back to the requester in the cycle the request is valid |
+| `u_row_pipe.u_control` | `read_grant_i` | `cand_take_o`, `issue_o` | the grant is the ready of the bank read |
+| `u_row_pipe.u_control` | `handoff_ready_i` | `stall_o`, `issue_o`, `cand_take_o`, `read_req_o`, `load_o`, `encode_step_o`, `finish_o`, `write_o`, `rsp_valid_o`, `rec_written_o`, `b_push_o`, `access_valid_o`, `patrol_valid_o` | the undo-log hand-off ready holds every stage in the cycle it is low |
+| `u_row_pipe.u_control` | `b_empty_i`, `b_lost_i`, `b_ready_i` | `b_valid_o`, `b_pop_o`, `idle_o` | B valid and ready at the head of the B queue |
+| `u_bank_mux` | `bank_data_i` | `row_data_o`, `read_data_o` | the macro output is defined only in the cycle after the read, so the row is selected in that cycle by a registered bank |
+| `u_bank_mux` | `write_i`, `write_row_addr_i`, `inject_*` | `write_flip_o`, `inject_fired_o` | an armed injection flips bits of the row write in its own cycle |
+| `u_report` | `word_valid_i`, `rec_valid_i`, `replay_valid_i`, `*_full_i`, `merge_idle_i`, `enable_i` | `*_ready_o`, `*_push_o` | ready and push of the word, record and replay ports |
+| `u_report` | `read_event_valid_i`, `access_valid_i` | `read_event_take_o` | ready of the read pipeline's event queue |
+| `u_report` | the idle flags of the slots and pipelines | `sram_idle_o` | idle report to the sequencer |
+| `u_report` | `w_refused_i`, `row_rollback_i` | `sram_rollback_o` | one-cycle rollback request |
+| `u_report` | `unit_corrected_i` | `tmr_corrected_o` | the corrected flags of the parts, gathered for the register file |
+| `u_read_pipe`, `u_write_merge` | `enable_i` | `ar_ready_o`, `read_req_o`, `aw_ready_o`, `w_ready_o` | the ports open at the end of the power-on fill |
+| `u_scrubber` | `enable_i`, `interval_i` | `req_valid_o`, `due_o` | patrol due time against `SCRUB_INTERVAL` |
+
+A single-cycle path still leaves a part and comes back into it only through the bank arbiter.
+The row pipeline's request leaves `u_control` and its grant returns there as the take of the
+requester, and the read pipeline's request and grant do the same through `u_read_pipe`. The row
+write of stage 4 (`write_o`) also reaches the grants, because it owns its bank for the cycle.
 
 ### Layout results
 
@@ -506,9 +562,9 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | coverage | `dv/cover_point_exclusions.txt` lists one cover point name of `doc/testplan.rst` that is not written (`cp_classify_upset_site`) and four written points that `make test` does not hit: the saturated counter, which no simulated run reaches, requests during a sequence or a rollback, and a lane grant in the first cycle after the flush step. `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage). The outbound R correction, the supervisor filter upset and two undo-log records in successive cycles were last counted on one-area benches with counters, not by `make coverage`, and the last depends on a gap taken from measured runs |
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
 | port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget; no fixed allowance is kept for the wire between units or for the input and output buffers that each layout adds at its ports, so a unit that passes a signal straight through gets only its share of the path's slack in proportion to its delay before placement, which the two buffers alone can exceed (the voter misses setup by 74.9 ps from `lane_req[0].arrive_aw` to `voted.aw_valid` and by 44.2 ps on the AW copies, and the SRAM arbiter by 32.5 ps from `row_req_i` to `row_grant_o`). The fix belongs in `make budgets`, which should count a fixed delay for the port buffers of every unit a path crosses, and it needs the whole netlist again; a flop output whose boundary time is close to the flop's own clock-to-output delay cannot meet it (`events.event_rec` of the voter and of the watchdog, 103 ps, `head_o` of the SRAM record and replay slots, 101 and 104 ps, and the read data of an SRAM bank, 218 ps, the macro's own access time); only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module, so a path straight through the AR queue gets less than nothing (it misses setup by 756.3 ps); the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered; ports without a boundary time count from the unit's clock pin and the others from that register, so a path between the two kinds is timed from two edges that differ by the clock tree latency; the always-zero bits of the word port address are set by case analysis from the RTL, not read from the whole netlist, so a change of the word port's alignment must update the SDC |
-| SRAM controller parts | the layout runs of the row pipeline's parts below are of the RTL before the SRAM controller was cut at its register seams, and none of the SRAM controller's new or changed parts (`u_row_pipe.u_control`, `u_fetch`, `u_merge`, `u_b_queue`, `u_bank_mux`, `u_report` and the banks, which now decode their own reads and writes) has been laid out since. Then `u_fetch` and `u_merge` (19,566 and 18,561 cells synthesized alone) stopped in clock tree synthesis. `u_fetch` had 6,749 port bits (4,384 of them the eight bank rows) and `u_merge` 2,473. At the pin spacing of the other units `u_fetch` stopped at pin placement (3,268 positions on its die edge), so both parts place their pins on M4 to M7 one track apart (`PIN_DENSE_PARTS` in `syn/config.mk`), and then pin placement and global and detailed placement passed. In the hold repair after clock tree synthesis both reached the flow's buffer limit: `u_fetch` started with 1,723 failing endpoints (worst -132 ps) and stopped after 5,269 hold buffers, `u_merge` started with 1,522 (worst -163 ps) and stopped after 4,628. The failing registers load straight from the ports (the stage-1 bytes and stall copy, the stage-3 rows), which the cut does not change. Those paths start at the 55.5 ps minimum input delay of a port between units, and the budgets do not count the part's own clock tree latency. `u_merge` also missed setup by 882 ps before repair (830 ps after) on its stage-3 flags (`fixes_o`, `kept_o`), which passed from the syndrome input through the correction to the outputs in one cycle. Those flags are now decoded and registered in `u_control`, and `u_merge` has no path from an input straight to an output. `u_fetch` now takes one bank row and has 3,745 port bits, still above the 3,268 positions, so it keeps the dense pins. `u_merge` has 2,523 port bits and also keeps them, because the pin placement of its die at the normal spacing has not been run. The eight bank rows moved to `u_bank_mux`, a part of about BANKMUX_CELLS cells with 6,097 port bits, whose die must be sized by its pins rather than its cells, which `syn/config.mk` does not do yet. No part of the SRAM controller has entries in `syn/port_budgets.tcl` for its new ports, because `make budgets` has not been run again |
+| SRAM controller parts | the layout runs of the row pipeline's parts below are of the RTL before the SRAM controller was cut at its register seams, and none of the SRAM controller's new or changed parts (`u_row_pipe.u_control`, `u_fetch`, `u_merge`, `u_b_queue`, `u_bank_mux`, `u_report` and the banks, which now decode their own reads and writes) has been laid out since. Then `u_fetch` and `u_merge` (19,566 and 18,561 cells synthesized alone) stopped in clock tree synthesis. `u_fetch` had 6,749 port bits (4,384 of them the eight bank rows) and `u_merge` 2,473. At the pin spacing of the other units `u_fetch` stopped at pin placement (3,268 positions on its die edge), so both parts place their pins on M4 to M7 one track apart (`PIN_DENSE_PARTS` in `syn/config.mk`), and then pin placement and global and detailed placement passed. In the hold repair after clock tree synthesis both reached the flow's buffer limit: `u_fetch` started with 1,723 failing endpoints (worst -132 ps) and stopped after 5,269 hold buffers, `u_merge` started with 1,522 (worst -163 ps) and stopped after 4,628. The failing registers load straight from the ports (the stage-1 bytes and stall copy, the stage-3 rows), which the cut does not change. Those paths start at the 55.5 ps minimum input delay of a port between units, and the budgets do not count the part's own clock tree latency. `u_merge` also missed setup by 882 ps before repair (830 ps after) on its stage-3 flags (`fixes_o`, `kept_o`), which passed from the syndrome input through the correction to the outputs in one cycle. Those flags are now decoded and registered in `u_control`, and `u_merge` has no path from an input straight to an output. `u_fetch` now takes one bank row and has 3,745 port bits, still above the 3,268 positions, so it keeps the dense pins. `u_merge` has 2,523 port bits and also keeps them, because the pin placement of its die at the normal spacing has not been run. The eight bank rows moved to `u_bank_mux`, a part of 18,748 cells with 6,097 port bits, whose die must be sized by its pins rather than its cells, which `syn/config.mk` does not do yet. No part of the SRAM controller has entries in `syn/port_budgets.tcl` for its new ports, because `make budgets` has not been run again |
 | hold buffer parts | `make netlist` and `make budgets` have not been run since the hold buffer was split, so the whole-netlist cell tables show it before the split and `syn/port_budgets.tcl` has no boundary times for `cv_hold_entries`, `cv_hold_payload` and `cv_hold_ring`. Their ports keep the default 55 % budget, which no path through a part can meet, and every slot read is such a path (a ring pointer in, a slot field out) |
-| parents of split units | no layout holds the own logic of the router (601 cells) or the hold buffer (6,223 synthesized alone), and the parts are not assembled under their parents. The SRAM controller and its row pipeline hold only instances and wires, with SRAMCTRL_OWN cells left in the SRAM controller's own module in `make netlist UNIT=u_sram_ctrl` |
+| parents of split units | no layout holds the own logic of the router (601 cells) or the hold buffer (6,223 synthesized alone), and the parts are not assembled under their parents. The SRAM controller and its row pipeline hold only instances and wires, with one tie cell left in the SRAM controller's own module in `make netlist UNIT=u_sram_ctrl` |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table's report to the SRAM controller has top-level tests only (the SRAM bench holds it low), and the lost-read tests always use the same script of eight 16-beat reads with distinct IDs, so no lost read has a younger read of its own ID or a device read behind it |
 | two lanes after a rollback | A lane that a rollback leaves out, because it did not answer a WRITE of the load step within 256 cycles, is not retired. The other two lanes therefore run on without `STATUS.DMR` until the left-out lane joins at the next checkpoint (`rollback_lane_lost` 250 to 2250). In the design their device writes are not held then, and a strike on them climbs the ladder as in TMR, but no test strikes them in that state. The interface specification defines DMR by a retired lane and does not say how the watchdog treats two voting lanes that are not a DMR pair. A rung-3 retirement in that state would leave one lane in the vote. The specification does not cover that case, the voter's assertion `dmr_mask_has_two_lanes` would fail, and no test drives it. The testbench tells the reference model of a left-out lane only when it misses a load WRITE. A lane that does not come back from the rollback's reset step is left out by the design in the same way, but no test drives that case |
