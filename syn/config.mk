@@ -59,17 +59,21 @@ PARTS                      = u_router.u_ctrl:cv_router_ctrl:SRAM_BYTES=$(SRAM_BY
                              u_sram_ctrl.u_replay_slot:cv_sram_queue:WIDTH=570:DEPTH=1:CHECKED_W=22 \
                              u_sram_ctrl.u_scrubber:cv_scrubber:ROWS=$(SRAM_ROWS) \
                              u_sram_ctrl.u_row_pipe:cv_sram_row_pipe \
+                             u_sram_ctrl.u_row_pipe.u_control:cv_sram_row_control:B_DEPTH=8 \
                              u_sram_ctrl.u_row_pipe.u_fetch:cv_sram_row_fetch \
                              u_sram_ctrl.u_row_pipe.u_merge:cv_sram_row_merge \
+                             u_sram_ctrl.u_row_pipe.u_b_queue:cv_sram_queue:WIDTH=10:DEPTH=8:CHECKED_W=10 \
                              u_sram_ctrl.u_arb:cv_sram_arb \
-                             u_sram_ctrl.g_bank[0].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
-                             u_sram_ctrl.g_bank[1].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
-                             u_sram_ctrl.g_bank[2].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
-                             u_sram_ctrl.g_bank[3].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
-                             u_sram_ctrl.g_bank[4].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
-                             u_sram_ctrl.g_bank[5].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
-                             u_sram_ctrl.g_bank[6].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS) \
-                             u_sram_ctrl.g_bank[7].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS)
+                             u_sram_ctrl.u_bank_mux:cv_sram_bank_mux \
+                             u_sram_ctrl.u_report:cv_sram_report:QUEUES=10:UNITS=11 \
+                             u_sram_ctrl.g_bank[0].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS):BANK=0 \
+                             u_sram_ctrl.g_bank[1].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS):BANK=1 \
+                             u_sram_ctrl.g_bank[2].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS):BANK=2 \
+                             u_sram_ctrl.g_bank[3].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS):BANK=3 \
+                             u_sram_ctrl.g_bank[4].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS):BANK=4 \
+                             u_sram_ctrl.g_bank[5].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS):BANK=5 \
+                             u_sram_ctrl.g_bank[6].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS):BANK=6 \
+                             u_sram_ctrl.g_bank[7].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS):BANK=7
 
 PIN_DENSE_PARTS            = u_sram_ctrl.u_row_pipe.u_fetch u_sram_ctrl.u_row_pipe.u_merge
 
@@ -91,9 +95,9 @@ export SYNTH_KEEP_MODULES  = $(foreach part,$(UNIT_PARTS),$(word 2,$(subst :, ,$
 export VERILOG_TOP_PARAMS  = $(UNIT_PARAMETER)
 # Interface ports of a unit become flat ports named after the interface signal
 export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports
-# The row pipeline's parts carry whole rows on their ports, and the fetch part alone has 6,749
-# port bits, about twice the pin positions of M4 and M5 two tracks apart on the edge of its die.
-# Their pins go on M4 to M7, one track apart.
+# The row pipeline's fetch and merge parts carry whole rows on their ports. The fetch part has
+# 3,745 port bits, more than the 3,268 pin positions of M4 and M5 two tracks apart on the edge of
+# its die. Their pins go on M4 to M7, one track apart.
 ifneq ($(filter $(UNIT),$(PIN_DENSE_PARTS)),)
 export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
