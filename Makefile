@@ -64,7 +64,8 @@ VOTER_TB_SRC := dv/checkers/cv_lane_ingress_sva.sv dv/checkers/cv_voter_sva.sv \
                 dv/checkers/cv_voter_channel_sva.sv dv/checkers/cv_voter_hold_sva.sv dv/unit/cv_voter_tb.sv
 QUEUE_TB_SRC := dv/checkers/cv_router_queue_sva.sv dv/unit/cv_router_queue_tb.sv
 UNDO_TB_SRC  := dv/checkers/cv_undo_log_sva.sv dv/unit/cv_undo_log_tb.sv
-HOLD_TB_SRC  := dv/checkers/cv_hold_buffer_sva.sv dv/checkers/cv_hold_release_sva.sv \
+HOLD_TB_SRC  := dv/checkers/cv_hold_buffer_sva.sv dv/checkers/cv_hold_parts_sva.sv \
+                dv/checkers/cv_hold_release_sva.sv \
                 dv/checkers/cv_cover_points_hold.sv \
                 dv/checkers/cv_egress_release_sva.sv \
                 dv/checkers/cv_egress_sva.sv dv/checkers/cv_egress_stage_sva.sv dv/unit/cv_hold_buffer_tb.sv

@@ -8,6 +8,7 @@ dv/checkers/cv_voter_sva.sv
 dv/checkers/cv_router_sva.sv
 dv/checkers/cv_router_queue_sva.sv
 dv/checkers/cv_hold_buffer_sva.sv
+dv/checkers/cv_hold_parts_sva.sv
 dv/checkers/cv_egress_sva.sv
 dv/checkers/cv_egress_release_sva.sv
 dv/checkers/cv_hold_answered_sva.sv

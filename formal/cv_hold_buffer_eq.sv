@@ -94,8 +94,8 @@ module cv_hold_buffer_eq
   // posted OKAY has gone.
   always_comb begin
     if (discard) begin
-      assume (u_hold.ring_q.placed == u_hold.ring_q.tail);
-      assume (u_hold.ring_q.posted == u_hold.ring_q.tail);
+      assume (u_hold.u_control.ring_q.placed == u_hold.u_control.ring_q.tail);
+      assume (u_hold.u_control.ring_q.posted == u_hold.u_control.ring_q.tail);
     end
   end
 
@@ -112,27 +112,27 @@ module cv_hold_buffer_eq
   always_comb begin
     held_steered = '0;
     for (int unsigned slot = 0; slot < STEER_DEPTH; slot++) begin
-      if (slot < 32'(u_hold.live_q.count)) begin
-        held_steered += PTR_W'(u_hold.live_q.held[u_hold.live_q.read_ptr + STEER_PTR_W'(slot)]);
+      if (slot < 32'(u_hold.u_control.live_q.count)) begin
+        held_steered += PTR_W'(u_hold.u_control.live_q.held[u_hold.u_control.live_q.read_ptr + STEER_PTR_W'(slot)]);
       end
     end
   end
 
   always_comb begin
     if (!first_cycle) begin
-      if (u_hold.w_place) begin
-        a_place_before_tail : assert (u_hold.ring_q.placed != u_hold.ring_q.tail);
+      if (u_hold.u_control.w_place) begin
+        a_place_before_tail : assert (u_hold.u_control.ring_q.placed != u_hold.u_control.ring_q.tail);
       end
-      a_steer_count : assert (32'(u_hold.live_q.count) <= STEER_DEPTH);
-      a_steer_ptrs : assert (u_hold.live_q.write_ptr
-          == u_hold.live_q.read_ptr + STEER_PTR_W'(u_hold.live_q.count));
-      a_steer_held : assert (held_steered == u_hold.ring_q.tail - u_hold.ring_q.placed);
-      a_issued_committed : assert (u_hold.issued_age <= u_hold.commit_age);
-      a_issued_placed : assert (u_hold.issued_age <= u_hold.placed_age);
-      a_posted_placed : assert (u_hold.u_ring.posted_age <= u_hold.placed_age);
-      a_committed_tail : assert (u_hold.commit_age <= u_hold.tail_age);
-      a_placed_tail : assert (u_hold.placed_age <= u_hold.tail_age);
-      a_tail_size : assert (32'(u_hold.tail_age) <= HOLD_WRITES);
+      a_steer_count : assert (32'(u_hold.u_control.live_q.count) <= STEER_DEPTH);
+      a_steer_ptrs : assert (u_hold.u_control.live_q.write_ptr
+          == u_hold.u_control.live_q.read_ptr + STEER_PTR_W'(u_hold.u_control.live_q.count));
+      a_steer_held : assert (held_steered == u_hold.u_control.ring_q.tail - u_hold.u_control.ring_q.placed);
+      a_issued_committed : assert (u_hold.u_control.issued_age <= u_hold.u_control.commit_age);
+      a_issued_placed : assert (u_hold.u_control.issued_age <= u_hold.u_control.placed_age);
+      a_posted_placed : assert (u_hold.u_control.u_ring.posted_age <= u_hold.u_control.placed_age);
+      a_committed_tail : assert (u_hold.u_control.commit_age <= u_hold.u_control.tail_age);
+      a_placed_tail : assert (u_hold.u_control.placed_age <= u_hold.u_control.tail_age);
+      a_tail_size : assert (32'(u_hold.u_control.tail_age) <= HOLD_WRITES);
     end
   end
 

@@ -98,7 +98,7 @@ module cv_hold_buffer_fv
   // posted OKAY has gone.
   always_comb begin
     if (discard) begin
-      assume (u_hold.ring_q.placed == u_hold.ring_q.tail && u_hold.ring_q.posted == u_hold.ring_q.tail);
+      assume (u_hold.u_control.ring_q.placed == u_hold.u_control.ring_q.tail && u_hold.u_control.ring_q.posted == u_hold.u_control.ring_q.tail);
     end
   end
 
@@ -188,16 +188,16 @@ module cv_hold_buffer_fv
       .watch_beat     (watch_beat),
       .commit         (commit),
       .discard        (discard),
-      .early          (u_hold.early),
-      .head           (u_hold.ring_q.head),
-      .aw_issue       (u_hold.ring_q.aw_issue),
-      .commit_ptr     (u_hold.ring_q.commit),
-      .placed         (u_hold.ring_q.placed),
-      .tail           (u_hold.ring_q.tail),
-      .hold_take      (u_hold.hold_take),
-      .voted_aw       (u_hold.aw_in),
-      .place_beat     (u_hold.w_place),
-      .voted_w        (u_hold.w_in),
+      .early          (u_hold.u_control.early),
+      .head           (u_hold.u_control.ring_q.head),
+      .aw_issue       (u_hold.u_control.ring_q.aw_issue),
+      .commit_ptr     (u_hold.u_control.ring_q.commit),
+      .placed         (u_hold.u_control.ring_q.placed),
+      .tail           (u_hold.u_control.ring_q.tail),
+      .hold_take      (u_hold.u_control.hold_take),
+      .voted_aw       (u_hold.u_control.aw_in),
+      .place_beat     (u_hold.u_control.w_place),
+      .voted_w        (u_hold.u_beats.write_beat),
       .device_aw_valid(device.aw_valid),
       .device_aw_ready(device.aw_ready),
       .device_aw_held (device.aw_held),
@@ -207,49 +207,21 @@ module cv_hold_buffer_fv
       .device_w_ready (device.w_ready),
       .device_w       (device.w_copy),
       .beat_clean     (1'b1),
-      .serviced       (device.aw_ready && device.w_ready && u_hold.live_q.direct_open == '0)
+      .serviced       (device.aw_ready && device.w_ready && u_hold.u_control.live_q.direct_open == '0)
   );
 
   // STRENGTHENING INVARIANTS
-  // They tie the ring pointers, the W steering and the watched write's flags together, so that
-  // k-induction proves the AW properties. They are proof aids and are not in the bench checkers.
+  // They tie the watched write's flags to the ring pointers and the W steering, so that
+  // k-induction proves the AW properties. The invariants of the ring, the steering and the parts
+  // kept in step are those of the bench checker bound to the buffer (cv_hold_parts_sva).
   localparam int unsigned PTR_W = HOLD_WRITE_IDX_W + 1;
   localparam int unsigned OPEN_W = PTR_W + 1;
-  localparam int unsigned STEER_DEPTH = MAX_OUTSTANDING;
-  localparam int unsigned STEER_PTR_W = $clog2(STEER_DEPTH);
 
   logic [PTR_W-1:0] slot_age;
-  logic [PTR_W:0] held_pending;  // held writes in the steering queue
   logic watched_in_ring;
 
-  assign slot_age = u_release.slot_q - u_hold.ring_q.head;
+  assign slot_age = u_release.slot_q - u_hold.u_control.ring_q.head;
   assign watched_in_ring = u_release.watching_q && u_release.present;
-
-  always_comb begin
-    held_pending = '0;
-    for (int unsigned entry = 0; entry < STEER_DEPTH; entry++) begin
-      if (entry < u_hold.live_q.count
-          && u_hold.live_q.held[STEER_PTR_W'(u_hold.live_q.read_ptr + STEER_PTR_W'(entry))]) begin
-        held_pending = held_pending + 1'b1;
-      end
-    end
-  end
-
-  ring_in_age_order :
-  assert property (@(posedge clk) disable iff (!rst_por_ni)
-      u_hold.tail_age <= PTR_W'(HOLD_WRITES) && u_hold.commit_age <= u_hold.tail_age
-      && u_hold.issued_age <= u_hold.commit_age && u_hold.issued_age <= u_hold.placed_age
-      && u_hold.placed_age <= u_hold.tail_age && u_hold.u_ring.posted_age <= u_hold.placed_age);
-
-  steering_count :
-  assert property (@(posedge clk) disable iff (!rst_por_ni)
-      u_hold.live_q.count <= (STEER_PTR_W + 1)'(STEER_DEPTH)
-      && STEER_PTR_W'(u_hold.live_q.write_ptr - u_hold.live_q.read_ptr)
-      == STEER_PTR_W'(u_hold.live_q.count));
-
-  steering_holds_unplaced :
-  assert property (@(posedge clk) disable iff (!rst_por_ni)
-      held_pending == (PTR_W + 1)'(u_hold.tail_age - u_hold.placed_age));
 
   watched_sent_at_most_once :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
@@ -257,23 +229,23 @@ module cv_hold_buffer_fv
 
   watched_waiting_turn :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
-      !(watched_in_ring && u_release.aw_sent_q == '0) || (slot_age >= u_hold.issued_age
-      && u_release.aw_ahead_q == PTR_W'(u_release.slot_q - u_hold.ring_q.aw_issue)));
+      !(watched_in_ring && u_release.aw_sent_q == '0) || (slot_age >= u_hold.u_control.issued_age
+      && u_release.aw_ahead_q == PTR_W'(u_release.slot_q - u_hold.u_control.ring_q.aw_issue)));
 
   watched_sent_flags :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
-      !(watched_in_ring && u_release.aw_sent_q != '0) || (slot_age < u_hold.issued_age
+      !(watched_in_ring && u_release.aw_sent_q != '0) || (slot_age < u_hold.u_control.issued_age
       && u_release.committed_q && u_release.placed_q));
 
   watched_commit_flag :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
-      !watched_in_ring || u_release.committed_q == (slot_age < u_hold.commit_age));
+      !watched_in_ring || u_release.committed_q == (slot_age < u_hold.u_control.commit_age));
 
   watched_place_flag :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
-      !watched_in_ring || (u_release.placed_q == (slot_age < u_hold.placed_age)
+      !watched_in_ring || (u_release.placed_q == (slot_age < u_hold.u_control.placed_age)
       && (u_release.placed_q
-      || u_release.place_ahead_q == PTR_W'(u_release.slot_q - u_hold.ring_q.placed))));
+      || u_release.place_ahead_q == PTR_W'(u_release.slot_q - u_hold.u_control.ring_q.placed))));
 
   // AW of the watched write's slot, from the slot table and the payload table
   logic [HOLD_WRITE_IDX_W-1:0] watched_index;
@@ -282,9 +254,9 @@ module cv_hold_buffer_fv
   assign watched_index = u_release.slot_q[HOLD_WRITE_IDX_W-1:0];
 
   always_comb begin
-    slot_aw.id = u_hold.u_entries.entry_q[watched_index].id;
+    slot_aw.id = u_hold.u_control.u_entries.entry_q[watched_index].id;
     slot_aw.addr = u_hold.u_payload.payload_q[watched_index].addr;
-    slot_aw.len = u_hold.u_entries.entry_q[watched_index].len;
+    slot_aw.len = u_hold.u_control.u_entries.entry_q[watched_index].len;
     slot_aw.size = u_hold.u_payload.payload_q[watched_index].size;
     slot_aw.burst = u_hold.u_payload.payload_q[watched_index].burst;
     slot_aw.lock = u_hold.u_payload.payload_q[watched_index].lock;
@@ -309,9 +281,9 @@ module cv_hold_buffer_fv
   logic ids_ok;
   logic lens_ok;
 
-  assign answered_age = PTR_W'(answered_q) - u_hold.ring_q.head;
-  assign done_age = PTR_W'(done_q) - u_hold.ring_q.head;
-  assign read_age = u_hold.ring_q.w_read - u_hold.ring_q.head;
+  assign answered_age = PTR_W'(answered_q) - u_hold.u_control.ring_q.head;
+  assign done_age = PTR_W'(done_q) - u_hold.u_control.ring_q.head;
+  assign read_age = u_hold.u_control.ring_q.w_read - u_hold.u_control.ring_q.head;
 
   always_comb begin
     logic [1:0] newest;
@@ -333,36 +305,36 @@ module cv_hold_buffer_fv
     ids_ok = 1'b1;
     lens_ok = 1'b1;
     for (int unsigned offset = 0; offset < HOLD_WRITES; offset++) begin
-      index = HOLD_WRITE_IDX_W'(u_hold.ring_q.head + PTR_W'(offset));
-      if (PTR_W'(offset) < u_hold.tail_age) begin
-        prefix_ok &= (u_hold.u_entries.entry_q[index].b_done == (PTR_W'(offset) < answered_age));
-        lens_ok &= (u_hold.u_entries.entry_q[index].len == len_q);
+      index = HOLD_WRITE_IDX_W'(u_hold.u_control.ring_q.head + PTR_W'(offset));
+      if (PTR_W'(offset) < u_hold.u_control.tail_age) begin
+        prefix_ok &= (u_hold.u_control.u_entries.entry_q[index].b_done == (PTR_W'(offset) < answered_age));
+        lens_ok &= (u_hold.u_control.u_entries.entry_q[index].len == len_q);
       end
-      index = HOLD_WRITE_IDX_W'(u_hold.ring_q.head + answered_age + PTR_W'(offset));
-      if (PTR_W'(offset) < u_hold.issued_age - answered_age) begin
+      index = HOLD_WRITE_IDX_W'(u_hold.u_control.ring_q.head + answered_age + PTR_W'(offset));
+      if (PTR_W'(offset) < u_hold.u_control.issued_age - answered_age) begin
         ids_ok &= (sent_id_q[BURST_IDX_W'(answered_q + (BURST_IDX_W + 1)'(offset))]
-            == u_hold.u_entries.entry_q[index].id);
+            == u_hold.u_control.u_entries.entry_q[index].id);
       end
     end
   end
 
   sent_counts_issued :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
-      PTR_W'(sent_q) == u_hold.ring_q.aw_issue && u_release.bursts_open_q == sent_q - done_q
+      PTR_W'(sent_q) == u_hold.u_control.ring_q.aw_issue && u_release.bursts_open_q == sent_q - done_q
       && sent_q - done_q <= (BURST_IDX_W + 1)'(HOLD_WRITES)
       && done_q - answered_q <= (BURST_IDX_W + 1)'(HOLD_WRITES));
 
   sent_counts_read :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
-      PTR_W'(done_q) + PTR_W'(lasts_in_flight) == u_hold.ring_q.w_read
-      && answered_age <= done_age && done_age <= read_age && read_age <= u_hold.issued_age);
+      PTR_W'(done_q) + PTR_W'(lasts_in_flight) == u_hold.u_control.ring_q.w_read
+      && answered_age <= done_age && done_age <= read_age && read_age <= u_hold.u_control.issued_age);
 
   answered_prefix :
   assert property (@(posedge clk) disable iff (!rst_por_ni) prefix_ok && ids_ok && lens_ok);
 
   beat_queue_count :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
-      u_hold.u_beats.state_q.credits
+      u_hold.u_control.credits_q
       == u_hold.u_beats.state_q.count + 2'(u_hold.u_beats.state_q.reading)
       && 3'(u_hold.u_beats.state_q.count) + 3'(u_hold.u_beats.state_q.reading) <= 3'(SLOTS)
       && u_hold.u_beats.state_q.head < 2'(SLOTS) && u_hold.u_beats.state_q.tail < 2'(SLOTS)
@@ -371,8 +343,8 @@ module cv_hold_buffer_fv
 
   beat_read_started :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
-      u_hold.ring_q.read_beat <= len_q && (!newest_not_last || u_hold.ring_q.read_beat != '0)
-      && (u_hold.ring_q.read_beat == '0 || read_age < u_hold.issued_age));
+      u_hold.u_control.ring_q.read_beat <= len_q && (!newest_not_last || u_hold.u_control.ring_q.read_beat != '0)
+      && (u_hold.u_control.ring_q.read_beat == '0 || read_age < u_hold.u_control.issued_age));
 
   // Beats of the watched write on the device port
   localparam int unsigned BEAT_W = AXI_LEN_W + 1;
@@ -424,8 +396,8 @@ module cv_hold_buffer_fv
         end
       end
     end
-    shape_ok &= found ? (since == 3'(u_hold.ring_q.read_beat))
-        : (since <= 3'(u_hold.ring_q.read_beat));
+    shape_ok &= found ? (since == 3'(u_hold.u_control.ring_q.read_beat))
+        : (since <= 3'(u_hold.u_control.ring_q.read_beat));
   end
 
   beats_in_bursts :
@@ -447,7 +419,7 @@ module cv_hold_buffer_fv
       !(watched_in_ring && u_release.aw_sent_q != '0 && !u_release.beats_done_q)
       || (slot_age != done_age ? u_release.sent_beats_q == '0
       : (read_age == slot_age
-      ? u_release.sent_beats_q + BEAT_W'(in_flight) == BEAT_W'(u_hold.ring_q.read_beat)
+      ? u_release.sent_beats_q + BEAT_W'(in_flight) == BEAT_W'(u_hold.u_control.ring_q.read_beat)
       : u_release.sent_beats_q + BEAT_W'(to_first_last) == BEAT_W'(len_q) + 1'b1)));
 
   // Beat store contents
@@ -466,22 +438,22 @@ module cv_hold_buffer_fv
   logic chosen_check;
 
   assign burst_beats = BEAT_PTR_W'(len_q) + 1'b1;
-  assign read_base = u_hold.ring_q.beat_read - BEAT_PTR_W'(u_hold.ring_q.read_beat);
-  assign place_rel = u_hold.ring_q.beat_place - u_hold.ring_q.beat_read;
-  assign alloc_rel = u_hold.ring_q.beat_alloc - u_hold.ring_q.beat_read;
-  assign partial = u_hold.ring_q.beat_place - read_base
-      - BEAT_PTR_W'(u_hold.placed_age - read_age) * burst_beats;
-  assign steer_head_held = u_hold.live_q.count != '0 && u_hold.live_q.held[u_hold.live_q.read_ptr];
-  assign chosen = u_hold.u_entries.entry_q[watched_index].first_beat
+  assign read_base = u_hold.u_control.ring_q.beat_read - BEAT_PTR_W'(u_hold.u_control.ring_q.read_beat);
+  assign place_rel = u_hold.u_control.ring_q.beat_place - u_hold.u_control.ring_q.beat_read;
+  assign alloc_rel = u_hold.u_control.ring_q.beat_alloc - u_hold.u_control.ring_q.beat_read;
+  assign partial = u_hold.u_control.ring_q.beat_place - read_base
+      - BEAT_PTR_W'(u_hold.u_control.placed_age - read_age) * burst_beats;
+  assign steer_head_held = u_hold.u_control.live_q.count != '0 && u_hold.u_control.live_q.held[u_hold.u_control.live_q.read_ptr];
+  assign chosen = u_hold.u_control.u_entries.entry_q[watched_index].first_beat
       + BEAT_PTR_W'(u_release.beat_sel_q);
 
   always_comb begin
     logic [HOLD_WRITE_IDX_W-1:0] index;
     first_beats_ok = 1'b1;
     for (int unsigned offset = 0; offset < HOLD_WRITES; offset++) begin
-      index = HOLD_WRITE_IDX_W'(u_hold.ring_q.head + PTR_W'(offset));
-      if (PTR_W'(offset) < u_hold.tail_age) begin
-        first_beats_ok &= (u_hold.u_entries.entry_q[index].first_beat
+      index = HOLD_WRITE_IDX_W'(u_hold.u_control.ring_q.head + PTR_W'(offset));
+      if (PTR_W'(offset) < u_hold.u_control.tail_age) begin
+        first_beats_ok &= (u_hold.u_control.u_entries.entry_q[index].first_beat
             == read_base + BEAT_PTR_W'(PTR_W'(offset) - read_age) * burst_beats);
       end
     end
@@ -491,13 +463,13 @@ module cv_hold_buffer_fv
   logic chosen_unsent;
 
   assign chosen_read = slot_age < read_age || (slot_age == read_age
-      && BEAT_W'(u_hold.ring_q.read_beat) > BEAT_W'(u_release.beat_sel_q));
+      && BEAT_W'(u_hold.u_control.ring_q.read_beat) > BEAT_W'(u_release.beat_sel_q));
   assign chosen_unsent = !u_release.beats_done_q && (u_release.aw_sent_q == '0
       || slot_age != done_age || u_release.sent_beats_q <= BEAT_W'(u_release.beat_sel_q));
 
   always_comb begin
     int unsigned position;
-    position = 32'(in_flight) - 32'(beat_ptr_t'(u_hold.ring_q.beat_read - chosen));
+    position = 32'(in_flight) - 32'(beat_ptr_t'(u_hold.u_control.ring_q.beat_read - chosen));
     if (!chosen_read) begin
       chosen_check = u_hold.u_beats.u_ram.mem[chosen[HOLD_BEAT_IDX_W-1:0]]
           [$bits(ecc_check_t)+ECC_DATA_W-1:ECC_DATA_W] == u_release.beat_q.check;
@@ -514,10 +486,10 @@ module cv_hold_buffer_fv
   int unsigned unread_alloc;
   int unsigned unread_placed;
 
-  assign unread_alloc = 32'(PTR_W'(u_hold.tail_age - read_age)) * (32'(len_q) + 1)
-      - 32'(u_hold.ring_q.read_beat);
-  assign unread_placed = 32'(PTR_W'(u_hold.placed_age - read_age)) * (32'(len_q) + 1)
-      + 32'(partial) - 32'(u_hold.ring_q.read_beat);
+  assign unread_alloc = 32'(PTR_W'(u_hold.u_control.tail_age - read_age)) * (32'(len_q) + 1)
+      - 32'(u_hold.u_control.ring_q.read_beat);
+  assign unread_placed = 32'(PTR_W'(u_hold.u_control.placed_age - read_age)) * (32'(len_q) + 1)
+      + 32'(partial) - 32'(u_hold.u_control.ring_q.read_beat);
 
   beats_in_order :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
@@ -526,14 +498,14 @@ module cv_hold_buffer_fv
 
   beats_placed_in_turn :
   assert property (@(posedge clk) disable iff (!rst_por_ni) beat_q <= len_q
-      && (u_hold.live_q.count != '0 || beat_q == '0) && (steer_head_held ? (partial == BEAT_PTR_W'(beat_q) && u_hold.placed_age != u_hold.tail_age)
+      && (u_hold.u_control.live_q.count != '0 || beat_q == '0) && (steer_head_held ? (partial == BEAT_PTR_W'(beat_q) && u_hold.u_control.placed_age != u_hold.u_control.tail_age)
       : partial == '0));
 
   watched_beats_placed :
   assert property (@(posedge clk) disable iff (!rst_por_ni)
-      !watched_in_ring || ((slot_age < u_hold.placed_age
+      !watched_in_ring || ((slot_age < u_hold.u_control.placed_age
       ? u_release.placed_beats_q == BEAT_W'(len_q) + 1'b1
-      : slot_age == u_hold.placed_age ? u_release.placed_beats_q == BEAT_W'(partial)
+      : slot_age == u_hold.u_control.placed_age ? u_release.placed_beats_q == BEAT_W'(partial)
       : u_release.placed_beats_q == '0)
       && u_release.beat_kept_q == (u_release.placed_beats_q > BEAT_W'(u_release.beat_sel_q))
       && (!u_release.beat_kept_q || u_release.beat_q.last == (u_release.beat_sel_q == len_q))));
@@ -560,7 +532,7 @@ module cv_hold_buffer_fv
 
   watched_behind_older_write_after_wrap :
   cover property (@(posedge clk) disable iff (!rst_por_ni) u_release.start
-      && u_hold.ring_q.tail[HOLD_WRITE_IDX_W] && u_hold.ring_q.head != u_hold.ring_q.tail);
+      && u_hold.u_control.ring_q.tail[HOLD_WRITE_IDX_W] && u_hold.u_control.ring_q.head != u_hold.u_control.ring_q.tail);
 
   watched_aw_waits_longest :
   cover property (@(posedge clk) disable iff (!rst_por_ni) u_release.aw_due

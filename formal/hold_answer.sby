@@ -26,6 +26,7 @@ read_slang -D FORMAL -G MAX_LEN=1 \
     cv_hold_entries.sv \
     cv_hold_payload.sv \
     cv_hold_ring.sv \
+    cv_hold_control.sv \
     cv_hold_buffer.sv \
     cv_hold_answered_sva.sv \
     cv_hold_b_rule_fv.sv \
@@ -54,6 +55,7 @@ chformal -assert -remove cv_hold_answer_fv/u_answered.answered_when_idle
 ../rtl/core/cv_hold_entries.sv
 ../rtl/core/cv_hold_payload.sv
 ../rtl/core/cv_hold_ring.sv
+../rtl/core/cv_hold_control.sv
 ../rtl/core/cv_hold_buffer.sv
 ../dv/checkers/cv_hold_answered_sva.sv
 cv_hold_b_rule_fv.sv

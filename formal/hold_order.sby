@@ -26,8 +26,10 @@ read_slang -D FORMAL -G MAX_LEN=1 \
     cv_hold_entries.sv \
     cv_hold_payload.sv \
     cv_hold_ring.sv \
+    cv_hold_control.sv \
     cv_hold_buffer.sv \
     cv_hold_release_sva.sv \
+    cv_hold_parts_sva.sv \
     cv_hold_buffer_fv.sv \
     --top cv_hold_buffer_fv
 prep -top cv_hold_buffer_fv
@@ -53,6 +55,8 @@ chformal -assert -remove cv_hold_buffer_fv/u_release.watched_released_in_bound
 ../rtl/core/cv_hold_entries.sv
 ../rtl/core/cv_hold_payload.sv
 ../rtl/core/cv_hold_ring.sv
+../rtl/core/cv_hold_control.sv
 ../rtl/core/cv_hold_buffer.sv
 ../dv/checkers/cv_hold_release_sva.sv
+../dv/checkers/cv_hold_parts_sva.sv
 cv_hold_buffer_fv.sv

@@ -26,6 +26,7 @@ read_slang -D FORMAL \
     cv_hold_entries.sv \
     cv_hold_payload.sv \
     cv_hold_ring.sv \
+    cv_hold_control.sv \
     cv_hold_buffer.sv \
     cv_hold_buffer_eq.sv \
     --top cv_hold_buffer_eq
@@ -51,5 +52,6 @@ prep -top cv_hold_buffer_eq
 ../rtl/core/cv_hold_entries.sv
 ../rtl/core/cv_hold_payload.sv
 ../rtl/core/cv_hold_ring.sv
+../rtl/core/cv_hold_control.sv
 ../rtl/core/cv_hold_buffer.sv
 cv_hold_buffer_eq.sv

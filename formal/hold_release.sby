@@ -25,8 +25,10 @@ read_slang -D FORMAL -G MAX_LEN=1 \
     cv_hold_entries.sv \
     cv_hold_payload.sv \
     cv_hold_ring.sv \
+    cv_hold_control.sv \
     cv_hold_buffer.sv \
     cv_hold_release_sva.sv \
+    cv_hold_parts_sva.sv \
     cv_hold_buffer_fv.sv \
     cv_hold_b_rule_fv.sv \
     cv_hold_buffer_b_bind.sv \
@@ -54,8 +56,10 @@ chformal -assert -remove cv_hold_buffer_fv/u_b_rule.rule_list_fits
 ../rtl/core/cv_hold_entries.sv
 ../rtl/core/cv_hold_payload.sv
 ../rtl/core/cv_hold_ring.sv
+../rtl/core/cv_hold_control.sv
 ../rtl/core/cv_hold_buffer.sv
 ../dv/checkers/cv_hold_release_sva.sv
+../dv/checkers/cv_hold_parts_sva.sv
 cv_hold_buffer_fv.sv
 cv_hold_b_rule_fv.sv
 cv_hold_buffer_b_bind.sv

@@ -26,8 +26,10 @@ read_slang -D FORMAL -G MAX_LEN=1 \
     cv_hold_entries.sv \
     cv_hold_payload.sv \
     cv_hold_ring.sv \
+    cv_hold_control.sv \
     cv_hold_buffer.sv \
     cv_hold_release_sva.sv \
+    cv_hold_parts_sva.sv \
     cv_hold_buffer_fv.sv \
     cv_hold_b_rule_fv.sv \
     cv_hold_buffer_b_bind.sv \
@@ -56,8 +58,10 @@ chformal -cover -remove cv_hold_buffer_fv/* cv_hold_buffer_fv/u_release_reach.* 
 ../rtl/core/cv_hold_entries.sv
 ../rtl/core/cv_hold_payload.sv
 ../rtl/core/cv_hold_ring.sv
+../rtl/core/cv_hold_control.sv
 ../rtl/core/cv_hold_buffer.sv
 ../dv/checkers/cv_hold_release_sva.sv
+../dv/checkers/cv_hold_parts_sva.sv
 cv_hold_buffer_fv.sv
 cv_hold_b_rule_fv.sv
 cv_hold_buffer_b_bind.sv

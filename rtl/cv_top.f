@@ -41,6 +41,7 @@ rtl/core/cv_hold_beats.sv
 rtl/core/cv_hold_entries.sv
 rtl/core/cv_hold_payload.sv
 rtl/core/cv_hold_ring.sv
+rtl/core/cv_hold_control.sv
 rtl/core/cv_hold_buffer.sv
 rtl/core/cv_egress.sv
 rtl/core/cv_egress_buffer.sv

@@ -19,7 +19,8 @@ TIME_LIMIT = 3600
 # checker's assertions lists the ones it keeps.
 HOLD_ORDER_PROPERTIES = [
     "watched_aw_once", "watched_aw_in_turn", "watched_aw_intact", "watched_aw_committed",
-    "committed_write_kept", "ring_in_age_order", "steering_count", "steering_holds_unplaced",
+    "committed_write_kept", "a_ring_age_order", "a_steer_count", "a_steer_holds_unplaced",
+    "a_same_intake", "a_issue_pointer", "a_issue_stage", "a_beat_credits", "a_same_ram_choice",
     "watched_sent_at_most_once", "watched_waiting_turn", "watched_sent_flags",
     "watched_commit_flag", "watched_place_flag", "watched_entry_kept", "watched_w_after_aw",
     "watched_w_once_each", "freed_after_beats", "sent_counts_issued", "sent_counts_read",

@@ -6,7 +6,7 @@ module cv_hold_release_sva
     // bound covers the older AWs and beats ahead of it, its own beats, one placement of a newer
     // beat per beat read out, and the read pipeline.
     parameter int unsigned RELEASE_BOUND = 3 * HOLD_BEATS + HOLD_WRITES + 8,
-    localparam int unsigned PTR_W  = HOLD_WRITE_IDX_W + 1,
+    localparam int unsigned PTR_W = HOLD_WRITE_IDX_W + 1,
     localparam int unsigned BEAT_W = AXI_LEN_W + 1,
     localparam int unsigned OPEN_W = PTR_W + 1
 ) (
@@ -265,19 +265,19 @@ bind cv_hold_buffer cv_hold_release_sva u_cv_hold_release_sva (
     .rst_por_ni     (rst_por_ni),
     .rst_ni         (rst_ni),
     .watch          (1'b1),
-    .watch_beat     (AXI_LEN_W'(ring_q.tail[1:0])),
+    .watch_beat     (AXI_LEN_W'(u_control.ring_q.tail[1:0])),
     .commit         (ctl.commit),
     .discard        (ctl.discard),
-    .early          (early),
-    .head           (ring_q.head),
-    .aw_issue       (ring_q.aw_issue),
-    .commit_ptr     (ring_q.commit),
-    .placed         (ring_q.placed),
-    .tail           (ring_q.tail),
-    .hold_take      (hold_take),
-    .voted_aw       (aw_in),
-    .place_beat     (w_place),
-    .voted_w        (w_in),
+    .early          (u_control.early),
+    .head           (u_control.ring_q.head),
+    .aw_issue       (u_control.ring_q.aw_issue),
+    .commit_ptr     (u_control.ring_q.commit),
+    .placed         (u_control.ring_q.placed),
+    .tail           (u_control.ring_q.tail),
+    .hold_take      (u_control.hold_take),
+    .voted_aw       (u_control.aw_in),
+    .place_beat     (u_control.w_place),
+    .voted_w        (u_beats.write_beat),
     .device_aw_valid(device.aw_valid),
     .device_aw_ready(device.aw_ready),
     .device_aw_held (device.aw_held),
@@ -287,6 +287,6 @@ bind cv_hold_buffer cv_hold_release_sva u_cv_hold_release_sva (
     .device_w_ready (device.w_ready),
     .device_w       (device.w_copy),
     .beat_clean     (!u_beats.unused_data_corrected && !u_beats.data_uncorrectable),
-    .serviced       (device.aw_ready && device.w_ready && live_q.direct_open == '0)
+    .serviced       (device.aw_ready && device.w_ready && u_control.live_q.direct_open == '0)
 );
 `endif

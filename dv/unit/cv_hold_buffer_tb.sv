@@ -833,7 +833,7 @@ module cv_hold_buffer_tb;
     expect_value("hold correction flag cycles before the upset", hold_corrected_cycles, 0);
     expect_value("egress correction flag cycles before the upset", egress_corrected_cycles, 0);
     copy_flipped = 1'b1;
-    u_hold_buffer.u_live.g_copy[1].u_copy.copy_q[0] = !u_hold_buffer.u_live.g_copy[1].u_copy.copy_q[0];
+    u_hold_buffer.u_control.u_live.g_copy[1].u_copy.copy_q[0] = !u_hold_buffer.u_control.u_live.g_copy[1].u_copy.copy_q[0];
     u_egress.u_drain.g_copy[2].u_copy.copy_q[0] = !u_egress.u_drain.g_copy[2].u_copy.copy_q[0];
     repeat (4) @(negedge clk);
     copy_flipped = 1'b0;

@@ -1,28 +1,28 @@
-// W beat store of the DMR hold buffer with its read pipeline and corrected output queue.
+// W beat store of the DMR hold buffer with its read pipeline, corrected output queue and W port.
 module cv_hold_beats
   import cv_pkg::*;
+  import cv_hold_pkg::*;
 (
     input  logic                         clk,
     input  logic                         rst_por_ni,
-    input  logic                         write_i,
-    input  logic   [HOLD_BEAT_IDX_W-1:0] write_idx_i,
-    input  axi_w_t                       write_beat_i,
-    input  logic                         read_i,
+    input  logic                         rst_ni,
+    input  logic                         w_valid_i,
+    input  axi_w_t [          LANES-1:0] w_copy_i,
+    input  logic                         place_ready_i,
+    input  logic   [HOLD_BEAT_IDX_W-1:0] place_idx_i,
+    input  logic                         read_ok_i,
     input  logic   [HOLD_BEAT_IDX_W-1:0] read_idx_i,
     input  logic                         read_last_i,
-    output logic                         read_ready_o,
     output logic                         out_valid_o,
     input  logic                         out_ready_i,
-    output axi_w_t                       out_beat_o,
+    output axi_w_t [          LANES-1:0] w_copy_o,
     output logic                         out_error_o,
     output logic                         corrected_o
 );
 
-  // Three queue slots cover the one-cycle macro read and the issue decision made one cycle
-  // ahead, so reads stream at one beat per cycle.
-  localparam int unsigned SLOTS = 3;
-  localparam int unsigned SLOT_IDX_W = 2;
-  localparam int unsigned CREDIT_W = 2;
+  localparam int unsigned SLOTS = OUT_SLOTS;
+  localparam int unsigned SLOT_IDX_W = OUT_SLOT_IDX_W;
+  localparam int unsigned COUNT_W = OUT_CREDIT_W;
 
   // Data keeps the lane check bits, strobes get check bits of their own.
   typedef struct packed {
@@ -35,12 +35,15 @@ module cv_hold_beats
     logic [SLOTS-1:0]      last;
     logic [SLOT_IDX_W-1:0] head;
     logic [SLOT_IDX_W-1:0] tail;
-    logic [CREDIT_W-1:0]   count;
-    logic [CREDIT_W-1:0]   credits;
+    logic [COUNT_W-1:0]    count;
     logic                  reading;
     logic                  reading_last;
   } queue_state_t;
 
+  axi_w_t write_beat;
+  axi_w_t out_beat;
+  logic write;
+  logic read;
   stored_beat_t write_word;
   stored_beat_t read_word;
   stored_beat_t [SLOTS-1:0] slot_q;
@@ -62,39 +65,53 @@ module cv_hold_beats
   logic unused_strb_pad;
   logic unused_write_last;
 
+  // PLACEMENT AND READ
+  // The control part grants the RAM port to a placed beat first. It makes the same choice from
+  // the same inputs to move its pointers.
+  cv_vote3 #(
+      .WIDTH($bits(axi_w_t))
+  ) u_w_vote (
+      .a_i(w_copy_i[0]),
+      .b_i(w_copy_i[1]),
+      .c_i(w_copy_i[2]),
+      .y_o(write_beat)
+  );
+
+  assign write = w_valid_i && rst_ni && place_ready_i;
+  assign read  = read_ok_i && !write;
+
   // RAM
   cv_secded_enc u_strb_enc (
-      .data_i (ECC_DATA_W'(write_beat_i.strb)),
+      .data_i (ECC_DATA_W'(write_beat.strb)),
       .check_o(strb_check)
   );
 
   assign write_word.strb_check = strb_check;
-  assign write_word.strb = write_beat_i.strb;
-  assign write_word.word.check = write_beat_i.check;
-  assign write_word.word.data = write_beat_i.data;
-  assign unused_write_last = write_beat_i.last;
+  assign write_word.strb = write_beat.strb;
+  assign write_word.word.check = write_beat.check;
+  assign write_word.word.data = write_beat.data;
+  assign unused_write_last = write_beat.last;
 
   cv_ram_sp #(
       .DEPTH(HOLD_BEATS),
       .WIDTH($bits(stored_beat_t))
   ) u_ram (
       .clk    (clk),
-      .en_i   (write_i || read_i),
-      .we_i   (write_i),
-      .addr_i (write_i ? write_idx_i : read_idx_i),
+      .en_i   (write || read),
+      .we_i   (write),
+      .addr_i (write ? place_idx_i : read_idx_i),
       .wdata_i(write_word),
       .rdata_o(read_word)
   );
 
   // OUTPUT QUEUE
-  // A read is issued only against a free credit, so the macro data always finds a slot.
-  assign read_ready_o = (state_q.credits != CREDIT_W'(SLOTS));
+  // The control part reads only against a free credit, so the macro data always finds a slot.
   assign out_valid_o = (state_q.count != '0);
   assign pop = out_valid_o && out_ready_i;
 
   always_comb begin
     state_d = state_q;
-    state_d.reading = read_i && !write_i;
+    state_d.reading = read;
     state_d.reading_last = read_last_i;
 
     if (state_q.reading) begin
@@ -105,8 +122,7 @@ module cv_hold_beats
       state_d.head = (state_q.head == SLOT_IDX_W'(SLOTS - 1)) ? '0 : state_q.head + 1'b1;
     end
 
-    state_d.count   = state_q.count + CREDIT_W'(state_q.reading) - CREDIT_W'(pop);
-    state_d.credits = state_q.credits + CREDIT_W'(read_i && !write_i) - CREDIT_W'(pop);
+    state_d.count = state_q.count + COUNT_W'(state_q.reading) - COUNT_W'(pop);
   end
 
   cv_tmr_reg #(
@@ -149,10 +165,16 @@ module cv_hold_beats
 
   // An uncorrectable beat leaves with null strobes, so no corrupt byte reaches the device.
   assign out_error_o = out_valid_o && (data_uncorrectable || strb_uncorrectable);
-  assign out_beat_o.check = head_word.word.check;
-  assign out_beat_o.data = out_error_o ? '0 : data_fixed;
-  assign out_beat_o.strb = out_error_o ? '0 : strb_fixed[AXI_STRB_W-1:0];
-  assign out_beat_o.last = state_q.last[state_q.head];
+  assign out_beat.check = head_word.word.check;
+  assign out_beat.data = out_error_o ? '0 : data_fixed;
+  assign out_beat.strb = out_error_o ? '0 : strb_fixed[AXI_STRB_W-1:0];
+  assign out_beat.last = state_q.last[state_q.head];
+
+  // W PORT
+  // In TMR mode and for direct writes the three copies pass with no register.
+  for (genvar copy = 0; copy < LANES; copy++) begin : g_w_copy
+    assign w_copy_o[copy] = out_valid_o ? out_beat : w_copy_i[copy];
+  end
 
   assign corrected_o = state_corrected;
 

@@ -10,9 +10,16 @@ package cv_hold_pkg;
   localparam int unsigned STEER_COUNT_W = STEER_PTR_W + 1;
   localparam int unsigned OPEN_W = $clog2(MAX_OUTSTANDING + 1);
 
+  // Output queue of the beat store. Three slots cover the one-cycle macro read and the read
+  // decision made a cycle ahead, so reads stream at one beat per cycle.
+  localparam int unsigned OUT_SLOTS = 3;
+  localparam int unsigned OUT_SLOT_IDX_W = 2;
+  localparam int unsigned OUT_CREDIT_W = 2;
+
   typedef logic [PTR_W-1:0] write_ptr_t;
   typedef logic [HOLD_WRITE_IDX_W-1:0] write_idx_t;
   typedef logic [BEAT_PTR_W-1:0] beat_ptr_t;
+  typedef logic [OUT_CREDIT_W-1:0] out_credit_t;
 
   // HELD WRITE SLOT
   // The ID and length steer the drain and the B search. The other AW fields are only carried to
