@@ -47,9 +47,8 @@ PARTS                      = u_router.u_ar_queue:cv_router_queue:WIDTH=77 \
                              u_router.u_w_queue:cv_router_queue:WIDTH=154 \
                              u_router.u_ar_table:cv_router_ar_table \
                              u_hold_buffer.u_beats:cv_hold_beats \
-                             u_hold_buffer.u_entries:cv_hold_entries \
+                             u_hold_buffer.u_control:cv_hold_control \
                              u_hold_buffer.u_payload:cv_hold_payload \
-                             u_hold_buffer.u_ring:cv_hold_ring \
                              u_sram_ctrl.u_fill:cv_sram_fill:ROWS=$(SRAM_ROWS) \
                              u_sram_ctrl.u_read_pipe:cv_sram_read_pipe:SRAM_BYTES=$(SRAM_BYTES) \
                              u_sram_ctrl.u_write_merge:cv_sram_write_merge:SRAM_BYTES=$(SRAM_BYTES) \
