@@ -241,11 +241,12 @@ $(BUILD)/selftest/cv_ref_selftest: dv/model/cv_ref_selftest.c dv/model/cv_ref.c 
 	$(CC) -O2 -Wall -Wextra -Idv/model -o $@ $^
 
 # make test runs the first seed of every test name in the top-level, 32 KiB and SRAM lists, which
-# fits the CI run; make regress runs every seed of every list.
+# fits the CI run; make regress runs every seed of every list and the proofs kept out of CI.
 SEEDS        ?= first
 
 regress:
 	$(MAKE) test SEEDS=all
+	python3 scripts/formal.py --build $(BUILD)/formal_regress --regress
 
 # The top-level benches take longest to build, so make starts them first.
 test: $(LONG_BINS) $(TB_BIN) $(TB_PLAIN_BIN) $(TB_L1_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) \

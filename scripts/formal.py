@@ -16,7 +16,9 @@ TIME_LIMIT = 3600
 
 # Each proof names its SymbiYosys file, the sizes it runs at, and the package constants it
 # replaces where the shipped sizes are too large. A proof whose .sby file removes some of the
-# checker's assertions lists the ones it keeps.
+# checker's assertions lists the ones it keeps. A proof marked regress runs only in make regress,
+# outside CI, because its time varies too much with the load of the machine. The same properties
+# run in CI at a smaller size.
 HOLD_ORDER_PROPERTIES = [
     "watched_aw_once", "watched_aw_in_turn", "watched_aw_intact", "watched_aw_committed",
     "committed_write_kept", "a_ring_age_order", "a_steer_count", "a_steer_holds_unplaced",
@@ -38,7 +40,7 @@ PROOFS = [
      "note": "WIDTH=4, DEPTH=4"},
     {"name": "voter_hold", "sby": "voter_hold.sby", "sizes": {}, "note": "shipped sizes"},
     {"name": "egress_stage", "sby": "egress_stage.sby", "sizes": {}, "note": "WIDTH=4"},
-    {"name": "egress_release", "sby": "egress_release.sby",
+    {"name": "egress_release", "sby": "egress_release.sby", "long": True,
      "sizes": {"MAX_OUTSTANDING": 2, "AXI_LEN_W": 1, "AXI_ID_W": 1, "EGRESS_ID_W": 2,
                "AXI_ADDR_W": 1, "AXI_DATA_W": 8},
      "note": "MAX_OUTSTANDING=2, bursts of 1 or 2 beats, 2 IDs, one free data bit",
@@ -52,7 +54,7 @@ PROOFS = [
                "AXI_ID_W": 1, "AXI_LEN_W": 2},
      "note": "HOLD_WRITES=2, HOLD_BEATS=2, MAX_OUTSTANDING=2, writes of 1 or 2 beats, 2 IDs",
      "only": HOLD_ORDER_PROPERTIES},
-    {"name": "hold_release", "sby": "hold_release.sby",
+    {"name": "hold_release", "sby": "hold_release.sby", "long": True,
      "sizes": {"HOLD_WRITES": 2, "HOLD_BEATS": 2, "MAX_OUTSTANDING": 2, "AXI_ADDR_W": 1,
                "AXI_ID_W": 1, "AXI_LEN_W": 2},
      "note": "HOLD_WRITES=2, HOLD_BEATS=2, MAX_OUTSTANDING=2, writes of 1 or 2 beats, 2 IDs",
@@ -62,7 +64,7 @@ PROOFS = [
                "AXI_ID_W": 1, "AXI_LEN_W": 2},
      "note": "HOLD_WRITES=2, HOLD_BEATS=2, MAX_OUTSTANDING=2, writes of 1 or 2 beats, 2 IDs",
      "only": ["due_after_aw_waits"]},
-    {"name": "hold_answer", "sby": "hold_answer.sby",
+    {"name": "hold_answer", "sby": "hold_answer.sby", "long": True,
      "sizes": {"HOLD_WRITES": 2, "HOLD_BEATS": 2, "MAX_OUTSTANDING": 2, "AXI_ADDR_W": 1,
                "AXI_ID_W": 1, "AXI_LEN_W": 2},
      "note": "HOLD_WRITES=2, HOLD_BEATS=2, MAX_OUTSTANDING=2, writes of 1 or 2 beats, 2 IDs",
@@ -72,7 +74,7 @@ PROOFS = [
      "note": "2 order-table entries, 2 IDs", "only": ["idle_means_answered"]},
     {"name": "hold_order_wide", "sby": "hold_order_wide.sby",
      "sizes": {"HOLD_WRITES": 4, "HOLD_BEATS": 8, "MAX_OUTSTANDING": 4},
-     "only": HOLD_ORDER_PROPERTIES},
+     "only": HOLD_ORDER_PROPERTIES, "regress": True},
     {"name": "hold_order_cover", "sby": "hold_order_cover.sby",
      "sizes": {"HOLD_WRITES": 2, "HOLD_BEATS": 2, "MAX_OUTSTANDING": 2, "AXI_ADDR_W": 1,
                "AXI_ID_W": 1, "AXI_LEN_W": 2},
@@ -216,10 +218,17 @@ def run(proof, build):
 def main():
     parser = argparse.ArgumentParser(description="Run every SymbiYosys proof.")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
-    parser.add_argument("proofs", nargs="*", help="proof names, all when none are given")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="proofs run at once, one per core by default")
+    parser.add_argument("--regress", action="store_true",
+                        help="run the proofs marked regress instead of the others")
+    parser.add_argument("proofs", nargs="*", help="proof names, all of the chosen set when none are given")
     args = parser.parse_args()
 
-    chosen = [proof for proof in PROOFS if not args.proofs or proof["name"] in args.proofs]
+    if args.proofs:
+        chosen = [proof for proof in PROOFS if proof["name"] in args.proofs]
+    else:
+        chosen = [proof for proof in PROOFS if proof.get("regress", False) == args.regress]
     unknown = set(args.proofs) - {proof["name"] for proof in PROOFS}
     if unknown:
         sys.exit(f"unknown proof: {' '.join(sorted(unknown))}")
@@ -230,12 +239,18 @@ def main():
     os.makedirs(args.build, exist_ok=True)
     failed = 0
     passed = 0
-    total = 0.0
-    # The proofs are independent, so they run side by side and the longest sets the wall time.
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(chosen)) as pool:
-        results = list(pool.map(lambda proof: run(proof, os.path.abspath(args.build)), chosen))
+    # The proofs are independent and run side by side, at most one per core, so that a proof's
+    # time limit is spent on that proof and not on waiting for the others on a small machine. The
+    # long ones start first.
+    started = sorted(chosen, key=lambda proof: not proof.get("long", False))
+    workers = max(1, min(len(chosen), args.jobs))
+    begin = time.time()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        outcome = dict(zip((proof["name"] for proof in started),
+                           pool.map(lambda proof: run(proof, os.path.abspath(args.build)), started)))
+    results = [outcome[proof["name"]] for proof in chosen]
+    total = time.time() - begin
     for proof, (verdicts, seconds) in zip(chosen, results):
-        total = max(total, seconds)
         sizes = proof.get("note") or ", ".join(f"{key}={value}"
                                                for key, value in proof["sizes"].items())
         print(f"# {proof['name']} ({sizes}) {seconds:.0f} s", flush=True)
