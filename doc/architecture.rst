@@ -317,24 +317,41 @@ and its beats into ``cv_hold_beats``, a 64-entry RAM behind one wrapper. Each be
 lanes' W check bits and gains check bits over its strobes, and is corrected on the way out. The
 ring is ordered by four pointers (head, next AW to send, commit and tail), each with a wrap bit.
 
-The buffer is split into modules that the layout flow can place one at a time:
+The buffer is laid out by three parts, cut so that every path between two of them starts or ends
+at a register:
 
-- ``cv_hold_entries`` keeps each slot's ID, length, first beat and B mark, and searches the
-  slots for the write that a held B belongs to;
+- ``cv_hold_control`` decides intake and W steering, keeps the ring pointers (``cv_hold_ring``)
+  and the slot table with the B search (``cv_hold_entries``), drains committed writes and sends
+  the posted OKAY responses;
 - ``cv_hold_payload`` keeps the rest of each slot's AW (address, size, burst, lock, cache,
-  protection and QoS), which only travels to the device;
-- ``cv_hold_ring`` keeps the ring pointers and moves them on intake, placement, drain, commit,
-  discard and supervisor reset;
-- ``cv_hold_beats`` keeps the beats;
-- ``cv_hold_buffer`` itself votes the payloads, decides intake and W steering, and holds the
-  steering queue, the response path and the event slot.
+  protection and QoS), which only travels to the device, and the ``HELD_B_ERROR`` event slot;
+- ``cv_hold_beats`` keeps the beats and drives the W copies toward the egress port.
 
-Synthesized alone (the flow call of ``make netlist UNIT=u_hold_buffer``), the four parts hold 9,833, 24,140, 1,363
-and 3,618 cells and the parent's own logic 6,223, against the 40,000 that one layout takes. The
-two slot tables stay in flops. They hold 320 and 1,040 bits per copy, under the 4,096 bits at
-which the flow asks for a macro. The slot table is read at six addresses in one cycle and
-searched across all sixteen slots, and the payload table is read at two, which neither a one-port
-RAM nor a 1R1W register file offers.
+``cv_hold_buffer`` itself holds the three instances and the wires of the read channels, which
+pass through untouched.
+
+The slot table keeps each slot's ID, length, first beat and B mark. It is read at six addresses
+in one cycle and searched across all sixteen slots, so it sits in the part that holds the
+pointers. The payload table keeps its own copy of the pointer to the next AW to send, moved by
+the same handshake as the ring's, and presents that slot and the one after it. The control part
+copies one of the two into an issue register a cycle ahead, or the intake when a write is taken
+into that slot in the same cycle, so a drained AW leaves from a register. A held B other than
+OKAY is registered with its slot in the control part, and the payload part reads the address and
+posts the event one cycle later. The beat store and the control part make the same RAM-port
+choice from the same inputs (a placed beat first, then a read), and the control part keeps the
+credits of the store's output queue. The correction flags of the parts are gathered in a
+register, which keeps the compare trees off the register file's path.
+
+A path from an input of a part straight to one of its outputs remains only for the handshakes
+and for the copies that pass in TMR mode, because in TMR mode a beat leaves in the cycle it
+arrives. The README lists them.
+
+Synthesized alone (``make netlist UNIT=u_hold_buffer``), the control part holds 15,752 cells,
+the payload 26,654 and the beat store 4,070, against the 40,000 that one layout takes. The 525
+cells left in ``cv_hold_buffer`` are the buffers that synthesis puts between its read-channel
+ports, which are wires in the RTL. The two slot tables stay in flops. They hold 320 and 1,040
+bits per copy, under the 4,096 bits at which the flow asks for a macro, and neither a one-port
+RAM nor a 1R1W register file offers the reads they need.
 
 Commit moves the commit pointer to the tail. Committed writes drain in order, AW first and then
 its beats, in cycles the egress leaves free. A held write leaves only when no direct write waits

@@ -1919,13 +1919,18 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/`` and prints one line per property
 with its result, then ``N passed, N failed``. It fails when a property fails, is undecided or was
-not reported, and when a cover point is not reached. It is part of ``ci``. The properties live
-in the checkers ``cv_voter_channel_sva``, ``cv_voter_hold_sva``, ``cv_egress_stage_sva``,
-``cv_egress_release_sva``, ``cv_hold_release_sva``, ``cv_hold_answered_sva``,
-``cv_order_idle_sva`` and ``cv_rollback_rule_sva``. Each is one clocked expression, because the
+not reported, and when a cover point is not reached. It is part of ``ci``. One proof,
+``hold_order_wide``, runs only in ``make regress``, outside CI, and its properties run in CI at a
+smaller size (see below). The runner starts at most one proof per core, the long ones first, so a
+proof's time limit of 3,600 s is spent on that proof and not on waiting for the others. The
+properties live in the checkers ``cv_voter_channel_sva``, ``cv_voter_hold_sva``,
+``cv_egress_stage_sva``, ``cv_egress_release_sva``, ``cv_hold_release_sva``,
+``cv_hold_parts_sva``, ``cv_hold_answered_sva``, ``cv_order_idle_sva`` and
+``cv_rollback_rule_sva``. Each is one clocked expression, because the
 Yosys front end takes no implication or sequence, so SymbiYosys and Verilator read the same text.
 The voter bench binds the two voter checkers, and the hold bench binds the egress stage, egress
-release and hold release checkers. The top-level bench binds the egress release checker to the
+release and hold release checkers. The hold bench and the top-level bench bind
+``cv_hold_parts_sva`` to the hold buffer, and the hold-buffer proofs read it as well. The top-level bench binds the egress release checker to the
 egress, the placed-and-answered and order-idle checkers to the top level, and the rollback-rule
 checker to the sequencer. The hold bench's 45 tests passed with the egress release checker
 as it is now. Eighteen top-level tests passed with the new checkers on the full bench without
@@ -1953,20 +1958,27 @@ and to catch a second AW from its slot. Two unbounded runs (k-induction, ``smtbm
 induction depth 3) prove the nine single-release properties.
 
 - At the smallest sizes where held writes collide: 2 writes, 2 beats and 2 open writes, writes
-  of 1 or 2 beats, 2 IDs and a 2-bit length field.
+  of 1 or 2 beats, 2 IDs and a 2-bit length field (``hold_order``, in ``make formal``).
 - At 4 writes, 8 beats and 4 open writes, with the package's field widths and writes of 1 to
-  4 beats.
+  4 beats (``hold_order_wide``, in ``make regress`` only). Its induction step took from 388 s to
+  about 53 minutes in earlier CI runs, depending on the load of the machine, so it could miss
+  the limit on a small or busy CI machine.
 
 Together the properties say that every held write leaves the device side of the hold buffer
 exactly once, in order, unchanged, and only once committed and wholly placed, or is dropped by a
 discard or a supervisor reset only while uncommitted or not wholly placed, and that its slot is
-freed only after its last beat has left. Strengthening invariants in the harness make the
-properties inductive. They tie together the ring pointers in age order, the W steering queue
-(one held entry per write not yet wholly placed), the first beat of every write in the ring and
-the beat pointers, the harness's counts of sent AWs, sent last beats and answered writes, the
-beat store's output queue and the shape of the beats in flight, and the watched write's flags
-and counters, down to where its compared beat sits (store, read register or output queue). The
-invariants are proof aids and are not in the bench checkers. Cover runs at both sizes show a
+freed only after its last beat has left. Strengthening invariants make the properties
+inductive. The invariants of the RTL alone are the bench checker ``cv_hold_parts_sva``: the ring
+pointers in age order (``a_ring_age_order``), the W steering queue with one held entry per write
+not yet wholly placed (``a_steer_count``, ``a_steer_holds_unplaced``), and the state that the
+parts keep in step, namely the same intake in the control and payload parts (``a_same_intake``),
+the payload's own issue pointer (``a_issue_pointer``), the issue register equal to the payload
+slot it copies (``a_issue_stage``), the output-queue credits (``a_beat_credits``) and the same
+RAM-port choice (``a_same_ram_choice``). The harness adds the invariants that name its own
+counts or the watched write: the first beat of every write in the ring and the beat pointers,
+the counts of sent AWs, sent last beats and answered writes, the shape of the beats in flight,
+and the watched write's flags and counters, down to where its compared beat sits (store, read
+register or output queue). Cover runs at both sizes show a
 watched write freed after its B, a watched write taken behind an older one after the ring has
 wrapped, and the other cases listed below.
 
@@ -2263,8 +2275,9 @@ write finished, at steps 3 to 6.
      - unbounded at 2 and 4 writes
      - proved
      - 5 s, 388 s
-   * - strengthening invariants: ``ring_in_age_order``, ``steering_count``,
-       ``steering_holds_unplaced``, ``sent_counts_issued``, ``sent_counts_read``,
+   * - strengthening invariants: ``a_ring_age_order``, ``a_steer_count``,
+       ``a_steer_holds_unplaced``, ``a_same_intake``, ``a_issue_pointer``, ``a_issue_stage``,
+       ``a_beat_credits``, ``a_same_ram_choice``, ``sent_counts_issued``, ``sent_counts_read``,
        ``answered_prefix``, ``beat_queue_count``, ``beat_read_started``, ``beats_in_bursts``,
        ``beats_in_order``, ``beats_placed_in_turn`` and the twelve ``watched_*`` invariants
      - hold buffer
