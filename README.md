@@ -253,24 +253,52 @@ In `make netlist` of the tree just before the split the row pipeline had 55,816 
 them in its own module, so the split costs about 600 cells there. Outside the row pipeline that
 run gave the same figures as above, apart from 4 cells in `u_word_arb`.
 
-The hold buffer was split into its beat store, its held-write slots with the B search, the AW
-payload of those slots and its ring pointers after the `make netlist` run above, so its figures
-there are those of the RTL before the split (45,964 cells, 42,547 in its own logic).
-The hold buffer synthesized alone with the same flow call as `make netlist UNIT=u_hold_buffer`
-(measured through an earlier make target that printed the same table) gives for this RTL:
+The hold buffer was split after the `make netlist` run above, so its figures there are those of
+the RTL before the split (45,964 cells, 42,547 in its own logic). It is now laid out by three
+parts, cut at register seams: every path from one part to another starts or ends at a register,
+and no path leaves a part and comes back into it in the same cycle. `make netlist
+UNIT=u_hold_buffer` gives for this RTL:
 
 | part | module | standard cells | flops | macros |
 |---|---|---|---|---|
-| `u_hold_buffer.u_beats` | `cv_hold_beats` | 3,618 | 525 | 1 |
-| `u_hold_buffer.u_entries` | `cv_hold_entries` | 9,833 | 960 | 0 |
-| `u_hold_buffer.u_payload` | `cv_hold_payload` | 24,140 | 3,120 | 0 |
-| `u_hold_buffer.u_ring` | `cv_hold_ring` | 1,363 | 195 | 0 |
-| (own logic of u_hold_buffer) |  | 6,223 | 537 | 0 |
-| total |  | 45,177 | 5,337 | 1 |
+| `u_hold_buffer.u_beats` | `cv_hold_beats` | 4,070 | 519 | 1 |
+| `u_hold_buffer.u_control` | `cv_hold_control` | 15,752 | 1,714 | 0 |
+| `u_hold_buffer.u_payload` | `cv_hold_payload` | 26,654 | 3,327 | 0 |
+| (own logic of u_hold_buffer) |  | 525 | 0 | 0 |
+| total |  | 47,001 | 5,560 | 1 |
 
-Every part and the own logic of the hold buffer and of the row pipeline are now under 30,000
-cells. The same synthesis of the hold buffer before the split gave 47,930 cells, 44,040 of them
-in its own logic. No layout holds the parents' own logic (see Known issues).
+The 525 cells of `cv_hold_buffer` are buffers between its ports on the AR and R channels (231 AR
+copy bits, 288 R bits and 6 handshake bits), which pass through as wires in the RTL. Synthesized
+alone a port-to-port wire needs a cell, while under `cv_top` the nets join the neighbouring
+units. The split before this cut gave 45,177 cells in the same flow call, with 6,223 in the
+parent's own logic. The new cut costs about 1,800 cells, mostly the payload table's second read
+port and the issue register.
+
+Every remaining path from an input of a hold-buffer part straight to one of its outputs is listed
+here. Each carries a handshake or the copies that pass in TMR mode, where a beat leaves in the
+cycle it arrives (egress timing in the interface specification).
+
+| part | from | to | reason |
+|---|---|---|---|
+| `u_control` | voted AW length, `dmr`, `rst_ni`, `discard`, device AW ready | voted AW ready | a direct AW is taken in the cycle the egress takes it, and a held AW's room depends on its length |
+| `u_control` | voted AW valid and length, `dmr`, `rst_ni`, `discard` | device AW valid | a direct AW is passed in the cycle it arrives |
+| `u_control` | voted AW copies | device AW copies | the three copies of a direct AW pass unvoted and unregistered |
+| `u_control` | voted W valid, beat store output valid | device W valid | a direct W beat is passed in the cycle it arrives |
+| `u_control` | device W ready, beat store output valid, `rst_ni` | voted W ready | a direct W beat is taken in the cycle the egress takes it |
+| `u_control` | egress B valid, held flag and B fields, `rst_ni` | merge B valid and B fields | the B of a direct write goes to the merge in the cycle it arrives, and a posted OKAY yields to it |
+| `u_control` | egress B held flag, merge B ready | egress B ready | a held B is always taken, a direct B when the merge takes it |
+| `u_payload` | `rst_ni` | event valid | a `HELD_B_ERROR` event waits while the register file is in reset |
+| `u_beats` | voted W copies | device W copies | the three copies of a direct W beat pass unvoted and unregistered |
+
+The issue register of the control part copies the payload of the next AW to send a cycle ahead,
+so a drained AW leaves at the same cycle as before. A `HELD_B_ERROR` event is posted one cycle
+later than before, because the failed write's slot is registered in the control part before the
+payload part reads the address, and the hold buffer's correction flag rises one cycle later,
+because the parts' flags are gathered in a register. The interface specification gives neither
+a cycle, and the hold bench and the top-level hold, DMR and held-write tests pass unchanged.
+
+Every part of the hold buffer and of the row pipeline, and the row pipeline's own logic, is under
+30,000 cells. No layout holds the own logic of the other split units (see Known issues).
 
 ### Layout results
 
@@ -504,8 +532,8 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
 | port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget; no fixed allowance is kept for the wire between units or for the input and output buffers that each layout adds at its ports, so a unit that passes a signal straight through gets only its share of the path's slack in proportion to its delay before placement, which the two buffers alone can exceed (the voter misses setup by 74.9 ps from `lane_req[0].arrive_aw` to `voted.aw_valid` and by 44.2 ps on the AW copies, and the SRAM arbiter by 32.5 ps from `row_req_i` to `row_grant_o`). The fix belongs in `make budgets`, which should count a fixed delay for the port buffers of every unit a path crosses, and it needs the whole netlist again; a flop output whose boundary time is close to the flop's own clock-to-output delay cannot meet it (`events.event_rec` of the voter and of the watchdog, 103 ps, `head_o` of the SRAM record and replay slots, 101 and 104 ps, and the read data of an SRAM bank, 218 ps, the macro's own access time); only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module, so a path straight through the AR queue gets less than nothing (it misses setup by 756.3 ps); the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered; ports without a boundary time count from the unit's clock pin and the others from that register, so a path between the two kinds is timed from two edges that differ by the clock tree latency; the always-zero bits of the word port address are set by case analysis from the RTL, not read from the whole netlist, so a change of the word port's alignment must update the SDC |
 | SRAM row pipeline parts | the row pipeline is laid out by its two parts, `u_fetch` and `u_merge` (19,566 and 18,561 cells synthesized alone), and `make pnr` of either stops in clock tree synthesis. Both carry whole rows on their ports, `u_fetch` 6,749 port bits (4,384 of them the eight bank rows) and `u_merge` 2,473. At the pin spacing of the other units `u_fetch` stopped at pin placement (3,268 positions on its die edge), so both parts place their pins on M4 to M7 one track apart (`PIN_DENSE_PARTS` in `syn/config.mk`), and then pin placement and global and detailed placement pass. In the hold repair after clock tree synthesis both reach the flow's buffer limit: `u_fetch` starts with 1,723 failing endpoints (worst -132 ps) and stops after 5,269 hold buffers, `u_merge` starts with 1,522 (worst -163 ps) and stops after 4,628. The failing registers load straight from the ports (the stage-1 bytes and stall copy, the stage-3 rows). Those paths start at the 55.5 ps minimum input delay of a port between units, and the budgets do not count the part's own clock tree latency. `u_merge` also misses setup by 882 ps before repair (830 ps after) on its stage-3 flags (`fixes_o`, `kept_o`), which pass from the syndrome input through the correction to the outputs in one cycle. Neither part has entries in `syn/port_budgets.tcl`, which was written before the split, so both ends of that path keep the default 55 % of the period. `make budgets` has not been run again. The row pipeline as one part had 10,124 port bits and the same registers loaded from its ports. Moving the bank select into the SRAM controller would take the bank rows off `u_fetch`, but it changes the row pipeline's ports |
-| hold buffer parts | `make netlist` and `make budgets` have not been run since the hold buffer was split, so the whole-netlist cell tables show it before the split and `syn/port_budgets.tcl` has no boundary times for `cv_hold_entries`, `cv_hold_payload` and `cv_hold_ring`. Their ports keep the default 55 % budget, which no path through a part can meet, and every slot read is such a path (a ring pointer in, a slot field out) |
-| parents of split units | no layout holds the own logic of the router (601 cells), the SRAM controller (2,214) or the hold buffer (6,223 synthesized alone), and the parts are not assembled under their parents |
+| hold buffer parts | `make budgets` has not been run since the hold buffer was split and re-cut into its three parts, and the whole-netlist cell table still shows it before the split. `syn/port_budgets.tcl` has no boundary times for `cv_hold_control` and `cv_hold_payload`, whose ports keep the default 55 % budget, and its times for `cv_hold_beats` come from that module's ports in the whole netlist before the re-cut, several of which no longer exist. The nine straight paths through the parts (see Synthesis and layout) get only the 10 % pass-through window while their ports keep the default budgets. No part of the hold buffer has been laid out since the re-cut, so the layout of `u_hold_buffer.u_beats` in Layout results is of the earlier RTL |
+| parents of split units | no layout holds the own logic of the router (601 cells) or the SRAM controller (2,214), and the parts are not assembled under their parents. The hold buffer holds only its three parts and wires, and its 525 cells synthesized alone are port-to-port buffers of the read channels |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table's report to the SRAM controller has top-level tests only (the SRAM bench holds it low), and the lost-read tests always use the same script of eight 16-beat reads with distinct IDs, so no lost read has a younger read of its own ID or a device read behind it |
 | two lanes after a rollback | A lane that a rollback leaves out, because it did not answer a WRITE of the load step within 256 cycles, is not retired. The other two lanes therefore run on without `STATUS.DMR` until the left-out lane joins at the next checkpoint (`rollback_lane_lost` 250 to 2250). In the design their device writes are not held then, and a strike on them climbs the ladder as in TMR, but no test strikes them in that state. The interface specification defines DMR by a retired lane and does not say how the watchdog treats two voting lanes that are not a DMR pair. A rung-3 retirement in that state would leave one lane in the vote. The specification does not cover that case, the voter's assertion `dmr_mask_has_two_lanes` would fail, and no test drives it. The testbench tells the reference model of a left-out lane only when it misses a load WRITE. A lane that does not come back from the rollback's reset step is left out by the design in the same way, but no test drives that case |
