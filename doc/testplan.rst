@@ -1942,9 +1942,12 @@ top-level suite was not run with them. A harness
 drives the unit's inputs from free signals, holds reset in the first cycle and adds only the
 assumptions and narrowings named below.
 
-In the latest ``make formal`` on this eight-core machine, beside other builds, all 182 properties
-and cover points passed, three of them bounded, in 1,488 s of wall time. ``hold_order_wide`` set
-that time (388 s in the earlier clean-clone CI run), and the runs added here took at most 578 s.
+In the latest ``make formal`` on this eight-core machine (``scripts/formal.py --jobs 1``, one
+proof at a time, beside other builds at a load average of 33 to 44), all 159 properties and
+cover points passed, three of them bounded, in 1,874 s of wall time. The longest runs were
+``egress_release`` (489 s), ``hold_release`` (425 s) and ``hold_answer`` (329 s).
+``hold_order_wide`` (``make regress``) proved its 38 properties in 2,918 s alone in the same
+conditions. On the RTL before the hold buffer's re-cut it reached the 3,600 s limit undecided.
 
 The voter rule is proved with ``abc pdr`` on one channel with 4-bit payloads and a 4-deep token
 queue, and on the whole voter at its shipped sizes, where it is proved for the AW, W and AR
@@ -2238,43 +2241,43 @@ write finished, at steps 3 to 6.
    * - ``watched_aw_once``: no second held AW from the watched write's slot
      - hold buffer
      - smtbmc yices, k-induction
-     - unbounded at 2 and 4 writes
+     - unbounded at 2 writes (CI) and 4 writes (``make regress``)
      - proved
-     - 5 s, 388 s
+     - 19 s, 2,918 s
    * - ``watched_aw_in_turn``: the watched AW leaves after every older held AW and before every
        newer one
      - hold buffer
      - smtbmc yices, k-induction
-     - unbounded at 2 and 4 writes
+     - unbounded at 2 writes (CI) and 4 writes (``make regress``)
      - proved
-     - 5 s, 388 s
+     - 19 s, 2,918 s
    * - ``watched_aw_intact``, ``watched_aw_committed``: the watched AW leaves unchanged, committed
        and wholly placed
      - hold buffer
      - smtbmc yices, k-induction
-     - unbounded at 2 and 4 writes
+     - unbounded at 2 writes (CI) and 4 writes (``make regress``)
      - proved
-     - 5 s, 388 s
+     - 19 s, 2,918 s
    * - ``watched_w_once_each``, ``watched_w_intact``, ``watched_w_after_aw``: its L + 1 beats leave
        once each, in order, after its AW, with WLAST on the last, the chosen beat unchanged
      - hold buffer
      - smtbmc yices, k-induction
-     - unbounded at 2 and 4 writes
+     - unbounded at 2 writes (CI) and 4 writes (``make regress``)
      - proved
-     - 5 s, 388 s
+     - 19 s, 2,918 s
    * - ``committed_write_kept``: a committed, wholly placed write is never dropped, by a discard or
        a supervisor reset
      - hold buffer
      - smtbmc yices, k-induction
-     - unbounded at 2 and 4 writes
+     - unbounded at 2 writes (CI) and 4 writes (``make regress``)
      - proved
-     - 5 s, 388 s
+     - 19 s, 2,918 s
    * - ``freed_after_beats``: its slot is freed only after all its beats left
      - hold buffer
      - smtbmc yices, k-induction
-     - unbounded at 2 and 4 writes
+     - unbounded at 2 writes (CI) and 4 writes (``make regress``)
      - proved
-     - 5 s, 388 s
+     - 19 s, 2,918 s
    * - strengthening invariants: ``a_ring_age_order``, ``a_steer_count``,
        ``a_steer_holds_unplaced``, ``a_same_intake``, ``a_issue_pointer``, ``a_issue_stage``,
        ``a_beat_credits``, ``a_same_ram_choice``, ``sent_counts_issued``, ``sent_counts_read``,
@@ -2282,29 +2285,29 @@ write finished, at steps 3 to 6.
        ``beats_in_order``, ``beats_placed_in_turn`` and the twelve ``watched_*`` invariants
      - hold buffer
      - smtbmc yices, k-induction
-     - unbounded at 2 and 4 writes
+     - unbounded at 2 writes (CI) and 4 writes (``make regress``)
      - proved
-     - 5 s, 388 s
+     - 19 s, 2,918 s
    * - ``watched_aw_released_in_bound``: the AW of a committed, wholly placed write leaves within
        ``HOLD_WRITES`` serviced cycles
      - hold buffer
      - smtbmc yices, k-induction
-     - unbounded at 2 and 4 writes
+     - unbounded at 2 writes (CI) and 4 writes (``make regress``)
      - proved
-     - 5 s, 388 s
+     - 19 s, 2,918 s
    * - ``watched_released_in_bound``: a committed, wholly placed write has sent its last beat
        within 3 x ``HOLD_BEATS`` + ``HOLD_WRITES`` + 8 serviced cycles
      - hold buffer
      - abc pdr
      - unbounded at 2 writes
      - proved
-     - 578 s
+     - 350 s
    * - ``rule_list_fits``: the device-side rule's list of sent AWs never overflows
      - hold buffer harness
      - smtbmc bitwuzla
      - 12, at 2 writes
      - bounded
-     - 473 s
+     - 274 s
    * - ``answer_owed``: a B reaches the merge only for a write of its ID that the buffer took
        since the last supervisor reset and has not answered, and a last beat only for a taken
        write; ``answer_after_place``: every answered write is wholly placed
@@ -2312,7 +2315,7 @@ write finished, at steps 3 to 6.
      - smtbmc bitwuzla
      - 12, at 2 writes
      - bounded
-     - 473 s
+     - 274 s
    * - ``idle_means_answered``: with the order tables idle, every device write allocated since
        reset has had its B from the buffer
      - response merge

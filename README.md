@@ -104,7 +104,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | checkpoint state step, 512 state words | | 1,035 cycles in the boot checkpoint, slot writes 2.00 cycles apart, paced by the state port (1,484 cycles and 2.87 before word writes to one row were chained); the SRAM word port alone takes 64 writes to 8 rows at 1.00 cycle each | `make test` (`sram_state_rate` 109, SRAM `word_rate`) |
 | single-lane upsets masked without rollback, 1,024 upsets on fixed seeds | 99 %, no data corruption | 1,024 of 1,024 (100 %) masked, no rollback, full reset, corruption or hang, no memory-image or device-write mismatch; every part passes (run on the classification build without coverage counters, in a run of `.ci/run` on a clean clone of this design) | `make test` (`classify` 401 to 408) |
 | RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 98.0 % (2,053 of 2,095), branches 98.4 % (781 of 794); 269 of 273 cover points hit, and 159 of the 160 cover point names of `doc/testplan.rst` written; the other 4 points and 1 name are listed by name with their reasons (Known issues, coverage). From a run of `.ci/run` on a clean clone of this design | `make coverage` |
-| formal proofs | ordering, ownership, nothing lost or duplicated | 182 properties and cover points pass, 3 of them bounded: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, single release on the whole egress port proved unbounded by `abc pdr` at 2 open bursts of 1 or 2 beats and 2 IDs (every device write taken leaves the port once, in order, unchanged and whole with WLAST on its last beat, a lane burst cut by a supervisor reset is finished with null strobes, a held burst is never cut and never shows a beat before its AW), single release at the hold buffer's device side proved unbounded by k-induction at 2 writes and 2 beats and at 4 writes and 8 beats (every held write leaves once, in order, unchanged, committed and wholly placed, with its beats once each and in order, or is dropped only while uncommitted or not wholly placed, and the AW of a committed write leaves within `HOLD_WRITES` cycles in which the device side takes AW and W and no direct write owes its B), the last beat of a committed write leaving within 3 x `HOLD_BEATS` + `HOLD_WRITES` + 8 such cycles proved by `abc pdr` at 2 writes and 2 beats, the rollback rule proved unbounded on the sequencer at shipped sizes, and the step from idle order tables to every device write the hold buffer took being placed and answered proved on the response merge and bounded at depth 12 on the hold buffer at 2 writes and 2 beats. The runs go side by side and took 1,372 s of wall time in a run of `.ci/run` on a clean clone of this design, beside a full synthesis for most of it | `make formal` |
+| formal proofs | ordering, ownership, nothing lost or duplicated | 159 properties and cover points pass in `make formal`, 3 of them bounded, and 38 more in `make regress`: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, single release on the whole egress port proved unbounded by `abc pdr` at 2 open bursts of 1 or 2 beats and 2 IDs (every device write taken leaves the port once, in order, unchanged and whole with WLAST on its last beat, a lane burst cut by a supervisor reset is finished with null strobes, a held burst is never cut and never shows a beat before its AW), single release at the hold buffer's device side proved unbounded by k-induction at 2 writes and 2 beats, and at 4 writes and 8 beats in `make regress` (every held write leaves once, in order, unchanged, committed and wholly placed, with its beats once each and in order, or is dropped only while uncommitted or not wholly placed, and the AW of a committed write leaves within `HOLD_WRITES` cycles in which the device side takes AW and W and no direct write owes its B), the last beat of a committed write leaving within 3 x `HOLD_BEATS` + `HOLD_WRITES` + 8 such cycles proved by `abc pdr` at 2 writes and 2 beats, the rollback rule proved unbounded on the sequencer at shipped sizes, and the step from idle order tables to every device write the hold buffer took being placed and answered proved on the response merge and bounded at depth 12 on the hold buffer at 2 writes and 2 beats. The runs went side by side and took 1,372 s of wall time in a run of `.ci/run` on a clean clone of an earlier design, beside a full synthesis for most of it. Since then the runner starts at most one proof per core and the 4-write hold proof runs in `make regress` only, and `.ci/run` has not been timed again | `make formal`, `make regress` |
 | mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36) and 1 waived because it does not build (M33), in a run of `.ci/run` on a clean clone of this design. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
 | CI run (`.ci/run` on a clean clone) | about 30 minutes | 1,484 s (25 minutes) on eight cores for a clean clone of this design, beside a full `make synth` for its first 19 minutes: test 1,153 s (the top-level first seeds 882 s), formal 1,372 s, mutants 1,078 s, side by side; `make ci` prints the table of job times. An earlier clean clone took 1,205 s with nothing beside it. A machine with two cores was not timed | `.ci/run` |
 | cells, 1 MiB build | | 442,446 cells, 471,005 um2 with the macros (three copies of each of the 252 triplicated registers, each with its flops) | `make synth` |
@@ -527,7 +527,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (134,598), the router (50,271) and the hold buffer (45,964) hold most of them, then the sequencer (33,117), the register file (32,031) and the three lane ingresses (about 16,200 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are those of this RTL; the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
 | gate-level simulation | `make gls` and `make gls_test` run the synthesis netlist before placement without delays, so they check no timing, and no netlist after layout has been simulated. `make gls` holds every input at zero, so it does not look for unknowns that only traffic would wake. `make gls_test` has run `irq_same_cycle` 61 and `traffic_s0` 11 only. Its bench holds only the traffic and interrupt areas and leaves out the bound checkers, the step-time check, the ladder model's strike feed and the lane-area image and checkpoint slot comparisons (see Gate-level simulation). `scripts/gls_cells.py` reads the typical-corner RVT Liberty files and stops at a flop with an asynchronous clear or preset or at a clock gate, which the netlist does not use today |
-| formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is proved at 2 writes and 2 beats only. At 4 writes and 8 beats `abc pdr` was stopped undecided after 25 minutes with 3 of its 36 properties proved (an earlier start after 3 minutes), and k-induction was not tried, because no invariant ties the count to the beats left ahead of the write. The egress port is proved at 2 open bursts of 1 or 2 beats only. The rules its proof takes from the device side for lane bursts (W beats after their AW and in AW order, no beat of a lane burst after a supervisor reset) and the rule that held and lane bursts are never owed together are checked in the benches and not proved. The step from idle order tables to every device write being placed and answered is proved on the response merge only. The hold buffer's part (`answer_owed`, `answer_after_place`) is bounded at depth 12 at 2 writes and 2 beats, because `abc pdr` did not converge on it in three attempts of 4 to 18 minutes and a port-level harness cannot name the invariants that k-induction needs. The two parts are joined by the router's rule that a write's order-table entry is allocated before the hold buffer takes it, which is checked in every top-level run and not proved, and that the port-level counts match the hold buffer's pointers, in which the hold harness and M36's proof state the discard rule, is read from the RTL and not proved. The device-side rules of `hold_release` keep a list of the AWs sent, whose bound (`rule_list_fits`) is checked only to depth 12 in `hold_answer`. The strengthening invariants of the hold-buffer proofs are in the harness only, not in the bench checkers. `hold_order` and `hold_order_wide` still let the device return a B that no direct write owes and let more device writes be open than the order tables hold, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces their AW release bound holds trivially; `hold_release` has both rules, at 2 writes and 2 beats. `make formal` took 1,488 s beside other builds, over the 20 minutes aimed at, because the induction step of `hold_order_wide` took that long under the load (388 s in the earlier clean-clone CI run), while the new runs took at most 578 s beside it On a machine shared with other builds `hold_order_wide` took 1,669 s and once 3,350 s, close to the 3,600 s limit of `scripts/formal.py`. The RTL before the hold buffer's split took 1,740 s beside the first of those runs, so the split did not slow it |
+| formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats, and that size (`hold_order_wide`) runs only in `make regress`, outside CI, while CI proves the same properties at 2 writes and 2 beats (`hold_order`). Its induction step took from 388 s to about 53 minutes in earlier CI runs. On this eight-core machine under a load average of 33 to 44 from other work, run with no other proof, it reached the 3,600 s limit of `scripts/formal.py` undecided on the RTL before the re-cut of the hold buffer, and was proved in 2,918 s on the re-cut RTL, still close to the limit. The new invariants did not make its induction step short. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is proved at 2 writes and 2 beats only. At 4 writes and 8 beats `abc pdr` was stopped undecided after 25 minutes with 3 of its 36 properties proved (an earlier start after 3 minutes), and k-induction was not tried, because no invariant ties the count to the beats left ahead of the write. The egress port is proved at 2 open bursts of 1 or 2 beats only. The rules its proof takes from the device side for lane bursts (W beats after their AW and in AW order, no beat of a lane burst after a supervisor reset) and the rule that held and lane bursts are never owed together are checked in the benches and not proved. The step from idle order tables to every device write being placed and answered is proved on the response merge only. The hold buffer's part (`answer_owed`, `answer_after_place`) is bounded at depth 12 at 2 writes and 2 beats, because `abc pdr` did not converge on it in three attempts of 4 to 18 minutes and a port-level harness cannot name the invariants that k-induction needs. The two parts are joined by the router's rule that a write's order-table entry is allocated before the hold buffer takes it, which is checked in every top-level run and not proved, and that the port-level counts match the hold buffer's pointers, in which the hold harness and M36's proof state the discard rule, is read from the RTL and not proved. The device-side rules of `hold_release` keep a list of the AWs sent, whose bound (`rule_list_fits`) is checked only to depth 12 in `hold_answer`. The strengthening invariants of the hold-buffer proofs that name only the RTL are in the bench checker `cv_hold_parts_sva`, and those that name the harness's counts or the watched write are in the harness only. `hold_order` and `hold_order_wide` still let the device return a B that no direct write owes and let more device writes be open than the order tables hold, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces their AW release bound holds trivially; `hold_release` has both rules, at 2 writes and 2 beats. `make formal` starts at most one proof per core, so on a two-core machine the long proofs no longer share the cores with fifteen others, and the CI set was not timed on such a machine |
 | coverage | `dv/cover_point_exclusions.txt` lists one cover point name of `doc/testplan.rst` that is not written (`cp_classify_upset_site`) and four written points that `make test` does not hit: the saturated counter, which no simulated run reaches, requests during a sequence or a rollback, and a lane grant in the first cycle after the flush step. `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage). The outbound R correction, the supervisor filter upset and two undo-log records in successive cycles were last counted on one-area benches with counters, not by `make coverage`, and the last depends on a gap taken from measured runs |
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
 | port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget; no fixed allowance is kept for the wire between units or for the input and output buffers that each layout adds at its ports, so a unit that passes a signal straight through gets only its share of the path's slack in proportion to its delay before placement, which the two buffers alone can exceed (the voter misses setup by 74.9 ps from `lane_req[0].arrive_aw` to `voted.aw_valid` and by 44.2 ps on the AW copies, and the SRAM arbiter by 32.5 ps from `row_req_i` to `row_grant_o`). The fix belongs in `make budgets`, which should count a fixed delay for the port buffers of every unit a path crosses, and it needs the whole netlist again; a flop output whose boundary time is close to the flop's own clock-to-output delay cannot meet it (`events.event_rec` of the voter and of the watchdog, 103 ps, `head_o` of the SRAM record and replay slots, 101 and 104 ps, and the read data of an SRAM bank, 218 ps, the macro's own access time); only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module, so a path straight through the AR queue gets less than nothing (it misses setup by 756.3 ps); the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered; ports without a boundary time count from the unit's clock pin and the others from that register, so a path between the two kinds is timed from two edges that differ by the clock tree latency; the always-zero bits of the word port address are set by case analysis from the RTL, not read from the whole netlist, so a change of the word port's alignment must update the SDC |
