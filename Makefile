@@ -64,7 +64,8 @@ VOTER_TB_SRC := dv/checkers/cv_lane_ingress_sva.sv dv/checkers/cv_voter_sva.sv \
                 dv/checkers/cv_voter_channel_sva.sv dv/checkers/cv_voter_hold_sva.sv dv/unit/cv_voter_tb.sv
 QUEUE_TB_SRC := dv/checkers/cv_router_queue_sva.sv dv/unit/cv_router_queue_tb.sv
 UNDO_TB_SRC  := dv/checkers/cv_undo_log_sva.sv dv/unit/cv_undo_log_tb.sv
-HOLD_TB_SRC  := dv/checkers/cv_hold_buffer_sva.sv dv/checkers/cv_hold_release_sva.sv \
+HOLD_TB_SRC  := dv/checkers/cv_hold_buffer_sva.sv dv/checkers/cv_hold_parts_sva.sv \
+                dv/checkers/cv_hold_release_sva.sv \
                 dv/checkers/cv_cover_points_hold.sv \
                 dv/checkers/cv_egress_release_sva.sv \
                 dv/checkers/cv_egress_sva.sv dv/checkers/cv_egress_stage_sva.sv dv/unit/cv_hold_buffer_tb.sv
@@ -240,11 +241,12 @@ $(BUILD)/selftest/cv_ref_selftest: dv/model/cv_ref_selftest.c dv/model/cv_ref.c 
 	$(CC) -O2 -Wall -Wextra -Idv/model -o $@ $^
 
 # make test runs the first seed of every test name in the top-level, 32 KiB and SRAM lists, which
-# fits the CI run; make regress runs every seed of every list.
+# fits the CI run; make regress runs every seed of every list and the proofs kept out of CI.
 SEEDS        ?= first
 
 regress:
 	$(MAKE) test SEEDS=all
+	python3 scripts/formal.py --build $(BUILD)/formal_regress --regress
 
 # The top-level benches take longest to build, so make starts them first.
 test: $(LONG_BINS) $(TB_BIN) $(TB_PLAIN_BIN) $(TB_L1_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) \
