@@ -285,8 +285,18 @@ between the trigger and the next restart. The machine keeps three lane sets thro
 the members of the vote after the restart, the members excluded until the restart (a lane reset
 inside the sequence), and the lanes still due a reset. A fourth set holds the lanes that a
 rollback left out of the vote. They stay out of the members until the next checkpoint takes them
-back through a lane reset, and they count as present when the sequencer decides DMR, because
-they are not retired.
+back through a lane reset. DMR is decided on the members alone, so two members are DMR mode
+whatever took the third lane out, and the sequencer stops the lanes in any cycle that would leave
+one member. The left-out set goes to the watchdog, which judges a strike on such a lane by the
+TMR ladder.
+
+A checkpoint-slot access answered with an error is retried once per sequence. A flag in the
+control register records the retry, the engine finishes its requests in flight and the step
+starts again from word 0, and a second error takes the path the first one used to take. HOLD is
+read from the voter directly and taken only when it has been high in the cycle before too, from a
+flag in the same register, so a single-cycle upset on that net starts no rollback. The
+watchdog's full-reset and fault flags and the SRAM controller's full-reset flag are levels that
+stand until a reset, and they are taken the same way.
 
 The state port is driven by ``cv_seq_state_engine``, which serves the flush, the state capture
 and the load of the committed slot. It issues one request per cycle from a registered output,
@@ -398,7 +408,8 @@ reports of the sequencer. The heartbeat compare, the strike causes and the ladde
 sample, and the resync, lane-reset and rollback requests leave from a second ``cv_tmr_reg``. A
 strike therefore reaches the sequencer two cycles after its cause reaches the watchdog. The ladder
 state (open episodes, rungs, retired lanes and the fault and full-reset flags) sits in a third.
-HOLD is passed to the sequencer as a level, because the sequencer clears it with its own rollback.
+HOLD no longer passes through the watchdog, and its rollback request carries the faults that name
+no lane only.
 
 The progress timeouts, the recovery windows of the three lanes and the rollback window are
 ``cv_wdt_countdown`` instances. Each is a triplicated 32-bit down counter split into two 16-bit

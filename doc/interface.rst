@@ -490,8 +490,8 @@ reports it as queue 9.
 
 An AR, R, AW or B entry carries the order-table entry that routes its response, so once the entry
 is lost the response cannot be routed. Without it the lanes cannot halt and a rollback cannot
-drain, so the full-reset request is raised at once. The sequencer takes it in every state, as
-described under Rollback sequence. Responses ahead of the lost entry in its queue are delivered,
+drain, so the full-reset request is raised at once, in the cycle after the controller issues it
+(see Triggers). The sequencer takes it in every state, as described under Rollback sequence. Responses ahead of the lost entry in its queue are delivered,
 and nothing behind it in that queue is served. Responses of the lost transaction's ID that are
 younger wait too, device responses included, and once both beats of the egress R buffer wait
 this way ``m_rready_o`` stays low. The word port, the record port and the patrol keep working, so
@@ -520,8 +520,8 @@ later read or patrol read.
 The record and replay slots hold one entry each, in three copies rather than under check bits,
 so an upset copy is outvoted. The word slot holds two entries. Its head is kept in three copies
 and the entry behind it under check bits like the lane queues. A word request whose entry cannot
-be corrected is not performed and is answered with an error, so a spare-slot write raises the
-full-reset request as described under Checkpoint sequence.
+be corrected is not performed and is answered with an error, which costs the sequencer a retry
+as described under Checkpoint sequence.
 
 ``QUEUE_UE`` is posted in slot 0 with lane 0 and syndrome 0. A queue that reports again before its
 record is posted makes one record. The cycle of the record, and its order against ``SRAM_CE`` and
@@ -608,6 +608,12 @@ request that arrives during a sequence is taken after its restart, except that H
 beat or a failed state vote before the commit turns the running checkpoint into a rollback at
 once.
 
+HOLD, the watchdog's full-reset and fault requests and the SRAM controller's full-reset request
+stand until a restart or a reset, and each reaches the sequencer on one net. The sequencer takes
+each of them in the second of two successive cycles in which it is high, so an upset that holds
+one of these nets high for a single cycle is never taken. HOLD that rises in cycle x in the run
+is taken in x + 1, and the halt of its rollback rises in x + 2.
+
 Checkpoint sequence
 ~~~~~~~~~~~~~~~~~~~
 
@@ -649,7 +655,25 @@ lanes, turns the sequence into a rollback. In DMR mode a missed step raises the 
 A lane that misses the state step is reset when the step ends, and the 512 voted words are then
 loaded into it from the spare slot with WRITE requests before the commit. HOLD before the commit
 turns the checkpoint into a rollback at once, because the flush cannot finish while the grants
-are low. A spare-slot write answered with an error raises the full-reset request.
+are low.
+
+A checkpoint-slot access answered with an error costs one retry per sequence. The SRAM controller
+answers with an error when one flop of its row stages flips under the word (see Row stage data),
+and the slot and the halted lanes are intact then, so the sequencer runs the step again:
+
+- a spare-slot write of the state step runs the state step again from word 0;
+- a spare-slot read while a lane reset after the state step is loaded runs that load again;
+- a read of the committed slot in the load step of a rollback runs the load step again.
+
+The step first waits for the requests in flight. ``STEP_RETRY`` is posted with the phase of the
+step in the address (5 for the state step and the load of a late lane, 9 for the load step of a
+rollback) in the first cycle of the second run, or of the lane reset inserted before it, so no
+state word is voted in that cycle. Lanes that missed the failed step are handled as for any missed step
+before the step runs again. A state step run again writes each word into the lanes once more,
+and it posts ``STATE_ODD`` again only for a word whose WRITE had not gone out when the first run
+stopped. A second error in the same sequence turns a checkpoint into a rollback at once, with
+the rollback's own rules for the boot checkpoint, an unrecoverable or output-committed epoch and
+a refused rollback. In a rollback it raises the full-reset request.
 
 A lane re-enabled by software joins at the next checkpoint. It is reset in step 2, left out of
 the flush and the state vote, and written with the voted state.
@@ -673,7 +697,7 @@ cycles and a few more after the rollback was asked for.
 
 1. Halt, as above. A lane that does not report halted within 4,096 cycles is not waited for.
    While HOLD stands the step does not wait for halted flags. It ends in the first cycle in which
-   they can be trusted and HOLD is high, because a lane that handed over a beat that raised HOLD
+   they can be trusted and HOLD has been high for two cycles, because a lane that handed over a beat that raised HOLD
    is never answered and cannot halt before its reset. No lane has missed the step then.
 2. Drain. The sequencer waits until the egress port has nothing presented, owed or open, the
    response merge has no open transaction, and the SRAM controller is idle. After 4,096 cycles
@@ -685,16 +709,18 @@ cycles and a few more after the rollback was asked for.
    at the last commit. A correctable error in an entry is corrected. An uncorrectable one posts
    ``REPLAY_ERROR``, stops the replay and raises the full-reset request.
 5. Load. The 512 words of the committed slot are read and written into every active lane with
-   WRITE requests. An uncorrectable slot word raises the full-reset request.
+   WRITE requests. A slot read answered with an error runs the step again once (see Checkpoint
+   sequence), and a second one raises the full-reset request.
 6. Discard. Uncommitted held writes are dropped, the epoch flags are cleared, and the interrupts
    delivered since the last commit are set pending again.
 7. Restart, as in the checkpoint sequence. The recorded interrupts are delivered at
    lane-relative R + 1. A ``ROLLBACK`` event is posted.
 
 A lane that does not report halted within 4,096 cycles of the reset in step 3, or does not answer
-a WRITE of step 5 within 256 cycles, is left out of the vote mask at the restart and joins at the
-next checkpoint through a lane reset. Fewer than two remaining lanes raise the full-reset request,
-and so does a replay that has not finished 4,096 cycles after it started. The restart of a
+a WRITE of step 5 within 256 cycles, has missed the step and is left out. It leaves the vote mask
+in the next cycle and is held in reset, and the two other lanes go on in DMR mode (see Two lanes
+in the vote). Fewer than two remaining lanes raise the full-reset request, and so does a replay
+that has not finished 4,096 cycles after it started. The restart of a
 rollback also waits until the SRAM controller is idle. Rollback, resync and lane-reset requests
 that arrive during a rollback are dropped, because the rollback repairs every lane.
 
@@ -704,7 +730,7 @@ every lane halted until a reset. A ``FULL_RESET`` event is posted. The vote mask
 ``STATUS`` keep their last values, and ``STATUS.running`` is low.
 
 The sequencer posts lane events (``RESYNC``, ``LANE_RESET``, ``STATE_ODD``) in the slot of the lane
-they name, and ``CHECKPOINT``, ``ROLLBACK`` and ``FULL_RESET`` with lane 0. ``LAST_RECOVERY`` of the
+they name, and ``CHECKPOINT``, ``ROLLBACK``, ``STEP_RETRY`` and ``FULL_RESET`` with lane 0. ``LAST_RECOVERY`` of the
 boot sequence counts from the end of the reset.
 
 Step lengths
@@ -726,7 +752,7 @@ wait for several events count from the last of them.
      - 10 cycles after halt rises or after the last lane that was outside reset when halt rose
        reports halted, whichever is later, or 4,106 cycles after halt rises while such a lane has
        not. In a rollback under
-       HOLD, 10 cycles after halt rises or 1 cycle after HOLD rises, whichever is later
+       HOLD, 10 cycles after halt rises or 2 cycles after HOLD rises, whichever is later
    * - lane reset (checkpoint step 2)
      - ``LANE_RESET_LEN`` + 1 cycles for the reset, then as the halt step for the reset lanes,
        counted from the end of their reset
@@ -747,7 +773,32 @@ wait for several events count from the last of them.
      - 10 cycles after every committed held write has been sent and its B received and, after a
        rollback, the SRAM controller is idle, or 65,536 cycles
 
-``LANE_RESET_LEN`` values below 4 act as 4, as for the reset itself.
+``LANE_RESET_LEN`` values below 4 act as 4, as for the reset itself. A step run again after a
+checkpoint-slot error counts from its second start.
+
+Two lanes in the vote
+~~~~~~~~~~~~~~~~~~~~~
+
+The block runs in DMR mode while exactly two lanes are members of the vote. The third lane is out
+because the ladder retired it, because software cleared its bit of ``CTRL.LANE_ENABLE``, or
+because a rollback left it out. A lane reset inside a checkpoint (step 2) stays a member, so it
+does not start DMR mode, and a lane that joins at a checkpoint counts from the restart of that
+checkpoint.
+
+In DMR mode ``STATUS.DMR`` is set, the voter compares the two lanes, and device writes are held
+until the commit (see DMR hold buffer). A strike on a voting lane, a missed step of a checkpoint,
+and a resync or lane-reset request for a voting lane raise the full-reset request.
+
+A lane that a rollback left out is struck for the step it missed, and that strike climbs the
+ladder as in TMR mode. At rung 3 the lane is retired and does not come back, and the two voting
+lanes stay in DMR mode. At rung 1 or 2 the strike asks for no resync or lane reset, because the
+lane joins at the next checkpoint like a lane re-enabled by software: it is reset in step 2, left
+out of the flush and the state vote, and written with the voted state. DMR mode holds through
+that checkpoint, so a missed step in it raises the full-reset request, and TMR mode returns at its
+restart, which waits for the committed held writes like every restart into TMR mode.
+
+At least two lanes always vote. A change that would leave one member, such as a retirement in the
+cycle in which a rollback leaves another lane out, raises the full-reset request.
 
 SEFI watchdog
 ~~~~~~~~~~~~~
@@ -832,9 +883,10 @@ sequence writes the voted state into every lane. At rung 2 the lane reset is app
 checkpoint under way and dropped during a rollback, which resets every lane anyway. A struck lane
 that misses a step of its own resync is reset within the same sequence.
 
-In DMR mode every strike raises the full-reset request and halts the lanes. This holds whether
-the lane was retired by the ladder or by software, and for strikes on another lane in the cycle
-in which the ladder retires one.
+In DMR mode every strike on a voting lane raises the full-reset request and halts the lanes. This
+holds whether the third lane was retired by the ladder or by software or left out by a rollback,
+and for strikes on another lane in the cycle in which the ladder retires one. A strike on a lane
+that a rollback left out climbs the ladder as in TMR mode (see Two lanes in the vote).
 
 Faults that name no lane
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1133,8 +1185,8 @@ Lane enable
 
 Clearing a bit of ``CTRL.LANE_ENABLE`` retires the lane at once: it leaves the vote mask, and
 ``lane_reset_o`` holds it in reset. The skew and the alignment do not change until the next
-restart. A write that would leave fewer than two lanes enabled is ignored and answered with
-PSLVERR. Setting a bit takes effect at the next restart.
+restart. A write that would leave fewer than two lanes of the vote mask enabled is ignored and
+answered with PSLVERR. Setting a bit takes effect at the next restart.
 
 A lane retired during a sequence leaves that sequence in the same way. It gets no further
 state-port requests, so the state step neither reads nor writes it, and its reset is not a lane
@@ -1302,6 +1354,9 @@ Code 0 is never posted. The rules for each event are given with the unit that po
    * - 27
      - ``QUEUE_UE``
      - SRAM controller, slot 0
+   * - 28
+     - ``STEP_RETRY``
+     - sequencer
 
 Queue and ring
 ~~~~~~~~~~~~~~
@@ -1465,8 +1520,9 @@ strobes are honored. PSLVERR is returned in three cases, and in each the access 
      - RO
      - see fields
      - [2:0] vote mask, [5:4] skew S, [8] HOLD, [9] running, [10] SRAM_READY, [11] full-reset
-       request, [12] DMR: a lane is retired and device writes are held. A lane left out of the
-       vote mask within a sequence clears its mask bit but does not set DMR
+       request, [12] DMR: two lanes are members of the vote and device writes are held (see Two
+       lanes in the vote). A lane reset within a checkpoint clears its mask bit but does not set
+       DMR
    * - 0x018
      - RESET_CAUSE
      - W1C
@@ -1478,8 +1534,8 @@ strobes are honored. PSLVERR is returned in three cases, and in each the access 
      - 0
      - [0] ODD_LANE, [1] NO_MAJORITY or DMR_MISMATCH, [2] SRAM_CE or PATROL_CE, [3] SRAM_UE,
        PATROL_UE or QUEUE_UE, [4] MBU, [5] LANE_RSP_LOW, [6] RSP_DROPPED or STRAY_RSP, [7] full-reset request,
-       [8] TMR copy corrected, [9] RESYNC, ROLLBACK, LANE_RESET, REPLAY_ERROR, WDT_TIMEOUT or
-       LANE_RETIRED, [10] LOG_OVERFLOW or HELD_B_ERROR
+       [8] TMR copy corrected, [9] RESYNC, ROLLBACK, LANE_RESET, REPLAY_ERROR, WDT_TIMEOUT,
+       LANE_RETIRED or STEP_RETRY, [10] LOG_OVERFLOW or HELD_B_ERROR
    * - 0x024
      - IRQ_ENABLE
      - RW
@@ -1707,7 +1763,9 @@ bit. ``irq_error_o`` falls in the cycle after the last enabled bit is cleared or
 the full-reset request is raised.
 
 The full-reset request is raised when the sequencer stops (see Rollback sequence and, for the SRAM
-controller's request, Queue entries) and when the ladder retires a lane at rung 3. In the cycle it is raised ``sup_fault_o`` goes from 01 to 10,
+controller's request, Queue entries) and when the ladder retires a lane at rung 3. The sequencer
+takes the requests of the watchdog and the SRAM controller one cycle after they are issued (see
+Triggers). In the cycle it is raised ``sup_fault_o`` goes from 01 to 10,
 ``STATUS.FULL_RESET`` is set and ``irq_error_o`` rises. ``IRQ_STATUS`` bit 7 is set at the end of
 that cycle. Only ``rst_ni`` or a supervisor reset clears the request and returns ``sup_fault_o``
 to 01. Clearing bit 7 therefore does not lower ``irq_error_o`` while the request stands. The two
@@ -1834,7 +1892,7 @@ following rules came out of it and bind the recovery units.
   write waits for its slot. The lanes get the posted OKAY when the write is placed.
 - A supervisor reset discards uncommitted held writes only. Committed held writes and their drain
   are reset only by ``rst_ni``.
-- In DMR mode any strike raises the full-reset request and halts the lanes.
+- In DMR mode any strike on a voting lane raises the full-reset request and halts the lanes.
 - A lane reset asked for by the ladder during a recovery is applied at once. The lane is left out
   of the flush and the state vote, and the voted state is written into it.
 - A state vote with fewer than two voting lanes raises the full-reset request. A failed state vote

@@ -971,9 +971,17 @@ Triggers and the checkpoint sequence
      - partial (rollback completed)
      - ``cp_hold_in_checkpoint``
    * - CK-21
-     - A spare-slot write answered with an error raises the full-reset request.
-     - not covered
-     - not covered
+     - A checkpoint-slot access answered with an error runs its step again once and posts
+       ``STEP_RETRY`` with the step's phase. A second error turns a checkpoint into a rollback and
+       raises the full-reset request in a rollback.
+     - ``ckpt_slot_retry`` 112, 1112, 2112 (one state word flipped in a row stage during a
+       checkpoint of an output-committed epoch: the state step runs again, the checkpoint
+       commits, and the slot compare holds); ``ckpt_slot_retry_twice`` 113, 1113, 2113 (a second
+       flip in the second run of an epoch that can roll back: rollback);
+       ``rollback_load_retry`` 114, 1114, 2114 (a committed-slot read flipped in the load step);
+       ``sram_row_upset_word`` 107, 1107, 2107 (the boot checkpoint). The load of a late lane
+       after the state step is not retried by any test
+     - partial (late-lane load)
      - ``cp_slot_write_error``
    * - CK-22
      - A lane re-enabled by software joins at the next checkpoint through a lane reset.
@@ -1006,6 +1014,15 @@ Triggers and the checkpoint sequence
        top-level list on the bench without counters, ``recovery_ext`` 201 and ``recovery_sram``
        211
      - pass
+     - none
+   * - CK-27
+     - HOLD, the watchdog's full-reset and fault requests and the SRAM controller's full-reset
+       request are taken in the second of two successive high cycles, so a one-cycle upset on one
+       of these nets starts nothing.
+     - ``hold_net_glitch`` 296, 1296, 2296 (HOLD forced high for one cycle while the lanes run in
+       an output-committed epoch and in the halt step of a checkpoint: no rollback, no full-reset
+       request). No test pulses the other three nets
+     - partial (full-reset and fault nets)
      - none
 
 Rollback sequence
@@ -1076,11 +1093,13 @@ Rollback sequence
      - pass
      - none
    * - RB-10
-     - A lane that does not halt after the reset step or answer a load WRITE is left out at the
-       restart. Fewer than two lanes, or a replay longer than 4,096 cycles, raise the full-reset
-       request.
+     - A lane that does not halt after the reset step or answer a load WRITE is left out, and the
+       other two run in DMR mode until it rejoins at the next checkpoint. Fewer than two lanes, or
+       a replay longer than 4,096 cycles, raise the full-reset request.
      - ``rollback_lane_lost`` 250 to 2250 (lane 1 silent in the load step of a software
-       rollback, so lanes 0 and 2 restart without DMR and lane 1 rejoins at the next checkpoint);
+       rollback, so lanes 0 and 2 restart in DMR mode and lane 1 rejoins at the next checkpoint);
+       watchdog ``left_out_retire`` and ``left_out_rung1`` (the left-out lane's strike on the TMR
+       ladder, a strike on a voting lane raises the full-reset request);
        ``rollback_two_lanes_lost`` 298 to 2298 (lanes 1 and 2 silent, full-reset request);
        ``rollback_dmr_lane_lost`` 299 to 2299 (lane 2 retired and lane 1 silent, full-reset
        request). No test holds a lane out of halt after the reset step or lets the replay run
@@ -1551,9 +1570,9 @@ Registers
    * - RG-6
      - ``STATUS`` fields: vote mask, skew, HOLD, running, SRAM_READY, full-reset request, DMR.
      - every boot (mask, skew, running, SRAM_READY); HOLD in ``three_differ`` 51 and 52; full-reset
-       request in the full-reset tests; DMR in ``retire_lane`` 81, and DMR low with a lane left out
-       inside the boot checkpoint in ``boot_missed_step`` 321 to 323 and after the restart of a
-       rollback that lost a lane in ``rollback_lane_lost`` 250
+       request in the full-reset tests; DMR in ``retire_lane`` 81 and after the restart of a
+       rollback that lost a lane in ``rollback_lane_lost`` 250, and DMR low with a lane left out
+       inside the boot checkpoint in ``boot_missed_step`` 321 to 323
      - pass
      - none
    * - RG-7
@@ -2460,8 +2479,9 @@ EL-1 to EL-16.
      - pass
      - ``cp_sup_reset_cuts_held``
    * - RU-6
-     - In DMR mode any strike raises the full-reset request.
-     - see WD-6; a strike after a software retirement in watchdog ``dmr_heartbeat`` and the
+     - In DMR mode any strike on a voting lane raises the full-reset request.
+     - see WD-6; a strike after a software retirement in watchdog ``dmr_heartbeat``, after a lane
+       left out by a rollback in watchdog ``left_out_retire`` and ``left_out_rung1``, and the
        ladder model self-test
      - partial
      - ``cp_missed_in_dmr``

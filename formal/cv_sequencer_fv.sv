@@ -38,7 +38,8 @@ module cv_sequencer_fv
     input logic                                           rollback_req,
     input logic                                           full_reset_req,
     input logic                                           fault_req,
-    input logic                                           rollback_refused
+    input logic                                           rollback_refused,
+    input logic                                           voter_hold
 );
 
   logic first_cycle = 1'b1;
@@ -119,6 +120,7 @@ module cv_sequencer_fv
   assign recover.full_reset_req = full_reset_req;
   assign recover.fault_req = fault_req;
   assign recover.rollback_refused = rollback_refused;
+  assign status.hold = voter_hold;
 
   cv_sequencer #(
       .SRAM_BYTES(SRAM_BYTES_LAYOUT)

@@ -43,6 +43,7 @@ type
     excluded: boolean;   -- reset in this recovery
     resetreq: boolean;   -- rung 2 or joining lane
     join: boolean;
+    out: boolean;        -- left out by a rollback, back at the next checkpoint
     episode: boolean;
     window: boolean;
     rung: rung_t;
@@ -119,6 +120,16 @@ begin
   n := 0;
   for i: lane_t do
     if active(i) & !lane[i].excluded then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+function nout(): count_t;
+var n: count_t;
+begin
+  n := 0;
+  for i: lane_t do
+    if lane[i].out then n := n + 1; endif;
   endfor;
   return n;
 end;
@@ -290,6 +301,40 @@ begin
   endif;
 end;
 
+-- A lane that misses a step of a rollback after its reset is left out, and the
+-- two others run on in DMR mode. Its strike climbs the ladder as in TMR mode
+-- but asks for nothing, because the lane joins at the next checkpoint unless
+-- rung 3 retires it.
+procedure leave_out(i: lane_t);
+begin
+  if !lane[i].episode then
+    assert lane[i].fresh "new episode with no upset since the last one";
+    lane[i].episode := true;
+    lane[i].fresh := false;
+    if lane[i].window then
+      if lane[i].rung < 3 then lane[i].rung := lane[i].rung + 1; endif;
+    else
+      lane[i].rung := 1;
+    endif;
+  endif;
+  if lane[i].rung = 3 then
+    retire(i);
+    full_req := true;
+  else
+    clear_lane_port(i);
+    lane[i].mode := OFF;
+    undefine lane[i].pc;
+    lane[i].fault := NOFAULT;
+    lane[i].excluded := false;
+    lane[i].resetreq := false;
+    lane[i].done := false;
+    lane[i].out := true;
+  endif;
+  if nactive() < 2 then
+    halt_all_stopped();
+  endif;
+end;
+
 -- SEQUENCER
 
 procedure restart();
@@ -311,6 +356,9 @@ begin
         lane[i].episode := false;
         lane[i].window := true;
       endif;
+    elsif lane[i].out & lane[i].episode then
+      lane[i].episode := false;
+      lane[i].window := true;
     endif;
   endfor;
   phase := IDLE;
@@ -396,6 +444,7 @@ begin
     lane[i].excluded := false;
     lane[i].resetreq := false;
     lane[i].join := false;
+    lane[i].out := false;
     lane[i].episode := false;
     lane[i].window := false;
     lane[i].rung := 0;
@@ -557,6 +606,16 @@ endrule;
 
 -- SOFTWARE
 
+-- A write of SEQ_CMD.ROLLBACK while the lanes run. It is taken only before the
+-- first lane upset, which keeps the state count down and leaves the upsets for
+-- a lane that the rollback leaves out and for the two lanes after it.
+rule "software rollback"
+  phase = IDLE & !voter_hold & !rb_req & !full_req & !rb_window & upsets = 0
+==>
+begin
+  rb_req := true;
+endrule;
+
 ruleset i: lane_t do
   rule "software retires lane"
     phase = IDLE & nactive() = 3 & !full_req & lane[i].mode = RUN
@@ -566,7 +625,7 @@ ruleset i: lane_t do
   endrule;
 
   rule "software enables lane"
-    lane[i].mode = OFF & !lane[i].join & phase = IDLE
+    lane[i].mode = OFF & !lane[i].join & !lane[i].out & phase = IDLE
   ==>
   begin
     lane[i].join := true;
@@ -648,14 +707,18 @@ ruleset i: lane_t do
        | phase = RB_HALTING | phase = RB_WRITING)
   ==>
   begin
-    strike(i);
-    if active(i) & phase != STOPPED then
-      if phase = RB_HALTING then
-        clear_lane_port(i);
-        lane[i].mode := HALTED;
-        lane[i].done := true;
-      else
-        reset_lane(i);
+    if phase = RB_WRITING then
+      leave_out(i);
+    else
+      strike(i);
+      if active(i) & phase != STOPPED then
+        if phase = RB_HALTING then
+          clear_lane_port(i);
+          lane[i].mode := HALTED;
+          lane[i].done := true;
+        else
+          reset_lane(i);
+        endif;
       endif;
     endif;
   endrule;
@@ -688,6 +751,11 @@ begin
       lane[i].window := false;
       lane[i].rung := 0;
       lane[i].fresh := false;
+      reset_lane(i);
+    elsif lane[i].out then
+      lane[i].out := false;
+      lane[i].mode := HALTED;
+      lane[i].done := false;
       reset_lane(i);
     elsif active(i) & lane[i].resetreq then
       reset_lane(i);

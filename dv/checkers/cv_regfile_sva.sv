@@ -23,6 +23,7 @@ module cv_regfile_sva
     input logic                                             sw_checkpoint,
     input logic                                             sw_rollback,
     input logic                                             dmr,
+    input logic       [           LANES-1:0]                vote_mask,
     input seq_phase_e                                       seq_phase,
     input logic                                             recovering,
     input logic                                             ckpt_slot,
@@ -171,7 +172,7 @@ module cv_regfile_sva
       code = event_list[slot].kind;
       recovery_event[slot] = event_valid[slot] &&
           ((code == 5'd13) || (code == 5'd14) || (code == 5'd15) || (code == 5'd11) ||
-           (code == 5'd18) || (code == 5'd16));
+           (code == 5'd18) || (code == 5'd16) || (code == 5'd28));
       log_event[slot] = event_valid[slot] && ((code == 5'd9) || (code == 5'd24));
     end
   end
@@ -219,7 +220,7 @@ module cv_regfile_sva
   a_ctrl_reject :
   assert property (@(posedge clk) disable iff (!rst_ni)
     write && word_addr == 12'h004 && pstrb_i[0] && $countones(
-      pwdata_i[LANES-1:0]
+      pwdata_i[LANES-1:0] & vote_mask
   ) < 2 |-> pslverr_o ##1 $stable(
       lane_enable
   ));
@@ -348,6 +349,7 @@ bind cv_regfile cv_regfile_sva #(
     .sw_checkpoint         (cfg.sw_checkpoint),
     .sw_rollback           (cfg.sw_rollback),
     .dmr                   (lanetime.dmr),
+    .vote_mask             (lanetime.vote_mask),
     .seq_phase             (status.seq_phase),
     .recovering            (status.recovering),
     .ckpt_slot             (status.ckpt_slot),

@@ -9,6 +9,7 @@ module cv_sequencer_sva
     input logic       [           LANES-1:0][OFFSET_W-1:0] offset,
     input logic       [        OFFSET_W-1:0]               skew,
     input logic       [           LANES-1:0]               vote_mask,
+    input logic       [           LANES-1:0]               members,
     input logic                                            running,
     input logic                                            restart,
     input logic                                            grant_enable,
@@ -32,7 +33,6 @@ module cv_sequencer_sva
     input logic                                            drained,
     input logic                                            full_reset_req,
     input logic       [           LANES-1:0]               step_missed,
-    input logic       [           LANES-1:0]               retire_req,
     input logic       [                 1:0]               sup_fault,
     input logic                                            fault_req,
     input logic                                            stopping,
@@ -52,9 +52,6 @@ module cv_sequencer_sva
   int unsigned slot_writes;
   int unsigned slot_open;
   logic [LANE_RESET_LEN_W:0] reset_run;  // cycles with every lane in reset, saturating
-  seq_phase_e phase_q;
-  logic after_drain;  // a rollback has passed its drain step
-  logic [LANES-1:0] left_out;  // lanes lost in a rollback after its drain step
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
@@ -80,26 +77,6 @@ module cv_sequencer_sva
       reset_run <= '0;
     end else if (reset_run != '1) begin
       reset_run <= reset_run + 1'b1;
-    end
-  end
-
-  // LANES LEFT OUT BY A ROLLBACK
-  // Only rollbacks have a drain step. A lane that misses a step after it is left out of the vote
-  // until a restart takes it back, and a retirement replaces that.
-  always_ff @(posedge clk) begin
-    if (!rst_ni) begin
-      phase_q <= PHASE_BOOT;
-      after_drain <= 1'b0;
-      left_out <= '0;
-    end else begin
-      phase_q <= phase;
-      if (restart) begin
-        after_drain <= 1'b0;
-      end else if (phase_q == PHASE_DRAIN && phase != PHASE_DRAIN) begin
-        after_drain <= 1'b1;
-      end
-      left_out <= (left_out | (after_drain ? step_missed : '0)) & lane_enable & ~retire_req &
-          ~(restart ? vote_mask : '0);
     end
   end
 
@@ -185,10 +162,15 @@ module cv_sequencer_sva
   retired_lane_in_reset :
   assert property (@(posedge clk) disable iff (!rst_ni) running |-> lane_reset == ~vote_mask);
 
+  // Two lanes in the vote are DMR, whatever took the third one out.
   dmr_two_lanes :
   assert property (@(posedge clk) disable iff (!rst_ni) running |-> dmr == ($countones(
-      vote_mask | left_out
+      vote_mask
   ) == 2));
+  two_members_unless_stopped :
+  assert property (@(posedge clk) disable iff (!rst_ni) phase != PHASE_STOPPED |-> $countones(
+      members
+  ) >= 2);
 
   // STATE PORT
   state_only_halted :
@@ -234,10 +216,13 @@ module cv_sequencer_sva
   fault_runs_in_dmr :
   assert property (@(posedge clk) disable iff (!rst_ni) full_reset_req && running |-> dmr);
 
+  // The fault request is taken in the second of two high cycles.
   rails_on_request :
-  assert property (@(posedge clk) disable iff (!rst_ni) $past(
+  assert property (@(posedge clk) disable iff (!rst_ni) ($past(
       fault_req
-  ) || $past(
+  ) && $past(
+      fault_req, 2
+  )) || $past(
       stopping
   ) |-> full_reset_req);
 
@@ -261,6 +246,7 @@ bind cv_sequencer cv_sequencer_sva u_cv_sequencer_sva (
     .offset         (lanetime.offset),
     .skew           (lanetime.skew),
     .vote_mask      (lanetime.vote_mask),
+    .members        (control_q.members),
     .running        (lanetime.running),
     .restart        (lanetime.restart),
     .grant_enable   (lanetime.grant_enable),
@@ -284,7 +270,6 @@ bind cv_sequencer cv_sequencer_sva u_cv_sequencer_sva (
     .drained        (hold.drained),
     .full_reset_req (status.full_reset_req),
     .step_missed    (recover.step_missed),
-    .retire_req     (recover.retire_req),
     .sup_fault      (sup_fault_o),
     .fault_req      (recover.fault_req),
     .stopping       (control_d.state == SEQ_STOPPED),

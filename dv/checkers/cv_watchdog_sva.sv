@@ -12,6 +12,7 @@ module cv_watchdog_sva
     input logic                           fault_req,
     input logic   [LANES-1:0][RUNG_W-1:0] rung,
     input logic   [LANES-1:0]             episode,
+    input logic   [LANES-1:0]             window_zero,
     input logic   [LANES-1:0]             event_valid,
     input event_t [LANES-1:0]             event_rec
 );
@@ -41,9 +42,11 @@ module cv_watchdog_sva
     assert property (@(posedge clk) disable iff (!rst_ni) $fell(episode[lane]) |-> $past(restart));
 
     // RUNGS
+    // A strike is judged against the window in the cycle it takes effect, which is the cycle of
+    // its record.
     climb_one_rung :
     assert property (@(posedge clk) disable iff (!rst_ni)
-        counted[lane] |-> RUNG_W'(event_rec[lane].addr) == (($past(
+        counted[lane] |-> RUNG_W'(event_rec[lane].addr) == (window_zero[lane] ? RUNG_W'(1) : ($past(
         rung[lane]
     ) == RUNG_RETIRE) ? RUNG_RETIRE : $past(
         rung[lane]
@@ -102,6 +105,7 @@ bind cv_watchdog cv_watchdog_sva u_cv_watchdog_sva (
     .fault_req     (recover.fault_req),
     .rung          (status.wdt_rung),
     .episode       (status.wdt_episode),
+    .window_zero   (window_zero),
     .event_valid   (events.valid),
     .event_rec     (events.event_rec)
 );

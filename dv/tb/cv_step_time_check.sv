@@ -62,6 +62,7 @@ module cv_step_time_check
   logic rollback;  // the sequence under way is a rollback
   logic hold_seen;
   longint hold_at;
+  logic hold_last;  // HOLD in the cycle before, which the sequencer needs to take it
   logic [LANES-1:0] halted_last;
   longint halted_at[LANES];  // cycle the lane's halted flag last rose
   logic [LANES-1:0] reset;
@@ -96,6 +97,7 @@ module cv_step_time_check
     rollback = 1'b0;
     hold_seen = 1'b0;
     hold_at = 0;
+    hold_last = 1'b0;
     bound_last = 0;
     halted_last = '0;
     reset_last = '0;
@@ -161,7 +163,7 @@ module cv_step_time_check
     longint bound;
     case (state)
       // While HOLD stands no lane that handed over a failing beat can halt, so the step only
-      // waits until halted flags can be trusted.
+      // waits until halted flags can be trusted. HOLD counts from its second cycle.
       SEQ_HALT, SEQ_RB_HALT: begin
         bound = halted_bound(halt_lanes);
         if (hold_seen) bound = min2(bound, max2(start + WAIT_LATENCY, hold_at + 2));
@@ -204,6 +206,7 @@ module cv_step_time_check
       reported = 1'b0;
       rollback = 1'b0;
       hold_seen = 1'b0;
+      hold_last = 1'b0;
       reset_fell = '0;
       ready_last = 1'b0;
       slot_open = 0;
@@ -246,10 +249,11 @@ module cv_step_time_check
           quiet_from = cycle;
         end
       end
-      if (hold_i && !hold_seen) begin
+      if (hold_i && hold_last && !hold_seen) begin
         hold_seen = 1'b1;
         hold_at   = cycle;
       end
+      hold_last = hold_i;
 
       // STATE PORT AND SLOT TRAFFIC
       for (int lane = 0; lane < LANES; lane++) begin

@@ -623,6 +623,54 @@
     expect_equal("rollbacks seen at the lane ports", 64'(seq_rollbacks), 0);
   endtask
 
+  // ONE-CYCLE UPSET ON THE HOLD NET
+  // The HOLD net from the voter is forced high for one cycle while the lanes run in an
+  // output-committed epoch, where a rollback would end in the full-reset request, and again in the
+  // halt step of a checkpoint. Neither may start a rollback.
+  task automatic pulse_hold_net();
+    @(negedge clk);
+    force u_dut.hold = 1'b1;
+    @(negedge clk);
+    release u_dut.hold;
+  endtask
+
+  task automatic test_hold_net_glitch();
+    int unsigned closed;
+    logic [APB_DATA_W-1:0] value;
+    script_op(0, OP_DELAY, 0, 0, 0, 0, 16'd400);
+    script_op(1, OP_DEV_STORE, 4'd1, DEV_BASE + 48'h80, 0, 3'd3, 0);
+    script_op(2, OP_FENCE, 0, 0, 0, 0, 0);
+    for (int unsigned pause = 0; pause < 6; pause++)
+      script_op(3 + pause, OP_DELAY, 0, 0, 0, 0, 16'd4000);
+    start_system(3'b111);
+    wait_retired(3'b111, 3, 40_000);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_true("epoch output-committed", value[SEQ_STATUS_OUTPUT_COMMITTED_BIT]);
+
+    pulse_hold_net();
+    repeat (3000) @(negedge clk);
+    expect_equal("two-rail fault indication after HOLD pulsed in the run", 64'(sup_fault_o),
+                 64'(RAIL_HEALTHY));
+    expect_equal("rollbacks after HOLD pulsed in the run", 64'(seq_rollbacks), 0);
+
+    closed = seq_closed;
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    while (!seq_open && cycle < cycle_limit - 4000) @(negedge clk);
+    repeat (4) @(negedge clk);
+    pulse_hold_net();
+    while (seq_closed == closed && sup_fault_o != RAIL_FAULT && cycle < cycle_limit - 4000)
+      @(negedge clk);
+    expect_equal("two-rail fault indication after the checkpoint", 64'(sup_fault_o),
+                 64'(RAIL_HEALTHY));
+    expect_true("the checkpoint committed", seq_closed != closed && !seq_last_rollback);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 0);
+    reg_read(REG_STATUS, value);
+    expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
+    expect_true("STATUS HOLD low", !value[STATUS_HOLD_BIT]);
+    finish_traffic(3'b111);
+    expect_lockstep(3'b111);
+  endtask
+
   // RESTART THAT WAITS TOO LONG
   // Lane 0 is retired, so device writes are held, and it is enabled again before a checkpoint.
   // The restart into TMR mode waits for the committed held writes, whose B responses the fabric
@@ -2114,6 +2162,10 @@
       "rollback_lane_lost": begin
         profile = PROFILE_SCRIPT;
         test_rollback_lane_lost();
+      end
+      "hold_net_glitch": begin
+        profile = PROFILE_SCRIPT;
+        test_hold_net_glitch();
       end
       "rollback_two_lanes_lost": begin
         profile = PROFILE_SCRIPT;

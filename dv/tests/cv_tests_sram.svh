@@ -1536,7 +1536,7 @@
   // write is under way, in a written byte of a codeword that stage 3 re-encodes. The seed chooses
   // the stage, byte and bit. A lane's 8-byte store must write nothing, answer SLVERR and ask for a
   // rollback, which puts the memory back to the commit. A state word on its way to the spare slot
-  // of the boot checkpoint must be answered with an error, which raises the full-reset request.
+  // must be answered with an error, and the sequencer runs the state step again.
   localparam int unsigned QUEUE_ROW_DATA = 7;
   localparam logic [AXI_ADDR_W-1:0] ROW_UPSET_AREA = SRAM_BASE + 48'h2_c000;
   localparam int unsigned ROW_UPSET_STORES = 12;
@@ -1672,24 +1672,169 @@
     $display("INFO cycle=%0d row stage %0d byte %0d of a state word flipped", cycle, stage + 1,
              position);
     u_scoreboard.sram_queue_upset(QUEUE_ROW_DATA, '0);
+    wait_running(3'b111);
+    expect_equal("two-rail fault indication after the boot checkpoint", 64'(sup_fault_o),
+                 64'(RAIL_HEALTHY));
+    expect_retry_records(PHASE_STATE);
+    expect_equal("boot checkpoint committed, not rolled back", 64'(seq_last_rollback), 0);
+    finish_traffic(3'b111);
+    expect_lockstep(3'b111);
+  endtask
+
+  // SLOT ERRORS IN A RUNNING SYSTEM
+  // The spec code of the event that a checkpoint-slot retry posts
+  localparam logic [4:0] EVT_CODE_STEP_RETRY = 5'd28;
+  localparam logic [AXI_ADDR_W-1:0] SLOT_RETRY_AREA = SRAM_BASE + 48'h3_0000;
+
+  // Every state word that the SRAM controller drops posts QUEUE_UE with queue 7, and the words
+  // chained behind it may add records. One retry posts one STEP_RETRY with the step's phase.
+  task automatic expect_retry_records(input seq_phase_e phase);
+    int unsigned found;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [ECC_SYND_W-1:0] syndrome;
+    ev_find_records(EVT_QUEUE_UE, found, addr, syndrome);
+    expect_true("QUEUE_UE records", found >= 1);
+    expect_equal("QUEUE_UE queue number", 64'(addr), 64'(QUEUE_ROW_DATA));
+    ev_find_records(EVT_CODE_STEP_RETRY, found, addr, syndrome);
+    expect_equal("STEP_RETRY records", 64'(found), 1);
+    expect_equal("STEP_RETRY phase", 64'(addr), 64'(phase));
+    expect_equal("STEP_RETRY syndrome", 64'(syndrome), 0);
+  endtask
+
+  // The lanes write SRAM rows, and one device store when asked, then idle for a long time.
+  task automatic load_slot_retry_script(input logic device_store);
+    int unsigned op;
+    op = 0;
+    script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd600);
+    if (device_store) script_op(op++, OP_DEV_STORE, 4'd1, DEV_BASE + 48'h40, 0, 3'd3, 0);
+    for (int unsigned store = 0; store < 6; store++)
+      script_store(op++, 4'(2 + store), SLOT_RETRY_AREA + AXI_ADDR_W'(store * 64), 8'd0, 3'd3,
+                   4'(2 + store));
+    script_op(op++, OP_FENCE, 0, 0, 0, 0, 0);
+    for (int unsigned pause = 0; pause < 8; pause++)
+      script_op(op++, OP_DELAY, 0, 0, 0, 0, 16'd4000);
+  endtask
+
+  // Waits for a state word in the row stage within the sequence under way and flips it.
+  task automatic flip_state_word_in_stage(input int unsigned stage, input int unsigned spread,
+                                          output int position);
+    int unsigned start;
     start = cycle;
-    wait (sup_fault_o == RAIL_FAULT || cycle > start + 20_000);
-    expect_true("full-reset request for a state word answered with an error",
-                sup_fault_o == RAIL_FAULT);
-    if (sup_fault_o != RAIL_FAULT) return;
-    expect_full_reset_stop(3'b111);
-    // The state words chained behind the dropped one are dropped too, and their reports may
-    // make more than one record.
-    begin
-      int unsigned found;
-      logic [AXI_ADDR_W-1:0] addr;
-      logic [ECC_SYND_W-1:0] syndrome;
-      ev_find_records(EVT_QUEUE_UE, found, addr, syndrome);
-      expect_true("QUEUE_UE records", found >= 1);
-      expect_equal("QUEUE_UE queue number", 64'(addr), 64'(QUEUE_ROW_DATA));
-      expect_equal("QUEUE_UE syndrome", 64'(syndrome), 0);
+    position = -1;
+    while (position < 0 && cycle < start + ROW_UPSET_FIND_LIMIT) begin
+      @(negedge clk);
+      if (row_stage_holds(stage, cv_row_pkg::OP_WORD_WRITE) && ($urandom % spread == 0))
+        position = row_stage_flip(stage);
     end
-    queue_supervisor_restart();
+    expect_true($sformatf("a state word reached row stage %0d", stage + 1), position >= 0);
+    if (position >= 0) begin
+      $display("INFO cycle=%0d row stage %0d byte %0d of a state word flipped", cycle, stage + 1,
+               position);
+      u_scoreboard.sram_queue_upset(QUEUE_ROW_DATA, '0);
+    end
+  endtask
+
+  // One flip in a checkpoint of an output-committed epoch, where a rollback would end in the
+  // full-reset request: the state step runs again and the checkpoint commits. With flips = 2 the
+  // second flip lands in the step run again, in an epoch that can roll back, so the checkpoint
+  // becomes a rollback.
+  task automatic test_slot_retry(input int unsigned flips);
+    int unsigned stage;
+    int unsigned closed;
+    int position;
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] checkpoints;
+    stage = $urandom % 3;
+    load_slot_retry_script(flips == 1);
+    start_system(3'b111);
+    wait_retired(3'b111, flips == 1 ? 8 : 7, 40_000);
+    reg_read(REG_SEQ_STATUS, value);
+    expect_equal("epoch output-committed before the checkpoint",
+                 64'(value[SEQ_STATUS_OUTPUT_COMMITTED_BIT]), 64'(flips == 1));
+    reg_read(REG_CNT_CHECKPOINT, checkpoints);
+    closed = seq_closed;
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    flip_state_word_in_stage(stage, 32, position);
+    if (position < 0) return;
+    if (flips == 2) begin
+      // The first run stops and waits for its requests in flight before the second starts.
+      repeat (200) @(negedge clk);
+      flip_state_word_in_stage($urandom % 3, 16, position);
+      if (position < 0) return;
+    end
+    while (seq_closed == closed && sup_fault_o != RAIL_FAULT && cycle < cycle_limit - 4000)
+      @(negedge clk);
+    expect_equal("two-rail fault indication after the sequence", 64'(sup_fault_o),
+                 64'(RAIL_HEALTHY));
+    if (seq_closed == closed) begin
+      show_sequencer();
+      expect_true("sequence completed", 1'b0);
+      return;
+    end
+    expect_equal("sequence rolled back", 64'(seq_last_rollback), 64'(flips == 2));
+    reg_read(REG_STATUS, value);
+    expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, flips == 2 ? 1 : 0);
+    reg_expect("CNT_CHECKPOINT", REG_CNT_CHECKPOINT, flips == 2 ? 0 : 1);
+    expect_retry_records(PHASE_STATE);
+    finish_traffic(3'b111);
+    expect_lockstep(3'b111);
+    expect_equal("two-rail fault indication at the end", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  // Flips one bit of the old row in row stage 3 while it holds a word read of a checkpoint slot,
+  // which fails the row's parity check and answers the read with an error.
+  task automatic flip_slot_read(output logic flipped);
+    int unsigned start;
+    int unsigned data_bit;
+    start = cycle;
+    flipped = 1'b0;
+    while (!flipped && cycle < start + ROW_UPSET_FIND_LIMIT) begin
+      @(negedge clk);
+      if (u_dut.u_sram_ctrl.u_row_pipe.s3_q.valid &&
+          u_dut.u_sram_ctrl.u_row_pipe.s3_q.ctrl.kind == cv_row_pkg::OP_WORD_READ &&
+          ($urandom % 32 == 0)) begin
+        data_bit = $urandom % ROW_BITS;
+        u_dut.u_sram_ctrl.u_row_pipe.u_merge.s3_raw_q[data_bit] =
+            ~u_dut.u_sram_ctrl.u_row_pipe.u_merge.s3_raw_q[data_bit];
+        $display("INFO cycle=%0d row stage 3 bit %0d of a slot read flipped", cycle, data_bit);
+        u_scoreboard.sram_queue_upset(QUEUE_ROW_DATA, '0);
+        flipped = 1'b1;
+      end
+    end
+    expect_true("a slot read reached row stage 3", flipped);
+  endtask
+
+  // A software rollback whose load step gets one slot read answered with an error runs the load
+  // again and completes.
+  task automatic test_load_retry();
+    int unsigned closed;
+    logic flipped;
+    logic [APB_DATA_W-1:0] value;
+    load_slot_retry_script(1'b0);
+    start_system(3'b111);
+    wait_retired(3'b111, 7, 40_000);
+    closed = seq_closed;
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+    wait_phase(PHASE_LOAD, 40_000);
+    flip_slot_read(flipped);
+    if (!flipped) return;
+    while (seq_closed == closed && sup_fault_o != RAIL_FAULT && cycle < cycle_limit - 4000)
+      @(negedge clk);
+    expect_equal("two-rail fault indication after the rollback", 64'(sup_fault_o),
+                 64'(RAIL_HEALTHY));
+    if (seq_closed == closed) begin
+      show_sequencer();
+      expect_true("rollback completed", 1'b0);
+      return;
+    end
+    expect_true("the sequence was a rollback", seq_last_rollback);
+    reg_read(REG_STATUS, value);
+    expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 1);
+    expect_retry_records(PHASE_LOAD);
+    finish_traffic(3'b111);
+    expect_lockstep(3'b111);
   endtask
 
   // STATE-WORD THROUGHPUT
@@ -1834,6 +1979,18 @@
       "sram_row_upset_word": begin
         cycle_limit = 600_000;
         test_row_upset_word();
+      end
+      "ckpt_slot_retry": begin
+        profile = PROFILE_SCRIPT;
+        test_slot_retry(1);
+      end
+      "ckpt_slot_retry_twice": begin
+        profile = PROFILE_SCRIPT;
+        test_slot_retry(2);
+      end
+      "rollback_load_retry": begin
+        profile = PROFILE_SCRIPT;
+        test_load_retry();
       end
       "sram_state_rate": begin
         profile = PROFILE_SCRIPT;

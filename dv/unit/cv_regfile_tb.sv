@@ -115,7 +115,9 @@ module cv_regfile_tb;
 
   assign lanetime.offset = '0;
   assign lanetime.skew = '0;
-  assign lanetime.vote_mask = '1;
+  logic [LANES-1:0] vote_mask;
+
+  assign lanetime.vote_mask = vote_mask;
   assign lanetime.running = 1'b1;
   assign lanetime.grant_enable = 1'b1;
   assign lanetime.dmr = 1'b0;
@@ -230,6 +232,7 @@ module cv_regfile_tb;
     pwdata = '0;
     pstrb = '0;
     full_reset_req = 1'b0;
+    vote_mask = '1;
     timestamp = '0;
     beat_fired = '0;
     sram_fired = 1'b0;
@@ -617,6 +620,26 @@ module cv_regfile_tb;
     finish_test("regfile_inject_tmr");
   endtask
 
+  // Two lanes vote while lane 2 is retired by the ladder or left out by a rollback, with every
+  // enable bit still set. A write that clears a voting lane, alone or while it sets lane 2 again,
+  // would leave one lane voting and is refused. Clearing lane 2 and enabling every lane are taken.
+  task automatic test_ctrl_vote_mask();
+    start_test();
+    vote_mask = 3'b011;
+    reg_write(REG_CTRL, 32'h6, 1'b1);
+    reg_write(REG_CTRL, 32'h5, 1'b1);
+    reg_expect(REG_CTRL, 32'h7);
+    expect_equal("lanes enabled after the refused writes", cfg.lane_enable, 3'b111);
+    reg_write(REG_CTRL, 32'h3);
+    reg_expect(REG_CTRL, 32'h3);
+    reg_write(REG_CTRL, 32'h7);
+    reg_expect(REG_CTRL, 32'h7);
+    vote_mask = 3'b111;
+    reg_write(REG_CTRL, 32'h6);
+    reg_expect(REG_CTRL, 32'h6);
+    finish_test("regfile_ctrl_vote_mask");
+  endtask
+
   // TEST LIST
   initial begin
     passed = 0;
@@ -631,6 +654,7 @@ module cv_regfile_tb;
     test_inject_beat();
     test_inject_sram_undo_heartbeat();
     test_inject_tmr();
+    test_ctrl_vote_mask();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -30,13 +30,11 @@ module cv_watchdog_tb;
   cv_status_if status ();
   cv_event_if #(.SLOTS(LANES)) events ();
 
-  logic hold;
   logic tmr_corrected;
 
   cv_watchdog u_dut (
       .clk              (clk),
       .rst_ni           (rst_n),
-      .hold_i           (hold),
       .cfg              (cfg),
       .lanetime         (lanetime),
       .lane_mon         (lane_mon),
@@ -73,8 +71,11 @@ module cv_watchdog_tb;
   assign cfg.sw_rollback = 1'b0;
 
   // BEHAVIORAL SEQUENCER
-  // Any request starts a sequence of SEQUENCE_CYCLES halted cycles, then a one-cycle restart.
+  // Any request starts a sequence of SEQUENCE_CYCLES halted cycles, then a one-cycle restart. A
+  // test can start a rollback of its own and leave lanes out of the vote as a rollback does.
   int unsigned busy_count;
+  logic start_rollback;
+  logic [LANES-1:0] left_out;
   logic stopped;
   logic rolling;
   logic restart;
@@ -85,7 +86,8 @@ module cv_watchdog_tb;
   int unsigned lane_reset_pulses[LANES];
   int unsigned rollback_pulses;
 
-  assign members = lane_enable & ~recover.retire_req;
+  assign members = lane_enable & ~recover.retire_req & ~left_out;
+  assign recover.left_out = left_out & lane_enable & ~recover.retire_req;
   assign recover.busy = (busy_count != 0) || stopped;
   assign recover.restart = restart;
   assign recover.rollback_done = rollback_done;
@@ -125,6 +127,9 @@ module cv_watchdog_tb;
           restart <= 1'b1;
           rollback_done <= rolling;
         end
+      end else if (start_rollback) begin
+        busy_count <= SEQUENCE_CYCLES;
+        rolling <= 1'b1;
       end else if (auto_sequence && !restart && ((recover.resync_req | recover.lane_reset_req) != '0 ||
                                      recover.rollback_req)) begin
         busy_count <= SEQUENCE_CYCLES;
@@ -516,16 +521,95 @@ module cv_watchdog_tb;
     expect_equal("still no resync", resync_pulses[0], 0);
   endtask
 
-  // HOLD passes straight through as the rollback request.
-  task automatic test_hold();
+  // RECOVERY_WINDOW 1 is the single cycle after the restart R. An odd vote that reaches the
+  // watchdog in R - 1 strikes in R + 1, inside the window, and climbs to rung 2. One that reaches
+  // it in the restart cycle of the next sequence strikes after that window and opens at rung 1.
+  task automatic test_window_edge();
+    pulse(odd_vote, 1);
+    while (busy_count != 1) @(negedge clk);
+    odd_vote[1] = 1'b1;
     @(negedge clk);
-    hold = 1'b1;
-    #1;
-    expect_equal("rollback request follows HOLD", recover.rollback_req, 1);
+    odd_vote[1] = 1'b0;
+    idle(3);
+    expect_opening(1, STRIKE_ODD_VOTE, 2);
+    while (!restart) @(negedge clk);
+    odd_vote[1] = 1'b1;
     @(negedge clk);
-    hold = 1'b0;
-    #1;
-    expect_equal("rollback request drops with HOLD", recover.rollback_req, 0);
+    odd_vote[1] = 1'b0;
+    idle(3);
+    expect_opening(1, STRIKE_ODD_VOTE, 1);
+  endtask
+
+  // A rollback of the bench's own, in whose middle lane leaves the vote and misses the step in
+  // the same cycle, as the sequencer reports a lane it leaves out.
+  task automatic leave_out_in_rollback(input int lane);
+    @(negedge clk);
+    start_rollback = 1'b1;
+    @(negedge clk);
+    start_rollback = 1'b0;
+    idle(SEQUENCE_CYCLES / 2);
+    left_out[lane] = 1'b1;
+    step_missed[lane] = 1'b1;
+    @(negedge clk);
+    step_missed = '0;
+    idle(4);
+  endtask
+
+  // Lane 2 has had two episodes in its window when a rollback leaves it out. The strike for the
+  // missed step is its third and retires it, while lanes 0 and 1 run on in DMR. A strike on a
+  // voting lane then raises the full-reset request.
+  task automatic test_left_out_retire();
+    pulse(odd_vote, 2);
+    wait_restart();
+    idle(10);
+    pulse(odd_vote, 2);
+    wait_restart();
+    idle(10);
+    expect_equal("rung before the rollback", status.wdt_rung[2], 2);
+    expect_equal("no DMR before the rollback", lanetime.dmr, 0);
+    leave_out_in_rollback(2);
+    expect_equal("DMR flag with lane 2 left out", lanetime.dmr, 1);
+    expect_opening(2, STRIKE_STEP, 3);
+    expect_equal("left-out lane retired", recover.retire_req, 3'b100);
+    expect_equal("fault request", recover.fault_req, 1);
+    expect_equal("no full-reset request for the left-out lane", recover.full_reset_req, 0);
+    expect_equal("LANE_RETIRED record", count_records(EVT_LANE_RETIRED, 2, -1), 1);
+    expect_equal("no request for the left-out lane", recover.lane_reset_req | recover.resync_req,
+                 0);
+    wait_restart();
+    idle(10);
+    pulse(odd_vote, 0);
+    idle(3);
+    expect_equal("full-reset request for a strike on a voting lane", recover.full_reset_req, 1);
+  endtask
+
+  // A rollback leaves lane 1 out with no recent episode. The strike opens rung 1 and asks for
+  // nothing, and the lane is neither retired nor the cause of a full-reset request. A heartbeat
+  // difference between the two voting lanes then strikes both and raises it.
+  task automatic test_left_out_rung1();
+    leave_out_in_rollback(1);
+    expect_opening(1, STRIKE_STEP, 1);
+    expect_equal("rung of the left-out lane", status.wdt_rung[1], 1);
+    expect_equal("no retirement", recover.retire_req, 0);
+    expect_equal("no fault request", recover.fault_req, 0);
+    expect_equal("no full-reset request", recover.full_reset_req, 0);
+    expect_equal("no resync asked", resync_pulses[1], 0);
+    expect_equal("no lane reset asked", lane_reset_pulses[1], 0);
+    wait_restart();
+    idle(10);
+    expect_equal("episode closed at the restart", status.wdt_episode, 0);
+    upset[1] = 32'h4;
+    idle(5);
+    expect_equal("left-out lane not compared", recover.full_reset_req, 0);
+    upset[1] = '0;
+    @(negedge clk);
+    upset[2] = 32'h4;
+    @(negedge clk);
+    upset[2] = '0;
+    idle(3);
+    expect_equal("both voting lanes struck", count_records(EVT_STRIKE, 0, -1) + count_records(
+                 EVT_STRIKE, 2, -1), 2);
+    expect_equal("full-reset request", recover.full_reset_req, 1);
   endtask
 
   // One copy of the ladder register is flipped while the lanes run. The flag rises, the vote
@@ -555,7 +639,8 @@ module cv_watchdog_tb;
     wdt_timeout = 200;
     recovery_window = 1000;
     auto_sequence = 1'b1;
-    hold = 1'b0;
+    start_rollback = 1'b0;
+    left_out = '0;
     stall = '0;
     upset = '0;
     odd_vote = '0;
@@ -566,8 +651,9 @@ module cv_watchdog_tb;
     state_odd = '0;
     if (test_name == "timeout_off") wdt_timeout = 0;
     if (test_name == "window_expiry") recovery_window = 300;
+    if (test_name == "window_edge") recovery_window = 1;
     if (test_name == "timeout_all") recovery_window = 2000;
-    if (test_name == "ladder") recovery_window = 100_000;
+    if (test_name == "ladder" || test_name == "left_out_retire") recovery_window = 100_000;
     if (test_name == "timeout_lane") auto_sequence = 1'b0;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
@@ -587,7 +673,9 @@ module cv_watchdog_tb;
       "timeout_off": test_timeout_off();
       "step_all": test_step_all();
       "busy": test_busy();
-      "hold": test_hold();
+      "left_out_retire": test_left_out_retire();
+      "left_out_rung1": test_left_out_rung1();
+      "window_edge": test_window_edge();
       "tmr_flag": test_tmr_flag();
       default: begin
         errors++;

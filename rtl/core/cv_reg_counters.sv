@@ -186,7 +186,7 @@ module cv_reg_counters
           EVT_LANE_RSP_LOW: irq_set[IRQ_LANE_RSP] = 1'b1;
           EVT_RSP_DROPPED, EVT_STRAY_RSP: irq_set[IRQ_RSP_DROPPED] = 1'b1;
           EVT_RESYNC, EVT_ROLLBACK, EVT_LANE_RESET, EVT_REPLAY_ERROR, EVT_WDT_TIMEOUT,
-              EVT_LANE_RETIRED:
+              EVT_LANE_RETIRED, EVT_STEP_RETRY:
           irq_set[IRQ_RECOVERY] = 1'b1;
           EVT_LOG_OVERFLOW, EVT_HELD_B_ERROR: irq_set[IRQ_LOG] = 1'b1;
           default: ;

@@ -271,7 +271,11 @@ module cv_regfile
   assign lane_reset_len_merged = (lane_reset_len_q & ~byte_mask[LANE_RESET_LEN_W-1:0]) |
       write_bits[LANE_RESET_LEN_W-1:0];
 
-  assign ctrl_rejected = (reg_addr == REG_CTRL) && ($countones(lane_enable_new) < 2);
+  // A lane that a rollback left out or the ladder retired keeps its enable bit, so the vote
+  // mask decides how many lanes a write leaves.
+  assign ctrl_rejected = (reg_addr == REG_CTRL) && ($countones(
+      lane_enable_new & lanetime.vote_mask
+  ) < 2);
 
   // Short intervals are stored as the floor, so the register reads back what the units use.
   assign scrub_interval_new = (scrub_interval_merged < SCRUB_INTERVAL_W'(SCRUB_INTERVAL_MIN)) ?

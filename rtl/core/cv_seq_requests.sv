@@ -78,7 +78,8 @@ module cv_seq_requests
   );
 
   // PENDING REQUESTS
-  // A rollback request seen in the restart cycle is the HOLD that this restart ends.
+  // A rollback request seen in the restart cycle is the HOLD that this restart ends. A rollback
+  // repairs every lane, so a software rollback written during one is dropped too.
   always_comb begin
     pending_d = pending_q;
     pending_d.retired = pending_q.retired | retire_req_i;
@@ -86,8 +87,8 @@ module cv_seq_requests
       pending_d.resync = pending_q.resync | (resync_req_i & ~being_reset_i);
       pending_d.lane_reset = pending_q.lane_reset | (lane_reset_req_i & ~being_reset_i);
       pending_d.checkpoint = pending_q.checkpoint || sw_checkpoint_i;
-      pending_d.rollback = pending_q.rollback || sw_rollback_i ||
-          (rollback_req_i && !in_rollback_i && !restart_i);
+      pending_d.rollback = pending_q.rollback ||
+          ((sw_rollback_i || (rollback_req_i && !restart_i)) && !in_rollback_i);
     end
 
     // A checkpoint applies a lane reset at once, so none is kept for later.

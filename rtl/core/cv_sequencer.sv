@@ -54,6 +54,11 @@ module cv_sequencer
     logic               restart;
     logic               rolled;
     logic               refused;     // the rollback under way came too soon after the last one
+    logic               retried;     // a step of this sequence ran again after a slot error
+    logic               hold_last;   // HOLD in the cycle before
+    logic               hold_taken;  // HOLD taken in this sequence
+    logic               stop_last;   // a full-reset request from the watchdog or SRAM before
+    logic               fault_last;  // the watchdog's fault request before
   } control_t;
 
   typedef struct packed {
@@ -69,6 +74,7 @@ module cv_sequencer
     logic [LANES-1:0][$bits(event_e)-1:0] kind;
     logic [LANES-1:0]                     step_missed;
     logic [LANES-1:0]                     state_odd;
+    logic [$bits(seq_phase_e)-1:0]        retry_phase;  // address of a STEP_RETRY record
   } report_t;
 
   localparam control_t CONTROL_RESET = '{
@@ -90,7 +96,12 @@ module cv_sequencer
       slot: 1'b1,
       restart: 1'b0,
       rolled: 1'b0,
-      refused: 1'b0
+      refused: 1'b0,
+      retried: 1'b0,
+      hold_last: 1'b0,
+      hold_taken: 1'b0,
+      stop_last: 1'b0,
+      fault_last: 1'b0
   };
 
   control_t control_q;
@@ -200,17 +211,28 @@ module cv_sequencer
   logic dmr;
   logic timer_due;
 
+  // HOLD and the full-reset and fault requests are levels that stand until a restart or a reset,
+  // and each reaches the sequencer on one net. They are taken only in the second of two high
+  // cycles, so a single upset on a net is never taken.
+  logic hold_now;
+  logic stop_now;
+  logic fault_now;
+
+  assign hold_now  = status.hold && control_q.hold_last;
+  assign stop_now  = (recover.full_reset_req || drain.sram_fatal) && control_q.stop_last;
+  assign fault_now = recover.fault_req && control_q.fault_last;
+
   // A W beat that the SRAM controller refused lost lane data, which only a rollback restores.
   logic rollback_req;
 
-  assign rollback_req = recover.rollback_req || drain.sram_rollback;
+  assign rollback_req = hold_now || recover.rollback_req || drain.sram_rollback;
   assign running = (control_q.state == SEQ_RUN);
   assign in_rollback = control_q.rollback && !running;
   assign in_checkpoint = !control_q.rollback && !running && (control_q.state != SEQ_STOPPED) &&
       (control_q.state != SEQ_COMMIT) && (control_q.state != SEQ_RESTART_WAIT);
   assign allowed = cfg.lane_enable & ~pending_q.retired & ~recover.retire_req;
-  // A lane that a rollback left out is not retired, so it still counts when DMR is judged.
-  assign dmr = ($countones((control_q.members & ~control_q.joining) | control_q.left_out) == 2);
+  // Two members are DMR whether the third lane is retired or left out by a rollback.
+  assign dmr = ($countones(control_q.members & ~control_q.joining) == 2);
 
   cv_seq_requests u_requests (
       .clk(clk),
@@ -253,7 +275,7 @@ module cv_sequencer
   assign settled = (control_q.count >= COUNT_W'(SETTLE_CYCLES - 1));
   assign halt_seen = settled && ((halted & halt_expected) == halt_expected);
   assign halt_timeout = (control_q.count == COUNT_W'(SETTLE_CYCLES + HALT_TIMEOUT - 1));
-  assign hold_stop = settled && status.hold;
+  assign hold_stop = settled && (control_q.hold_taken || hold_now);
   assign ladder_reset = in_checkpoint ? (recover.lane_reset_req & voting) : '0;
 
   // Lane resets inside a sequence
@@ -269,12 +291,22 @@ module cv_sequencer
     logic miss_fatal;
     logic [LANES-1:0] start_reset;
     logic checkpoint_due;
+    logic again;
+    logic retry;
 
     control_d = control_q;
     control_d.restart = 1'b0;
     control_d.rolled = 1'b0;
     miss = '0;
+    again = 1'b0;
+    retry = 1'b0;
     report_d = '0;
+
+    // HOLD still stands in the restart cycle of its rollback and falls after it.
+    control_d.hold_last = status.hold && !control_q.restart;
+    control_d.hold_taken = (control_q.hold_taken || hold_now) && !control_q.restart;
+    control_d.stop_last = recover.full_reset_req || drain.sram_fatal;
+    control_d.fault_last = recover.fault_req;
 
     // Retirement takes effect in every state.
     control_d.members = control_q.members & allowed;
@@ -317,7 +349,7 @@ module cv_sequencer
       end
 
       SEQ_RUN: begin
-        if (recover.full_reset_req) begin
+        if (stop_now) begin
           control_d.state = SEQ_STOPPED;
         end else if (dmr && (((recover.resync_req | recover.lane_reset_req | pending_q.resync |
                                 pending_q.lane_reset) & control_q.members) != '0)) begin
@@ -372,17 +404,22 @@ module cv_sequencer
         end
       end
 
+      // A spare-slot write answered with an error runs the step again once, after the lanes
+      // that missed it are reset. A second error gives up the checkpoint for a rollback.
       SEQ_STATE: begin
         if (first_cycle && ($countones(voting) < 2)) begin
           control_d.state = SEQ_STOPPED;
         end else if (engine_done) begin
-          control_d.captured = 1'b1;
-          if (engine_slot_error) begin
-            control_d.state = SEQ_STOPPED;
-          end else if (engine_vote_fail) begin
+          if (engine_vote_fail || (engine_slot_error && control_q.retried)) begin
+            control_d.captured = 1'b1;
             control_d.state = SEQ_RB_DRAIN;
             control_d.rollback = 1'b1;
+          end else if (engine_slot_error) begin
+            retry = 1'b1;
+            again = (control_d.reset_due == '0);
+            control_d.state = again ? SEQ_STATE : SEQ_LANE_RESET;
           end else begin
+            control_d.captured = 1'b1;
             control_d.state = (control_d.reset_due != '0) ? SEQ_LANE_RESET : SEQ_COMMIT;
           end
         end
@@ -390,8 +427,13 @@ module cv_sequencer
 
       SEQ_FILL: begin
         if (engine_done) begin
-          if (engine_slot_error) begin
-            control_d.state = SEQ_STOPPED;
+          if (engine_slot_error && control_q.retried) begin
+            control_d.state = SEQ_RB_DRAIN;
+            control_d.rollback = 1'b1;
+          end else if (engine_slot_error) begin
+            retry = 1'b1;
+            again = (control_d.reset_due == '0);
+            control_d.state = again ? SEQ_FILL : SEQ_LANE_RESET;
           end else begin
             control_d.state = (control_d.reset_due != '0) ? SEQ_LANE_RESET : SEQ_COMMIT;
           end
@@ -407,16 +449,19 @@ module cv_sequencer
       // under HOLD the step ends once halted flags can be trusted, and no lane has missed it.
       SEQ_RB_HALT: begin
         if (halt_seen || halt_timeout || hold_stop) begin
-          miss = (halt_seen || status.hold) ? '0 : (halt_expected & ~halted);
+          miss = (halt_seen || control_q.hold_taken || hold_now) ? '0 : (halt_expected & ~halted);
           control_d.state = SEQ_RB_DRAIN;
         end
       end
 
+      // The rollback resets and loads every member, so a lane that was joining counts as a
+      // member from here on.
       SEQ_RB_DRAIN: begin
         if (!engine_busy && drain.egress_idle && drain.resp_idle && drain.sram_idle) begin
           control_d.state = (control_q.boot || control_q.refused || undo.unrecoverable ||
                              undo.output_committed) ? SEQ_STOPPED : SEQ_RB_RESET;
           control_d.excluded = '0;
+          control_d.joining = '0;
           control_d.reset_due = '0;
         end else if (control_q.count == COUNT_W'(DRAIN_TIMEOUT - 1)) begin
           control_d.state = SEQ_STOPPED;
@@ -454,8 +499,12 @@ module cv_sequencer
         control_d.members = control_d.members & ~miss;
         control_d.left_out = control_d.left_out | miss;
         if (engine_done) begin
-          control_d.state = (engine_slot_error || ($countones(control_d.members) < 2)) ?
-              SEQ_STOPPED : SEQ_DISCARD;
+          if (engine_slot_error && !control_q.retried) begin
+            retry = 1'b1;
+            again = 1'b1;
+          end else begin
+            control_d.state = engine_slot_error ? SEQ_STOPPED : SEQ_DISCARD;
+          end
         end
       end
 
@@ -483,6 +532,7 @@ module cv_sequencer
           control_d.captured = 1'b0;
           control_d.rollback = 1'b0;
           control_d.refused = 1'b0;
+          control_d.retried = 1'b0;
           control_d.boot = 1'b0;
         end else if (control_q.count == COUNT_W'(RESTART_DRAIN_TIMEOUT - 1)) begin
           control_d.state = SEQ_STOPPED;
@@ -512,12 +562,17 @@ module cv_sequencer
       control_d.refused = recover.rollback_refused;
     end
 
-    if (recover.full_reset_req || drain.sram_fatal) begin
+    if (retry) begin
+      control_d.retried = 1'b1;
+    end
+
+    // At least two lanes vote, so a change that leaves one member stops the lanes.
+    if (stop_now || ($countones(control_d.members) < 2)) begin
       control_d.state = SEQ_STOPPED;
     end
 
     // Step counter
-    if (control_d.state != control_q.state) begin
+    if ((control_d.state != control_q.state) || again) begin
       control_d.count = '0;
     end else if (control_q.state == SEQ_RUN || control_q.state == SEQ_STOPPED) begin
       control_d.count = (control_q.state == SEQ_STOPPED) ? COUNT_W'(1) : '0;
@@ -550,6 +605,11 @@ module cv_sequencer
     if (control_q.restart && control_q.rolled) begin
       report_d.valid[0] = 1'b1;
       report_d.kind[0]  = EVT_ROLLBACK;
+    end
+    if (retry && (control_d.state inside {SEQ_STATE, SEQ_FILL, SEQ_LOAD, SEQ_LANE_RESET})) begin
+      report_d.valid[0] = 1'b1;
+      report_d.kind[0] = EVT_STEP_RETRY;
+      report_d.retry_phase = (control_q.state == SEQ_LOAD) ? PHASE_LOAD : PHASE_STATE;
     end
     if (control_q.state == SEQ_STOPPED && first_cycle) begin
       report_d.valid[0] = 1'b1;
@@ -639,13 +699,18 @@ module cv_sequencer
   assign recover.restart = control_q.restart;
   assign recover.step_missed = report_q.step_missed;
   assign recover.state_odd = report_q.state_odd;
+  assign recover.left_out = control_q.left_out & ~control_q.members;
+
+  // Only STEP_RETRY carries an address, and it is posted with lane 0.
+  logic [LANES-1:0][AXI_ADDR_W-1:0] event_addr;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_event
+    assign event_addr[lane] = (lane == 0) ? AXI_ADDR_W'(report_q.retry_phase) : '0;
     assign events.valid[lane] = report_q.valid[lane];
     assign events.event_rec[lane] = '{
             kind: event_e'(report_q.kind[lane]),
             lane: LANE_W'(lane),
-            addr: '0,
+            addr: event_addr[lane],
             syndrome: '0
         };
   end
@@ -665,7 +730,7 @@ module cv_sequencer
       .rst_ni         (rst_ni),
       .state_i        (control_q.state),
       .stopping_i     (control_d.state == SEQ_STOPPED),
-      .fault_i        (recover.fault_req),
+      .fault_i        (fault_now),
       .phase_o        (status.seq_phase),
       .sup_fault_o    (sup_fault_o),
       .fault_o        (status.full_reset_req),

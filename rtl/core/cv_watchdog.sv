@@ -4,7 +4,6 @@ module cv_watchdog
 (
     input  logic                   clk,
     input  logic                   rst_ni,
-    input  logic                   hold_i,
            cv_cfg_if.unit          cfg,
            cv_lanetime_if.unit     lanetime,
            cv_lane_mon_if.monitor  lane_mon         [LANES],
@@ -170,11 +169,10 @@ module cv_watchdog
   // A lane's window starts at the restart that ends its episode, or at its retirement.
   logic [LANES-1:0] window_load;
   logic [LANES-1:0] window_zero;
+  logic [LANES-1:0] window_last;
   logic rollback_window_zero;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_window
-    logic unused_last;
-
     cv_wdt_countdown u_window (
         .clk            (clk),
         .rst_ni         (rst_ni),
@@ -182,7 +180,7 @@ module cv_watchdog
         .value_i        (cfg.recovery_window),
         .count_i        (1'b1),
         .zero_o         (window_zero[lane]),
-        .last_o         (unused_last),
+        .last_o         (window_last[lane]),
         .tmr_corrected_o(window_corrected[lane])
     );
   end
@@ -236,6 +234,7 @@ module cv_watchdog
 
   // LADDER
   logic dmr;
+  logic [LANES-1:0] tmr_lanes;
   logic [LANES-1:0] episode_open;
   logic [LANES-1:0] window_open;
   logic [LANES-1:0] opens;
@@ -246,7 +245,10 @@ module cv_watchdog
   logic timeout_post_d;
 
   // A retirement by the ladder means DMR from the next cycle on, before the vote mask shows it.
+  // A lane that a rollback left out is judged by the TMR ladder even then, because its strike is
+  // for the step that took it out of the vote.
   assign dmr = lanetime.dmr || (ladder_q.retired != '0);
+  assign tmr_lanes = dmr ? recover.left_out : '1;
 
   always_comb begin
     logic [LANES-1:0] climbing;
@@ -256,11 +258,13 @@ module cv_watchdog
     window_load = '0;
     retire_now = '0;
 
-    // Episodes end at the restart, which starts their windows.
+    // Episodes end at the restart, which starts their windows. A strike takes effect in the next
+    // cycle, so it is judged against the window as it stands then.
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       episode_open[lane] = ladder_q.episode[lane] && !recover.restart;
-      window_open[lane]  = !window_zero[lane] || (ladder_q.episode[lane] && recover.restart);
-      window_load[lane]  = ladder_q.episode[lane] && recover.restart;
+      window_open[lane] = (!window_zero[lane] && !window_last[lane]) ||
+          (ladder_q.episode[lane] && recover.restart && (cfg.recovery_window != '0));
+      window_load[lane] = ladder_q.episode[lane] && recover.restart;
     end
     ladder_d.episode = episode_open;
 
@@ -280,21 +284,22 @@ module cv_watchdog
     // already a DMR strike.
     climbing = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (opens[lane] && (record_rung[lane] == RUNG_RETIRE) && (climbing == '0)) begin
+      if (opens[lane] && tmr_lanes[lane] && (record_rung[lane] == RUNG_RETIRE) &&
+          (climbing == '0)) begin
         climbing[lane] = 1'b1;
       end
     end
 
-    if (!dmr && !ladder_q.full_reset) begin
+    if (!ladder_q.full_reset) begin
       retire_now = climbing;
       if ((climbing != '0) && ((strike & ~climbing) != '0)) begin
         ladder_d.full_reset = 1'b1;
       end
 
       // A sequence under way resyncs every lane, so an episode opened in it asks for no resync
-      // of its own.
+      // of its own. A left-out lane asks for nothing, because it is reset when it joins again.
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (opens[lane] && (climbing == '0)) begin
+        if (!dmr && opens[lane] && (climbing == '0)) begin
           request_d.resync[lane] = !recover.busy;
           request_d.lane_reset[lane] = (record_rung[lane] == RUNG_LANE_RESET);
         end
@@ -311,8 +316,8 @@ module cv_watchdog
     ladder_d.fault = ladder_q.fault || (retire_now != '0);
     ladder_d.enabled = cfg.lane_enable;
 
-    // In DMR any strike gives up, counted or not.
-    if (dmr && (strike != '0)) begin
+    // In DMR any strike on a voting lane gives up, counted or not.
+    if (dmr && ((strike & ~recover.left_out) != '0)) begin
       ladder_d.full_reset = 1'b1;
     end
 
@@ -346,11 +351,10 @@ module cv_watchdog
   );
 
   // REQUESTS
-  // HOLD stays a level because the sequencer reads it as the fault its own rollback clears.
   assign recover.resync_req = request_q.resync;
   assign recover.lane_reset_req = request_q.lane_reset;
   assign recover.retire_req = ladder_q.retired;
-  assign recover.rollback_req = hold_i || request_q.rollback;
+  assign recover.rollback_req = request_q.rollback;
   assign recover.full_reset_req = ladder_q.full_reset;
   assign recover.fault_req = ladder_q.fault;
   assign recover.rollback_refused = !rollback_window_zero;

@@ -14,6 +14,7 @@ interface cv_recover_if;
   logic             restart;  // one cycle at every restart
   logic [LANES-1:0] step_missed;  // one cycle: the lane missed a sequencer step
   logic [LANES-1:0] state_odd;  // one cycle: the lane was outvoted on a state word
+  logic [LANES-1:0] left_out;  // lanes a rollback left out of the vote, not yet back
 
   modport requester(
       output resync_req,
@@ -27,7 +28,8 @@ interface cv_recover_if;
       input rollback_done,
       input restart,
       input step_missed,
-      input state_odd
+      input state_odd,
+      input left_out
   );
 
   modport sequencer(
@@ -42,6 +44,7 @@ interface cv_recover_if;
       output rollback_done,
       output restart,
       output step_missed,
-      output state_odd
+      output state_odd,
+      output left_out
   );
 endinterface

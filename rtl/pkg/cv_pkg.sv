@@ -271,7 +271,8 @@ package cv_pkg;
     EVT_HELD_B_ERROR  = 5'd24,
     EVT_STATE_ODD     = 5'd25,
     EVT_STRIKE        = 5'd26,
-    EVT_QUEUE_UE      = 5'd27
+    EVT_QUEUE_UE      = 5'd27,
+    EVT_STEP_RETRY    = 5'd28
   } event_e;
 
   typedef struct packed {

@@ -429,7 +429,6 @@ module cv_top
   cv_watchdog u_watchdog (
       .clk              (clk),
       .rst_ni           (rst_sys_n),
-      .hold_i           (hold),
       .cfg              (cfg),
       .lanetime         (lanetime),
       .lane_mon         (lane_mon),
