@@ -491,7 +491,8 @@ reports it as queue 9.
 An AR, R, AW or B entry carries the order-table entry that routes its response, so once the entry
 is lost the response cannot be routed. Without it the lanes cannot halt and a rollback cannot
 drain, so the full-reset request is raised at once, in the cycle after the controller issues it
-(see Triggers). The sequencer takes it in every state, as described under Rollback sequence. Responses ahead of the lost entry in its queue are delivered,
+(see Triggers). The sequencer takes it in every state, as described under Rollback sequence.
+Responses ahead of the lost entry in its queue are delivered,
 and nothing behind it in that queue is served. Responses of the lost transaction's ID that are
 younger wait too, device responses included, and once both beats of the egress R buffer wait
 this way ``m_rready_o`` stays low. The word port, the record port and the patrol keep working, so
@@ -668,12 +669,12 @@ and the slot and the halted lanes are intact then, so the sequencer runs the ste
 The step first waits for the requests in flight. ``STEP_RETRY`` is posted with the phase of the
 step in the address (5 for the state step and the load of a late lane, 9 for the load step of a
 rollback) in the first cycle of the second run, or of the lane reset inserted before it, so no
-state word is voted in that cycle. Lanes that missed the failed step are handled as for any missed step
-before the step runs again. A state step run again writes each word into the lanes once more,
-and it posts ``STATE_ODD`` again only for a word whose WRITE had not gone out when the first run
-stopped. A second error in the same sequence turns a checkpoint into a rollback at once, with
-the rollback's own rules for the boot checkpoint, an unrecoverable or output-committed epoch and
-a refused rollback. In a rollback it raises the full-reset request.
+state word is voted in that cycle. Lanes that missed the failed step are handled as for any
+missed step before the step runs again. A state step run again writes each word into the lanes
+once more, and it posts ``STATE_ODD`` again only for a word whose WRITE had not gone out when
+the first run stopped. A second error in the same sequence turns a checkpoint into a rollback at
+once, with the rollback's own rules for the boot checkpoint, an unrecoverable or
+output-committed epoch and a refused rollback. In a rollback it raises the full-reset request.
 
 A lane re-enabled by software joins at the next checkpoint. It is reset in step 2, left out of
 the flush and the state vote, and written with the voted state.
@@ -697,8 +698,9 @@ cycles and a few more after the rollback was asked for.
 
 1. Halt, as above. A lane that does not report halted within 4,096 cycles is not waited for.
    While HOLD stands the step does not wait for halted flags. It ends in the first cycle in which
-   they can be trusted and HOLD has been high for two cycles, because a lane that handed over a beat that raised HOLD
-   is never answered and cannot halt before its reset. No lane has missed the step then.
+   they can be trusted and HOLD has been high for two cycles, because a lane that handed over a
+   beat that raised HOLD is never answered and cannot halt before its reset. No lane has missed
+   the step then.
 2. Drain. The sequencer waits until the egress port has nothing presented, owed or open, the
    response merge has no open transaction, and the SRAM controller is idle. After 4,096 cycles
    it raises the full-reset request instead. Committed held writes are never discarded. Those not
@@ -730,7 +732,8 @@ every lane halted until a reset. A ``FULL_RESET`` event is posted. The vote mask
 ``STATUS`` keep their last values, and ``STATUS.running`` is low.
 
 The sequencer posts lane events (``RESYNC``, ``LANE_RESET``, ``STATE_ODD``) in the slot of the lane
-they name, and ``CHECKPOINT``, ``ROLLBACK``, ``STEP_RETRY`` and ``FULL_RESET`` with lane 0. ``LAST_RECOVERY`` of the
+they name, and ``CHECKPOINT``, ``ROLLBACK``, ``STEP_RETRY`` and ``FULL_RESET`` with lane 0.
+``LAST_RECOVERY`` of the
 boot sequence counts from the end of the reset.
 
 Step lengths
@@ -857,7 +860,9 @@ logged but not counted until the restart that ends the recovery, which closes ev
 A fault that strikes in every cycle, such as a PC upset that gives a heartbeat mismatch in every
 cycle, therefore makes one episode. The restart also starts the lane's recovery window of
 ``RECOVERY_WINDOW`` cycles, counted from the cycle after the restart. An episode opened while the
-window runs is one rung above the lane's last episode, and any other episode is at rung 1.
+window runs is one rung above the lane's last episode, and any other episode is at rung 1. An
+episode opens in the cycle its strike takes effect, and it is judged against the window in that
+cycle.
 
 .. list-table::
    :header-rows: 1

@@ -31,8 +31,11 @@ interconnect holds two writes and keeps order only among writes of one
 egress ID, so a held write and a voted write can pass each other.
 
 The model covers checkpoint and resync, lane reset inside a recovery, retire
-and re-enable by software, retire by the ladder, rollback with replay, the
-rollback window, log overflow, output commit, commit marking of held writes,
+and re-enable by software, retire by the ladder, rollback with replay, a
+software rollback, a lane that hangs in a rollback's load step and is left
+out while the two others run in DMR mode until it rejoins at the next
+checkpoint, the rollback window, log overflow, output commit, commit marking
+of held writes,
 early release from a full hold buffer, the return to TMR mode, the
 full-reset request and the supervisor reset. Lane upsets (diverged or hung)
 can strike any active lane in any phase, including during the state vote,
@@ -227,7 +230,12 @@ rule for the specification.
   only when the write is placed in the buffer.
 - A supervisor reset discards uncommitted held writes only. Committed held
   writes and their drain are reset only by ``rst_ni``.
-- In DMR mode any strike raises the full-reset request and halts the lanes.
+- In DMR mode any strike on a voting lane raises the full-reset request and
+  halts the lanes.
+- A lane that misses a step of a rollback after its reset is left out, and
+  the two others run in DMR mode until it rejoins at the next checkpoint
+  through a lane reset. Its strike climbs the ladder as in TMR mode, asks for
+  nothing, and at rung 3 retires it.
 - A lane reset asked for by the ladder during a recovery is applied at once,
   and the lane is left out of the flush and the state vote. The voted state
   is written into it.
@@ -253,11 +261,21 @@ rule for the specification.
 What the models leave out
 -------------------------
 
-The recovery model was cut down to finish inside five minutes.
+The recovery model was cut down to finish inside five minutes on an idle
+host. The script allows 15 minutes a run, because the left-out lane raised
+the state count by about half and the host is shared.
 
 - At most two lane upsets happen between supervisor resets. Rung 3 of the
   ladder needs three upsets on one lane, so retirement by the ladder is not
   reached. Retirement by software is.
+- A software rollback is taken only before the first lane upset, which keeps
+  the state count down and leaves one upset for the lane that hangs in the
+  load step and one for the two lanes after it.
+- The checkpoint that takes a left-out lane back applies the TMR rules to
+  it, where the design keeps the DMR rules until that checkpoint's restart.
+  The same holds for a lane re-enabled by software.
+- The retry of a checkpoint-slot step and the two-cycle confirmation of HOLD
+  are not modelled: the model has no SRAM errors and no cycle timing.
 - FLUSH produces no write-back traffic. Log overflow is reached through lane
   writes past the high-water mark instead.
 - There is no checkpoint timer. Checkpoints start at the high-water mark and

@@ -21,7 +21,7 @@ check() {
   rumur --output "$build/$name.c" "$src"
   cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread
   local start=$SECONDS rc=0
-  timeout 300 "$build/$name" > "$log" 2>&1 || rc=$?
+  timeout 900 "$build/$name" > "$log" 2>&1 || rc=$?
   local states
   states=$(grep -Eo '[0-9]+ states, [0-9]+ rules fired in [0-9]+s' "$log" || true)
   echo "$name: ${states:-no summary}, $((SECONDS - start)) s wall"
@@ -45,6 +45,8 @@ check recovery_held_passes_voted recovery.m fail \
   '/rule "held write leaves early"/,/==>/s/& !voted_in_flight()//'
 check recovery_reset_drops_held recovery.m fail \
   '/rule "supervisor reset"/,/endrule/s/discard_uncommitted();/holdn := 0; undefine hold;/'
+check recovery_left_out_kept recovery.m fail \
+  '/procedure leave_out/,/^end;/s/    lane\[i\].mode := OFF;//'
 check bank bank_pipeline.m pass
 check bank_no_forward bank_pipeline.m fail \
   's/if pipe\[b\]\[s\].e.row = r \& pipe\[b\]\[s\].e.kind != REPLAY then/if false then/'

@@ -1515,7 +1515,8 @@ static long held_index(const cv_ref_t *ref, const held_t *held) {
   return -1;
 }
 
-static int dmr(const cv_ref_t *ref) { return popcount3(ref->run_mask) == 2u; }
+/* Two lanes in the vote are DMR mode, whether the third is retired or left out by a rollback. */
+static int dmr(const cv_ref_t *ref) { return popcount3(ref->run_mask & ~ref->left_out) == 2u; }
 
 /* Slots and beat space in use up to and including index. Released writes give their beats back
    at once, which is the earliest the buffer can, so a placement is never judged too early. */
@@ -2348,8 +2349,8 @@ void cv_ref_recovery_reset(cv_ref_t *ref, int lane, int64_t cycle) {
 }
 
 /* A lane that does not answer a WRITE of a rollback's load step, or does not come back from the
-   rollback's reset, stays out of the vote mask from the restart until the next checkpoint. It is
-   not retired, so it does not make the two other lanes a DMR pair. */
+   rollback's reset, stays out of the vote mask from the restart until the next checkpoint, and the
+   two other lanes run in DMR mode meanwhile. */
 void cv_ref_lane_left_out(cv_ref_t *ref, int lane, int64_t cycle) {
   unsigned bit;
   if (ref->por_active || lane < 0 || lane >= CV_LANES) {

@@ -1054,6 +1054,7 @@ module cv_tb_top
   int unsigned seq_flushes[LANES];
   int unsigned seq_reads[LANES];
   int unsigned seq_writes[LANES];
+  int unsigned seq_load_writes[LANES];  // WRITEs of the load run under way
   int unsigned seq_opened;
   int unsigned seq_closed;
   int unsigned seq_commits;
@@ -1164,6 +1165,7 @@ module cv_tb_top
           seq_flushes[lane] = 0;
           seq_reads[lane] = 0;
           seq_writes[lane] = 0;
+          seq_load_writes[lane] = 0;
           state_read_seen[lane] = '0;
         end
         voted_known = '0;
@@ -1205,6 +1207,13 @@ module cv_tb_top
         end
       end
 
+`ifndef CV_TB_GLS
+      // A load run again after a checkpoint-slot error writes every word again, so its WRITEs
+      // count afresh. The event code is restated from the specification.
+      if (u_dut.sequencer_events.valid[0] && u_dut.sequencer_events.event_rec[0].kind == 5'd28)
+        for (int lane = 0; lane < LANES; lane++) seq_load_writes[lane] = 0;
+`endif
+
       // State-port traffic; responses come back in request order
       for (int lane = 0; lane < LANES; lane++) begin
         // A request changed by an upset in the lane's outbound delay is kept, so the lane's
@@ -1234,6 +1243,7 @@ module cv_tb_top
             STATE_WRITE: begin
               seq_writes[lane]++;
               if (seq_open && (seq_reset & seq_active) == seq_active) begin
+                seq_load_writes[lane]++;
                 if (!committed_valid) load_unchecked++;
                 else expect_equal($sformatf("lane %0d load WRITE %0d against the committed word", lane,
                                        lane_state_req_index_o[lane]),
@@ -1488,7 +1498,7 @@ module cv_tb_top
         for (int lane = 0; lane < LANES; lane++)
           if (seq_active[lane] && !seq_missed[lane])
             expect_equal($sformatf("lane %0d WRITE requests of the rollback load", lane),
-                         64'(seq_writes[lane]), 64'(STATE_WORDS));
+                         64'(seq_load_writes[lane]), 64'(STATE_WORDS));
         if (lane_image_valid) compare_lane_area();
         else expect_true("lane-area image taken before the rollback", 1'b0);
       end else if (state_traffic != 0) begin

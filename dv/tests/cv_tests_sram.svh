@@ -1775,7 +1775,7 @@
     reg_read(REG_STATUS, value);
     expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
     reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, flips == 2 ? 1 : 0);
-    reg_expect("CNT_CHECKPOINT", REG_CNT_CHECKPOINT, flips == 2 ? 0 : 1);
+    reg_expect("CNT_CHECKPOINT", REG_CNT_CHECKPOINT, checkpoints + (flips == 2 ? 0 : 1));
     expect_retry_records(PHASE_STATE);
     finish_traffic(3'b111);
     expect_lockstep(3'b111);
