@@ -104,9 +104,11 @@ Results
 
 Figures are from one run of ``model/run.sh``, the script behind ``make
 model``, on an 8-thread host that other jobs were also using, so run times
-vary. The whole script took 5.8 minutes. The ``bank`` row and the row of
-the untainted dropped row come from a later run of the script, after the
-data upset was added, which took about 4.5 minutes. A planted fault stops at
+vary. The rows below come from a run after the left-out lane and the
+software rollback were added to the recovery model, with a load average of
+about 45 from other jobs. The whole script took about 33 minutes, and the
+bank model, which did not change, took 685 s against 139 s on a quieter
+host before. A planted fault stops at
 the first error that any thread finds, so its state count and its failing
 check can change from run to run. Without forwarding, for example, a run can fail on a
 stale row under a lane write or on a read that returned the wrong row.
@@ -122,57 +124,62 @@ stale row under a lane write or on a read that returned the wrong row.
    * - recovery
      - no error
      - no error
-     - 5,247,306
-     - 131 s
+     - 7,842,566
+     - 508 s
    * - bank
      - no error
      - no error
      - 25,628,247
-     - 139 s
+     - 680 s
    * - recovery, no drain before a TMR restart
      - error
      - device write out of order
-     - 18,038
+     - 849
      - under 1 s
    * - recovery, rollback restart skips the drain
      - error
      - new write overtook a write owed from before reset
-     - 189,376
-     - 3 s
+     - 210,825
+     - 6 s
    * - recovery, held write passes voted write
      - error
      - device write out of order
-     - 5,650
-     - under 1 s
+     - 2,544
+     - 1 s
    * - recovery, supervisor reset clears held writes
      - error
      - B for a write not held
-     - 3,806
+     - 21,466
      - under 1 s
+   * - recovery, a left-out lane kept among the active lanes
+     - error
+     - deadlock
+     - 52,090
+     - 1 s
    * - bank, no forwarding
      - error
      - stale row under a lane write
-     - 69,261
+     - 11,990
      - under 1 s
    * - bank, no limit on logged RMW starts
      - error
      - two undo-log hand-offs in one cycle
-     - 22,036
+     - 26,392
      - under 1 s
    * - bank, partial write to an uncorrectable row
      - error
      - corrupt row returned with OKAY
-     - 25,390
-     - under 1 s
+     - 156,993
+     - 2 s
    * - bank, a dropped write's row taken without the taint
      - error
      - stale row under a lane write
-     - 117,831
-     - under 1 s
+     - 63,284
+     - 1 s
 
 Each planted fault is applied by ``sed`` to a copy in the build folder. The
 script fails if the fault changes nothing, if its run finds no error, or if
-any run times out after 300 s.
+any run times out after 900 s.
 
 What the models found
 ---------------------
