@@ -438,7 +438,7 @@
 
   // A software rollback halts the lanes in mid-burst behind a held SRAM W queue. Once the queue
   // moves again, a W beat with three different copies raises HOLD late in the rollback's halt
-  // step, which must then end in the next cycle.
+  // step, which must then end within two cycles, because HOLD is taken in its second cycle.
   task automatic test_hold_late_in_halt();
     logic [APB_DATA_W-1:0] value;
     int unsigned burst_beats;
@@ -504,7 +504,7 @@
     $display("INFO HOLD-LATE: rollback halt from %0d, HOLD at %0d, drain from %0d", halt_at,
              hold_at, drain_at);
     expect_true("HOLD rises in the rollback's halt step", u_dut.hold && hold_at > halt_at + 10);
-    expect_true("halt step ends within a cycle of HOLD", drain_at <= hold_at + 1);
+    expect_true("halt step ends within two cycles of HOLD", drain_at <= hold_at + 2);
 
     wait_sequences(1, 40_000);
     expect_true("the rollback completes", seq_last_rollback);
