@@ -1139,7 +1139,7 @@ Rollback sequence
        10 cycles, drain steps of 474 to 1,579 cycles that follow the time the SRAM queue is held);
        ``hold_late_in_halt`` 611 to 613 (a software rollback halts the lanes behind a held SRAM
        W queue, and three different copies of a W beat raise HOLD 142 to 431 cycles into the
-       halt step, which ends in the next cycle)
+       halt step, which ends within two cycles of HOLD; not rerun since that bound was set)
      - pass
      - none
 
