@@ -31,8 +31,11 @@ interconnect holds two writes and keeps order only among writes of one
 egress ID, so a held write and a voted write can pass each other.
 
 The model covers checkpoint and resync, lane reset inside a recovery, retire
-and re-enable by software, retire by the ladder, rollback with replay, the
-rollback window, log overflow, output commit, commit marking of held writes,
+and re-enable by software, retire by the ladder, rollback with replay, a
+software rollback, a lane that hangs in a rollback's load step and is left
+out while the two others run in DMR mode until it rejoins at the next
+checkpoint, the rollback window, log overflow, output commit, commit marking
+of held writes,
 early release from a full hold buffer, the return to TMR mode, the
 full-reset request and the supervisor reset. Lane upsets (diverged or hung)
 can strike any active lane in any phase, including during the state vote,
@@ -101,9 +104,11 @@ Results
 
 Figures are from one run of ``model/run.sh``, the script behind ``make
 model``, on an 8-thread host that other jobs were also using, so run times
-vary. The whole script took 5.8 minutes. The ``bank`` row and the row of
-the untainted dropped row come from a later run of the script, after the
-data upset was added, which took about 4.5 minutes. A planted fault stops at
+vary. The rows below come from a run after the left-out lane and the
+software rollback were added to the recovery model, with a load average of
+about 45 from other jobs. The whole script took about 33 minutes, and the
+bank model, which did not change, took 685 s against 139 s on a quieter
+host before. A planted fault stops at
 the first error that any thread finds, so its state count and its failing
 check can change from run to run. Without forwarding, for example, a run can fail on a
 stale row under a lane write or on a read that returned the wrong row.
@@ -119,57 +124,62 @@ stale row under a lane write or on a read that returned the wrong row.
    * - recovery
      - no error
      - no error
-     - 5,247,306
-     - 131 s
+     - 7,842,566
+     - 508 s
    * - bank
      - no error
      - no error
      - 25,628,247
-     - 139 s
+     - 680 s
    * - recovery, no drain before a TMR restart
      - error
      - device write out of order
-     - 18,038
+     - 849
      - under 1 s
    * - recovery, rollback restart skips the drain
      - error
      - new write overtook a write owed from before reset
-     - 189,376
-     - 3 s
+     - 210,825
+     - 6 s
    * - recovery, held write passes voted write
      - error
      - device write out of order
-     - 5,650
-     - under 1 s
+     - 2,544
+     - 1 s
    * - recovery, supervisor reset clears held writes
      - error
      - B for a write not held
-     - 3,806
+     - 21,466
      - under 1 s
+   * - recovery, a left-out lane kept among the active lanes
+     - error
+     - deadlock
+     - 52,090
+     - 1 s
    * - bank, no forwarding
      - error
      - stale row under a lane write
-     - 69,261
+     - 11,990
      - under 1 s
    * - bank, no limit on logged RMW starts
      - error
      - two undo-log hand-offs in one cycle
-     - 22,036
+     - 26,392
      - under 1 s
    * - bank, partial write to an uncorrectable row
      - error
      - corrupt row returned with OKAY
-     - 25,390
-     - under 1 s
+     - 156,993
+     - 2 s
    * - bank, a dropped write's row taken without the taint
      - error
      - stale row under a lane write
-     - 117,831
-     - under 1 s
+     - 63,284
+     - 1 s
 
 Each planted fault is applied by ``sed`` to a copy in the build folder. The
 script fails if the fault changes nothing, if its run finds no error, or if
-any run times out after 300 s.
+any run times out after 900 s.
 
 What the models found
 ---------------------
@@ -227,7 +237,12 @@ rule for the specification.
   only when the write is placed in the buffer.
 - A supervisor reset discards uncommitted held writes only. Committed held
   writes and their drain are reset only by ``rst_ni``.
-- In DMR mode any strike raises the full-reset request and halts the lanes.
+- In DMR mode any strike on a voting lane raises the full-reset request and
+  halts the lanes.
+- A lane that misses a step of a rollback after its reset is left out, and
+  the two others run in DMR mode until it rejoins at the next checkpoint
+  through a lane reset. Its strike climbs the ladder as in TMR mode, asks for
+  nothing, and at rung 3 retires it.
 - A lane reset asked for by the ladder during a recovery is applied at once,
   and the lane is left out of the flush and the state vote. The voted state
   is written into it.
@@ -253,11 +268,21 @@ rule for the specification.
 What the models leave out
 -------------------------
 
-The recovery model was cut down to finish inside five minutes.
+The recovery model was cut down to finish inside five minutes on an idle
+host. The script allows 15 minutes a run, because the left-out lane raised
+the state count by about half and the host is shared.
 
 - At most two lane upsets happen between supervisor resets. Rung 3 of the
   ladder needs three upsets on one lane, so retirement by the ladder is not
   reached. Retirement by software is.
+- A software rollback is taken only before the first lane upset, which keeps
+  the state count down and leaves one upset for the lane that hangs in the
+  load step and one for the two lanes after it.
+- The checkpoint that takes a left-out lane back applies the TMR rules to
+  it, where the design keeps the DMR rules until that checkpoint's restart.
+  The same holds for a lane re-enabled by software.
+- The retry of a checkpoint-slot step and the two-cycle confirmation of HOLD
+  are not modelled: the model has no SRAM errors and no cycle timing.
 - FLUSH produces no write-back traffic. Log overflow is reached through lane
   writes past the high-water mark instead.
 - There is no checkpoint timer. Checkpoints start at the high-water mark and
