@@ -12,6 +12,9 @@ lint_off -rule BLKSEQ -file "*dv/checkers/cv_hold_buffer_sva.sv"
 // The ladder tests take a retired lane out of the testbench vote mask the way the sequence
 // monitor does, so the lane-time checker sees the new mask in the same cycle.
 lint_off -rule BLKSEQ -file "*dv/tests/cv_tests_ladder.svh"
+// The sequence-request tests note the phase and the last request write in the clocked block that
+// the posting task reads in the same cycle.
+lint_off -rule BLKSEQ -file "*dv/tests/cv_tests_sequence.svh"
 // The RTL is linted on its own by make lint. Here its warnings would only stop a planted fault
 // from building.
 lint_off -file "*rtl/*"

@@ -246,7 +246,7 @@ struct cv_ref {
   unsigned mask;
   unsigned sequence_mask;  /* vote mask before the first lane reset of a sequence */
   unsigned sequence_reset; /* lanes reset within the sequence */
-  unsigned run_mask;       /* lanes enabled at the last restart and not retired since */
+  unsigned run_mask;       /* lanes enabled and not left out at the last restart, less retired ones */
   int64_t retired_at;      /* cycle of the latest retire, or INT64_MIN / 2 */
   int running;
   int64_t restart;
@@ -280,6 +280,11 @@ struct cv_ref {
   int ladder_retired;           /* the watchdog retired a lane, so two lanes run with the request up */
   unsigned ladder_out;          /* lanes retired by the watchdog, kept out until a reset */
   unsigned left_out;            /* lanes a rollback left out of the vote, back at the next commit */
+  unsigned dmr_out;             /* left-out lanes that make the other two a DMR pair, from the miss
+                                   to the restart that takes them back */
+  unsigned rejoin_wait;         /* lanes software enabled again that have not joined yet */
+  unsigned rejoin_armed;        /* of those, lanes enabled before the halt of the sequence under way */
+  unsigned rejoin_now;          /* armed lanes that the commit of that sequence takes back */
   int64_t fault_unexplained_at; /* request seen outside HOLD and sequences, waiting for a retirement */
   int hold_grant_reported;
   w_allow_t *allow;
@@ -815,6 +820,9 @@ struct cv_ladder {
   int rollback;      /* and it is a rollback */
   int full_reset;    /* the full-reset request is raised */
   int halted;        /* and every lane is halted */
+  unsigned left;     /* lanes a rollback left out, back at the next checkpoint's restart */
+  unsigned held;     /* software requests held for the restart, one bit per cv_seq_request */
+  cv_ladder_action_t started; /* sequence the last restart started from a held request */
   unsigned rung[CV_LANES];
   int64_t opened[CV_LANES];     /* cycle of the strike that opened the last episode */
   int64_t window_end[CV_LANES]; /* last cycle of the lane's recovery window */
@@ -944,7 +952,13 @@ cv_ladder_result_t cv_ladder_strike(cv_ladder_t *ladder, int lane, unsigned caus
   return result;
 }
 
+static cv_ladder_result_t ladder_rollback(cv_ladder_t *ladder, int64_t cycle, int allowed);
+
 cv_ladder_result_t cv_ladder_fault(cv_ladder_t *ladder, int64_t cycle, int allowed) {
+  return ladder_rollback(ladder, cycle, allowed);
+}
+
+static cv_ladder_result_t ladder_rollback(cv_ladder_t *ladder, int64_t cycle, int allowed) {
   cv_ladder_result_t result = {CV_STRIKE_IGNORED, 0, CV_LADDER_NONE};
 
   if (ladder->halted) {
@@ -963,6 +977,43 @@ cv_ladder_result_t cv_ladder_fault(cv_ladder_t *ladder, int64_t cycle, int allow
   return result;
 }
 
+/* A request during a checkpoint or a resync is taken after its restart. During a rollback a
+   rollback request is dropped, because the rollback repairs every lane, and a checkpoint request
+   is taken after the restart as during any other sequence. */
+cv_ladder_result_t cv_ladder_request(cv_ladder_t *ladder, unsigned request, int64_t cycle, int allowed) {
+  cv_ladder_result_t result = {CV_STRIKE_IGNORED, 0, CV_LADDER_NONE};
+
+  if (ladder->halted || request > CV_REQUEST_ROLLBACK) {
+    return result;
+  }
+  if (!ladder->busy) {
+    if (request == CV_REQUEST_ROLLBACK) {
+      result = ladder_rollback(ladder, cycle, allowed);
+    } else {
+      result.action = CV_LADDER_CHECKPOINT;
+      ladder->busy = 1;
+      ladder->rollback = 0;
+    }
+    result.outcome = CV_REQUEST_TAKEN;
+    return result;
+  }
+  if (ladder->rollback && request == CV_REQUEST_ROLLBACK) {
+    result.outcome = CV_REQUEST_DROPPED;
+    return result;
+  }
+  ladder->held |= 1u << request;
+  result.outcome = CV_REQUEST_HELD;
+  return result;
+}
+
+/* The lane's own episode for the missed step stays open, so the restart starts its window */
+void cv_ladder_left_out(cv_ladder_t *ladder, int lane) {
+  if (lane >= 0 && lane < CV_LANES && (ladder->mask & (1u << lane))) {
+    ladder->mask &= ~(1u << lane);
+    ladder->left |= 1u << lane;
+  }
+}
+
 void cv_ladder_checkpoint(cv_ladder_t *ladder, int64_t cycle) {
   (void)cycle;
   if (!ladder->busy && !ladder->halted) {
@@ -975,6 +1026,7 @@ void cv_ladder_disable(cv_ladder_t *ladder, int lane) {
   if (lane >= 0 && lane < CV_LANES) {
     ladder->mask &= ~(1u << lane);
     ladder->open &= ~(1u << lane);
+    ladder->left &= ~(1u << lane);
   }
 }
 
@@ -985,6 +1037,7 @@ void cv_ladder_enable(cv_ladder_t *ladder, int lane) {
 }
 
 void cv_ladder_restart(cv_ladder_t *ladder, int64_t cycle) {
+  ladder->started = CV_LADDER_NONE;
   if (!ladder->busy || ladder->halted) {
     return;
   }
@@ -997,12 +1050,29 @@ void cv_ladder_restart(cv_ladder_t *ladder, int64_t cycle) {
   if (ladder->rollback) {
     ladder->rollback_start = cycle + 1;
     ladder->rollback_end = cycle + (int64_t)ladder->window;
+  } else {
+    ladder->mask |= ladder->left;
+    ladder->left = 0;
   }
   ladder->open = 0;
   ladder->reset = 0;
   ladder->busy = 0;
   ladder->rollback = 0;
+
+  /* a held rollback goes first and is judged like any other; the epoch it rolls back starts at
+     this restart, so the caller must keep it free of device writes */
+  if (ladder->held & (1u << CV_REQUEST_ROLLBACK)) {
+    ladder->held &= ~(1u << CV_REQUEST_ROLLBACK);
+    ladder->started = ladder_rollback(ladder, cycle + 1, 1).action;
+  } else if (ladder->held & (1u << CV_REQUEST_CHECKPOINT)) {
+    ladder->held &= ~(1u << CV_REQUEST_CHECKPOINT);
+    ladder->started = CV_LADDER_CHECKPOINT;
+    ladder->busy = 1;
+  }
 }
+
+cv_ladder_action_t cv_ladder_started(const cv_ladder_t *ladder) { return ladder->started; }
+int cv_ladder_rollback(const cv_ladder_t *ladder) { return ladder->rollback; }
 
 unsigned cv_ladder_status(const cv_ladder_t *ladder, int64_t cycle) {
   unsigned value = 0;
@@ -1515,7 +1585,7 @@ static long held_index(const cv_ref_t *ref, const held_t *held) {
   return -1;
 }
 
-static int dmr(const cv_ref_t *ref) { return popcount3(ref->run_mask) == 2u; }
+static int dmr(const cv_ref_t *ref) { return popcount3(ref->run_mask & ~ref->dmr_out) == 2u; }
 
 /* Slots and beat space in use up to and including index. Released writes give their beats back
    at once, which is the earliest the buffer can, so a placement is never judged too early. */
@@ -1886,6 +1956,10 @@ static void reset_registers(cv_ref_t *ref, int64_t cycle) {
   ref->ctrl = CV_CTRL_RESET;
   ref->ladder_out = 0;
   ref->left_out = 0;
+  ref->dmr_out = 0;
+  ref->rejoin_wait = 0;
+  ref->rejoin_armed = 0;
+  ref->rejoin_now = 0;
   ref->lane_offset = CV_LANE_OFFSET_RESET;
   ref->sram_base = CV_SRAM_BASE_RESET;
   ref->scrub = CV_SCRUB_INTERVAL_RESET;
@@ -2291,6 +2365,7 @@ void cv_ref_halt_rise(cv_ref_t *ref, int64_t c) {
     return;
   }
   ref->halting = 1;
+  ref->rejoin_armed = ref->rejoin_wait;
 
   /* an edge due near the halt may be taken before it or at R + 1 */
   for (int line = 0; line < CV_IRQ_LINES; line++) {
@@ -2335,6 +2410,13 @@ void cv_ref_recovery_reset(cv_ref_t *ref, int lane, int64_t cycle) {
   if (ref->por_active || lane < 0 || lane >= CV_LANES) {
     return;
   }
+
+  /* a second reset of a lane after the reset step of a rollback holds a lane that missed a step
+     there, which is then left out */
+  if (ref->sequence_reset && (ref->sequence_reset & (1u << lane)) && !(ref->sequence_mask & ~ref->sequence_reset)) {
+    cv_ref_lane_left_out(ref, lane, cycle);
+    return;
+  }
   if (!ref->sequence_reset) {
     ref->sequence_mask = ref->mask;
   }
@@ -2348,8 +2430,8 @@ void cv_ref_recovery_reset(cv_ref_t *ref, int lane, int64_t cycle) {
 }
 
 /* A lane that does not answer a WRITE of a rollback's load step, or does not come back from the
-   rollback's reset, stays out of the vote mask from the restart until the next checkpoint. It is
-   not retired, so it does not make the two other lanes a DMR pair. */
+   rollback's reset, stays out of the vote mask from the restart until the next checkpoint. The
+   two other lanes run as a DMR pair until then, as with a retired lane. */
 void cv_ref_lane_left_out(cv_ref_t *ref, int lane, int64_t cycle) {
   unsigned bit;
   if (ref->por_active || lane < 0 || lane >= CV_LANES) {
@@ -2357,6 +2439,7 @@ void cv_ref_lane_left_out(cv_ref_t *ref, int lane, int64_t cycle) {
   }
   bit = 1u << lane;
   ref->left_out |= bit;
+  ref->dmr_out |= bit;
   ref->sequence_mask &= ~bit;
   if (ref->mask & bit) {
     ref->mask &= ~bit;
@@ -2405,6 +2488,7 @@ void cv_ref_commit(cv_ref_t *ref, int64_t cycle) {
   }
   memcpy(ref->image, ref->mem, ref->config.sram_bytes);
   ref->left_out = 0;
+  ref->rejoin_now = ref->rejoin_armed;
   memcpy(ref->image_unknown, ref->unknown, ref->config.sram_bytes / 8 + 1);
   cv_undo_commit(ref->undo);
   ref->output_committed = 0;
@@ -2538,7 +2622,8 @@ int64_t cv_ref_halt_fall(cv_ref_t *ref, int lane, int64_t cycle) {
   char expected[TEXT];
   char seen[TEXT];
 
-  unsigned enabled = ref->ctrl & ~ref->ladder_out & 0x7u;
+  /* a lane enabled again joins at the restart of a checkpoint that began after the enable */
+  unsigned enabled = ref->ctrl & ~ref->ladder_out & ~(ref->rejoin_wait & ~ref->rejoin_now) & 0x7u;
 
   if (ref->por_active || !(enabled & ~ref->left_out & (1u << lane))) {
     return -1;
@@ -2567,9 +2652,13 @@ int64_t cv_ref_halt_fall(cv_ref_t *ref, int lane, int64_t cycle) {
     }
   }
 
+  ref->rejoin_wait &= ~ref->rejoin_now;
+  ref->rejoin_now = 0;
+  ref->rejoin_armed = 0;
   ref->offsets = ref->lane_offset & 0x3fu;
   ref->mask = enabled & ~ref->left_out;
-  ref->run_mask = enabled;
+  ref->run_mask = enabled & ~ref->left_out;
+  ref->dmr_out = ref->left_out;
   ref->sequence_reset = 0;
   ref->skew = cv_skew(ref->offsets, ref->mask);
   ref->restart = cycle - (int64_t)cv_ref_active_offset(ref, lane);
@@ -2835,10 +2924,13 @@ static void apb_write(cv_ref_t *ref, int64_t cycle, unsigned addr, uint32_t wdat
   switch (addr) {
     case CV_REG_CTRL: {
       uint32_t next = merge_strobes(ref->ctrl, wdata, strb) & 0x7u;
-      if (popcount3(next) < 2) {
+      /* lanes reset within a sequence are still members of the vote */
+      unsigned members = ref->mask | (ref->sequence_reset & ~ref->left_out);
+      if (popcount3(next) < 2 || popcount3(next & members) < 2) {
         refuse = 1;
         break;
       }
+      ref->rejoin_wait = (ref->rejoin_wait | (next & ~ref->ctrl)) & next;
       ref->ctrl = next;
       if (ref->mask & ~next) {
         ref->mask &= next;

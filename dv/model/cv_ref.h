@@ -247,15 +247,21 @@ typedef enum {
   CV_LADDER_LANE_RESET = 2, /* lane reset within a checkpoint sequence, then resync */
   CV_LADDER_RETIRE = 3,     /* lane leaves the vote mask, full-reset request, two lanes run on */
   CV_LADDER_ROLLBACK = 4,
-  CV_LADDER_FULL_RESET = 5  /* full-reset request with every lane halted */
+  CV_LADDER_FULL_RESET = 5, /* full-reset request with every lane halted */
+  CV_LADDER_CHECKPOINT = 6  /* checkpoint sequence asked for by software */
 } cv_ladder_action_t;
 
 typedef enum {
   CV_STRIKE_OPENED = 0,  /* opened an episode, so it counts on the ladder */
   CV_STRIKE_LOGGED = 1,  /* the lane already has an open episode */
   CV_STRIKE_IGNORED = 2, /* the lane is out of the vote mask, or the lanes are stopped */
-  CV_FAULT_TAKEN = 3     /* a fault that names no lane */
+  CV_FAULT_TAKEN = 3,    /* a fault that names no lane */
+  CV_REQUEST_TAKEN = 4,  /* a software request that starts its sequence now */
+  CV_REQUEST_HELD = 5,   /* taken after the restart of the sequence under way */
+  CV_REQUEST_DROPPED = 6 /* a rollback request during a rollback */
 } cv_strike_outcome_t;
+
+enum cv_seq_request { CV_REQUEST_CHECKPOINT = 0, CV_REQUEST_ROLLBACK = 1 };
 
 typedef struct {
   cv_strike_outcome_t outcome;
@@ -281,13 +287,23 @@ void cv_ladder_checkpoint(cv_ladder_t *ladder, int64_t cycle);
 void cv_ladder_disable(cv_ladder_t *ladder, int lane);
 /* A lane that software enabled again joins the vote mask at a restart */
 void cv_ladder_enable(cv_ladder_t *ladder, int lane);
-/* The restart that ends the sequence under way; it closes every open episode */
+/* A write of 1 to SEQ_CMD.CHECKPOINT or SEQ_CMD.ROLLBACK (request is a cv_seq_request). allowed
+   is as for cv_ladder_fault and is taken for a rollback that starts now. */
+cv_ladder_result_t cv_ladder_request(cv_ladder_t *ladder, unsigned request, int64_t cycle, int allowed);
+/* A lane that a rollback leaves out of the vote mask. It rejoins at the restart of the next
+   checkpoint, and until then the two other lanes are a DMR pair. */
+void cv_ladder_left_out(cv_ladder_t *ladder, int lane);
+/* The restart that ends the sequence under way; it closes every open episode and starts the
+   sequence of a held request */
 void cv_ladder_restart(cv_ladder_t *ladder, int64_t cycle);
+/* The sequence the last restart started from a held request, or CV_LADDER_NONE */
+cv_ladder_action_t cv_ladder_started(const cv_ladder_t *ladder);
 unsigned cv_ladder_status(const cv_ladder_t *ladder, int64_t cycle); /* WDT_STATUS */
 unsigned cv_ladder_mask(const cv_ladder_t *ladder);
 int cv_ladder_full_reset(const cv_ladder_t *ladder);
 int cv_ladder_halted(const cv_ladder_t *ladder); /* full-reset request with the lanes stopped */
 int cv_ladder_busy(const cv_ladder_t *ladder);   /* a sequence is under way */
+int cv_ladder_rollback(const cv_ladder_t *ladder); /* and it is a rollback */
 
 /* EVENT LOG */
 #define CV_RING_RECORDS 512
@@ -479,7 +495,8 @@ void cv_ref_halt_rise(cv_ref_t *ref, int64_t c);
 void cv_ref_recovery_reset(cv_ref_t *ref, int lane, int64_t cycle);
 /* In DMR a lane that misses a step of a sequence leaves the vote mask before the full-reset request. */
 void cv_ref_lane_missed(cv_ref_t *ref, int lane, int64_t cycle);
-/* A lane lost in a rollback stays out of the vote mask until the next checkpoint */
+/* A lane lost in a rollback stays out of the vote mask until the next checkpoint, and the two
+   other lanes run in DMR until then */
 void cv_ref_lane_left_out(cv_ref_t *ref, int lane, int64_t cycle);
 /* A lane retired by the watchdog: its lane reset rose alone while the lanes run */
 void cv_ref_lane_retired(cv_ref_t *ref, int lane, int64_t cycle);

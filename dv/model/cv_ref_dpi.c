@@ -357,6 +357,19 @@ void cv_ref_dpi_ladder_enable(void *ladder, int lane) { cv_ladder_enable((cv_lad
 
 void cv_ref_dpi_ladder_restart(void *ladder, int64_t cycle) { cv_ladder_restart((cv_ladder_t *)ladder, cycle); }
 
+/* Returns the action taken now; the outcome says whether the request was taken, held or dropped */
+int cv_ref_dpi_ladder_request(void *ladder, unsigned request, int64_t cycle, int allowed, int *outcome) {
+  cv_ladder_result_t result = cv_ladder_request((cv_ladder_t *)ladder, request, cycle, allowed);
+  *outcome = (int)result.outcome;
+  return (int)result.action;
+}
+
+void cv_ref_dpi_ladder_left_out(void *ladder, int lane) { cv_ladder_left_out((cv_ladder_t *)ladder, lane); }
+
+int cv_ref_dpi_ladder_started(void *ladder) { return (int)cv_ladder_started((cv_ladder_t *)ladder); }
+
+int cv_ref_dpi_ladder_rollback(void *ladder) { return cv_ladder_rollback((cv_ladder_t *)ladder); }
+
 unsigned cv_ref_dpi_ladder_status(void *ladder, int64_t cycle) { return cv_ladder_status((cv_ladder_t *)ladder, cycle); }
 
 unsigned cv_ref_dpi_ladder_mask(void *ladder) { return cv_ladder_mask((cv_ladder_t *)ladder); }

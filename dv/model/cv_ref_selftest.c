@@ -1025,6 +1025,58 @@ static void test_ladder_rejoin(void) {
   cv_ladder_free(ladder);
 }
 
+static void test_ladder_requests(void) {
+  cv_ladder_t *ladder = cv_ladder_new(50000u);
+  cv_ladder_result_t result;
+
+  result = cv_ladder_request(ladder, CV_REQUEST_CHECKPOINT, 100, 1);
+  expect(result.outcome == CV_REQUEST_TAKEN && result.action == CV_LADDER_CHECKPOINT && cv_ladder_busy(ladder),
+         "requests: a checkpoint request while the lanes run starts a checkpoint");
+  result = cv_ladder_request(ladder, CV_REQUEST_CHECKPOINT, 200, 1);
+  expect(result.outcome == CV_REQUEST_HELD && result.action == CV_LADDER_NONE,
+         "requests: a checkpoint request in a checkpoint is held for its restart");
+  result = cv_ladder_request(ladder, CV_REQUEST_ROLLBACK, 300, 1);
+  expect(result.outcome == CV_REQUEST_HELD && result.action == CV_LADDER_NONE && !cv_ladder_rollback(ladder),
+         "requests: a rollback request in a checkpoint is held for its restart");
+  cv_ladder_restart(ladder, 1000);
+  expect(cv_ladder_started(ladder) == CV_LADDER_ROLLBACK && cv_ladder_busy(ladder) && cv_ladder_rollback(ladder),
+         "requests: the restart starts the held rollback");
+  result = cv_ladder_request(ladder, CV_REQUEST_ROLLBACK, 1100, 1);
+  expect(result.outcome == CV_REQUEST_DROPPED, "requests: a rollback request in a rollback is dropped");
+  result = cv_ladder_strike(ladder, 2, CV_CAUSE_ODD_VOTE, 1150);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 1, CV_LADDER_NONE), "requests: an episode opened in a rollback asks for no resync");
+  cv_ladder_restart(ladder, 2000);
+  expect(cv_ladder_started(ladder) == CV_LADDER_CHECKPOINT && cv_ladder_busy(ladder) && !cv_ladder_rollback(ladder),
+         "requests: the checkpoint held through the rollback starts at its restart");
+  cv_ladder_restart(ladder, 3000);
+  expect(cv_ladder_started(ladder) == CV_LADDER_NONE && !cv_ladder_busy(ladder), "requests: nothing is held after that");
+  result = cv_ladder_request(ladder, CV_REQUEST_ROLLBACK, 4000, 1);
+  expect(result.outcome == CV_REQUEST_TAKEN && result.action == CV_LADDER_FULL_RESET && cv_ladder_halted(ladder),
+         "requests: a rollback request inside the rollback window is refused");
+  cv_ladder_free(ladder);
+
+  ladder = cv_ladder_new(50000u);
+  cv_ladder_request(ladder, CV_REQUEST_ROLLBACK, 100, 1);
+  cv_ladder_left_out(ladder, 1);
+  cv_ladder_restart(ladder, 1000);
+  expect(cv_ladder_mask(ladder) == 5u, "left out: the lane stays out after the rollback's restart");
+  result = cv_ladder_strike(ladder, 1, CV_CAUSE_HEARTBEAT, 1100);
+  expect(result.outcome == CV_STRIKE_IGNORED, "left out: the left-out lane is not struck");
+  cv_ladder_checkpoint(ladder, 1200);
+  cv_ladder_restart(ladder, 2000);
+  expect(cv_ladder_mask(ladder) == 7u, "left out: the lane rejoins at the next checkpoint's restart");
+  cv_ladder_free(ladder);
+
+  ladder = cv_ladder_new(50000u);
+  cv_ladder_request(ladder, CV_REQUEST_ROLLBACK, 100, 1);
+  cv_ladder_left_out(ladder, 1);
+  cv_ladder_restart(ladder, 1000);
+  result = cv_ladder_strike(ladder, 2, CV_CAUSE_ODD_VOTE, 1100);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 1, CV_LADDER_FULL_RESET) && cv_ladder_halted(ladder),
+         "left out: a strike on a remaining lane stops the DMR pair with the full-reset request");
+  cv_ladder_free(ladder);
+}
+
 /* SRAM write, commit, second write, rollback: the image holds the first write */
 static uint64_t scenario_rollback(int variant, uint64_t compare_value, int show) {
   bench_t bench;
@@ -1295,6 +1347,7 @@ int main(int argc, char **argv) {
   test_ladder_faults();
   test_ladder_reset();
   test_ladder_rejoin();
+  test_ladder_requests();
   test_evlog_records();
   expect(scenario_rollback(0, 0x1111111111111111ull, show) == 0, "rollback restores the committed SRAM word");
   expect(scenario_rollback(0, 0x2222222222222222ull, show) > 0, "an SRAM word left from the rolled-back epoch is caught");

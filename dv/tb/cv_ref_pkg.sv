@@ -127,14 +127,24 @@ package cv_ref_pkg;
     LADDER_LANE_RESET = 2,
     LADDER_RETIRE     = 3,
     LADDER_ROLLBACK   = 4,
-    LADDER_FULL_RESET = 5
+    LADDER_FULL_RESET = 5,
+    LADDER_CHECKPOINT = 6
   } ladder_action_e;
 
   typedef enum int {
     LADDER_OPENED  = 0,
     LADDER_LOGGED  = 1,
-    LADDER_IGNORED = 2
+    LADDER_IGNORED = 2,
+    LADDER_FAULT   = 3,
+    LADDER_TAKEN   = 4,
+    LADDER_HELD    = 5,
+    LADDER_DROPPED = 6
   } ladder_outcome_e;
+
+  typedef enum int {
+    REQUEST_CHECKPOINT = 0,
+    REQUEST_ROLLBACK   = 1
+  } seq_request_e;
 
   import "DPI-C" function chandle cv_ref_dpi_ladder_new(int unsigned window);
   import "DPI-C" function void cv_ref_dpi_ladder_free(chandle ladder);
@@ -148,6 +158,12 @@ package cv_ref_pkg;
   import "DPI-C" function void cv_ref_dpi_ladder_disable(chandle ladder, int lane);
   import "DPI-C" function void cv_ref_dpi_ladder_enable(chandle ladder, int lane);
   import "DPI-C" function void cv_ref_dpi_ladder_restart(chandle ladder, longint cycle);
+  import "DPI-C" function int cv_ref_dpi_ladder_request(chandle ladder, int unsigned request,
+                                                        longint cycle, int allowed,
+                                                        output int outcome);
+  import "DPI-C" function void cv_ref_dpi_ladder_left_out(chandle ladder, int lane);
+  import "DPI-C" function int cv_ref_dpi_ladder_started(chandle ladder);
+  import "DPI-C" function int cv_ref_dpi_ladder_rollback(chandle ladder);
   import "DPI-C" function int unsigned cv_ref_dpi_ladder_status(chandle ladder, longint cycle);
   import "DPI-C" function int unsigned cv_ref_dpi_ladder_mask(chandle ladder);
   import "DPI-C" function int cv_ref_dpi_ladder_full_reset(chandle ladder);

@@ -1034,6 +1034,7 @@ module cv_tb_top
   } state_pending_t;
 
   localparam int unsigned STATE_RSP_LIMIT = 256;
+  localparam int unsigned ROLLBACK_HALT_LIMIT = 4096 + 16;  // halt limit and trust delay
 
   localparam int unsigned LANE_AREA_ROWS = (SRAM_BYTES - SYS_AREA_BYTES) / (ROW_BYTES * SRAM_BANKS);
   localparam int unsigned SERIAL_EPOCH_W = 22;
@@ -1050,6 +1051,7 @@ module cv_tb_top
   logic [LANES-1:0] seq_reset;
   logic [LANES-1:0] seq_missed;  // lanes past the state-port answer limit
   logic [LANES-1:0] seq_rejoin;  // lanes out of the vote mask whose reset fell inside the sequence
+  int unsigned seq_reset_fall[LANES];  // last fall of the lane's reset inside the sequence
   int unsigned seq_halt;  // lane-relative
   int unsigned seq_flushes[LANES];
   int unsigned seq_reads[LANES];
@@ -1157,6 +1159,7 @@ module cv_tb_top
         seq_reset = '0;
         seq_missed = '0;
         seq_rejoin = '0;
+        for (int lane = 0; lane < LANES; lane++) seq_reset_fall[lane] = cycle;
         seq_halt = halt_rise[ref_lane] - active_offsets[ref_lane];
         halt_armed = '0;
         seq_opened++;
@@ -1186,6 +1189,18 @@ module cv_tb_top
             (~lane_reset_o & reset_last & lane_halt_o & ~seq_active & ~port_upset);
         lanetime_mask = vote_mask & ~seq_reset & ~lanetime_leaving;
         if ((lane_halt_o & seq_active) == seq_active) seq_all_halted = 1'b1;
+
+        // A lane that does not report halted after the reset step of a rollback is left out
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (seq_active[lane] && reset_last[lane] && !lane_reset_o[lane])
+            seq_reset_fall[lane] = cycle;
+          if (seq_active[lane] && !seq_missed[lane] && (seq_reset & seq_active) == seq_active &&
+              !lane_reset_o[lane] && !lane_halted_i[lane] &&
+              cycle > seq_reset_fall[lane] + ROLLBACK_HALT_LIMIT) begin
+            seq_missed[lane] = 1'b1;
+            cv_ref_pkg::cv_ref_dpi_lane_left_out(u_scoreboard.model, lane, longint'(cycle));
+          end
+        end
 
         // A lane silent past the answer limit leaves the vote
         for (int lane = 0; lane < LANES; lane++) begin
@@ -1480,7 +1495,8 @@ module cv_tb_top
         seq_last_writes[lane] = seq_writes[lane];
       end
       seq_restarts.push_back(seq_last_restart);
-      ladder_ref_restart(longint'(seq_last_restart));
+      ladder_ref_restart(longint'(seq_last_restart), rollback ? (seq_active & seq_missed) : '0,
+                         rollback);
 
       // A restart with no state-port traffic is neither a checkpoint nor a rollback
       if (state_traffic != 0 && rollback) begin
@@ -1539,6 +1555,7 @@ module cv_tb_top
   chandle ladder_ref;
   logic [LANES-1:0] ladder_enabled;  // CTRL.LANE_ENABLE as last written
   logic [LANES-1:0] ladder_rejoin;  // enabled again by software, back at the next restart
+  logic [LANES-1:0] ladder_left;  // left out by a rollback, back at the next checkpoint
   logic ladder_sup_last;
   int unsigned ladder_strikes;
 
@@ -1546,16 +1563,23 @@ module cv_tb_top
     ladder_ref = cv_ref_pkg::cv_ref_dpi_ladder_new(RECOVERY_WINDOW_RESET);
     ladder_enabled = '1;
     ladder_rejoin = '0;
+    ladder_left = '0;
     ladder_sup_last = 1'b0;
     ladder_strikes = 0;
   end
 
-  function automatic void ladder_ref_restart(input longint restart);
+  // The model takes every restart as that of a checkpoint, so lanes that a rollback left out are
+  // kept out again after each rollback until a checkpoint ends.
+  function automatic void ladder_ref_restart(input longint restart, input logic [LANES-1:0] left,
+                                             input logic rollback);
     cv_ref_pkg::cv_ref_dpi_ladder_checkpoint(ladder_ref, restart);
     cv_ref_pkg::cv_ref_dpi_ladder_restart(ladder_ref, restart);
     for (int lane = 0; lane < LANES; lane++)
       if (ladder_rejoin[lane]) cv_ref_pkg::cv_ref_dpi_ladder_enable(ladder_ref, lane);
     ladder_rejoin = '0;
+    ladder_left = rollback ? (ladder_left | left) & ladder_enabled : '0;
+    for (int lane = 0; lane < LANES; lane++)
+      if (ladder_left[lane]) cv_ref_pkg::cv_ref_dpi_ladder_left_out(ladder_ref, lane);
   endfunction
 
   always @(negedge clk) begin
@@ -1564,6 +1588,7 @@ module cv_tb_top
       cv_ref_pkg::cv_ref_dpi_ladder_reset(ladder_ref, 32'(LANES'('1)));
       ladder_enabled = '1;
       ladder_rejoin = '0;
+      ladder_left = '0;
 `ifndef CV_TB_GLS
     end else if (u_dut.u_watchdog.u_cv_watchdog_sva.event_valid != '0) begin
       logic halted_before;
@@ -2410,6 +2435,7 @@ module cv_tb_top
   `include "cv_tests_sram.svh"
   `include "cv_tests_recovery.svh"
   `include "cv_tests_ladder.svh"
+  `include "cv_tests_sequence.svh"
   `include "cv_tests_classify.svh"
   `include "cv_tests_evlog.svh"
   `include "cv_tests_mixed.svh"
@@ -2419,7 +2445,7 @@ module cv_tb_top
   // Every test area looks up the test name in a process of its own. Verilator inlines a task into
   // each process that calls it, and a single process that held every test took a quarter of an
   // hour to build.
-  localparam int unsigned TEST_AREAS = 10;
+  localparam int unsigned TEST_AREAS = 11;
 
   // A build defined with CV_TB_ONLY holds only the areas it also defines as CV_TB_AREA_<NAME>:
   // the mutant runs and the 32 KiB list need one area, and most of the build is test code.
@@ -2434,6 +2460,7 @@ module cv_tb_top
 `define CV_TB_AREA_CLASSIFY
 `define CV_TB_AREA_MIXED
 `define CV_TB_AREA_EVLOG
+`define CV_TB_AREA_SEQUENCE
 `endif
 
   logic test_start = 1'b0;  // static, so no area starts before the main process
@@ -2531,6 +2558,18 @@ module cv_tb_top
 `endif
     area_found[6] = found;
     area_done[6] = 1'b1;
+  end
+
+  initial begin : g_area_sequence
+    logic found;
+    wait (test_start);
+`ifdef CV_TB_AREA_SEQUENCE
+    run_sequence_test(test_name, found);
+`else
+    found = 1'b0;
+`endif
+    area_found[10] = found;
+    area_done[10] = 1'b1;
   end
 
   initial begin : g_area_classify

@@ -541,7 +541,8 @@
 
   // LANE LOST IN THE LOAD STEP
   // Lane 1 stops answering in the load step of a software rollback, so it is left out of the
-  // vote mask at the restart. It rejoins at the next checkpoint through a lane reset.
+  // vote mask at the restart and the other two run as a DMR pair. It rejoins at the next
+  // checkpoint through a lane reset.
   task automatic test_rollback_lane_lost();
     int unsigned closed;
     logic [APB_DATA_W-1:0] value;
@@ -569,7 +570,7 @@
     repeat (20) @(negedge clk);
     reg_read(REG_STATUS, value);
     expect_equal("STATUS vote mask without lane 1", 64'(value[STATUS_ACTIVE_LSB+:3]), 64'(3'b101));
-    expect_true("STATUS not DMR", !value[STATUS_DMR_BIT]);
+    expect_true("STATUS DMR with lane 1 left out", value[STATUS_DMR_BIT]);
     expect_true("lane 1 held in reset", lane_reset_o[1]);
 
     closed = seq_closed;
