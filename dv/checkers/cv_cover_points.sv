@@ -553,6 +553,11 @@ module cv_cover_points
       resync_req != '0 && (seq_phase == PHASE_DRAIN || seq_phase == PHASE_REPLAY ||
       seq_phase == PHASE_LOAD));
 
+  cp_command_during_rollback :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      apb_write && paddr == REG_SEQ_CMD && pwdata[SEQ_CMD_ROLLBACK_BIT] &&
+      (seq_phase == PHASE_DRAIN || seq_phase == PHASE_REPLAY || seq_phase == PHASE_LOAD));
+
   // UNDO LOG
   cp_log_overflow :
   cover property (@(posedge clk) disable iff (!rst_ni)

@@ -151,6 +151,10 @@ module cv_step_order_check
             reset_seen[lane] = 1'b1;
             step_reset[lane] = 1'b1;
           end
+
+          // A rollback has no step 2, so a lane reset alone after its reset step holds a lane
+          // that did not come back from that reset
+          if (open && rolled) missed[lane] = 1'b1;
         end
       end
       if (flush_seen) late = late | reset;

@@ -1052,6 +1052,7 @@ module cv_tb_top
   logic [LANES-1:0] seq_missed;  // lanes past the state-port answer limit
   logic [LANES-1:0] seq_rejoin;  // lanes out of the vote mask whose reset fell inside the sequence
   int unsigned seq_reset_fall[LANES];  // last fall of the lane's reset inside the sequence
+  logic [LANES-1:0] seq_fell;  // the lane's reset fell inside the sequence
   int unsigned seq_halt;  // lane-relative
   int unsigned seq_flushes[LANES];
   int unsigned seq_reads[LANES];
@@ -1160,6 +1161,7 @@ module cv_tb_top
         seq_missed = '0;
         seq_rejoin = '0;
         for (int lane = 0; lane < LANES; lane++) seq_reset_fall[lane] = cycle;
+        seq_fell = '0;
         seq_halt = halt_rise[ref_lane] - active_offsets[ref_lane];
         halt_armed = '0;
         seq_opened++;
@@ -1190,13 +1192,17 @@ module cv_tb_top
         lanetime_mask = vote_mask & ~seq_reset & ~lanetime_leaving;
         if ((lane_halt_o & seq_active) == seq_active) seq_all_halted = 1'b1;
 
-        // A lane that does not report halted after the reset step of a rollback is left out
+        // A lane that does not report halted after the reset step of a rollback is left out,
+        // and the block may hold it in reset again before the limit shows here
         for (int lane = 0; lane < LANES; lane++) begin
-          if (seq_active[lane] && reset_last[lane] && !lane_reset_o[lane])
+          if (seq_active[lane] && reset_last[lane] && !lane_reset_o[lane]) begin
             seq_reset_fall[lane] = cycle;
+            seq_fell[lane] = 1'b1;
+          end
           if (seq_active[lane] && !seq_missed[lane] && (seq_reset & seq_active) == seq_active &&
-              !lane_reset_o[lane] && !lane_halted_i[lane] &&
-              cycle > seq_reset_fall[lane] + ROLLBACK_HALT_LIMIT) begin
+              ((!lane_reset_o[lane] && !lane_halted_i[lane] &&
+                cycle > seq_reset_fall[lane] + ROLLBACK_HALT_LIMIT) ||
+               (seq_fell[lane] && lane_reset_o[lane] && !reset_last[lane]))) begin
             seq_missed[lane] = 1'b1;
             cv_ref_pkg::cv_ref_dpi_lane_left_out(u_scoreboard.model, lane, longint'(cycle));
           end

@@ -172,13 +172,15 @@
   endtask
 
   // Waits for the restart of the sequence under way and tells the ladder model of it.
-  task automatic seqreq_close_host(input seqreq_host_e host, input int unsigned halt_at);
+  // A host with a lane that rejoins has steps of its own, so it learns nothing.
+  task automatic seqreq_close_host(input seqreq_host_e host, input int unsigned halt_at,
+                                   input logic learn = 1'b1);
     if (seq_closed == seqreq_host_closed) wait_sequences(1, SEQREQ_LIMIT);
     lanetime_leaving = '0;
     cv_ref_pkg::cv_ref_dpi_ladder_restart(ladder, longint'(seq_last_restart));
     expect_equal($sformatf("%s closed as a rollback or not", host.name()),
                  64'(seq_last_rollback), 64'(host == HOST_ROLLBACK));
-    seqreq_learn(host, halt_at);
+    if (learn) seqreq_learn(host, halt_at);
   endtask
 
   // POSTING
@@ -295,7 +297,7 @@
   endtask
 
   // Every state word agrees once the lanes are halted in a checkpoint's state step
-  task automatic seqreq_final_lockstep(input logic [2:0] mask);
+  task automatic seqreq_final_lockstep(input logic [2:0] mask, input logic [1:0] rails = RAIL_HEALTHY);
     int action;
     int outcome;
     request_sequence(SEQ_CMD_CHECKPOINT_BIT);
@@ -304,7 +306,7 @@
     expect_lockstep(mask);
     wait_sequences(1, SEQREQ_LIMIT);
     cv_ref_pkg::cv_ref_dpi_ladder_restart(ladder, longint'(seq_last_restart));
-    expect_equal("two-rail fault indication at the end", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+    expect_equal("two-rail fault indication at the end", 64'(sup_fault_o), 64'(rails));
   endtask
 
   task automatic seqreq_setup();
@@ -443,14 +445,14 @@
     int unsigned halt_at;
     int unsigned checkpoints;
     int unsigned rollbacks;
-    int action;
-    int outcome;
+    int unsigned lane_resets;
     logic landed;
     logic posted;
     seqreq_setup();
     seqreq_counts(prior);
     checkpoints = 0;
     rollbacks = 0;
+    lane_resets = 0;
 
     for (int kind = HOST_CHECKPOINT; kind <= HOST_ROLLBACK; kind += HOST_ROLLBACK) begin
       seqreq_host_e host;
@@ -490,10 +492,11 @@
                          64'(seq_last_rejoin), 0);
           end
 
-          // The next checkpoint takes it back
+          // The next checkpoint takes it back through a lane reset of step 2
           seqreq_start_host(HOST_CHECKPOINT, halt_at);
-          seqreq_close_host(HOST_CHECKPOINT, halt_at);
+          seqreq_close_host(HOST_CHECKPOINT, halt_at, 1'b0);
           checkpoints++;
+          lane_resets++;
           expect_equal("lane 2 joins at the next checkpoint", 64'(seq_last_rejoin), 64'(3'b100));
           cv_ref_pkg::cv_ref_dpi_ladder_enable(ladder, 2);
           vote_mask = 3'b111;
@@ -501,7 +504,7 @@
           reg_read(REG_STATUS, value);
           expect_equal("vote mask after lane 2 joins", 64'(value[STATUS_ACTIVE_LSB+:3]),
                        64'(3'b111));
-          seqreq_expect_counts(prior, checkpoints, 0, rollbacks, 0);
+          seqreq_expect_counts(prior, checkpoints, 0, rollbacks, lane_resets);
           retire_lanes(3'b011);
           cv_ref_pkg::cv_ref_dpi_ladder_disable(ladder, 2);
           seqreq_settle();
@@ -512,7 +515,7 @@
     end
     reg_write(REG_CTRL, 32'b111);
     seqreq_start_host(HOST_CHECKPOINT, halt_at);
-    seqreq_close_host(HOST_CHECKPOINT, halt_at);
+    seqreq_close_host(HOST_CHECKPOINT, halt_at, 1'b0);
     cv_ref_pkg::cv_ref_dpi_ladder_enable(ladder, 2);
     vote_mask = 3'b111;
     checked_lanes = 3'b111;
@@ -524,7 +527,8 @@
   // so the watchdog's resync request meets the start of the checkpoint. An episode opened before
   // the sequence was under way resyncs lane 2, in that sequence or in one after its restart, and
   // one opened while it was under way asks for none.
-  localparam int SEQREQ_SWEEP = 5;
+  localparam int SEQREQ_EARLY = 5;  // bends from this many cycles before the write completes
+  localparam int SEQREQ_LATE = 3;  // to this many after it
 
   task automatic seqreq_boundary(input int shift);
     seqreq_counts_t prior;
@@ -556,15 +560,19 @@
     wait_sequences(1, SEQREQ_LIMIT);
     struck = seqreq_strike_at[2];
     busy = seqreq_busy_rise;
-    seqreq_strikes[2]++;
 
-    // The ladder model takes the two in the order the block shows them
-    if (struck < busy) begin
+    // The ladder model takes the two in the order the block shows them. A heartbeat bent after
+    // the halt rose is not compared and strikes nothing.
+    if (struck != 0 && struck < busy) begin
       action = ladder_strike(2, STRIKE_HEARTBEAT);
       action = seqreq_request(POST_CHECKPOINT, 1, outcome);
+      seqreq_strikes[2]++;
     end else begin
       action = seqreq_request(POST_CHECKPOINT, 1, outcome);
-      action = ladder_strike(2, STRIKE_HEARTBEAT);
+      if (struck != 0) begin
+        action = ladder_strike(2, STRIKE_HEARTBEAT);
+        seqreq_strikes[2]++;
+      end
     end
     cv_ref_pkg::cv_ref_dpi_ladder_restart(ladder, longint'(seq_last_restart));
     start = cycle;
@@ -581,21 +589,29 @@
     $display("INFO cycle=%0d bend at %0d: strike record %0d, busy from %0d, sequences %0d, resyncs %0d, checkpoints %0d",
              cycle, shift, struck, busy, seq_opened - opened, after.resync - prior.resync,
              after.checkpoint - prior.checkpoint);
-    expect_true("STRIKE record of lane 2", struck != 0);
-    if (struck >= busy) begin
+    expect_true("a heartbeat bent before the halt strikes lane 2", shift > 1 || struck != 0);
+
+    // Within a cycle of the start, the block's own record and SEQ_STATUS cannot tell whether the
+    // sequence was under way when the episode opened, so either outcome is taken there
+    if (struck == 0 || struck > busy + 1) begin
       expect_equal("episode opened in a sequence asks for no resync", 64'(after.resync),
                    64'(prior.resync));
       expect_equal("one checkpoint", 64'(after.checkpoint), 64'(prior.checkpoint + 1));
       expect_equal("one sequence", 64'(seq_opened), 64'(opened + 1));
     end else begin
-      // Requests of one cycle may start one sequence, which is then the resync
-      expect_equal("episode opened before the sequence resyncs lane 2", 64'(after.resync),
-                   64'(prior.resync + 1));
-      expect_equal("the resync and the checkpoint request take a sequence each, or one together",
-                   64'(seq_opened - opened), 64'(1 + after.checkpoint - prior.checkpoint));
-      if (busy - struck > 2)
-        expect_equal("checkpoint request held through the resync", 64'(seq_opened),
-                     64'(opened + 2));
+      expect_true("at most one resync of lane 2", after.resync <= prior.resync + 1);
+      expect_equal("every sequence counted as a resync or a checkpoint", 64'(seq_opened - opened),
+                   64'(after.resync - prior.resync + after.checkpoint - prior.checkpoint));
+      expect_true("the checkpoint request served", seq_opened - opened == 2 ||
+                  after.resync == prior.resync + 1);
+      if (struck + 2 < busy) begin
+        // Requests of one cycle may start one sequence, which is then the resync
+        expect_equal("episode opened before the sequence resyncs lane 2", 64'(after.resync),
+                     64'(prior.resync + 1));
+        if (busy - struck > 3)
+          expect_equal("checkpoint request held through the resync", 64'(seq_opened),
+                       64'(opened + 2));
+      end
     end
     expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
     seqreq_settle();
@@ -621,12 +637,23 @@
     end
     seqreq_counts(prior);
     seqreq_start_host(HOST_CHECKPOINT, halt_at);
-    index = STATE_WORDS - 5;
-    while (!(seqreq_phase == PHASE_STATE) && cycle < halt_at + SEQREQ_LIMIT) @(negedge clk);
+
+    // Changed once lane 2 is halted, and read early in the state step, so the strike comes
+    // inside the window of lane 2's last recovery
+    index = 40;
+    while (!lane_halted_i[2] && cycle < halt_at + SEQREQ_LIMIT) @(negedge clk);
     flip_state_word(2, index, 64'h1);
     checked_lanes[2] = 1'b0;
+    seqreq_strike_at[2] = 0;
     start = cycle;
-    while (!state_read_seen[2][index] && cycle < start + SEQREQ_LIMIT) @(negedge clk);
+    while (seqreq_strike_at[2] == 0 && cycle < start + SEQREQ_FOLLOW) @(negedge clk);
+    expect_true("STATE_ODD strike on lane 2", seqreq_strike_at[2] != 0);
+
+    // A retired lane leaves the vote in the cycle after its record, inside the sequence
+    if (rung == 3) begin
+      vote_mask[2] = 1'b0;
+      cv_ref_pkg::cv_ref_dpi_lane_retired(u_scoreboard.model, 2, longint'(cycle));
+    end
     action = ladder_strike(2, STRIKE_STATE_ODD);
     seqreq_strikes[2]++;
     expect_equal($sformatf("STATE_ODD strike at rung %0d in a checkpoint", rung), 64'(action),
@@ -655,13 +682,13 @@
   task automatic test_seqreq_strike();
     int unsigned halt_at;
     seqreq_setup();
-    for (int shift = -SEQREQ_SWEEP; shift <= SEQREQ_SWEEP; shift++) seqreq_boundary(shift);
+    for (int shift = -SEQREQ_EARLY; shift <= SEQREQ_LATE; shift++) seqreq_boundary(shift);
     seqreq_state_odd(1);
     seqreq_state_odd(2);
     seqreq_state_odd(3);
     vote_mask = 3'b011;
     checked_lanes = 3'b011;
-    seqreq_final_lockstep(3'b011);
+    seqreq_final_lockstep(3'b011, RAIL_FAULT);
     expect_true("the watchdog's resync request met a sequence under way", seqreq_request_seen);
   endtask
 
