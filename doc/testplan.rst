@@ -870,9 +870,15 @@ Triggers and the checkpoint sequence
    * - CK-6
      - A request that arrives during a sequence is taken after its restart, and a request for the
        lane being reset is dropped.
-     - ``rollback_in_checkpoint`` 265 (a software rollback); a resync request and a request for
-       the lane being reset are not covered
-     - partial (resync requests)
+     - ``rollback_in_checkpoint`` 265 (a software rollback); ``seqreq_checkpoint`` 801 and
+       ``seqreq_rollback`` 802 (``SEQ_CMD.CHECKPOINT`` or ``SEQ_CMD.ROLLBACK`` written once in
+       every step of a checkpoint, a resync, a resync with a lane reset and a rollback, the
+       one-cycle steps aimed at from the last WRITE of the step before, and the sequence after
+       the restart checked against the ladder model); ``seqreq_strike`` 809 (lane 2's heartbeat
+       bent from 5 cycles before to 3 after a ``SEQ_CMD.CHECKPOINT`` write completes, so the
+       watchdog's resync request meets the start of the checkpoint). A request for the lane
+       being reset is not covered
+     - partial (request for the lane being reset)
      - ``cp_request_during_sequence``
    * - CK-7
      - Halt step. A lane that does not report halted within 4,096 cycles has missed the step and
@@ -978,7 +984,10 @@ Triggers and the checkpoint sequence
    * - CK-22
      - A lane re-enabled by software joins at the next checkpoint through a lane reset.
      - ``dmr_to_tmr_drain`` 262, ``dmr_to_tmr_register`` 276, ``rejoin_mixed`` 277, 1277, 2277
-       (mixed traffic, so the rejoined lane reads memory the others wrote while it was out)
+       (mixed traffic, so the rejoined lane reads memory the others wrote while it was out);
+       ``seqreq_enable`` 808 (lane 2 enabled again in every step of a checkpoint and a rollback
+       stays out at that sequence's restart and joins at the next checkpoint, which the reference
+       model takes as the first checkpoint to begin after the write)
      - pass
      - ``cp_rejoin``
    * - CK-23
@@ -1080,7 +1089,16 @@ Rollback sequence
        restart. Fewer than two lanes, or a replay longer than 4,096 cycles, raise the full-reset
        request.
      - ``rollback_lane_lost`` 250 to 2250 (lane 1 silent in the load step of a software
-       rollback, so lanes 0 and 2 restart without DMR and lane 1 rejoins at the next checkpoint);
+       rollback, so lanes 0 and 2 restart as a DMR pair and lane 1 rejoins at the next
+       checkpoint); ``rollback_lost_no_halt`` 807, 1807 (lane 1 or 2 does not report halted after
+       the reset step, is left out, and a CTRL write that would leave one lane of the vote is
+       refused); ``rollback_lost_held_write`` 806 (a device write of the DMR pair is held until the
+       commit of the checkpoint at which lane 1 rejoins, then leaves once with egress ID bit 4);
+       ``rollback_lost_strike_r1`` to ``_r3`` 803 to 805, 1803 to 1805 (lane 0 or 2 has none, one
+       or two episodes in TMR before the rollback, and after it its heartbeat differs from the
+       other lane's or it misses the halt step of a checkpoint, which opens an episode at rung 1,
+       2 or 3 and raises the full-reset request with no retirement). These fail until the design holds the
+       two remaining lanes in DMR;
        ``rollback_two_lanes_lost`` 298 to 2298 (lanes 1 and 2 silent, full-reset request);
        ``rollback_dmr_lane_lost`` 299 to 2299 (lane 2 retired and lane 1 silent, full-reset
        request). No test holds a lane out of halt after the reset step or lets the replay run
@@ -1090,9 +1108,13 @@ Rollback sequence
    * - RB-11
      - The restart waits until the SRAM controller is idle, and requests that arrive during a
        rollback are dropped.
-     - not covered
-     - not covered
-     - ``cp_request_during_rollback``
+     - ``seqreq_rollback`` 802 (``SEQ_CMD.ROLLBACK`` in every step of a rollback; fails, since a
+       write after the halt step starts a second rollback after the restart);
+       ``seqreq_checkpoint`` 801 (``SEQ_CMD.CHECKPOINT`` in every step of a rollback is taken
+       after the restart). The watchdog cannot ask for a resync in the drain, replay or load
+       step, see Coverage
+     - known issue
+     - ``cp_request_during_rollback``, ``cp_command_during_rollback``
    * - RB-12
      - A restart that waits more than 65,536 cycles for committed held writes raises the
        full-reset request.
@@ -1392,8 +1414,10 @@ Where recovery meets traffic
      - ``cp_irq_replayed``
    * - RT-3
      - Resync request during a sequence.
-     - not covered
-     - not covered
+     - ``seqreq_strike`` 809 (the watchdog's request in the first cycles of a checkpoint is taken
+       after the restart or with the checkpoint; a ``STATE_ODD`` strike in the state step at rung 1
+       asks for none, at rung 2 resets the lane within the checkpoint and at rung 3 retires it)
+     - pass
      - ``cp_request_during_sequence``
    * - RT-4
      - Rollback request during a checkpoint.
@@ -2832,18 +2856,22 @@ Every other RTL file reaches 100% of its lines and branches. The files below mis
 Cover points
 ~~~~~~~~~~~~
 
-The cover-point column of the tables above names 160 cover points, counting a case named on its
-own (such as ``cp_irq_line_15``) as a name. 159 of them are written, as 273 points, because the
+The cover-point column of the tables above names 161 cover points, counting a case named on its
+own (such as ``cp_irq_line_15``) as a name. 160 of them are written, as 274 points, because the
 per-lane, per-channel, per-kind and per-value names are split into one point per case (for example
 ``cp_vote_odd_lane_w_l1`` or ``cp_record_code_strike``). The points sit in the checker files
 ``dv/checkers/cv_cover_points*.sv``, each bound to the unit whose ports or links it reads. In the
-run of the results table 269 of the 273 points were hit. The others, and the one name that is not
-written, are listed in ``dv/cover_point_exclusions.txt`` with their reasons:
+run of the results table 269 of the 273 points then written were hit. ``cp_command_during_rollback``
+was added after that run, and ``seqreq_strike`` 809 now reaches ``cp_request_during_sequence``.
+The points no run reaches, and the one name that is not written, are listed in
+``dv/cover_point_exclusions.txt`` with their reasons:
 
 - ``cp_counter_saturate`` needs 2^32 - 1 counted events of one kind.
-- ``cp_request_during_sequence`` and ``cp_request_during_rollback``: the watchdog asks for no
-  resync for an episode opened while a sequence is under way, and no test has found a request
-  that meets one.
+- ``cp_request_during_rollback`` cannot be reached. The watchdog asks for a resync only for an
+  episode opened while no sequence is under way, two cycles after the strike's cause, so its last
+  requests meet the first cycles of a halt step (``seqreq_strike`` 809) and never a drain, replay
+  or load step. ``cp_command_during_rollback`` covers the ``SEQ_CMD.ROLLBACK`` writes in those
+  steps.
 - ``cp_grant_first_cycle_after_flush``: the lane models answer FLUSH only after the B of their
   last write-back, and halted lanes start nothing else.
 - ``cp_classify_upset_site`` is not written. The classification upsets are placed by the lane

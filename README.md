@@ -500,7 +500,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are those of this RTL; the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
 | gate-level simulation | `make gls` and `make gls_test` run the synthesis netlist before placement without delays, so they check no timing, and no netlist after layout has been simulated. `make gls` holds every input at zero, so it does not look for unknowns that only traffic would wake. `make gls_test` has run `irq_same_cycle` 61 and `traffic_s0` 11 only. Its bench holds only the traffic and interrupt areas and leaves out the bound checkers, the step-time check, the ladder model's strike feed and the lane-area image and checkpoint slot comparisons (see Gate-level simulation). `scripts/gls_cells.py` reads the typical-corner RVT Liberty files and stops at a flop with an asynchronous clear or preset or at a clock gate, which the netlist does not use today |
 | formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is proved at 2 writes and 2 beats only. At 4 writes and 8 beats `abc pdr` was stopped undecided after 25 minutes with 3 of its 36 properties proved (an earlier start after 3 minutes), and k-induction was not tried, because no invariant ties the count to the beats left ahead of the write. The egress port is proved at 2 open bursts of 1 or 2 beats only. The rules its proof takes from the device side for lane bursts (W beats after their AW and in AW order, no beat of a lane burst after a supervisor reset) and the rule that held and lane bursts are never owed together are checked in the benches and not proved. The step from idle order tables to every device write being placed and answered is proved on the response merge only. The hold buffer's part (`answer_owed`, `answer_after_place`) is bounded at depth 12 at 2 writes and 2 beats, because `abc pdr` did not converge on it in three attempts of 4 to 18 minutes and a port-level harness cannot name the invariants that k-induction needs. The two parts are joined by the router's rule that a write's order-table entry is allocated before the hold buffer takes it, which is checked in every top-level run and not proved, and that the port-level counts match the hold buffer's pointers, in which the hold harness and M36's proof state the discard rule, is read from the RTL and not proved. The device-side rules of `hold_release` keep a list of the AWs sent, whose bound (`rule_list_fits`) is checked only to depth 12 in `hold_answer`. The strengthening invariants of the hold-buffer proofs are in the harness only, not in the bench checkers. `hold_order` and `hold_order_wide` still let the device return a B that no direct write owes and let more device writes be open than the order tables hold, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces their AW release bound holds trivially; `hold_release` has both rules, at 2 writes and 2 beats. `make formal` took 1,488 s beside other builds, over the 20 minutes aimed at, because the induction step of `hold_order_wide` took that long under the load (388 s in the earlier clean-clone CI run), while the new runs took at most 578 s beside it On a machine shared with other builds `hold_order_wide` took 1,669 s and once 3,350 s, close to the 3,600 s limit of `scripts/formal.py`. The RTL before the hold buffer's split took 1,740 s beside the first of those runs, so the split did not slow it |
-| coverage | `dv/cover_point_exclusions.txt` lists one cover point name of `doc/testplan.rst` that is not written (`cp_classify_upset_site`) and four written points that `make test` does not hit: the saturated counter, which no simulated run reaches, requests during a sequence or a rollback, and a lane grant in the first cycle after the flush step. `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage). The outbound R correction, the supervisor filter upset and two undo-log records in successive cycles were last counted on one-area benches with counters, not by `make coverage`, and the last depends on a gap taken from measured runs |
+| coverage | `dv/cover_point_exclusions.txt` lists one cover point name of `doc/testplan.rst` that is not written (`cp_classify_upset_site`) and three written points that `make test` does not hit: the saturated counter, which no simulated run reaches, a watchdog resync request in the drain, replay or load step of a rollback, which the specification rules out because an episode opened during a sequence asks for no resync (`SEQ_CMD.ROLLBACK` writes in those steps have their own point, `cp_command_during_rollback`), and a lane grant in the first cycle after the flush step. `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage). The outbound R correction, the supervisor filter upset and two undo-log records in successive cycles were last counted on one-area benches with counters, not by `make coverage`, and the last depends on a gap taken from measured runs |
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, and a state word raises the full-reset request through the sequencer's spare-slot rule. A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
 | port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget; no fixed allowance is kept for the wire between units or for the input and output buffers that each layout adds at its ports, so a unit that passes a signal straight through gets only its share of the path's slack in proportion to its delay before placement, which the two buffers alone can exceed (the voter misses setup by 74.9 ps from `lane_req[0].arrive_aw` to `voted.aw_valid` and by 44.2 ps on the AW copies, and the SRAM arbiter by 32.5 ps from `row_req_i` to `row_grant_o`). The fix belongs in `make budgets`, which should count a fixed delay for the port buffers of every unit a path crosses, and it needs the whole netlist again; a flop output whose boundary time is close to the flop's own clock-to-output delay cannot meet it (`events.event_rec` of the voter and of the watchdog, 103 ps, `head_o` of the SRAM record and replay slots, 101 and 104 ps, and the read data of an SRAM bank, 218 ps, the macro's own access time); only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module, so a path straight through the AR queue gets less than nothing (it misses setup by 756.3 ps); the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered; ports without a boundary time count from the unit's clock pin and the others from that register, so a path between the two kinds is timed from two edges that differ by the clock tree latency; the always-zero bits of the word port address are set by case analysis from the RTL, not read from the whole netlist, so a change of the word port's alignment must update the SDC |
 | SRAM row pipeline parts | the row pipeline is laid out by its two parts, `u_fetch` and `u_merge` (19,566 and 18,561 cells synthesized alone), and `make pnr` of either stops in clock tree synthesis. Both carry whole rows on their ports, `u_fetch` 6,749 port bits (4,384 of them the eight bank rows) and `u_merge` 2,473. At the pin spacing of the other units `u_fetch` stopped at pin placement (3,268 positions on its die edge), so both parts place their pins on M4 to M7 one track apart (`PIN_DENSE_PARTS` in `syn/config.mk`), and then pin placement and global and detailed placement pass. In the hold repair after clock tree synthesis both reach the flow's buffer limit: `u_fetch` starts with 1,723 failing endpoints (worst -132 ps) and stops after 5,269 hold buffers, `u_merge` starts with 1,522 (worst -163 ps) and stops after 4,628. The failing registers load straight from the ports (the stage-1 bytes and stall copy, the stage-3 rows). Those paths start at the 55.5 ps minimum input delay of a port between units, and the budgets do not count the part's own clock tree latency. `u_merge` also misses setup by 882 ps before repair (830 ps after) on its stage-3 flags (`fixes_o`, `kept_o`), which pass from the syndrome input through the correction to the outputs in one cycle. Neither part has entries in `syn/port_budgets.tcl`, which was written before the split, so both ends of that path keep the default 55 % of the period. `make budgets` has not been run again. The row pipeline as one part had 10,124 port bits and the same registers loaded from its ports. Moving the bank select into the SRAM controller would take the bank rows off `u_fetch`, but it changes the row pipeline's ports |
@@ -508,6 +508,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | parents of split units | no layout holds the own logic of the router (601 cells), the SRAM controller (2,214) or the hold buffer (6,223 synthesized alone), and the parts are not assembled under their parents |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table's report to the SRAM controller has top-level tests only (the SRAM bench holds it low), and the lost-read tests always use the same script of eight 16-beat reads with distinct IDs, so no lost read has a younger read of its own ID or a device read behind it |
-| two lanes after a rollback | A lane that a rollback leaves out, because it did not answer a WRITE of the load step within 256 cycles, is not retired. The other two lanes therefore run on without `STATUS.DMR` until the left-out lane joins at the next checkpoint (`rollback_lane_lost` 250 to 2250). In the design their device writes are not held then, and a strike on them climbs the ladder as in TMR, but no test strikes them in that state. The interface specification defines DMR by a retired lane and does not say how the watchdog treats two voting lanes that are not a DMR pair. A rung-3 retirement in that state would leave one lane in the vote. The specification does not cover that case, the voter's assertion `dmr_mask_has_two_lanes` would fail, and no test drives it. The testbench tells the reference model of a left-out lane only when it misses a load WRITE. A lane that does not come back from the rollback's reset step is left out by the design in the same way, but no test drives that case |
+| requests during a rollback | `seqreq_rollback` 802 fails: a `SEQ_CMD.ROLLBACK` written in the drain, reset, replay, load, discard or restart step of a rollback is not dropped. A second rollback starts right after the restart and, inside the rollback window, is performed instead of refused, except the one written in the restart step, which ends in the full-reset request. A write in the halt step is dropped |
+| two lanes after a rollback | A lane that a rollback leaves out, because it does not report halted after the reset step or does not answer a load WRITE, is not retired, and in this design the other two lanes run on without `STATUS.DMR`: their device writes are not held, a strike on them climbs the ladder as in TMR, and a rung-3 retirement would leave one lane in the vote (the voter's assertion `dmr_mask_has_two_lanes` fails). The reference model and the tests follow the proposed rule that the two lanes run as a DMR pair until the left-out lane rejoins at the next checkpoint, so `rollback_lane_lost` 250 to 2250, `rollback_lost_strike_r1` to `_r3` 803 to 805 and 1803 to 1805, `rollback_lost_held_write` 806 and `rollback_lost_no_halt` 807 and 1807 fail on this design until that change is made. The specification does not yet state the rule |
 | mutants | M33 does not build and is waived. M39 is killed by `resync_slot_contention` 225 only through slot writes held back by ring reads; no other word-port user is shown to hold them back, and the test runs on to the testbench's cycle limit after the first errors. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone. The sequencer's part of the rule, a discard only after a drain step that ended with the port and order tables idle and with no lane granted since, is proved (`make formal`, `sequencer_rule`). That idle order tables mean every device write the hold buffer took since the last supervisor reset is wholly placed and answered is split in two parts: the response merge's part is proved (`order_idle`), the hold buffer's part is bounded at depth 12 (`hold_answer`), and the router's allocation rule that joins them is checked in every top-level run. The last link, from those port-level counts to the hold buffer's pointers in which M36's proof states the rule, is read from the RTL and not proved. M20 is killed by the 400,000-cycle watchdog. M05 and M06 now name tests that the step-order monitor (`dmr_to_tmr_register` 276) and the step-time check (`seq_registers` 311) fail; the two rows were run through `scripts/mutants.py` after the change and both were killed. The script cannot name a test that shares its case label with others (`ladder_climb_l0`, `replay_log_ce`) |
-| testbench reach | the ladder check in every run takes the lane, cause and cycle of each strike from the watchdog's own STRIKE record and checks only whether it opens an episode and its rung, so a strike the watchdog misses or invents is not caught by it, faults that name no lane are not fed to it, and the harness still tells a checkpoint halt from a rollback halt by the sequencer's state; the model's recovery window is counted from the lane-relative restart cycle, so a strike within a few cycles of a window's end could be judged differently. This was seen once, in a trial that held lane 1's heartbeat across a resync with `RECOVERY_WINDOW` 1: the strike 2 cycles after the restart was at rung 2 and the model expected rung 1, and the design then retired the lane. The trial was not kept as a test; a sequence is closed only on a halt fall of a lane under no outbound upset, so when the upset lane is the first to see halt fall the close comes one or two cycles late, and no run has yet placed a control-delay upset inside a sequence; the boot-slot check takes slot 1 at the first state READ, which assumes the power-on fill has ended by then; the unit benches flip one copy of one register per unit to show the correction flag; the step-time check bounds the flush, state and load steps only by the time they sit with nothing in flight, not by their throughput, so a state step as slow as the one of about 1,480 cycles before the word port was pipelined would pass it; it counts a lane that the ladder resets among the lanes the halt step waits for, which only loosens the bound, and it reads where each step begins and ends from the sequencer's state register; HOLD raised late in the halt step of a rollback is tested in TMR only (`hold_late_in_halt`), not in DMR; the step-order monitor takes a lane reset alone inside a sequence as a reset of step 2 unless the reference model has retired the lane, and takes any lane reset rise within 16 cycles of a supervisor request as the entry to a reset, so a reset of step 2 that close to a request that is not honored goes unchecked; the held-write W hold-off at the egress has an assertion but no cover point; the reference model learns that a lane which misses a step leaves the vote mask only in a sequence that began with two lanes or in the load step of a rollback; the event-record model assumes a record leaves the queue head within 64 cycles and reaches its bank within 16 cycles of the hand-over, which the specification does not give, and the testbench, not the model, decides which events most actions post; the voter and undo-log self-test benches take their programs from seeds written into the bench, and nothing shows that the datapath with injection idle equals the one without it, because that needs an equivalence check against a build with the injection logic removed, which the RTL does not offer |
+| testbench reach | the ladder check in every run takes the lane, cause and cycle of each strike from the watchdog's own STRIKE record and checks only whether it opens an episode and its rung, so a strike the watchdog misses or invents is not caught by it, faults that name no lane are not fed to it, and the harness still tells a checkpoint halt from a rollback halt by the sequencer's state; the model's recovery window is counted from the lane-relative restart cycle, so a strike within a few cycles of a window's end could be judged differently. This was seen once, in a trial that held lane 1's heartbeat across a resync with `RECOVERY_WINDOW` 1: the strike 2 cycles after the restart was at rung 2 and the model expected rung 1, and the design then retired the lane. The trial was not kept as a test; a sequence is closed only on a halt fall of a lane under no outbound upset, so when the upset lane is the first to see halt fall the close comes one or two cycles late, and no run has yet placed a control-delay upset inside a sequence; the boot-slot check takes slot 1 at the first state READ, which assumes the power-on fill has ended by then; the unit benches flip one copy of one register per unit to show the correction flag; the step-time check bounds the flush, state and load steps only by the time they sit with nothing in flight, not by their throughput, so a state step as slow as the one of about 1,480 cycles before the word port was pipelined would pass it; it counts a lane that the ladder resets among the lanes the halt step waits for, which only loosens the bound, and it reads where each step begins and ends from the sequencer's state register; HOLD raised late in the halt step of a rollback is tested in TMR only (`hold_late_in_halt`), not in DMR; the step-order monitor takes a lane reset alone inside a sequence as a reset of step 2 unless the reference model has retired the lane, and takes any lane reset rise within 16 cycles of a supervisor request as the entry to a reset, so a reset of step 2 that close to a request that is not honored goes unchecked; the held-write W hold-off at the egress has an assertion but no cover point; the reference model learns that a lane which misses a step leaves the vote mask only in a sequence that began with two lanes or in the load step of a rollback; the event-record model assumes a record leaves the queue head within 64 cycles and reaches its bank within 16 cycles of the hand-over, which the specification does not give, and the testbench, not the model, decides which events most actions post; the voter and undo-log self-test benches take their programs from seeds written into the bench, and nothing shows that the datapath with injection idle equals the one without it, because that needs an equivalence check against a build with the injection logic removed, which the RTL does not offer; the sequence-request tests (`seqreq_*`) place a request in a step by the phase of `SEQ_STATUS` in the cycle its APB access completes and aim at the one-cycle steps from the last WRITE of the step before, read the phase, the sequence-busy flag and the watchdog's STRIKE records and resync request from nets inside the block, and take either outcome for a watchdog strike within one cycle of the start of a sequence, because no port shows which came first; the reference model lets a lane enabled again through `CTRL.LANE_ENABLE` join at the first checkpoint that begins after the write, which is one reading of "joins at the next checkpoint" and "takes effect at the next restart" |
