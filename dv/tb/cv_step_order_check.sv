@@ -12,6 +12,7 @@ module cv_step_order_check
     input logic [LANES-1:0] port_upset_i,
     input logic sup_reset_req_i,
     input logic [LANES-1:0] run_mask_i,  // lanes the reference model keeps running
+    input logic [LANES-1:0] late_reset_ok_i,  // the ladder asked for their reset in the sequence
     output logic [31:0] errors_o,
     output logic [31:0] checks_o
 );
@@ -167,7 +168,7 @@ module cv_step_order_check
         if (!reset[lane] && reset_last[lane] && !group) begin
           expect_true($sformatf("lane %0d reset (last rise at %0d) ends before the first FLUSH at %0d",
                                 lane, rise_cycle[lane], flush_cycle),
-                      !late[lane] || missed[lane]);
+                      !late[lane] || missed[lane] || late_reset_ok_i[lane]);
           late[lane] = 1'b0;
         end
       end

@@ -612,6 +612,10 @@ module cv_tb_top
 
   always @(negedge clk) model_run_mask = LANES'(cv_ref_pkg::cv_ref_dpi_run_mask(u_scoreboard.model));
 
+  // Lanes whose lane reset the ladder asked for inside the open checkpoint, set by the test that
+  // provokes it, so the reset may come after the flush
+  logic [LANES-1:0] late_reset_ok = '0;
+
   cv_step_order_check u_step_order (
       .clk                   (clk),
       .rst_ni                (rst_ni),
@@ -623,6 +627,7 @@ module cv_tb_top
       .port_upset_i          (port_upset),
       .sup_reset_req_i       (sup_reset_req_i),
       .run_mask_i            (model_run_mask),
+      .late_reset_ok_i       (late_reset_ok),
       .errors_o              (step_order_errors),
       .checks_o              (step_order_checks)
   );

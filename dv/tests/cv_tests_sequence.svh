@@ -36,7 +36,6 @@
   int unsigned seqreq_offset[4][SEQREQ_PHASES];  // phase entry after the halt entry, by host
   int unsigned seqreq_length[4][SEQREQ_PHASES];
   logic [SEQREQ_PHASES-1:0] seqreq_known[4];
-  logic [SEQREQ_PHASES-1:0] seqreq_hit[4];  // steps of each host a request has landed in
   int unsigned seqreq_posted_at;
   seq_phase_e seqreq_posted_phase;
   logic seqreq_recovering;
@@ -135,6 +134,7 @@
         action = seqreq_request(POST_CHECKPOINT, 1, outcome);
         expect_equal("host checkpoint taken at once", 64'(action),
                      64'(cv_ref_pkg::LADDER_CHECKPOINT));
+        expect_equal("host checkpoint request taken", 64'(outcome), 64'(cv_ref_pkg::LADDER_TAKEN));
       end
       HOST_ROLLBACK: begin
         seqreq_allowed(allowed);
@@ -199,7 +199,6 @@
                                 input seqreq_post_e post, input int unsigned halt_at,
                                 output logic posted);
     logic aimed;
-    logic landed;
     int unsigned closed;
     int anchor;
     int unsigned gap;
@@ -208,7 +207,7 @@
 
     // The aim counts from the latest step that begins far enough ahead of the target, as seen in
     // this host, because earlier steps may vary in length from one host to the next
-    anchor = PHASE_HALT;
+    anchor = int'(PHASE_HALT);
     for (int phase = int'(PHASE_HALT); phase <= int'(PHASE_RESTART); phase++)
       if (aimed && seqreq_known[host][phase] &&
           seqreq_offset[host][phase] + SEQREQ_APB_LEAD + 1 <= seqreq_offset[host][target] &&
@@ -235,14 +234,10 @@
         @(negedge clk);
       end
     end
-    landed = posted && seqreq_posted_phase == target;
     $display("INFO cycle=%0d %s request in %s aimed at %s %s landed in %s (offset %0d)", cycle,
              post.name(), host.name(), target.name(),
              after_writes ? "after the last WRITE" : (aimed ? "by offset" : "by phase"),
              posted ? seqreq_posted_phase.name() : "no step", seqreq_posted_at - halt_at);
-    if (!posted) return;
-
-    if (landed) seqreq_hit[host][target] = 1'b1;
   endtask
 
   // What the model says follows the host's restart is checked at the ports: the sequence of a
@@ -302,6 +297,8 @@
     int outcome;
     request_sequence(SEQ_CMD_CHECKPOINT_BIT);
     action = seqreq_request(POST_CHECKPOINT, 1, outcome);
+    expect_equal("last checkpoint taken at once", 64'(action), 64'(cv_ref_pkg::LADDER_CHECKPOINT));
+    expect_equal("last checkpoint request taken", 64'(outcome), 64'(cv_ref_pkg::LADDER_TAKEN));
     wait_phase(PHASE_STATE, SEQREQ_LIMIT);
     expect_lockstep(mask);
     wait_sequences(1, SEQREQ_LIMIT);
@@ -319,7 +316,6 @@
     for (int lane = 0; lane < LANES; lane++) seqreq_strikes[lane] = 0;
     for (int host = 0; host < 4; host++) begin
       seqreq_known[host] = '0;
-      seqreq_hit[host] = '0;
     end
     seqreq_request_seen = 1'b0;
     repeat (SEQREQ_WINDOW + 200) @(negedge clk);
@@ -565,12 +561,20 @@
     // the halt rose is not compared and strikes nothing.
     if (struck != 0 && struck < busy) begin
       action = ladder_strike(2, STRIKE_HEARTBEAT);
+      expect_equal("model resyncs lane 2 for a strike before the start", 64'(action),
+                   64'(cv_ref_pkg::LADDER_RESYNC));
       action = seqreq_request(POST_CHECKPOINT, 1, outcome);
+      expect_equal("model holds the checkpoint request", 64'(outcome),
+                   64'(cv_ref_pkg::LADDER_HELD));
       seqreq_strikes[2]++;
     end else begin
       action = seqreq_request(POST_CHECKPOINT, 1, outcome);
+      expect_equal("model takes the checkpoint request", 64'(outcome),
+                   64'(cv_ref_pkg::LADDER_TAKEN));
       if (struck != 0) begin
         action = ladder_strike(2, STRIKE_HEARTBEAT);
+        expect_equal("model asks for no resync in the checkpoint", 64'(action),
+                     64'(cv_ref_pkg::LADDER_NONE));
         seqreq_strikes[2]++;
       end
     end
@@ -601,9 +605,9 @@
     end else begin
       expect_true("at most one resync of lane 2", after.resync <= prior.resync + 1);
       expect_equal("every sequence counted as a resync or a checkpoint", 64'(seq_opened - opened),
-                   64'(after.resync - prior.resync + after.checkpoint - prior.checkpoint));
-      expect_true("the checkpoint request served", seq_opened - opened == 2 ||
-                  after.resync == prior.resync + 1);
+                   64'(after.resync - prior.resync) + 64'(after.checkpoint - prior.checkpoint));
+      expect_true("the checkpoint request served by a checkpoint or with the resync",
+                  after.checkpoint > prior.checkpoint || after.resync > prior.resync);
       if (struck + 2 < busy) begin
         // Requests of one cycle may start one sequence, which is then the resync
         expect_equal("episode opened before the sequence resyncs lane 2", 64'(after.resync),
@@ -628,7 +632,6 @@
     int unsigned start;
     int unsigned index;
     int action;
-    int climb;
     seqreq_counts(prior);
     for (int unsigned step = 1; step < rung; step++) begin
       seqreq_start_host(step == 1 ? HOST_RESYNC : HOST_LANE_RESET, halt_at);
@@ -649,6 +652,9 @@
     while (seqreq_strike_at[2] == 0 && cycle < start + SEQREQ_FOLLOW) @(negedge clk);
     expect_true("STATE_ODD strike on lane 2", seqreq_strike_at[2] != 0);
 
+    // A lane reset the ladder asks for after the flush comes late in the checkpoint
+    if (rung == 2) late_reset_ok[2] = 1'b1;
+
     // A retired lane leaves the vote in the cycle after its record, inside the sequence
     if (rung == 3) begin
       vote_mask[2] = 1'b0;
@@ -661,6 +667,8 @@
                  (rung == 2 ? 64'(cv_ref_pkg::LADDER_LANE_RESET) : 64'(cv_ref_pkg::LADDER_RETIRE)));
     opened = seq_opened;
     seqreq_close_host(HOST_CHECKPOINT, halt_at);
+    repeat (40) @(negedge clk);
+    late_reset_ok[2] = 1'b0;
     checked_lanes[2] = rung != 3;
     start = cycle;
     while (seq_opened == opened && cycle < start + SEQREQ_FOLLOW) @(negedge clk);
@@ -680,7 +688,6 @@
   endtask
 
   task automatic test_seqreq_strike();
-    int unsigned halt_at;
     seqreq_setup();
     for (int shift = -SEQREQ_EARLY; shift <= SEQREQ_LATE; shift++) seqreq_boundary(shift);
     seqreq_state_odd(1);
@@ -783,6 +790,7 @@
     request_sequence(SEQ_CMD_ROLLBACK_BIT);
     action = seqreq_request(POST_ROLLBACK, allowed, outcome);
     expect_equal("the model takes the rollback", 64'(action), 64'(cv_ref_pkg::LADDER_ROLLBACK));
+    expect_equal("rollback request taken", 64'(outcome), 64'(cv_ref_pkg::LADDER_TAKEN));
     if (no_halt) begin
       wait ((seq_open && lane_reset_o[lost]) || cycle > cycle_limit - 4000);
       hold_halted_low(lost, 1'b1);
@@ -822,6 +830,9 @@
     int outcome;
     request_sequence(SEQ_CMD_CHECKPOINT_BIT);
     action = seqreq_request(POST_CHECKPOINT, 1, outcome);
+    expect_equal("rejoining checkpoint taken at once", 64'(action),
+                 64'(cv_ref_pkg::LADDER_CHECKPOINT));
+    expect_equal("rejoining checkpoint request taken", 64'(outcome), 64'(cv_ref_pkg::LADDER_TAKEN));
     wait_sequences(1, LOST_LIMIT);
     cv_ref_pkg::cv_ref_dpi_ladder_restart(ladder, longint'(seq_last_restart));
     expect_equal("the lost lane rejoins at the checkpoint", 64'(seq_last_rejoin),
@@ -845,6 +856,7 @@
     int action;
     int first;
     int outcome;
+    logic [31:0] status;
     logic step;
     ladder_counts_t prior;
     if (!$value$plusargs("lane=%d", lane)) lane = 0;
@@ -884,6 +896,7 @@
       hold_halted_low(lane, 1'b1);
       request_sequence(SEQ_CMD_CHECKPOINT_BIT);
       action = seqreq_request(POST_CHECKPOINT, 1, outcome);
+      expect_equal("checkpoint of the DMR pair taken", 64'(outcome), 64'(cv_ref_pkg::LADDER_TAKEN));
       wait ((lane_halt_o & vote_mask) == vote_mask || cycle > cycle_limit - 4000);
       repeat (HALT_STEP_LIMIT - 100) @(negedge clk);
       first = ladder_strike(lane, STRIKE_STEP);
@@ -893,9 +906,8 @@
       hold_halted_low(lane, 1'b0);
     end
     expect_wdt_status("WDT_STATUS after the strike");
-    expect_equal($sformatf("rung of lane %0d", lane),
-                 64'((cv_ref_pkg::cv_ref_dpi_ladder_status(ladder, longint'(cycle)) >> (2 * lane))
-                     & 3), 64'(rung));
+    status = cv_ref_pkg::cv_ref_dpi_ladder_status(ladder, longint'(cycle));
+    expect_equal($sformatf("rung of lane %0d", lane), 64'(status[2*lane+:2]), 64'(rung));
     reg_expect("CNT_RETIRED", REG_CNT_RETIRED, prior.retired);
   endtask
 
@@ -903,16 +915,19 @@
   // lane rejoins, and then leaves once with egress ID bit 4 set.
   task automatic test_rollback_lost_held_write();
     logic [APB_DATA_W-1:0] value;
+    int unsigned start;
     lost_script(1'b1);
     start_system(3'b111);
     ladder_start_after_boot();
     reg_write(REG_WDT_TIMEOUT, 32'd0);
     wait_retired(3'b111, 6, LOST_LIMIT);
     lost_rollback(1, 1'b0);
+    start = cycle;
     do begin
       repeat (32) @(negedge clk);
       reg_read(REG_SEQ_STATUS, value);
-    end while (value[SEQ_STATUS_HELD_LSB+:5] == 0 && cycle < cycle_limit - 20_000);
+    end while (value[SEQ_STATUS_HELD_LSB+:5] == 0 && held_aw_seen + voted_aw_seen == 0 &&
+               cycle < start + LOST_LIMIT);
     expect_equal("SEQ_STATUS one write held in DMR", 64'(value[SEQ_STATUS_HELD_LSB+:5]), 1);
     expect_true("epoch not output-committed by the held write",
                 !value[SEQ_STATUS_OUTPUT_COMMITTED_BIT]);
