@@ -863,8 +863,9 @@ Triggers and the checkpoint sequence
      - An ``ODD_LANE`` vote strikes the odd lane. The episode it opens with no sequence under
        way asks the sequencer for a resync at rung 1, and an episode opened during a sequence
        asks for none.
-     - upset tests 31 to 46 (``CNT_RESYNC``); ``fifo_pointer_upset`` 113; the second half is not
-       checked by a test
+     - upset tests 31 to 46 (``CNT_RESYNC``); ``fifo_pointer_upset`` 113; ``seqreq_strike`` 809
+       checks the second half with a ``STATE_ODD`` strike in the state step and with heartbeat
+       strikes from one cycle after the start of a checkpoint, not with an odd vote
      - partial (odd vote inside a sequence)
      - ``cp_odd_vote_in_sequence``
    * - CK-6
