@@ -1098,13 +1098,11 @@ Rollback sequence
        ``rollback_lost_strike_r1`` to ``_r3`` 803 to 805, 1803 to 1805 (lane 0 or 2 has none, one
        or two episodes in TMR before the rollback, and after it its heartbeat differs from the
        other lane's or it misses the halt step of a checkpoint, which opens an episode at rung 1,
-       2 or 3 and raises the full-reset request with no retirement). These fail until the design holds the
-       two remaining lanes in DMR;
-       ``rollback_two_lanes_lost`` 298 to 2298 (lanes 1 and 2 silent, full-reset request);
-       ``rollback_dmr_lane_lost`` 299 to 2299 (lane 2 retired and lane 1 silent, full-reset
-       request). No test holds a lane out of halt after the reset step or lets the replay run
-       past 4,096 cycles
-     - partial
+       2 or 3 and raises the full-reset request with no retirement). These fail until the design
+       holds the two remaining lanes in DMR; ``rollback_two_lanes_lost`` 298 to 2298 (lanes 1
+       and 2 silent, full-reset request); ``rollback_dmr_lane_lost`` 299 to 2299 (lane 2 retired
+       and lane 1 silent, full-reset request). No test lets the replay run past 4,096 cycles
+     - partial (the DMR pair after a rollback is a known issue, the long replay is not covered)
      - ``cp_rollback_lane_lost``
    * - RB-11
      - The restart waits until the SRAM controller is idle, and requests that arrive during a
