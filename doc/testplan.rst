@@ -1091,7 +1091,7 @@ Rollback sequence
        request.
      - ``rollback_lane_lost`` 250 to 2250 (lane 1 silent in the load step of a software
        rollback, so lanes 0 and 2 restart as a DMR pair and lane 1 rejoins at the next
-       checkpoint); ``rollback_lost_no_halt`` 807, 1807 (lane 1 or 2 does not report halted after
+       checkpoint); ``rollback_lost_no_halt`` 807, 1807, 2807 (lane 1 or 2 does not report halted after
        the reset step, is left out, and a CTRL write that would leave one lane of the vote is
        refused); ``rollback_lost_held_write`` 806 (a device write of the DMR pair is held until the
        commit of the checkpoint at which lane 1 rejoins, then leaves once with egress ID bit 4);
@@ -2491,9 +2491,12 @@ EL-1 to EL-16.
    * - RU-7
      - A lane reset asked for by the ladder during a recovery is applied at once.
      - see WD-1 and WD-9 for a ladder lane reset asked for while the lanes run; for a rung-2
-       episode opened inside a checkpoint, watchdog ``busy`` checks only the request, and the
-       ladder model self-test the rest
-     - partial
+       episode opened inside a checkpoint, watchdog ``busy`` checks the request and
+       ``seqreq_strike`` 809 the lane reset within the checkpoint after a ``STATE_ODD`` strike in
+       its state step; ``rollback_lost_no_halt`` 2807 (``+climb``) gives a lane that a rollback
+       leaves out a rung-2 strike, whose request the rollback drops (a known issue until the
+       design holds the two remaining lanes in DMR)
+     - partial (rung-2 strikes in the other steps)
      - none
    * - RU-8
      - A state vote with fewer than two voting lanes raises the full-reset request, and a failed

@@ -945,17 +945,29 @@
   endtask
 
   // The lost lane does not report halted after the reset step of the rollback. It is left out
-  // until the next checkpoint and rejoins there through a lane reset.
+  // until the next checkpoint and rejoins there through a lane reset. With +climb it has had an
+  // episode before, so its strike for the missed step is a rung-2 lane-reset request, which the
+  // rollback drops.
   task automatic test_rollback_lost_no_halt();
     int lost;
+    int action;
     if (!$value$plusargs("lane=%d", lost)) lost = 1;
     lost_script(1'b0);
     start_system(3'b111);
     ladder_start_after_boot();
     reg_write(REG_WDT_TIMEOUT, 32'd0);
+    if ($test$plusargs("climb")) begin
+      checked_lanes[lost] = 1'b0;
+      repeat (300) @(negedge clk);
+      lost_episode(lost, action);
+      expect_equal("episode before the rollback", 64'(action), 64'(cv_ref_pkg::LADDER_RESYNC));
+      checked_lanes[lost] = 1'b1;
+    end
     wait_retired(3'b111, 6, LOST_LIMIT);
     lost_rollback(lost, 1'b1);
+    expect_wdt_status("WDT_STATUS after the rollback");
     repeat (500) @(negedge clk);
+    expect_equal("no sequence for the lost lane's strike", 64'(seq_opened), 64'(seq_closed));
 
     // A CTRL write that keeps two lanes enabled but one of the vote is refused
     reg_write(REG_CTRL, 32'(LANES'(1 << lost) | LANES'(1 << (lost == 0 ? 1 : 0))), 1'b1);
