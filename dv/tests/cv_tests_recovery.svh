@@ -541,8 +541,8 @@
 
   // LANE LOST IN THE LOAD STEP
   // Lane 1 stops answering in the load step of a software rollback, so it is left out of the
-  // vote mask and lanes 0 and 2 run in DMR mode. It rejoins at the next checkpoint through a lane
-  // reset.
+  // vote mask at the restart and the other two run as a DMR pair. It rejoins at the next
+  // checkpoint through a lane reset.
   task automatic test_rollback_lane_lost();
     int unsigned closed;
     logic [APB_DATA_W-1:0] value;
