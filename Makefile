@@ -30,7 +30,7 @@ REGFILE_TB_BIN := $(BUILD)/regfile_tb/Vcv_regfile_tb
 WDT_TB_BIN   := $(BUILD)/wdt_tb/Vcv_watchdog_tb
 LONG_AREAS   := classify mixed
 LONG_BINS    := $(foreach area,$(LONG_AREAS),$(BUILD)/tb_long_$(area)/Vcv_tb_top)
-MODEL_C      := dv/model/cv_ref.c dv/model/cv_ref_dpi.c dv/model/cv_secded.c
+MODEL_C      := dv/model/cv_ref.c dv/model/cv_ref_dpi.c dv/model/cv_secded.c dv/model/cv_strike.c
 SIM_OPT      ?= -O1
 SIM_COMMON   := --timing --assert -O2 --x-assign unique --x-initial unique \
                 -CFLAGS -I$(CURDIR)/dv/model --output-split 20000 -j $(JOBS)
@@ -59,7 +59,8 @@ TB_SRC       := $(shell grep -hv '^[-+]' $(TB_F) $(SRAM_TB_F)) dv/unit/cv_voter_
                 dv/unit/cv_event_log_tb.sv dv/unit/cv_regfile_tb.sv dv/unit/cv_watchdog_tb.sv \
                 dv/sram/cv_sram_dpi.c $(MODEL_C) \
                 $(wildcard dv/tests/*.svh) $(wildcard dv/checkers/*.sv)
-SELFTESTS    := $(BUILD)/selftest/cv_secded_selftest $(BUILD)/selftest/cv_ref_selftest
+SELFTESTS    := $(BUILD)/selftest/cv_secded_selftest $(BUILD)/selftest/cv_ref_selftest \
+                $(BUILD)/selftest/cv_strike_selftest
 VOTER_TB_SRC := dv/checkers/cv_lane_ingress_sva.sv dv/checkers/cv_voter_sva.sv \
                 dv/checkers/cv_voter_channel_sva.sv dv/checkers/cv_voter_hold_sva.sv dv/unit/cv_voter_tb.sv
 QUEUE_TB_SRC := dv/checkers/cv_router_queue_sva.sv dv/unit/cv_router_queue_tb.sv
@@ -235,7 +236,13 @@ $(BUILD)/selftest/cv_secded_selftest: dv/model/cv_secded_selftest.c dv/model/cv_
 	@mkdir -p $(dir $@)
 	$(CC) -O2 -Wall -Wextra -Idv/model -o $@ $^
 
-$(BUILD)/selftest/cv_ref_selftest: dv/model/cv_ref_selftest.c dv/model/cv_ref.c dv/model/cv_secded.c
+$(BUILD)/selftest/cv_strike_selftest: dv/model/cv_strike_selftest.c dv/model/cv_strike.c dv/model/cv_ref.c \
+                                      dv/model/cv_secded.c
+	@mkdir -p $(dir $@)
+	$(CC) -O2 -Wall -Wextra -Idv/model -o $@ $^
+
+$(BUILD)/selftest/cv_ref_selftest: dv/model/cv_ref_selftest.c dv/model/cv_ref.c dv/model/cv_secded.c \
+                                   dv/model/cv_strike.c
 	@mkdir -p $(dir $@)
 	$(CC) -O2 -Wall -Wextra -Idv/model -o $@ $^
 

@@ -6,6 +6,7 @@
 #include <string.h>
 
 #include "cv_secded.h"
+#include "cv_strike.h"
 
 #define SLOT_RING 16
 #define ERROR_RING 256
@@ -223,6 +224,7 @@ typedef struct {
 
 struct cv_ref {
   cv_ref_config_t config;
+  cv_strike_t *strike; /* watchdog strike prediction, or none */
   int64_t cycle;
   int64_t port_upset_from[CV_LANES]; /* lane outputs not compared in these common cycles */
   int64_t port_upset_until[CV_LANES];
@@ -3037,6 +3039,25 @@ void cv_ref_apb(cv_ref_t *ref, int64_t cycle, int write, unsigned addr, uint32_t
   }
 }
 
+/* WATCHDOG STRIKES */
+
+void cv_ref_strike_attach(cv_ref_t *ref, cv_strike_t *strike) { ref->strike = strike; }
+
+/* The ODD_LANE event leaves the voter in the vote cycle, or later behind an older beat */
+static void strike_odd_vote(cv_ref_t *ref, int lane, int64_t t, int certain) {
+  int64_t vote = t + (int64_t)ref->skew + 1;
+  if (ref->strike) {
+    cv_strike_expect(ref->strike, lane, 1u, vote,
+                     vote + (certain ? CV_STRIKE_EVENT_WINDOW : CV_STRIKE_QUEUED_WINDOW), 0, "odd vote");
+  }
+}
+
+static void strike_rsp_low(cv_ref_t *ref, int lane, int64_t c) {
+  if (ref->strike) {
+    cv_strike_expect(ref->strike, lane, 5u, c, c + CV_STRIKE_EVENT_WINDOW, 0, "response refused");
+  }
+}
+
 /* REQUEST SIDE */
 
 static int port_upset(const cv_ref_t *ref, int lane, int64_t c) {
@@ -3403,6 +3424,7 @@ static void align_one(cv_ref_t *ref, int64_t t) {
     if (vote.outcome == CV_VOTE_MAJORITY) {
       odd_counter = CNT_ODD0 + vote.odd_lane;
       post_vote_event(ref, odd_counter, IRQ_BIT_ODD, t, certain, &odd_event);
+      strike_odd_vote(ref, vote.odd_lane, t, certain);
       if (ref->config.verbose) {
         fprintf(stderr, "cv_ref: ODD_LANE t=%lld lane=%d channel=%d\n", (long long)t, vote.odd_lane, ch);
       }
@@ -4086,6 +4108,7 @@ void cv_ref_common_end(cv_ref_t *ref, int64_t c) {
     }
     int low = (ref->rsp[i].rvalid && !ref->rsp[i].rready) || (ref->rsp[i].bvalid && !ref->rsp[i].bready);
     if (low) {
+      strike_rsp_low(ref, i, c);
       counter_add(ref, CNT_LANE_RSP, c, c + EVENT_SLACK, NULL);
       counter_add(ref, IRQ_BIT_LANE_RSP, c, c + EVENT_SLACK, NULL);
       if (ref->rsp[i].rvalid && !ref->rsp[i].rready && ref->rsp[i].bvalid && !ref->rsp[i].bready) {
@@ -4207,11 +4230,17 @@ void cv_ref_sram_queue_upset(cv_ref_t *ref, int64_t cycle, unsigned queue, const
 }
 
 void cv_ref_lane_upset(cv_ref_t *ref, int64_t cycle, int lane) {
+  if (ref->strike) {
+    cv_strike_excuse(ref->strike, lane, cycle);
+  }
   ref->counter[CNT_ODD0 + lane].open_from = cycle;
   ref->counter[IRQ_BIT_ODD].open_from = cycle;
 }
 
 void cv_ref_lane_port_upset(cv_ref_t *ref, int lane, int64_t from, int64_t until) {
+  if (ref->strike) {
+    cv_strike_excuse(ref->strike, lane, from);
+  }
   ref->port_upset_from[lane] = from;
   ref->port_upset_until[lane] = until;
 }

@@ -154,6 +154,43 @@ package cv_ref_pkg;
   import "DPI-C" function int cv_ref_dpi_ladder_halted(chandle ladder);
   import "DPI-C" function int cv_ref_dpi_ladder_busy(chandle ladder);
 
+  // WATCHDOG STRIKE PREDICTION
+  localparam int unsigned STRIKE_EVENT_WINDOW = 16;
+  localparam int unsigned STRIKE_STATE_WINDOW = 64;
+  localparam int unsigned STRIKE_STEP_BEFORE = 16;
+  localparam int unsigned STRIKE_STEP_AFTER = 64;
+
+  import "DPI-C" function chandle cv_ref_dpi_strike_new();
+  import "DPI-C" function void cv_ref_dpi_strike_attach(chandle model, chandle strike);
+  import "DPI-C" function void cv_ref_dpi_strike_reset(chandle strike, longint cycle);
+  import "DPI-C" function void cv_ref_dpi_strike_apb_write(chandle strike, longint cycle,
+                                                           int unsigned addr, int unsigned wdata,
+                                                           int slverr);
+  import "DPI-C" function void cv_ref_dpi_strike_restart(chandle strike, longint restart);
+  import "DPI-C" function void cv_ref_dpi_strike_halt(chandle strike, longint c);
+  import "DPI-C" function void cv_ref_dpi_strike_retire(chandle strike, int lane, longint cycle);
+  import "DPI-C" function void cv_ref_dpi_strike_stopped(chandle strike, longint cycle);
+  import "DPI-C" function void cv_ref_dpi_strike_heartbeat(chandle strike, longint c,
+                                                           int unsigned mask,
+                                                           int unsigned heartbeat0,
+                                                           int unsigned heartbeat1,
+                                                           int unsigned heartbeat2);
+  import "DPI-C" function void cv_ref_dpi_strike_expect(chandle strike, int lane,
+                                                        int unsigned cause, longint lo,
+                                                        longint hi, int pending, string label);
+  import "DPI-C" function void cv_ref_dpi_strike_sequence_end(chandle strike, int rollback);
+  import "DPI-C" function void cv_ref_dpi_strike_record(chandle strike, int lane,
+                                                        int unsigned cause, longint cycle);
+  import "DPI-C" function void cv_ref_dpi_strike_settle(chandle strike, longint now);
+  import "DPI-C" function void cv_ref_dpi_strike_finish(chandle strike, longint now);
+  import "DPI-C" function string cv_ref_dpi_strike_next_error(chandle strike);
+  import "DPI-C" function longint unsigned cv_ref_dpi_strike_errors(chandle strike);
+  import "DPI-C" function longint unsigned cv_ref_dpi_strike_checks(chandle strike);
+  import "DPI-C" function void cv_ref_dpi_strike_counts(
+      chandle strike, output longint unsigned records, output longint unsigned explained,
+      output longint unsigned excused, output longint unsigned matched,
+      output longint unsigned waived, output longint unsigned unjudged);
+
   // EVENT LOG
   // First slot of each source in rank order, as the model numbers them
   localparam int unsigned EVENT_SLOT_VOTER = 0;

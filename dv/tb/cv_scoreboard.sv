@@ -113,7 +113,7 @@ module cv_scoreboard
   // Heartbeats and PPROT carry nothing the model checks yet.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{lane_heartbeat_i, pprot_i};
+  assign unused_inputs = ^{pprot_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // STATE PORT AND RECOVERY
@@ -150,9 +150,12 @@ module cv_scoreboard
   } lane_out_t;
 
   lane_out_t history[LANES][HISTORY];
+  logic [HEARTBEAT_W-1:0] heartbeat_history[LANES][HISTORY];
 
   // MODEL STATE MIRRORED FOR THE CHECKERS
   chandle model;
+  chandle strike;  // watchdog strikes predicted by the model against the STRIKE records
+  logic strike_reset_last = 1'b0;
   longint cycle;
   logic [LANES-1:0][OFFSET_W-1:0] active_offset;  // offsets of lane-relative cycles from switch_cycle on
   logic [LANES-1:0][OFFSET_W-1:0] previous_offset;
@@ -185,7 +188,11 @@ module cv_scoreboard
   /* verilator lint_on UNUSEDSIGNAL */
 
   initial begin
-    model = cv_ref_dpi_new(64'(SRAM_BYTES), 0);
+    model  = cv_ref_dpi_new(64'(SRAM_BYTES), 0);
+    strike = cv_ref_dpi_strike_new();
+`ifndef CV_TB_GLS
+    cv_ref_dpi_strike_attach(model, strike);
+`endif
     cycle = 0;
     por_seen = 1'b0;
     for (int lane = 0; lane < LANES; lane++) port_upset_until[lane] = -1;
@@ -212,8 +219,15 @@ module cv_scoreboard
       if (text.len() == 0) break;
       $display("SB-ERROR %s", text);
     end
-    error_count = cv_ref_dpi_errors(model) + local_errors + u_recovery.errors;
-    check_count = cv_ref_dpi_checks(model) + local_checks + u_recovery.checks;
+    forever begin
+      text = cv_ref_dpi_strike_next_error(strike);
+      if (text.len() == 0) break;
+      $display("SB-ERROR %s", text);
+    end
+    error_count = cv_ref_dpi_errors(model) + cv_ref_dpi_strike_errors(strike) + local_errors +
+        u_recovery.errors;
+    check_count = cv_ref_dpi_checks(model) + cv_ref_dpi_strike_checks(strike) + local_checks +
+        u_recovery.checks;
   endfunction
 
   // RESET AND SYSTEM EVENTS
@@ -229,6 +243,8 @@ module cv_scoreboard
     if (rst_ni && psel_i && penable_i && pready_o) begin
       cv_ref_dpi_apb(model, cycle, int'(pwrite_i), int'(paddr_i), pwdata_i, int'(pstrb_i), prdata_o,
                      int'(pslverr_o));
+      if (pwrite_i)
+        cv_ref_dpi_strike_apb_write(strike, cycle, int'(paddr_i), pwdata_i, int'(pslverr_o));
     end
     cv_ref_dpi_sys_irq(model, cycle, int'(sys_irq_i));
     cv_ref_dpi_irq_error(model, cycle, int'(irq_error_o));
@@ -301,6 +317,7 @@ module cv_scoreboard
       if (rst_ni && vote_mask[lane] && lane_halt[lane] && !halt_q[lane] && !lane_reset[lane]) begin
         if (!u_recovery.open) $display("SB-SEQUENCE cycle=%0d halt", cycle);
         cv_ref_dpi_halt_rise(model, cycle - longint'(active_offset[lane]));
+        cv_ref_dpi_strike_halt(strike, cycle - longint'(active_offset[lane]));
         u_recovery.sequence_start(vote_mask);
       end
     end
@@ -315,11 +332,44 @@ module cv_scoreboard
                    u_recovery.commits, u_recovery.rollbacks);
         u_recovery.restart(model, cycle);
         restart = cv_ref_dpi_halt_fall(model, lane, cycle);
-        if (restart >= 0) sync_offsets(restart);
+        if (restart >= 0) begin
+          sync_offsets(restart);
+          cv_ref_dpi_strike_restart(strike, restart);
+        end
       end
     end
     halt_q = lane_halt;
     reset_q = lane_reset;
+
+    // Either reset stops the lanes and drops the strikes still expected
+    if ((!rst_ni || sup_reset_seen) && !strike_reset_last) cv_ref_dpi_strike_reset(strike, cycle);
+    strike_reset_last = !rst_ni || sup_reset_seen;
+  endtask
+
+  // HEARTBEATS AT COMMON CYCLE c
+  // Lane-relative cycle c - S of every lane meets at common cycle c, where the watchdog compares.
+  task automatic sample_heartbeats();
+    longint common;
+    logic [LANES-1:0][HEARTBEAT_W-1:0] aligned;
+    logic [LANES-1:0][OFFSET_W-1:0] offset;
+    int unsigned common_skew;
+    common = cycle - longint'(LOOKBACK);
+    common_skew = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      heartbeat_history[lane][4'(cycle)] = lane_heartbeat_i[lane];
+      offset[lane] = common >= switch_cycle ? active_offset[lane] : previous_offset[lane];
+      if (vote_mask[lane] && int'(offset[lane]) > common_skew) common_skew = int'(offset[lane]);
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      longint seen_at;
+      seen_at = common - longint'(common_skew) + longint'(offset[lane]);
+      aligned[lane] = heartbeat_history[lane][4'(seen_at)];
+    end
+    if (rst_ni) begin
+      cv_ref_dpi_strike_heartbeat(strike, common, int'(vote_mask), aligned[0], aligned[1],
+                                  aligned[2]);
+    end
+    cv_ref_dpi_strike_settle(strike, cycle);
   endtask
 
   // LANE REQUESTS AT LANE-RELATIVE t
@@ -418,6 +468,7 @@ module cv_scoreboard
       sync_offsets(0);
     end
     sample_system();
+    sample_heartbeats();
     sample_lane_requests();
     sample_egress();
     sample_lane_outputs();
@@ -450,6 +501,30 @@ module cv_scoreboard
     port_upset_until[lane] = cycle + longint'(cycles);
     cv_ref_dpi_lane_port_upset(model, lane, cycle - longint'(MAX_OFFSET) - 1,
                                cycle + longint'(cycles));
+  endfunction
+
+  // WATCHDOG STRIKES SEEN AND EXPECTED BY THE TESTBENCH
+  // The testbench calls these at the negative edge of the cycle that the scoreboard samples next.
+  function automatic void strike_record(int lane, int unsigned cause);
+    cv_ref_dpi_strike_record(strike, lane, cause, cycle + 1);
+  endfunction
+
+  function automatic void strike_expect(int lane, int unsigned cause, int unsigned early,
+                                        int unsigned late, logic pending, string label);
+    cv_ref_dpi_strike_expect(strike, lane, cause, cycle + 1 - longint'(early),
+                             cycle + 1 + longint'(late), int'(pending), label);
+  endfunction
+
+  function automatic void strike_sequence_end(logic rollback);
+    cv_ref_dpi_strike_sequence_end(strike, int'(rollback));
+  endfunction
+
+  function automatic void strike_retire(int lane);
+    cv_ref_dpi_strike_retire(strike, lane, cycle + 2);
+  endfunction
+
+  function automatic void strike_stopped();
+    cv_ref_dpi_strike_stopped(strike, cycle + 1);
   endfunction
 
   function automatic longint unsigned device_writes(longint unsigned addr);
@@ -493,9 +568,16 @@ module cv_scoreboard
     longint idle_beats;
     longint idle_max;
     longint idle_min;
+    longint unsigned strike_records;
+    longint unsigned strike_explained;
+    longint unsigned strike_excused;
+    longint unsigned strike_matched;
+    longint unsigned strike_waived;
+    longint unsigned strike_unjudged;
     if (reported) return;
     reported = 1'b1;
     cv_ref_dpi_finish(model, cycle);
+    cv_ref_dpi_strike_finish(strike, cycle);
     print_errors();
     cv_ref_dpi_latency(model, beats, dev_max, dev_min, excused, idle_beats, idle_max, idle_min);
 
@@ -514,6 +596,11 @@ module cv_scoreboard
     end
     $display("SB-RECOVERY commits=%0d rollbacks=%0d state-port checks=%0d", u_recovery.commits,
              u_recovery.rollbacks, u_recovery.checks);
+    cv_ref_dpi_strike_counts(strike, strike_records, strike_explained, strike_excused,
+                             strike_matched, strike_waived, strike_unjudged);
+    $display("SB-STRIKES records=%0d explained=%0d excused=%0d matched=%0d waived=%0d open=%0d",
+             strike_records, strike_explained, strike_excused, strike_matched, strike_waived,
+             strike_unjudged);
     $display("SB-SUMMARY errors=%0d checks=%0d", error_count, check_count);
   endfunction
 

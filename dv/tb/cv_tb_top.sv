@@ -1034,6 +1034,10 @@ module cv_tb_top
   } state_pending_t;
 
   localparam int unsigned STATE_RSP_LIMIT = 256;
+  localparam int unsigned FLUSH_RSP_LIMIT = 32_768;
+  localparam int unsigned HALT_STEP_CYCLES = 4096;
+  localparam int unsigned STRIKE_CAUSE_STEP = 4;
+  localparam int unsigned STRIKE_CAUSE_STATE_ODD = 6;
 
   localparam int unsigned LANE_AREA_ROWS = (SRAM_BYTES - SYS_AREA_BYTES) / (ROW_BYTES * SRAM_BANKS);
   localparam int unsigned SERIAL_EPOCH_W = 22;
@@ -1049,6 +1053,7 @@ module cv_tb_top
   logic [LANES-1:0] seq_active;
   logic [LANES-1:0] seq_reset;
   logic [LANES-1:0] seq_missed;  // lanes past the state-port answer limit
+  logic [LANES-1:0] seq_flush_missed;
   logic [LANES-1:0] seq_rejoin;  // lanes out of the vote mask whose reset fell inside the sequence
   int unsigned seq_halt;  // lane-relative
   int unsigned seq_flushes[LANES];
@@ -1100,6 +1105,11 @@ module cv_tb_top
       if (agree >= 2 && (agree * 2 > $countones(voting) || $countones(voting) == 2)) begin
         voted_word[index] = state_read_value[lane][index];
         voted_known[index] = 1'b1;
+        for (int other = 0; other < LANES; other++)
+          if (voting[other] && state_read_value[other][index] != voted_word[index])
+            u_scoreboard.strike_expect(other, STRIKE_CAUSE_STATE_ODD, 4,
+                                       cv_ref_pkg::STRIKE_STATE_WINDOW, 1'b0,
+                                       "state word outvoted");
         return;
       end
     end
@@ -1156,6 +1166,7 @@ module cv_tb_top
         seq_active = vote_mask;
         seq_reset = '0;
         seq_missed = '0;
+        seq_flush_missed = '0;
         seq_rejoin = '0;
         seq_halt = halt_rise[ref_lane] - active_offsets[ref_lane];
         halt_armed = '0;
@@ -1189,10 +1200,19 @@ module cv_tb_top
 
         // A lane silent past the answer limit leaves the vote
         for (int lane = 0; lane < LANES; lane++) begin
+          if (!seq_flush_missed[lane] && state_pending[lane].size() != 0 &&
+              state_pending[lane][0].op == STATE_FLUSH &&
+              cycle - state_pending[lane][0].issued > FLUSH_RSP_LIMIT) begin
+            seq_flush_missed[lane] = 1'b1;
+            u_scoreboard.strike_expect(lane, STRIKE_CAUSE_STEP, cv_ref_pkg::STRIKE_STEP_BEFORE,
+                                       cv_ref_pkg::STRIKE_STEP_AFTER, 1'b1, "flush missed");
+          end
           if (!seq_missed[lane] && state_pending[lane].size() != 0 &&
               state_pending[lane][0].op != STATE_FLUSH &&
               cycle - state_pending[lane][0].issued > STATE_RSP_LIMIT) begin
             seq_missed[lane] = 1'b1;
+            u_scoreboard.strike_expect(lane, STRIKE_CAUSE_STEP, cv_ref_pkg::STRIKE_STEP_BEFORE,
+                                       cv_ref_pkg::STRIKE_STEP_AFTER, 1'b1, "state answer missed");
             // Every active lane has been reset once a rollback reaches its load step, and a lane
             // lost there stays out of the vote until the next checkpoint.
             if ($countones(seq_active) == 2)
@@ -1481,6 +1501,7 @@ module cv_tb_top
       end
       seq_restarts.push_back(seq_last_restart);
       ladder_ref_restart(longint'(seq_last_restart));
+      u_scoreboard.strike_sequence_end(rollback);
 
       // A restart with no state-port traffic is neither a checkpoint nor a rollback
       if (state_traffic != 0 && rollback) begin
@@ -1579,6 +1600,9 @@ module cv_tb_top
           void'(cv_ref_pkg::cv_ref_dpi_ladder_strike(ladder_ref, lane, 32'(record.syndrome[3:0]),
                                                      longint'(cycle), outcome, rung));
           ladder_strikes++;
+          u_scoreboard.strike_record(lane, 32'(record.syndrome[3:0]));
+          if (outcome == cv_ref_pkg::LADDER_OPENED && rung == 3) u_scoreboard.strike_retire(lane);
+          if (cv_ref_pkg::cv_ref_dpi_ladder_halted(ladder_ref) != 0) u_scoreboard.strike_stopped();
           if (outcome == cv_ref_pkg::LADDER_IGNORED &&
               !(cv_ref_pkg::cv_ref_dpi_ladder_halted(ladder_ref) != 0 && !halted_before)) begin
             expect_true($sformatf("lane %0d struck while the ladder model takes no strike", lane),
@@ -1613,6 +1637,35 @@ module cv_tb_top
           if (!ladder_enabled[lane] && pwdata_i[lane]) ladder_rejoin[lane] = 1'b1;
         end
         ladder_enabled = pwdata_i[LANES-1:0];
+      end
+    end
+  end
+
+  // MISSED HALT STEP
+  // A lane of the sequence that was outside reset when halt rose and has not reported halted
+  // HALT_STEP_CYCLES later has missed the halt step. Whether the watchdog strikes it is known only
+  // at the restart, because a rollback under HOLD does not wait for halted flags.
+  logic [LANES-1:0] step_halted;  // reported halted since the sequence opened
+  logic [LANES-1:0] step_reset_at_halt;
+  logic step_halt_judged;
+
+  always @(negedge clk) begin
+    if (!rst_ni || !seq_open) begin
+      step_halted = '0;
+      step_reset_at_halt = lane_reset_o;
+      step_halt_judged = 1'b0;
+    end else begin
+      step_halted = step_halted | lane_halted_i;
+      if (!step_halt_judged && cycle >= seq_halt + HALT_STEP_CYCLES) begin
+        logic [LANES-1:0] missing;
+        step_halt_judged = 1'b1;
+        missing = seq_active & ~step_halted & ~step_reset_at_halt & ~seq_reset & ~lanetime_leaving;
+        if (missing != seq_active) begin
+          for (int lane = 0; lane < LANES; lane++)
+            if (missing[lane])
+              u_scoreboard.strike_expect(lane, STRIKE_CAUSE_STEP, cv_ref_pkg::STRIKE_STEP_BEFORE,
+                                         cv_ref_pkg::STRIKE_STEP_AFTER, 1'b1, "halt step missed");
+        end
       end
     end
   end

@@ -603,6 +603,59 @@
     expect_wdt_status("WDT_STATUS after the boot");
   endtask
 
+  // HOLD ACROSS A RESTART
+  // Lane 1's heartbeat is held through its own resync, so it still differs in the restart cycle
+  // and strikes 2 cycles later. RECOVERY_WINDOW 1 covers only the cycle after the restart, so
+  // that strike opens an episode at rung 1 and resyncs the lane again without a lane reset.
+  localparam int unsigned LADDER_THAW_AFTER = 40;
+
+  task automatic test_ladder_hold_restart();
+    ladder_counts_t prior;
+    ladder_counts_t after;
+    int action;
+    int outcome;
+    int unsigned rung;
+    int unsigned restart;
+    start_system(3'b111);
+    ladder_start_after_boot();
+    reg_write(REG_RECOVERY_WINDOW, 32'd1);
+    cv_ref_pkg::cv_ref_dpi_ladder_set_window(ladder, 1);
+    repeat (400) @(negedge clk);
+    read_counts(prior);
+    @(negedge clk);
+    freeze_heartbeat(1);
+    wait_until_halt(1'b0);
+    action = ladder_strike(1, STRIKE_HEARTBEAT);
+    expect_equal("held heartbeat resyncs the lane", 64'(action), 64'(cv_ref_pkg::LADDER_RESYNC));
+    wait_sequences(1, LADDER_SEQUENCE_LIMIT);
+    restart = seq_last_restart;
+    cv_ref_pkg::cv_ref_dpi_ladder_restart(ladder, longint'(restart));
+    expect_true("the first resync is a checkpoint", !seq_last_rollback);
+    expect_equal("no lane reset in the first resync", 64'(seq_last_reset), 0);
+
+    // The strike from the restart cycle takes effect 2 cycles later
+    while (cycle < restart + LADDER_THAW_AFTER) @(negedge clk);
+    thaw_heartbeats();
+    action = cv_ref_pkg::cv_ref_dpi_ladder_strike(ladder, 1, 32'(STRIKE_HEARTBEAT),
+                                                  longint'(restart + 2), outcome, rung);
+    $display("INFO cycle=%0d ladder strike lane=1 at restart+2 outcome=%0d rung=%0d action=%0d",
+             cycle, outcome, rung, action);
+    expect_equal("strike after the window opens an episode", 64'(outcome),
+                 64'(cv_ref_pkg::LADDER_OPENED));
+    expect_equal("strike after the window is at rung 1", 64'(rung), 1);
+    wait_sequences(1, LADDER_SEQUENCE_LIMIT);
+    cv_ref_pkg::cv_ref_dpi_ladder_restart(ladder, longint'(seq_last_restart));
+    expect_true("the second resync is a checkpoint", !seq_last_rollback);
+    expect_equal("no lane reset in the second resync", 64'(seq_last_reset), 0);
+    read_counts(after);
+    expect_equal("CNT_RESYNC after two resyncs", 64'(after.resync), 64'(prior.resync + 2));
+    expect_equal("CNT_LANE_RESET", 64'(after.lane_reset), 64'(prior.lane_reset));
+    expect_equal("CNT_RETIRED", 64'(after.retired), 64'(prior.retired));
+    expect_wdt_status("WDT_STATUS after the second resync");
+    finish_traffic(3'b111);
+    expect_lockstep(3'b111);
+  endtask
+
   // TEST TABLE
   task automatic run_ladder_test(input string name, output logic found);
     found = 1'b1;
@@ -633,6 +686,7 @@
         test_ladder_retire_offsets();
       end
       "ladder_missed_step": test_ladder_missed_step();
+      "ladder_hold_restart": test_ladder_hold_restart();
       "ladder_reset_por", "ladder_reset_sup": begin
         cycle_limit = 1_000_000;
         test_ladder_reset(name == "ladder_reset_por");
