@@ -28,6 +28,9 @@ Every top-level run also checks the following, whatever the test:
 - every ``STRIKE`` record of the watchdog against the reference model's ladder, which is told of
   restarts, resets and ``CTRL`` and ``RECOVERY_WINDOW`` writes and decides on its own whether the
   strike opens an episode and at which rung;
+- every ``STRIKE`` record against the strikes that the reference model predicts from the ports
+  (see Strike prediction), so a record with no predicted strike of its lane and cause fails the
+  run, and so does a predicted strike with no record;
 - that a lane rejoining at a checkpoint gets no FLUSH or READ and all 512 WRITEs with the voted
   words, after which it takes the memory image of a flushed lane and its own checks count.
 
@@ -1831,6 +1834,70 @@ address bit in one lane, stalls by holding lane heartbeats, and missed steps by 
 halted flag low. The ladder model self-test in ``cv_ref_selftest`` runs the same cases without the
 design.
 
+Strike prediction
+~~~~~~~~~~~~~~~~~
+
+In every top-level run the reference model predicts the watchdog's strikes from what it sees at
+the ports, and each ``STRIKE`` record is matched against the predictions by lane and cause. A
+record with no prediction of its lane and cause that holds its cycle fails the run ("design strike
+with no predicted strike"), and so does a prediction with no record of its lane in its window
+("predicted strike with no design strike"). Several causes in one cycle give one record with the
+lowest code, so a prediction is also met by a record of its lane with a lower code in its window.
+The rung and opened bit of each record still come from the second ladder model above. The model
+self-test ``cv_strike_selftest`` shows the matching fail on a missing, an invented and a late
+strike.
+
+The table gives the window of each cause. Heartbeats and timeouts follow from the heartbeats at the
+lane ports, re-aligned to common time as the watchdog sees them, so their cycle is exact. The
+other causes are events of other units, whose posting cycle the specification does not give, so
+they are matched by lane and cause within a window that covers the posting delay and the two
+cycles of the strike.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - predicted from
+     - window (cycles)
+   * - ODD_VOTE
+     - the model's vote of the beats handed over at lane-relative t
+     - t + S + 1 to t + S + 17; to t + S + 65,537 when an older beat of the channel still waits,
+       because the vote itself then waits
+   * - HEARTBEAT
+     - one lane against two that agree, or both of two lanes, in a running common cycle c
+     - exactly c + 2
+   * - TIMEOUT
+     - the re-aligned heartbeat unchanged for ``WDT_TIMEOUT`` running cycles from h, not every
+       lane at once
+     - exactly h + ``WDT_TIMEOUT`` + 2, one cycle either side when the count started at a restart
+   * - STEP
+     - a lane that has not reported halted 4,096 cycles after the halt rose, a READ or WRITE
+       unanswered for 256 cycles or a FLUSH for 32,768, as the testbench counts them
+     - 16 cycles before to 64 after the testbench's count
+   * - RSP_LOW
+     - an R or B presented at lane-relative c with RREADY or BREADY low
+     - c to c + 16
+   * - STATE_ODD
+     - a state word on which one of three voting lanes is outvoted, at its last answer a
+     - a - 4 to a + 64
+
+The windows are wide enough for the posting delays we see and short against the distance between
+unrelated strikes of one cause on one lane. Some strikes cannot be required or refused:
+
+- A prediction whose cycle lies within one cycle of a restart, of a halt rise or of a vote-mask
+  change, or within two of the start or end of an injected heartbeat hold, may or may not be met,
+  because the specification leaves the edge cycles of running time open.
+- A missed step is required only in a checkpoint. In a rollback the halt step may not wait, and
+  whether a lane that does not answer there is struck is not specified, so it may or may not be.
+- After an upset that the model cannot follow (a beat flipped inside the block, an upset in a
+  lane's own logic, READY or outbound delay), the lane's ODD_VOTE and RSP_LOW strikes are neither
+  required nor refused until the end of the first recovery after it. Its heartbeat, timeout,
+  step and state strikes stay checked.
+- Predictions still open at the end of a run, and every prediction after either reset begins,
+  are not judged. Strikes after the full-reset request halts the lanes are not required.
+- The matching does not count. One record in a window meets every prediction of its lane and
+  cause there, so two odd votes close together and one record pass.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 30 32 9 23
@@ -1912,6 +1979,12 @@ design.
        level ``STRIKE`` records at rung 1 and ``LANE_RETIRED`` after a software retirement (see
        EL-2)
      - not covered
+     - none
+   * - WD-11
+     - With ``RECOVERY_WINDOW`` 1 the window after a restart is the cycle after it, so a strike 2
+       cycles after the restart opens an episode at rung 1 and resyncs the lane again.
+     - ``ladder_hold_restart`` 714, 1714, 2714 (lane 1's heartbeat held across its own resync)
+     - fail (known issue: the watchdog gives rung 2 and resets the lane)
      - none
 
 Formal proofs
@@ -2422,7 +2495,7 @@ Rules fixed for the recovery units
 ----------------------------------
 
 The rules that the protocol models fixed for the recovery units are covered as follows. The
-watchdog and its ladder are covered by WD-1 to WD-10, and the event log and error injection by
+watchdog and its ladder are covered by WD-1 to WD-11, and the event log and error injection by
 EL-1 to EL-16.
 
 .. list-table::
