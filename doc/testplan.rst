@@ -68,6 +68,10 @@ deliberate test bug. The bugs were never applied to the product or committed.
      - the model puts a lane's first episode at rung 2
      - ``upset_aw_l0`` 31, ``upset_pc_l1`` 41 (upset area)
      - fail, rung 2 expected and 1 seen
+   * - strike prediction against the ``STRIKE`` records
+     - heartbeat strikes predicted one cycle late; odd votes not predicted
+     - ``ladder_heartbeat_freeze`` 706 (ladder area), ``upset_aw_l0`` 31 (upset area)
+     - fail, one design strike with no predicted strike in each
    * - first commit after a reset writes slot 0 and leaves slot 1 alone
      - the slot reader swaps the two slots
      - ``boot_checkpoint`` 301, ``dmr_to_tmr_drain`` 262 (recovery area)

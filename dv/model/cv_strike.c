@@ -489,14 +489,14 @@ static int explained(const cv_strike_t *strike, const record_t *record) {
 
 static void judge_expect(cv_strike_t *strike, expect_t *expect) {
   expect->judged = 1;
-  if (expect->optional || excused(strike, expect->lane, expect->cause, expect->lo, expect->hi) ||
-      strike->retired_at[expect->lane] <= expect->hi || strike->stopped_at <= expect->hi) {
-    strike->waived++;
-    return;
-  }
   strike->check_count++;
   if (covered(strike, expect)) {
     strike->matched++;
+    return;
+  }
+  if (expect->optional || excused(strike, expect->lane, expect->cause, expect->lo, expect->hi) ||
+      strike->retired_at[expect->lane] <= expect->hi || strike->stopped_at <= expect->hi) {
+    strike->waived++;
     return;
   }
   fail(strike, "predicted strike with no design strike: lane %d %s (%s) expected in cycles %lld to %lld",
