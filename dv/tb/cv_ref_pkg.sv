@@ -155,7 +155,6 @@ package cv_ref_pkg;
   import "DPI-C" function int cv_ref_dpi_ladder_busy(chandle ladder);
 
   // WATCHDOG STRIKE PREDICTION
-  localparam int unsigned STRIKE_EVENT_WINDOW = 16;
   localparam int unsigned STRIKE_STATE_WINDOW = 64;
   localparam int unsigned STRIKE_STEP_BEFORE = 16;
   localparam int unsigned STRIKE_STEP_AFTER = 64;

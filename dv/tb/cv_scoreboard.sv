@@ -361,9 +361,9 @@ module cv_scoreboard
       if (vote_mask[lane] && int'(offset[lane]) > common_skew) common_skew = int'(offset[lane]);
     end
     for (int lane = 0; lane < LANES; lane++) begin
-      longint seen_at;
-      seen_at = common - longint'(common_skew) + longint'(offset[lane]);
-      aligned[lane] = heartbeat_history[lane][4'(seen_at)];
+      logic [3:0] seen_at;
+      seen_at = 4'(common - longint'(common_skew) + longint'(offset[lane]));
+      aligned[lane] = heartbeat_history[lane][seen_at];
     end
     if (rst_ni) begin
       cv_ref_dpi_strike_heartbeat(strike, common, int'(vote_mask), aligned[0], aligned[1],

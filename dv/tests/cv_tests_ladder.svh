@@ -637,7 +637,7 @@
     while (cycle < restart + LADDER_THAW_AFTER) @(negedge clk);
     thaw_heartbeats();
     action = cv_ref_pkg::cv_ref_dpi_ladder_strike(ladder, 1, 32'(STRIKE_HEARTBEAT),
-                                                  longint'(restart + 2), outcome, rung);
+                                                  longint'(restart) + 2, outcome, rung);
     $display("INFO cycle=%0d ladder strike lane=1 at restart+2 outcome=%0d rung=%0d action=%0d",
              cycle, outcome, rung, action);
     expect_equal("strike after the window opens an episode", 64'(outcome),
