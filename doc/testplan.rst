@@ -1981,7 +1981,9 @@ unrelated strikes of one cause on one lane. Some strikes cannot be required or r
        (RSP_LOW, cause and rung of the rung-2 and rung-3 records, ``LANE_RETIRED`` after rung 3),
        ``busy`` (STATE_ODD, rung 2 during a sequence, against a behavioral sequencer); at the top
        level ``STRIKE`` records at rung 1 and ``LANE_RETIRED`` after a software retirement (see
-       EL-2)
+       EL-2), and the lane and cause of every record against the model's prediction (see Strike
+       prediction), among them RSP_LOW in ``evlog_rsp_low_lanes`` 514 and STEP in
+       ``ladder_missed_step`` 711
      - not covered
      - none
    * - WD-11
