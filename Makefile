@@ -16,7 +16,6 @@ export CCACHE_NOHASHDIR := 1
 
 TB_BIN       := $(BUILD)/tb/Vcv_tb_top
 TB_L1_BIN    := $(BUILD)/tb_l1_32k/Vcv_tb_top
-TB_AREA_BIN  := $(BUILD)/tb_area/Vcv_tb_top
 TB_PLAIN_BIN := $(BUILD)/tb_plain/Vcv_tb_top
 SRAM_TB_BIN  := $(BUILD)/sram_tb/Vcv_sram_tb
 SRAM_FULL_BIN:= $(BUILD)/sram_tb_full/Vcv_sram_tb
@@ -75,6 +74,16 @@ REGFILE_TB_SRC := dv/checkers/cv_regfile_sva.sv dv/checkers/cv_event_slots_sva.s
                   dv/unit/cv_regfile_tb.sv
 WDT_TB_SRC   := dv/checkers/cv_watchdog_sva.sv dv/unit/cv_watchdog_tb.sv
 
+# JOB SLOTS
+# Under make -jN every bench build, test run, mutant and proof takes a slot from make's jobserver,
+# so make ci keeps N jobs running on any machine. The scripts join the jobserver through its
+# named pipe in MAKEFLAGS (GNU make 4.4), and so does the compile of each bench, which must then
+# not ask for slots of its own. Run alone, a target uses JOBS jobs.
+SUB_JOBS      = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j $(JOBS))
+# The scripts start the longest jobs first, by the CPU seconds in CI_TIMES or, where a run in
+# this build folder measured them, by those. scripts/ci_times.py writes CI_TIMES from a run.
+CI_TIMES     := scripts/ci_times.tsv
+
 # JOB TIMES
 # Each job of make ci leaves its wall-clock seconds in TIMES, and make ci prints them at the end.
 TIMES        := $(BUILD)/times
@@ -86,11 +95,13 @@ bench         = build-$(notdir $(patsubst %/,%,$(dir $@)))
 
 all: lint test elab
 
-# The jobs run side by side, so their times overlap and add up to more than the whole run.
+# The jobs run side by side, so their times overlap and add up to more than the whole run. The
+# CPU seconds are those of the test runs, mutants and proofs, without the bench builds.
 ci: test formal mutants lint elab coverage
-	@echo "JOB TIMES (wall clock, side by side)"
+	@echo "JOB TIMES (wall clock, side by side; CPU of the runs)"
 	@cd $(TIMES) && for job in lint build-* list-* test elab mutants formal coverage; do \
-	  if [ -f "$$job" ]; then printf '%-28s %6s s\n' "$$job" "$$(cat "$$job")"; fi; done
+	  if [ -f "$$job" ]; then printf '%-28s %6s s %s\n' "$$job" "$$(cat "$$job")" \
+	    "$$(if [ -f "cpu/$$job" ]; then echo "$$(cat "cpu/$$job") s CPU"; fi)"; fi; done
 
 # LINT
 lint:
@@ -113,7 +124,7 @@ define COMPILE_MODEL
 long=$$(awk 'FILENAME !~ /Slow/ && /^VlCoroutine .*\{$$/ { start = FNR } \
   /^}$$/ && start { if (FNR - start > $(LONG_COROUTINE)) print FILENAME; start = 0 }' \
   $(dir $@)*.cpp | sort -u); \
-$(MAKE) -C $(dir $@) -f V$(1).mk -j $(JOBS) OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT) \
+$(MAKE) -C $(dir $@) -f V$(1).mk $(SUB_JOBS) OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT) \
   $$(for file in $$long; do echo "--eval=$$(basename $$file .cpp).o:VK_PCH_I_FAST=-O0"; done)
 endef
 
@@ -140,17 +151,6 @@ $(TB_L1_BIN): $(RTL_SRC) $(TB_SRC) dv/tb.vlt dv/coverage.vlt
 	$(call time_start,$(bench))
 	$(VERILATOR) $(SIM_FLAGS) +define+CV_TB_ONLY +define+CV_TB_AREA_RECOVERY -Mdir $(dir $@) \
 	  -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -GL1_BYTES=32768 -o $(notdir $@)
-	$(call COMPILE_MODEL,cv_tb_top)
-	$(call time_end,$(bench))
-
-# A mutant copy builds the top-level bench with the one test area its test sits in (TB_AREA) and
-# without coverage counters.
-TB_AREA      ?= TRAFFIC
-$(TB_AREA_BIN): $(RTL_SRC) $(TB_SRC)
-	@mkdir -p $(dir $@)
-	$(call time_start,$(bench))
-	$(VERILATOR) $(PLAIN_FLAGS) +define+CV_TB_ONLY +define+CV_TB_AREA_$(TB_AREA) -Mdir $(dir $@) \
-	  -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -o $(notdir $@)
 	$(call COMPILE_MODEL,cv_tb_top)
 	$(call time_end,$(bench))
 
@@ -246,14 +246,14 @@ SEEDS        ?= first
 regress:
 	$(MAKE) test SEEDS=all
 
-# The top-level benches take longest to build, so make starts them first.
-test: $(LONG_BINS) $(TB_BIN) $(TB_PLAIN_BIN) $(TB_L1_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) \
+# Make starts the benches in this order, the longest builds first.
+test: $(TB_BIN) $(TB_PLAIN_BIN) $(LONG_BINS) $(TB_L1_BIN) $(SRAM_FULL_BIN) $(SRAM_TB_BIN) \
       $(SELFTESTS) $(VOTER_TB_BIN) $(QUEUE_TB_BIN) $(UNDO_TB_BIN) $(HOLD_TB_BIN) $(LANE_TB_BIN) $(EVLOG_TB_BIN) \
       $(REGFILE_TB_BIN) $(WDT_TB_BIN)
 	$(call time_start,test)
 	rm -rf $(COV)/runs
 	@mkdir -p $(COV)/runs
-	python3 scripts/run_tests.py --jobs $(JOBS) --coverage $(COV)/runs --times $(TIMES) \
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage $(COV)/runs --times $(TIMES) --expected $(CI_TIMES) \
 	  $(foreach area,$(LONG_AREAS),--area-build $(area)=$(BUILD)/tb_long_$(area)/Vcv_tb_top) \
 	  --long-suite $(TB_PLAIN_BIN):dv/tests/tests_long.list \
 	  --early-suite $(SRAM_FULL_BIN):dv/sram/tests_full.list \
@@ -295,13 +295,14 @@ coverage: test
 # Each row is judged on a copy; the unmutated benches it checks its tests on are the ones above.
 mutants: $(TB_PLAIN_BIN) $(SRAM_TB_BIN) $(UNDO_TB_BIN) $(HOLD_TB_BIN) $(WDT_TB_BIN) $(EVLOG_TB_BIN) $(REGFILE_TB_BIN)
 	$(call time_start,mutants)
-	python3 scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --build $(BUILD)/mutants
+	python3 scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --build $(BUILD)/mutants \
+	  --expected $(CI_TIMES) --times $(TIMES)
 	$(call time_end,mutants)
 
 # PROOFS
 formal:
 	$(call time_start,formal)
-	python3 scripts/formal.py --build $(BUILD)/formal
+	python3 scripts/formal.py --build $(BUILD)/formal --jobs $(JOBS) --expected $(CI_TIMES) --times $(TIMES)
 	$(call time_end,formal)
 
 # PROTOCOL MODELS (outside CI)

@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
 import csv
 import io
 import os
@@ -8,7 +7,8 @@ import re
 import shutil
 import subprocess
 import sys
-import time
+
+from jobslots import Pool, Slots, read_expected, run as run_measured, write_measured, write_total
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 FORMAL = os.path.join(ROOT, "formal")
@@ -32,16 +32,26 @@ EGRESS_RELEASE_PROPERTIES = [
     "aw_in_flight", "watched_aw_intact", "watched_aw_in_bound", "port_w_owed", "bursts_owed",
     "watched_w_intact", "watched_w_in_bound", "watched_held_w_after_aw"]
 
+# Without measured times the proofs start in this order, the longest of earlier runs first.
 PROOFS = [
-    {"name": "voter_channel", "sby": "voter_channel.sby", "sizes": {},
-     "note": "WIDTH=4, DEPTH=4"},
-    {"name": "voter_hold", "sby": "voter_hold.sby", "sizes": {}, "note": "shipped sizes"},
-    {"name": "egress_stage", "sby": "egress_stage.sby", "sizes": {}, "note": "WIDTH=4"},
+    {"name": "hold_order_wide", "sby": "hold_order_wide.sby",
+     "sizes": {"HOLD_WRITES": 4, "HOLD_BEATS": 8, "MAX_OUTSTANDING": 4},
+     "only": HOLD_ORDER_PROPERTIES},
+    {"name": "hold_release", "sby": "hold_release.sby",
+     "sizes": {"HOLD_WRITES": 2, "HOLD_BEATS": 2, "MAX_OUTSTANDING": 2, "AXI_ADDR_W": 1,
+               "AXI_ID_W": 1, "AXI_LEN_W": 2},
+     "note": "HOLD_WRITES=2, HOLD_BEATS=2, MAX_OUTSTANDING=2, writes of 1 or 2 beats, 2 IDs",
+     "only": HOLD_ORDER_PROPERTIES + ["watched_released_in_bound"]},
     {"name": "egress_release", "sby": "egress_release.sby",
      "sizes": {"MAX_OUTSTANDING": 2, "AXI_LEN_W": 1, "AXI_ID_W": 1, "EGRESS_ID_W": 2,
                "AXI_ADDR_W": 1, "AXI_DATA_W": 8},
      "note": "MAX_OUTSTANDING=2, bursts of 1 or 2 beats, 2 IDs, one free data bit",
      "only": EGRESS_RELEASE_PROPERTIES},
+    {"name": "sequencer_cover", "sby": "sequencer_cover.sby",
+     "sizes": {"STATE_WORDS": 2, "LANE_RESET_CYCLES": 2}},    {"name": "voter_channel", "sby": "voter_channel.sby", "sizes": {},
+     "note": "WIDTH=4, DEPTH=4"},
+    {"name": "voter_hold", "sby": "voter_hold.sby", "sizes": {}, "note": "shipped sizes"},
+    {"name": "egress_stage", "sby": "egress_stage.sby", "sizes": {}, "note": "WIDTH=4"},
     {"name": "egress_release_cover", "sby": "egress_release_cover.sby",
      "sizes": {"MAX_OUTSTANDING": 2, "AXI_LEN_W": 1, "AXI_ID_W": 1, "EGRESS_ID_W": 2,
                "AXI_ADDR_W": 1, "AXI_DATA_W": 8},
@@ -51,11 +61,6 @@ PROOFS = [
                "AXI_ID_W": 1, "AXI_LEN_W": 2},
      "note": "HOLD_WRITES=2, HOLD_BEATS=2, MAX_OUTSTANDING=2, writes of 1 or 2 beats, 2 IDs",
      "only": HOLD_ORDER_PROPERTIES},
-    {"name": "hold_release", "sby": "hold_release.sby",
-     "sizes": {"HOLD_WRITES": 2, "HOLD_BEATS": 2, "MAX_OUTSTANDING": 2, "AXI_ADDR_W": 1,
-               "AXI_ID_W": 1, "AXI_LEN_W": 2},
-     "note": "HOLD_WRITES=2, HOLD_BEATS=2, MAX_OUTSTANDING=2, writes of 1 or 2 beats, 2 IDs",
-     "only": HOLD_ORDER_PROPERTIES + ["watched_released_in_bound"]},
     {"name": "hold_release_cover", "sby": "hold_release_cover.sby",
      "sizes": {"HOLD_WRITES": 2, "HOLD_BEATS": 2, "MAX_OUTSTANDING": 2, "AXI_ADDR_W": 1,
                "AXI_ID_W": 1, "AXI_LEN_W": 2},
@@ -69,9 +74,6 @@ PROOFS = [
     {"name": "order_idle", "sby": "order_idle.sby",
      "sizes": {"MAX_OUTSTANDING": 2, "AXI_ID_W": 1},
      "note": "2 order-table entries, 2 IDs", "only": ["idle_means_answered"]},
-    {"name": "hold_order_wide", "sby": "hold_order_wide.sby",
-     "sizes": {"HOLD_WRITES": 4, "HOLD_BEATS": 8, "MAX_OUTSTANDING": 4},
-     "only": HOLD_ORDER_PROPERTIES},
     {"name": "hold_order_cover", "sby": "hold_order_cover.sby",
      "sizes": {"HOLD_WRITES": 2, "HOLD_BEATS": 2, "MAX_OUTSTANDING": 2, "AXI_ADDR_W": 1,
                "AXI_ID_W": 1, "AXI_LEN_W": 2},
@@ -79,8 +81,6 @@ PROOFS = [
     {"name": "hold_cover", "sby": "hold_cover.sby",
      "sizes": {"HOLD_WRITES": 4, "HOLD_BEATS": 8, "MAX_OUTSTANDING": 4}},
     {"name": "sequencer_rule", "sby": "sequencer_rule.sby", "sizes": {}, "note": "shipped sizes"},
-    {"name": "sequencer_cover", "sby": "sequencer_cover.sby",
-     "sizes": {"STATE_WORDS": 2, "LANE_RESET_CYCLES": 2}},
 ]
 
 
@@ -155,21 +155,30 @@ def options(config):
     return mode, depth
 
 
+def engines(name):
+    """Engines of a .sby file, which sby runs side by side, so each takes a job slot."""
+    count = 0
+    section = None
+    with open(os.path.join(FORMAL, name)) as handle:
+        for line in handle:
+            if line.startswith("["):
+                section = line.strip()
+            elif section == "[engines]" and line.strip() and not line.strip().startswith("#"):
+                count += 1
+    return max(count, 1)
+
+
 def run(proof, build):
     work = os.path.join(build, proof["name"])
     if os.path.isdir(work):
         shutil.rmtree(work)
     config = prepare(proof, work + "_cfg")
     mode, depth = options(config)
-    start = time.time()
-    try:
-        result = subprocess.run(["sby", "-f", config, "-d", work], capture_output=True, text=True,
-                                timeout=TIME_LIMIT)
-        code = result.returncode
-        note = ""
-    except subprocess.TimeoutExpired:
+    result, cpu, seconds = run_measured(["sby", "-f", config, "-d", work], timeout=TIME_LIMIT)
+    if result is None:
         code, note = None, f"wall-clock limit of {TIME_LIMIT} s"
-    seconds = time.time() - start
+    else:
+        code, note = result.returncode, ""
 
     rows = []
     if os.path.isdir(work):
@@ -209,12 +218,21 @@ def run(proof, build):
         verdicts.append(("FAIL", "(no property)", note or f"sby exit code {code}, no status"))
     elif code != 0 and all(verdict[0] == "PASS" for verdict in verdicts):
         verdicts.append(("FAIL", "(run)", note or f"sby exit code {code}"))
-    return verdicts, seconds
+    return verdicts, seconds, cpu
+
+
+# Proof files that another job runs: hold_place is the given property of mutant M36's proof,
+# which make mutants proves in every run.
+RUN_ELSEWHERE = {"hold_place.sby"}
+MEASURED = "cpu-formal.tsv"
 
 
 def main():
     parser = argparse.ArgumentParser(description="Run every SymbiYosys proof.")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--expected", help="expected CPU seconds of each proof, longest first")
+    parser.add_argument("--times", help="folder for the CPU seconds of each proof")
     parser.add_argument("proofs", nargs="*", help="proof names, all when none are given")
     args = parser.parse_args()
 
@@ -229,22 +247,41 @@ def main():
     os.makedirs(args.build, exist_ok=True)
     failed = 0
     passed = 0
-    total = 0.0
-    # The proofs are independent, so they run side by side and the longest sets the wall time.
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(chosen)) as pool:
-        results = list(pool.map(lambda proof: run(proof, os.path.abspath(args.build)), chosen))
-    for proof, (verdicts, seconds) in zip(chosen, results):
-        total = max(total, seconds)
+    # A .sby file that no table names would never run, so it fails the run.
+    if not args.proofs:
+        listed = {proof["sby"] for proof in PROOFS} | RUN_ELSEWHERE
+        for name in sorted(set(os.listdir(FORMAL)) - listed):
+            if name.endswith(".sby"):
+                print(f"FAIL {name} is in no proof table of scripts/formal.py", flush=True)
+                failed += 1
+
+    # The proofs are independent. Each takes a job slot per engine, the longest first by the CPU
+    # seconds last measured in this build folder or else by the committed table.
+    expected = read_expected(args.expected)
+    if args.times:
+        expected.update(read_expected(os.path.join(args.times, MEASURED)))
+    order = sorted(chosen, key=lambda proof: -expected.get(f"proof/{proof['name']}", 0.0))
+    pool = Pool(Slots(args.jobs))
+    jobs = [(engines(proof["sby"]), lambda proof: run(proof, os.path.abspath(args.build)), proof)
+            for proof in order]
+    measured = {}
+    for proof, (verdicts, seconds, cpu) in pool.run(jobs):
+        measured[f"proof/{proof['name']}"] = (cpu, seconds)
         sizes = proof.get("note") or ", ".join(f"{key}={value}"
                                                for key, value in proof["sizes"].items())
-        print(f"# {proof['name']} ({sizes}) {seconds:.0f} s", flush=True)
+        print(f"# {proof['name']} ({sizes}) {seconds:.0f} s of the {TIME_LIMIT} s limit, "
+              f"{cpu:.0f} s CPU", flush=True)
         for verdict, name, text in verdicts:
             print(f"{verdict} {proof['name']} {name} {text}", flush=True)
             if verdict == "PASS":
                 passed += 1
             else:
                 failed += 1
-    print(f"formal wall time {total:.0f} s")
+    total = sum(cpu for cpu, _ in measured.values())
+    print(f"formal CPU time {total:.0f} s")
+    if args.times:
+        write_measured(os.path.join(args.times, MEASURED), measured)
+        write_total(args.times, "formal", total)
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -2,13 +2,17 @@
 """Draw one-line RTL mutants into dv/mutants.tsv, or apply each to a copy and run its test."""
 
 import argparse
-import concurrent.futures
 import csv
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
+
+from jobslots import Pool, Slots, read_expected, run as run_measured, write_measured, write_total
+
+SLOTS = None
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
@@ -127,8 +131,9 @@ TARGETS = {
     "regfile": "build/regfile_tb/Vcv_regfile_tb",
     "top": "build/tb_plain/Vcv_tb_top",
 }
-# A top-level mutant builds the bench with only the test area that holds its test.
-TOP_AREA_TARGET = "build/tb_area/Vcv_tb_top"
+# A top-level mutant builds the full bench without counters, the same build as the one that
+# checks its test on the unmutated design, so the compile cache holds every file that the fault
+# leaves alone.
 AREA_FILE = re.compile(r"cv_tests_(\w+)\.svh$")
 
 
@@ -321,11 +326,28 @@ def passed(sim):
 
 
 def simulate(binary, test, seed, cwd, args):
-    return subprocess.run([binary, f"+test={test}", f"+seed={seed}", "+verilator+rand+reset+2"],
-                          capture_output=True, text=True, timeout=args.timeout, cwd=cwd)
+    """The run of one test, or None when it passed the wall-clock limit, and its CPU seconds."""
+    sim, cpu, _ = run_measured([binary, f"+test={test}", f"+seed={seed}", "+verilator+rand+reset+2"],
+                               timeout=args.timeout, cwd=cwd)
+    return sim, cpu
 
 
-def run_one(row, notes, args):
+def build_of(row):
+    """The bench a row's copy builds and the make arguments that build it."""
+    target = target_of(row)
+    return target, [target]
+
+
+def run_one(row, notes, args, built):
+    """Judge one row. built is set once the copy's bench is built or cannot be."""
+    cpu = [0.0]
+    try:
+        return judge(row, notes, args, cpu, built) + (cpu[0],)
+    finally:
+        built.set()
+
+
+def judge(row, notes, args, cpu, built):
     work = copy_tree(row["id"], args)
     path = os.path.join(work, row["file"])
     with open(path) as handle:
@@ -337,28 +359,26 @@ def run_one(row, notes, args):
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     _, test, seed = row["test"].split(":")
-    target = target_of(row)
-    make_args = [target]
-    if suite_of(row) == "top":
-        target = TOP_AREA_TARGET
-        make_args = [target, f"TB_AREA={area_of(test)}"]
+    target, make_args = build_of(row)
     # A fault that slang rejects (an index out of bounds, say) does not build in this project.
-    lint = subprocess.run(["slang", "-q", "-f", "rtl/cv_top.f", "--top", "cv_top"], cwd=work,
-                          capture_output=True, text=True)
+    lint, used, _ = run_measured(["slang", "-q", "-f", "rtl/cv_top.f", "--top", "cv_top"], cwd=work)
+    cpu[0] += used
     if lint.returncode != 0:
         return row, "no-build", lint.stdout[-400:] + lint.stderr[-400:]
     # Mutant builds carry no coverage counters: they run faster and make coverage does not read them.
-    build = subprocess.run(["make", "-C", work] + make_args + [f"JOBS={args.build_jobs}", "COV_FLAGS="],
-                           capture_output=True, text=True, env=build_env(args))
+    build, used, _ = run_measured(["make", "-C", work] + make_args + [f"JOBS={args.build_jobs}", "COV_FLAGS="],
+                                  env=build_env(args), pass_fds=SLOTS.pass_fds)
+    cpu[0] += used
+    built.set()
     if build.returncode != 0:
         return row, "no-build", build.stdout[-400:] + build.stderr[-400:]
-    try:
-        sim = simulate(os.path.join(work, target), test, seed, work, args)
-    except subprocess.TimeoutExpired:
+    sim, used = simulate(os.path.join(work, target), test, seed, work, args)
+    cpu[0] += used
+    if sim is None:
         return row, "timeout", ""
-    # The area build holds one area: a test it does not know is a fault of this script, no kill.
+    # A test the bench does not know is a fault of the table, no kill.
     if "unknown test" in sim.stdout:
-        return row, "no-verdict", f"{test} is not in area {area_of(test)}"
+        return row, "no-verdict", f"the bench does not know {test}"
     verdict = [line for line in sim.stdout.splitlines() if line.startswith("TEST ")]
     if not verdict:
         return row, "killed" if sim.returncode != 0 else "no-verdict", sim.stdout[-300:]
@@ -373,48 +393,76 @@ def run_one(row, notes, args):
     return row, "proved" if ok else "not-proved", detail
 
 
+MEASURED = "cpu-mutants.tsv"
+
+
 def run(args):
+    global SLOTS
     args.build = os.path.abspath(args.build)
     rows = [row for row in read_table(args.table) if not args.only or row["id"] in args.only]
+    SLOTS = Slots(args.jobs)
+    # Alone, each copy compiles with build_jobs jobs of its own; under make -j its compile jobs
+    # come from the same slots.
+    row_slots = SLOTS if SLOTS.shared else Slots(max(1, args.jobs // args.build_jobs))
     # The unmutated benches are the project's own builds, made here if make test has not made them.
     targets = sorted({target_of(row) for row in rows})
     warm = subprocess.run(["make", "-C", ROOT] + targets + [f"JOBS={args.jobs}"],
-                          capture_output=True, text=True)
+                          capture_output=True, text=True, pass_fds=SLOTS.pass_fds)
     if warm.returncode != 0:
         print(f"mutants: unmutated build of {' '.join(targets)} failed")
         print(warm.stdout[-400:] + warm.stderr[-400:])
         print("0 passed, 1 failed")
         return 1
     os.makedirs(args.build, exist_ok=True)
+    expected = read_expected(args.expected)
+    if args.times:
+        expected.update(read_expected(os.path.join(args.times, MEASURED)))
 
     def check_base(suite_test):
         _, test, seed = suite_test.split(":")
         row = next(r for r in rows if r["test"] == suite_test)
         if suite_of(row) == "top":
             area_of(test)
-        try:
-            return suite_test, passed(simulate(os.path.join(ROOT, target_of(row)), test, seed,
-                                               args.build, args))
-        except subprocess.TimeoutExpired:
-            return suite_test, False
+        sim, cpu = simulate(os.path.join(ROOT, target_of(row)), test, seed, args.build, args)
+        return sim is not None and passed(sim), cpu
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for suite_test, ok in pool.map(check_base, sorted({row["test"] for row in rows})):
-            if not ok:
-                print(f"mutants: {suite_test} fails on the unmutated design, so it cannot judge a mutant")
-                print("0 passed, 1 failed")
-                return 1
+    measured = {}
+    base = sorted({row["test"] for row in rows}, key=lambda key: -expected.get(f"base/{key}", 0.0))
+    failed_base = []
+    for suite_test, (ok, cpu) in Pool(SLOTS).run([(1, check_base, key) for key in base]):
+        measured[f"base/{suite_test}"] = (cpu, 0.0)
+        if not ok:
+            failed_base.append(suite_test)
+    for suite_test in sorted(failed_base):
+        print(f"mutants: {suite_test} fails on the unmutated design, so it cannot judge a mutant")
+    if failed_base:
+        print("0 passed, 1 failed")
+        return 1
     notes = read_notes(args.notes)
-    # Top-level rows first: their builds are the longest.
-    order = sorted(range(len(rows)), key=lambda i: (suite_of(rows[i]) != "top", i))
+    # The longest rows start first. The first row of each bench fills the compile cache, so the
+    # other rows of that bench wait for its build and then compile only the files the fault changed.
+    order = sorted(range(len(rows)), key=lambda i: (-expected.get(f"mutant/{rows[i]['id']}", 0.0),
+                                                    suite_of(rows[i]) != "top", i))
+    first_build = {}
+    jobs = []
+    for i in order:
+        config = tuple(build_of(rows[i])[1])
+        built = threading.Event()
+        after = first_build.get(config) if shutil.which("ccache") else None
+        jobs.append((1, lambda item: run_one(rows[item[0]], notes, args, item[1]), (i, built), after))
+        first_build.setdefault(config, built)
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // args.build_jobs)) as pool:
-        futures = {pool.submit(run_one, rows[i], notes, args): i for i in order}
-        for future in concurrent.futures.as_completed(futures):
-            row, status, detail = future.result()
-            results[futures[future]] = status
-            print(f"MUTANT {row['id']} {row['unit']}:{row['line']} {status} {' '.join(detail.split())[:160]}")
-            sys.stdout.flush()
+    for (i, _), (row, status, detail, cpu) in Pool(row_slots).run(jobs):
+        results[i] = status
+        measured[f"mutant/{row['id']}"] = (cpu, 0.0)
+        print(f"MUTANT {row['id']} {row['unit']}:{row['line']} {status} [{cpu:.0f} s CPU] "
+              f"{' '.join(detail.split())[:160]}")
+        sys.stdout.flush()
+    total = sum(cpu for cpu, _ in measured.values())
+    print(f"mutants CPU time {total:.0f} s")
+    if args.times:
+        write_measured(os.path.join(args.times, MEASURED), measured)
+        write_total(args.times, "mutants", total)
     results = [results[i] for i in range(len(rows))]
     waived = {key for key, (kind, _) in notes.items() if kind == "waived"}
     if len(waived) > 2:
@@ -468,11 +516,14 @@ def main():
     run_parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants"))
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per mutant build")
-    # A fault that stops the sequencer runs to the testbench's 400,000-cycle watchdog, which takes
-    # about eight minutes on a loaded machine.
-    run_parser.add_argument("--timeout", type=int, default=1200)
+    # A fault that stops the sequencer runs to the testbench's 400,000-cycle watchdog, which took
+    # about eight minutes on a loaded machine in a build with one test area, and the full bench
+    # runs up to twice as long.
+    run_parser.add_argument("--timeout", type=int, default=2400)
     run_parser.add_argument("--proof-timeout", type=int, default=3600)
     run_parser.add_argument("--only", nargs="*")
+    run_parser.add_argument("--expected", help="expected CPU seconds of each row, longest first")
+    run_parser.add_argument("--times", help="folder for the CPU seconds of each row")
     run_parser.add_argument("--notes", default=os.path.join(ROOT, "dv/mutant_notes.tsv"))
     args = parser.parse_args()
     sys.exit(draw(args) if args.command == "draw" else run(args))

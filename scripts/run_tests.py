@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
 import os
 import re
-import subprocess
+import statistics
 import sys
 import time
+
+from jobslots import Pool, Slots, read_expected, run as run_measured, write_measured, write_total
 
 TIME_LIMIT = 3600
 TESTS = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "dv", "tests")
@@ -41,38 +42,48 @@ def area_of(name):
 def run_sim(binary, test, extra_args):
     command = [binary, "+verilator+rand+reset+2", f"+verilator+seed+{test['seed']}",
                f"+test={test['name']}", f"+seed={test['seed']}"] + test["args"] + extra_args
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=TIME_LIMIT)
-    except subprocess.TimeoutExpired:
-        return "FAIL", f"wall-clock limit of {TIME_LIMIT} s", ""
+    result, cpu, _ = run_measured(command, timeout=TIME_LIMIT)
+    if result is None:
+        return "FAIL", f"wall-clock limit of {TIME_LIMIT} s", "", cpu
     verdicts = [m for m in map(TEST_LINE.match, result.stdout.splitlines()) if m]
     extra = "".join(f" {line}" for line in result.stdout.splitlines()
                     if line.startswith(SUMMARY_LINES))
     if len(verdicts) != 1:
-        return "FAIL", f"{len(verdicts)} TEST lines, exit code {result.returncode}", extra
+        return "FAIL", f"{len(verdicts)} TEST lines, exit code {result.returncode}", extra, cpu
     match = verdicts[0]
     if match.group(1) != test["name"] or match.group(2) != test["seed"]:
-        return "FAIL", f"TEST line names {match.group(1)} seed={match.group(2)}", extra
+        return "FAIL", f"TEST line names {match.group(1)} seed={match.group(2)}", extra, cpu
     if match.group(3) == "PASS" and result.returncode != 0:
-        return "FAIL", f"PASS line but exit code {result.returncode}", extra
-    return match.group(3), match.group(4).strip(), extra
+        return "FAIL", f"PASS line but exit code {result.returncode}", extra, cpu
+    return match.group(3), match.group(4).strip(), extra, cpu
 
 
 def run_selftest(executable, extra_args):
     try:
-        result = subprocess.run([executable] + extra_args, capture_output=True, text=True,
-                                timeout=TIME_LIMIT)
-    except (subprocess.TimeoutExpired, OSError) as error:
-        return "FAIL", str(error), ""
+        result, cpu, _ = run_measured([executable] + extra_args, timeout=TIME_LIMIT)
+    except OSError as error:
+        return "FAIL", str(error), "", 0.0
+    if result is None:
+        return "FAIL", f"wall-clock limit of {TIME_LIMIT} s", "", cpu
     if result.returncode != 0:
-        return "FAIL", f"exit code {result.returncode}", ""
+        return "FAIL", f"exit code {result.returncode}", "", cpu
     counts = re.findall(r"^(\d+) passed, (\d+) failed$", result.stdout, re.MULTILINE)
     if not counts:
-        return "FAIL", "no 'N passed, N failed' line", ""
+        return "FAIL", "no 'N passed, N failed' line", "", cpu
     passed, failed = map(int, counts[-1])
     if failed or not passed:
-        return "FAIL", f"{passed} passed, {failed} failed", ""
-    return "PASS", f"{passed} checks", ""
+        return "FAIL", f"{passed} passed, {failed} failed", "", cpu
+    return "PASS", f"{passed} checks", "", cpu
+
+
+MEASURED = "cpu-tests.tsv"
+
+
+def job_key(job):
+    label, test, target, _, suite = job
+    if test is None:
+        return f"self-tests/{os.path.basename(target or label)}"
+    return f"{suite}/{test['name']}/{test['seed']}"
 
 
 def main():
@@ -87,17 +98,20 @@ def main():
                         help="the first run of each test name on the coverage build COV, the "
                         "other seeds on the build PLAIN without counters, which runs faster")
     parser.add_argument("--long-suite", action="append", default=[], metavar="PLAIN:LIST",
-                        help="long runs, started before every other suite on a build without "
-                        "counters")
+                        help="long runs on a build without counters")
     parser.add_argument("--early-suite", action="append", default=[], metavar="BIN:LIST",
-                        help="a long suite that counts coverage, started right after the long runs")
+                        help="a long suite that counts coverage")
     parser.add_argument("--area-build", action="append", default=[], metavar="AREA=BINARY",
                         help="run the long runs of the test area AREA on BINARY, a build that "
                         "holds that area only")
     parser.add_argument("--first-only", action="store_true",
                         help="run only the first seed of each name in the split suites")
     parser.add_argument("--times", metavar="DIR",
-                        help="write the wall-clock seconds of each list into DIR")
+                        help="write the wall-clock seconds of each list and the CPU seconds of "
+                        "each run into DIR")
+    parser.add_argument("--expected", metavar="TABLE",
+                        help="expected CPU seconds of each run, which orders the runs longest "
+                        "first")
     parser.add_argument("binary", nargs="?")
     parser.add_argument("tests", nargs="?", default="dv/tests/tests.list")
     options = parser.parse_args()
@@ -108,7 +122,7 @@ def main():
     if not options.suite and not options.split_suite and not options.early_suite:
         parser.error("no binary or suite given")
     area_builds = dict(item.split("=", 1) for item in options.area_build)
-    # The long runs start first, then the early and split suites, which hold the next longest.
+    # Runs without an expected time keep this order among themselves.
     suites = [(suite, False, True) for suite in options.long_suite]
     suites += [(suite, True, False) for suite in options.early_suite]
     suites += [(suite, "first", False) for suite in options.split_suite]
@@ -146,18 +160,21 @@ def main():
                 jobs.append((label, test, targets[test["name"]], covered, suite_name))
 
     spans = {}
+    cpu_times = {}
 
-    def run(index, job):
+    def run(item):
+        index, job = item
         start = time.monotonic()
-        verdict, reason, extra = run_job(index, job)
+        verdict, reason, extra, cpu = run_job(index, job)
         end = time.monotonic()
-        spans.setdefault(job[4], []).append((start, end))
-        return verdict, reason, f"{extra} [{end - start:.0f} s]"
+        spans.setdefault(job[4], []).append((start, end, cpu))
+        cpu_times[job_key(job)] = (cpu, end - start)
+        return verdict, reason, f"{extra} [{end - start:.0f} s, {cpu:.0f} s CPU]"
 
     def run_job(index, job):
         label, test, target, covered, _ = job
         if target is None:
-            return "FAIL", "binary missing", ""
+            return "FAIL", "binary missing", "", 0.0
         extra_args = []
         covered = covered and options.coverage
         if covered:
@@ -170,39 +187,61 @@ def main():
             result = run_sim(target, test, extra_args)
         # A run that passes without leaving its coverage data fails the coverage run.
         if covered and result[0] == "PASS" and not os.path.exists(data):
-            return "FAIL", f"no coverage data in {data}", result[2]
+            return "FAIL", f"no coverage data in {data}", result[2], result[3]
         return result
+
+    # The longest runs start first, by the CPU seconds last measured in this build folder or
+    # else by the committed table. A run in neither takes the median of its list.
+    expected = read_expected(options.expected)
+    if options.times:
+        expected.update(read_expected(os.path.join(options.times, MEASURED)))
+    by_suite = {}
+    for job in jobs:
+        if job_key(job) in expected:
+            by_suite.setdefault(job[4], []).append(expected[job_key(job)])
+    everything = [value for values in by_suite.values() for value in values]
+    fallback = statistics.median(everything) if everything else 0.0
+
+    def weight(job):
+        values = by_suite.get(job[4])
+        return expected.get(job_key(job), statistics.median(values) if values else fallback)
+
+    order = sorted(enumerate(jobs), key=lambda item: (-weight(item[1]), item[0]))
 
     passed = failed = 0
     # Verdicts are printed as runs finish, so a long run does not hold back the others' lines.
-    with concurrent.futures.ThreadPoolExecutor(max(options.jobs, 1)) as pool:
-        futures = {pool.submit(run, index, job): job for index, job in enumerate(jobs)}
-        for future in concurrent.futures.as_completed(futures):
-            label, test, _, _, _ = futures[future]
-            verdict, reason, extra = future.result()
-            known = test and test["known"]
-            if verdict == "PASS":
-                passed += 1
-                note = f" (listed as known issue: {known})" if known else ""
-                print(f"PASS  {label}{note}{extra}")
-            elif known:
-                print(f"KNOWN {label}: {reason} (known issue: {known}){extra}")
-            else:
-                failed += 1
-                print(f"FAIL  {label}: {reason}{extra}")
-            sys.stdout.flush()
+    pool = Pool(Slots(options.jobs))
+    for (index, job), (verdict, reason, extra) in pool.run([(1, run, item) for item in order]):
+        label, test, _, _, _ = job
+        known = test and test["known"]
+        if verdict == "PASS":
+            passed += 1
+            note = f" (listed as known issue: {known})" if known else ""
+            print(f"PASS  {label}{note}{extra}")
+        elif known:
+            print(f"KNOWN {label}: {reason} (known issue: {known}){extra}")
+        else:
+            failed += 1
+            print(f"FAIL  {label}: {reason}{extra}")
+        sys.stdout.flush()
 
     # LIST TIMES
     # A list's wall-clock time runs from its first start to its last end, beside the other lists.
-    print(f"{'list':<24} {'runs':>5} {'wall s':>8} {'sum of runs s':>14}")
+    print(f"{'list':<24} {'runs':>5} {'wall s':>8} {'sum of runs s':>14} {'CPU s':>8}")
     for name, times in spans.items():
-        wall = max(end for _, end in times) - min(start for start, _ in times)
-        total = sum(end - start for start, end in times)
-        print(f"{name:<24} {len(times):>5} {wall:>8.0f} {total:>14.0f}")
+        wall = max(end for _, end, _ in times) - min(start for start, _, _ in times)
+        total = sum(end - start for start, end, _ in times)
+        cpu = sum(cpu for _, _, cpu in times)
+        print(f"{name:<24} {len(times):>5} {wall:>8.0f} {total:>14.0f} {cpu:>8.0f}")
         if options.times:
             os.makedirs(options.times, exist_ok=True)
             with open(os.path.join(options.times, f"list-{name}"), "w") as handle:
                 handle.write(f"{wall:.0f}\n")
+    total = sum(cpu for cpu, _ in cpu_times.values())
+    print(f"CPU time of the runs {total:.0f} s")
+    if options.times:
+        write_measured(os.path.join(options.times, MEASURED), cpu_times)
+        write_total(options.times, "test", total)
 
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
