@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 80
+depth 100
 vcd off
 
 [engines]
