@@ -6,6 +6,7 @@ import re
 import select
 import signal
 import subprocess
+import sys
 import threading
 import time
 
@@ -197,8 +198,11 @@ def run(command, timeout=None, **options):
 
     Returns (CompletedProcess or None on a time-out, CPU seconds, wall seconds)."""
     start = time.monotonic()
+    # A process group of its own, in the same session, so the job keeps the scheduler's share of
+    # the run that started it.
+    group = {"process_group": 0} if sys.version_info >= (3, 11) else {"preexec_fn": os.setpgrp}
     process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
-                               start_new_session=True, **options)
+                               **group, **options)
     LIVE.add(process.pid)
     output = {}
 
@@ -216,7 +220,7 @@ def run(command, timeout=None, **options):
         def stop():
             expired.set()
             try:
-                os.killpg(process.pid, 9)
+                os.killpg(process.pid, signal.SIGKILL)
             except ProcessLookupError:
                 pass
         timer = threading.Timer(timeout, stop)
