@@ -16,6 +16,7 @@ export CCACHE_NOHASHDIR := 1
 
 TB_BIN       := $(BUILD)/tb/Vcv_tb_top
 TB_L1_BIN    := $(BUILD)/tb_l1_32k/Vcv_tb_top
+TB_AREA_BIN  := $(BUILD)/tb_area/Vcv_tb_top
 TB_PLAIN_BIN := $(BUILD)/tb_plain/Vcv_tb_top
 SRAM_TB_BIN  := $(BUILD)/sram_tb/Vcv_sram_tb
 SRAM_FULL_BIN:= $(BUILD)/sram_tb_full/Vcv_sram_tb
@@ -151,6 +152,17 @@ $(TB_L1_BIN): $(RTL_SRC) $(TB_SRC) dv/tb.vlt dv/coverage.vlt
 	$(call time_start,$(bench))
 	$(VERILATOR) $(SIM_FLAGS) +define+CV_TB_ONLY +define+CV_TB_AREA_RECOVERY -Mdir $(dir $@) \
 	  -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -GL1_BYTES=32768 -o $(notdir $@)
+	$(call COMPILE_MODEL,cv_tb_top)
+	$(call time_end,$(bench))
+
+# A mutant copy builds the top-level bench with the one test area its test sits in (TB_AREA) and
+# without coverage counters.
+TB_AREA      ?= TRAFFIC
+$(TB_AREA_BIN): $(RTL_SRC) $(TB_SRC)
+	@mkdir -p $(dir $@)
+	$(call time_start,$(bench))
+	$(VERILATOR) $(PLAIN_FLAGS) +define+CV_TB_ONLY +define+CV_TB_AREA_$(TB_AREA) -Mdir $(dir $@) \
+	  -f $(RTL_F) -f $(TB_F) $(MODEL_C) --top-module cv_tb_top -o $(notdir $@)
 	$(call COMPILE_MODEL,cv_tb_top)
 	$(call time_end,$(bench))
 

@@ -131,9 +131,10 @@ TARGETS = {
     "regfile": "build/regfile_tb/Vcv_regfile_tb",
     "top": "build/tb_plain/Vcv_tb_top",
 }
-# A top-level mutant builds the full bench without counters, the same build as the one that
-# checks its test on the unmutated design, so the compile cache holds every file that the fault
-# leaves alone.
+# A top-level mutant builds the bench with only the test area that holds its test. Verilating the
+# full bench took 180 s of CPU time per copy against 30 s for one area, and the area build runs
+# its test faster.
+TOP_AREA_TARGET = "build/tb_area/Vcv_tb_top"
 AREA_FILE = re.compile(r"cv_tests_(\w+)\.svh$")
 
 
@@ -334,6 +335,9 @@ def simulate(binary, test, seed, cwd, args):
 
 def build_of(row):
     """The bench a row's copy builds and the make arguments that build it."""
+    _, test, _ = row["test"].split(":")
+    if suite_of(row) == "top":
+        return TOP_AREA_TARGET, [TOP_AREA_TARGET, f"TB_AREA={area_of(test)}"]
     target = target_of(row)
     return target, [target]
 
@@ -376,9 +380,9 @@ def judge(row, notes, args, cpu, built):
     cpu[0] += used
     if sim is None:
         return row, "timeout", ""
-    # A test the bench does not know is a fault of the table, no kill.
+    # The area build holds one area: a test it does not know is a fault of this script, no kill.
     if "unknown test" in sim.stdout:
-        return row, "no-verdict", f"the bench does not know {test}"
+        return row, "no-verdict", f"{test} is not in area {area_of(test)}"
     verdict = [line for line in sim.stdout.splitlines() if line.startswith("TEST ")]
     if not verdict:
         return row, "killed" if sim.returncode != 0 else "no-verdict", sim.stdout[-300:]
@@ -516,10 +520,9 @@ def main():
     run_parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants"))
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per mutant build")
-    # A fault that stops the sequencer runs to the testbench's 400,000-cycle watchdog, which took
-    # about eight minutes on a loaded machine in a build with one test area, and the full bench
-    # runs up to twice as long.
-    run_parser.add_argument("--timeout", type=int, default=2400)
+    # A fault that stops the sequencer runs to the testbench's 400,000-cycle watchdog, which takes
+    # about eight minutes on a loaded machine.
+    run_parser.add_argument("--timeout", type=int, default=1200)
     run_parser.add_argument("--proof-timeout", type=int, default=3600)
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--expected", help="expected CPU seconds of each row, longest first")
