@@ -77,6 +77,16 @@ REGFILE_TB_SRC := dv/checkers/cv_regfile_sva.sv dv/checkers/cv_event_slots_sva.s
                   dv/unit/cv_regfile_tb.sv
 WDT_TB_SRC   := dv/checkers/cv_watchdog_sva.sv dv/unit/cv_watchdog_tb.sv
 
+# JOB SLOTS
+# Under make -jN every bench build, test run, mutant and proof takes a slot from make's jobserver,
+# so make ci keeps N jobs running on any machine. The scripts join the jobserver through its
+# named pipe in MAKEFLAGS (GNU make 4.4), and so does the compile of each bench, which must then
+# not ask for slots of its own. Run alone, a target uses JOBS jobs.
+SUB_JOBS      = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j $(JOBS))
+# The scripts start the longest jobs first, by the CPU seconds in CI_TIMES or, where a run in
+# this build folder measured them, by those. scripts/ci_times.py writes CI_TIMES from a run.
+CI_TIMES     := scripts/ci_times.tsv
+
 # JOB TIMES
 # Each job of make ci leaves its wall-clock seconds in TIMES, and make ci prints them at the end.
 TIMES        := $(BUILD)/times
@@ -88,11 +98,13 @@ bench         = build-$(notdir $(patsubst %/,%,$(dir $@)))
 
 all: lint test elab
 
-# The jobs run side by side, so their times overlap and add up to more than the whole run.
+# The jobs run side by side, so their times overlap and add up to more than the whole run. The
+# CPU seconds are those of the test runs, mutants and proofs, without the bench builds.
 ci: test formal mutants lint elab coverage
-	@echo "JOB TIMES (wall clock, side by side)"
+	@echo "JOB TIMES (wall clock, side by side; CPU of the runs)"
 	@cd $(TIMES) && for job in lint build-* list-* test elab mutants formal coverage; do \
-	  if [ -f "$$job" ]; then printf '%-28s %6s s\n' "$$job" "$$(cat "$$job")"; fi; done
+	  if [ -f "$$job" ]; then printf '%-28s %6s s %s\n' "$$job" "$$(cat "$$job")" \
+	    "$$(if [ -f "cpu/$$job" ]; then echo "$$(cat "cpu/$$job") s CPU"; fi)"; fi; done
 
 # LINT
 lint:
@@ -115,7 +127,7 @@ define COMPILE_MODEL
 long=$$(awk 'FILENAME !~ /Slow/ && /^VlCoroutine .*\{$$/ { start = FNR } \
   /^}$$/ && start { if (FNR - start > $(LONG_COROUTINE)) print FILENAME; start = 0 }' \
   $(dir $@)*.cpp | sort -u); \
-$(MAKE) -C $(dir $@) -f V$(1).mk -j $(JOBS) OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT) \
+$(MAKE) -C $(dir $@) -f V$(1).mk $(SUB_JOBS) OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT) \
   $$(for file in $$long; do echo "--eval=$$(basename $$file .cpp).o:VK_PCH_I_FAST=-O0"; done)
 endef
 
@@ -255,14 +267,14 @@ regress:
 	$(MAKE) test SEEDS=all
 	python3 scripts/formal.py --build $(BUILD)/formal_regress --regress
 
-# The top-level benches take longest to build, so make starts them first.
-test: $(LONG_BINS) $(TB_BIN) $(TB_PLAIN_BIN) $(TB_L1_BIN) $(SRAM_TB_BIN) $(SRAM_FULL_BIN) \
+# Make starts the benches in this order, the longest builds first.
+test: $(TB_BIN) $(TB_PLAIN_BIN) $(LONG_BINS) $(TB_L1_BIN) $(SRAM_FULL_BIN) $(SRAM_TB_BIN) \
       $(SELFTESTS) $(VOTER_TB_BIN) $(QUEUE_TB_BIN) $(UNDO_TB_BIN) $(HOLD_TB_BIN) $(LANE_TB_BIN) $(EVLOG_TB_BIN) \
       $(REGFILE_TB_BIN) $(WDT_TB_BIN)
 	$(call time_start,test)
 	rm -rf $(COV)/runs
 	@mkdir -p $(COV)/runs
-	python3 scripts/run_tests.py --jobs $(JOBS) --coverage $(COV)/runs --times $(TIMES) \
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage $(COV)/runs --times $(TIMES) --expected $(CI_TIMES) \
 	  $(foreach area,$(LONG_AREAS),--area-build $(area)=$(BUILD)/tb_long_$(area)/Vcv_tb_top) \
 	  --long-suite $(TB_PLAIN_BIN):dv/tests/tests_long.list \
 	  --early-suite $(SRAM_FULL_BIN):dv/sram/tests_full.list \
@@ -304,13 +316,14 @@ coverage: test
 # Each row is judged on a copy; the unmutated benches it checks its tests on are the ones above.
 mutants: $(TB_PLAIN_BIN) $(SRAM_TB_BIN) $(UNDO_TB_BIN) $(HOLD_TB_BIN) $(WDT_TB_BIN) $(EVLOG_TB_BIN) $(REGFILE_TB_BIN)
 	$(call time_start,mutants)
-	python3 scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --build $(BUILD)/mutants
+	python3 scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --build $(BUILD)/mutants \
+	  --expected $(CI_TIMES) --times $(TIMES)
 	$(call time_end,mutants)
 
 # PROOFS
 formal:
 	$(call time_start,formal)
-	python3 scripts/formal.py --build $(BUILD)/formal
+	python3 scripts/formal.py --build $(BUILD)/formal --jobs $(JOBS) --expected $(CI_TIMES) --times $(TIMES)
 	$(call time_end,formal)
 
 # PROTOCOL MODELS (outside CI)
