@@ -5,13 +5,17 @@ BUILD      ?= $(CURDIR)/../build/syn
 SRAM_BYTES ?= 65536
 NPROC      ?= $(shell nproc)
 UNIT       ?=
+NETLIST    ?= $(BUILD)/results/asap7/covellite_tmr/base/1_2_yosys.v
+
+# The constraints take the port budgets of this instance
+export BUDGET_UNIT = $(UNIT)
 
 # The flow's scripts cannot take brackets in a path, so g_ingress[0] works in g_ingress_0
 WORK       = $(BUILD)$(if $(UNIT),/$(subst [,_,$(subst ],,$(UNIT))))
 ORFS       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk SRAM_BYTES=$(SRAM_BYTES) \
              WORK_HOME=$(WORK) NUM_CORES=$(NPROC)
 
-.PHONY: synth netlist budgets pnr
+.PHONY: synth netlist budgets port_budgets pnr
 
 NLDM       = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 FLOORPLAN  = $(BUILD)/results/asap7/covellite_tmr/base/2_1_floorplan
@@ -34,12 +38,18 @@ else
 	python3 units.py --unit $(UNIT) $(WORK) config.mk
 endif
 
-# Boundary times of the ports between units, from the whole netlist at the slow corner
+# Boundary times of the ports between units, from the whole netlist at the slow corner.
+# port_budgets alone takes an existing netlist (NETLIST).
 budgets: netlist
-	NETLIST=$(BUILD)/results/asap7/covellite_tmr/base/1_2_yosys.v SDC=constraint.sdc \
-	  SDC_FILE=$(CURDIR)/constraint.sdc DESIGN_NAME=cv_top BUDGETS=port_budgets.tcl \
+	$(MAKE) port_budgets
+
+port_budgets:
+	@test -f $(NETLIST) || { echo "budgets: no netlist at $(NETLIST)"; exit 1; }
+	NETLIST=$(NETLIST) SDC=constraint.sdc SDC_FILE=$(CURDIR)/constraint.sdc DESIGN_NAME=cv_top \
+	  BUDGETS=port_budgets.tcl SRAM_BYTES=$(SRAM_BYTES) \
 	  LIBS="$(wildcard $(NLDM)/asap7sc7p5t_*RVT_SS*.lib*) $(wildcard $(NLDM)/fakeram*.lib)" \
 	  INSTANCES="$$(python3 units.py --paths config.mk)" \
+	  SPLIT="$$(python3 units.py --split-paths config.mk)" \
 	  sta -no_init -exit budgets.tcl
 
 # Without UNIT the whole block is synthesized for its cell table, and then every unit is laid out

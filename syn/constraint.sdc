@@ -7,8 +7,8 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # A boundary time from make budgets counts from the clock edge at the flops on both sides of the
 # port, because the whole netlist is timed with an ideal clock. A unit laid out alone takes that
 # edge from the clock pin of one of its own registers, which stands for its neighbour's flops
-# after clock tree synthesis at every corner. Block ports and ports without a boundary time count
-# from the edge at the unit's clock pin.
+# after clock tree synthesis at every corner, for the setup and the hold budgets alike. Block
+# ports count from the edge at the unit's clock pin.
 set port_reference {}
 if {$design ne "cv_top"} {
   set first {}
@@ -30,20 +30,39 @@ proc boundary_delay {direction minmax value port} {
 
 # PORT BUDGETS
 # A block port leaves 70 % of the period to the unit. A port between two units takes its
-# boundary time from port_budgets.tcl (make budgets): the sender's output must be there by that
-# time, and the receiver's input starts from it. A port without an entry (no timed path in the
-# whole netlist, negative slack there, or a reset) leaves 45 % to each side, so 10 % stays for
-# the wire.
+# boundary time from port_budgets.tcl (make budgets), by instance: the sender's output must be
+# there by that time, and the receiver's input starts from it. A port without an entry (reset,
+# constant or unloaded in the whole netlist) is due from its sender at 40 % of the period and
+# taken at 55 %.
 set block_max [expr {$clk_period * 0.30}]
 set block_min [expr {$clk_period * 0.05}]
 set unit_max [expr {$clk_period * 0.55}]
-set unit_min [expr {$clk_period * 0.025}]
+set default_due [expr {$clk_period * 0.40}]
 set uncertainty 20
 set_clock_uncertainty $uncertainty [all_clocks]
 
-set budget_file [file join [file dirname $::env(SDC_FILE)] port_budgets.tcl]
-if {$design ne "cv_top" && [file exists $budget_file]} {
-  source $budget_file
+# ALLOWANCES
+# Slow-corner delays that a layout adds at each boundary and the netlist before placement lacks.
+# A port buffer with its wire inside the unit takes 45 ps: the record and replay slots' head
+# outputs took 111 ps from the clock in layout against about 65 ps for the flop itself. The wire
+# between two units is taken as the one across the SRAM bank from its macro pins to its ports
+# (129 ps with the output buffer), because the units have not been placed together.
+set port_buffer 45
+set unit_wire 84
+
+# HOLD
+# A sender holds each output between units for 40 ps after its own clock edge, about the
+# fast-corner clock-to-output delay of a flop and one port buffer, so no flop-driven output needs
+# a hold buffer. The receiver takes the input as changing 40 ps after its own edge, and its hold
+# repair pads only paths shorter than that. The uncertainty is counted once, at the receiver.
+set hold_time 40
+
+set unit [expr {[info exists ::env(BUDGET_UNIT)] ? $::env(BUDGET_UNIT) : ""}]
+if {$design ne "cv_top"} {
+  if {$unit eq ""} {
+    error "constraint.sdc: BUDGET_UNIT must name the instance of $design that is laid out"
+  }
+  source [file join [file dirname $::env(SDC_FILE)] port_budgets.tcl]
 }
 
 # Ports of each unit that are ports of cv_top. The error interrupt also feeds the replicator, so
@@ -59,9 +78,9 @@ array set block_patterns {
 
 # Interface ports of a unit laid out alone carry the interface name and a dot, so they are
 # never block ports.
-proc block_port {design port} {
+proc block_port {design name} {
   global block_patterns
-  set name [regsub {\[[0-9]+\]$} [get_full_name $port] ""]
+  set name [regsub {\[[0-9]+\]$} $name ""]
   if {$design eq "cv_top"} {
     return 1
   }
@@ -80,46 +99,64 @@ set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
 set default_inputs {}
 set default_outputs {}
+set unlisted {}
 foreach port $inputs {
-  set key "$design,[get_full_name $port]"
-  if {[block_port $design $port]} {
+  set name [get_full_name $port]
+  if {[block_port $design $name]} {
     set_input_delay -max $block_max -clock clk $port
     set_input_delay -min $block_min -clock clk $port
-  } elseif {[info exists boundary($key)]} {
-    boundary_delay input max $boundary($key) $port
-    boundary_delay input min $unit_min $port
-  } else {
-    set_input_delay -max $unit_max -clock clk $port
-    set_input_delay -min $unit_min -clock clk $port
-    lappend default_inputs $port
+    continue
   }
+  set key "$unit,$name"
+  if {[info exists boundary($key)]} {
+    boundary_delay input max $boundary($key) $port
+  } else {
+    boundary_delay input max $unit_max $port
+    lappend default_inputs $port
+    if {![info exists default_port($key)]} {
+      lappend unlisted $name
+    }
+  }
+  boundary_delay input min $hold_time $port
 }
 
-# An output between units must hold its value for the time the next unit's input assumes, so
-# its minimum output delay is the negative of that input delay.
 foreach port $outputs {
-  set key "$design,[get_full_name $port]"
-  if {[block_port $design $port]} {
+  set name [get_full_name $port]
+  if {[block_port $design $name]} {
     set_output_delay -max $block_max -clock clk $port
     set_output_delay -min $block_min -clock clk $port
-  } elseif {[info exists boundary($key)]} {
-    boundary_delay output max [expr {$clk_period - $uncertainty - $boundary($key)}] $port
-    boundary_delay output min [expr {-$unit_min}] $port
-  } else {
-    set_output_delay -max $unit_max -clock clk $port
-    set_output_delay -min [expr {-$unit_min}] -clock clk $port
-    lappend default_outputs $port
+    continue
   }
+  set key "$unit,$name"
+  if {[info exists boundary($key)]} {
+    set due $boundary($key)
+  } else {
+    set due $default_due
+    lappend default_outputs $port
+    if {![info exists default_port($key)]} {
+      lappend unlisted $name
+    }
+  }
+  boundary_delay output max [expr {$clk_period - $uncertainty - $due}] $port
+  boundary_delay output min [expr {$uncertainty - $hold_time}] $port
+}
+
+# A port that the whole netlist did not have when make budgets ran keeps the default budget, which
+# a timed path through it may not meet.
+if {[llength $unlisted] > 0} {
+  puts "constraint.sdc: [llength $unlisted] ports of $unit have no entry in port_budgets.tcl\
+    and keep the default budget, first [lindex $unlisted 0]; run make budgets again"
 }
 
 # PASS-THROUGH PATHS
-# The default budgets leave a signal due from its sender at 45 % of the period and take it at
-# the receiver at 55 %. A path from one such port straight to another gets the 10 % between
-# them, so that the three units add up to the period. set_max_delay keeps the external delays
-# in the path, so the limit adds them to the 10 %.
-set pass_window [expr {2 * $unit_max - $clk_period}]
+# Only reset ports keep the default budget on timed paths. A reset that a unit passes straight on
+# gets the time between the default due and start times less a wire at each end, which still
+# pays for its two port buffers. set_max_delay keeps the external delays in the path, so the
+# limit adds them.
+set pass_window [expr {$unit_max - $default_due - 2 * $unit_wire}]
 if {[llength $default_inputs] > 0 && [llength $default_outputs] > 0} {
-  set_max_delay [expr {2 * $unit_max + $pass_window}] -from $default_inputs -to $default_outputs
+  set_max_delay [expr {$unit_max + $pass_window + $clk_period - $uncertainty - $default_due}] \
+    -from $default_inputs -to $default_outputs
 }
 
 # CONSTANT PORTS

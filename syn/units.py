@@ -196,11 +196,12 @@ def unit_alone(unit, root, config):
 
 
 def main():
-    if sys.argv[1] in ("--list", "--paths"):
+    if sys.argv[1] in ("--list", "--paths", "--split-paths"):
         units = read_list(sys.argv[2], "UNITS")
         parts = read_list(sys.argv[2], "PARTS")
-        instances = layouts(units, parts)[0]
-        if sys.argv[1] == "--paths":
+        laid_out, split = layouts(units, parts)
+        instances = split if sys.argv[1] == "--split-paths" else laid_out
+        if sys.argv[1] != "--list":
             instances = [slash_path(name, units + parts) for name in instances]
         print(" ".join(instances))
         return
