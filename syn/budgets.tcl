@@ -413,54 +413,80 @@ close $out
 puts "budgets: [array size boundary] boundary times, defaults [array get reasons]"
 
 # CHECK
-# The file is read back and timed again with every combinational cell free, so that a signal
-# leaves each output at its boundary time less the port buffer and enters each input at its
-# time plus the port buffer. A later arrival at either point, or a negative slack at a flop or
-# block port, means that the budgets along some path add up to more than the period less the
+# The file is read back and the netlist timed again with every combinational cell free. A
+# signal enters each input at its boundary time plus the port buffer and must leave the driver
+# of each output by its time less the port buffer. Each connection from an output to an input
+# must leave the wire its allowance, and a load outside the units takes the sender's time plus
+# the allowance up to it. A later arrival, a short wire or a negative slack at a flop or block
+# port means that the budgets along some path add up to more than the period less the
 # uncertainty, with every fixed delay kept. Times are written to 0.1 ps, so each comparison
 # allows that much.
 array unset boundary
 source $env(BUDGETS)
-array set points {}
+array set starts {}
+array set dues {}
+array set passing {}
 foreach port $ports {
   lassign $port instance name direction kind driver far
   set key "$instance,$name"
-  if {![info exists boundary($key)]} {
-    continue
-  }
-  if {$direction eq "output"} {
-    set value [expr {$boundary($key) - $port_buffer}]
-    set targets [list $driver]
-  } else {
-    set value [expr {$boundary($key) + $port_buffer}]
-    set targets $far
-  }
-  foreach pin $targets {
-    set point [get_full_name $pin]
-    if {![info exists points($point)] || $value < [lindex $points($point) 1]} {
-      set points($point) [list $pin $value $key]
+  if {[info exists boundary($key)] && $direction eq "input"} {
+    foreach load $far {
+      set starts([get_full_name $load]) [list $load [expr {$boundary($key) + $port_buffer}] $key]
     }
   }
 }
-foreach point [array names points] {
-  lassign $points($point) pin value
-  set_input_delay -max $value -clock clk $pin
+set late {}
+foreach port $ports {
+  lassign $port instance name direction kind driver far path
+  set key "$instance,$name"
+  if {![info exists boundary($key)] || $direction ne "output"} {
+    continue
+  }
+  set due [expr {$boundary($key) - $port_buffer}]
+  set point [get_full_name $driver]
+  if {![info exists dues($point)] || $due < [lindex $dues($point) 1]} {
+    set dues($point) [list $driver $due $key]
+  }
+  foreach load $far {
+    set region [pin_region $load]
+    set arrives [expr {$due + [allowance $path $region]}]
+    set point [get_full_name $load]
+    if {$region eq "port"} {
+      set limit [expr {$span - $block_max}]
+    } elseif {[is_laid_out $region]} {
+      set limit [expr {[info exists starts($point)] ? [lindex $starts($point) 1] : -1e9}]
+    } else {
+      if {![info exists passing($point)] || $arrives > [lindex $passing($point) 1]} {
+        set passing($point) [list $load $arrives $key]
+      }
+      continue
+    }
+    if {$arrives > $limit + $rounding} {
+      lappend late [list "$key to $point" [expr {$arrives - $limit}]]
+    }
+  }
+}
+foreach list {starts passing} {
+  foreach point [array names $list] {
+    lassign [set ${list}($point)] pin value
+    set_input_delay -max $value -clock clk $pin
+  }
 }
 report_worst_slack -max
 sta::find_requireds
-set late {}
-foreach point [array names points] {
-  lassign $points($point) pin value key
+foreach point [concat [array names starts] [array names dues]] {
+  lassign [expr {[info exists starts($point)] ? $starts($point) : $dues($point)}] pin value key
   set at [arrival $pin]
   if {$at ne {} && $at > $value + $rounding} {
-    lappend late [list $key [expr {$at - $value}]]
+    lappend late [list "$key at $point" [expr {$at - $value}]]
   }
 }
 set worst [expr {[sta::worst_slack_cmd max] * 1e12}]
-puts [format "budgets: %d check points, %d late, worst endpoint slack %.1f ps" \
-  [array size points] [llength $late] $worst]
+puts [format "budgets: %d inputs, %d outputs and %d loads outside the units checked, %d late,\
+  worst endpoint slack %.1f ps" [array size starts] [array size dues] [array size passing] \
+  [llength $late] $worst]
 if {[llength $late] > 0} {
-  puts "budgets: budgets along a path add up to more than the period at [llength $late] ports,\
+  puts "budgets: budgets along a path add up to more than the period at [llength $late] points,\
     worst by:\n  [worst_list $late]"
   set failed 1
 }
