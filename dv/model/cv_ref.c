@@ -822,6 +822,7 @@ struct cv_ladder {
   int rollback;      /* and it is a rollback */
   int full_reset;    /* the full-reset request is raised */
   int halted;        /* and every lane is halted */
+  int64_t halted_at; /* cycle of the strike or fault that stopped the lanes */
   unsigned left;     /* lanes a rollback left out, back at the next checkpoint's restart */
   unsigned held;     /* software requests held for the restart, one bit per cv_seq_request */
   cv_ladder_action_t started; /* sequence the last restart started from a held request */
@@ -860,10 +861,11 @@ void cv_ladder_reset(cv_ladder_t *ladder, unsigned enabled) {
 
 static int in_window(int64_t start, int64_t end, int64_t cycle) { return cycle >= start && cycle <= end; }
 
-static void ladder_stop(cv_ladder_t *ladder, cv_ladder_result_t *result) {
+static void ladder_stop(cv_ladder_t *ladder, cv_ladder_result_t *result, int64_t cycle) {
   result->action = CV_LADDER_FULL_RESET;
   ladder->full_reset = 1;
   ladder->halted = 1;
+  ladder->halted_at = cycle;
 }
 
 /* A lane that misses a step of a checkpoint is reset within it once. A second miss turns the
@@ -885,7 +887,9 @@ cv_ladder_result_t cv_ladder_strike(cv_ladder_t *ladder, int lane, unsigned caus
   unsigned bit;
   int dmr;
 
-  if (lane < 0 || lane >= CV_LANES || ladder->halted || !(ladder->mask & (1u << lane))) {
+  /* a difference in DMR strikes both lanes in the one cycle that stops them */
+  if (lane < 0 || lane >= CV_LANES || (ladder->halted && cycle != ladder->halted_at) ||
+      !(ladder->mask & (1u << lane))) {
     return result;
   }
   bit = 1u << lane;
@@ -896,7 +900,7 @@ cv_ladder_result_t cv_ladder_strike(cv_ladder_t *ladder, int lane, unsigned caus
     result.outcome = CV_STRIKE_LOGGED;
     result.rung = ladder->rung[lane];
     if (dmr) {
-      ladder_stop(ladder, &result);
+      ladder_stop(ladder, &result, cycle);
     } else if (cause == CV_CAUSE_STEP && ladder->busy) {
       result.action = ladder_missed_step(ladder, bit);
     }
@@ -915,7 +919,7 @@ cv_ladder_result_t cv_ladder_strike(cv_ladder_t *ladder, int lane, unsigned caus
   ladder->window_end[lane] = INT64_MIN;
   if (dmr) {
     ladder->open |= bit;
-    ladder_stop(ladder, &result);
+    ladder_stop(ladder, &result, cycle);
     return result;
   }
 
@@ -970,7 +974,7 @@ static cv_ladder_result_t ladder_rollback(cv_ladder_t *ladder, int64_t cycle, in
 
   /* a second rollback inside the window, a refused one, or one after a ladder retirement */
   if (!allowed || ladder->full_reset || in_window(ladder->rollback_start, ladder->rollback_end, cycle)) {
-    ladder_stop(ladder, &result);
+    ladder_stop(ladder, &result, cycle);
     return result;
   }
   result.action = CV_LADDER_ROLLBACK;

@@ -82,6 +82,7 @@ struct cv_strike {
   int fired[LANES];
   int from_stop[LANES];
   unsigned last_mask;
+  unsigned old_mask;          /* vote mask before its last change */
   int64_t mask_changed;
 
   int hold_lane;
@@ -345,10 +346,41 @@ static int near_hold(const cv_strike_t *strike, int64_t c) {
          (c >= strike->hold_end - HOLD_EDGE && c <= strike->hold_end + HOLD_EDGE);
 }
 
+/* Lanes a heartbeat comparison strikes under a vote mask */
+static unsigned heartbeat_differ(unsigned mask, const uint32_t seen[LANES]) {
+  int lanes = 0;
+  for (int lane = 0; lane < LANES; lane++) {
+    lanes += (mask >> lane) & 1u;
+  }
+  if (lanes == 3) {
+    if (seen[0] == seen[1] && seen[2] != seen[0]) {
+      return 4u;
+    }
+    if (seen[0] == seen[2] && seen[1] != seen[0]) {
+      return 2u;
+    }
+    if (seen[1] == seen[2] && seen[0] != seen[1]) {
+      return 1u;
+    }
+  } else if (lanes == 2) {
+    int a = (mask & 1u) ? 0 : 1;
+    int b = (mask & 4u) ? 2 : 1;
+    if (seen[a] != seen[b]) {
+      return mask;
+    }
+  }
+  return 0u;
+}
+
+static int near_mask_change(const cv_strike_t *strike, int64_t c) {
+  return c <= strike->mask_changed + BOUNDARY + 2;
+}
+
 void cv_strike_heartbeat(cv_strike_t *strike, int64_t c, unsigned mask, const uint32_t heartbeat[3]) {
   uint32_t seen[LANES];
   unsigned timed_out = 0;
   int run;
+  int near;
   int edge;
 
   if (c <= strike->processed && strike->prev_valid) {
@@ -362,40 +394,29 @@ void cv_strike_heartbeat(cv_strike_t *strike, int64_t c, unsigned mask, const ui
   }
   mask &= 7u;
   if (mask != strike->last_mask) {
+    strike->old_mask = strike->last_mask;
     strike->mask_changed = c;
     strike->last_mask = mask;
   }
   run = running(strike, c);
-  edge = near_edge(strike, c) || near_hold(strike, c) || c >= strike->stopped_at;
+  near = near_edge(strike, c) || near_hold(strike, c);
+  edge = near || c >= strike->stopped_at;
   for (int lane = 0; lane < LANES; lane++) {
     seen[lane] = seen_heartbeat(strike, lane, c, heartbeat[lane]);
   }
 
-  /* comparison: one lane against two that agree, or both of two lanes */
-  if (run) {
-    unsigned differ = 0;
-    int lanes = 0;
-    for (int lane = 0; lane < LANES; lane++) {
-      lanes += (mask >> lane) & 1u;
-    }
-    if (lanes == 3) {
-      if (seen[0] == seen[1] && seen[2] != seen[0]) {
-        differ = 4u;
-      } else if (seen[0] == seen[2] && seen[1] != seen[0]) {
-        differ = 2u;
-      } else if (seen[1] == seen[2] && seen[0] != seen[1]) {
-        differ = 1u;
-      }
-    } else if (lanes == 2) {
-      int a = (mask & 1u) ? 0 : 1;
-      int b = (mask & 4u) ? 2 : 1;
-      if (seen[a] != seen[b]) {
-        differ = mask;
-      }
-    }
+  /* comparison: one lane against two that agree, or both of two lanes; within a cycle of a
+     restart or halt either outcome is taken, and so is the comparison under the mask before a
+     change while the watchdog may still see it */
+  if (run || near) {
+    unsigned differ = heartbeat_differ(mask, seen);
+    unsigned old_differ = near_mask_change(strike, c) ? heartbeat_differ(strike->old_mask, seen) & ~differ : 0u;
     for (int lane = 0; lane < LANES; lane++) {
       if (differ & (1u << lane)) {
         push_expect(strike, lane, CAUSE_HEARTBEAT, c + 2, c + 2, edge, 0, "heartbeat differs");
+      }
+      if (old_differ & (1u << lane)) {
+        push_expect(strike, lane, CAUSE_HEARTBEAT, c + 2, c + 2, 1, 0, "heartbeat differs under the old mask");
       }
     }
   }

@@ -1222,6 +1222,8 @@ module cv_tb_top
                 cycle > seq_reset_fall[lane] + ROLLBACK_HALT_LIMIT) ||
                (seq_fell[lane] && lane_reset_o[lane] && !reset_last[lane]))) begin
             seq_missed[lane] = 1'b1;
+            u_scoreboard.strike_expect(lane, STRIKE_CAUSE_STEP, 2 * cv_ref_pkg::STRIKE_STEP_BEFORE,
+                                       cv_ref_pkg::STRIKE_STEP_AFTER, 1'b1, "rollback step missed");
             cv_ref_pkg::cv_ref_dpi_lane_left_out(u_scoreboard.model, lane, longint'(cycle));
           end
         end
@@ -1635,7 +1637,7 @@ module cv_tb_top
     end else if (u_dut.u_watchdog.u_cv_watchdog_sva.event_valid != '0) begin
       logic halted_before;
 
-      // Two lanes struck in one cycle in DMR both show a record, and the model stops at the first
+      // Two lanes struck in one cycle in DMR both show a record, and the model takes both
       halted_before = cv_ref_pkg::cv_ref_dpi_ladder_halted(ladder_ref) != 0;
       for (int lane = 0; lane < LANES; lane++) begin
         event_t record;
@@ -1708,9 +1710,13 @@ module cv_tb_top
         missing = seq_active & ~step_halted & ~step_reset_at_halt & ~seq_reset & ~lanetime_leaving;
         if (missing != seq_active) begin
           for (int lane = 0; lane < LANES; lane++)
-            if (missing[lane])
+            if (missing[lane]) begin
               u_scoreboard.strike_expect(lane, STRIKE_CAUSE_STEP, cv_ref_pkg::STRIKE_STEP_BEFORE,
                                          cv_ref_pkg::STRIKE_STEP_AFTER, 1'b1, "halt step missed");
+              // In DMR the lane that missed the step leaves the vote mask that STATUS keeps
+              if ($countones(seq_active) == 2)
+                cv_ref_pkg::cv_ref_dpi_lane_missed(u_scoreboard.model, lane, longint'(cycle));
+            end
         end
       end
     end
