@@ -893,9 +893,18 @@ Triggers and the checkpoint sequence
        one-cycle steps aimed at from the last WRITE of the step before, and the sequence after
        the restart checked against the ladder model); ``seqreq_strike`` 809 (lane 2's heartbeat
        bent from 5 cycles before to 3 after a ``SEQ_CMD.CHECKPOINT`` write completes, so the
-       watchdog's resync request meets the start of the checkpoint). A request for the lane
-       being reset is not covered
-     - partial (request for the lane being reset)
+       watchdog's resync request meets the start of the checkpoint); ``seqreq_retire`` 810, 1810,
+       2810 (lane 0 or 1, drawn from the seed, retired through ``CTRL.LANE_ENABLE`` once in every
+       step of a checkpoint, a resync of lane 2 and a rollback, each checked against the ladder
+       model: the lane leaves the sequence, the two others restart in DMR with no full-reset
+       request and no sequence after the restart, ``CNT_RETIRED`` counts it, and the lane joins
+       again at the next checkpoint). A request for the lane being reset is not covered.
+       ``SEQ_CMD`` offers no software resync or lane reset. A retirement in a resync with a lane
+       reset is not run, because the specification leaves open whether the lane being reset
+       counts toward the two lanes that a ``CTRL`` write must leave enabled (the vote mask
+       excludes it, while Two lanes in the vote keeps it a member). The design answers such a
+       write with PSLVERR, and the register model expects it to be taken
+     - partial (request for the lane being reset, retirement in a resync with a lane reset)
      - ``cp_request_during_sequence``
    * - CK-7
      - Halt step. A lane that does not report halted within 4,096 cycles has missed the step and
@@ -1144,8 +1153,10 @@ Rollback sequence
      - ``seqreq_rollback`` 802 (``SEQ_CMD.ROLLBACK`` in every step of a rollback; fails, since a
        write after the halt step starts a second rollback after the restart);
        ``seqreq_checkpoint`` 801 (``SEQ_CMD.CHECKPOINT`` in every step of a rollback is taken
-       after the restart). The watchdog cannot ask for a resync in the drain, replay or load
-       step, see Coverage
+       after the restart); ``seqreq_ladder_rollback_r2`` 814 (lane 2 misses a load WRITE of a
+       software rollback at rung 2, the rollback drops its lane-reset request, and lane 2 stays
+       out until the next checkpoint). The watchdog cannot ask for a resync in the drain, replay
+       or load step, see Coverage
      - known issue
      - ``cp_request_during_rollback``, ``cp_command_during_rollback``
    * - RB-12
@@ -2618,8 +2629,17 @@ EL-1 to EL-16.
        ``seqreq_strike`` 809 the lane reset within the checkpoint after a ``STATE_ODD`` strike in
        its state step; ``rollback_lost_no_halt`` 2807 (``+climb``) gives a lane that a rollback
        leaves out a rung-2 strike, whose request the rollback drops (a known issue until the
-       design holds the two remaining lanes in DMR)
-     - partial (rung-2 strikes in the other steps)
+       design holds the two remaining lanes in DMR); ``seqreq_ladder_checkpoint_r2`` 813 (lane 2
+       misses the halt step of a checkpoint at rung 2 and is reset within it);
+       ``seqreq_ladder_rollback_r2`` 814 (the same miss in the load step of a rollback, whose
+       lane-reset request is dropped); ``seqreq_ladder_checkpoint_r3`` 811 and
+       ``seqreq_ladder_rollback_r3`` 812 (the miss at rung 3 retires lane 2 inside the checkpoint
+       or the rollback, which restarts with lanes 0 and 1 in DMR and the full-reset request
+       raised, and lane 2 does not come back at the next checkpoint). 811 fails: the design
+       waits for the retired lane in the lane-reset step and turns the checkpoint into a
+       rollback
+     - known issue (retirement at the halt step of a checkpoint), partial (rung-2 strikes in
+       the flush and state steps)
      - none
    * - RU-8
      - A state vote with fewer than two voting lanes raises the full-reset request, and a failed
@@ -2996,7 +3016,10 @@ The points no run reaches, and the one name that is not written, are listed in
   episode opened while no sequence is under way, two cycles after the strike's cause, so its last
   requests meet the first cycles of a halt step (``seqreq_strike`` 809) and never a drain, replay
   or load step. ``cp_command_during_rollback`` covers the ``SEQ_CMD.ROLLBACK`` writes in those
-  steps.
+  steps. ``seqreq_ladder_rollback_r2`` 814 and ``seqreq_ladder_rollback_r3`` 812 open a rung-2
+  and a rung-3 episode in the load step of a rollback. Whether the watchdog then raises its
+  request net there has not been measured, because they have not yet been run on the coverage
+  build.
 - ``cp_grant_first_cycle_after_flush``: the lane models answer FLUSH only after the B of their
   last write-back, and halted lanes start nothing else.
 - ``cp_classify_upset_site`` is not written. The classification upsets are placed by the lane

@@ -1032,6 +1032,22 @@ void cv_ladder_disable(cv_ladder_t *ladder, int lane) {
   }
 }
 
+/* Lane enable: a CTRL write that would leave fewer than two lanes of the vote enabled is refused.
+   A lane reset within a sequence counts as a member, as in the register model. */
+int cv_ladder_retire(cv_ladder_t *ladder, int lane) {
+  unsigned bit;
+  if (lane < 0 || lane >= CV_LANES || ladder->halted) {
+    return 0;
+  }
+  bit = 1u << lane;
+  if (popcount3(ladder->mask & ~bit) < 2u) {
+    return 0;
+  }
+  cv_ladder_disable(ladder, lane);
+  ladder->reset &= ~bit;
+  return 1;
+}
+
 void cv_ladder_enable(cv_ladder_t *ladder, int lane) {
   if (lane >= 0 && lane < CV_LANES) {
     ladder->mask |= 1u << lane;

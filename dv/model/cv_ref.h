@@ -285,6 +285,9 @@ cv_ladder_result_t cv_ladder_fault(cv_ladder_t *ladder, int64_t cycle, int allow
 void cv_ladder_checkpoint(cv_ladder_t *ladder, int64_t cycle);
 /* Software clears a bit of CTRL.LANE_ENABLE */
 void cv_ladder_disable(cv_ladder_t *ladder, int lane);
+/* A CTRL write that clears the lane's enable bit, during a sequence or not. Returns 0 when the
+   write is refused because fewer than two lanes of the vote would stay enabled. */
+int cv_ladder_retire(cv_ladder_t *ladder, int lane);
 /* A lane that software enabled again joins the vote mask at a restart */
 void cv_ladder_enable(cv_ladder_t *ladder, int lane);
 /* A write of 1 to SEQ_CMD.CHECKPOINT or SEQ_CMD.ROLLBACK (request is a cv_seq_request). allowed

@@ -353,6 +353,8 @@ void cv_ref_dpi_ladder_checkpoint(void *ladder, int64_t cycle) { cv_ladder_check
 
 void cv_ref_dpi_ladder_disable(void *ladder, int lane) { cv_ladder_disable((cv_ladder_t *)ladder, lane); }
 
+int cv_ref_dpi_ladder_retire(void *ladder, int lane) { return cv_ladder_retire((cv_ladder_t *)ladder, lane); }
+
 void cv_ref_dpi_ladder_enable(void *ladder, int lane) { cv_ladder_enable((cv_ladder_t *)ladder, lane); }
 
 void cv_ref_dpi_ladder_restart(void *ladder, int64_t cycle) { cv_ladder_restart((cv_ladder_t *)ladder, cycle); }

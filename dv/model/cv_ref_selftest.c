@@ -1025,6 +1025,47 @@ static void test_ladder_rejoin(void) {
   cv_ladder_free(ladder);
 }
 
+/* Software retirement in and out of a sequence, and a rung-3 strike for a step missed in a
+   rollback */
+static void test_ladder_retire(void) {
+  cv_ladder_t *ladder = cv_ladder_new(50000u);
+  cv_ladder_result_t result;
+
+  cv_ladder_request(ladder, CV_REQUEST_CHECKPOINT, 100, 1);
+  expect(cv_ladder_retire(ladder, 1) == 1 && cv_ladder_mask(ladder) == 5u, "ladder: a lane retired in a checkpoint leaves it");
+  expect(cv_ladder_retire(ladder, 0) == 0 && cv_ladder_mask(ladder) == 5u, "ladder: a retirement leaving one lane of the vote is refused");
+  cv_ladder_restart(ladder, 2000);
+  expect(cv_ladder_mask(ladder) == 5u && !cv_ladder_full_reset(ladder), "ladder: the retired lane stays out at the restart");
+  cv_ladder_enable(ladder, 1);
+
+  result = cv_ladder_strike(ladder, 2, CV_CAUSE_HEARTBEAT, 3000);
+  cv_ladder_restart(ladder, 4000);
+  result = cv_ladder_strike(ladder, 2, CV_CAUSE_HEARTBEAT, 5000);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 2, CV_LADDER_LANE_RESET), "ladder: rung 2 before the retirement checks");
+  expect(cv_ladder_retire(ladder, 0) == 1 && cv_ladder_mask(ladder) == 6u, "ladder: a lane reset within the sequence still counts as a member");
+  cv_ladder_restart(ladder, 6000);
+  cv_ladder_enable(ladder, 0);
+  cv_ladder_request(ladder, CV_REQUEST_CHECKPOINT, 7000, 1);
+  cv_ladder_restart(ladder, 8000);
+
+  result = cv_ladder_strike(ladder, 2, CV_CAUSE_HEARTBEAT, 109000);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 1, CV_LADDER_RESYNC), "ladder: the rejoined lane starts again at rung 1");
+  cv_ladder_restart(ladder, 110000);
+  result = cv_ladder_strike(ladder, 2, CV_CAUSE_HEARTBEAT, 111000);
+  cv_ladder_restart(ladder, 112000);
+  result = cv_ladder_request(ladder, CV_REQUEST_ROLLBACK, 13000, 1);
+  expect(result.action == CV_LADDER_ROLLBACK, "ladder: a software rollback before the rung-3 strike");
+  result = cv_ladder_strike(ladder, 2, CV_CAUSE_STEP, 114000);
+  expect(ladder_is(result, CV_STRIKE_OPENED, 3, CV_LADDER_RETIRE), "ladder: a step missed in a rollback at rung 3 retires the lane");
+  expect(cv_ladder_mask(ladder) == 3u && cv_ladder_full_reset(ladder) && !cv_ladder_halted(ladder),
+         "ladder: the rollback goes on in DMR with the full-reset request raised");
+  cv_ladder_restart(ladder, 115000);
+  cv_ladder_request(ladder, CV_REQUEST_CHECKPOINT, 16000, 1);
+  cv_ladder_restart(ladder, 117000);
+  expect(cv_ladder_mask(ladder) == 3u, "ladder: a lane retired at rung 3 does not come back at a checkpoint");
+  cv_ladder_free(ladder);
+}
+
 static void test_ladder_requests(void) {
   cv_ladder_t *ladder = cv_ladder_new(50000u);
   cv_ladder_result_t result;
@@ -1348,6 +1389,7 @@ int main(int argc, char **argv) {
   test_ladder_reset();
   test_ladder_rejoin();
   test_ladder_requests();
+  test_ladder_retire();
   test_evlog_records();
   expect(scenario_rollback(0, 0x1111111111111111ull, show) == 0, "rollback restores the committed SRAM word");
   expect(scenario_rollback(0, 0x2222222222222222ull, show) > 0, "an SRAM word left from the rolled-back epoch is caught");

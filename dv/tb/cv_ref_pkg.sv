@@ -156,6 +156,7 @@ package cv_ref_pkg;
   import "DPI-C" function int cv_ref_dpi_ladder_fault(chandle ladder, longint cycle, int allowed);
   import "DPI-C" function void cv_ref_dpi_ladder_checkpoint(chandle ladder, longint cycle);
   import "DPI-C" function void cv_ref_dpi_ladder_disable(chandle ladder, int lane);
+  import "DPI-C" function int cv_ref_dpi_ladder_retire(chandle ladder, int lane);
   import "DPI-C" function void cv_ref_dpi_ladder_enable(chandle ladder, int lane);
   import "DPI-C" function void cv_ref_dpi_ladder_restart(chandle ladder, longint cycle);
   import "DPI-C" function int cv_ref_dpi_ladder_request(chandle ladder, int unsigned request,

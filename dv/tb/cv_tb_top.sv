@@ -1222,6 +1222,13 @@ module cv_tb_top
                 cycle > seq_reset_fall[lane] + ROLLBACK_HALT_LIMIT) ||
                (seq_fell[lane] && lane_reset_o[lane] && !reset_last[lane]))) begin
             seq_missed[lane] = 1'b1;
+
+            // The block can count a load WRITE out and hold the lane in reset again a few
+            // cycles before the answer limit below is reached at the lane port
+            if (state_pending[lane].size() != 0 && state_pending[lane][0].op != STATE_FLUSH)
+              u_scoreboard.strike_expect(lane, STRIKE_CAUSE_STEP, cv_ref_pkg::STRIKE_STEP_BEFORE,
+                                         cv_ref_pkg::STRIKE_STEP_AFTER, 1'b1,
+                                         "load answer missed");
             cv_ref_pkg::cv_ref_dpi_lane_left_out(u_scoreboard.model, lane, longint'(cycle));
           end
         end

@@ -19,7 +19,8 @@
   typedef enum int {
     POST_CHECKPOINT = 0,
     POST_ROLLBACK   = 1,
-    POST_ENABLE     = 2
+    POST_ENABLE     = 2,
+    POST_RETIRE     = 3
   } seqreq_post_e;
 
   typedef struct {
@@ -47,6 +48,9 @@
   logic seqreq_request_seen;  // the watchdog asked for a resync while a sequence was under way
   int unsigned seqreq_strikes[LANES];  // strikes the test has provoked
   int unsigned seqreq_host_closed;  // sequences closed before the host began
+  int seqreq_retire_lane;
+  logic seqreq_retire_taken;  // the retirement is expected to be taken where it lands
+  logic seqreq_retire_error;
 
   // The phase is the one SEQ_STATUS shows, taken at the clock edge that ends each cycle, as is
   // the access phase of an APB write.
@@ -188,6 +192,15 @@
     case (post)
       POST_CHECKPOINT: request_sequence(SEQ_CMD_CHECKPOINT_BIT);
       POST_ROLLBACK: request_sequence(SEQ_CMD_ROLLBACK_BIT);
+      POST_RETIRE: begin
+        // The harness drops the lane before the write completes, so its reset counts as the
+        // retirement and not as a step of the sequence
+        if (seqreq_retire_taken) begin
+          vote_mask[seqreq_retire_lane] = 1'b0;
+          checked_lanes[seqreq_retire_lane] = 1'b0;
+        end
+        u_apb.write(REG_CTRL, 32'(3'b111 & ~(3'b001 << seqreq_retire_lane)), seqreq_retire_error);
+      end
       default: reg_write(REG_CTRL, 32'b111);
     endcase
   endtask
@@ -699,6 +712,306 @@
     expect_true("the watchdog's resync request met a sequence under way", seqreq_request_seen);
   endtask
 
+  // LANE RETIRED IN EVERY STEP
+  // CTRL.LANE_ENABLE clears lane 0 or 1 in one step of a checkpoint, a resync of lane 2 and a
+  // rollback. The lane leaves the sequence and the two others restart in DMR. The retired lane is
+  // enabled again and joins at the next checkpoint. A resync with a lane reset is left out, see
+  // the test plan.
+  task automatic seqreq_retire_judge(input seqreq_host_e host, output logic accepted);
+    accepted = cv_ref_pkg::cv_ref_dpi_ladder_retire(ladder, seqreq_retire_lane) != 0;
+    expect_equal($sformatf("PSLVERR of the retirement of lane %0d in %s of %s", seqreq_retire_lane,
+                           seqreq_posted_phase.name(), host.name()),
+                 64'(seqreq_retire_error), 64'(!accepted));
+    if (accepted) begin
+      vote_mask[seqreq_retire_lane] = 1'b0;
+      checked_lanes[seqreq_retire_lane] = 1'b0;
+
+      // In the reset step of a rollback the lane's reset is already high, or rises for the step
+      // just before the write completes, so the recovery check takes it for the step
+      if (seq_open && lane_reset_o[seqreq_retire_lane]) begin
+        u_scoreboard.u_recovery.lane_retired(seqreq_retire_lane);
+        seq_active[seqreq_retire_lane] = 1'b0;
+      end
+    end else begin
+      vote_mask[seqreq_retire_lane] = 1'b1;
+      checked_lanes[seqreq_retire_lane] = 1'b1;
+    end
+  endtask
+
+  task automatic test_seqreq_retire();
+    seq_phase_e steps[$];
+    seqreq_counts_t prior;
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] retired_prior;
+    logic [2:0] expected_mask;
+    int unsigned halt_at;
+    int unsigned checkpoints;
+    int unsigned resyncs;
+    int unsigned rollbacks;
+    int unsigned lane_resets;
+    int unsigned retirements;
+    logic landed;
+    logic posted;
+    logic late;
+    logic accepted;
+    void'($urandom(seed));
+    seqreq_setup();
+    seqreq_counts(prior);
+    reg_read(REG_CNT_RETIRED, retired_prior);
+    checkpoints = 0;
+    resyncs = 0;
+    rollbacks = 0;
+    lane_resets = 0;
+    retirements = 0;
+
+    for (int kind = HOST_CHECKPOINT; kind <= HOST_ROLLBACK; kind++) begin
+      seqreq_host_e host;
+      host = seqreq_host_e'(kind);
+      if (host == HOST_LANE_RESET) continue;
+      case (host)
+        HOST_ROLLBACK:
+        steps = '{PHASE_HALT, PHASE_DRAIN, PHASE_LANE_RESET, PHASE_REPLAY, PHASE_LOAD,
+                  PHASE_COMMIT, PHASE_RESTART};
+        default: steps = '{PHASE_HALT, PHASE_FLUSH, PHASE_STATE, PHASE_COMMIT, PHASE_RESTART};
+      endcase
+
+      // Learning host
+      seqreq_prepare_host(host);
+      if (host == HOST_LANE_RESET) resyncs++;
+      seqreq_start_host(host, halt_at);
+      seqreq_close_host(host, halt_at);
+      case (host)
+        HOST_CHECKPOINT: checkpoints++;
+        HOST_ROLLBACK: rollbacks++;
+        HOST_LANE_RESET: begin
+          resyncs++;
+          lane_resets++;
+        end
+        default: resyncs++;
+      endcase
+      seqreq_settle();
+
+      foreach (steps[index]) begin
+        landed = 1'b0;
+        for (int try = 0; try < SEQREQ_TRIES && !landed; try++) begin
+          seqreq_retire_lane = int'($urandom % 2);
+          seqreq_retire_taken = host != HOST_LANE_RESET;
+          seqreq_prepare_host(host);
+          if (host == HOST_LANE_RESET) resyncs++;
+          seqreq_start_host(host, halt_at);
+          seqreq_post_in(host, steps[index], POST_RETIRE, halt_at, posted);
+          landed = posted && seqreq_posted_phase == steps[index];
+          late = posted && seqreq_posted_phase == PHASE_RUN;
+          accepted = 1'b0;
+          if (posted && !late) seqreq_retire_judge(host, accepted);
+          seqreq_close_host(host, halt_at);
+          case (host)
+            HOST_CHECKPOINT: checkpoints++;
+            HOST_ROLLBACK: rollbacks++;
+            HOST_LANE_RESET: begin
+              resyncs++;
+              lane_resets++;
+            end
+            default: resyncs++;
+          endcase
+          if (late) seqreq_retire_judge(host, accepted);
+          if (accepted) retirements++;
+          // Every lane is reset in the reset step of a rollback, so a retirement after it is
+          // checked only through the restart
+          if (posted && !late &&
+              (host != HOST_ROLLBACK || seqreq_posted_phase inside {PHASE_HALT, PHASE_DRAIN}))
+            expect_equal($sformatf("lane %0d retired in %s of %s is not reset as a step",
+                                   seqreq_retire_lane, seqreq_posted_phase.name(), host.name()),
+                         64'(seq_last_reset[seqreq_retire_lane]), 0);
+
+          repeat (20) @(negedge clk);
+          expected_mask = accepted ? 3'b111 & ~(3'b001 << seqreq_retire_lane) : 3'b111;
+          reg_read(REG_STATUS, value);
+          expect_equal("vote mask after the restart", 64'(value[STATUS_ACTIVE_LSB+:3]),
+                       64'(expected_mask));
+          expect_equal("DMR after a retirement only", 64'(value[STATUS_DMR_BIT]), 64'(accepted));
+          expect_true("no full-reset request", !value[STATUS_FULL_RESET_BIT]);
+          expect_true("running after the restart", value[STATUS_RUNNING_BIT]);
+          expect_equal("ladder model vote mask", 64'(cv_ref_pkg::cv_ref_dpi_ladder_mask(ladder)),
+                       64'(expected_mask));
+          reg_expect("CTRL after the retirement", REG_CTRL, 32'(expected_mask));
+          reg_expect("CNT_RETIRED", REG_CNT_RETIRED, retired_prior + retirements);
+          seqreq_follow();
+          seqreq_expect_counts(prior, checkpoints, resyncs, rollbacks, lane_resets);
+
+          // The retired lane joins at the next checkpoint through a lane reset of step 2
+          if (accepted) begin
+            reg_write(REG_CTRL, 32'b111);
+            seqreq_start_host(HOST_CHECKPOINT, halt_at);
+            seqreq_close_host(HOST_CHECKPOINT, halt_at, 1'b0);
+            checkpoints++;
+            lane_resets++;
+            expect_equal("retired lane joins at the next checkpoint", 64'(seq_last_rejoin),
+                         64'(3'b001 << seqreq_retire_lane));
+            cv_ref_pkg::cv_ref_dpi_ladder_enable(ladder, seqreq_retire_lane);
+            vote_mask = 3'b111;
+            checked_lanes = 3'b111;
+            reg_read(REG_STATUS, value);
+            expect_equal("vote mask after the rejoin", 64'(value[STATUS_ACTIVE_LSB+:3]),
+                         64'(3'b111));
+            expect_true("not DMR after the rejoin", !value[STATUS_DMR_BIT]);
+            seqreq_expect_counts(prior, checkpoints, resyncs, rollbacks, lane_resets);
+          end
+          expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+          seqreq_settle();
+        end
+        expect_true($sformatf("retirement landed in %s of %s", steps[index].name(), host.name()),
+                    landed);
+      end
+    end
+    seqreq_final_lockstep(3'b111);
+    checkpoints++;
+    seqreq_expect_counts(prior, checkpoints, resyncs, rollbacks, lane_resets);
+  endtask
+
+  // LADDER STRIKES INSIDE A CHECKPOINT OR A ROLLBACK
+  // Lane 2 climbs to rung - 1 and then misses the halt step of a checkpoint, or a load WRITE of a
+  // software rollback. Its STEP strike opens a rung-2 or rung-3 episode inside the sequence.
+  localparam int unsigned SEQREQ_LADDER_WINDOW = 30_000;  // covers a missed halt step
+
+  task automatic test_seqreq_ladder(input seqreq_host_e host, input int unsigned rung);
+    seqreq_counts_t prior;
+    seqreq_counts_t after;
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] retired_prior;
+    int unsigned halt_at;
+    int unsigned start;
+    int action;
+    int outcome;
+    int allowed;
+    logic retire;
+    logic [2:0] after_mask;
+    retire = rung == 3;
+    seqreq_setup();
+    reg_write(REG_RECOVERY_WINDOW, 32'(SEQREQ_LADDER_WINDOW));
+    cv_ref_pkg::cv_ref_dpi_ladder_set_window(ladder, SEQREQ_LADDER_WINDOW);
+
+    // Climb. Rung 2 comes from an outvoted state word in a checkpoint, which resets lane 2 there.
+    seqreq_start_host(HOST_RESYNC, halt_at);
+    seqreq_close_host(HOST_RESYNC, halt_at);
+    repeat (100) @(negedge clk);
+    if (rung == 3) begin
+      seqreq_start_host(HOST_CHECKPOINT, halt_at);
+      while (!lane_halted_i[2] && cycle < halt_at + SEQREQ_LIMIT) @(negedge clk);
+      flip_state_word(2, 40, 64'h1);
+      checked_lanes[2] = 1'b0;
+      seqreq_strike_at[2] = 0;
+      start = cycle;
+      while (seqreq_strike_at[2] == 0 && cycle < start + SEQREQ_FOLLOW) @(negedge clk);
+      expect_true("STATE_ODD strike on lane 2 for rung 2", seqreq_strike_at[2] != 0);
+      late_reset_ok[2] = 1'b1;
+      action = ladder_strike(2, STRIKE_STATE_ODD);
+      expect_equal("STATE_ODD strike at rung 2", 64'(action),
+                   64'(cv_ref_pkg::LADDER_LANE_RESET));
+      seqreq_close_host(HOST_CHECKPOINT, halt_at);
+      repeat (40) @(negedge clk);
+      late_reset_ok[2] = 1'b0;
+      checked_lanes[2] = 1'b1;
+      repeat (60) @(negedge clk);
+    end
+    seqreq_counts(prior);
+    reg_read(REG_CNT_RETIRED, retired_prior);
+    for (int lane = 0; lane < LANES; lane++) seqreq_strike_at[lane] = 0;
+    checked_lanes[2] = 1'b0;
+
+    // The sequence, and lane 2's miss in it
+    if (host == HOST_CHECKPOINT) begin
+      hold_halted_low(2, 1'b1);
+      seqreq_start_host(HOST_CHECKPOINT, halt_at);
+    end else begin
+      seqreq_allowed(allowed);
+      expect_true("epoch may roll back", allowed != 0);
+      seqreq_start_host(HOST_ROLLBACK, halt_at);
+      wait_state_request(STATE_WRITE, SEQREQ_LIMIT);
+      hold_answers_low(2, 1'b1);
+    end
+    start = cycle;
+    while (seqreq_strike_at[2] == 0 && cycle < start + HALT_STEP_LIMIT + SEQREQ_FOLLOW)
+      @(negedge clk);
+    expect_true("STEP strike on lane 2 inside the sequence", seqreq_strike_at[2] != 0);
+    $display("INFO cycle=%0d lane 2 struck for a missed step in phase %s", cycle,
+             seqreq_phase.name());
+    if (retire) begin
+      vote_mask[2] = 1'b0;
+      cv_ref_pkg::cv_ref_dpi_lane_retired(u_scoreboard.model, 2, longint'(cycle));
+    end
+    action = ladder_strike(2, STRIKE_STEP);
+    seqreq_strikes[2]++;
+
+    // Lane 2 answers again from here, so a lane reset of step 2 can find it halted
+    if (host == HOST_CHECKPOINT) hold_halted_low(2, 1'b0);
+    else hold_answers_low(2, 1'b0);
+    expect_equal($sformatf("STEP strike at rung %0d in a %s", rung, host.name()), 64'(action),
+                 retire ? 64'(cv_ref_pkg::LADDER_RETIRE) :
+                 (host == HOST_CHECKPOINT ? 64'(cv_ref_pkg::LADDER_LANE_RESET) :
+                  64'(cv_ref_pkg::LADDER_NONE)));
+
+    // A lane-reset request that a rollback drops leaves lane 2 out until the next checkpoint
+    if (!retire && host == HOST_ROLLBACK) begin
+      cv_ref_pkg::cv_ref_dpi_ladder_left_out(ladder, 2);
+      vote_mask[2] = 1'b0;
+    end
+    seqreq_close_host(host, halt_at, 1'b0);
+    checked_lanes[2] = vote_mask[2];
+
+    // After the restart
+    repeat (20) @(negedge clk);
+    after_mask = cv_ref_pkg::cv_ref_dpi_ladder_mask(ladder);
+    expect_equal("ladder model vote mask after the restart", 64'(after_mask),
+                 64'(retire || host == HOST_ROLLBACK ? 3'b011 : 3'b111));
+    reg_read(REG_STATUS, value);
+    expect_equal("STATUS vote mask after the restart", 64'(value[STATUS_ACTIVE_LSB+:3]),
+                 64'(after_mask));
+    expect_equal("STATUS DMR with two lanes", 64'(value[STATUS_DMR_BIT]),
+                 64'(after_mask != 3'b111));
+    expect_true("STATUS running after the restart", value[STATUS_RUNNING_BIT]);
+    expect_equal("STATUS full-reset request only for a retirement",
+                 64'(value[STATUS_FULL_RESET_BIT]),
+                 64'(cv_ref_pkg::cv_ref_dpi_ladder_full_reset(ladder)));
+    expect_equal("two-rail fault indication after the restart", 64'(sup_fault_o),
+                 cv_ref_pkg::cv_ref_dpi_ladder_full_reset(ladder) ? 64'(RAIL_FAULT) :
+                 64'(RAIL_HEALTHY));
+    reg_expect("CNT_RETIRED", REG_CNT_RETIRED, retired_prior + retire);
+    expect_wdt_status("WDT_STATUS after the restart");
+    seqreq_counts(after);
+    expect_equal("CNT_CHECKPOINT", 64'(after.checkpoint),
+                 64'(prior.checkpoint + (host == HOST_CHECKPOINT)));
+    expect_equal("CNT_ROLLBACK", 64'(after.rollback),
+                 64'(prior.rollback + (host == HOST_ROLLBACK)));
+    expect_equal("CNT_RESYNC", 64'(after.resync), 64'(prior.resync));
+
+    // Whether a lane retired at the miss of the halt step was first reset in step 2 is not
+    // fixed, so the lane-reset count is checked only where a rule gives it
+    if (!retire && host == HOST_CHECKPOINT) begin
+      expect_true("lane 2 reset within the checkpoint", seq_last_reset[2]);
+      expect_equal("CNT_LANE_RESET", 64'(after.lane_reset), 64'(prior.lane_reset + 1));
+    end
+    if (host == HOST_ROLLBACK)
+      expect_equal("CNT_LANE_RESET", 64'(after.lane_reset), 64'(prior.lane_reset));
+    seqreq_follow();
+
+    // The next checkpoint takes a left-out lane back and never a retired one
+    request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    action = seqreq_request(POST_CHECKPOINT, 1, outcome);
+    expect_equal("next checkpoint taken", 64'(outcome), 64'(cv_ref_pkg::LADDER_TAKEN));
+    wait_sequences(1, SEQREQ_LIMIT);
+    cv_ref_pkg::cv_ref_dpi_ladder_restart(ladder, longint'(seq_last_restart));
+    expect_equal("lane 2 rejoins at the next checkpoint only when left out",
+                 64'(seq_last_rejoin), 64'(!retire && host == HOST_ROLLBACK ? 3'b100 : 3'b000));
+    vote_mask = cv_ref_pkg::cv_ref_dpi_ladder_mask(ladder);
+    checked_lanes = vote_mask;
+    reg_read(REG_STATUS, value);
+    expect_equal("STATUS vote mask after the next checkpoint", 64'(value[STATUS_ACTIVE_LSB+:3]),
+                 64'(vote_mask));
+    seqreq_final_lockstep(vote_mask, cv_ref_pkg::cv_ref_dpi_ladder_full_reset(ladder) ?
+                          RAIL_FAULT : RAIL_HEALTHY);
+  endtask
+
   // TWO LANES AFTER A ROLLBACK
   // A lane that a rollback leaves out stays out until the next checkpoint, and the other two run
   // as a DMR pair meanwhile: device writes are held until a commit, and a strike or a missed step
@@ -998,6 +1311,18 @@
       "seqreq_strike": begin
         cycle_limit = 1_000_000;
         test_seqreq_strike();
+      end
+      "seqreq_retire": begin
+        cycle_limit = 3_000_000;
+        test_seqreq_retire();
+      end
+      "seqreq_ladder_checkpoint_r2", "seqreq_ladder_checkpoint_r3": begin
+        cycle_limit = 600_000;
+        test_seqreq_ladder(HOST_CHECKPOINT, name == "seqreq_ladder_checkpoint_r2" ? 2 : 3);
+      end
+      "seqreq_ladder_rollback_r2", "seqreq_ladder_rollback_r3": begin
+        cycle_limit = 600_000;
+        test_seqreq_ladder(HOST_ROLLBACK, name == "seqreq_ladder_rollback_r2" ? 2 : 3);
       end
       "rollback_lost_strike_r1", "rollback_lost_strike_r2", "rollback_lost_strike_r3": begin
         profile = PROFILE_SCRIPT;
