@@ -1986,8 +1986,8 @@
     flipped = 1'b0;
     while (!flipped && cycle < start + ROW_UPSET_FIND_LIMIT) begin
       @(negedge clk);
-      if (u_dut.u_sram_ctrl.u_row_pipe.s3_q.valid &&
-          u_dut.u_sram_ctrl.u_row_pipe.s3_q.ctrl.kind == cv_row_pkg::OP_WORD_READ &&
+      if (u_dut.u_sram_ctrl.u_row_pipe.u_control.s3_q.valid &&
+          u_dut.u_sram_ctrl.u_row_pipe.u_control.s3_q.ctrl.kind == cv_row_pkg::OP_WORD_READ &&
           ($urandom % 32 == 0)) begin
         data_bit = $urandom % ROW_BITS;
         u_dut.u_sram_ctrl.u_row_pipe.u_merge.s3_raw_q[data_bit] =
