@@ -452,6 +452,11 @@ encode path:
 - the overall parity of every codeword of the old row in the stage-3 register against the parity
   bit of the syndrome that stage 2 took, which finds a flop that flipped after the syndrome.
 
+A lane write is held to the second check only on a codeword that it re-encodes, on one that
+already had an error, and across a row with an uncorrectable codeword. A flip in any other
+codeword is written and logged as a single-bit error, because dropping the write would cost a
+rollback, and with it a full reset in an output-committed epoch.
+
 A failed check drops the operation in stage 4 (no row write, no hand-off, an error answer) and
 sets a triplicated flag there. An operation that took its row from that stage-4 row, by the
 stage-1 forward or by a chain, inherits the flag and is dropped too. Whole codewords, the encoded

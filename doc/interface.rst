@@ -554,6 +554,11 @@ the syndrome it took of that row. Whole codewords (lane codewords with their own
 event records, replay rows) and correction write-backs keep their check bits the whole way, so
 an upset there is stored as a codeword error and found by the next read.
 
+A lane write fails the codeword check only on a codeword that it re-encodes, on one that had an
+error when it was read, or in a row that holds an uncorrectable codeword, because a dropped lane
+write costs a rollback. Another codeword of its row whose parity no longer matches is written
+back and logged with the flip, which a later read or the replay corrects.
+
 An operation that fails this check writes nothing, makes no undo-log entry and posts
 ``QUEUE_UE`` with address 7:
 
@@ -970,7 +975,8 @@ write waits in the controller, so replay rows and lane writes take effect in the
 arrive. The log must keep taking hand-offs while it offers a replay row.
 
 The log takes the old row in the cycle the row is written. An entry holds the row as the bank
-read it, with single-bit errors corrected unless the row holds an uncorrectable codeword, and the
+read it, with single-bit errors corrected unless the row holds an uncorrectable codeword (a clean
+codeword may still carry a flip of the controller's stage 3, see Row stage data), and the
 row address under six check bits of its own. The address code is built like SECDED(137,128):
 address bit j sits at the j-th position that is not a power of two, counting from 3, the five
 Hamming bits cover positions 1 to 19, and the sixth bit is the parity of the address and the five

@@ -761,14 +761,18 @@ Shared SRAM
        longer matches its syndrome, drops the row operation with ``QUEUE_UE`` 7: a lane write
        answers SLVERR and requests a rollback, a word write is answered with an error. An
        operation that took its row from a dropped one is dropped too. A replay row carries its
-       check bits and is written with the flip.
+       check bits and is written with the flip. A lane write is not dropped for a clean old
+       codeword that it does not re-encode, in a row without an uncorrectable codeword, and that
+       codeword is written and logged with the flip.
      - SRAM ``data_upsets`` (one data or parity bit flipped in the open and candidate slots, row
        stages 1 to 3 and the stage-3 old row, for lane writes, word writes and replay rows, pairs
        of lane writes with the second forwarded from the dropped first, pairs of chained word
        writes, and the old row of a correction or patrol write-back; memory read back against the
        byte image); ``sram_row_upset_lane`` 108 (SLVERR, rollback to the committed image),
        ``sram_row_upset_word`` 107 (state word in the boot checkpoint, full-reset request);
-       controller checker
+       SRAM ``old_row_flips`` (one code bit of another clean codeword of the old row flipped
+       under a partial lane write: OKAY, no ``QUEUE_UE``, no rollback request, the flip read back
+       corrected); controller checker
      - partial (no flip in an event record or a word read)
      - none
    * - SM-15

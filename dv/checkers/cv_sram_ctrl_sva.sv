@@ -149,8 +149,15 @@ module cv_sram_ctrl_sva
 
   // HAND-OFF MARKS
   // Every old codeword leaves clean or with the syndrome class its mark names, and codewords
-  // with a single error leave as read only beside an uncorrectable one.
+  // with a single error leave as read only beside an uncorrectable one. A clean codeword that
+  // stage 3 found flipped after its syndrome may leave a lane write with that one flip.
   localparam int unsigned LAST_POSITION = ECC_CODE_W - 1;
+
+  logic [ROW_WORDS-1:0] s4_flipped;
+
+  always_ff @(posedge clk) begin
+    if (s3.valid && s3_last && !stall) s4_flipped <= s3_recheck;
+  end
 
   row_words_t handoff_words;
   logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] handoff_syndrome;
@@ -175,7 +182,9 @@ module cv_sram_ctrl_sva
         MARK_SINGLE: handoff_class_ok[word] = odd && (32'(position) <= LAST_POSITION);
         MARK_UE_ODD: handoff_class_ok[word] = odd && (32'(position) > LAST_POSITION);
         MARK_UE_EVEN: handoff_class_ok[word] = !odd && (position != '0);
-        default: handoff_class_ok[word] = (handoff_syndrome[word] == '0);
+        default:
+        handoff_class_ok[word] = (handoff_syndrome[word] == '0) ||
+            (s4_flipped[word] && odd && (32'(position) <= LAST_POSITION));
       endcase
       handoff_single[word] = (handoff_mark[word] == MARK_SINGLE);
       handoff_ue[word] = (handoff_mark[word] == MARK_UE_ODD) ||

@@ -3151,6 +3151,62 @@ module cv_sram_tb;
     check_handoffs_done();
   endtask
 
+  // OLD ROW UPSETS OUTSIDE THE WRITE
+  // A partial lane write to codeword k is caught in stage 3 and one code bit of another, clean
+  // codeword of its old row is flipped there. That codeword is neither re-encoded nor corrected,
+  // so the write must go ahead with no QUEUE_UE and no rollback request, and the flip is stored
+  // as a single-bit error that the sweep reads back corrected.
+  task automatic test_old_row_flips();
+    int expected_events[$];
+    int flips = 0;
+    replay.valid = 1'b0;
+    word.req_valid = 1'b0;
+    queue_ue_seen.delete();
+    rollback_requests = 0;
+    for (int round = 0; round < 24; round++) begin
+      int row = $urandom_range(SYS_BASE / ROW_BYTES - 1);
+      int k = $urandom_range(ROW_WORDS - 1);
+      int size = $urandom_range(3);
+      int other = (k + 1 + $urandom_range(ROW_WORDS - 2)) % ROW_WORDS;
+      int code_bit = $urandom_range(ECC_CODE_W - 1);
+      longint base = longint'(row) * ROW_BYTES + k * CODEWORD_BYTES;
+      int waited = 0;
+      bit seen = 0;
+      bit dirty = 0;
+      for (int w = 0; w < ROW_WORDS; w++) if (planted.exists(row * ROW_WORDS + w)) dirty = 1;
+      if (dirty) continue;
+      void'(make_write(base + ($urandom_range(CODEWORD_BYTES - 1) & ~((1 << size) - 1)), 0, size,
+                       BURST_INCR, 100));
+      while (!seen && waited < 60) begin
+        @(negedge clk);
+        waited++;
+        seen = dut.u_row_pipe.u_control.s3_q.valid &&
+            dut.u_row_pipe.u_control.s3_q.ctrl.kind == cv_row_pkg::OP_LANE_WRITE &&
+            dut.u_row_pipe.u_control.s3_q.ctrl.row_addr == cv_row_pkg::row_addr_t'(row) &&
+            dut.u_row_pipe.u_control.pending_q != '0;
+      end
+      check(seen, $sformatf("round %0d: the lane write never reached row stage 3", round));
+      if (seen) begin
+        check(!dut.u_row_pipe.u_control.s3_q.ctrl.encode[other] &&
+              dut.u_row_pipe.u_control.syndrome_q[other] == '0, $sformatf(
+              "round %0d: codeword %0d of the old row is not clean and untouched", round, other));
+        dut.u_row_pipe.u_merge.s3_raw_q[ROW_WORDS*code_bit+other] ^= 1'b1;
+        planted[row*ROW_WORDS+other] = ECC_CODE_W'(1) << code_bit;
+        flips++;
+      end
+      drain();
+    end
+    $display("INFO %0d old-row code bits flipped outside the written codeword", flips);
+    check(flips > 0, "no old row was flipped");
+    check_queue_events(expected_events);
+    check(rollback_requests == 0, $sformatf(
+          "%0d rollback requests for flips outside the written codewords", rollback_requests));
+    check(!idle.sram_fatal, "full-reset request for an old-row upset");
+    sweep_planted();
+    read_back_all();
+    check_handoffs_done();
+  endtask
+
   // MARK REGISTER UPSETS
   // One copy of the stage-4 mark register is flipped while a logged row waits for the hand-off,
   // on clean rows and on rows with an uncorrectable codeword. The hand-off check compares every
@@ -3278,6 +3334,7 @@ module cv_sram_tb;
       "strobe_upsets": test_strobe_upsets();
       "mark_upsets": test_mark_upsets();
       "data_upsets": test_data_upsets();
+      "old_row_flips": test_old_row_flips();
       "word_rate": test_word_rate();
       "queue_ue_word": test_queue_ue_word();
       "handoff_sources": test_handoff_sources();

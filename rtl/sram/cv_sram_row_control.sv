@@ -411,17 +411,28 @@ module cv_sram_row_control
   // when its row came from a dropped write.
   logic reads_row;
   logic upset;
+  logic [ROW_WORDS-1:0] syndrome_zero;
 
   always_comb begin
     for (int unsigned word = 0; word < ROW_WORDS; word++) begin
       new_bad[word] = s3_q.ctrl.encode[word] && ((byte_bad_i[word*WORD_BYTES+:WORD_BYTES] &
           strobes_q.s3[word*WORD_BYTES+:WORD_BYTES]) != '0);
       old_bad[word] = raw_parity_i[word] != syndrome_q[word][ECC_SYND_W-1];
+      syndrome_zero[word] = (syndrome_q[word] == '0);
     end
   end
 
+  // A dropped lane write costs a rollback, so a lane write is dropped only for an old codeword
+  // that it re-encodes or that already had an error, or in a row that holds an uncorrectable
+  // codeword. A clean codeword it leaves alone is written back and logged with the flip, as a
+  // single-bit error that a later read corrects.
+  logic [ROW_WORDS-1:0] old_used;
+
+  assign old_used = ((s3_q.ctrl.kind != OP_LANE_WRITE) || row_bad) ? '1 :
+      (s3_q.ctrl.encode | ~syndrome_zero);
+
   assign reads_row = s3_q.ctrl.touches_row && (s3_q.ctrl.kind != OP_REPLAY);
-  assign upset = reads_row && ((new_bad != '0) || (old_bad != '0) || s3_q.tainted);
+  assign upset = reads_row && ((new_bad != '0) || ((old_bad & old_used) != '0) || s3_q.tainted);
 
   // STAGE 3 IN THE MERGE PART
   assign load_o = !stall && s3_advance;
