@@ -62,6 +62,9 @@ module cv_sram_ctrl_sva
     input logic [ROW_WORDS-1:0][ECC_SYND_W-1:0] s3_syndrome,
     input logic [ROW_WORDS-1:0]       s3_recheck,
     input sram_row_t                  s3_raw,
+    input logic [ROW_STRB_W-1:0]      s3_strobe,
+    input logic                       s3_load,
+    input sram_row_t                  s3_row_in,
     input sram_row_t                  s4_new,
     input logic                       s4_valid,
     input logic                       s4_write,
@@ -147,16 +150,69 @@ module cv_sram_ctrl_sva
       handoff_row
   ));
 
-  // HAND-OFF MARKS
-  // Every old codeword leaves clean or with the syndrome class its mark names, and codewords
-  // with a single error leave as read only beside an uncorrectable one. A clean codeword that
-  // stage 3 found flipped after its syndrome may leave a lane write with that one flip.
+  // STAGE-3 OLD ROW CHECK
+  // The checker redoes the old-row check from the stage-3 row and the stage-2 syndromes. A lane
+  // write is held to it on a codeword it re-encodes, on one that had an error and across a row
+  // with an uncorrectable codeword, and every other operation that reads the row on all of them.
+  // A codeword that a lane write takes whole keeps none of its old bits, so it is not re-encoded.
   localparam int unsigned LAST_POSITION = ECC_CODE_W - 1;
 
-  logic [ROW_WORDS-1:0] s4_flipped;
+  row_words_t s3_words;
+  logic [ROW_WORDS-1:0] s3_flipped;
+  logic [ROW_WORDS-1:0] s3_clean;
+  logic [ROW_WORDS-1:0] s3_uncorrectable;
+  logic [ROW_WORDS-1:0] s3_reencoded;
+  logic [ROW_WORDS-1:0] s3_covered;
+  logic [ROW_WORDS-1:0] s3_may_keep;
+  logic s3_lane_write;
+  logic s3_reads_row;
+  logic s3_finish;
+
+  assign s3_words = row_split(s3_raw);
+  assign s3_lane_write = (s3.ctrl.kind == OP_LANE_WRITE);
+  assign s3_reads_row = s3.ctrl.touches_row && (s3.ctrl.kind != OP_REPLAY);
+  assign s3_finish = s3.valid && s3_last && !stall;
+
+  always_comb begin
+    for (int unsigned word = 0; word < ROW_WORDS; word++) begin
+      automatic logic odd = s3_syndrome[word][ECC_SYND_W-1];
+      automatic logic [ECC_SYND_W-2:0] position = s3_syndrome[word][ECC_SYND_W-2:0];
+      s3_flipped[word] = (^s3_words[word]) != odd;
+      s3_clean[word] = (s3_syndrome[word] == '0);
+      s3_uncorrectable[word] = !s3_clean[word] && !(odd && (32'(position) <= LAST_POSITION));
+      s3_reencoded[word] = (s3_strobe[word*WORD_BYTES+:WORD_BYTES] != '0) && !s3.ctrl.full[word];
+    end
+    s3_covered = '1;
+    if (s3_lane_write && (s3_uncorrectable == '0)) s3_covered = s3_reencoded | ~s3_clean;
+    s3_may_keep = (s3_lane_write && s3_reads_row) ? (s3_flipped & ~s3_covered) : '0;
+  end
+
+  assert property (disable iff (!rst_ni)
+      s3_finish && s3_reads_row && ((s3_flipped & s3_covered) != '0) |=>
+      s4_valid && !s4_write && !handoff_valid);
+
+  // The row as stage 3 loaded it, before any upset of the stage flops.
+  row_words_t s3_loaded;
 
   always_ff @(posedge clk) begin
-    if (s3.valid && s3_last && !stall) s4_flipped <= s3_recheck;
+    if (s3_load) s3_loaded <= row_split(s3_row_in);
+  end
+
+  // HAND-OFF MARKS
+  // Every old codeword leaves clean or with the syndrome class its mark names, and codewords
+  // with a single error leave as read only beside an uncorrectable one. The one exception is an
+  // unmarked codeword that a lane write may keep with a stage-3 flip: it leaves exactly as the
+  // stage-3 row held it, one bit away from the row stage 3 loaded.
+  logic [ROW_WORDS-1:0] s4_may_keep;
+  row_words_t s4_raw;
+  row_words_t s4_loaded;
+
+  always_ff @(posedge clk) begin
+    if (s3_finish) begin
+      s4_may_keep <= s3_may_keep;
+      s4_raw <= s3_words;
+      s4_loaded <= s3_loaded;
+    end
   end
 
   row_words_t handoff_words;
@@ -184,7 +240,8 @@ module cv_sram_ctrl_sva
         MARK_UE_EVEN: handoff_class_ok[word] = !odd && (position != '0);
         default:
         handoff_class_ok[word] = (handoff_syndrome[word] == '0) ||
-            (s4_flipped[word] && odd && (32'(position) <= LAST_POSITION));
+            (s4_may_keep[word] && (handoff_words[word] == s4_raw[word]) &&
+             ($countones(handoff_words[word] ^ s4_loaded[word]) == 1));
       endcase
       handoff_single[word] = (handoff_mark[word] == MARK_SINGLE);
       handoff_ue[word] = (handoff_mark[word] == MARK_UE_ODD) ||
@@ -352,6 +409,9 @@ bind cv_sram_ctrl cv_sram_ctrl_sva u_sram_ctrl_sva (
     .s3_syndrome     (u_row_pipe.u_control.syndrome_q),
     .s3_recheck      (u_row_pipe.u_control.old_bad),
     .s3_raw          (u_row_pipe.u_merge.s3_raw_q),
+    .s3_strobe       (u_row_pipe.u_control.strobes_q.s3),
+    .s3_load         (u_row_pipe.u_merge.load_i && !u_row_pipe.u_merge.chain_i),
+    .s3_row_in       (u_row_pipe.u_merge.row_i),
     .s4_new          (u_row_pipe.u_merge.s4_new_q),
     .s4_valid        (u_row_pipe.u_control.s4_q.valid),
     .s4_write        (u_row_pipe.u_control.s4_q.write),

@@ -3152,31 +3152,53 @@ module cv_sram_tb;
   endtask
 
   // OLD ROW UPSETS OUTSIDE THE WRITE
-  // A partial lane write to codeword k is caught in stage 3 and one code bit of another, clean
-  // codeword of its old row is flipped there. That codeword is neither re-encoded nor corrected,
-  // so the write must go ahead with no QUEUE_UE and no rollback request, and the flip is stored
-  // as a single-bit error that the sweep reads back corrected.
+  // A partial lane write to codeword k is caught in stage 3 and one code bit of another codeword
+  // of its old row is flipped there. Rounds take turns over three kinds of old row:
+  // - the other codeword is clean, so the write goes ahead with no QUEUE_UE and no rollback
+  //   request, and the flip is stored as a single-bit error that the sweep reads back corrected
+  // - the other codeword holds a planted single error, so the write is dropped
+  // - a third codeword holds a planted uncorrectable error, so the write is dropped
+  // A dropped write answers SLVERR, posts QUEUE_UE 7 and requests one rollback.
+  localparam int OLD_CLEAN = 0;
+  localparam int OLD_SINGLE = 1;
+  localparam int OLD_UE_ROW = 2;
+
   task automatic test_old_row_flips();
     int expected_events[$];
-    int flips = 0;
+    int flips[3] = '{0, 0, 0};
+    int lost = 0;
     replay.valid = 1'b0;
     word.req_valid = 1'b0;
     queue_ue_seen.delete();
     rollback_requests = 0;
-    for (int round = 0; round < 24; round++) begin
+    for (int round = 0; round < 36; round++) begin
+      int kind = round % 3;
       int row = $urandom_range(SYS_BASE / ROW_BYTES - 1);
       int k = $urandom_range(ROW_WORDS - 1);
       int size = $urandom_range(3);
       int other = (k + 1 + $urandom_range(ROW_WORDS - 2)) % ROW_WORDS;
+      int bad = k;
       int code_bit = $urandom_range(ECC_CODE_W - 1);
+      int planted_bit = (code_bit + 1 + $urandom_range(ECC_CODE_W - 2)) % ECC_CODE_W;
       longint base = longint'(row) * ROW_BYTES + k * CODEWORD_BYTES;
+      sram_write write;
       int waited = 0;
       bit seen = 0;
       bit dirty = 0;
       for (int w = 0; w < ROW_WORDS; w++) if (planted.exists(row * ROW_WORDS + w)) dirty = 1;
       if (dirty) continue;
-      void'(make_write(base + ($urandom_range(CODEWORD_BYTES - 1) & ~((1 << size) - 1)), 0, size,
-                       BURST_INCR, 100));
+
+      // Planted errors
+      if (kind == OLD_SINGLE) plant(row * ROW_WORDS + other, planted_bit);
+      if (kind == OLD_UE_ROW) begin
+        while (bad == k || bad == other) bad = $urandom_range(ROW_WORDS - 1);
+        plant(row * ROW_WORDS + bad, planted_bit);
+        plant(row * ROW_WORDS + bad, (planted_bit + 1) % ECC_CODE_W);
+      end
+
+      snapshot_image();
+      write = make_write(base + ($urandom_range(CODEWORD_BYTES - 1) & ~((1 << size) - 1)), 0, size,
+                         BURST_INCR, 100);
       while (!seen && waited < 60) begin
         @(negedge clk);
         waited++;
@@ -3186,21 +3208,42 @@ module cv_sram_tb;
             dut.u_row_pipe.u_control.pending_q != '0;
       end
       check(seen, $sformatf("round %0d: the lane write never reached row stage 3", round));
+
+      // Stage-3 flip
       if (seen) begin
         check(!dut.u_row_pipe.u_control.s3_q.ctrl.encode[other] &&
-              dut.u_row_pipe.u_control.syndrome_q[other] == '0, $sformatf(
-              "round %0d: codeword %0d of the old row is not clean and untouched", round, other));
+              (dut.u_row_pipe.u_control.syndrome_q[other] == '0) == (kind != OLD_SINGLE),
+              $sformatf("round %0d: codeword %0d of the old row is not as planted", round, other));
+        if (kind == OLD_UE_ROW) begin
+          check(dut.u_row_pipe.u_control.double_error == (ROW_WORDS'(1) << bad), $sformatf(
+                "round %0d: codeword %0d of the old row is not the one uncorrectable", round, bad));
+        end
         dut.u_row_pipe.u_merge.s3_raw_q[ROW_WORDS*code_bit+other] ^= 1'b1;
-        planted[row*ROW_WORDS+other] = ECC_CODE_W'(1) << code_bit;
-        flips++;
+        flips[kind]++;
+        if (kind == OLD_CLEAN) begin
+          planted[row*ROW_WORDS+other] = ECC_CODE_W'(1) << code_bit;
+        end else begin
+          lose_write(write);
+          expected_events.push_back(7);
+          lost++;
+        end
       end
       drain();
+
+      // The uncorrectable codeword is written whole to clear it.
+      if (kind == OLD_UE_ROW) begin
+        void'(make_write(longint'(row) * ROW_BYTES + bad * CODEWORD_BYTES, 0, 4, BURST_INCR, 100));
+        drain();
+      end
     end
-    $display("INFO %0d old-row code bits flipped outside the written codeword", flips);
-    check(flips > 0, "no old row was flipped");
+    $display("INFO %0d old-row code bits flipped beside a clean codeword, %0d on a single error, %0d beside an uncorrectable codeword",
+             flips[OLD_CLEAN], flips[OLD_SINGLE], flips[OLD_UE_ROW]);
+    check(flips[OLD_CLEAN] > 0, "no clean old codeword was flipped");
+    check(flips[OLD_SINGLE] > 0, "no old codeword with a single error was flipped");
+    check(flips[OLD_UE_ROW] > 0, "no old row with an uncorrectable codeword was flipped");
     check_queue_events(expected_events);
-    check(rollback_requests == 0, $sformatf(
-          "%0d rollback requests for flips outside the written codewords", rollback_requests));
+    check(rollback_requests == lost, $sformatf("%0d rollback requests for %0d dropped lane writes",
+                                               rollback_requests, lost));
     check(!idle.sram_fatal, "full-reset request for an old-row upset");
     sweep_planted();
     read_back_all();
