@@ -557,7 +557,8 @@ an upset there is stored as a codeword error and found by the next read.
 A lane write fails the codeword check only on a codeword that it re-encodes, on one that had an
 error when it was read, or in a row that holds an uncorrectable codeword, because a dropped lane
 write costs a rollback. Another codeword of its row whose parity no longer matches is written
-back and logged with the flip, which a later read or the replay corrects.
+back and logged with the flip, which a later read or the replay corrects when it is one flip
+(see SECDED(137,128) for more, and Undo log for its entry).
 
 An operation that fails this check writes nothing, makes no undo-log entry and posts
 ``QUEUE_UE`` with address 7:
@@ -1021,8 +1022,13 @@ rows of newer entries are then written, and no row of that entry or an older one
 finished replay leaves the log empty, and the epoch flags are cleared only by a commit.
 
 One upset in an entry, in a codeword, its mark or the address, is either corrected, harmless or
-stops the replay. A mark that changes from 0 to 1 or 2 is harmless, because a clean codeword has
-syndrome 0, and a mark 1 that becomes 0 has its single error corrected. Two upsets in one codeword
+stops the replay. A mark 1 that becomes 0 has its single error corrected. On a clean codeword a
+mark that changes from 0 to 1 or 2 is harmless, because the syndrome is 0. A mark-0 codeword is
+not always clean, though, because a lane write that is kept logs a codeword with its stage-3 flip
+(see Row stage data), and the codeword stays in the log with that error until the commit. A mark
+1 on it writes it back with the flip, which a later read corrects. A mark 2 on it, or one more
+upset in it, stops the replay, so a rollback in that epoch ends in ``REPLAY_ERROR`` where a clean
+codeword would have been replayed. Two upsets in one codeword
 with mark 1, 2 or 3 can go unnoticed when the result keeps the class. The codeword is then
 written back with them: a mark 2 or 3 codeword is still uncorrectable, and a mark 1 codeword reads
 with its single error at another position. The log keeps the bank interleave (entry bit 4b + k is
@@ -1904,7 +1910,13 @@ syndrome reported in events is {p, position}.
 In a row, bit b of codeword k (bits 0 to 127 data, 128 to 136 check) is physical bit 4b + k.
 
 The code corrects one error and detects two in a codeword. Three or more errors in one codeword
-can be taken for a single error and miscorrected, or for no error at all. The bank interleave
+can be taken for a single error and miscorrected, or for no error at all. This also holds for
+flops on the way to the RAM. Three flips (or any larger odd number) in a clean codeword that a
+lane write leaves alone in the controller's stage-3 row break its overall parity, but the write is
+not held to that check there, so the codeword is stored and logged with them. A read, the patrol
+or the replay then corrects it at a false position when the XOR of the three positions is 136 or
+less, and finds it uncorrectable otherwise. Three flips in the stage-2 row or in the array have
+the same effect. The bank interleave
 keeps a cluster of up to four adjacent upsets in a row to one bit per codeword, and the patrol
 scrubber reports a row with errors in two or more codewords as ``MBU`` (see Shared SRAM).
 

@@ -763,17 +763,24 @@ Shared SRAM
        operation that took its row from a dropped one is dropped too. A replay row carries its
        check bits and is written with the flip. A lane write is not dropped for a clean old
        codeword that it does not re-encode, in a row without an uncorrectable codeword, and that
-       codeword is written and logged with the flip.
+       codeword is written and logged with the flip. Its log entry then holds an error under mark
+       0, so one more upset in it, or its mark turning to 2, stops a replay in that epoch.
      - SRAM ``data_upsets`` (one data or parity bit flipped in the open and candidate slots, row
        stages 1 to 3 and the stage-3 old row, for lane writes, word writes and replay rows, pairs
        of lane writes with the second forwarded from the dropped first, pairs of chained word
        writes, and the old row of a correction or patrol write-back; memory read back against the
        byte image); ``sram_row_upset_lane`` 108 (SLVERR, rollback to the committed image),
        ``sram_row_upset_word`` 107 (state word in the boot checkpoint, full-reset request);
-       SRAM ``old_row_flips`` (one code bit of another clean codeword of the old row flipped
-       under a partial lane write: OKAY, no ``QUEUE_UE``, no rollback request, the flip read back
-       corrected); controller checker
-     - partial (no flip in an event record or a word read)
+       SRAM ``old_row_flips`` (one code bit of another codeword of the old row flipped under a
+       partial lane write, in turn a clean codeword: OKAY, no ``QUEUE_UE``, no rollback request,
+       the flip read back corrected; a codeword with a planted single error, and a clean codeword
+       beside a planted uncorrectable one: SLVERR, ``QUEUE_UE`` 7, one rollback request);
+       controller checker (the old-row check redone from the stage-3 row, the stage-2 syndromes
+       and the write's strobes, a failing operation with no row write and no hand-off, and a
+       kept codeword handed off bit for bit as the stage-3 row held it and one bit from the row
+       stage 3 loaded)
+     - partial (no flip in an event record or a word read, no replay of an entry with a kept
+       flip)
      - none
    * - SM-15
      - The word port takes one request per cycle, and word writes to one row are chained.
@@ -781,6 +788,17 @@ Shared SRAM
        ``sram_state_rate`` 109 (boot state step); controller checker (chain properties)
      - pass
      - none
+
+We planted two faults in a copy of the row control to see the old-row check of lane writes fail.
+These are deliberate test bugs, applied outside the tree and never to the design. In one the
+codewords with a nonzero stage-2 syndrome were left out of those a lane write is held to, and in
+the other the rows with an uncorrectable codeword were. SRAM ``old_row_flips`` 101, 99 and 100
+fail with each fault. The controller checker stops every run at its first kept write, where the
+dropped-write property and the hand-off class property fail in the same cycle. Run on past its
+assertions with seed 101, the checker fires both properties in all 12 rounds of the case that
+the fault opens, and the bench's own checks fail too, first on a B answered OKAY where SLVERR was
+expected (99 errors with the first fault, 86 with the second). The rounds with a clean codeword
+alone reach neither case.
 
 Where requests meet
 -------------------
