@@ -536,3 +536,53 @@ the ladder's response to the missing step strikes was checked only at the sequen
      - step-time check in every top-level run; ``hold_late_in_halt`` 611 to 613 (TMR, a
        software rollback with HOLD raised by a W beat late in its halt step; the DMR case is not
        covered)
+
+Lane-write keep rule review
+---------------------------
+
+A lane write whose old row failed the row stage's data check on any codeword used to be dropped,
+so one flop upset in the stage-3 old row cost a rollback, and the full-reset request in an
+output-committed epoch. The rule now drops the write only for a mismatch on a codeword that it
+re-encodes, on a codeword with a nonzero syndrome, or in a row that holds an uncorrectable
+codeword. An untouched clean codeword with one flipped bit is written back and logged with that
+bit, for SECDED to correct later (Covellite-TMR interface specification, Row stage data). This
+review ran after the RTL of the change was written. The reviewer had no part in the change,
+read its specification text and RTL, and ran a probe and two planted faults on a copy of the SRAM
+bench. A second upset on the kept codeword before the patrol, a replay of the kept row, flips in
+check bits, neighbouring codewords of the interleave, a younger operation forwarded from stage 4
+and a patrol write-back on the same row showed no fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - KW-1
+     - The relaxed hand-off check took its allowance from the design's own old-row flag, so a
+       keep rule that also kept a codeword with a nonzero syndrome (or a row with an
+       uncorrectable codeword) passed every SRAM-bench test and the check.
+     - medium
+     - The checker restates the rule from the stage-3 row, the stage-2 syndromes and the
+       write's strobes, asserts that a write failing the check on a covered codeword writes no
+       row, and allows a kept codeword only with exactly one bit flipped since stage 3 loaded
+       it.
+     - SRAM ``old_row_flips`` 101, 99 and 100 (three cases); both planted faults fail it on a
+       copy (test plan, Shared SRAM)
+   * - KW-2
+     - A codeword logged with a kept flip under mark 0 stops the replay with ``REPLAY_ERROR``
+       when its stored mark changes to 2 or a second upset lands in it, where a clean codeword
+       was harmless.
+     - low
+     - The specification's Undo log section states the narrower guarantee. No design change.
+     - none; no test replays a log entry that holds a kept flip
+   * - KW-3
+     - Three or more flipped flops in one untouched clean codeword keep the write and store
+       the errors, which a later read can miscorrect.
+     - low
+     - Stated beside the other multi-error limits of the code (SECDED(137,128)). The checker
+       flags it in simulation.
+     - hand-off class check in every SRAM-bench and top-level run
