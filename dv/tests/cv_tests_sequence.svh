@@ -199,7 +199,7 @@
           vote_mask[seqreq_retire_lane] = 1'b0;
           checked_lanes[seqreq_retire_lane] = 1'b0;
         end
-        u_apb.write(REG_CTRL, 32'(3'b111 & ~(3'b001 << seqreq_retire_lane)), seqreq_retire_error);
+        u_apb.write(REG_CTRL, 32'(3'b111) & ~(32'(1) << seqreq_retire_lane), seqreq_retire_error);
       end
       default: reg_write(REG_CTRL, 32'b111);
     endcase
@@ -961,7 +961,7 @@
 
     // After the restart
     repeat (20) @(negedge clk);
-    after_mask = cv_ref_pkg::cv_ref_dpi_ladder_mask(ladder);
+    after_mask = LANES'(cv_ref_pkg::cv_ref_dpi_ladder_mask(ladder));
     expect_equal("ladder model vote mask after the restart", 64'(after_mask),
                  64'(retire || host == HOST_ROLLBACK ? 3'b011 : 3'b111));
     reg_read(REG_STATUS, value);
@@ -974,7 +974,7 @@
                  64'(value[STATUS_FULL_RESET_BIT]),
                  64'(cv_ref_pkg::cv_ref_dpi_ladder_full_reset(ladder)));
     expect_equal("two-rail fault indication after the restart", 64'(sup_fault_o),
-                 cv_ref_pkg::cv_ref_dpi_ladder_full_reset(ladder) ? 64'(RAIL_FAULT) :
+                 (cv_ref_pkg::cv_ref_dpi_ladder_full_reset(ladder) != 0) ? 64'(RAIL_FAULT) :
                  64'(RAIL_HEALTHY));
     reg_expect("CNT_RETIRED", REG_CNT_RETIRED, retired_prior + retire);
     expect_wdt_status("WDT_STATUS after the restart");
@@ -1003,12 +1003,12 @@
     cv_ref_pkg::cv_ref_dpi_ladder_restart(ladder, longint'(seq_last_restart));
     expect_equal("lane 2 rejoins at the next checkpoint only when left out",
                  64'(seq_last_rejoin), 64'(!retire && host == HOST_ROLLBACK ? 3'b100 : 3'b000));
-    vote_mask = cv_ref_pkg::cv_ref_dpi_ladder_mask(ladder);
+    vote_mask = LANES'(cv_ref_pkg::cv_ref_dpi_ladder_mask(ladder));
     checked_lanes = vote_mask;
     reg_read(REG_STATUS, value);
     expect_equal("STATUS vote mask after the next checkpoint", 64'(value[STATUS_ACTIVE_LSB+:3]),
                  64'(vote_mask));
-    seqreq_final_lockstep(vote_mask, cv_ref_pkg::cv_ref_dpi_ladder_full_reset(ladder) ?
+    seqreq_final_lockstep(vote_mask, (cv_ref_pkg::cv_ref_dpi_ladder_full_reset(ladder) != 0) ?
                           RAIL_FAULT : RAIL_HEALTHY);
   endtask
 
