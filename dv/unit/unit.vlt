@@ -41,5 +41,7 @@ lint_off -rule MULTIDRIVEN -file "*rtl/core/cv_evlog_stage.sv" -match "*'staged_
 lint_off -rule TIMESCALEMOD -file "*rtl/*"
 lint_off -rule TIMESCALEMOD -file "*dv/checkers/cv_regfile_sva.sv"
 lint_off -rule TIMESCALEMOD -file "*dv/checkers/cv_event_slots_sva.sv"
-// The reference package numbers the event slots of every unit, and the lane bench uses none of them.
+// The reference package numbers the event slots of every unit and gives the strike windows of the
+// top-level check, and the lane bench uses none of them.
 lint_off -rule UNUSEDPARAM -file "*dv/tb/cv_ref_pkg.sv" -match "*EVENT_SLOT_*"
+lint_off -rule UNUSEDPARAM -file "*dv/tb/cv_ref_pkg.sv" -match "*STRIKE_*"
