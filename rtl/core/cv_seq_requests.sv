@@ -6,6 +6,8 @@ module cv_seq_requests
     input  logic                       rst_ni,
     input  logic                       running_i,
     input  logic                       restart_i,
+    input  logic                       rolled_i,
+    input  logic                       rejoin_i,
     input  logic                       stopped_i,
     input  logic                       in_rollback_i,
     input  logic                       in_checkpoint_i,
@@ -35,6 +37,7 @@ module cv_seq_requests
     logic [LANES-1:0] retired;
     logic             checkpoint;
     logic             rollback;
+    logic             rolled;      // restart of a rollback in the cycle before
   } pending_t;
 
   pending_t pending_q;
@@ -79,16 +82,21 @@ module cv_seq_requests
 
   // PENDING REQUESTS
   // A rollback request seen in the restart cycle is the HOLD that this restart ends. A rollback
-  // repairs every lane, so a software rollback written during one is dropped too.
+  // repairs every lane, so a software rollback written during one is dropped too. SEQ_CMD reaches
+  // the sequencer one cycle after the write, so the drop reaches one cycle past the restart.
   always_comb begin
+    logic sw_dropped;
+    sw_dropped = in_rollback_i || rolled_i || pending_q.rolled;
+
     pending_d = pending_q;
+    pending_d.rolled = rolled_i;
     pending_d.retired = pending_q.retired | retire_req_i;
     if (!stopped_i) begin
       pending_d.resync = pending_q.resync | (resync_req_i & ~being_reset_i);
       pending_d.lane_reset = pending_q.lane_reset | (lane_reset_req_i & ~being_reset_i);
-      pending_d.checkpoint = pending_q.checkpoint || sw_checkpoint_i;
-      pending_d.rollback = pending_q.rollback ||
-          ((sw_rollback_i || (rollback_req_i && !restart_i)) && !in_rollback_i);
+      pending_d.checkpoint = pending_q.checkpoint || sw_checkpoint_i || rejoin_i;
+      pending_d.rollback = pending_q.rollback || (sw_rollback_i && !sw_dropped) ||
+          (rollback_req_i && !restart_i && !in_rollback_i);
     end
 
     // A checkpoint applies a lane reset at once, so none is kept for later.
