@@ -625,10 +625,14 @@ beat or a failed state vote before the commit turns the running checkpoint into 
 once.
 
 HOLD, the watchdog's full-reset and fault requests and the SRAM controller's full-reset request
-stand until a restart or a reset, and each reaches the sequencer on one net. The sequencer takes
+stand until a restart or a reset, and each reaches the sequencer on one net. The watchdog's fault
+request is the fault indication that comes with a rung-3 retirement. The sequencer takes
 each of them in the second of two successive cycles in which it is high, so an upset that holds
 one of these nets high for a single cycle is never taken. HOLD that rises in cycle x in the run
 is taken in x + 1, and the halt of its rollback rises in x + 2.
+
+A ``SEQ_CMD`` write takes effect at the end of its access phase, and the sequencer sees the
+request in the next cycle.
 
 Checkpoint sequence
 ~~~~~~~~~~~~~~~~~~~
@@ -681,15 +685,23 @@ and the slot and the halted lanes are intact then, so the sequencer runs the ste
 - a spare-slot read while a lane reset after the state step is loaded runs that load again;
 - a read of the committed slot in the load step of a rollback runs the load step again.
 
-The step first waits for the requests in flight. ``STEP_RETRY`` is posted with the phase of the
-step in the address (5 for the state step and the load of a late lane, 9 for the load step of a
-rollback) in the first cycle of the second run, or of the lane reset inserted before it, so no
-state word is voted in that cycle. Lanes that missed the failed step are handled as for any
+The first run stops in the cycle after the error answer. From then on it votes no answer,
+issues no request and writes nothing into the slot, and it only waits for the requests in flight.
+Errors on requests that were in flight when the first error arrived belong to the first run, so a
+run counts as one error however many of its answers carry one (the words chained behind a flipped
+row flop all fail with it). Only an error in the run made again is a second error. ``STEP_RETRY``
+is posted with the phase of the step in the address (5 for the state step and the load of a late
+lane, 9 for the load step of a rollback) in the first cycle of the second run, or of the lane reset
+inserted before it, so no state word is voted in that cycle. ``LANE_RESET`` is posted in the second
+cycle of step 2, when ``lane_reset_o`` rises, so it never shares a cycle with ``STEP_RETRY``. Lanes that missed the failed step are handled as for any
 missed step before the step runs again. A state step run again writes each word into the lanes
 once more, and it posts ``STATE_ODD`` again only for a word whose WRITE had not gone out when
 the first run stopped. A second error in the same sequence turns a checkpoint into a rollback at
 once, with the rollback's own rules for the boot checkpoint, an unrecoverable or
 output-committed epoch and a refused rollback. In a rollback it raises the full-reset request.
+The retry is counted per sequence, and a checkpoint that turns into a rollback is one sequence,
+so after a retry in the checkpoint a slot error in the rollback's load step raises the full-reset
+request.
 
 A lane re-enabled by software joins at the next checkpoint. It is reset in step 2, left out of
 the flush and the state vote, and written with the voted state.
@@ -739,7 +751,11 @@ in the next cycle and is held in reset, and the two other lanes go on in DMR mod
 in the vote). Fewer than two remaining lanes raise the full-reset request, and so does a replay
 that has not finished 4,096 cycles after it started. The restart of a
 rollback also waits until the SRAM controller is idle. Rollback, resync and lane-reset requests
-that arrive during a rollback are dropped, because the rollback repairs every lane.
+that arrive during a rollback are dropped, because the rollback repairs every lane. The restart
+cycle belongs to the rollback, so a ``SEQ_CMD.ROLLBACK`` write whose access phase falls in it or
+earlier in the rollback is dropped, and one in the next cycle is taken. A checkpoint that turns
+into a rollback drops the rollback requests it was holding in the same way, while a held
+checkpoint or resync request is taken after the restart.
 
 A restart that waits more than 65,536 cycles for the committed held writes raises the full-reset
 request. The full-reset request drives ``sup_fault_o`` to 10, sets ``STATUS.FULL_RESET`` and keeps
@@ -811,9 +827,15 @@ A lane that a rollback left out is struck for the step it missed, and that strik
 ladder as in TMR mode. At rung 3 the lane is retired and does not come back, and the two voting
 lanes stay in DMR mode. At rung 1 or 2 the strike asks for no resync or lane reset, because the
 lane joins at the next checkpoint like a lane re-enabled by software: it is reset in step 2, left
-out of the flush and the state vote, and written with the voted state. DMR mode holds through
+out of the flush and the state vote, and written with the voted state. A rollback that leaves a
+lane out asks for that checkpoint at its restart, and the checkpoint starts in the next cycle
+unless a rollback request is waiting, so the lane rejoins within the recovery target whatever
+``CKPT_INTERVAL`` holds. DMR mode holds through
 that checkpoint, so a missed step in it raises the full-reset request, and TMR mode returns at its
 restart, which waits for the committed held writes like every restart into TMR mode.
+
+A checkpoint that turns into a rollback resets and loads its joining lanes and the lanes of its
+reset set with the other members, so they are members at the rollback's restart.
 
 At least two lanes always vote. A change that would leave one member, such as a retirement in the
 cycle in which a rollback leaves another lane out, raises the full-reset request.
@@ -877,7 +899,8 @@ cycle, therefore makes one episode. The restart also starts the lane's recovery 
 ``RECOVERY_WINDOW`` cycles, counted from the cycle after the restart. An episode opened while the
 window runs is one rung above the lane's last episode, and any other episode is at rung 1. An
 episode opens in the cycle its strike takes effect, and it is judged against the window in that
-cycle.
+cycle. A strike that takes effect in the restart cycle comes after the close, so it opens a new
+episode one rung above the episode that the restart closed.
 
 .. list-table::
    :header-rows: 1
@@ -939,7 +962,9 @@ record in the lowest slot that no lane uses (later if every slot is in use).
    * - ``LANE_RETIRED`` (16)
      - retired lane
      - in the first cycle in which the lane is out of the vote mask, after a rung-3 episode or
-       after software cleared its bit of ``CTRL.LANE_ENABLE``
+       after software cleared its bit of ``CTRL.LANE_ENABLE``. That is the cycle after the rung-3
+       ``STRIKE`` record, or two cycles after the access phase of the ``CTRL`` write, also for a
+       lane that a rollback had already left out
 
 ``WDT_STATUS`` holds the rung of each lane (lane 0 at [1:0], lane 1 at [3:2], lane 2 at [5:4]) and
 one bit per lane at [10:8] that is set while an episode is open on it. A lane's rung reads the
@@ -1149,7 +1174,8 @@ Where recovery meets traffic
      - taken after the restart; a request for the lane being reset is dropped
    * - rollback request during a checkpoint
      - taken after the restart, except HOLD, a refused SRAM W beat or a failed state vote before
-       the commit, which becomes the rollback at once
+       the commit, which becomes the rollback at once. Dropped when the checkpoint turns into a
+       rollback
    * - lane write to a row during replay
      - cannot happen, because the lanes are halted and reset
    * - two logged writes to one row in one epoch
@@ -1203,10 +1229,11 @@ so the lanes start from voted state with empty caches.
 Lane enable
 ~~~~~~~~~~~
 
-Clearing a bit of ``CTRL.LANE_ENABLE`` retires the lane at once: it leaves the vote mask, and
-``lane_reset_o`` holds it in reset. The skew and the alignment do not change until the next
-restart. A write that would leave fewer than two lanes of the vote mask enabled is ignored and
-answered with PSLVERR. Setting a bit takes effect at the next restart.
+Clearing a bit of ``CTRL.LANE_ENABLE`` retires the lane at once: it leaves the vote mask two
+cycles after the access phase of the write, and ``lane_reset_o`` holds it in reset from then on.
+The skew and the alignment do not change until the next restart. A write that would leave fewer
+than two lanes of the vote mask enabled is ignored and answered with PSLVERR. The write is judged
+against the vote mask of its access phase. Setting a bit takes effect at the next restart.
 
 A lane retired during a sequence leaves that sequence in the same way. It gets no further
 state-port requests, so the state step neither reads nor writes it, and its reset is not a lane
@@ -1785,7 +1812,9 @@ the full-reset request is raised.
 The full-reset request is raised when the sequencer stops (see Rollback sequence and, for the SRAM
 controller's request, Queue entries) and when the ladder retires a lane at rung 3. The sequencer
 takes the requests of the watchdog and the SRAM controller one cycle after they are issued (see
-Triggers). In the cycle it is raised ``sup_fault_o`` goes from 01 to 10,
+Triggers). A request issued in cycle c is taken in c + 1 and raised in c + 2, in which halt also
+rises. For a strike of the watchdog, c is the cycle of its ``STRIKE`` record. In the cycle it is
+raised ``sup_fault_o`` goes from 01 to 10,
 ``STATUS.FULL_RESET`` is set and ``irq_error_o`` rises. ``IRQ_STATUS`` bit 7 is set at the end of
 that cycle. Only ``rst_ni`` or a supervisor reset clears the request and returns ``sup_fault_o``
 to 01. Clearing bit 7 therefore does not lower ``irq_error_o`` while the request stands. The two

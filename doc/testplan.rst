@@ -1135,7 +1135,10 @@ Rollback sequence
        ``left_out_rung1`` (the left-out lane's strike on the TMR ladder, a strike on a voting lane
        raises the full-reset request); ``rollback_two_lanes_lost`` 298 to 2298 (lanes 1
        and 2 silent, full-reset request); ``rollback_dmr_lane_lost`` 299 to 2299 (lane 2 retired
-       and lane 1 silent, full-reset request). No test lets the replay run past 4,096 cycles
+       and lane 1 silent, full-reset request); ``rollback_lost_rejoin`` 251 (checkpoint timer off
+       and no ``SEQ_CMD``, lane 1 rejoins at the checkpoint that the rollback asks for at its
+       restart, within 8,000 cycles; fails on the reference model's STEP strike prediction).
+       No test lets the replay run past 4,096 cycles
      - partial (the long replay is not covered)
      - ``cp_rollback_lane_lost``
    * - RB-11
@@ -1144,8 +1147,11 @@ Rollback sequence
      - ``seqreq_rollback`` 802 (``SEQ_CMD.ROLLBACK`` in every step of a rollback; fails, since a
        write after the halt step starts a second rollback after the restart);
        ``seqreq_checkpoint`` 801 (``SEQ_CMD.CHECKPOINT`` in every step of a rollback is taken
-       after the restart). The watchdog cannot ask for a resync in the drain, replay or load
-       step, see Coverage
+       after the restart); ``rollback_restart_command`` 252, 253 (``SEQ_CMD.ROLLBACK`` with its
+       access phase in the cycle before a rollback's restart or in the restart cycle is dropped);
+       ``ckpt_slot_retry_twice`` 115 (``SEQ_CMD.ROLLBACK`` written in the halt step of a
+       checkpoint that turns into a rollback is dropped). The watchdog cannot ask for a resync
+       in the drain, replay or load step, see Coverage
      - known issue
      - ``cp_request_during_rollback``, ``cp_command_during_rollback``
    * - RB-12

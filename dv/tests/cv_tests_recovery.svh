@@ -585,6 +585,108 @@
     expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
   endtask
 
+  // LEFT-OUT LANE REJOINS WITHOUT A TIMER
+  // With the checkpoint timer off and no request from software, the rollback that left lane 1 out
+  // must still bring it back within the recovery target of 8,000 cycles from its restart.
+  localparam int unsigned REJOIN_TARGET = 8_000;
+
+  task automatic test_rollback_lost_rejoin();
+    int unsigned closed;
+    int unsigned restart;
+    logic [APB_DATA_W-1:0] value;
+    load_rows_script(8);
+    start_system(3'b111);
+    reg_write(REG_CKPT_INTERVAL, 32'd0);
+    wait_retired(3'b111, 6, 40_000);
+    closed = seq_closed;
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+    wait_state_request(STATE_WRITE, 40_000);
+    force g_lane[1].u_core.state_rsp_valid_o = 1'b0;
+    wait (seq_missed[1] || cycle > cycle_limit - 4000);
+    vote_mask = 3'b101;
+    checked_lanes = 3'b101;
+    release g_lane[1].u_core.state_rsp_valid_o;
+    while (seq_closed == closed && sup_fault_o != RAIL_FAULT && cycle < cycle_limit - 4000)
+      @(negedge clk);
+    if (seq_closed == closed) begin
+      show_sequencer();
+      expect_true("rollback completed", 1'b0);
+      return;
+    end
+    expect_true("the sequence was a rollback", seq_last_rollback);
+    restart = seq_last_restart;
+
+    closed = seq_closed;
+    while (seq_closed == closed && sup_fault_o != RAIL_FAULT && cycle < restart + REJOIN_TARGET)
+      @(negedge clk);
+    expect_true($sformatf("a sequence closed within %0d cycles of the rollback", REJOIN_TARGET),
+                seq_closed != closed);
+    if (seq_closed == closed) return;
+    vote_mask = 3'b111;
+    checked_lanes = 3'b111;
+    expect_equal("lane 1 rejoins at the next sequence", 64'(seq_last_rejoin), 64'(3'b010));
+    expect_true("the next sequence is a checkpoint", !seq_last_rollback);
+    repeat (20) @(negedge clk);
+    reg_read(REG_STATUS, value);
+    expect_equal("STATUS vote mask with every lane", 64'(value[STATUS_ACTIVE_LSB+:3]), 64'(3'b111));
+    wait_done(3'b111, 200);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 1);
+    expect_lockstep(3'b111);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+  endtask
+
+  // SOFTWARE ROLLBACK AT THE RESTART OF A ROLLBACK
+  // SEQ_CMD.ROLLBACK whose access phase falls in the cycle before the restart of a software
+  // rollback (+shift=0) or in the restart cycle (+shift=1). Both belong to the rollback and are
+  // dropped, so no second rollback starts inside the rollback window.
+  int unsigned restart_cmd_access;
+  int unsigned restart_cmd_restart;
+
+  always @(posedge clk) begin
+    if (rst_ni && psel_i && penable_i && pready_o && pwrite_i && paddr_i == REG_SEQ_CMD)
+      restart_cmd_access = cycle;
+    if (rst_ni && u_dut.u_sequencer.control_q.restart) restart_cmd_restart = cycle;
+  end
+
+  task automatic test_rollback_restart_command();
+    int shift;
+    int unsigned closed;
+    int unsigned start;
+    logic [APB_DATA_W-1:0] value;
+    if (!$value$plusargs("shift=%d", shift)) shift = 0;
+    load_rows_script(8);
+    start_system(3'b111);
+    wait_retired(3'b111, 6, 40_000);
+    closed = seq_closed;
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+
+    // The discard step follows the last cycle of the load step, and the restart of a rollback in
+    // TMR with no committed held write follows the discard after one cycle of the restart step.
+    start = cycle;
+    while (!(u_dut.u_sequencer.control_q.state == cv_seq_pkg::SEQ_LOAD &&
+             u_dut.u_sequencer.engine_done) && cycle < start + 40_000)
+      @(negedge clk);
+    repeat (shift) @(negedge clk);
+    request_sequence(SEQ_CMD_ROLLBACK_BIT);
+    while (seq_closed == closed && sup_fault_o != RAIL_FAULT && cycle < cycle_limit - 4000)
+      @(negedge clk);
+    expect_true("the sequence was a rollback", seq_last_rollback);
+    $display("INFO cycle=%0d SEQ_CMD.ROLLBACK access phase in %0d, restart in %0d", cycle,
+             restart_cmd_access, restart_cmd_restart);
+    expect_equal("access phase against the restart cycle", 64'(restart_cmd_access + 1),
+                 64'(restart_cmd_restart + shift));
+
+    repeat (6000) @(negedge clk);
+    expect_equal("two-rail fault indication", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
+    reg_read(REG_STATUS, value);
+    expect_true("STATUS no full-reset request", !value[STATUS_FULL_RESET_BIT]);
+    reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, 1);
+    expect_equal("no sequence after the rollback", 64'(seq_closed), 64'(closed + 1));
+    if (sup_fault_o != RAIL_HEALTHY) return;
+    finish_traffic(3'b111);
+    expect_lockstep(3'b111);
+  endtask
+
   // TWO LANES LOST IN THE LOAD STEP
   // Lanes 1 and 2 stop answering in the load step of a software rollback, so only lane 0 is left
   // and the full-reset request is raised.
@@ -2163,6 +2265,14 @@
       "rollback_lane_lost": begin
         profile = PROFILE_SCRIPT;
         test_rollback_lane_lost();
+      end
+      "rollback_lost_rejoin": begin
+        profile = PROFILE_SCRIPT;
+        test_rollback_lost_rejoin();
+      end
+      "rollback_restart_command": begin
+        profile = PROFILE_SCRIPT;
+        test_rollback_restart_command();
       end
       "hold_net_glitch": begin
         profile = PROFILE_SCRIPT;

@@ -1932,13 +1932,16 @@
   // One flip in a checkpoint of an output-committed epoch, where a rollback would end in the
   // full-reset request: the state step runs again and the checkpoint commits. With flips = 2 the
   // second flip lands in the step run again, in an epoch that can roll back, so the checkpoint
-  // becomes a rollback.
+  // becomes a rollback. With +held_rollback, SEQ_CMD.ROLLBACK is also written in the halt step,
+  // and no second rollback may follow the restart.
   task automatic test_slot_retry(input int unsigned flips);
+    logic held_rollback;
     int unsigned stage;
     int unsigned closed;
     int position;
     logic [APB_DATA_W-1:0] value;
     logic [APB_DATA_W-1:0] checkpoints;
+    held_rollback = (flips == 2) && $test$plusargs("held_rollback");
     stage = $urandom % 3;
     load_slot_retry_script(flips == 1);
     start_system(3'b111);
@@ -1949,6 +1952,14 @@
     reg_read(REG_CNT_CHECKPOINT, checkpoints);
     closed = seq_closed;
     request_sequence(SEQ_CMD_CHECKPOINT_BIT);
+    if (held_rollback) begin
+      // A rollback request held by the checkpoint is dropped when the checkpoint becomes one.
+      while (u_dut.u_sequencer.control_q.state != cv_seq_pkg::SEQ_HALT && cycle < cycle_limit)
+        @(negedge clk);
+      request_sequence(SEQ_CMD_ROLLBACK_BIT);
+      expect_true("SEQ_CMD.ROLLBACK written in the halt step",
+                  u_dut.u_sequencer.control_q.state == cv_seq_pkg::SEQ_HALT);
+    end
     flip_state_word_in_stage(stage, 32, position);
     if (position < 0) return;
     if (flips == 2) begin
@@ -1972,6 +1983,12 @@
     reg_expect("CNT_ROLLBACK", REG_CNT_ROLLBACK, flips == 2 ? 1 : 0);
     reg_expect("CNT_CHECKPOINT", REG_CNT_CHECKPOINT, checkpoints + (flips == 2 ? 0 : 1));
     expect_retry_records(PHASE_STATE);
+    if (held_rollback) begin
+      repeat (6000) @(negedge clk);
+      expect_equal("two-rail fault indication after the held request", 64'(sup_fault_o),
+                   64'(RAIL_HEALTHY));
+      reg_expect("CNT_ROLLBACK with the held request dropped", REG_CNT_ROLLBACK, 1);
+    end
     finish_traffic(3'b111);
     expect_lockstep(3'b111);
     expect_equal("two-rail fault indication at the end", 64'(sup_fault_o), 64'(RAIL_HEALTHY));
