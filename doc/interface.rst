@@ -693,15 +693,15 @@ row flop all fail with it). Only an error in the run made again is a second erro
 is posted with the phase of the step in the address (5 for the state step and the load of a late
 lane, 9 for the load step of a rollback) in the first cycle of the second run, or of the lane reset
 inserted before it, so no state word is voted in that cycle. ``LANE_RESET`` is posted in the second
-cycle of step 2, when ``lane_reset_o`` rises, so it never shares a cycle with ``STEP_RETRY``. Lanes that missed the failed step are handled as for any
-missed step before the step runs again. A state step run again writes each word into the lanes
-once more, and it posts ``STATE_ODD`` again only for a word whose WRITE had not gone out when
-the first run stopped. A second error in the same sequence turns a checkpoint into a rollback at
-once, with the rollback's own rules for the boot checkpoint, an unrecoverable or
-output-committed epoch and a refused rollback. In a rollback it raises the full-reset request.
-The retry is counted per sequence, and a checkpoint that turns into a rollback is one sequence,
-so after a retry in the checkpoint a slot error in the rollback's load step raises the full-reset
-request.
+cycle of step 2, when ``lane_reset_o`` rises, so it never shares a cycle with ``STEP_RETRY``. Lanes
+that missed the failed step are handled as for any missed step before the step runs again. A state
+step run again writes each word into the lanes once more, and it posts ``STATE_ODD`` again only for
+a word whose WRITE had not gone out when the first run stopped. A second error in the same sequence
+turns a checkpoint into a rollback at once, with the rollback's own rules for the boot checkpoint,
+an unrecoverable or output-committed epoch and a refused rollback. In a rollback it raises the
+full-reset request. The retry is counted per sequence, and a checkpoint that turns into a rollback
+is one sequence, so after a retry in the checkpoint a slot error in the rollback's load step raises
+the full-reset request.
 
 A lane re-enabled by software joins at the next checkpoint. It is reset in step 2, left out of
 the flush and the state vote, and written with the voted state.
@@ -827,10 +827,9 @@ A lane that a rollback left out is struck for the step it missed, and that strik
 ladder as in TMR mode. At rung 3 the lane is retired and does not come back, and the two voting
 lanes stay in DMR mode. At rung 1 or 2 the strike asks for no resync or lane reset, because the
 lane joins at the next checkpoint like a lane re-enabled by software: it is reset in step 2, left
-out of the flush and the state vote, and written with the voted state. A rollback that leaves a
-lane out asks for that checkpoint at its restart, and the checkpoint starts in the next cycle
-unless a rollback request is waiting, so the lane rejoins within the recovery target whatever
-``CKPT_INTERVAL`` holds. DMR mode holds through
+out of the flush and the state vote, and written with the voted state. The rollback asks for no
+checkpoint of its own, so the lane waits for the next trigger. With ``CKPT_INTERVAL`` at 0 and
+no other trigger it stays out, and the block stays in DMR mode. DMR mode holds through
 that checkpoint, so a missed step in it raises the full-reset request, and TMR mode returns at its
 restart, which waits for the committed held writes like every restart into TMR mode.
 
@@ -1812,8 +1811,9 @@ the full-reset request is raised.
 The full-reset request is raised when the sequencer stops (see Rollback sequence and, for the SRAM
 controller's request, Queue entries) and when the ladder retires a lane at rung 3. The sequencer
 takes the requests of the watchdog and the SRAM controller one cycle after they are issued (see
-Triggers). A request issued in cycle c is taken in c + 1 and raised in c + 2, in which halt also
-rises. For a strike of the watchdog, c is the cycle of its ``STRIKE`` record. In the cycle it is
+Triggers). A request issued in cycle c is taken in c + 1 and raised in c + 2, and when the
+sequencer stops, halt rises in c + 2 as well. For a strike of the watchdog, c is the cycle of its
+``STRIKE`` record. In the cycle it is
 raised ``sup_fault_o`` goes from 01 to 10,
 ``STATUS.FULL_RESET`` is set and ``irq_error_o`` rises. ``IRQ_STATUS`` bit 7 is set at the end of
 that cycle. Only ``rst_ni`` or a supervisor reset clears the request and returns ``sup_fault_o``

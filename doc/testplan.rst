@@ -1136,8 +1136,8 @@ Rollback sequence
        raises the full-reset request); ``rollback_two_lanes_lost`` 298 to 2298 (lanes 1
        and 2 silent, full-reset request); ``rollback_dmr_lane_lost`` 299 to 2299 (lane 2 retired
        and lane 1 silent, full-reset request); ``rollback_lost_rejoin`` 251 (checkpoint timer off
-       and no ``SEQ_CMD``, lane 1 rejoins at the checkpoint that the rollback asks for at its
-       restart, within 8,000 cycles; fails on the reference model's STEP strike prediction).
+       and no ``SEQ_CMD``, lane 1 must rejoin within 8,000 cycles of the restart; fails, since no
+       checkpoint comes).
        No test lets the replay run past 4,096 cycles
      - partial (the long replay is not covered)
      - ``cp_rollback_lane_lost``

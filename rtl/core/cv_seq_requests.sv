@@ -7,7 +7,6 @@ module cv_seq_requests
     input  logic                       running_i,
     input  logic                       restart_i,
     input  logic                       rolled_i,
-    input  logic                       rejoin_i,
     input  logic                       stopped_i,
     input  logic                       in_rollback_i,
     input  logic                       in_checkpoint_i,
@@ -94,7 +93,7 @@ module cv_seq_requests
     if (!stopped_i) begin
       pending_d.resync = pending_q.resync | (resync_req_i & ~being_reset_i);
       pending_d.lane_reset = pending_q.lane_reset | (lane_reset_req_i & ~being_reset_i);
-      pending_d.checkpoint = pending_q.checkpoint || sw_checkpoint_i || rejoin_i;
+      pending_d.checkpoint = pending_q.checkpoint || sw_checkpoint_i;
       pending_d.rollback = pending_q.rollback || (sw_rollback_i && !sw_dropped) ||
           (rollback_req_i && !restart_i && !in_rollback_i);
     end

@@ -240,8 +240,6 @@ module cv_sequencer
       .running_i(running),
       .restart_i(control_q.restart),
       .rolled_i(control_q.restart && control_q.rolled),
-      // A lane left out by a rollback rejoins at a checkpoint asked for at its restart.
-      .rejoin_i(control_q.restart && control_q.rolled && (control_q.left_out != '0)),
       .stopped_i(control_q.state == SEQ_STOPPED),
       .in_rollback_i(in_rollback),
       .in_checkpoint_i(in_checkpoint),
