@@ -1144,8 +1144,8 @@ Rollback sequence
    * - RB-11
      - The restart waits until the SRAM controller is idle, and requests that arrive during a
        rollback are dropped.
-     - ``seqreq_rollback`` 802 (``SEQ_CMD.ROLLBACK`` in every step of a rollback; fails, since a
-       write after the halt step starts a second rollback after the restart);
+     - ``seqreq_rollback`` 802 (``SEQ_CMD.ROLLBACK`` in every step of a rollback; its own checks
+       pass, and it fails on the reference model's HEARTBEAT strike prediction);
        ``seqreq_checkpoint`` 801 (``SEQ_CMD.CHECKPOINT`` in every step of a rollback is taken
        after the restart); ``rollback_restart_command`` 252, 253 (``SEQ_CMD.ROLLBACK`` with its
        access phase in the cycle before a rollback's restart or in the restart cycle is dropped);
