@@ -239,6 +239,7 @@ module cv_sequencer
       .rst_ni(rst_ni),
       .running_i(running),
       .restart_i(control_q.restart),
+      .rolled_i(control_q.restart && control_q.rolled),
       .stopped_i(control_q.state == SEQ_STOPPED),
       .in_rollback_i(in_rollback),
       .in_checkpoint_i(in_checkpoint),
