@@ -586,3 +586,117 @@ and a patrol write-back on the same row showed no fault.
      - Stated beside the other multi-error limits of the code (SECDED(137,128)). The checker
        flags it in simulation.
      - hand-off class check in every SRAM-bench and top-level run
+
+Two lanes in the vote, slot retry and confirmed requests
+--------------------------------------------------------
+
+This change lets the two lanes that a rollback leaves in the vote run in DMR mode until the third
+rejoins, retries a failed checkpoint-slot step once, takes HOLD and the full-reset and fault
+requests only in the second of two high cycles, and refuses a CTRL write that would leave fewer
+than two voting lanes. A review before its RTL found five faults, which were fixed before the
+RTL was written. Their written record was not kept, so they are not listed here and their ids
+(SQ-2 to SQ-4, HD-1, HD-2) are not used again. A second review of the change as built, by a
+reviewer with no part in it, worked from the requirements and the specification only and read
+no RTL. It found the rows below. Class (a) means the RTL was sound and the specification gained
+the statement, (b) a fix in the RTL with a test that failed before it, and (c) listed in the
+known issues of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SQ-5
+     - One row-stage upset fails a chained run of slot words, and the second error answer
+       could be read as the second error of the sequence.
+     - high
+     - (a) Errors on requests in flight at the first error belong to the first run; only an
+       error in the run again counts as the second.
+     - ``ckpt_slot_retry`` 112, ``rollback_load_retry`` 114
+   * - SQ-6
+     - An uncorrectable codeword in the spare slot fails every half-codeword state write into
+       it, so the boot checkpoint fails after every supervisor reset until ``rst_ni``.
+     - high
+     - (c) Needs whole-codeword slot writes on the SRAM word port. Two upsets in one codeword
+       are needed first.
+     - none
+   * - SQ-7
+     - A rollback request held during a checkpoint that then turns into a rollback would be
+       taken inside the new rollback window and refused.
+     - medium
+     - (a) The held request is cleared through the halt and drain steps of every rollback.
+     - ``ckpt_slot_retry_twice`` 115
+   * - SQ-8
+     - In the checkpoint where a left-out lane rejoins, a missed step by that lane raises the
+       full-reset request although the two voting lanes are sound.
+     - medium
+     - (c) Needs a DMR commit path that leaves the lane out again.
+     - none
+   * - SQ-9
+     - With ``CKPT_INTERVAL`` = 0 a left-out lane never rejoins.
+     - medium
+     - (c) A checkpoint request at the restart was built and taken out again, because the
+       two-lane tests and the reference model's sequence rules expect the DMR period.
+     - ``rollback_lost_rejoin`` 251, a listed known issue
+   * - SQ-10
+     - A CTRL write that clears a voting lane in the cycle another lane leaves the vote is
+       answered OKAY, and one member remains.
+     - medium
+     - (c) The specification states the mask the write is judged against. A full fix needs that
+       cycle's retirements at the register file.
+     - none
+   * - SQ-11
+     - The SRAM controller's and the watchdog's rollback requests are one-cycle pulses, so one
+       upset on either net starts a rollback.
+     - medium
+     - (c) Needs both requests held as levels until the restart.
+     - none
+   * - SQ-12
+     - The cycle in which ``sup_fault_o``, ``STATUS.FULL_RESET`` and halt show a confirmed
+       request was not given.
+     - low
+     - (a) Raised in c + 2 for a request issued in c.
+     - step-time check
+   * - SQ-13
+     - A STEP strike of a left-out lane near the end of the load step can land before or after
+       the restart and so climb a rung or not.
+     - low
+     - (c) The specification states that a strike in the restart cycle opens a new episode one
+       rung up. A fixed order needs a wait in the restart step.
+     - none
+   * - SQ-14
+     - The lanes of a checkpoint's step 2 in a checkpoint that turns into a rollback had no
+       stated fate.
+     - low
+     - (a) They are reset and loaded with the other members.
+     - none
+   * - SQ-15
+     - No cycle for ``LANE_RETIRED`` of a lane already out of the vote mask.
+     - low
+     - (a) Stated.
+     - watchdog bench ``left_out_retire``
+   * - SQ-16
+     - ``STEP_RETRY`` and ``LANE_RESET`` could meet in one event slot.
+     - low
+     - (a) ``LANE_RESET`` is posted in the second cycle of step 2.
+     - ``ckpt_slot_retry`` 112
+   * - SQ-17
+     - Whether a checkpoint's retry carries into the rollback it turns into was not stated.
+     - low
+     - (a) One retry per sequence, the rollback included.
+     - ``ckpt_slot_retry_twice`` 113
+   * - SQ-18
+     - Whether answers that arrive after the first error are voted and written was not stated.
+     - low
+     - (a) The first run stops in the cycle after the error answer.
+     - ``ckpt_slot_retry`` 112
+   * - SQ-19
+     - A ``SEQ_CMD.ROLLBACK`` with its access phase in the cycle before a rollback's restart or
+       in the restart cycle was held and then refused, raising the full-reset request.
+     - low
+     - (b) Such a write is dropped.
+     - ``rollback_restart_command`` 252 and 253 (both failed before the fix)
