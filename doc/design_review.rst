@@ -593,8 +593,8 @@ Two lanes in the vote, slot retry and confirmed requests
 This change lets the two lanes that a rollback leaves in the vote run in DMR mode until the third
 rejoins, retries a failed checkpoint-slot step once, takes HOLD and the full-reset and fault
 requests only in the second of two high cycles, and refuses a CTRL write that would leave fewer
-than two voting lanes. A review before its RTL found five faults, which were fixed before the
-RTL was written. Their written record was not kept, so they are not listed here and their ids
+than two voting lanes. A review before its RTL found five faults, which were fixed in the change.
+Their written record was not kept, so they are not listed here and their ids
 (SQ-2 to SQ-4, HD-1, HD-2) are not used again. A second review of the change as built, by a
 reviewer with no part in it, worked from the requirements and the specification only and read
 no RTL. It found the rows below. Class (a) means the RTL was sound and the specification gained
