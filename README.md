@@ -654,8 +654,11 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | gate-level simulation | `make gls` and `make gls_test` run the synthesis netlist before placement without delays, so they check no timing, and no netlist after layout has been simulated. `make gls` holds every input at zero, so it does not look for unknowns that only traffic would wake. `make gls_test` has run `irq_same_cycle` 61 and `traffic_s0` 11 only. Its bench holds only the traffic and interrupt areas and leaves out the bound checkers, the step-time check, the ladder model's strike feed and the lane-area image and checkpoint slot comparisons (see Gate-level simulation). `scripts/gls_cells.py` reads the typical-corner RVT Liberty files and stops at a flop with an asynchronous clear or preset or at a clock gate, which the netlist does not use today |
 | formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats, and that size (`hold_order_wide`) runs only in `make regress`, outside CI, while CI proves the same properties at 2 writes and 2 beats (`hold_order`). Its induction step took from 388 s to about 53 minutes in earlier CI runs. On this eight-core machine under a load average of 33 to 44 from other work, run with no other proof, it reached the 3,600 s limit of `scripts/formal.py` undecided on the RTL before the re-cut of the hold buffer, and was proved in 2,918 s on the re-cut RTL, still close to the limit. The new invariants did not make its induction step short. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is proved at 2 writes and 2 beats only. At 4 writes and 8 beats `abc pdr` was stopped undecided after 25 minutes with 3 of its 36 properties proved (an earlier start after 3 minutes), and k-induction was not tried, because no invariant ties the count to the beats left ahead of the write. The egress port is proved at 2 open bursts of 1 or 2 beats only. The rules its proof takes from the device side for lane bursts (W beats after their AW and in AW order, no beat of a lane burst after a supervisor reset) and the rule that held and lane bursts are never owed together are checked in the benches and not proved. The step from idle order tables to every device write being placed and answered is proved on the response merge only. The hold buffer's part (`answer_owed`, `answer_after_place`) is bounded at depth 12 at 2 writes and 2 beats, because `abc pdr` did not converge on it in three attempts of 4 to 18 minutes and a port-level harness cannot name the invariants that k-induction needs. The two parts are joined by the router's rule that a write's order-table entry is allocated before the hold buffer takes it, which is checked in every top-level run and not proved, and that the port-level counts match the hold buffer's pointers, in which the hold harness and M36's proof state the discard rule, is read from the RTL and not proved. The device-side rules of `hold_release` keep a list of the AWs sent, whose bound (`rule_list_fits`) is checked only to depth 12 in `hold_answer`. The strengthening invariants of the hold-buffer proofs that name only the RTL are in the bench checker `cv_hold_parts_sva`, and those that name the harness's counts or the watched write are in the harness only. `hold_order` and `hold_order_wide` still let the device return a B that no direct write owes and let more device writes be open than the order tables hold, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces their AW release bound holds trivially; `hold_release` has both rules, at 2 writes and 2 beats. `make formal` starts at most one proof per core, so on a two-core machine the long proofs no longer share the cores with fifteen others, and the CI set was not timed on such a machine |
 | coverage | `dv/cover_point_exclusions.txt` lists one cover point name of `doc/testplan.rst` that is not written (`cp_classify_upset_site`) and three written points that `make test` does not hit: the saturated counter, which no simulated run reaches, a watchdog resync request in the drain, replay or load step of a rollback, which the specification rules out because an episode opened during a sequence asks for no resync (`SEQ_CMD.ROLLBACK` writes in those steps have their own point, `cp_command_during_rollback`), and a lane grant in the first cycle after the flush step. `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage). The outbound R correction, the supervisor filter upset and two undo-log records in successive cycles were last counted on one-area benches with counters, not by `make coverage`, and the last depends on a gap taken from measured runs |
-| single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset there costs the write: a lane write answers SLVERR and rolls back, which ends in the full-reset request in an output-committed, unrecoverable or refused epoch. A state word or a slot read answered with an error costs the sequencer one retry of its step (`ckpt_slot_retry`, `rollback_load_retry`). A flip in an untouched codeword of the old row also drops the write. No test flips the old row of an event record or a word read |
-| single nets between units | The sequencer takes HOLD, the watchdog's full-reset and fault requests and the SRAM controller's full-reset request only in the second of two high cycles, so a one-cycle upset on one of these nets is never taken (`hold_net_glitch` pulses HOLD only). The one-cycle request pulses between units (resync, lane reset, the watchdog's rollback request, the SRAM controller's rollback request) and the retirement level are single nets, so a transient on one can cost a resync, a rollback or a lane, and in DMR mode the full-reset request. The nets of each unit's next-state logic are single too: the block is built against flop upsets |
+| single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset in a lane write's own bytes or in an old codeword it re-encodes costs the write: it answers SLVERR and rolls back, which ends in the full-reset request in an output-committed, unrecoverable or refused epoch. A flip in an untouched clean codeword no longer drops the write (Row stage data). A state word or slot read answered with an error costs the sequencer one retry of its step (`ckpt_slot_retry`, `rollback_load_retry`). A failed state vote while a third lane is being reset is a rollback, as the specification has it, although the lanes' state is intact. A flip in the row stage 4 read data after the word-read correction hands a wrong checkpoint word to every lane in the load step. Any strike in DMR mode, a rollback before the first commit and a second rollback inside the window raise the full-reset request by the specification's policy. No test flips the old row of an event record or a word read |
+| single nets between units | The sequencer takes HOLD, the watchdog's full-reset and fault requests and the SRAM controller's full-reset request only in the second of two high cycles, so a one-cycle upset on one of these nets is never taken (`hold_net_glitch` pulses HOLD only). The SRAM controller's rollback request for a refused W beat and the watchdog's rollback request for a fault that names no lane are unfiltered one-cycle pulses, so one upset on either starts a rollback, which in an output-committed epoch raises the full-reset request (design review SQ-11); filtering them needs both units to hold the request as a level until the restart, an interface change. The other one-cycle request pulses between units (resync, lane reset) and the retirement level are single nets too, so a transient on one can cost a resync or a lane, and in DMR mode the full-reset request. The nets of each unit's next-state logic are single too: the block is built against flop upsets |
+| sequencer answer queues | the state engine keeps each lane's answers in a plain flop queue. A flip in its count that makes the queue look empty after the lane has answered leaves the step waiting, and the flush, state, fill and load steps have no time-out of their own, so the sequencer hangs until a reset. Treating a head tag that the lane owes nothing for while its queue is empty as a miss of that lane would close it; it was found by reading and is not built or tested |
+| spare-slot codeword | an uncorrectable codeword in the spare checkpoint slot, which needs two upsets in one codeword before the patrol reaches it, fails every half-codeword state write into it, so no checkpoint into that slot commits; in slot 0 the boot checkpoint ends in the full-reset request after every supervisor reset until `rst_ni` (design review SQ-6). Whole-codeword slot writes on the SRAM word port would close it |
+| CTRL write beside a retirement | a CTRL write is judged against the vote mask of its access phase, so a write that clears a voting lane in the cycle, or the cycle before, that a ladder retirement, a rollback left-out or a checkpoint's missed step takes another lane out is answered OKAY, and the lanes stop with the full-reset request (design review SQ-10). Closing it needs those same-cycle decisions at the register file |
 | port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget; no fixed allowance is kept for the wire between units or for the input and output buffers that each layout adds at its ports, so a unit that passes a signal straight through gets only its share of the path's slack in proportion to its delay before placement, which the two buffers alone can exceed (the voter misses setup by 74.9 ps from `lane_req[0].arrive_aw` to `voted.aw_valid` and by 44.2 ps on the AW copies, and the SRAM arbiter by 32.5 ps from `row_req_i` to `row_grant_o`). The fix belongs in `make budgets`, which should count a fixed delay for the port buffers of every unit a path crosses, and it needs the whole netlist again; a flop output whose boundary time is close to the flop's own clock-to-output delay cannot meet it (`events.event_rec` of the voter and of the watchdog, 103 ps, `head_o` of the SRAM record and replay slots, 101 and 104 ps, and the read data of an SRAM bank, 218 ps, the macro's own access time); only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module, so a path straight through the AR queue gets less than nothing (it misses setup by 756.3 ps); the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered; ports without a boundary time count from the unit's clock pin and the others from that register, so a path between the two kinds is timed from two edges that differ by the clock tree latency; the always-zero bits of the word port address are set by case analysis from the RTL, not read from the whole netlist, so a change of the word port's alignment must update the SDC |
 | SRAM controller parts | the layout runs of the row pipeline's parts below are of the RTL before the SRAM controller was cut at its register seams, and none of the SRAM controller's new or changed parts (`u_row_pipe.u_control`, `u_fetch`, `u_merge`, `u_b_queue`, `u_bank_mux`, `u_report` and the banks, which now decode their own reads and writes) has been laid out since. Then `u_fetch` and `u_merge` (19,566 and 18,561 cells synthesized alone) stopped in clock tree synthesis. `u_fetch` had 6,749 port bits (4,384 of them the eight bank rows) and `u_merge` 2,473. At the pin spacing of the other units `u_fetch` stopped at pin placement (3,268 positions on its die edge), so both parts place their pins on M4 to M7 one track apart (`PIN_DENSE_PARTS` in `syn/config.mk`), and then pin placement and global and detailed placement passed. In the hold repair after clock tree synthesis both reached the flow's buffer limit: `u_fetch` started with 1,723 failing endpoints (worst -132 ps) and stopped after 5,269 hold buffers, `u_merge` started with 1,522 (worst -163 ps) and stopped after 4,628. The failing registers load straight from the ports (the stage-1 bytes and stall copy, the stage-3 rows), which the cut does not change. Those paths start at the 55.5 ps minimum input delay of a port between units, and the budgets do not count the part's own clock tree latency. `u_merge` also missed setup by 882 ps before repair (830 ps after) on its stage-3 flags (`fixes_o`, `kept_o`), which passed from the syndrome input through the correction to the outputs in one cycle. Those flags are now decoded and registered in `u_control`, and `u_merge` has no path from an input straight to an output. `u_fetch` now takes one bank row and has 3,745 port bits, still above the 3,268 positions, so it keeps the dense pins. `u_merge` has 2,523 port bits and also keeps them, because the pin placement of its die at the normal spacing has not been run. The eight bank rows moved to `u_bank_mux`, a part of 18,748 cells with 6,097 port bits, whose die must be sized by its pins rather than its cells, which `syn/config.mk` does not do yet. No part of the SRAM controller has entries in `syn/port_budgets.tcl` for its new ports, because `make budgets` has not been run again |
 | hold buffer parts | `make budgets` has not been run since the hold buffer was split and re-cut into its three parts, and the whole-netlist cell table still shows it before the split. `syn/port_budgets.tcl` has no boundary times for `cv_hold_control` and `cv_hold_payload`, whose ports keep the default 55 % budget, and its times for `cv_hold_beats` come from that module's ports in the whole netlist before the re-cut, several of which no longer exist. The nine straight paths through the parts (see Synthesis and layout) get only the 10 % pass-through window while their ports keep the default budgets. No part of the hold buffer has been laid out since the re-cut, so the layout of `u_hold_buffer.u_beats` in Layout results is of the earlier RTL |
@@ -663,7 +666,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table's report to the SRAM controller has top-level tests only (the SRAM bench holds it low), and the lost-read tests always use the same script of eight 16-beat reads with distinct IDs, so no lost read has a younger read of its own ID or a device read behind it |
 | router AR table, two failed copies | an SRAM read whose issue register and spare both fail their check in the cycle the SRAM controller takes the AR, which needs two multi-bit upsets, is performed as damaged and reported as a lost entry one cycle later, so R beats with wrong data or count can reach the lanes before the full-reset request (interface specification, Queue entries). A poison bit carried with the AR into the controller's AR queue would close it, but it changes `cv_sram_if` and the controller. No test fails both copies |
-| two lanes after a rollback | A lane that a rollback leaves out, because it does not come back from the reset step or answer a load WRITE, now leaves the other two lanes in DMR mode until it rejoins at the next checkpoint (interface specification, Two lanes in the vote). The recovery model covers it only as a lane that hangs in the load step after a software rollback taken before any upset, and there it treats the rejoining lane with the TMR rules in the checkpoint that takes it back, where the design applies the DMR rules (the same holds for a lane re-enabled by software). No test leaves a lane out through the reset step, and the rung-3 retirement of a left-out lane is shown on the watchdog bench only |
+| two lanes after a rollback | A lane that a rollback leaves out, because it does not come back from the reset step or answer a load WRITE, leaves the other two lanes in DMR mode until it rejoins at the next checkpoint (interface specification, Two lanes in the vote), with tests of a strike on each remaining lane at each rung, a held device write and a lane that does not halt (`rollback_lane_lost`, `rollback_lost_*` 803 to 807). Three cases of the design review stay: a missed step by the rejoining lane in the checkpoint that takes it back raises the full-reset request although the two voting lanes are sound (SQ-8); with `CKPT_INTERVAL` = 0 and no other trigger the lane never rejoins (SQ-9, `rollback_lost_rejoin` 251 fails and is listed); and a STEP strike of the left-out lane near the end of the load step can land before or after the restart, so the same fault may climb a rung (SQ-13). The recovery model treats the rejoining lane with the TMR rules in the checkpoint that takes it back, where the design applies the DMR rules |
 | mutants | M33 does not build and is waived. M39 is killed by `resync_slot_contention` 225 only through slot writes held back by ring reads; no other word-port user is shown to hold them back, and the test runs on to the testbench's cycle limit after the first errors. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone. The sequencer's part of the rule, a discard only after a drain step that ended with the port and order tables idle and with no lane granted since, is proved (`make formal`, `sequencer_rule`). That idle order tables mean every device write the hold buffer took since the last supervisor reset is wholly placed and answered is split in two parts: the response merge's part is proved (`order_idle`), the hold buffer's part is bounded at depth 12 (`hold_answer`), and the router's allocation rule that joins them is checked in every top-level run. The last link, from those port-level counts to the hold buffer's pointers in which M36's proof states the rule, is read from the RTL and not proved. M20 is killed by the 400,000-cycle watchdog. M05 and M06 now name tests that the step-order monitor (`dmr_to_tmr_register` 276) and the step-time check (`seq_registers` 311) fail; the two rows were run through `scripts/mutants.py` after the change and both were killed. The script cannot name a test that shares its case label with others (`ladder_climb_l0`, `replay_log_ce`) |
 | retirement at a missed halt step | `seqreq_ladder_checkpoint_r3` 811 fails and is listed as a known issue in `dv/tests/tests.list`. Lane 2, at rung 2, misses the halt step of a checkpoint, and its STEP strike opens a rung-3 episode that retires it. The design then waits for lane 2 in the lane-reset step until the halt limit and turns the checkpoint into a rollback. By the interface specification (SEFI watchdog, Episodes and the ladder, and Lane enable) the retired lane leaves the sequence, so the checkpoint restarts with lanes 0 and 1 in DMR |
 | testbench reach | the strike check in every run matches ODD_VOTE, RSP_LOW, STATE_ODD and STEP strikes by lane and cause within a window of cycles (see the test plan, Strike prediction), so it does not count strikes inside one window; it neither requires nor refuses a lane's ODD_VOTE and RSP_LOW strikes after an upset the model cannot follow, until the first recovery after it; it leaves open strikes within a cycle of a restart, a halt rise or a vote-mask change, within two cycles of the edges of an injected heartbeat hold, and missed steps of a rollback; it reads the design's strikes from the watchdog's event output through its bound checker, not from the ring; faults that name no lane are not fed to the ladder model, and the harness still tells a checkpoint halt from a rollback halt by the sequencer's state; a sequence is closed only on a halt fall of a lane under no outbound upset, so when the upset lane is the first to see halt fall the close comes one or two cycles late, and no run has yet placed a control-delay upset inside a sequence; the boot-slot check takes slot 1 at the first state READ, which assumes the power-on fill has ended by then; the unit benches flip one copy of one register per unit to show the correction flag; the step-time check bounds the flush, state and load steps only by the time they sit with nothing in flight, not by their throughput, so a state step as slow as the one of about 1,480 cycles before the word port was pipelined would pass it; it counts a lane that the ladder resets among the lanes the halt step waits for, which only loosens the bound, and it reads where each step begins and ends from the sequencer's state register; HOLD raised late in the halt step of a rollback is tested in TMR only (`hold_late_in_halt`), not in DMR; the step-order monitor takes a lane reset alone inside a sequence as a reset of step 2 unless the reference model has retired the lane, and takes any lane reset rise within 16 cycles of a supervisor request as the entry to a reset, so a reset of step 2 that close to a request that is not honored goes unchecked; the held-write W hold-off at the egress has an assertion but no cover point; the reference model learns that a lane which misses a step leaves the vote mask only in a sequence that began with two lanes or in the load step of a rollback; the event-record model assumes a record leaves the queue head within 64 cycles and reaches its bank within 16 cycles of the hand-over, which the specification does not give, and the testbench, not the model, decides which events most actions post; the voter and undo-log self-test benches take their programs from seeds written into the bench, and nothing shows that the datapath with injection idle equals the one without it, because that needs an equivalence check against a build with the injection logic removed, which the RTL does not offer; the sequence-request tests (`seqreq_*`) place a request in a step by the phase of `SEQ_STATUS` in the cycle its APB access completes and aim at the one-cycle steps from the last WRITE of the step before, read the phase, the sequence-busy flag and the watchdog's STRIKE records and resync request from nets inside the block, and take either outcome for a watchdog strike within one cycle of the start; the reference model lets a lane enabled again through `CTRL.LANE_ENABLE` join at the first checkpoint that begins after the write, which is one reading of "joins at the next checkpoint" and "takes effect at the next restart" |
