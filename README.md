@@ -163,8 +163,9 @@ Synthesis keeps every top-level instance of `cv_top` as a module of its own, and
 with the children of the three units and of the one part that are too large for one layout (the
 `PARTS` list of `syn/config.mk`). Cells inside a unit or part may be flattened into it, except
 the three copies of every triplicated register, which keep their own modules. `make netlist`
-synthesizes the 64 KiB build and prints the table below (standard cells without the macros).
-The 1 MiB build differs in the SRAM controller and its macros.
+synthesizes the 64 KiB build and prints the table below (standard cells without the macros),
+here from the RTL of commit 2cabeff, before the lane-write keep rule of the row control part and
+the sequencer's request fix. The 1 MiB build differs in the SRAM controller and its macros.
 
 | unit instance | module | standard cells | flops | macros |
 |---|---|---|---|---|
@@ -172,127 +173,79 @@ The 1 MiB build differs in the SRAM controller and its macros.
 | `g_ingress[0].u_ingress` | `cv_lane_ingress` | 16,244 | 2,863 | 0 |
 | `g_ingress[1].u_ingress` | `cv_lane_ingress` | 16,178 | 2,863 | 0 |
 | `g_ingress[2].u_ingress` | `cv_lane_ingress` | 16,234 | 2,863 | 0 |
-| `u_voter` | `cv_voter` | 15,155 | 1,897 | 0 |
-| `u_router` | `cv_router` | 50,271 | 8,960 | 0 |
-| `u_hold_buffer` | `cv_hold_buffer` | 45,964 | 5,337 | 1 |
-| `u_egress` | `cv_egress` | 24,370 | 3,520 | 0 |
+| `u_voter` | `cv_voter` | 16,363 | 1,897 | 0 |
+| `u_router` | `cv_router` | 55,225 | 9,046 | 0 |
+| `u_hold_buffer` | `cv_hold_buffer` | 47,450 | 5,560 | 1 |
+| `u_egress` | `cv_egress` | 24,375 | 3,520 | 0 |
 | `u_resp_merge` | `cv_resp_merge` | 12,879 | 1,676 | 0 |
 | `u_replicator` | `cv_replicator` | 10,591 | 1,143 | 0 |
-| `u_sequencer` | `cv_sequencer` | 33,117 | 5,655 | 0 |
-| `u_sram_ctrl` | `cv_sram_ctrl` | 134,598 | 16,766 | 24 |
-| `u_undo_log` | `cv_undo_log` | 12,744 | 2,013 | 3 |
-| `u_watchdog` | `cv_watchdog` | 6,695 | 1,139 | 0 |
-| `u_word_arb` | `cv_word_arb` | 654 | 54 | 0 |
-| `u_event_log` | `cv_event_log` | 16,393 | 3,492 | 0 |
-| `u_regfile` | `cv_regfile` | 32,031 | 3,645 | 0 |
-| (top level and anything not listed) | `cv_top` | 0 | 0 | 0 |
-| total |  | 444,189 | 63,907 | 28 |
+| `u_sequencer` | `cv_sequencer` | 32,671 | 5,691 | 0 |
+| `u_sram_ctrl` | `cv_sram_ctrl` | 129,472 | 16,803 | 24 |
+| `u_undo_log` | `cv_undo_log` | 12,725 | 2,013 | 3 |
+| `u_watchdog` | `cv_watchdog` | 6,656 | 1,139 | 0 |
+| `u_word_arb` | `cv_word_arb` | 645 | 54 | 0 |
+| `u_event_log` | `cv_event_log` | 16,491 | 3,492 | 0 |
+| `u_regfile` | `cv_regfile` | 31,622 | 3,645 | 0 |
+| (top level and anything not listed) | cv_top | 0 | 0 | 0 |
+| total |  | 445,892 | 64,289 | 28 |
 
-The 64 KiB build is about ten times the 40,000 cells that one layout takes here, so `make pnr`
-lays it out unit by unit. A unit is synthesized again from its own RTL as the top, with the
-parameters that its parent passes to it, and then placed and routed alone with the flow
-configuration (`syn/config.mk`) and constraints (`syn/constraint.sdc`) of the whole block.
-`make pnr UNIT=u_voter` runs one unit in `build/pnr/u_voter`, and `make pnr` without `UNIT`
-synthesizes the block, prints the table and lays out every unit and part in turn. It stops
-after the table while any of them is above the limit.
+The router, the hold buffer and the SRAM controller are laid out by their parts instead, and so
+is the SRAM controller's row pipeline. The parts' widths in `PARTS` are the sizes of the types
+that the parent passes, written out as numbers. From the same `make netlist`:
 
-The router, the hold buffer and the SRAM controller are laid out by their children instead, and
-so is the SRAM controller's row pipeline. The children's widths in `PARTS` are the sizes of the
-types that the parent passes, written out as numbers. From the same `make netlist`:
-
-| part | module | standard cells | flops | macros |
+| u_router part | module | standard cells | flops | macros |
 |---|---|---|---|---|
-| `u_router.u_ar_queue` | `cv_router_queue` | 10,616 | 1,881 | 0 |
-| `u_router.u_aw_queue` | `cv_router_queue` | 10,616 | 1,881 | 0 |
-| `u_router.u_w_queue` | `cv_router_queue` | 20,042 | 3,729 | 0 |
-| `u_router.u_ar_table` | `cv_router_ar_table` | 8,396 | 1,469 | 0 |
-| (own logic of u_router) |  | 601 | 0 | 0 |
+| `u_router.u_ctrl` | `cv_router_ctrl` | 2,653 | 0 | 0 |
+| `u_router.u_ar_queue` | `cv_router_queue` | 10,007 | 1,881 | 0 |
+| `u_router.u_aw_queue` | `cv_router_queue` | 10,007 | 1,881 | 0 |
+| `u_router.u_w_queue` | `cv_router_queue` | 20,135 | 3,729 | 0 |
+| `u_router.u_ar_table` | `cv_router_ar_table` | 12,414 | 1,555 | 0 |
+| (own logic of u_router) |  | 9 | 0 | 0 |
+
+| u_hold_buffer part | module | standard cells | flops | macros |
+|---|---|---|---|---|
+| `u_hold_buffer.u_beats` | `cv_hold_beats` | 3,945 | 519 | 1 |
+| `u_hold_buffer.u_control` | `cv_hold_control` | 16,347 | 1,714 | 0 |
+| `u_hold_buffer.u_payload` | `cv_hold_payload` | 26,633 | 3,327 | 0 |
+| (own logic of u_hold_buffer) |  | 525 | 0 | 0 |
+
+| u_sram_ctrl part | module | standard cells | flops | macros |
+|---|---|---|---|---|
 | `u_sram_ctrl.u_fill` | `cv_sram_fill` | 140 | 27 | 0 |
-| `u_sram_ctrl.u_read_pipe` | `cv_sram_read_pipe` | 23,758 | 2,618 | 0 |
-| `u_sram_ctrl.u_write_merge` | `cv_sram_write_merge` | 34,836 | 6,329 | 0 |
-| `u_sram_ctrl.u_word_slot` | `cv_sram_queue` | 2,655 | 366 | 0 |
+| `u_sram_ctrl.u_read_pipe` | `cv_sram_read_pipe` | 15,233 | 2,618 | 0 |
+| `u_sram_ctrl.u_write_merge` | `cv_sram_write_merge` | 33,673 | 6,329 | 0 |
+| `u_sram_ctrl.u_word_slot` | `cv_sram_queue` | 2,836 | 366 | 0 |
 | `u_sram_ctrl.u_rec_slot` | `cv_sram_queue` | 892 | 206 | 0 |
 | `u_sram_ctrl.u_replay_slot` | `cv_sram_queue` | 2,303 | 623 | 0 |
-| `u_sram_ctrl.u_scrubber` | `cv_scrubber` | 1,722 | 264 | 0 |
-| `u_sram_ctrl.u_row_pipe` | `cv_sram_row_pipe` | 56,414 | 6,163 | 0 |
+| `u_sram_ctrl.u_scrubber` | `cv_scrubber` | 1,740 | 264 | 0 |
+| `u_sram_ctrl.u_row_pipe` | `cv_sram_row_pipe` | 43,725 | 6,182 | 0 |
 | `u_sram_ctrl.u_arb` | `cv_sram_arb` | 37 | 3 | 0 |
-| `u_sram_ctrl.g_bank[0].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
-| `u_sram_ctrl.g_bank[1].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
-| `u_sram_ctrl.g_bank[2].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
-| `u_sram_ctrl.g_bank[3].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
-| `u_sram_ctrl.g_bank[4].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
-| `u_sram_ctrl.g_bank[5].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
-| `u_sram_ctrl.g_bank[6].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
-| `u_sram_ctrl.g_bank[7].u_bank` | `cv_sram_bank` | 1,192 | 0 | 3 |
-| (own logic of u_sram_ctrl) |  | 2,305 | 167 | 0 |
-| `u_sram_ctrl.u_row_pipe.u_fetch` | `cv_sram_row_fetch` | 19,580 | 2,320 | 0 |
-| `u_sram_ctrl.u_row_pipe.u_merge` | `cv_sram_row_merge` | 22,361 | 2,356 | 0 |
-| (own logic of u_sram_ctrl.u_row_pipe) |  | 14,473 | 1,487 | 0 |
-
-The router rows are those of the RTL before its own logic moved into a part of its own and
-before the AR table's check moved to the start (see Router parts below). The SRAM rows of the
-table above are of the RTL before the SRAM controller was cut at its register seams (see SRAM
-controller seams below), when the row pipeline still kept its control, triplicated stage state,
-write responses and events in its own logic. A unit or part synthesized alone, as `make pnr`
-does, comes out a little different. `make netlist UNIT=<instance>` runs that synthesis and
-prints its cells by part, and by the parts of a part that is split again. For the SRAM
-controller of this RTL, `make netlist UNIT=u_sram_ctrl` gives:
-
-| part | module | standard cells | flops | macros |
-|---|---|---|---|---|
-| `u_sram_ctrl.u_fill` | `cv_sram_fill` | 140 | 27 | 0 |
-| `u_sram_ctrl.u_read_pipe` | `cv_sram_read_pipe` | 15,202 | 2,618 | 0 |
-| `u_sram_ctrl.u_write_merge` | `cv_sram_write_merge` | 33,701 | 6,329 | 0 |
-| `u_sram_ctrl.u_word_slot` | `cv_sram_queue` | 2,813 | 366 | 0 |
-| `u_sram_ctrl.u_rec_slot` | `cv_sram_queue` | 890 | 206 | 0 |
-| `u_sram_ctrl.u_replay_slot` | `cv_sram_queue` | 2,309 | 623 | 0 |
-| `u_sram_ctrl.u_scrubber` | `cv_scrubber` | 1,744 | 264 | 0 |
-| `u_sram_ctrl.u_row_pipe` (split, below) | `cv_sram_row_pipe` | 43,510 | 6,182 | 0 |
-| `u_sram_ctrl.u_arb` | `cv_sram_arb` | 38 | 3 | 0 |
-| `u_sram_ctrl.u_bank_mux` | `cv_sram_bank_mux` | 18,748 | 18 | 0 |
+| `u_sram_ctrl.u_bank_mux` | `cv_sram_bank_mux` | 18,726 | 18 | 0 |
 | `u_sram_ctrl.u_report` | `cv_sram_report` | 441 | 167 | 0 |
-| `u_sram_ctrl.g_bank[0].u_bank` to `g_bank[7].u_bank` | `cv_sram_bank` | 1,215 to 1,217 each | 0 | 3 each |
+| `u_sram_ctrl.g_bank[0].u_bank` | `cv_sram_bank` | 1,215 | 0 | 3 |
+| `u_sram_ctrl.g_bank[1].u_bank` | `cv_sram_bank` | 1,215 | 0 | 3 |
+| `u_sram_ctrl.g_bank[2].u_bank` | `cv_sram_bank` | 1,215 | 0 | 3 |
+| `u_sram_ctrl.g_bank[3].u_bank` | `cv_sram_bank` | 1,216 | 0 | 3 |
+| `u_sram_ctrl.g_bank[4].u_bank` | `cv_sram_bank` | 1,215 | 0 | 3 |
+| `u_sram_ctrl.g_bank[5].u_bank` | `cv_sram_bank` | 1,216 | 0 | 3 |
+| `u_sram_ctrl.g_bank[6].u_bank` | `cv_sram_bank` | 1,216 | 0 | 3 |
+| `u_sram_ctrl.g_bank[7].u_bank` | `cv_sram_bank` | 1,217 | 0 | 3 |
 | (own logic of u_sram_ctrl) |  | 1 | 0 | 0 |
-| total | `cv_sram_ctrl` | 129,262 | 16,803 | 24 |
-| `u_sram_ctrl.u_row_pipe.u_control` | `cv_sram_row_control` | 8,095 | 1,335 | 0 |
-| `u_sram_ctrl.u_row_pipe.u_fetch` | `cv_sram_row_fetch` | 12,187 | 2,320 | 0 |
-| `u_sram_ctrl.u_row_pipe.u_merge` | `cv_sram_row_merge` | 22,142 | 2,356 | 0 |
-| `u_sram_ctrl.u_row_pipe.u_b_queue` | `cv_sram_queue` | 1,086 | 171 | 0 |
+
+| u_sram_ctrl.u_row_pipe part | module | standard cells | flops | macros |
+|---|---|---|---|---|
+| `u_sram_ctrl.u_row_pipe.u_control` | `cv_sram_row_control` | 8,024 | 1,335 | 0 |
+| `u_sram_ctrl.u_row_pipe.u_fetch` | `cv_sram_row_fetch` | 12,211 | 2,320 | 0 |
+| `u_sram_ctrl.u_row_pipe.u_merge` | `cv_sram_row_merge` | 22,346 | 2,356 | 0 |
+| `u_sram_ctrl.u_row_pipe.u_b_queue` | `cv_sram_queue` | 1,144 | 171 | 0 |
 | (own logic of u_sram_ctrl.u_row_pipe) |  | 0 | 0 | 0 |
 
-The one cell left in the SRAM controller's own module is a tie cell for the address bits above
-the SRAM size, which the slot pushes set to zero. The 8-to-1 selects of the two bank rows moved
-from the fetch part and the read pipeline into `u_bank_mux`, which is why the fetch part (12,187
-cells) and the read pipeline (15,202) are smaller than before and the bank select is large.
-Every part is under 30,000 cells except the write merge (33,701), which this cut did not touch.
-
-Before the split of the row pipeline, the same synthesis of the row pipeline alone gave 62,920
-cells, 49,945 of them and 4,676 plain flops in the row pipeline's module itself, outside its
-triplicated registers, write-response queue and correction modules. It was run by hand through
-the flow with `UNIT=u_sram_ctrl.u_row_pipe`, because the `UNIT` option of `make netlist` came
-with the split. With the fetch and merge parts split off it gave 58,326 cells (fetch 19,566,
-merge 21,935, own logic 16,825).
-
-The hold buffer was split after the `make netlist` run above, so its figures there are those of
-the RTL before the split (45,964 cells, 42,547 in its own logic). It is now laid out by three
-parts, cut at register seams: every path from one part to another starts or ends at a register,
-and no path leaves a part and comes back into it in the same cycle. `make netlist
-UNIT=u_hold_buffer` gives for this RTL:
-
-| part | module | standard cells | flops | macros |
-|---|---|---|---|---|
-| `u_hold_buffer.u_beats` | `cv_hold_beats` | 4,070 | 519 | 1 |
-| `u_hold_buffer.u_control` | `cv_hold_control` | 15,752 | 1,714 | 0 |
-| `u_hold_buffer.u_payload` | `cv_hold_payload` | 26,654 | 3,327 | 0 |
-| (own logic of u_hold_buffer) |  | 525 | 0 | 0 |
-| total |  | 47,001 | 5,560 | 1 |
-
-The 525 cells of `cv_hold_buffer` are buffers between its ports on the AR and R channels (231 AR
-copy bits, 288 R bits and 6 handshake bits), which pass through as wires in the RTL. Synthesized
-alone a port-to-port wire needs a cell, while under `cv_top` the nets join the neighbouring
-units. The split before this cut gave 45,177 cells in the same flow call, with 6,223 in the
-parent's own logic. The new cut costs about 1,800 cells, mostly the payload table's second read
-port and the issue register.
+Each parent holds only its parts and wires. The 9 cells of the router's own logic and the 525 of
+the hold buffer's are buffers on nets that pass between parts or ports, and the one cell of the
+SRAM controller's own module is a tie cell for the address bits above the SRAM size. Every part
+is under 30,000 cells except the SRAM write merge (33,673). A unit or part synthesized alone, as
+`make pnr` does, comes out a little different; `make netlist UNIT=<instance>` runs that synthesis
+and prints its cells by part.
 
 Every remaining path from an input of a hold-buffer part straight to one of its outputs is listed
 here. Each carries a handshake or the copies that pass in TMR mode, where a beat leaves in the
