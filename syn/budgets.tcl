@@ -6,8 +6,19 @@ link_design cv_top
 read_sdc $env(SDC)
 # The reset nets are unbuffered before placement, so the paths from the reset controller are
 # left out here as in the data-path report, and every port that it drives keeps the default
-# budget.
-set_false_path -from [get_cells u_reset_ctrl]
+# budget. The cut names the controller's own registers, because an exception on its
+# hierarchical instance reaches no startpoint and left the reset tree timed at about 10 ns.
+set reset_registers {}
+foreach register [all_registers -cells] {
+  if {[string match "u_reset_ctrl/*" [get_full_name $register]]} {
+    lappend reset_registers $register
+  }
+}
+if {[llength $reset_registers] == 0} {
+  puts "budgets: no registers found in u_reset_ctrl"
+  exit 1
+}
+set_false_path -from $reset_registers
 
 set span [expr {$clk_period - $uncertainty}]
 set rounding 0.1
@@ -58,9 +69,13 @@ proc is_laid_out {region} {
   return [expr {$region ni {top port} && ![string match own:* $region]}]
 }
 
-# Fixed delay of a connection from one region to another
+# Fixed delay of a connection from one region to another. A connection from a unit back into
+# the same unit leaves it through an output port and comes back through an input port.
 proc allowance {from to} {
   global port_buffer unit_wire
+  if {$from eq $to && [is_laid_out $from]} {
+    return [expr {2 * $port_buffer + $unit_wire}]
+  }
   if {$from eq $to} {
     return 0.0
   }
@@ -102,9 +117,9 @@ proc net_ends {pin} {
   return [list $driver $loads]
 }
 
-proc constant_net {loads} {
-  foreach load $loads {
-    if {[sta::pin_sim_logic_value $load] in {0 1}} {
+proc constant_net {driver loads} {
+  foreach pin [concat $driver $loads] {
+    if {[sta::pin_sim_logic_value $pin] in {0 1}} {
       return 1
     }
   }
@@ -114,7 +129,10 @@ proc constant_net {loads} {
 # PORTS
 # Every port of a laid-out unit or part is a block port, a clock, a port with a timed path
 # between units, or one that keeps the default budget for a listed reason. A port that fits
-# none of these stops make budgets.
+# none of these stops make budgets. An input that the unit drives itself is timed only where
+# the net leaves the unit through one of its own outputs and comes back (the register file's
+# own event slots return through the ranked events), and that output then also takes the
+# loads inside the unit.
 set ports {}
 set unplaced {}
 foreach path [lsort [array names laid_out]] {
@@ -124,6 +142,9 @@ foreach path [lsort [array names laid_out]] {
     continue
   }
   set module [lindex [split [get_property $cell ref_name] "\$"] 0]
+  set unit_pins {}
+  array unset leaves_by
+  array set leaves_by {}
   set iterator [$cell pin_iterator]
   while {[$iterator has_next]} {
     set pin [$iterator next]
@@ -133,6 +154,15 @@ foreach path [lsort [array names laid_out]] {
       continue
     }
     lassign [net_ends $pin] driver loads
+    lappend unit_pins [list $name $direction $driver $loads]
+    if {$driver ne {} && $direction in {input output}} {
+      lappend leaves_by($direction,[get_full_name $driver]) $name
+    }
+  }
+  $iterator finish
+
+  foreach entry $unit_pins {
+    lassign $entry name direction driver loads
     set inside {}
     set outside {}
     foreach load $loads {
@@ -142,11 +172,20 @@ foreach path [lsort [array names laid_out]] {
         lappend outside $load
       }
     }
-    set far [expr {$direction eq "input" ? $inside : $outside}]
     set source_region [expr {$driver eq {} ? {} : [pin_region $driver]}]
+    set loop [expr {$driver ne {} && $source_region eq $path &&
+      [info exists leaves_by(input,[get_full_name $driver])] &&
+      [info exists leaves_by(output,[get_full_name $driver])]}]
+    if {$direction eq "input"} {
+      set far $inside
+    } elseif {$loop} {
+      set far $loads
+    } else {
+      set far $outside
+    }
     if {$direction ni {input output}} {
       set kind "$direction port"
-    } elseif {$driver eq {} && [constant_net $loads]} {
+    } elseif {[constant_net $driver $loads]} {
       set kind constant
     } elseif {$driver ne {} && [string match "TIE*" [get_property [$driver instance] ref_name]]} {
       set kind constant
@@ -158,14 +197,13 @@ foreach path [lsort [array names laid_out]] {
       set kind undriven
     } elseif {$direction eq "output" && $source_region ne $path} {
       set kind "passed on without a cell"
-    } elseif {$direction eq "input" && $source_region eq $path} {
+    } elseif {$direction eq "input" && $source_region eq $path && !$loop} {
       set kind "driven from inside"
     } else {
       set kind timed
     }
     lappend ports [list $laid_out($path) $name $direction $kind $driver $far $path]
   }
-  $iterator finish
 }
 if {[llength $unplaced] > 0} {
   puts "budgets: [llength $unplaced] laid-out units or parts missing, first [lindex $unplaced 0]"
@@ -266,15 +304,32 @@ set_input_delay -max 0 -clock clk [all_inputs -no_clocks]
 set_output_delay -max 0 -clock clk [all_outputs]
 report_worst_slack -max
 sta::find_requireds
+# A port whose loads reach no flop or port, such as bits of a kept voter whose output the unit
+# never reads, keeps the default budget as unused.
 array set logic {}
 set untimed {}
+set index -1
 foreach port $ports {
-  if {[lindex $port 3] ne "timed"} {
+  incr index
+  lassign $port instance name direction kind driver far
+  if {$kind ne "timed"} {
     continue
   }
-  set key [join [lrange $port 0 1] ,]
+  set key "$instance,$name"
   set logic($key) [port_span $port 0]
-  if {$logic($key) eq {}} {
+  if {$logic($key) ne {}} {
+    continue
+  }
+  set reached 0
+  foreach load $far {
+    if {[required $load] ne {}} {
+      set reached 1
+      break
+    }
+  }
+  if {[arrival $driver] ne {} && !$reached} {
+    lset ports $index 3 unused
+  } else {
     lappend untimed $key
   }
 }
@@ -374,7 +429,7 @@ if {[llength $untimed] > 0} {
 set odd {}
 foreach port $ports {
   lassign $port instance name direction kind
-  if {$kind ni {timed constant reset unloaded}} {
+  if {$kind ni {timed constant reset unloaded unused}} {
     lappend odd "$instance,$name ($kind)"
   }
 }
@@ -404,7 +459,7 @@ foreach key [lsort [array names boundary]] {
 array set reasons {}
 foreach port $ports {
   lassign $port instance name direction kind
-  if {$kind in {constant reset unloaded}} {
+  if {$kind in {constant reset unloaded unused}} {
     puts $out "set {default_port($instance,$name)} $kind"
     incr reasons($kind)
   }
@@ -426,16 +481,34 @@ source $env(BUDGETS)
 array set starts {}
 array set dues {}
 array set passing {}
+array set default_starts {}
+array set idle_loads {}
 foreach port $ports {
   lassign $port instance name direction kind driver far
   set key "$instance,$name"
-  if {[info exists boundary($key)] && $direction eq "input"} {
+  if {$direction ne "input"} {
+    continue
+  }
+  if {[info exists boundary($key)]} {
     foreach load $far {
       set starts([get_full_name $load]) [list $load [expr {$boundary($key) + $port_buffer}] $key]
     }
+  } elseif {$kind eq "unused"} {
+    foreach load $far {
+      set idle_loads([get_full_name $load]) 1
+    }
+  } elseif {$kind in {constant reset unloaded}} {
+    foreach load $far {
+      set default_starts([get_full_name $load]) [expr {$unit_max + $port_buffer}]
+    }
   }
 }
+# A load behind an input that keeps the default budget is held to the default start time,
+# which its unit takes for that input. A load behind an unused input starts no timed path in
+# its unit, so no time is asked of the sender there, and these loads are counted apart.
 set late {}
+set unbudgeted {}
+set idle 0
 foreach port $ports {
   lassign $port instance name direction kind driver far path
   set key "$instance,$name"
@@ -453,8 +526,16 @@ foreach port $ports {
     set point [get_full_name $load]
     if {$region eq "port"} {
       set limit [expr {$span - $block_max}]
+    } elseif {[is_laid_out $region] && [info exists starts($point)]} {
+      set limit [lindex $starts($point) 1]
+    } elseif {[is_laid_out $region] && [info exists default_starts($point)]} {
+      set limit $default_starts($point)
+    } elseif {[is_laid_out $region] && [info exists idle_loads($point)]} {
+      incr idle
+      continue
     } elseif {[is_laid_out $region]} {
-      set limit [expr {[info exists starts($point)] ? [lindex $starts($point) 1] : -1e9}]
+      lappend unbudgeted "$key to $point"
+      continue
     } else {
       if {![info exists passing($point)] || $arrives > [lindex $passing($point) 1]} {
         set passing($point) [list $load $arrives $key]
@@ -483,8 +564,13 @@ foreach point [concat [array names starts] [array names dues]] {
 }
 set worst [expr {[sta::worst_slack_cmd max] * 1e12}]
 puts [format "budgets: %d inputs, %d outputs and %d loads outside the units checked, %d late,\
-  worst endpoint slack %.1f ps" [array size starts] [array size dues] [array size passing] \
-  [llength $late] $worst]
+  worst endpoint slack %.1f ps, %d connections into unused inputs not timed" [array size starts] \
+  [array size dues] [array size passing] [llength $late] $worst $idle]
+if {[llength $unbudgeted] > 0} {
+  puts "budgets: [llength $unbudgeted] loads in a unit behind no input port of it, first:"
+  puts "  [join [lrange [lsort $unbudgeted] 0 9] "\n  "]"
+  set failed 1
+}
 if {[llength $late] > 0} {
   puts "budgets: budgets along a path add up to more than the period at [llength $late] points,\
     worst by:\n  [worst_list $late]"

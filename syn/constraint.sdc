@@ -32,8 +32,8 @@ proc boundary_delay {direction minmax value port} {
 # A block port leaves 70 % of the period to the unit. A port between two units takes its
 # boundary time from port_budgets.tcl (make budgets), by instance: the sender's output must be
 # there by that time, and the receiver's input starts from it. A port without an entry (reset,
-# constant or unloaded in the whole netlist) is due from its sender at 40 % of the period and
-# taken at 55 %.
+# constant or unloaded in the whole netlist, or unused because its loads reach no flop or port)
+# is due from its sender at 40 % of the period and taken at 55 %.
 set block_max [expr {$clk_period * 0.30}]
 set block_min [expr {$clk_period * 0.05}]
 set unit_max [expr {$clk_period * 0.55}]
