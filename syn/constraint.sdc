@@ -160,6 +160,18 @@ if {[llength $default_inputs] > 0 && [llength $default_outputs] > 0} {
 }
 
 # CONSTANT PORTS
+# An input that the whole netlist holds constant (the undo log's handoff READY, fields of event
+# records that no unit sets) is tied to that value in the unit's own layout as well, so that no
+# path from it is timed against the default budget that it keeps.
+if {$design ne "cv_top"} {
+  foreach port $inputs {
+    set key "$unit,[get_full_name $port]"
+    if {[info exists tied_value($key)]} {
+      set_case_analysis $tied_value($key) $port
+    }
+  }
+}
+
 # Every address on the SRAM word port is 8-byte aligned and lies below the SRAM size, so its low
 # three bits and those from log2(SRAM_BYTES) up are zero from both requesters of the word
 # arbiter. The whole netlist has no path through them, and case analysis keeps the arbiter laid
