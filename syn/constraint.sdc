@@ -172,6 +172,17 @@ if {$design ne "cv_top"} {
   }
 }
 
+# An output that drives nothing in the whole netlist (the take flags of the AR and W queues) is
+# left untimed in the unit's own layout, because no path through it exists in the block.
+if {$design ne "cv_top"} {
+  foreach port $outputs {
+    set key "$unit,[get_full_name $port]"
+    if {[info exists default_port($key)] && $default_port($key) eq "unloaded"} {
+      set_false_path -to $port
+    }
+  }
+}
+
 # Every address on the SRAM word port is 8-byte aligned and lies below the SRAM size, so its low
 # three bits and those from log2(SRAM_BYTES) up are zero from both requesters of the word
 # arbiter. The whole netlist has no path through them, and case analysis keeps the arbiter laid
