@@ -32,8 +32,8 @@ proc boundary_delay {direction minmax value port} {
 # A block port leaves 70 % of the period to the unit. A port between two units takes its
 # boundary time from port_budgets.tcl (make budgets), by instance: the sender's output must be
 # there by that time, and the receiver's input starts from it. A port without an entry (reset,
-# constant or unloaded in the whole netlist) is due from its sender at 40 % of the period and
-# taken at 55 %.
+# constant or unloaded in the whole netlist, or unused because its loads reach no flop or port)
+# is due from its sender at 40 % of the period and taken at 55 %.
 set block_max [expr {$clk_period * 0.30}]
 set block_min [expr {$clk_period * 0.05}]
 set unit_max [expr {$clk_period * 0.55}]
@@ -160,6 +160,29 @@ if {[llength $default_inputs] > 0 && [llength $default_outputs] > 0} {
 }
 
 # CONSTANT PORTS
+# An input that the whole netlist holds constant (the undo log's handoff READY, fields of event
+# records that no unit sets) is tied to that value in the unit's own layout as well, so that no
+# path from it is timed against the default budget that it keeps.
+if {$design ne "cv_top"} {
+  foreach port $inputs {
+    set key "$unit,[get_full_name $port]"
+    if {[info exists tied_value($key)]} {
+      set_case_analysis $tied_value($key) $port
+    }
+  }
+}
+
+# An output that drives nothing in the whole netlist (the take flags of the AR and W queues) is
+# left untimed in the unit's own layout, because no path through it exists in the block.
+if {$design ne "cv_top"} {
+  foreach port $outputs {
+    set key "$unit,[get_full_name $port]"
+    if {[info exists default_port($key)] && $default_port($key) eq "unloaded"} {
+      set_false_path -to $port
+    }
+  }
+}
+
 # Every address on the SRAM word port is 8-byte aligned and lies below the SRAM size, so its low
 # three bits and those from log2(SRAM_BYTES) up are zero from both requesters of the word
 # arbiter. The whole netlist has no path through them, and case analysis keeps the arbiter laid
