@@ -1184,7 +1184,7 @@ Rollback sequence
        the restart cycle is dropped); ``ckpt_slot_retry_twice`` 115 (``SEQ_CMD.ROLLBACK`` written
        in the halt step of a checkpoint that turns into a rollback is dropped). The watchdog
        cannot ask for a resync in the drain, replay or load step, see Coverage
-     - known issue
+     - pass
      - ``cp_request_during_rollback``, ``cp_command_during_rollback``
    * - RB-12
      - A restart that waits more than 65,536 cycles for committed held writes raises the
@@ -1982,9 +1982,10 @@ unrelated strikes of one cause on one lane. Some strikes cannot be required or r
 - A missed step is required only in a checkpoint. In a rollback the halt step may not wait, and
   whether a lane that does not answer there is struck is not specified, so it may or may not be.
 - After an upset that the model cannot follow (a beat flipped inside the block, an upset in a
-  lane's own logic, READY or outbound delay), the lane's ODD_VOTE and RSP_LOW strikes are neither
-  required nor refused until the end of the first recovery after it. Its heartbeat, timeout,
-  step and state strikes stay checked.
+  lane's own logic, READY or outbound delay, or in its inbound monitor delay, which carries the
+  heartbeat and the state answers that the watchdog sees), the lane's ODD_VOTE, RSP_LOW,
+  HEARTBEAT and STATE_ODD strikes are neither required nor refused until the end of the first
+  recovery after it. Its timeout and step strikes stay checked.
 - Predictions still open at the end of a run, and every prediction after either reset begins,
   are not judged. Strikes after the full-reset request halts the lanes are not required.
 - The matching does not count. One record in a window meets every prediction of its lane and
@@ -2655,18 +2656,15 @@ EL-1 to EL-16.
        episode opened inside a checkpoint, watchdog ``busy`` checks the request and
        ``seqreq_strike`` 809 the lane reset within the checkpoint after a ``STATE_ODD`` strike in
        its state step; ``rollback_lost_no_halt`` 2807 (``+climb``) gives a lane that a rollback
-       leaves out a rung-2 strike, whose request the rollback drops (a known issue until the
-       design holds the two remaining lanes in DMR); ``seqreq_ladder_checkpoint_r2`` 813 (lane 2
+       leaves out a rung-2 strike, whose request the rollback drops; ``seqreq_ladder_checkpoint_r2`` 813 (lane 2
        misses the halt step of a checkpoint at rung 2 and is reset within it);
        ``seqreq_ladder_rollback_r2`` 814 (the same miss in the load step of a rollback, whose
        lane-reset request is dropped); ``seqreq_ladder_checkpoint_r3`` 811 and
        ``seqreq_ladder_rollback_r3`` 812 (the miss at rung 3 retires lane 2 inside the checkpoint
        or the rollback, which restarts with lanes 0 and 1 in DMR and the full-reset request
-       raised, and lane 2 does not come back at the next checkpoint). 811 fails: the design
-       waits for the retired lane in the lane-reset step and turns the checkpoint into a
-       rollback
-     - known issue (retirement at the halt step of a checkpoint), partial (rung-2 strikes in
-       the flush and state steps)
+       raised, and lane 2 does not come back at the next checkpoint; 811 failed while the
+       sequencer still waited for the retired lane in the lane-reset step)
+     - partial (rung-2 strikes in the flush and state steps)
      - none
    * - RU-8
      - A state vote with fewer than two voting lanes raises the full-reset request, and a failed

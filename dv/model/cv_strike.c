@@ -22,6 +22,7 @@
 #define CAUSE_HEARTBEAT 2u
 #define CAUSE_TIMEOUT 3u
 #define CAUSE_RSP_LOW 5u
+#define CAUSE_STATE_ODD 6u
 #define BOUNDARY 1   /* cycles either side of a restart, halt or mask change */
 #define HOLD_EDGE 2  /* cycles either side of the start and end of a heartbeat hold */
 
@@ -52,6 +53,7 @@ typedef struct {
 
 typedef struct {
   int lane;
+  int monitor;  /* the upset sat in the lane's inbound monitor delay */
   int64_t from;
   int64_t until;
 } excuse_t;
@@ -256,9 +258,10 @@ void cv_strike_stopped(cv_strike_t *strike, int64_t cycle) {
   }
 }
 
-void cv_strike_excuse(cv_strike_t *strike, int lane, int64_t cycle) {
+static void add_excuse(cv_strike_t *strike, int lane, int64_t cycle, int monitor) {
   for (int i = 0; i < strike->excuse_count; i++) {
     if (strike->excuse[i].lane == lane && strike->excuse[i].until == NEVER) {
+      strike->excuse[i].monitor |= monitor;
       return;
     }
   }
@@ -267,18 +270,26 @@ void cv_strike_excuse(cv_strike_t *strike, int lane, int64_t cycle) {
     strike->excuse_count--;
   }
   strike->excuse[strike->excuse_count].lane = lane;
+  strike->excuse[strike->excuse_count].monitor = monitor;
   strike->excuse[strike->excuse_count].from = cycle;
   strike->excuse[strike->excuse_count].until = NEVER;
   strike->excuse_count++;
 }
 
+void cv_strike_excuse(cv_strike_t *strike, int lane, int64_t cycle) { add_excuse(strike, lane, cycle, 0); }
+
+/* An upset in the lane's inbound monitor delay can change the heartbeat or a state answer that
+   the watchdog sees, where the lane's port shows none of it. */
+void cv_strike_excuse_monitor(cv_strike_t *strike, int lane, int64_t cycle) { add_excuse(strike, lane, cycle, 1); }
+
 static int excused(const cv_strike_t *strike, int lane, unsigned cause, int64_t lo, int64_t hi) {
-  if (cause != CAUSE_ODD_VOTE && cause != CAUSE_RSP_LOW) {
+  int monitor_cause = cause == CAUSE_HEARTBEAT || cause == CAUSE_STATE_ODD;
+  if (cause != CAUSE_ODD_VOTE && cause != CAUSE_RSP_LOW && !monitor_cause) {
     return 0;
   }
   for (int i = 0; i < strike->excuse_count; i++) {
     const excuse_t *excuse = &strike->excuse[i];
-    if (excuse->lane == lane && hi >= excuse->from && lo <= excuse->until) {
+    if (excuse->lane == lane && hi >= excuse->from && lo <= excuse->until && (!monitor_cause || excuse->monitor)) {
       return 1;
     }
   }
@@ -663,6 +674,10 @@ void cv_ref_dpi_strike_sequence_end(void *strike, int rollback) {
 
 void cv_ref_dpi_strike_excuse(void *strike, int lane, int64_t cycle) {
   cv_strike_excuse((cv_strike_t *)strike, lane, cycle);
+}
+
+void cv_ref_dpi_strike_excuse_monitor(void *strike, int lane, int64_t cycle) {
+  cv_strike_excuse_monitor((cv_strike_t *)strike, lane, cycle);
 }
 
 void cv_ref_dpi_strike_record(void *strike, int lane, unsigned cause, int64_t cycle) {

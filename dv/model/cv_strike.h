@@ -50,6 +50,7 @@ void cv_strike_sequence_end(cv_strike_t *strike, int rollback);
 /* A lane under an upset the model cannot follow: its ODD_VOTE and RSP_LOW strikes from cycle to
    the end of the first recovery after it are neither required nor refused. */
 void cv_strike_excuse(cv_strike_t *strike, int lane, int64_t cycle);
+void cv_strike_excuse_monitor(cv_strike_t *strike, int lane, int64_t cycle);
 
 /* STRIKE record of the design in cycle */
 void cv_strike_record(cv_strike_t *strike, int lane, unsigned cause, int64_t cycle);

@@ -195,6 +195,8 @@ package cv_ref_pkg;
                                                         int unsigned cause, longint lo,
                                                         longint hi, int pending, string label);
   import "DPI-C" function void cv_ref_dpi_strike_sequence_end(chandle strike, int rollback);
+  import "DPI-C" function void cv_ref_dpi_strike_excuse_monitor(chandle strike, int lane,
+                                                                longint cycle);
   import "DPI-C" function void cv_ref_dpi_strike_record(chandle strike, int lane,
                                                         int unsigned cause, longint cycle);
   import "DPI-C" function void cv_ref_dpi_strike_settle(chandle strike, longint now);

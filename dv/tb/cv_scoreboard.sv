@@ -515,6 +515,10 @@ module cv_scoreboard
                              cycle + 1 + longint'(late), int'(pending), label);
   endfunction
 
+  function automatic void strike_monitor_upset(int lane);
+    cv_ref_dpi_strike_excuse_monitor(strike, lane, cycle);
+  endfunction
+
   function automatic void strike_sequence_end(logic rollback);
     cv_ref_dpi_strike_sequence_end(strike, int'(rollback));
   endfunction

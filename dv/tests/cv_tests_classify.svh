@@ -591,6 +591,7 @@
     classify_lane = lane;
     lane_unchecked[lane] = 1'b1;
     u_scoreboard.lane_upset(lane);
+    if (target == TARGET_MONITOR_DELAY) u_scoreboard.strike_monitor_upset(lane);
     classify_apply(lane, target, pick);
     classify_port_window(lane, target, 1'b1);
     upset_cycle = cycle;

@@ -330,6 +330,9 @@ module cv_sequencer
     control_d.reset_due = control_d.reset_due | ladder_reset;
     control_d.excluded = control_d.excluded | ladder_reset;
 
+    // A lane retired inside the sequence is no longer waited for
+    control_d.reset_due = control_d.reset_due & control_d.members;
+
     start_reset = '0;
     checkpoint_due = pending_q.checkpoint || timer_due || undo.high_water ||
         ((pending_q.resync | pending_q.lane_reset) & control_q.members) != '0;

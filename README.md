@@ -621,5 +621,4 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | router AR table, two failed copies | an SRAM read whose issue register and spare both fail their check in the cycle the SRAM controller takes the AR, which needs two multi-bit upsets, is performed as damaged and reported as a lost entry one cycle later, so R beats with wrong data or count can reach the lanes before the full-reset request (interface specification, Queue entries). A poison bit carried with the AR into the controller's AR queue would close it, but it changes `cv_sram_if` and the controller. No test fails both copies |
 | two lanes after a rollback | A lane that a rollback leaves out, because it does not come back from the reset step or answer a load WRITE, leaves the other two lanes in DMR mode until it rejoins at the next checkpoint (interface specification, Two lanes in the vote), with tests of a strike on each remaining lane at each rung, a held device write and a lane that does not halt (`rollback_lane_lost`, `rollback_lost_*` 803 to 807). Three cases of the design review stay: a missed step by the rejoining lane in the checkpoint that takes it back raises the full-reset request although the two voting lanes are sound (SQ-8); with `CKPT_INTERVAL` = 0 and no other trigger the lane never rejoins (SQ-9, `rollback_lost_rejoin` 251 fails and is listed); and a STEP strike of the left-out lane near the end of the load step can land before or after the restart, so the same fault may climb a rung (SQ-13). The recovery model treats the rejoining lane with the TMR rules in the checkpoint that takes it back, where the design applies the DMR rules |
 | mutants | M33 does not build and is waived. M39 is killed by `resync_slot_contention` 225 only through slot writes held back by ring reads; no other word-port user is shown to hold them back, and the test runs on to the testbench's cycle limit after the first errors. M36 is proved equivalent only under the rollback rule that a discard comes after every uncommitted write is placed and its OKAY has gone. The sequencer's part of the rule, a discard only after a drain step that ended with the port and order tables idle and with no lane granted since, is proved (`make formal`, `sequencer_rule`). That idle order tables mean every device write the hold buffer took since the last supervisor reset is wholly placed and answered is split in two parts: the response merge's part is proved (`order_idle`), the hold buffer's part is bounded at depth 12 (`hold_answer`), and the router's allocation rule that joins them is checked in every top-level run. The last link, from those port-level counts to the hold buffer's pointers in which M36's proof states the rule, is read from the RTL and not proved. M20 is killed by the 400,000-cycle watchdog. M05 and M06 now name tests that the step-order monitor (`dmr_to_tmr_register` 276) and the step-time check (`seq_registers` 311) fail; the two rows were run through `scripts/mutants.py` after the change and both were killed. The script cannot name a test that shares its case label with others (`ladder_climb_l0`, `replay_log_ce`) |
-| retirement at a missed halt step | `seqreq_ladder_checkpoint_r3` 811 fails and is listed as a known issue in `dv/tests/tests.list`. Lane 2, at rung 2, misses the halt step of a checkpoint, and its STEP strike opens a rung-3 episode that retires it. The design then waits for lane 2 in the lane-reset step until the halt limit and turns the checkpoint into a rollback. By the interface specification (SEFI watchdog, Episodes and the ladder, and Lane enable) the retired lane leaves the sequence, so the checkpoint restarts with lanes 0 and 1 in DMR |
-| testbench reach | the strike check in every run matches ODD_VOTE, RSP_LOW, STATE_ODD and STEP strikes by lane and cause within a window of cycles (see the test plan, Strike prediction), so it does not count strikes inside one window; it neither requires nor refuses a lane's ODD_VOTE and RSP_LOW strikes after an upset the model cannot follow, until the first recovery after it; it leaves open strikes within a cycle of a restart, a halt rise or a vote-mask change, within two cycles of the edges of an injected heartbeat hold, and missed steps of a rollback; it reads the design's strikes from the watchdog's event output through its bound checker, not from the ring; faults that name no lane are not fed to the ladder model, and the harness still tells a checkpoint halt from a rollback halt by the sequencer's state; a sequence is closed only on a halt fall of a lane under no outbound upset, so when the upset lane is the first to see halt fall the close comes one or two cycles late, and no run has yet placed a control-delay upset inside a sequence; the boot-slot check takes slot 1 at the first state READ, which assumes the power-on fill has ended by then; the unit benches flip one copy of one register per unit to show the correction flag; the step-time check bounds the flush, state and load steps only by the time they sit with nothing in flight, not by their throughput, so a state step as slow as the one of about 1,480 cycles before the word port was pipelined would pass it; it counts a lane that the ladder resets among the lanes the halt step waits for, which only loosens the bound, and it reads where each step begins and ends from the sequencer's state register; HOLD raised late in the halt step of a rollback is tested in TMR only (`hold_late_in_halt`), not in DMR; the step-order monitor takes a lane reset alone inside a sequence as a reset of step 2 unless the reference model has retired the lane, and takes any lane reset rise within 16 cycles of a supervisor request as the entry to a reset, so a reset of step 2 that close to a request that is not honored goes unchecked; the held-write W hold-off at the egress has an assertion but no cover point; the reference model learns that a lane which misses a step leaves the vote mask only in a sequence that began with two lanes or in the load step of a rollback; the event-record model assumes a record leaves the queue head within 64 cycles and reaches its bank within 16 cycles of the hand-over, which the specification does not give, and the testbench, not the model, decides which events most actions post; the voter and undo-log self-test benches take their programs from seeds written into the bench, and nothing shows that the datapath with injection idle equals the one without it, because that needs an equivalence check against a build with the injection logic removed, which the RTL does not offer; the sequence-request tests (`seqreq_*`) place a request in a step by the phase of `SEQ_STATUS` in the cycle its APB access completes and aim at the one-cycle steps from the last WRITE of the step before, read the phase, the sequence-busy flag and the watchdog's STRIKE records and resync request from nets inside the block, and take either outcome for a watchdog strike within one cycle of the start; the reference model lets a lane enabled again through `CTRL.LANE_ENABLE` join at the first checkpoint that begins after the write, which is one reading of "joins at the next checkpoint" and "takes effect at the next restart" |
+| testbench reach | the strike check in every run matches ODD_VOTE, RSP_LOW, STATE_ODD and STEP strikes by lane and cause within a window of cycles (see the test plan, Strike prediction), so it does not count strikes inside one window; it neither requires nor refuses a lane's ODD_VOTE and RSP_LOW strikes after an upset the model cannot follow, nor its HEARTBEAT and STATE_ODD strikes after an upset in its inbound monitor delay,, until the first recovery after it; it leaves open strikes within a cycle of a restart, a halt rise or a vote-mask change, within two cycles of the edges of an injected heartbeat hold, and missed steps of a rollback; it reads the design's strikes from the watchdog's event output through its bound checker, not from the ring; faults that name no lane are not fed to the ladder model, and the harness still tells a checkpoint halt from a rollback halt by the sequencer's state; a sequence is closed only on a halt fall of a lane under no outbound upset, so when the upset lane is the first to see halt fall the close comes one or two cycles late, and no run has yet placed a control-delay upset inside a sequence; the boot-slot check takes slot 1 at the first state READ, which assumes the power-on fill has ended by then; the unit benches flip one copy of one register per unit to show the correction flag; the step-time check bounds the flush, state and load steps only by the time they sit with nothing in flight, not by their throughput, so a state step as slow as the one of about 1,480 cycles before the word port was pipelined would pass it; it counts a lane that the ladder resets among the lanes the halt step waits for, which only loosens the bound, and it reads where each step begins and ends from the sequencer's state register; HOLD raised late in the halt step of a rollback is tested in TMR only (`hold_late_in_halt`), not in DMR; the step-order monitor takes a lane reset alone inside a sequence as a reset of step 2 unless the reference model has retired the lane, and takes any lane reset rise within 16 cycles of a supervisor request as the entry to a reset, so a reset of step 2 that close to a request that is not honored goes unchecked; the held-write W hold-off at the egress has an assertion but no cover point; the reference model learns that a lane which misses a step leaves the vote mask only in a sequence that began with two lanes or in the load step of a rollback; the event-record model assumes a record leaves the queue head within 64 cycles and reaches its bank within 16 cycles of the hand-over, which the specification does not give, and the testbench, not the model, decides which events most actions post; the voter and undo-log self-test benches take their programs from seeds written into the bench, and nothing shows that the datapath with injection idle equals the one without it, because that needs an equivalence check against a build with the injection logic removed, which the RTL does not offer; the sequence-request tests (`seqreq_*`) place a request in a step by the phase of `SEQ_STATUS` in the cycle its APB access completes and aim at the one-cycle steps from the last WRITE of the step before, read the phase, the sequence-busy flag and the watchdog's STRIKE records and resync request from nets inside the block, and take either outcome for a watchdog strike within one cycle of the start; the reference model lets a lane enabled again through `CTRL.LANE_ENABLE` join at the first checkpoint that begins after the write, which is one reading of "joins at the next checkpoint" and "takes effect at the next restart" |
