@@ -83,7 +83,7 @@ Python 3 must be on the path.
 | `make synth` | full-size (1 MiB) synthesis on ASAP7 and post-synthesis timing (outside CI, needs `FLOW_HOME`) |
 | `make netlist` | synthesis of the 64 KiB build with its cells by unit and by part of the split units (outside CI, needs `FLOW_HOME`); `UNIT=<instance>` synthesizes one unit or part alone, as `make pnr` does, with its cells by part |
 | `make budgets` | port budgets of the units (`syn/port_budgets.tcl`) from the timing of the `make netlist` netlist (outside CI) |
-| `make pnr` | layout of the 64 KiB build, unit by unit and part by part, from the same configuration (outside CI, needs `FLOW_HOME`); `UNIT=<instance>` lays out one unit or part |
+| `make pnr` | not every unit and part has been laid out on the re-cut RTL, and of those that ran only `u_sram_ctrl.u_replay_slot` meets every figure (Layout results). The known causes are the reset gating of the hold buffer's READY and VALID outputs against a default reset budget, the patrol request path through the row control part and the arbiter, 862 ps longer than the fixed allowances of its boundaries leave room for, the AW handshake path across five boundaries, the router control part's pin count, and the memory of three layouts side by side. Each unit had one attempt on this RTL |
 | `make gls` | Icarus run of the `make netlist` netlist from unknown flops and RAM contents through reset, checking the control outputs for unknown values (outside CI, needs `FLOW_HOME`) |
 | `make gls_rtl` | the same reset check on the RTL, which yosys reads into generic cells that also start unknown; needs no flow and runs in one to two minutes (outside CI) |
 | `make gls_test` | the top-level testbench on the `make netlist` netlist in Verilator, with the cells written from their Liberty functions by `scripts/gls_cells.py`; runs one test, `GLS_TEST` with seed `GLS_SEED` (by default `irq_same_cycle` 61), and passes on its `PASS` line (outside CI, needs `FLOW_HOME`) |
@@ -355,174 +355,91 @@ head) and comes back into it (READY into its pointers), from register to registe
 from the READY equations of the egress, the hold buffer and the SRAM controller and from the
 merge's start and allocation, which depend on their own registers.
 
-Setup timing of the synthesized parts at the slow corner before placement, with each part's SDC
-and the present `syn/port_budgets.tcl`, which predates the split (OpenSTA on the netlists of the
-runs above):
-
-- `u_ar_table` meets every figure: worst slack +129.0 ps on `ar_o` (975 ps against a boundary
-  time of 1,104 ps), `ar_valid_o` at 172 ps against 453 ps, `start_ack_o` at 1,697.5 ps against
-  1,845 ps, and `start_idx_i` into the issue registers at 1,907 ps (+284.2 ps).
-- `u_ar_queue` and `u_w_queue` meet on every register (slot writes +308.0 and +287.7 ps), but
-  `out_take_o` misses by 631.9 ps, because the new port has no boundary time and keeps the
-  default 45 % output budget while `in_valid_i` keeps its old time of 1,581 ps.
-- `u_ctrl` has no boundary times at all. Its longest path before placement is 394 ps, from
-  `cfg.sram_base` through the AW decode to `voted.aw_ready`, and the copies reach `device.*_copy`
-  in 200 ps.
-
-`make budgets` has to run again before these parts can be laid out, and none of them has been
-laid out since the change.
-
 ### Layout results
 
-Each row is a `make pnr UNIT=...` run with its standard cells after synthesis, the worst setup
-and hold slack of the routed layout at the slow (WC) and fast (BC) corners, and the router's DRC
-count. The RTL of every row is that of commit 031395a. The commit column names the tree that
-was run, which differs only in the constraints (`syn/constraint.sdc`) and the flow
-configuration. Rows of 6170b07 timed the ports between units against a virtual clock with a
-fixed 150 ps source latency, and rows of 4d89d8f and later take the clock edge from one of the
-unit's registers (see Port budgets).
+Each row is a `make pnr UNIT=...` run on the RTL of commit 2cabeff (the re-cut router, hold
+buffer and SRAM controller), with the port budgets of `make budgets` on that netlist and the
+constraints of this tree. It gives the standard cells after the unit's own synthesis, the worst
+setup and hold slack of the routed layout at the slow (WC) and fast (BC) corners, and the
+router's DRC count. Three layouts ran side by side with two cores each. The lane-write keep
+rule of the row control part and the sequencer fixes came later and have not been laid out.
 
-| unit or part | commit | cells | setup WC | hold WC | setup BC | hold BC | DRC errors | routed |
-|---|---|---|---|---|---|---|---|---|
-| `u_reset_ctrl` | 4d89d8f | 71 | +604.3 ps | +47.9 ps | +808.1 ps | +14.3 ps | 0 | yes |
-| `u_voter` | 6170b07 | 10,453 | -69.3 ps | +20.8 ps | +21.1 ps | -93.8 ps | 0 | yes, setup and hold missed |
-| `u_voter` | b03700b | 10,453 | -74.9 ps | +45.7 ps | +19.0 ps | -17.3 ps | 0 | yes, setup and hold missed |
-| `u_watchdog` | 6170b07 | 7,718 | -11.8 ps | +14.6 ps | +119.9 ps | -102.1 ps | 0 | yes, setup and hold missed |
-| `u_watchdog` | aea35a3 | 7,718 | -26.3 ps | +43.4 ps | +43.5 ps | -18.2 ps | 0 | yes, setup and hold missed |
-| `u_replicator` | 6e59cea | 13,609 | +60.2 ps | +45.0 ps | +219.2 ps | +12.9 ps | 0 | yes |
-| `u_word_arb` | c8971c3 | 658 | +52.4 ps | +39.9 ps | +103.1 ps | +11.5 ps | 0 | yes |
-| `u_router.u_ar_queue` | c97e21e | 10,668 | -756.3 ps | +39.4 ps | -697.7 ps | +8.7 ps | 0 | yes, setup missed |
-| `u_router.u_ar_table` | c8971c3 | 8,536 | -404.7 ps | +73.7 ps | +61.2 ps | +14.0 ps | 0 | yes, setup missed |
-| `u_sram_ctrl.g_bank[0].u_bank` | 8992762 | 1,195 | -128.6 ps | +104.7 ps | -112.8 ps | +44.4 ps | 0 | yes, setup missed |
-| `u_sram_ctrl.u_arb` | 3b3b4b7 | 37 | -32.5 ps | +20.8 ps | +19.4 ps | +10.2 ps | 0 | yes, setup missed |
-| `u_sram_ctrl.u_rec_slot` | 500fc35 | 893 | -37.2 ps | +34.6 ps | +37.6 ps | -16.9 ps | 0 | yes, setup and hold missed |
-| `u_sram_ctrl.u_word_slot` | d36dd91 | 3,205 | -182.5 ps | +22.3 ps | +11.5 ps | -1.7 ps | 0 | yes, setup and hold missed |
-| `u_hold_buffer.u_beats` | b03700b | 3,986 | +31.3 ps | +21.2 ps | +74.8 ps | +7.3 ps | 0 | yes |
-| `u_sram_ctrl.u_replay_slot` | d36dd91 | 2,309 | -71.0 ps | +21.3 ps | +21.8 ps | -18.0 ps | 0 | yes, setup and hold missed |
-| `u_sram_ctrl.u_scrubber` | d36dd91 | 1,763 | +20.1 ps | +29.7 ps | +213.7 ps | +27.2 ps | 0 | yes |
-| `u_sram_ctrl.u_fill` | f0bda24 | 140 | +17.3 ps | +29.3 ps | +116.0 ps | +2.3 ps | 0 | yes |
+| unit or part | cells | setup WC | hold WC | setup BC | hold BC | DRC errors | result |
+|---|---|---|---|---|---|---|---|
+| `u_sram_ctrl.u_replay_slot` | 2,309 | +62.3 ps | +50.5 ps | +128.4 ps | +15.8 ps | 0 | meets every figure |
+| `u_router.u_ar_table` | 20,861 | -17.3 ps | +69.4 ps | +138.3 ps | +30.9 ps | 0 | setup missed |
+| `u_sram_ctrl.u_row_pipe.u_b_queue` | 1,674 | -18.6 ps | +74.2 ps | +186.0 ps | +31.4 ps | 0 | setup missed |
+| `u_sram_ctrl.u_word_slot` | 3,205 | -50.3 ps | +67.7 ps | +128.2 ps | +32.8 ps | 0 | setup missed |
+| `u_sram_ctrl.g_bank[0].u_bank` | 1,218 | -82.6 ps | +79.6 ps | +63.4 ps | +24.8 ps | 0 | setup missed |
+| `u_watchdog` | 7,742 | -174.4 ps | +38.3 ps | +73.9 ps | +16.2 ps | 0 | setup missed |
+| `u_voter` | 11,525 | -256.7 ps | +81.1 ps | +40.7 ps | +18.3 ps | 0 | setup missed |
+| `u_sram_ctrl.u_row_pipe.u_control` | 13,542 | -965.5 ps | +60.5 ps | -903.2 ps | +28.9 ps | 0 | setup missed |
+| `u_router.u_ar_queue` | 10,003 | -1,055.5 ps | +65.9 ps | -1,011.5 ps | +31.2 ps | 0 | setup missed |
+| `u_router.u_ctrl` | | | | | | | stopped in pin placement (3,297 pins on 1,076 positions) |
+| `u_hold_buffer.u_control` | | | | | | | stopped in detailed routing for lack of memory, -423 ps setup after global routing |
 
-The virtual clock moved the port times by the clock tree latency at the slow corner, where the
-units' clock trees are 100 to 170 ps late. At the fast corner the trees are about
-half as late, so the record port `events.event_rec`, which leaves a flop, missed hold by 93.8
-and 102.1 ps against the fixed 150 ps. Block ports were moved by the same 150 ps, although the
-block's budgets count from its clock pin. The SDC now takes the edge from a register of the
-unit, which follows the tree at every corner. With it the fast-corner hold misses on the record
-port shrink to 17.3 ps (voter) and 18.2 ps (watchdog), and the watchdog's and its slow-corner setup miss there is 26.3 ps, because
-the flop that drives the port takes 107 ps from clock to output against a boundary time of
-103 ps.
+Every layout that finished routed every net with no DRC error, and every hold figure is met. The
+setup misses have these causes:
 
-The voter's worst setup paths pass straight through it, from `lane_req[0].arrive_aw` to
-`voted.aw_valid` (443 ps between the boundary times, missed by 74.9 ps) and from the lane AW
-heads to `voted.aw_copy` (82 ps, missed by 44.2 ps). With the virtual clock they missed by 69.3
-and 41.5 ps. Both ends of such a path move with the clock edge alike, so the difference comes
-from the layouts themselves. `make budgets` gives each unit a share
-of a path's slack in proportion to its delay before placement, where the voter's part is one
-majority gate. The layout adds an input and an output buffer at the unit's ports and the wires,
-which that share does not pay for.
+- The row control part ran with `handoff_ready_i` untimed where the undo log ties it high; the
+  constraints now tie such ports by case analysis. It also misses its budgets on the bank
+  request (`read_req_o`), whose path from the scrubber through the arbiter and back is 862 ps
+  longer than the fixed allowances of its five boundaries leave room for.
+- The AR queue ran before outputs that drive nothing were left untimed, and its worst path ends
+  at such an output.
+- The hold buffer's control part gates its READY and VALID outputs with `rst_ni`, which keeps the
+  default start of 55 % of the period, so those outputs cannot meet their budgets. The reset
+  input needs a budget of its own or the gating must move behind a register.
+- The voter, the watchdog, the word slot, the B queue, the AR table and the bank miss by 17 to
+  257 ps on paths whose share of the period is set by the fixed allowances of the boundaries they
+  cross. The AW handshake path from a lane ingress through the voter, the router's control part,
+  the hold buffer's control part and back into the voter through the AW queue's take flag takes
+  1,535 ps before placement and crosses five boundaries, whose allowances cost 870 ps.
 
-The record and replay slots of the SRAM controller miss setup on their head outputs
-(`head_o`), whose boundary times of 101 and 104 ps are less than the 111 ps clock-to-output
-delay of the flops that drive them at the slow corner. At the fast corner the same outputs miss hold by 16.9 and 18.0 ps, because the
-receiver's minimum input delay and the uncertainty (75.5 ps) leave the flow no room for a hold
-buffer that the slow corner would accept.
-
-The word slot of the SRAM controller (laid out at its depth of two, which `PARTS` gave as one
-before) misses setup by 182.5 ps from `push_data_i` (boundary time 1,865 ps) and by 145.0 ps
-from `pop_i` (2,021 ps) into its slots and checked head. Both inputs come late because the word
-request runs from the sequencer through the word arbiter and the SRAM controller's own logic in
-the same cycle, and the slot's share of that path before placement was small.
-
-The SRAM bank of that run stood for all eight banks, which were one module with the same
-parameters. Its read data (`read_data_o`) has a boundary time of 218 ps, which is exactly the
-clock-to-output delay of the macro model at both corners, so the output buffer and the wire from
-the macro pins to the port (129 ps) miss setup at both corners. Each bank now decodes its own
-reads and writes and takes its number as a parameter (`BANK`), and no bank has been laid out
-since.
-
-The SRAM arbiter misses setup in the same way as the voter, from `row_req_i` to `row_grant_o`
-(65 ps between the boundary times), where its one gate takes 51 ps and the two port buffers
-47 ps.
-
-The router's AR queue stands for the AW queue too (same module and width). Its worst paths
-pass straight through it from `in_copy_i` to `out_copy_o` and miss setup by 756.3 ps, because
-the module takes the latest input time and the earliest output time of every instance of
-`cv_router_queue` (1,426 and 780 ps), which leave such a path less than nothing. The head select
-has since moved into the router's control part (see Router parts).
-
-The router's AR table misses setup by 404.7 ps on `ar_valid_o` (boundary time 453 ps). The
-output is the issue register's valid bit gated by the SECDED check of the issued entry
-(`cv_secded_dec`), so a syndrome tree of about 600 ps lies between the flop and the port. This
-is an RTL timing fault: the check must finish a cycle earlier and be registered with the entry.
-The check has since moved to the start cycle, and `ar_valid_o` now leaves the voted valid flag
-(see Router parts).
-An earlier run of the AR table, recorded here before with +66.4 ps, was not reproduced.
-
-The word arbiter's run at 4d89d8f still missed setup by 347.1 ps (244.1 ps at BC), on paths
-from `sequencer.req_valid`, its multiplexer select, to the address bits that both requesters
-drive as zero (`sram.req_addr[16]` and `[2:0]`), whose outputs keep the default budget. With
-those bits set to zero by case analysis (see Port budgets) it meets every figure, and its worst
-path runs from `sram.req_ready` to `sequencer.req_ready`.
-
-The fetch and merge parts of the row pipeline, `u_sram_ctrl.u_row_pipe.u_fetch` and `u_merge`,
-were placed before the SRAM controller was cut at its register seams, but stopped in the hold
-repair after clock tree synthesis (see Known issues, SRAM controller parts), so they have no row
-here.
+Not laid out on this RTL: the three lane ingresses, `u_egress`, `u_resp_merge`, `u_replicator`,
+`u_sequencer`, `u_undo_log`, `u_event_log`, `u_regfile`, `u_reset_ctrl`, `u_word_arb`, the AW
+and W queues, the hold buffer's payload and beat store, the SRAM fill, read pipeline, write
+merge, record slot, scrubber, fetch and merge parts, arbiter, bank select, report part and banks
+1 to 7. On the RTL before the re-cut (commit 031395a), 6 of 17 units and parts met every figure
+(`u_reset_ctrl`, `u_word_arb`, `u_replicator`, the hold buffer's beat store, the SRAM fill and
+the scrubber), and the voter (-74.9 ps), the watchdog (-26.3 ps) and nine others missed setup or
+hold.
 
 ### Port budgets
 
-A unit laid out alone sees its ports through input and output delays, and these must add up
-along every path between units.
+A unit laid out alone sees its ports through input and output delays, which `syn/constraint.sdc`
+takes from `syn/port_budgets.tcl`. `make budgets` writes that file with OpenSTA from the whole
+64 KiB netlist at the slow corner, by instance, and fails when the times do not add up.
 
 - A port of a unit that is also a port of `cv_top` keeps the block's budget: at most 666 ps
-  (30 % of the 2,220 ps period) and at least 111 ps (5 %), in and out, counted from the clock
-  edge at the unit's clock pin, which stands for the block's.
-- A port between two units has a boundary time from `syn/port_budgets.tcl`. The sender's output
-  must be there by that time, and the receiver's input starts from it. `make budgets` writes the
-  file with OpenSTA from the whole 64 KiB netlist at the slow corner. For each port it takes the
-  window between the latest arrival and the earliest required time at the pin that drives it,
-  and splits it in the proportion of the worst path's delay before the port to its whole delay,
-  taken as ending at the clock edge. Every unit on that path then keeps about the same share of
-  its slack, and that share must also pay for the wires at its ports. A module laid out for
-  several instances takes the tightest time of each port.
-- The whole netlist is timed with an ideal clock, so a boundary time counts from the clock edge
-  at the flops on both sides. A unit laid out alone takes that edge from the clock pin of one of
-  its own registers (the first by name) through `-reference_pin`. After clock tree synthesis the
-  port times then move with the unit's own clock tree latency at each corner, as the
-  neighbour's flops would, and only the skew between that register and the others is left.
-  Macros count as registers here, so an SRAM bank takes the clock pin of its first macro.
-- A port between units without a timed path in the whole netlist or with negative slack there,
-  and every port driven by the reset controller (the units' resets and the supervisor reset
-  among them), keeps 55 % of the period as input and output delay, counted from the edge at the
-  unit's clock pin. The sender's output is then due at 45 % of the period and the receiver takes
-  it at 55 %.
-- A path that enters a unit at one such port and leaves it at another gets the 10 % between
-  those two times (222 ps, less the 20 ps uncertainty), so that sender, unit and receiver add up
-  to the period. The SDC sets it with `set_max_delay`, which keeps the external delays in the
-  path, so the limit is 2,664 ps.
-- Every address on the SRAM word port is 8-byte aligned and lies below the SRAM size, so bits 2
-  to 0 and 19 to 16 (in the 64 KiB build) are zero from both requesters of the word arbiter, and
-  the whole netlist has no path through them. The SDC sets those input bits of `cv_word_arb` to
-  zero by case analysis, so that the arbiter laid out alone does not time its address
-  multiplexer on them.
-- The minimum input delay of a port between units is 55.5 ps (2.5 %), and the sender's minimum
-  output delay is -55.5 ps, so the sender holds its output for as long as the receiver assumes.
+  (30 % of the period) and at least 111 ps (5 %), in and out.
+- A port between two units gets a boundary time. Each boundary that a path crosses first gets a
+  fixed allowance: 45 ps for the port buffer on each side of a laid-out unit and 84 ps for the
+  wire between two units, taken from earlier layouts. A flop-driven output is due no earlier
+  than the flop's clock-to-output delay and its port buffer. The room left on the path is shared
+  between the units in proportion to their logic delay before placement.
+- `make budgets` times the file back on the netlist with every combinational cell free and
+  fails where the budgets along a path between units add up to more than the period less the
+  uncertainty, or where a port of a laid-out unit has neither an entry nor a listed default.
+  On this netlist it passes with 0 late points and 73.1 ps of worst endpoint slack, and warns
+  that 2,030 ports lie on paths whose logic before placement does not fit beside the fixed
+  allowances (worst by 863 ps on the patrol request through the row control part and the
+  arbiter), so the units on those paths get less than their logic delay.
+- A sender holds its outputs for 40 ps after its own clock edge, and the receiver takes its
+  inputs as changing 40 ps after its own edge, so each unit's hold repair pads only its own
+  short paths. A unit laid out alone takes its clock edge from the clock pin of one of its own
+  registers, so the port times follow its clock tree at each corner.
+- The paths from the reset controller's registers are cut, because the reset nets are
+  unbuffered before placement. Ports driven by the reset controller, ports that the whole
+  netlist holds constant (tied by case analysis in the unit's layout), ports whose loads reach
+  no flop or port, and outputs that drive nothing keep default budgets with their reason listed:
+  due from the sender at 40 % of the period and taken by the receiver at 55 %.
 - Only pins that feed two-flop synchronizers are untimed (`sup_reset_req_i`, `sys_irq_i`, and
   `rst_ni` at `cv_top` and at the reset controller).
 
-The error interrupt `irq_error_o` leaves the register file both as a block port and towards the
-replicator, so it takes the boundary time of a port between units.
-
-We keep no fixed allowance for the wire at each boundary. A unit that only passes a signal on
-(the voter from the lane heads to `voted`, for example) has almost no delay on that path, and two
-fixed allowances at its ports would leave it less than nothing. The margin for the wires is
-therefore each unit's share of the slack, which is small on paths with little slack.
-
-The budgets come from the synthesized netlist before any timing repair, where wires have no
-delay and high-fanout nets are unbuffered. Its worst setup slack there is -8,549.85 ps with the
-reset paths cut. A port on a path with negative slack there has no window to share and keeps the
-default 55 % budget, so a path that passes through a unit on such ports is not held to the
-period (82 of the 30,134 timed port bits).
+The port budgets in the tree were written by the generator of `make budgets` from the netlist of
+commit 2cabeff, run by its Makefile command on that netlist rather than through the target,
+which would have synthesized again.
 
 ### Gate-level simulation
 
@@ -595,14 +512,14 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 
 | item | reason |
 |---|---|
-| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) and the netlist checks of the requirements. Of 17 units and parts laid out, 6 meet every figure and 11 miss setup or hold, mostly on their port budgets and once on an RTL path (the router's AR table), 11 units and parts have not been laid out, and the new parts of the hold buffer and of the SRAM controller have no port budgets (see `make pnr`, port budgets and Layout results). |
+| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) and the netlist checks on the released RTL. Of the 11 units and parts laid out on the re-cut RTL, only the SRAM replay slot meets every figure; 9 route cleanly and miss setup by 17 to 1,056 ps, 2 stopped before routing, and 29 have not been laid out (see Layout results). `make gls` passed on the netlist of the re-cut RTL, and `make gls_test` was not run on it |
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
 | patrol and same-row tests at the top level | `sram_patrol_lane_race` finds the patrol's row and phase from probe upsets and takes the patrol to walk one row of the bank every interval, upward, which the specification does not state; the test fails if the probes show otherwise. No lane write lands between a patrol's bank read and its write-back of the same row, because the row pipeline takes a same-row operation only in the last stage-3 cycle of the one ahead, so the write-back drop rule itself is not reached at the top level for the patrol. A patrol taken within 3 cycles behind a whole-line or same-codeword write reads the bank after that write and writes nothing back, which the test checks. For the same reason two lane writes to one row enter the row pipeline 3 cycles apart at the closest, not on consecutive cycles, and `sram_same_row_pair` shows the second taken before the first has written its row. Both tests read the take cycles from the link between the SRAM controller's requesters and its row pipeline, an internal net that a restructured controller must keep. Since the SRAM controller was cut at its register seams they read the take vector and the patrol and lane row addresses on that link in `cv_sram_ctrl`, and all three seeds of each passed once on a build of the SRAM test area without counters |
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
 | CI run time | the half-hour aim is met on eight cores (1,205 s idle, 1,484 s for this design beside a full synthesis), but a two-core machine was not timed, so it is not known to fit the 120-minute limit. The CPU time of the run is about 174 minutes (169 minutes user), so two cores would need close to 90 minutes if the jobs shared them evenly, and the formal job alone runs 16 proofs side by side. To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
 | simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
 | `make pnr` | not every unit and part has been laid out with the current constraints. Not run for lack of time: `u_undo_log`, `u_resp_merge`, `u_event_log`, the three lane ingresses, `u_router.u_w_queue`, `u_sram_ctrl.u_read_pipe`, `u_egress`, `u_regfile`, `u_sequencer` and `u_sram_ctrl.u_write_merge`; the parts of the hold buffer and of the SRAM controller, split or cut again after these runs, have no port budgets because `make budgets` has not been run again, and no part of the hold buffer has been laid out. Of the units that ran, most miss setup or hold on their ports because of the port budgets (see port budgets below), and the router's AR table also because of its checked issue valid. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
-| cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (134,598), the router (50,271) and the hold buffer (45,964) hold most of them, then the sequencer (33,117), the register file (32,031) and the three lane ingresses (about 16,200 each). The router's parts synthesized alone now add up to 63,303, because the AR table grew from 8,536 to 20,861 cells for the check of each entry and the spare issue register |
+| cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (129,472), the router (55,225) and the hold buffer (47,450) hold most of them, then the sequencer (32,671), the register file (31,622), the egress (24,375) and the three lane ingresses (about 16,200 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are those of this RTL; the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
 | gate-level simulation | `make gls` and `make gls_test` run the synthesis netlist before placement without delays, so they check no timing, and no netlist after layout has been simulated. `make gls` holds every input at zero, so it does not look for unknowns that only traffic would wake. `make gls_test` has run `irq_same_cycle` 61 and `traffic_s0` 11 only. Its bench holds only the traffic and interrupt areas and leaves out the bound checkers, the step-time check, the ladder model's strike feed and the lane-area image and checkpoint slot comparisons (see Gate-level simulation). `scripts/gls_cells.py` reads the typical-corner RVT Liberty files and stops at a flop with an asynchronous clear or preset or at a clock gate, which the netlist does not use today |
 | formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats, and that size (`hold_order_wide`) runs only in `make regress`, outside CI, while CI proves the same properties at 2 writes and 2 beats (`hold_order`). Its induction step took from 388 s to about 53 minutes in earlier CI runs. On this eight-core machine under a load average of 33 to 44 from other work, run with no other proof, it reached the 3,600 s limit of `scripts/formal.py` undecided on the RTL before the re-cut of the hold buffer, and was proved in 2,918 s on the re-cut RTL, still close to the limit. The new invariants did not make its induction step short. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is proved at 2 writes and 2 beats only. At 4 writes and 8 beats `abc pdr` was stopped undecided after 25 minutes with 3 of its 36 properties proved (an earlier start after 3 minutes), and k-induction was not tried, because no invariant ties the count to the beats left ahead of the write. The egress port is proved at 2 open bursts of 1 or 2 beats only. The rules its proof takes from the device side for lane bursts (W beats after their AW and in AW order, no beat of a lane burst after a supervisor reset) and the rule that held and lane bursts are never owed together are checked in the benches and not proved. The step from idle order tables to every device write being placed and answered is proved on the response merge only. The hold buffer's part (`answer_owed`, `answer_after_place`) is bounded at depth 12 at 2 writes and 2 beats, because `abc pdr` did not converge on it in three attempts of 4 to 18 minutes and a port-level harness cannot name the invariants that k-induction needs. The two parts are joined by the router's rule that a write's order-table entry is allocated before the hold buffer takes it, which is checked in every top-level run and not proved, and that the port-level counts match the hold buffer's pointers, in which the hold harness and M36's proof state the discard rule, is read from the RTL and not proved. The device-side rules of `hold_release` keep a list of the AWs sent, whose bound (`rule_list_fits`) is checked only to depth 12 in `hold_answer`. The strengthening invariants of the hold-buffer proofs that name only the RTL are in the bench checker `cv_hold_parts_sva`, and those that name the harness's counts or the watched write are in the harness only. `hold_order` and `hold_order_wide` still let the device return a B that no direct write owes and let more device writes be open than the order tables hold, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces their AW release bound holds trivially; `hold_release` has both rules, at 2 writes and 2 beats. `make formal` starts at most one proof per core, so on a two-core machine the long proofs no longer share the cores with fifteen others, and the CI set was not timed on such a machine |
@@ -612,9 +529,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | sequencer answer queues | the state engine keeps each lane's answers in a plain flop queue. A flip in its count that makes the queue look empty after the lane has answered leaves the step waiting, and the flush, state, fill and load steps have no time-out of their own, so the sequencer hangs until a reset. Treating a head tag that the lane owes nothing for while its queue is empty as a miss of that lane would close it; it was found by reading and is not built or tested |
 | spare-slot codeword | an uncorrectable codeword in the spare checkpoint slot, which needs two upsets in one codeword before the patrol reaches it, fails every half-codeword state write into it, so no checkpoint into that slot commits; in slot 0 the boot checkpoint ends in the full-reset request after every supervisor reset until `rst_ni` (design review SQ-6). Whole-codeword slot writes on the SRAM word port would close it |
 | CTRL write beside a retirement | a CTRL write is judged against the vote mask of its access phase, so a write that clears a voting lane in the cycle, or the cycle before, that a ladder retirement, a rollback left-out or a checkpoint's missed step takes another lane out is answered OKAY, and the lanes stop with the full-reset request (design review SQ-10). Closing it needs those same-cycle decisions at the register file |
-| port budgets | taken from the synthesized netlist before timing repair and without wires; 82 port bits on paths with negative slack there keep the default 55 % budget; no fixed allowance is kept for the wire between units or for the input and output buffers that each layout adds at its ports, so a unit that passes a signal straight through gets only its share of the path's slack in proportion to its delay before placement, which the two buffers alone can exceed (the voter misses setup by 74.9 ps from `lane_req[0].arrive_aw` to `voted.aw_valid` and by 44.2 ps on the AW copies, and the SRAM arbiter by 32.5 ps from `row_req_i` to `row_grant_o`). The fix belongs in `make budgets`, which should count a fixed delay for the port buffers of every unit a path crosses, and it needs the whole netlist again; a flop output whose boundary time is close to the flop's own clock-to-output delay cannot meet it (`events.event_rec` of the voter and of the watchdog, 103 ps, `head_o` of the SRAM record and replay slots, 101 and 104 ps, and the read data of an SRAM bank, 218 ps, the macro's own access time); only the worst path through each port sets its time; a module laid out for several instances takes the tightest time of every port, and the router's three queues share one module, so a path straight through the AR queue gets less than nothing (it misses setup by 756.3 ps); the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered; ports without a boundary time count from the unit's clock pin and the others from that register, so a path between the two kinds is timed from two edges that differ by the clock tree latency; the always-zero bits of the word port address are set by case analysis from the RTL, not read from the whole netlist, so a change of the word port's alignment must update the SDC |
-| SRAM controller parts | the layout runs of the row pipeline's parts below are of the RTL before the SRAM controller was cut at its register seams, and none of the SRAM controller's new or changed parts (`u_row_pipe.u_control`, `u_fetch`, `u_merge`, `u_b_queue`, `u_bank_mux`, `u_report` and the banks, which now decode their own reads and writes) has been laid out since. Then `u_fetch` and `u_merge` (19,566 and 18,561 cells synthesized alone) stopped in clock tree synthesis. `u_fetch` had 6,749 port bits (4,384 of them the eight bank rows) and `u_merge` 2,473. At the pin spacing of the other units `u_fetch` stopped at pin placement (3,268 positions on its die edge), so both parts place their pins on M4 to M7 one track apart (`PIN_DENSE_PARTS` in `syn/config.mk`), and then pin placement and global and detailed placement passed. In the hold repair after clock tree synthesis both reached the flow's buffer limit: `u_fetch` started with 1,723 failing endpoints (worst -132 ps) and stopped after 5,269 hold buffers, `u_merge` started with 1,522 (worst -163 ps) and stopped after 4,628. The failing registers load straight from the ports (the stage-1 bytes and stall copy, the stage-3 rows), which the cut does not change. Those paths start at the 55.5 ps minimum input delay of a port between units, and the budgets do not count the part's own clock tree latency. `u_merge` also missed setup by 882 ps before repair (830 ps after) on its stage-3 flags (`fixes_o`, `kept_o`), which passed from the syndrome input through the correction to the outputs in one cycle. Those flags are now decoded and registered in `u_control`, and `u_merge` has no path from an input straight to an output. `u_fetch` now takes one bank row and has 3,745 port bits, still above the 3,268 positions, so it keeps the dense pins. `u_merge` has 2,523 port bits and also keeps them, because the pin placement of its die at the normal spacing has not been run. The eight bank rows moved to `u_bank_mux`, a part of 18,748 cells with 6,097 port bits, whose die must be sized by its pins rather than its cells, which `syn/config.mk` does not do yet. No part of the SRAM controller has entries in `syn/port_budgets.tcl` for its new ports, because `make budgets` has not been run again |
-| hold buffer parts | `make budgets` has not been run since the hold buffer was split and re-cut into its three parts, and the whole-netlist cell table still shows it before the split. `syn/port_budgets.tcl` has no boundary times for `cv_hold_control` and `cv_hold_payload`, whose ports keep the default 55 % budget, and its times for `cv_hold_beats` come from that module's ports in the whole netlist before the re-cut, several of which no longer exist. The nine straight paths through the parts (see Synthesis and layout) get only the 10 % pass-through window while their ports keep the default budgets. No part of the hold buffer has been laid out since the re-cut, so the layout of `u_hold_buffer.u_beats` in Layout results is of the earlier RTL |
+| port budgets | `make budgets` passes on the netlist of the re-cut RTL, but 2,030 ports lie on paths whose logic before placement does not fit beside the fixed allowances, so the units on those paths get less than their logic delay; the allowances (45 ps per port buffer, 84 ps per wire) are taken from earlier layouts, not from an assembled floorplan; the budgets come from the netlist before timing repair with an ideal clock and the reset tree cut; the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered; `syn/port_budgets.tcl` was written by the generator's own command on the existing netlist, not through `make budgets`, which synthesizes again |
 | parents of split units | the router, the SRAM controller, its row pipeline and the hold buffer hold only their parts and wires: the router's former own logic is the part `u_router.u_ctrl`, the SRAM controller keeps one tie cell in `make netlist UNIT=u_sram_ctrl`, and the hold buffer's 525 cells synthesized alone are port-to-port buffers of the read channels. The parts are not assembled under their parents |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table's report to the SRAM controller has top-level tests only (the SRAM bench holds it low), and the lost-read tests always use the same script of eight 16-beat reads with distinct IDs, so no lost read has a younger read of its own ID or a device read behind it |
