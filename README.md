@@ -104,14 +104,14 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | checkpoint state step, 512 state words | | 1,035 cycles in the boot checkpoint, slot writes 2.00 cycles apart, paced by the state port (1,484 cycles and 2.87 before word writes to one row were chained); the SRAM word port alone takes 64 writes to 8 rows at 1.00 cycle each | `make test` (`sram_state_rate` 109, SRAM `word_rate`) |
 | single-lane upsets masked without rollback, 1,024 upsets on fixed seeds | 99 %, no data corruption | 1,024 of 1,024 (100 %) masked, no rollback, full reset, corruption or hang, no memory-image or device-write mismatch; every part passes (run on the classification build without coverage counters, in a run of `.ci/run` on a clean clone of this design) | `make test` (`classify` 401 to 408) |
 | RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 98.0 % (2,053 of 2,095), branches 98.4 % (781 of 794); 269 of 273 cover points hit, and 159 of the 160 cover point names of `doc/testplan.rst` written; the other 4 points and 1 name are listed by name with their reasons (Known issues, coverage). From a run of `.ci/run` on a clean clone of this design | `make coverage` |
-| formal proofs | ordering, ownership, nothing lost or duplicated | 159 properties and cover points pass in `make formal`, 3 of them bounded, and 38 more in `make regress`: the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, single release on the whole egress port proved unbounded by `abc pdr` at 2 open bursts of 1 or 2 beats and 2 IDs (every device write taken leaves the port once, in order, unchanged and whole with WLAST on its last beat, a lane burst cut by a supervisor reset is finished with null strobes, a held burst is never cut and never shows a beat before its AW), single release at the hold buffer's device side proved unbounded by k-induction at 2 writes and 2 beats, and at 4 writes and 8 beats in `make regress` (every held write leaves once, in order, unchanged, committed and wholly placed, with its beats once each and in order, or is dropped only while uncommitted or not wholly placed, and the AW of a committed write leaves within `HOLD_WRITES` cycles in which the device side takes AW and W and no direct write owes its B), the last beat of a committed write leaving within 3 x `HOLD_BEATS` + `HOLD_WRITES` + 8 such cycles proved by `abc pdr` at 2 writes and 2 beats, the rollback rule proved unbounded on the sequencer at shipped sizes, and the step from idle order tables to every device write the hold buffer took being placed and answered proved on the response merge and bounded at depth 12 on the hold buffer at 2 writes and 2 beats. The runs went side by side and took 1,372 s of wall time in a run of `.ci/run` on a clean clone of an earlier design, beside a full synthesis for most of it. Since then the runner starts at most one proof per core and the 4-write hold proof runs in `make regress` only, and `.ci/run` has not been timed again | `make formal`, `make regress` |
-| mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36) and 1 waived because it does not build (M33), in a run of `.ci/run` on a clean clone of this design. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
+| formal proofs | ordering, ownership, nothing lost or duplicated | 159 properties and cover points pass in `make formal` in a rehearsal of `.ci/run` on a clean clone of this design before its last sequencer and testbench fixes (commit 2568b4c, 1,165 s CPU, the longest proof 922 s of its 3,600 s limit beside three layouts): the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, single release on the whole egress port proved unbounded by `abc pdr` at 2 open bursts of 1 or 2 beats and 2 IDs, single release at the hold buffer's device side proved unbounded by k-induction at 2 writes and 2 beats (and at 4 writes and 8 beats in `make regress`, proved once in 2,918 s on the re-cut hold buffer and not run since), the last beat of a committed write leaving within its bound proved at 2 writes and 2 beats, the rollback rule proved unbounded on the sequencer, and the step from idle order tables to answered device writes proved on the response merge and bounded at depth 12 on the hold buffer | `make formal`, `make regress` |
+| mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36) and 1 waived because it does not build (M33), in the same rehearsal of `.ci/run` (commit 2568b4c). Since then three SRAM row-control rows and two sequencer rows moved to their new lines and were not run again. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
 | CI run (`.ci/run` on a clean clone) | about 30 minutes | 1,484 s (25 minutes) on eight cores for a clean clone of this design, beside a full `make synth` for its first 19 minutes: test 1,153 s (the top-level first seeds 882 s), formal 1,372 s, mutants 1,078 s, side by side; `make ci` prints the table of job times. An earlier clean clone took 1,205 s with nothing beside it. A machine with two cores was not timed | `.ci/run` |
 | cells, 1 MiB build | | 442,446 cells, 471,005 um2 with the macros (three copies of each of the 252 triplicated registers, each with its flops) | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +146.6 ps, no negative data-path slack, from the patrol scrubber's address register to a slot of the SRAM write merge's AW queue | `make synth` |
-| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | see the layout table in Synthesis and layout. Laid out so far from RTL 031395a (before the hold buffer and row pipeline splits and the gate-level fixes of the voter and the SRAM pipelines) with the composed port budgets and the current constraints, every net routed with no DRC error: `u_reset_ctrl`, `u_word_arb`, `u_replicator`, `u_hold_buffer.u_beats`, `u_sram_ctrl.u_fill` and `u_sram_ctrl.u_scrubber` meet every figure; at the slow corner `u_router.u_ar_queue` (and so `u_aw_queue`) misses setup by 756.3 ps (697.7 ps at the fast corner), `u_router.u_ar_table` by 404.7 ps, `u_sram_ctrl.u_word_slot` by 182.5 ps, an SRAM bank by 128.6 ps (112.8 ps at the fast corner), `u_voter` by 74.9 ps, `u_sram_ctrl.u_replay_slot` by 71.0 ps, `u_sram_ctrl.u_rec_slot` by 37.2 ps, `u_sram_ctrl.u_arb` by 32.5 ps and `u_watchdog` by 26.3 ps, and the slots, the voter and the watchdog also miss hold at the fast corner by 1.7 to 18.2 ps. Every other unit and part has not been laid out with these constraints | `make pnr UNIT=...` |
-| gate-level simulation, 64 KiB netlist | from X in Icarus, every control output known after reset, and one top-level test passes | 72,000 checks over 4,000 cycles with no unknown, and `irq_same_cycle` 61 (the default) passes on the netlist with the reference model's checks on, both on a clean clone of this design; `traffic_s0` 11 also passed on the netlist of the RTL before the unit splits | `make gls`, `make gls_test` |
-| cells, 64 KiB build | | 443,284 standard cells and 28 macros, 134,611 um2 with the macros, on a clean clone of this design; the tables by unit and part in Synthesis and layout come from earlier runs (433,786 cells before the splits and the gate-level fixes) | `make netlist` |
+| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | missed. 11 units and parts laid out on the re-cut RTL (commit 2cabeff): `u_sram_ctrl.u_replay_slot` meets every figure, 9 route every net with no DRC error and meet hold but miss setup at the slow corner by 17.3 ps (AR table) to 1,055.5 ps (AR queue), and 2 stopped before routing; 29 not laid out. See Layout results | `make pnr UNIT=...` |
+| gate-level simulation, 64 KiB netlist | from X in Icarus, every control output known after reset, and one top-level test passes | 72,000 checks over 4,000 cycles with no unknown on the netlist of the re-cut RTL (commit 2cabeff); `make gls_test` was last run on the netlist before the re-cut (`irq_same_cycle` 61 passed) and not on this one | `make gls`, `make gls_test` |
+| cells, 64 KiB build | | 445,892 standard cells and 28 macros, 134,955 um2 with the macros, RTL of commit 2cabeff | `make netlist` |
 
 ## Simulation speed
 
