@@ -644,8 +644,8 @@
 
   always @(posedge clk) begin
     if (rst_ni && psel_i && penable_i && pready_o && pwrite_i && paddr_i == REG_SEQ_CMD)
-      restart_cmd_access = cycle;
-    if (rst_ni && u_dut.u_sequencer.control_q.restart) restart_cmd_restart = cycle;
+      restart_cmd_access <= cycle;
+    if (rst_ni && u_dut.u_sequencer.control_q.restart) restart_cmd_restart <= cycle;
   end
 
   task automatic test_rollback_restart_command();
