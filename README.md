@@ -94,7 +94,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| egress latency variation over 100,000 random transactions with backpressure | 0 cycles | 0 cycles over 208,347 device beats on seed 93 in a run of `.ci/run` on a clean clone of this design, every beat presented at its presentation cycle. Seeds 1093 and 2093 (208,531 and 207,980 beats, 0 cycles) were last run on earlier RTL | `make test` (`egress_latency` 93), `make regress` (1093, 2093) |
+| egress latency variation over 100,000 random transactions with backpressure | 0 cycles | 0 cycles over 208,347 device beats on seed 93 in a rehearsal of `.ci/run` on a clean clone of this design before its last sequencer and testbench fixes (commit 2568b4c), every beat presented at its presentation cycle. Seeds 1093 and 2093 (208,531 and 207,980 beats, 0 cycles) were last run on earlier RTL | `make test` (`egress_latency` 93), `make regress` (1093, 2093) |
 | sustained throughput with no backpressure | one beat per cycle on AW, W and AR | 96 AR in 96 cycles, 16 AW in 16, 64 W in 64 | `make test` (`throughput`) |
 | recovery, one lane diverged, 32 KiB dirty per lane in external memory, 40-cycle interconnect | 8,000 cycles | 3,203 cycles at worst from the first divergent lane request to the restart, over seeds 201, 202 and 203 (3,203, 3,167 and 3,167 cycles; 201 in a run of `.ci/run` on a clean clone of this design, 202 and 203 on earlier RTL). Each seed chooses the line addresses and their order, the upset line, word and bit and the background traffic, and the upset lane is the seed modulo 3 | `make test` builds `build/tb_l1_32k/Vcv_tb_top` and runs `recovery_ext` 201 from `dv/tests/tests_l1_32k.list`, `make regress` runs 202 and 203 too |
 | recovery, as above with the dirty lines in the shared SRAM | 8,000 cycles | 3,130 cycles at worst, over seeds 211, 212 and 213 (3,130 cycles on each; 211 in a run of `.ci/run` on a clean clone of this design, 212 and 213 on earlier RTL) | as above (`recovery_sram` 211 in `make test`, 212 and 213 in `make regress`) |
@@ -102,11 +102,11 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | patrol share of bank cycles at SCRUB_INTERVAL 1024 | at most 1/64 | 1/1024 | `make test` (SRAM `patrol_share`) |
 | undo-log replay of 256 entries | | 517 cycles through the SRAM replay slot | `make test` (undo-log bench) |
 | checkpoint state step, 512 state words | | 1,035 cycles in the boot checkpoint, slot writes 2.00 cycles apart, paced by the state port (1,484 cycles and 2.87 before word writes to one row were chained); the SRAM word port alone takes 64 writes to 8 rows at 1.00 cycle each | `make test` (`sram_state_rate` 109, SRAM `word_rate`) |
-| single-lane upsets masked without rollback, 1,024 upsets on fixed seeds | 99 %, no data corruption | 1,024 of 1,024 (100 %) masked, no rollback, full reset, corruption or hang, no memory-image or device-write mismatch; every part passes (run on the classification build without coverage counters, in a run of `.ci/run` on a clean clone of this design) | `make test` (`classify` 401 to 408) |
-| RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 98.0 % (2,053 of 2,095), branches 98.4 % (781 of 794); 269 of 273 cover points hit, and 159 of the 160 cover point names of `doc/testplan.rst` written; the other 4 points and 1 name are listed by name with their reasons (Known issues, coverage). From a run of `.ci/run` on a clean clone of this design | `make coverage` |
+| single-lane upsets masked without rollback, 1,024 upsets on fixed seeds | 99 %, no data corruption | 1,024 of 1,024 (100 %) masked, no rollback, full reset, corruption or hang: parts 401, 402 and 406 to 408 in a rehearsal of `.ci/run` on a clean clone of this design before its last sequencer and testbench fixes (commit 2568b4c), and parts 403 to 405 on the classification build of the final testbench, after their 6 upsets in a lane's monitor delay had failed the strike check there (not the design) | `make test` (`classify` 401 to 408) |
+| RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 98.1 % (2,118 of 2,159), branches 98.4 % (811 of 824); 271 of 274 cover points hit, and 160 of the 161 cover point names of `doc/testplan.rst` written; the other 3 points and 1 name are listed by name with their reasons (Known issues, coverage). Merged with `scripts/coverage.py` from the run data of a rehearsal of `.ci/run` on a clean clone of this design before its last sequencer and testbench fixes (commit 2568b4c), whose `make coverage` did not run because three classification parts failed | `make coverage` |
 | formal proofs | ordering, ownership, nothing lost or duplicated | 159 properties and cover points pass in `make formal` in a rehearsal of `.ci/run` on a clean clone of this design before its last sequencer and testbench fixes (commit 2568b4c, 1,165 s CPU, the longest proof 922 s of its 3,600 s limit beside three layouts): the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, single release on the whole egress port proved unbounded by `abc pdr` at 2 open bursts of 1 or 2 beats and 2 IDs, single release at the hold buffer's device side proved unbounded by k-induction at 2 writes and 2 beats (and at 4 writes and 8 beats in `make regress`, proved once in 2,918 s on the re-cut hold buffer and not run since), the last beat of a committed write leaving within its bound proved at 2 writes and 2 beats, the rollback rule proved unbounded on the sequencer, and the step from idle order tables to answered device writes proved on the response merge and bounded at depth 12 on the hold buffer | `make formal`, `make regress` |
 | mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36) and 1 waived because it does not build (M33), in the same rehearsal of `.ci/run` (commit 2568b4c). Since then three SRAM row-control rows and two sequencer rows moved to their new lines and were not run again. Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
-| CI run (`.ci/run` on a clean clone) | about 30 minutes | 1,484 s (25 minutes) on eight cores for a clean clone of this design, beside a full `make synth` for its first 19 minutes: test 1,153 s (the top-level first seeds 882 s), formal 1,372 s, mutants 1,078 s, side by side; `make ci` prints the table of job times. An earlier clean clone took 1,205 s with nothing beside it. A machine with two cores was not timed | `.ci/run` |
+| CI run (`.ci/run` on a clean clone) | about 30 minutes | not shown on this design. The rehearsal above ran 7,220 s with 364 minutes user and 12 minutes system CPU on eight cores at a load average of about 18, beside three layouts of two cores each and other builds; the same classification part took 283 s of CPU there against 83 s alone, so the figures are several times those of an idle machine. Earlier designs took 1,205 s idle and 1,484 s beside a synthesis. Test 327 passed and 3 failed (fixed since), formal 159 passed, mutants 46 killed, 3 proved, 1 waived | `.ci/run` |
 | cells, 1 MiB build | | 442,446 cells, 471,005 um2 with the macros (three copies of each of the 252 triplicated registers, each with its flops) | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +146.6 ps, no negative data-path slack, from the patrol scrubber's address register to a slot of the SRAM write merge's AW queue | `make synth` |
 | layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | missed. 11 units and parts laid out on the re-cut RTL (commit 2cabeff): `u_sram_ctrl.u_replay_slot` meets every figure, 9 route every net with no DRC error and meet hold but miss setup at the slow corner by 17.3 ps (AR table) to 1,055.5 ps (AR queue), and 2 stopped before routing; 29 not laid out. See Layout results | `make pnr UNIT=...` |
@@ -516,7 +516,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
 | patrol and same-row tests at the top level | `sram_patrol_lane_race` finds the patrol's row and phase from probe upsets and takes the patrol to walk one row of the bank every interval, upward, which the specification does not state; the test fails if the probes show otherwise. No lane write lands between a patrol's bank read and its write-back of the same row, because the row pipeline takes a same-row operation only in the last stage-3 cycle of the one ahead, so the write-back drop rule itself is not reached at the top level for the patrol. A patrol taken within 3 cycles behind a whole-line or same-codeword write reads the bank after that write and writes nothing back, which the test checks. For the same reason two lane writes to one row enter the row pipeline 3 cycles apart at the closest, not on consecutive cycles, and `sram_same_row_pair` shows the second taken before the first has written its row. Both tests read the take cycles from the link between the SRAM controller's requesters and its row pipeline, an internal net that a restructured controller must keep. Since the SRAM controller was cut at its register seams they read the take vector and the patrol and lane row addresses on that link in `cv_sram_ctrl`, and all three seeds of each passed once on a build of the SRAM test area without counters |
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
-| CI run time | the half-hour aim is met on eight cores (1,205 s idle, 1,484 s for this design beside a full synthesis), but a two-core machine was not timed, so it is not known to fit the 120-minute limit. The CPU time of the run is about 174 minutes (169 minutes user), so two cores would need close to 90 minutes if the jobs shared them evenly, and the formal job alone runs 16 proofs side by side. To fit the CI limit, the second and third seeds of the top-level, 32 KiB, SRAM and latency tests run only in `make regress`, outside CI, and were last run one by one when they were added. Each test area sits in one initial block, which Verilator writes as one coroutine of up to 206,000 lines, and GCC takes time quadratic in its length at -O1, so the Makefile compiles every file holding a coroutine over 20,000 lines at -O0 (8 to 13 % more simulation time). The rule finds those files by reading Verilator's output, so a Verilator that writes coroutines differently would quietly bring back half-hour builds |
+| CI run time | the CPU target of 150 minutes for `.ci/run` is not shown: the only timed run of this design ran beside three layouts at a load average of about 18 and took 376 CPU-minutes and 7,220 s, which contention inflates (see Measured results); an idle run and a two-core machine were not timed. The jobs take their slots from one pool of `nproc` jobs, longest first by `scripts/ci_times.tsv`; the hold proof at 4 writes and 8 beats runs only in `make regress`, with 2 writes and 2 beats in CI, and the longest proof in CI took 922 s of its 3,600 s limit in that loaded run |
 | simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
 | `make pnr` | not every unit and part has been laid out with the current constraints. Not run for lack of time: `u_undo_log`, `u_resp_merge`, `u_event_log`, the three lane ingresses, `u_router.u_w_queue`, `u_sram_ctrl.u_read_pipe`, `u_egress`, `u_regfile`, `u_sequencer` and `u_sram_ctrl.u_write_merge`; the parts of the hold buffer and of the SRAM controller, split or cut again after these runs, have no port budgets because `make budgets` has not been run again, and no part of the hold buffer has been laid out. Of the units that ran, most miss setup or hold on their ports because of the port budgets (see port budgets below), and the router's AR table also because of its checked issue valid. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
 | cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (129,472), the router (55,225) and the hold buffer (47,450) hold most of them, then the sequencer (32,671), the register file (31,622), the egress (24,375) and the three lane ingresses (about 16,200 each) |
