@@ -83,7 +83,7 @@ Python 3 must be on the path.
 | `make synth` | full-size (1 MiB) synthesis on ASAP7 and post-synthesis timing (outside CI, needs `FLOW_HOME`) |
 | `make netlist` | synthesis of the 64 KiB build with its cells by unit and by part of the split units (outside CI, needs `FLOW_HOME`); `UNIT=<instance>` synthesizes one unit or part alone, as `make pnr` does, with its cells by part |
 | `make budgets` | port budgets of the units (`syn/port_budgets.tcl`) from the timing of the `make netlist` netlist (outside CI) |
-| `make pnr` | not every unit and part has been laid out on the re-cut RTL, and of those that ran only `u_sram_ctrl.u_replay_slot` meets every figure (Layout results). The known causes are the reset gating of the hold buffer's READY and VALID outputs against a default reset budget, the patrol request path through the row control part and the arbiter, 862 ps longer than the fixed allowances of its boundaries leave room for, the AW handshake path across five boundaries, the router control part's pin count, and the memory of three layouts side by side. Each unit had one attempt on this RTL |
+| `make pnr` | not every unit and part has been laid out on the re-cut RTL, and of those that ran only `u_sram_ctrl.u_replay_slot` and `u_hold_buffer.u_beats` meet every figure (Layout results). The known causes are the reset gating of the hold buffer's READY and VALID outputs against a default reset budget, the patrol request path through the row control part and the arbiter, 862 ps longer than the fixed allowances of its boundaries leave room for, the AW handshake path across five boundaries, the router control part's pin count, and the memory of three layouts side by side. Each unit had one attempt on this RTL |
 | `make gls` | Icarus run of the `make netlist` netlist from unknown flops and RAM contents through reset, checking the control outputs for unknown values (outside CI, needs `FLOW_HOME`) |
 | `make gls_rtl` | the same reset check on the RTL, which yosys reads into generic cells that also start unknown; needs no flow and runs in one to two minutes (outside CI) |
 | `make gls_test` | the top-level testbench on the `make netlist` netlist in Verilator, with the cells written from their Liberty functions by `scripts/gls_cells.py`; runs one test, `GLS_TEST` with seed `GLS_SEED` (by default `irq_same_cycle` 61), and passes on its `PASS` line (outside CI, needs `FLOW_HOME`) |
@@ -109,7 +109,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 | CI run (`.ci/run` on a clean clone) | about 30 minutes | not shown on this design. The rehearsal above ran 7,220 s with 364 minutes user and 12 minutes system CPU on eight cores at a load average of about 18, beside three layouts of two cores each and other builds; the same classification part took 283 s of CPU there against 83 s alone, so the figures are several times those of an idle machine. Earlier designs took 1,205 s idle and 1,484 s beside a synthesis. Test 327 passed and 3 failed (fixed since), formal 159 passed, mutants 46 killed, 3 proved, 1 waived | `.ci/run` |
 | cells, 1 MiB build | | 442,446 cells, 471,005 um2 with the macros (three copies of each of the 252 triplicated registers, each with its flops) | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +146.6 ps, no negative data-path slack, from the patrol scrubber's address register to a slot of the SRAM write merge's AW queue | `make synth` |
-| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | missed. 11 units and parts laid out on the re-cut RTL (commit 2cabeff): `u_sram_ctrl.u_replay_slot` meets every figure, 9 route every net with no DRC error and meet hold but miss setup at the slow corner by 17.3 ps (AR table) to 1,055.5 ps (AR queue), and 2 stopped before routing; 29 not laid out. See Layout results | `make pnr UNIT=...` |
+| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | missed. 13 units and parts laid out on the re-cut RTL (commit 2cabeff): `u_sram_ctrl.u_replay_slot` and `u_hold_buffer.u_beats` meet every figure, 8 route every net with no DRC error and meet hold but miss setup at the slow corner by 17.3 ps (AR table) to 1,055.5 ps (AR queue), and 3 stopped before or in routing; 31 not laid out. See Layout results | `make pnr UNIT=...` |
 | gate-level simulation, 64 KiB netlist | from X in Icarus, every control output known after reset, and one top-level test passes | 72,000 checks over 4,000 cycles with no unknown on the netlist of the re-cut RTL (commit 2cabeff); `make gls_test` was last run on the netlist before the re-cut (`irq_same_cycle` 61 passed) and not on this one | `make gls`, `make gls_test` |
 | cells, 64 KiB build | | 445,892 standard cells and 28 macros, 134,955 um2 with the macros, RTL of commit 2cabeff | `make netlist` |
 
@@ -367,6 +367,7 @@ rule of the row control part and the sequencer fixes came later and have not bee
 | unit or part | cells | setup WC | hold WC | setup BC | hold BC | DRC errors | result |
 |---|---|---|---|---|---|---|---|
 | `u_sram_ctrl.u_replay_slot` | 2,309 | +62.3 ps | +50.5 ps | +128.4 ps | +15.8 ps | 0 | meets every figure |
+| `u_hold_buffer.u_beats` | 4,616 | +32.4 ps | +33.5 ps | +142.7 ps | +1.8 ps | 0 | meets every figure |
 | `u_router.u_ar_table` | 20,861 | -17.3 ps | +69.4 ps | +138.3 ps | +30.9 ps | 0 | setup missed |
 | `u_sram_ctrl.u_row_pipe.u_b_queue` | 1,674 | -18.6 ps | +74.2 ps | +186.0 ps | +31.4 ps | 0 | setup missed |
 | `u_sram_ctrl.u_word_slot` | 3,205 | -50.3 ps | +67.7 ps | +128.2 ps | +32.8 ps | 0 | setup missed |
@@ -377,6 +378,7 @@ rule of the row control part and the sequencer fixes came later and have not bee
 | `u_router.u_ar_queue` | 10,003 | -1,055.5 ps | +65.9 ps | -1,011.5 ps | +31.2 ps | 0 | setup missed |
 | `u_router.u_ctrl` | | | | | | | stopped in pin placement (3,297 pins on 1,076 positions) |
 | `u_hold_buffer.u_control` | | | | | | | stopped in detailed routing for lack of memory, -423 ps setup after global routing |
+| `u_hold_buffer.u_payload` | | | | | | | stopped in detailed routing for lack of memory |
 
 Every layout that finished routed every net with no DRC error, and every hold figure is met. The
 setup misses have these causes:
@@ -398,7 +400,7 @@ setup misses have these causes:
 
 Not laid out on this RTL: the three lane ingresses, `u_egress`, `u_resp_merge`, `u_replicator`,
 `u_sequencer`, `u_undo_log`, `u_event_log`, `u_regfile`, `u_reset_ctrl`, `u_word_arb`, the AW
-and W queues, the hold buffer's payload and beat store, the SRAM fill, read pipeline, write
+and W queues, the SRAM fill, read pipeline, write
 merge, record slot, scrubber, fetch and merge parts, arbiter, bank select, report part and banks
 1 to 7. On the RTL before the re-cut (commit 031395a), 6 of 17 units and parts met every figure
 (`u_reset_ctrl`, `u_word_arb`, `u_replicator`, the hold buffer's beat store, the SRAM fill and
@@ -512,7 +514,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 
 | item | reason |
 |---|---|
-| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) and the netlist checks on the released RTL. Of the 11 units and parts laid out on the re-cut RTL, only the SRAM replay slot meets every figure; 9 route cleanly and miss setup by 17 to 1,056 ps, 2 stopped before routing, and 29 have not been laid out (see Layout results). `make gls` passed on the netlist of the re-cut RTL, and `make gls_test` was not run on it |
+| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) and the netlist checks on the released RTL. Of the 13 units and parts laid out on the re-cut RTL, the SRAM replay slot and the hold buffer's beat store meet every figure, 8 route cleanly and miss setup by 17 to 1,056 ps, 3 stopped before or in routing, and 31 have not been laid out (see Layout results). `make gls` passed on the netlist of the re-cut RTL, and `make gls_test` was not run on it |
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
 | patrol and same-row tests at the top level | `sram_patrol_lane_race` finds the patrol's row and phase from probe upsets and takes the patrol to walk one row of the bank every interval, upward, which the specification does not state; the test fails if the probes show otherwise. No lane write lands between a patrol's bank read and its write-back of the same row, because the row pipeline takes a same-row operation only in the last stage-3 cycle of the one ahead, so the write-back drop rule itself is not reached at the top level for the patrol. A patrol taken within 3 cycles behind a whole-line or same-codeword write reads the bank after that write and writes nothing back, which the test checks. For the same reason two lane writes to one row enter the row pipeline 3 cycles apart at the closest, not on consecutive cycles, and `sram_same_row_pair` shows the second taken before the first has written its row. Both tests read the take cycles from the link between the SRAM controller's requesters and its row pipeline, an internal net that a restructured controller must keep. Since the SRAM controller was cut at its register seams they read the take vector and the patrol and lane row addresses on that link in `cv_sram_ctrl`, and all three seeds of each passed once on a build of the SRAM test area without counters |
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
