@@ -2141,12 +2141,16 @@ top-level suite was not run with them. A harness
 drives the unit's inputs from free signals, holds reset in the first cycle and adds only the
 assumptions and narrowings named below.
 
-In the latest ``make formal`` on this eight-core machine (``scripts/formal.py --jobs 1``, one
-proof at a time, beside other builds at a load average of 33 to 44), all 159 properties and
-cover points passed, three of them bounded, in 1,874 s of wall time. The longest runs were
-``egress_release`` (489 s), ``hold_release`` (425 s) and ``hold_answer`` (329 s).
+In the ``make formal`` of the ``.ci/run`` rehearsal on a clean clone of commit 23530fb, which
+carries the current RTL and proofs, all 161 properties and cover points passed, and the longest
+proof took 485 s beside two to four layouts. On the RTL of commit 627f1fe, run one proof at a time
+(``scripts/formal.py --jobs 1``) beside other builds at a load average of 33 to 44, the 159 then
+written passed, three of them bounded, in 1,874 s of wall time, the longest being
+``egress_release`` (489 s), ``hold_release`` (425 s) and ``hold_answer`` (329 s), and
 ``hold_order_wide`` (``make regress``) proved its 38 properties in 2,918 s alone in the same
 conditions. On the RTL before the hold buffer's re-cut it reached the 3,600 s limit undecided.
+The run times in the table below come from earlier runs, and not all of them were measured on
+the current RTL.
 
 The voter rule is proved with ``abc pdr`` on one channel with 4-bit payloads and a 4-deep token
 queue, and on the whole voter at its shipped sizes, where it is proved for the AW, W and AR
@@ -2756,8 +2760,9 @@ or count keeps that lane's FIFO checks off until the restart clears the FIFO, an
 AXI checker and read checks stay off until the closing checkpoint. Everything the lanes hand over
 is still voted and checked.
 
-In the latest run every part passed and all 1,024 upsets were masked without rollback, with no
-full reset, corruption or hang, and the memory-image and device-write checks found no mismatch.
+In the ``.ci/run`` rehearsal on a clean clone of commit 23530fb, which carries the current RTL,
+every part passed and all 1,024 upsets were masked without rollback, full reset, corruption or
+hang.
 An upset can leave a lane diverging after its resync, so the watchdog opens a second episode on
 that lane within the window and asks for a lane reset. The harness follows such a reset outside
 the ladder tests when the model's ladder holds the rung-2 episode, taking the lane out of the
@@ -2991,10 +2996,11 @@ written yet. Listing them keeps the target able to fail on a new gap.
 Results
 ~~~~~~~
 
-The figures after exclusions and the cover points come from the counts of a run of
-``.ci/run`` on a clean clone of this design, in which every run of ``make test`` passed. The
-figures without exclusions and the table of files below come from an earlier CI run, on the RTL
-before the SRAM row-stage check, the router AR table check and the rollback halt under HOLD.
+The figures after exclusions and the cover points come from the counts of the ``.ci/run``
+rehearsal on a clean clone of commit 23530fb, which carries the current RTL and tests, and in which
+every run of ``make test`` passed. The figures without exclusions and the table of files below come
+from a CI run on the RTL of commit 1b82998, before the SRAM row-stage check, the router AR table
+check and the rollback halt under HOLD, and were not measured on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -3005,32 +3011,33 @@ before the SRAM row-stage check, the router AR table check and the rollback halt
      - percent
      - target
    * - lines, after exclusions
-     - 2,053
-     - 2,095
-     - 98.0
+     - 2,123
+     - 2,168
+     - 97.9
      - 90
    * - branches, after exclusions
-     - 781
-     - 794
-     - 98.4
+     - 812
+     - 826
+     - 98.3
      - 90
-   * - lines, no exclusions (earlier run)
+   * - lines, no exclusions (commit 1b82998)
      - 1,930
      - 2,001
      - 96.5
      -
-   * - branches, no exclusions (earlier run)
+   * - branches, no exclusions (commit 1b82998)
      - 743
      - 762
      - 97.5
      -
    * - cover points
-     - 269
-     - 273
-     - 98.5
+     - 272
+     - 275
+     - 98.9
      - all, or listed
 
-Every other RTL file reaches 100% of its lines and branches. The files below miss the rest.
+In that run on commit 1b82998 every other RTL file reached 100% of its lines and branches, and the
+files below missed the rest.
 
 .. list-table::
    :header-rows: 1
@@ -3070,15 +3077,13 @@ Every other RTL file reaches 100% of its lines and branches. The files below mis
 Cover points
 ~~~~~~~~~~~~
 
-The cover-point column of the tables above names 161 cover points, counting a case named on its
-own (such as ``cp_irq_line_15``) as a name. 160 of them are written, as 274 points, because the
+The cover-point column of the tables above names 162 cover points, counting a case named on its
+own (such as ``cp_irq_line_15``) as a name. 161 of them are written, as 275 points, because the
 per-lane, per-channel, per-kind and per-value names are split into one point per case (for example
 ``cp_vote_odd_lane_w_l1`` or ``cp_record_code_strike``). The points sit in the checker files
 ``dv/checkers/cv_cover_points*.sv``, each bound to the unit whose ports or links it reads. In the
-run of the results table 269 of the 273 points then written were hit. ``cp_command_during_rollback``
-was added after that run, and ``seqreq_strike`` 809 now reaches ``cp_request_during_sequence``.
-The points no run reaches, and the one name that is not written, are listed in
-``dv/cover_point_exclusions.txt`` with their reasons:
+run of the results table 272 of the 275 points were hit. The points no run reaches, and the one
+name that is not written, are listed in ``dv/cover_point_exclusions.txt`` with their reasons:
 
 - ``cp_counter_saturate`` needs 2^32 - 1 counted events of one kind.
 - ``cp_request_during_rollback`` cannot be reached. The watchdog asks for a resync only for an
@@ -3086,9 +3091,8 @@ The points no run reaches, and the one name that is not written, are listed in
   requests meet the first cycles of a halt step (``seqreq_strike`` 809) and never a drain, replay
   or load step. ``cp_command_during_rollback`` covers the ``SEQ_CMD.ROLLBACK`` writes in those
   steps. ``seqreq_ladder_rollback_r2`` 814 and ``seqreq_ladder_rollback_r3`` 812 open a rung-2
-  and a rung-3 episode in the load step of a rollback. Whether the watchdog then raises its
-  request net there has not been measured, because they have not yet been run on the coverage
-  build.
+  and a rung-3 episode in the load step of a rollback. Both ran on the counting build in the run
+  of the results table, and the point was not hit.
 - ``cp_grant_first_cycle_after_flush``: the lane models answer FLUSH only after the B of their
   last write-back, and halted lanes start nothing else.
 - ``cp_classify_upset_site`` is not written. The classification upsets are placed by the lane
@@ -3294,14 +3298,15 @@ only moved were pointed at the same text on the new line. No row was redrawn.
 Results
 ~~~~~~~
 
-In a run of ``.ci/run`` on a clean clone of this design, ``make mutants`` judged all 50 rows:
-46 killed, 3 proved equivalent, 1 waived, no known issue and no failure.
+In the ``.ci/run`` rehearsal on a clean clone of commit 23530fb, and again in the run on a clean
+clone of commit b6e9057, both of which carry the current RTL and tests, ``make mutants`` judged all
+50 rows: 46 killed, 3 proved equivalent, 1 waived and no failure.
 
 Some kills are weaker than the count suggests.
 
 - M05 sends an ordinary checkpoint through an empty lane-reset step and flushes a lane that is
-  due for reset before its reset. In the rehearsal above its row named ``seq_registers`` 311,
-  which the empty step failed. The row now names ``dmr_to_tmr_register`` 276, which the
+  due for reset before its reset. Before the step-order monitor and the step-time check were
+  added to the testbench, its row named ``seq_registers`` 311, which the empty step failed. The row now names ``dmr_to_tmr_register`` 276, which the
   step-order monitor fails on the mutated sequencer, and the row was run alone through
   ``scripts/mutants.py`` after the change (killed). Before the monitor's last change, a copy
   built by hand also failed ``ladder_climb_l0`` 701. The script finds a test's area only where the test has a case label of

@@ -93,26 +93,30 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 
 ## Measured results
 
+The RTL, testbench, proofs and scripts that CI runs are those of commit f2d6808, and the clean
+clones of commits 23530fb and b6e9057 named below carry them unchanged. A figure measured on
+other RTL names its commit.
+
 | figure | target | measured | make target |
 |---|---|---|---|
-| egress latency variation over 100,000 random transactions with backpressure | 0 cycles | 0 cycles over 208,347 device beats on seed 93 in a rehearsal of `.ci/run` on a clean clone of commit 23530fb, every beat presented at its presentation cycle. Seeds 1093 and 2093 (208,531 and 207,980 beats, 0 cycles) were last run on earlier RTL | `make test` (`egress_latency` 93), `make regress` (1093, 2093) |
+| egress latency variation over 100,000 random transactions with backpressure | 0 cycles | 0 cycles over 208,347 device beats on seed 93 in a rehearsal of `.ci/run` on a clean clone of commit 23530fb, every beat presented at its presentation cycle. Seeds 1093 and 2093 (208,531 and 207,980 beats, 0 cycles) were measured on the RTL of commit 1b82998 | `make test` (`egress_latency` 93), `make regress` (1093, 2093) |
 | sustained throughput with no backpressure | one beat per cycle on AW, W and AR | 96 AR in 96 cycles, 16 AW in 16, 64 W in 64 | `make test` (`throughput`) |
-| recovery, one lane diverged, 32 KiB dirty per lane in external memory, 40-cycle interconnect | 8,000 cycles | 3,203 cycles at worst from the first divergent lane request to the restart, over seeds 201, 202 and 203 (3,203, 3,167 and 3,167 cycles; 201 in a rehearsal of `.ci/run` on a clean clone of commit 23530fb, 202 and 203 on earlier RTL). Each seed chooses the line addresses and their order, the upset line, word and bit and the background traffic, and the upset lane is the seed modulo 3 | `make test` builds `build/tb_l1_32k/Vcv_tb_top` and runs `recovery_ext` 201 from `dv/tests/tests_l1_32k.list`, `make regress` runs 202 and 203 too |
-| recovery, as above with the dirty lines in the shared SRAM | 8,000 cycles | 3,130 cycles at worst, over seeds 211, 212 and 213 (3,130 cycles on each; 211 in a rehearsal of `.ci/run` on a clean clone of commit 23530fb, 212 and 213 on earlier RTL) | as above (`recovery_sram` 211 in `make test`, 212 and 213 in `make regress`) |
+| recovery, one lane diverged, 32 KiB dirty per lane in external memory, 40-cycle interconnect | 8,000 cycles | 3,203 cycles at worst from the first divergent lane request to the restart, over seeds 201, 202 and 203 (3,203, 3,167 and 3,167 cycles; 201 in a rehearsal of `.ci/run` on a clean clone of commit 23530fb, 202 and 203 on the RTL of commit 88057d3). Each seed chooses the line addresses and their order, the upset line, word and bit and the background traffic, and the upset lane is the seed modulo 3 | `make test` builds `build/tb_l1_32k/Vcv_tb_top` and runs `recovery_ext` 201 from `dv/tests/tests_l1_32k.list`, `make regress` runs 202 and 203 too |
+| recovery, as above with the dirty lines in the shared SRAM | 8,000 cycles | 3,130 cycles at worst, over seeds 211, 212 and 213 (3,130 cycles on each; 211 in a rehearsal of `.ci/run` on a clean clone of commit 23530fb, 212 and 213 on the RTL of commit 88057d3) | as above (`recovery_sram` 211 in `make test`, 212 and 213 in `make regress`) |
 | full 1 MiB patrol pass at SCRUB_INTERVAL 1024 | 10 ms | 2,096,436 cycles, 4.66 ms | `make test` (SRAM `patrol_pass`) |
 | patrol share of bank cycles at SCRUB_INTERVAL 1024 | at most 1/64 | 1/1024 | `make test` (SRAM `patrol_share`) |
 | undo-log replay of 256 entries | | 517 cycles through the SRAM replay slot | `make test` (undo-log bench) |
 | checkpoint state step, 512 state words | | 1,035 cycles in the boot checkpoint, slot writes 2.00 cycles apart, paced by the state port (1,484 cycles and 2.87 before word writes to one row were chained); the SRAM word port alone takes 64 writes to 8 rows at 1.00 cycle each | `make test` (`sram_state_rate` 109, SRAM `word_rate`) |
 | single-lane upsets masked without rollback, 1,024 upsets on fixed seeds | 99 %, no data corruption | 1,024 of 1,024 (100 %) masked, no rollback, full reset, corruption or hang: parts 401 to 408 in a rehearsal of `.ci/run` on a clean clone of commit 23530fb | `make test` (`classify` 401 to 408) |
 | RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 97.9 % (2,123 of 2,168), branches 98.3 % (812 of 826); 272 of 275 cover points hit, and 161 of the 162 cover point names of `doc/testplan.rst` written; the other 3 points and 1 name are listed by name with their reasons (Known issues, coverage). From `make coverage` in a rehearsal of `.ci/run` on a clean clone of commit 23530fb | `make coverage` |
-| formal proofs | ordering, ownership, nothing lost or duplicated | 161 properties and cover points pass in `make formal` in a rehearsal of `.ci/run` on a clean clone of commit 23530fb (1,198 s CPU, the longest proof 485 s of its 3,600 s limit beside layouts): the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, single release on the whole egress port proved unbounded by `abc pdr` at 2 open bursts of 1 or 2 beats and 2 IDs, single release at the hold buffer's device side proved unbounded by k-induction at 2 writes and 2 beats (and at 4 writes and 8 beats in `make regress`, proved once in 2,918 s on the re-cut hold buffer and not run since), the last beat of a committed write leaving within its bound proved at 2 writes and 2 beats, the rollback rule proved unbounded on the sequencer, and the step from idle order tables to answered device writes proved on the response merge and bounded at depth 12 on the hold buffer | `make formal`, `make regress` |
+| formal proofs | ordering, ownership, nothing lost or duplicated | 161 properties and cover points pass in `make formal` in a rehearsal of `.ci/run` on a clean clone of commit 23530fb (1,198 s CPU, the longest proof 485 s of its 3,600 s limit beside layouts): the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, single release on the whole egress port proved unbounded by `abc pdr` at 2 open bursts of 1 or 2 beats and 2 IDs, single release at the hold buffer's device side proved unbounded by k-induction at 2 writes and 2 beats (and at 4 writes and 8 beats in `make regress`, proved once in 2,918 s on the RTL of commit 627f1fe and not run since), the last beat of a committed write leaving within its bound proved at 2 writes and 2 beats, the rollback rule proved unbounded on the sequencer, and the step from idle order tables to answered device writes proved on the response merge and bounded at depth 12 on the hold buffer | `make formal`, `make regress` |
 | mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36) and 1 waived because it does not build (M33), in the same rehearsal of `.ci/run` (commit 23530fb). Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
-| CI run (`.ci/run` on a clean clone) | about 30 minutes | not shown on an idle machine. The rehearsal above (commit 23530fb) passed in 4,792 s with 368 minutes user and 13 minutes system CPU on eight cores, beside two to four layouts of two cores each; a classification part took about 300 s of CPU there against 83 s alone, so the figures are several times those of an idle machine. Earlier designs took 1,205 s idle and 1,484 s beside a synthesis. Test 340 passed and 0 failed, formal 161 passed, mutants 46 killed, 3 proved, 1 waived | `.ci/run` |
+| CI run (`.ci/run` on a clean clone) | about 30 minutes | missed: 2,293 s (38 minutes) and 285 minutes of user CPU for a clean clone of commit b6e9057 on eight cores with nothing beside it: lint and elab clean, unit benches 49 passed, test 340 passed and 0 failed, formal 161 passed, mutants 46 killed, 3 proved, 1 waived, coverage as above. The rehearsal of commit 23530fb that gave the figures above took 4,792 s and 368 minutes of user CPU beside two to four layouts of two cores each. A two-core machine was not timed (Known issues, CI run time) | `.ci/run` |
 | cells, 1 MiB build | | 442,446 cells, 471,005 um2 with the macros (three copies of each of the 252 triplicated registers, each with its flops), measured on the RTL of commit 8c97f1e. The RTL has changed since, and its present form has not been synthesized at full size | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +146.6 ps, no negative data-path slack, from the patrol scrubber's address register to a slot of the SRAM write merge's AW queue, measured on the RTL of commit 8c97f1e | `make synth` |
 | layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | missed. With the constraints of this tree, which now check that block outputs hold for 111 ps, 8 units were laid out: every net routed with no DRC error and every hold figure met at both corners, `u_reset_ctrl` meets every figure, and the replicator, lane ingress 0, sequencer, response merge, voter, register file and egress miss setup at the slow corner by 15.4 ps to 587.5 ps (best of their runs). 12 more units and parts were laid out on commit 2cabeff (3 of them stopped before or in routing), and 24 of the 44 have not been laid out on the re-cut RTL. See Layout results | `make pnr UNIT=...` |
 | separation of the copies of each triplicated register and synchronizer in layout | 5 um, our assumption (Copy separation) | met on the three units laid out with the copy stripes: 8.42 um at the closest in `u_replicator`, 6.48 um in `u_voter` and 5.99 um in `u_reset_ctrl` on its larger core, against 0.27 um without stripes in every unit measured (replicator, voter, reset controller, response merge, register file, egress). The other units have not been laid out with them | `make copy_distance UNIT=...` |
-| gate-level simulation, 64 KiB netlist | from X in Icarus, every control output known after reset, and one top-level test passes | 72,000 checks over 4,000 cycles with no unknown on the netlist of the re-cut RTL (commit 2cabeff); `make gls_test` was last run on the netlist before the re-cut (`irq_same_cycle` 61 passed) and not on this one | `make gls`, `make gls_test` |
+| gate-level simulation, 64 KiB netlist | from X in Icarus, every control output known after reset, and one top-level test passes | 72,000 checks over 4,000 cycles with no unknown on the netlist of commit 2cabeff. `make gls_test` last ran on the netlist of commit 8c97f1e (`irq_same_cycle` 61 passed) and was not run on that of 2cabeff. Neither has been run on the netlist of the current RTL | `make gls`, `make gls_test` |
 | cells, 64 KiB build | | 445,892 standard cells and 28 macros, 134,955 um2 with the macros, RTL of commit 2cabeff | `make netlist` |
 
 ## Simulation speed
@@ -128,11 +132,11 @@ only, which carries the processes of that one area.
 
 `make test` therefore runs the classification and mixed-traffic long runs on builds of their own
 test area (`build/tb_long_classify`, `build/tb_long_mixed`), compiled at -O2. Their output is
-identical to the full bench's, bit for bit apart from Verilator's own wall-clock lines, on the
-full runs below. The figures are CPU seconds of one run alone on this eight-core machine, beside
-other jobs. Each pair was run at a like load, because under a heavier load the same run took up
-to 45 % more CPU time (228 s for the classification part and 389 s for mixed traffic on the full
-bench). With these builds the whole of `dv/tests/tests_long.list` passed through
+identical to the full bench's, bit for bit apart from Verilator's own wall-clock lines, on the full
+runs below. The figures are CPU seconds of one run alone on this eight-core machine, beside other
+jobs, on the RTL of commit 280efd5. Each pair was run at a like load, because under a heavier load
+the same run took up to 45 % more CPU time (228 s for the classification part and 389 s for mixed
+traffic on the full bench). With these builds the whole of `dv/tests/tests_long.list` passed through
 `scripts/run_tests.py` with two jobs in 765 s (1,485 s summed over its ten runs), every
 classification part masking 128 of 128 upsets.
 
@@ -153,11 +157,11 @@ and `hold_full_w_queues` 601 only 1.3 to 1.4 times faster, with the same output.
 of the top-level list take about 10 s each, which does not repay nine more counting builds of
 about 80 CPU seconds each, so they stay on the full counting build.
 
-A run of `.ci/run` on a clean clone of this design with these builds took 1,205 s on eight cores
-with nothing beside it. The ten long runs took 180 to 453 s each there (the classification parts
-180 to 220 s, `mixed_traffic` 401 453 s), where earlier CI runs took 740 to 938 s and 1,520 s
-beside other work, and the formal job (1,108 s) now sets the end of the run. A two-core machine
-was not timed.
+In a run of `.ci/run` with these builds on a clean clone of commit be53b57, with nothing beside it,
+the ten long runs took 180 to 453 s each (the classification parts 180 to 220 s, `mixed_traffic` 401
+453 s), where earlier CI runs took 740 to 938 s and 1,520 s beside other work. The whole run took
+1,205 s, and its formal job (1,108 s) set its end. The time of a run on the current RTL is in
+Measured results; no job times of it are kept. A two-core machine was not timed.
 
 ## Synthesis and layout
 
@@ -551,9 +555,9 @@ outputs) are checked for unknown bits in each of the next 4,000 cycles. `make gl
 same check on the RTL read into generic cells by yosys, where every signal keeps its RTL name,
 so an unknown is traced there first and then confirmed in the netlist.
 
-On the RTL before the fixes below, the netlist failed 54,280 of 72,000 checks, from checked
-cycle 121 on (137 cycles after `rst_ni` rises). A netlist with the SRAM fixes and the length fix
-alone still failed the same checks, and the voter's copies were the remaining source. The
+On the RTL before the fixes below (commit 031395a), the netlist failed 54,280 of 72,000 checks, from
+checked cycle 121 on (137 cycles after `rst_ni` rises). A netlist with the SRAM fixes and the length
+fix alone still failed the same checks, and the voter's copies were the remaining source. The
 unknowns came from registers that took unreset data in cycles that did not use it:
 
 | unit | register | unknown source | fix |
@@ -571,25 +575,25 @@ while `route.aw_dest` was unknown.
 The unknown correction flags reached the register file's correction event, the event log and
 the SRAM controller's record slot, and from there the control outputs.
 
-With the fixes, `make gls` passes: 72,000 checks over 4,000 cycles and no unknown. At 11 and at
-148 cycles after `rst_ni` rises, 155 of the 26,026 flop bits that synthesis mapped with a
-synchronous reset still held unknown values, all of them payload beside a known valid flag: the
-address fields of the voter's event records, taken from a raw lane head (96), the syndromes of
-the undo log's replay stages (39) and the address of the register file's injection event (20).
-In `make netlist` the voter grew from 15,155 to 16,363 cells, most of it for the masking of the
-copies, which puts one AND gate on the path from the lane heads to the voted copies. The SRAM
+With the fixes, on commit 9b268f2, `make gls` passed: 72,000 checks over 4,000 cycles and no
+unknown. At 11 and at 148 cycles after `rst_ni` rises, 155 of the 26,026 flop bits that synthesis
+mapped with a synchronous reset still held unknown values, all of them payload beside a known valid
+flag: the address fields of the voter's event records, taken from a raw lane head (96), the
+syndromes of the undo log's replay stages (39) and the address of the register file's injection
+event (20). In `make netlist` the voter grew from 15,155 to 16,363 cells, most of it for the masking
+of the copies, which puts one AND gate on the path from the lane heads to the voted copies. The SRAM
 controller went from 134,000 to 132,184 cells. The port budgets were not recomputed.
 
-`make gls_test` runs the top-level testbench on the same netlist in Verilator. The ASAP7 cell
-models use UDPs and specify blocks, so `scripts/gls_cells.py` writes a copy of the netlist into
-the build folder with each of its 442,785 cell instances (72 cell types) replaced by the function
-of its Liberty group (RVT, typical corner): a continuous assignment for a gate and a clocked
-process for a flop. The bench is built with `CV_TB_GLS`, and only with the traffic and interrupt
-test areas. It keeps the reference model, the scoreboard, the AXI and APB protocol checkers on
-the lane, egress and register ports, the lane-time checker, the step-order check and the
-testbench's own checks on the ports. It leaves out the bound checkers and cover points, the
-step-time check (it reads the sequencer state), the ladder model's strike feed (it reads the
-watchdog's checker), the comparisons of the lane-area image and the checkpoint slots (they read
+`make gls_test` runs the top-level testbench on the same netlist in Verilator. The ASAP7 cell models
+use UDPs and specify blocks, so `scripts/gls_cells.py` writes a copy of the netlist into the build
+folder with each of its cell instances (442,785 of 72 types in the netlist of commit 9b268f2)
+replaced by the function of its Liberty group (RVT, typical corner): a continuous assignment for a
+gate and a clocked process for a flop. The bench is built with `CV_TB_GLS`, and only with the
+traffic and interrupt test areas. It keeps the reference model, the scoreboard, the AXI and APB
+protocol checkers on the lane, egress and register ports, the lane-time checker, the step-order
+check and the testbench's own checks on the ports. It leaves out the bound checkers and cover
+points, the step-time check (it reads the sequencer state), the ladder model's strike feed (it reads
+the watchdog's checker), the comparisons of the lane-area image and the checkpoint slots (they read
 the RAM model, and the bench counts and prints each one it leaves out) and `irq_sync_upset`. Flops
 start from random values, as in every top-level run.
 
@@ -600,12 +604,13 @@ start from random values, as in every top-level run.
 | `irq_same_cycle` 61 on a copy of the netlist with one cell changed (the majority cell of egress address bit 5, `m_araddr_o[5]`, inverted) | FAIL (reference model errors=1,051): every one of the 1,051 egress ARs left with bit 5 of its address flipped, and the lane models reported 6,564 read beats with wrong data |
 
 The bench took 9.5 minutes to build with two jobs (250 s of it in Verilator), and the netlist copy
-about 15 s. These runs used the RTL before the hold buffer and row pipeline splits and the fix for a
-lane lost in a rollback. On a clean clone of this design, `make netlist`, `make gls` and
-`make gls_test` were run again in turn: the netlist has 443,284 standard cells, `make gls` found no
-unknown in its 72,000 checks, and `irq_same_cycle` 61 passed on the netlist (40,778 cycles,
-913,756 reference-model checks, 101 s CPU, five slot comparisons left out). The cell tables above
-come from an earlier `make netlist`.
+about 15 s. These runs were made on commit 9b268f2, before the hold buffer and row pipeline splits
+and the fix for a lane lost in a rollback. On the RTL of commit 8c97f1e, `make netlist` gave 443,284
+standard cells, `make gls` found no unknown in its 72,000 checks, and `make gls_test` passed
+`irq_same_cycle` 61 (40,778 cycles, 913,756 reference-model checks, 101 s CPU, five slot comparisons
+left out). On the RTL of commit 2cabeff, whose `make netlist` gave the cell tables of Synthesis and
+layout, `make gls` found no unknown in its 72,000 checks and `make gls_test` was not run. None of
+the three has been run on the current RTL.
 
 ## Known issues
 
@@ -613,17 +618,17 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 
 | item | reason |
 |---|---|
-| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) with the copies placed apart, and the netlist checks on the released RTL. Only `u_reset_ctrl` meets every figure with the constraints of this tree, `u_sram_ctrl.u_replay_slot` and `u_hold_buffer.u_beats` met them on commit 2cabeff with the block outputs' hold unchecked, the other units that ran miss setup or stopped, and 24 of the 44 units and parts have not been laid out on the re-cut RTL (Layout results). `make gls` passed on the netlist of commit 2cabeff, and `make gls_test` was not run on it |
+| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) with the copies placed apart, and the netlist checks on the released RTL. Only `u_reset_ctrl` meets every figure with the constraints of this tree, `u_sram_ctrl.u_replay_slot` and `u_hold_buffer.u_beats` met them on commit 2cabeff with the block outputs' hold unchecked, the other units that ran miss setup or stopped, and 24 of the 44 units and parts have not been laid out on the re-cut RTL (Layout results). `make gls` passed on the netlist of commit 2cabeff, `make gls_test` was not run on it, and neither has been run on the current RTL |
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
 | patrol and same-row tests at the top level | `sram_patrol_lane_race` finds the patrol's row and phase from probe upsets and takes the patrol to walk one row of the bank every interval, upward, which the specification does not state; the test fails if the probes show otherwise. No lane write lands between a patrol's bank read and its write-back of the same row, because the row pipeline takes a same-row operation only in the last stage-3 cycle of the one ahead, so the write-back drop rule itself is not reached at the top level for the patrol. A patrol taken within 3 cycles behind a whole-line or same-codeword write reads the bank after that write and writes nothing back, which the test checks. For the same reason two lane writes to one row enter the row pipeline 3 cycles apart at the closest, not on consecutive cycles, and `sram_same_row_pair` shows the second taken before the first has written its row. Both tests read the take cycles from the link between the SRAM controller's requesters and its row pipeline, an internal net that a restructured controller must keep. Since the SRAM controller was cut at its register seams they read the take vector and the patrol and lane row addresses on that link in `cv_sram_ctrl`, and all three seeds of each passed once on a build of the SRAM test area without counters |
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
-| CI run time | the CPU target of 150 minutes for `.ci/run` is not shown: the only timed run of this design ran beside three layouts at a load average of about 18 and took 376 CPU-minutes and 7,220 s, which contention inflates (see Measured results); an idle run and a two-core machine were not timed. The jobs take their slots from one pool of `nproc` jobs, longest first by `scripts/ci_times.tsv`; the hold proof at 4 writes and 8 beats runs only in `make regress`, with 2 writes and 2 beats in CI, and the longest proof in CI took 922 s of its 3,600 s limit in that loaded run |
+| CI run time | missed: a clean clone of commit b6e9057, which carries the current RTL and tests, took 2,293 s and 285 minutes of user CPU on eight cores with nothing beside it (Measured results), against the aim of about half an hour and the CPU target of 150 minutes. A two-core machine was not timed; at the same CPU time it would need over 140 minutes, past the 120-minute limit. The jobs take their slots from one pool of `nproc` jobs, longest first by `scripts/ci_times.tsv`; the hold proof at 4 writes and 8 beats runs only in `make regress`, with 2 writes and 2 beats in CI, and the longest proof in CI took 485 s of its 3,600 s limit in the rehearsal of commit 23530fb beside two to four layouts |
 | simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
 | `make pnr` | not every unit and part has been laid out with the constraints of this tree. Not laid out on the re-cut RTL: lane ingresses 1 and 2, `u_undo_log`, `u_event_log`, `u_word_arb`, the router's AW and W queues, and the SRAM fill, read pipeline, write merge, record slot, scrubber, fetch and merge parts, arbiter, bank select, report part and banks 1 to 7; the parts of the hold buffer and of the SRAM controller, split or cut again after `make budgets` last ran, have no port budgets of their own. Of the units that ran, most miss setup on their ports because of the port budgets (see port budgets below): the reset gating of outputs against the default reset budget (register file -371.4 ps, egress -587.5 ps, hold buffer control part), the AW handshake path across five boundaries (voter -294.5 ps, response merge -94.8 ps, AR table), the replicator's offset select (-15.4 ps) and a lane's halted flag into the sequencer (-71.0 ps). The lane ingress missed by -26.4 ps and then -33.9 ps with a setup margin, so it stays listed after two attempts. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
-| cell count | far above the 55,000 planned. In the 64 KiB build the SRAM controller (129,472), the router (55,225) and the hold buffer (47,450) hold most of them, then the sequencer (32,671), the register file (31,622), the egress (24,375) and the three lane ingresses (about 16,200 each) |
+| cell count | far above the 55,000 planned. In the 64 KiB build of commit 2cabeff (`make netlist`) the SRAM controller (129,472), the router (55,225) and the hold buffer (47,450) hold most of them, then the sequencer (32,671), the register file (31,622), the egress (24,375) and the three lane ingresses (about 16,200 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are from commit 8c97f1e (Measured results); the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
 | gate-level simulation | `make gls` and `make gls_test` run the synthesis netlist before placement without delays, so they check no timing, and no netlist after layout has been simulated. `make gls` holds every input at zero, so it does not look for unknowns that only traffic would wake. `make gls_test` has run `irq_same_cycle` 61 and `traffic_s0` 11 only. Its bench holds only the traffic and interrupt areas and leaves out the bound checkers, the step-time check, the ladder model's strike feed and the lane-area image and checkpoint slot comparisons (see Gate-level simulation). `scripts/gls_cells.py` reads the typical-corner RVT Liberty files and stops at a flop with an asynchronous clear or preset or at a clock gate, which the netlist does not use today |
-| formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats, and that size (`hold_order_wide`) runs only in `make regress`, outside CI, while CI proves the same properties at 2 writes and 2 beats (`hold_order`). Its induction step took from 388 s to about 53 minutes in earlier CI runs. On this eight-core machine under a load average of 33 to 44 from other work, run with no other proof, it reached the 3,600 s limit of `scripts/formal.py` undecided on the RTL before the re-cut of the hold buffer, and was proved in 2,918 s on the re-cut RTL, still close to the limit. The new invariants did not make its induction step short. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is proved at 2 writes and 2 beats only. At 4 writes and 8 beats `abc pdr` was stopped undecided after 25 minutes with 3 of its 36 properties proved (an earlier start after 3 minutes), and k-induction was not tried, because no invariant ties the count to the beats left ahead of the write. The egress port is proved at 2 open bursts of 1 or 2 beats only. The rules its proof takes from the device side for lane bursts (W beats after their AW and in AW order, no beat of a lane burst after a supervisor reset) and the rule that held and lane bursts are never owed together are checked in the benches and not proved. The step from idle order tables to every device write being placed and answered is proved on the response merge only. The hold buffer's part (`answer_owed`, `answer_after_place`) is bounded at depth 12 at 2 writes and 2 beats, because `abc pdr` did not converge on it in three attempts of 4 to 18 minutes and a port-level harness cannot name the invariants that k-induction needs. The two parts are joined by the router's rule that a write's order-table entry is allocated before the hold buffer takes it, which is checked in every top-level run and not proved, and that the port-level counts match the hold buffer's pointers, in which the hold harness and M36's proof state the discard rule, is read from the RTL and not proved. The device-side rules of `hold_release` keep a list of the AWs sent, whose bound (`rule_list_fits`) is checked only to depth 12 in `hold_answer`. The strengthening invariants of the hold-buffer proofs that name only the RTL are in the bench checker `cv_hold_parts_sva`, and those that name the harness's counts or the watched write are in the harness only. `hold_order` and `hold_order_wide` still let the device return a B that no direct write owes and let more device writes be open than the order tables hold, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces their AW release bound holds trivially; `hold_release` has both rules, at 2 writes and 2 beats. `make formal` starts at most one proof per core, so on a two-core machine the long proofs no longer share the cores with fifteen others, and the CI set was not timed on such a machine |
+| formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats, and that size (`hold_order_wide`) runs only in `make regress`, outside CI, while CI proves the same properties at 2 writes and 2 beats (`hold_order`). Its induction step took from 388 s to about 53 minutes in earlier CI runs. On this eight-core machine under a load average of 33 to 44 from other work, run with no other proof, it reached the 3,600 s limit of `scripts/formal.py` undecided on the RTL before the re-cut of the hold buffer, and was proved in 2,918 s on the RTL of commit 627f1fe, after that re-cut, still close to the limit. The new invariants did not make its induction step short. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is proved at 2 writes and 2 beats only. At 4 writes and 8 beats `abc pdr` was stopped undecided after 25 minutes with 3 of its 36 properties proved (an earlier start after 3 minutes), and k-induction was not tried, because no invariant ties the count to the beats left ahead of the write. The egress port is proved at 2 open bursts of 1 or 2 beats only. The rules its proof takes from the device side for lane bursts (W beats after their AW and in AW order, no beat of a lane burst after a supervisor reset) and the rule that held and lane bursts are never owed together are checked in the benches and not proved. The step from idle order tables to every device write being placed and answered is proved on the response merge only. The hold buffer's part (`answer_owed`, `answer_after_place`) is bounded at depth 12 at 2 writes and 2 beats, because `abc pdr` did not converge on it in three attempts of 4 to 18 minutes and a port-level harness cannot name the invariants that k-induction needs. The two parts are joined by the router's rule that a write's order-table entry is allocated before the hold buffer takes it, which is checked in every top-level run and not proved, and that the port-level counts match the hold buffer's pointers, in which the hold harness and M36's proof state the discard rule, is read from the RTL and not proved. The device-side rules of `hold_release` keep a list of the AWs sent, whose bound (`rule_list_fits`) is checked only to depth 12 in `hold_answer`. The strengthening invariants of the hold-buffer proofs that name only the RTL are in the bench checker `cv_hold_parts_sva`, and those that name the harness's counts or the watched write are in the harness only. `hold_order` and `hold_order_wide` still let the device return a B that no direct write owes and let more device writes be open than the order tables hold, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces their AW release bound holds trivially; `hold_release` has both rules, at 2 writes and 2 beats. `make formal` starts at most one proof per core, so on a two-core machine the long proofs no longer share the cores with fifteen others, and the CI set was not timed on such a machine |
 | coverage | `dv/cover_point_exclusions.txt` lists one cover point name of `doc/testplan.rst` that is not written (`cp_classify_upset_site`) and three written points that `make test` does not hit: the saturated counter, which no simulated run reaches, a watchdog resync request in the drain, replay or load step of a rollback, which the specification rules out because an episode opened during a sequence asks for no resync (`SEQ_CMD.ROLLBACK` writes in those steps have their own point, `cp_command_during_rollback`), and a lane grant in the first cycle after the flush step. `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage). The outbound R correction, the supervisor filter upset and two undo-log records in successive cycles were last counted on one-area benches with counters, not by `make coverage`, and the last depends on a gap taken from measured runs |
 | single-copy logic | SRAM write data that stage 3 re-encodes is only checked, not corrected, so one flop upset in a lane write's own bytes or in an old codeword it re-encodes costs the write: it answers SLVERR and rolls back, which ends in the full-reset request in an output-committed, unrecoverable or refused epoch. A flip in an untouched clean codeword no longer drops the write (Row stage data). A state word or slot read answered with an error costs the sequencer one retry of its step (`ckpt_slot_retry`, `rollback_load_retry`). A failed state vote while a third lane is being reset is a rollback, as the specification has it, although the lanes' state is intact. A flip in the row stage 4 read data after the word-read correction hands a wrong checkpoint word to every lane in the load step. Any strike in DMR mode, a rollback before the first commit and a second rollback inside the window raise the full-reset request by the specification's policy. No test flips the old row of an event record or a word read |
 | single nets between units | The sequencer takes HOLD, the watchdog's full-reset and fault requests and the SRAM controller's full-reset request only in the second of two high cycles, so a one-cycle upset on one of these nets is never taken (`hold_net_glitch` pulses HOLD only). The SRAM controller's rollback request for a refused W beat and the watchdog's rollback request for a fault that names no lane are unfiltered one-cycle pulses, so one upset on either starts a rollback, which in an output-committed epoch raises the full-reset request (design review SQ-11); filtering them needs both units to hold the request as a level until the restart, an interface change. The other one-cycle request pulses between units (resync, lane reset) and the retirement level are single nets too, so a transient on one can cost a resync or a lane, and in DMR mode the full-reset request. The nets of each unit's next-state logic are single too: the block is built against flop upsets |
