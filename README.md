@@ -94,7 +94,7 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 ## Measured results
 
 The RTL, testbench, proofs and scripts that CI runs are those of commit f2d6808, and the clean
-clones of commits 23530fb and b6e9057 named below carry them unchanged. A figure measured on
+clones of commits 23530fb, b6e9057 and 3e285dc named below carry them unchanged. A figure measured on
 other RTL names its commit.
 
 | figure | target | measured | make target |
@@ -111,7 +111,7 @@ other RTL names its commit.
 | RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 97.9 % (2,123 of 2,168), branches 98.3 % (812 of 826); 272 of 275 cover points hit, and 161 of the 162 cover point names of `doc/testplan.rst` written; the other 3 points and 1 name are listed by name with their reasons (Known issues, coverage). From `make coverage` in a rehearsal of `.ci/run` on a clean clone of commit 23530fb | `make coverage` |
 | formal proofs | ordering, ownership, nothing lost or duplicated | 161 properties and cover points pass in `make formal` in a rehearsal of `.ci/run` on a clean clone of commit 23530fb (1,198 s CPU, the longest proof 485 s of its 3,600 s limit beside layouts): the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, single release on the whole egress port proved unbounded by `abc pdr` at 2 open bursts of 1 or 2 beats and 2 IDs, single release at the hold buffer's device side proved unbounded by k-induction at 2 writes and 2 beats (and at 4 writes and 8 beats in `make regress`, proved once in 2,918 s on the RTL of commit 627f1fe and not run since), the last beat of a committed write leaving within its bound proved at 2 writes and 2 beats, the rollback rule proved unbounded on the sequencer, and the step from idle order tables to answered device writes proved on the response merge and bounded at depth 12 on the hold buffer | `make formal`, `make regress` |
 | mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36) and 1 waived because it does not build (M33), in the same rehearsal of `.ci/run` (commit 23530fb). Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
-| CI run (`.ci/run` on a clean clone) | about 30 minutes | missed: 2,293 s (38 minutes) and 285 minutes of user CPU for a clean clone of commit b6e9057 on eight cores with nothing beside it: lint and elab clean, unit benches 49 passed, test 340 passed and 0 failed, formal 161 passed, mutants 46 killed, 3 proved, 1 waived, coverage as above. The rehearsal of commit 23530fb that gave the figures above took 4,792 s and 368 minutes of user CPU beside two to four layouts of two cores each. A two-core machine was not timed (Known issues, CI run time) | `.ci/run` |
+| CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. On eight cores with nothing beside it, a clean clone of commit b6e9057 took 2,293 s (38 minutes) and 285 minutes of user CPU, and a few hours later one of commit 3e285dc, which differs only in documents, took 5,344 s (89 minutes) and 666 minutes of user CPU, with test 4,507 s, mutants 3,210 s and formal 356 s of wall time side by side. The same work took 2.3 times the CPU time in the second run, and the cause was not looked into. Both passed with lint and elab clean, unit benches 49 passed, test 340 passed and 0 failed, formal 161 passed, mutants 46 killed, 3 proved, 1 waived, and the coverage above. The rehearsal of commit 23530fb that gave the figures above took 4,792 s and 368 minutes of user CPU beside two to four layouts of two cores each. A two-core machine was not timed (Known issues, CI run time) | `.ci/run` |
 | cells, 1 MiB build | | 442,446 cells, 471,005 um2 with the macros (three copies of each of the 252 triplicated registers, each with its flops), measured on the RTL of commit 8c97f1e. The RTL has changed since, and its present form has not been synthesized at full size | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +146.6 ps, no negative data-path slack, from the patrol scrubber's address register to a slot of the SRAM write merge's AW queue, measured on the RTL of commit 8c97f1e | `make synth` |
 | layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | missed. With the constraints of this tree, which now check that block outputs hold for 111 ps, 8 units were laid out: every net routed with no DRC error and every hold figure met at both corners, `u_reset_ctrl` meets every figure, and the replicator, lane ingress 0, sequencer, response merge, voter, register file and egress miss setup at the slow corner by 15.4 ps to 587.5 ps (best of their runs). 12 more units and parts were laid out on commit 2cabeff (3 of them stopped before or in routing), and 24 of the 44 have not been laid out on the re-cut RTL. See Layout results | `make pnr UNIT=...` |
@@ -160,8 +160,8 @@ about 80 CPU seconds each, so they stay on the full counting build.
 In a run of `.ci/run` with these builds on a clean clone of commit be53b57, with nothing beside it,
 the ten long runs took 180 to 453 s each (the classification parts 180 to 220 s, `mixed_traffic` 401
 453 s), where earlier CI runs took 740 to 938 s and 1,520 s beside other work. The whole run took
-1,205 s, and its formal job (1,108 s) set its end. The time of a run on the current RTL is in
-Measured results; no job times of it are kept. A two-core machine was not timed.
+1,205 s, and its formal job (1,108 s) set its end. The runs on the current RTL are in Measured
+results. A two-core machine was not timed.
 
 ## Synthesis and layout
 
@@ -622,7 +622,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
 | patrol and same-row tests at the top level | `sram_patrol_lane_race` finds the patrol's row and phase from probe upsets and takes the patrol to walk one row of the bank every interval, upward, which the specification does not state; the test fails if the probes show otherwise. No lane write lands between a patrol's bank read and its write-back of the same row, because the row pipeline takes a same-row operation only in the last stage-3 cycle of the one ahead, so the write-back drop rule itself is not reached at the top level for the patrol. A patrol taken within 3 cycles behind a whole-line or same-codeword write reads the bank after that write and writes nothing back, which the test checks. For the same reason two lane writes to one row enter the row pipeline 3 cycles apart at the closest, not on consecutive cycles, and `sram_same_row_pair` shows the second taken before the first has written its row. Both tests read the take cycles from the link between the SRAM controller's requesters and its row pipeline, an internal net that a restructured controller must keep. Since the SRAM controller was cut at its register seams they read the take vector and the patrol and lane row addresses on that link in `cv_sram_ctrl`, and all three seeds of each passed once on a build of the SRAM test area without counters |
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
-| CI run time | missed: a clean clone of commit b6e9057, which carries the current RTL and tests, took 2,293 s and 285 minutes of user CPU on eight cores with nothing beside it (Measured results), against the aim of about half an hour and the CPU target of 150 minutes. A two-core machine was not timed; at the same CPU time it would need over 140 minutes, past the 120-minute limit. The jobs take their slots from one pool of `nproc` jobs, longest first by `scripts/ci_times.tsv`; the hold proof at 4 writes and 8 beats runs only in `make regress`, with 2 writes and 2 beats in CI, and the longest proof in CI took 485 s of its 3,600 s limit in the rehearsal of commit 23530fb beside two to four layouts |
+| CI run time | missed: clean clones that carry the current RTL and tests took 2,293 s and 285 minutes of user CPU (commit b6e9057) and 5,344 s and 666 minutes (commit 3e285dc) on eight cores with nothing beside them (Measured results), against the aim of about half an hour and the CPU target of 150 minutes. A two-core machine was not timed; even at the CPU time of the faster run it would need over 140 minutes, past the 120-minute limit. The jobs take their slots from one pool of `nproc` jobs, longest first by `scripts/ci_times.tsv`; the hold proof at 4 writes and 8 beats runs only in `make regress`, with 2 writes and 2 beats in CI, and the longest proof in CI took 485 s of its 3,600 s limit in the rehearsal of commit 23530fb beside two to four layouts |
 | simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
 | `make pnr` | not every unit and part has been laid out with the constraints of this tree. Not laid out on the re-cut RTL: lane ingresses 1 and 2, `u_undo_log`, `u_event_log`, `u_word_arb`, the router's AW and W queues, and the SRAM fill, read pipeline, write merge, record slot, scrubber, fetch and merge parts, arbiter, bank select, report part and banks 1 to 7; the parts of the hold buffer and of the SRAM controller, split or cut again after `make budgets` last ran, have no port budgets of their own. Of the units that ran, most miss setup on their ports because of the port budgets (see port budgets below): the reset gating of outputs against the default reset budget (register file -371.4 ps, egress -587.5 ps, hold buffer control part), the AW handshake path across five boundaries (voter -294.5 ps, response merge -94.8 ps, AR table), the replicator's offset select (-15.4 ps) and a lane's halted flag into the sequencer (-71.0 ps). The lane ingress missed by -26.4 ps and then -33.9 ps with a setup margin, so it stays listed after two attempts. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
 | cell count | far above the 55,000 planned. In the 64 KiB build of commit 2cabeff (`make netlist`) the SRAM controller (129,472), the router (55,225) and the hold buffer (47,450) hold most of them, then the sequencer (32,671), the register file (31,622), the egress (24,375) and the three lane ingresses (about 16,200 each) |
