@@ -52,15 +52,23 @@ port_budgets:
 	  SPLIT="$$(python3 units.py --split-paths config.mk)" \
 	  sta -no_init -exit budgets.tcl
 
-# Without UNIT the whole block is synthesized for its cell table, and then every unit is laid out
-# in turn, one at a time
+# Without UNIT the whole block is synthesized for its cell table, and then every unit and part is
+# laid out, PNR_JOBS at a time with the cores shared between them. A detailed route takes up to
+# 10 GB, so the count follows the memory. Each layout runs to its end whatever the others do, its
+# log goes to $(BUILD)/logs, and the run fails at the end if any layout misses a figure.
+MEMORY_GB  = $(shell awk '/^MemTotal/ {print int($$2 / 1048576)}' /proc/meminfo)
+PNR_JOBS  ?= $(shell echo $$(( $(MEMORY_GB) / 10 > 1 ? $(MEMORY_GB) / 10 : 1 )))
+UNIT_NPROC = $(shell echo $$(( $(NPROC) / $(PNR_JOBS) > 1 ? $(NPROC) / $(PNR_JOBS) : 1 )))
+
 pnr:
 ifeq ($(UNIT),)
 	$(ORFS) synth
 	python3 units.py --limit $(BUILD) config.mk
-	for unit in $$(python3 units.py --list config.mk); do \
-	  $(MAKE) pnr UNIT="$$unit" || exit 1; \
-	done
+	mkdir -p $(BUILD)/logs
+	python3 units.py --list config.mk | tr ' ' '\n' | xargs -P $(PNR_JOBS) -I '{}' sh -c \
+	  '$(MAKE) --no-print-directory pnr UNIT="{}" NPROC=$(UNIT_NPROC) > "$(BUILD)/logs/{}.log" 2>&1; \
+	   echo $$? > "$(BUILD)/logs/{}.rc"'
+	python3 report.py --summary $(BUILD)/logs $$(python3 units.py --list config.mk)
 else
 	$(ORFS) finish
 	python3 report.py $(WORK) pnr

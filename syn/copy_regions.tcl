@@ -56,9 +56,12 @@ set row_height [$site getHeight]
 set largest [tcl::mathfunc::max {*}$copy_area]
 set density [expr {double($cell_area) / $core_width / $core_height}]
 set stripe_fill 0.6
+# A small unit drawn on a sparse core (reset controller, arbiters, fill) still fills its stripes
+# at no less than a quarter of its area, or they would take the whole core.
+set stripe_density [expr {$stripe_fill * max($density, 0.25)}]
 set periods [expr {max(1, ($core_width + $target) / (3 * ($widest + 2 * $site_width + $target)))}]
 while {1} {
-  set stripe [expr {max($core_width * $largest / $cell_area / $periods / $stripe_fill,
+  set stripe [expr {max(double($largest) / $core_height / $periods / $stripe_density,
     $widest + 2 * $site_width)}]
   set stripe [expr {int(ceil(double($stripe) / $site_width)) * $site_width}]
   set gap [expr {($core_width - 3 * $periods * $stripe) / (3 * $periods - 1)}]
@@ -76,7 +79,7 @@ set stripe_area [expr {3.0 * $periods * $stripe * $core_height}]
 set copies_area [expr {double([tcl::mathop::+ {*}$copy_area])}]
 set height $core_height
 if {($cell_area - $copies_area) / ($core_width * $core_height - $stripe_area) > 1.25 * $density} {
-  set rows [expr {int(ceil($largest / $density / $stripe_fill / $stripe / $periods / $row_height))}]
+  set rows [expr {int(ceil($largest / $stripe_density / $stripe / $periods / $row_height))}]
   set height [expr {min($core_height, $rows * $row_height)}]
 }
 

@@ -32,6 +32,9 @@ def metric(values, key):
 
 
 def main():
+    if sys.argv[1] == "--summary":
+        summary(sys.argv[2], sys.argv[3:])
+        return
     root, stage = sys.argv[1], sys.argv[2]
     stat = open(find(root, "synth_stat.txt")).read()
     top = re.search(r"^=== design hierarchy ===\n(?:.*\n)*?\s+\d+\s+\S+\s+(\S+)$", stat, re.MULTILINE)
@@ -78,12 +81,37 @@ def main():
                 sys.exit(f"report: corner {corner} missing from corners.rpt")
             print(f"corner={corner} setup_ps={corners[(corner, 'setup')]:.1f} "
                   f"hold_ps={corners[(corner, 'hold')]:.1f}")
-        if hold < 0:
+        if hold < 0 or min(corners[(corner, "hold")] for corner in ("WC", "BC")) < 0:
             sys.exit("report: negative hold slack")
         if drc != 0:
             sys.exit("report: router DRC violations left")
+        worst = min(worst, *(corners[(corner, "setup")] for corner in ("WC", "BC")))
     if worst < 0:
         sys.exit("report: negative setup slack")
+
+
+def summary(logs, units):
+    """One line for each layout of make pnr from its log, and a failure if any missed."""
+    missed = 0
+    for unit in units:
+        try:
+            status = int(open(f"{logs}/{unit}.rc").read())
+            lines = open(f"{logs}/{unit}.log").read().splitlines()
+        except (OSError, ValueError):
+            status, lines = None, []
+        figures = [line for line in lines if line.startswith(("setup_worst", "hold_worst", "corner="))]
+        verdict = [line for line in lines if line.startswith("report:")]
+        if status == 0 and figures:
+            result = "meets every figure"
+        else:
+            missed += 1
+            result = verdict[-1] if verdict else "stopped before its report, see its log"
+        print(f"{unit}: {result}")
+        for line in figures:
+            print(f"  {line}")
+    print(f"pnr: {len(units) - missed} of {len(units)} layouts meet every figure")
+    if missed:
+        sys.exit(1)
 
 
 if __name__ == "__main__":
