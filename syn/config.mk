@@ -141,7 +141,8 @@ export POST_FLOORPLAN_TCL  = $(PROJECT_ROOT)/syn/copy_regions.tcl
 # The smallest units hold triplicated registers in a core a few micrometres wide at the
 # utilization above, too narrow for three stripes COPY_DISTANCE_UM apart, so their cores are drawn
 # larger, at the utilization given here in percent.
-SPARSE_CORES               = u_reset_ctrl:7 u_word_arb:10 u_sram_ctrl.u_fill:5 u_sram_ctrl.u_arb:2
+SPARSE_CORES               = u_reset_ctrl:7 u_word_arb:10 u_sram_ctrl.u_fill:5 u_sram_ctrl.u_arb:2 \
+                             u_sram_ctrl.u_scrubber:15
 ifneq ($(filter $(UNIT):%,$(SPARSE_CORES)),)
 export CORE_UTILIZATION    = $(lastword $(subst :, ,$(filter $(UNIT):%,$(SPARSE_CORES))))
 endif

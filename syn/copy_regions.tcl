@@ -57,8 +57,8 @@ set largest [tcl::mathfunc::max {*}$copy_area]
 set density [expr {double($cell_area) / $core_width / $core_height}]
 set stripe_fill 0.6
 # A small unit drawn on a sparse core (reset controller, arbiters, fill) still fills its stripes
-# at no less than a quarter of its area, or they would take the whole core.
-set stripe_density [expr {$stripe_fill * max($density, 0.25)}]
+# as a core at 35 % density would, or they would take the whole core.
+set stripe_density [expr {$stripe_fill * max($density, 0.35)}]
 set periods [expr {max(1, ($core_width + $target) / (3 * ($widest + 2 * $site_width + $target)))}]
 while {1} {
   set stripe [expr {max(double($largest) / $core_height / $periods / $stripe_density,
