@@ -139,10 +139,20 @@ export COPY_DISTANCE_UM    = 5
 export POST_FLOORPLAN_TCL  = $(PROJECT_ROOT)/syn/copy_regions.tcl
 
 # The smallest units hold triplicated registers in a core a few micrometres wide at the
-# utilization above, too narrow for three stripes COPY_DISTANCE_UM apart, so their cores are drawn
-# larger, at the utilization given here in percent.
+# utilization above, too narrow for three stripes COPY_DISTANCE_UM apart, and in the units where
+# each copy holds over a tenth of the cell area the three stripes take most of the core. Their
+# cores are drawn larger, at the utilization given here in percent.
 SPARSE_CORES               = u_reset_ctrl:7 u_word_arb:10 u_sram_ctrl.u_fill:5 u_sram_ctrl.u_arb:2 \
-                             u_sram_ctrl.u_scrubber:15
+                             u_sram_ctrl.u_scrubber:15 u_watchdog:25 \
+                             u_sram_ctrl.u_row_pipe.u_control:22 u_hold_buffer.u_payload:25 \
+                             u_egress:25 u_hold_buffer.u_control:30 u_regfile:30 u_resp_merge:30 \
+                             u_sram_ctrl.u_word_slot:35
 ifneq ($(filter $(UNIT):%,$(SPARSE_CORES)),)
 export CORE_UTILIZATION    = $(lastword $(subst :, ,$(filter $(UNIT):%,$(SPARSE_CORES))))
+endif
+
+# Global placement of the undo log leaves a cell over the middle of one of its 84 um tall macros,
+# farther from a free row than the 100 rows that detailed placement searches by default.
+ifeq ($(UNIT),u_undo_log)
+export DETAIL_PLACEMENT_ARGS = -max_displacement {500 400}
 endif
