@@ -132,6 +132,7 @@ module cv_egress_fv
       .clk            (clk),
       .rst_por_ni     (rst_por_ni),
       .rst_ni         (rst_ni),
+      .rst_gate_ni    (rst_ni),
       .device         (device),
       .rsp            (rsp),
       .idle           (idle),

@@ -202,6 +202,7 @@ module cv_hold_buffer_eq
       .clk            (clk),
       .rst_por_ni     (rst_por_ni),
       .rst_ni         (rst_ni),
+      .rst_gate_ni    (rst_ni),
       .lanetime       (lanetime),
       .ctl            (hold_ctl),
       .voted          (voted),

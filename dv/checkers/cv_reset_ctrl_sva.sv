@@ -1,4 +1,4 @@
-// Assertions on the reset controller's correction flag.
+// Assertions on the reset controller's correction flag and port gate.
 module cv_reset_ctrl_sva
   import cv_pkg::*;
 #(
@@ -8,7 +8,9 @@ module cv_reset_ctrl_sva
     input logic              por_voted_n,
     input logic [COPIES-1:0] request,
     input logic [COPIES-1:0] honored,
-    input logic              tmr_corrected
+    input logic              tmr_corrected,
+    input logic              rst_sys_n,
+    input logic              rst_gate_n
 );
 
   // QUIET HISTORY
@@ -43,6 +45,10 @@ module cv_reset_ctrl_sva
   assert property (@(posedge clk) disable iff (!started_q)
       settled && honored_apart |-> tmr_corrected);
 
+  // PORT GATE
+  gate_equals_system_reset :
+  assert property (@(posedge clk) rst_gate_n == rst_sys_n);
+
 endmodule
 
 bind cv_reset_ctrl cv_reset_ctrl_sva u_reset_ctrl_sva (
@@ -50,5 +56,7 @@ bind cv_reset_ctrl cv_reset_ctrl_sva u_reset_ctrl_sva (
     .por_voted_n  (por_voted_n),
     .request      (request),
     .honored      (honored),
-    .tmr_corrected(tmr_corrected_o)
+    .tmr_corrected(tmr_corrected_o),
+    .rst_sys_n    (rst_sys_no),
+    .rst_gate_n   (rst_gate_no)
 );

@@ -142,6 +142,7 @@ module cv_event_log_tb;
       .clk              (clk),
       .rst_por_ni       (rst_por_n),
       .rst_ni           (rst_n),
+      .rst_gate_ni      (rst_n),
       .ranked_events    (ranked_events),
       .rec              (rec),
       .word             (ring_word),

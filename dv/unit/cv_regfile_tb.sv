@@ -57,6 +57,7 @@ module cv_regfile_tb;
       .clk              (clk),
       .rst_por_ni       (rst_n),
       .rst_ni           (rst_n),
+      .rst_gate_ni      (rst_n),
       .psel_i           (psel),
       .penable_i        (penable),
       .pwrite_i         (pwrite),

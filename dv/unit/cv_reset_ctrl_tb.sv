@@ -1,4 +1,4 @@
-// Unit testbench of the reset controller's correction flag around pin edges and filter upsets.
+// Unit testbench of the reset controller's flag and port gate around pin edges and filter upsets.
 module cv_reset_ctrl_tb;
   import cv_pkg::*;
 
@@ -14,6 +14,7 @@ module cv_reset_ctrl_tb;
   logic sup_reset_req;
   logic rst_por_n;
   logic rst_sys_n;
+  logic rst_gate_n;
   logic supervisor_reset;
   logic tmr_corrected;
   int unsigned cycle;
@@ -28,6 +29,7 @@ module cv_reset_ctrl_tb;
       .sup_reset_req_i   (sup_reset_req),
       .rst_por_no        (rst_por_n),
       .rst_sys_no        (rst_sys_n),
+      .rst_gate_no       (rst_gate_n),
       .supervisor_reset_o(supervisor_reset),
       .tmr_corrected_o   (tmr_corrected)
   );
@@ -45,6 +47,8 @@ module cv_reset_ctrl_tb;
   int unsigned honored_apart_cycles;
   int unsigned sys_reset_cycles;
   int unsigned sup_reset_cycles;
+  int unsigned gate_apart_cycles;
+  int unsigned gate_apart_seen;
 
   initial begin
     cycle = 0;
@@ -54,6 +58,8 @@ module cv_reset_ctrl_tb;
     honored_apart_cycles = 0;
     sys_reset_cycles = 0;
     sup_reset_cycles = 0;
+    gate_apart_cycles = 0;
+    gate_apart_seen = 0;
   end
 
   always @(posedge clk) begin
@@ -68,6 +74,7 @@ module cv_reset_ctrl_tb;
     end
     if (!rst_sys_n) sys_reset_cycles <= sys_reset_cycles + 1;
     if (supervisor_reset) sup_reset_cycles <= sup_reset_cycles + 1;
+    if (rst_gate_n != rst_sys_n) gate_apart_cycles <= gate_apart_cycles + 1;
   end
 
   // CHECKS
@@ -89,7 +96,12 @@ module cv_reset_ctrl_tb;
     repeat (cycles) @(negedge clk);
   endtask
 
+  // The port gate is voted apart from the same copies, so no pin skew or upset may part it from
+  // the system reset.
   task automatic finish_test(string name);
+    expect_equal("cycles with rst_gate_no apart from rst_sys_no",
+                 gate_apart_cycles - gate_apart_seen, 0);
+    gate_apart_seen = gate_apart_cycles;
     if (errors == 0) begin
       passed++;
       $display("TEST %s seed=1 PASS", name);

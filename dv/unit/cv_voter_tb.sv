@@ -141,6 +141,7 @@ module cv_voter_tb;
     ) u_ingress (
         .clk              (clk),
         .rst_ni           (rst_n),
+        .rst_gate_ni      (rst_n),
         .lanetime         (lanetime),
         .req              (lane_req[lane]),
         .mon              (lane_mon[lane]),

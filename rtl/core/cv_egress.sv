@@ -5,6 +5,7 @@ module cv_egress
     input  logic                                     clk,
     input  logic                                     rst_por_ni,
     input  logic                                     rst_ni,
+    input  logic                                     rst_gate_ni,
            cv_req_if.sink                            device,
            cv_egress_rsp_if.egress                   rsp,
            cv_drain_if.egress                        idle,
@@ -135,7 +136,7 @@ module cv_egress
   );
 
   // WRITE ADDRESS
-  assign aw_allow = rst_ni && !drain && !burst_full;
+  assign aw_allow = rst_gate_ni && !drain && !burst_full;
   assign aw_in_valid = device.aw_valid && aw_allow;
   assign device.aw_ready = aw_in_ready && aw_allow;
 
@@ -200,7 +201,7 @@ module cv_egress
   // WRITE DATA
   // In the drain the W stage is fed null-strobe beats for every lane burst still owed. A burst
   // from the hold buffer keeps its own beats, because committed held writes outlive the reset.
-  assign w_allow = rst_ni && !drain;
+  assign w_allow = rst_gate_ni && !drain;
   assign w_from_device = w_allow || burst_head_held;
   assign device.w_ready = w_in_ready && w_from_device && !held_w_wait;
 
@@ -242,7 +243,7 @@ module cv_egress
   assign m_wlast_o = w_port.last;
 
   // READ ADDRESS
-  assign ar_allow = rst_ni && !drain;
+  assign ar_allow = rst_gate_ni && !drain;
   assign ar_in_valid = device.ar_valid && ar_allow;
   assign device.ar_ready = ar_in_ready && ar_allow;
 
@@ -276,6 +277,7 @@ module cv_egress
       .clk          (clk),
       .rst_por_ni   (rst_por_ni),
       .rst_ni       (rst_ni),
+      .rst_gate_ni  (rst_gate_ni),
       .drain_i      (drain),
       .ar_accept_i  (m_arvalid_o && m_arready_i),
       .ar_id_i      (ar_port.id),

@@ -5,6 +5,7 @@ module cv_egress_rsp
     input  logic                                     clk,
     input  logic                                     rst_por_ni,
     input  logic                                     rst_ni,
+    input  logic                                     rst_gate_ni,
     input  logic                                     drain_i,
     input  logic                                     ar_accept_i,
     input  logic                   [   AXI_ID_W-1:0] ar_id_i,
@@ -219,7 +220,7 @@ module cv_egress_rsp
 
   // OPEN COUNTS AND PENDING EVENTS
   // Events wait while the register file is in reset and are posted one a cycle afterwards.
-  assign emit = rst_ni && ((state_q.stray_pending != '0) || (state_q.dropped_pending != '0));
+  assign emit = rst_gate_ni && ((state_q.stray_pending != '0) || (state_q.dropped_pending != '0));
   assign emit_stray = emit && (state_q.stray_pending != '0);
   assign stray_new = 2'(r_stray) + 2'(b_stray);
   assign dropped_new = 2'(r_drop) + 2'(b_drop);

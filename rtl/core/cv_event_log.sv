@@ -7,6 +7,7 @@ module cv_event_log
     input  logic                     clk,
     input  logic                     rst_por_ni,
     input  logic                     rst_ni,
+    input  logic                     rst_gate_ni,
            cv_event_if.sink          ranked_events,
            cv_sram_rec_if.host       rec,
            cv_sram_word_if.host      word,
@@ -111,7 +112,7 @@ module cv_event_log
 
   // The ring head is kept through a supervisor reset, so no record may pass while the
   // controller's record slot is being cleared.
-  assign rec.req_valid = !empty && rst_ni;
+  assign rec.req_valid = !empty && rst_gate_ni;
   assign rec.req_addr = RING_BASE + (SRAM_OFFSET_W'(ring_q.head) << $clog2(RECORD_BYTES));
   assign rec.req_word = head_word;
   assign written = rec.req_valid && rec.req_ready;

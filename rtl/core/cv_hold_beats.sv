@@ -5,7 +5,7 @@ module cv_hold_beats
 (
     input  logic                         clk,
     input  logic                         rst_por_ni,
-    input  logic                         rst_ni,
+    input  logic                         rst_gate_ni,
     input  logic                         w_valid_i,
     input  axi_w_t [          LANES-1:0] w_copy_i,
     input  logic                         place_ready_i,
@@ -77,7 +77,7 @@ module cv_hold_beats
       .y_o(write_beat)
   );
 
-  assign write = w_valid_i && rst_ni && place_ready_i;
+  assign write = w_valid_i && rst_gate_ni && place_ready_i;
   assign read  = read_ok_i && !write;
 
   // RAM

@@ -6,6 +6,7 @@ module cv_hold_control
     input  logic                             clk,
     input  logic                             rst_por_ni,
     input  logic                             rst_ni,
+    input  logic                             rst_gate_ni,
     input  logic                             dmr_i,
     input  logic                             commit_i,
     input  logic                             discard_i,
@@ -162,7 +163,7 @@ module cv_hold_control
   // write has been released and answered, which keeps device writes in order.
   assign hold_path = dmr_i && !long_write;
   assign direct_ok = dmr_i ? empty : drained;
-  assign intake_open = rst_ni && !steer_full && !discard_i;
+  assign intake_open = rst_gate_ni && !steer_full && !discard_i;
 
   // WRITE ADDRESS
   assign hold_take = aw_valid_i && intake_open && hold_path && fits;
@@ -234,9 +235,9 @@ module cv_hold_control
   assign steer_full = (live_q.count == STEER_COUNT_W'(STEER_DEPTH));
   assign steer_held = live_q.held[live_q.read_ptr];
 
-  assign w_place = w_valid_i && rst_ni && steer_valid && steer_held;
+  assign w_place = w_valid_i && rst_gate_ni && steer_valid && steer_held;
   assign direct_w_valid = w_valid_i && steer_valid && !steer_held;
-  assign w_ready_o = rst_ni && steer_valid
+  assign w_ready_o = rst_gate_ni && steer_valid
       && (steer_held || (device_w_ready_i && !drain_w_valid_i));
   assign steer_pop = w_valid_i && w_ready_o && w_last;
 
@@ -275,7 +276,7 @@ module cv_hold_control
   // A posted OKAY waits while an older direct write of its ID still owes its B, so the merge
   // never pairs the OKAY with that older write.
   assign forward_b = b_valid_i && !b_held_i;
-  assign posted_valid = rst_ni && (ring_q.posted != ring_q.placed)
+  assign posted_valid = rst_gate_ni && (ring_q.posted != ring_q.placed)
       && (live_q.direct_open_id[posted_id] == '0);
   assign posted_take = posted_valid && !forward_b && merge_b_ready_i;
   assign direct_b_done = forward_b && merge_b_ready_i;

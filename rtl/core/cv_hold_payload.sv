@@ -6,6 +6,7 @@ module cv_hold_payload
     input  logic                   clk,
     input  logic                   rst_por_ni,
     input  logic                   rst_ni,
+    input  logic                   rst_gate_ni,
     input  logic                   dmr_i,
     input  logic                   aw_valid_i,
     input  logic                   aw_ready_i,
@@ -128,7 +129,7 @@ module cv_hold_payload
       .corrected_o(event_corrected)
   );
 
-  assign event_valid_o = event_q.valid && rst_ni;
+  assign event_valid_o = event_q.valid && rst_gate_ni;
   assign event_rec_o   = event_q.rec;
 
   assign corrected_o   = (payload_corrected != '0) || issue_corrected || event_corrected;

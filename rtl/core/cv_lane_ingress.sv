@@ -6,6 +6,7 @@ module cv_lane_ingress
 ) (
     input  logic                                     clk,
     input  logic                                     rst_ni,
+    input  logic                                     rst_gate_ni,
            cv_lanetime_if.unit                       lanetime,
            cv_lane_req_if.ingress                    req,
            cv_lane_mon_if.ingress                    mon,
@@ -91,7 +92,7 @@ module cv_lane_ingress
 
   // The delay taps and the voter grants keep their old values in the first cycle of a reset, so
   // READY is gated with the reset itself to refuse every beat in that cycle.
-  assign {arready_o, wready_o, awready_o} = rst_ni ? ready_delayed : '0;
+  assign {arready_o, wready_o, awready_o} = rst_gate_ni ? ready_delayed : '0;
 
   assign aw_handshake = awvalid_i && awready_o;
   assign w_handshake = wvalid_i && wready_o;

@@ -4,6 +4,7 @@ module cv_lane_outbound
 (
     input  logic                          clk,
     input  logic                          rst_ni,
+    input  logic                          rst_gate_ni,
     input  logic      [     OFFSET_W-1:0] offset_i,
     input  logic      [     OFFSET_W-1:0] skew_i,
     input  logic                          enable_i,
@@ -122,9 +123,9 @@ module cv_lane_outbound
   assign irq_o             = traffic_out.irq;
   // In the first reset cycle the taps still hold old values, so halt and reset are forced here to
   // rise in the same absolute cycle in every lane, and no state request reaches a lane in reset.
-  assign halt_o            = control_out.halt || !rst_ni;
-  assign reset_o           = control_out.reset || !rst_ni;
-  assign state_req_valid_o = traffic_out.state_valid && rst_ni;
+  assign halt_o            = control_out.halt || !rst_gate_ni;
+  assign reset_o           = control_out.reset || !rst_gate_ni;
+  assign state_req_valid_o = traffic_out.state_valid && rst_gate_ni;
   assign state_req_op_o    = traffic_out.state_op;
   assign state_req_index_o = traffic_out.state_index;
   assign state_req_wdata_o = traffic_out.state_wdata;

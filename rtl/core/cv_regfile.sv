@@ -8,6 +8,7 @@ module cv_regfile
     input  logic                                      clk,
     input  logic                                      rst_por_ni,
     input  logic                                      rst_ni,
+    input  logic                                      rst_gate_ni,
     input  logic                                      psel_i,
     input  logic                                      penable_i,
     input  logic                                      pwrite_i,
@@ -65,7 +66,7 @@ module cv_regfile
   logic ctrl_rejected;
   logic unused_apb;
 
-  assign access = psel_i && penable_i && rst_ni;
+  assign access = psel_i && penable_i && rst_gate_ni;
   assign read = access && !pwrite_i;
   assign reg_addr = {paddr_i[APB_ADDR_W-1:2], 2'b00};
   assign unused_apb = ^{pprot_i, paddr_i[1:0]};

@@ -4,6 +4,7 @@ module cv_replicator
 (
     input logic clk,
     input logic rst_ni,
+    input logic rst_gate_ni,
     cv_lanetime_if.unit lanetime,
     cv_resp_if.replicator resp,
     cv_seq_ctl_if.replicator seq_ctl,
@@ -149,6 +150,7 @@ module cv_replicator
     cv_lane_outbound u_outbound (
         .clk              (clk),
         .rst_ni           (rst_ni),
+        .rst_gate_ni      (rst_gate_ni),
         .offset_i         (lanetime.offset[lane]),
         .skew_i           (lanetime.skew),
         .enable_i         (lanetime.vote_mask[lane]),

@@ -7,6 +7,7 @@ module cv_reset_ctrl
     input  logic sup_reset_req_i,
     output logic rst_por_no,
     output logic rst_sys_no,
+    output logic rst_gate_no,
     output logic supervisor_reset_o,
     output logic tmr_corrected_o
 );
@@ -20,6 +21,8 @@ module cv_reset_ctrl
   logic [COPIES-1:0][FILTER_W-1:0] filter_q;
   logic por_voted_n;
   logic honored_voted;
+  logic gate_por_n;
+  logic gate_honored;
 
   // SYNCHRONIZERS AND FILTERS, ONE PER COPY
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
@@ -60,6 +63,21 @@ module cv_reset_ctrl
   assign rst_por_no = por_voted_n;
   assign rst_sys_no = por_voted_n && !honored_voted;
   assign supervisor_reset_o = honored_voted;
+
+  // PORT GATE
+  // The units gate their READY and VALID outputs with the system reset in the cycle it is
+  // asserted. They take it from this copy, voted on its own from the same flops, so that the gate
+  // is a short net timed as data while the reset nets are left to layout.
+  cv_vote3 #(
+      .WIDTH(2)
+  ) u_vote_gate (
+      .a_i({por_n[0], honored[0]}),
+      .b_i({por_n[1], honored[1]}),
+      .c_i({por_n[2], honored[2]}),
+      .y_o({gate_por_n, gate_honored})
+  );
+
+  assign rst_gate_no = gate_por_n && !gate_honored;
 
   // CORRECTED COPIES
   // A pin edge can resolve one cycle apart in the synchronizer copies, which is not an upset, so

@@ -129,6 +129,7 @@ module cv_top
 
   logic rst_por_n;
   logic rst_sys_n;
+  logic rst_gate_n;
   logic supervisor_reset;
 
   cv_reset_ctrl u_reset_ctrl (
@@ -137,6 +138,7 @@ module cv_top
       .sup_reset_req_i   (sup_reset_req_i),
       .rst_por_no        (rst_por_n),
       .rst_sys_no        (rst_sys_n),
+      .rst_gate_no       (rst_gate_n),
       .supervisor_reset_o(supervisor_reset),
       .tmr_corrected_o   (tmr_corrected[FIX_RESET])
   );
@@ -194,6 +196,7 @@ module cv_top
     ) u_ingress (
         .clk              (clk),
         .rst_ni           (rst_sys_n),
+        .rst_gate_ni      (rst_gate_n),
         .lanetime         (lanetime),
         .req              (lane_req[lane]),
         .mon              (lane_mon[lane]),
@@ -269,6 +272,7 @@ module cv_top
       .clk            (clk),
       .rst_por_ni     (rst_por_n),
       .rst_ni         (rst_sys_n),
+      .rst_gate_ni    (rst_gate_n),
       .lanetime       (lanetime),
       .ctl            (hold_ctl),
       .voted          (device_voted),
@@ -285,6 +289,7 @@ module cv_top
       .clk            (clk),
       .rst_por_ni     (rst_por_n),
       .rst_ni         (rst_sys_n),
+      .rst_gate_ni    (rst_gate_n),
       .device         (device),
       .rsp            (egress_rsp),
       .idle           (drain),
@@ -347,6 +352,7 @@ module cv_top
   cv_replicator u_replicator (
       .clk                   (clk),
       .rst_ni                (rst_sys_n),
+      .rst_gate_ni           (rst_gate_n),
       .lanetime              (lanetime),
       .resp                  (resp),
       .seq_ctl               (seq_ctl),
@@ -474,6 +480,7 @@ module cv_top
       .clk            (clk),
       .rst_por_ni     (rst_por_n),
       .rst_ni         (rst_sys_n),
+      .rst_gate_ni    (rst_gate_n),
       .ranked_events  (ranked_events),
       .rec            (event_rec),
       .word           (ring_word),
@@ -490,6 +497,7 @@ module cv_top
       .clk            (clk),
       .rst_por_ni     (rst_por_n),
       .rst_ni         (rst_sys_n),
+      .rst_gate_ni    (rst_gate_n),
       .psel_i         (psel_i),
       .penable_i      (penable_i),
       .pwrite_i       (pwrite_i),
