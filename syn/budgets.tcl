@@ -4,21 +4,16 @@ foreach lib $env(LIBS) {
 read_verilog $env(NETLIST)
 link_design cv_top
 read_sdc $env(SDC)
-# The reset nets are unbuffered before placement, so the paths from the reset controller are
-# left out here as in the data-path report, and every port that it drives keeps the default
-# budget. The cut names the controller's own registers, because an exception on its
-# hierarchical instance reaches no startpoint and left the reset tree timed at about 10 ns.
-set reset_registers {}
-foreach register [all_registers -cells] {
-  if {[string match "u_reset_ctrl/*" [get_full_name $register]]} {
-    lappend reset_registers $register
-  }
-}
-if {[llength $reset_registers] == 0} {
-  puts "budgets: no registers found in u_reset_ctrl"
+# The reset nets are unbuffered before placement, so the paths through the reset controller's
+# rst_por_no and rst_sys_no are left out here as in the data-path report, and every port on
+# those nets keeps the default budget. The port gate (rst_gate_no) and the controller's other
+# outputs are timed like any port between units.
+set reset_pins [get_pins -quiet {u_reset_ctrl/rst_por_no u_reset_ctrl/rst_sys_no}]
+if {[llength $reset_pins] != 2} {
+  puts "budgets: rst_por_no and rst_sys_no of u_reset_ctrl not found"
   exit 1
 }
-set_false_path -from $reset_registers
+set_false_path -through $reset_pins
 
 set span [expr {$clk_period - $uncertainty}]
 set rounding 0.1
@@ -134,6 +129,17 @@ proc constant_value {driver loads} {
   return {}
 }
 
+# Leaf drivers of the reset nets
+array set reset_drivers {}
+foreach pin $reset_pins {
+  set driver [lindex [net_ends $pin] 0]
+  if {$driver eq {}} {
+    puts "budgets: no driver found for [get_full_name $pin]"
+    exit 1
+  }
+  set reset_drivers([get_full_name $driver]) 1
+}
+
 # PORTS
 # Every port of a laid-out unit or part is a block port, a clock, a port with a timed path
 # between units, or one that keeps the default budget for a listed reason. A port that fits
@@ -197,7 +203,7 @@ foreach path [lsort [array names laid_out]] {
     } elseif {[set value [constant_value $driver $loads]] ne {}} {
       set kind constant
       set tied($laid_out($path),$name) $value
-    } elseif {$source_region eq "u_reset_ctrl"} {
+    } elseif {$driver ne {} && [info exists reset_drivers([get_full_name $driver])]} {
       set kind reset
     } elseif {[llength $far] == 0} {
       set kind unloaded

@@ -534,11 +534,16 @@ takes from `syn/port_budgets.tcl`. `make budgets` writes that file with OpenSTA 
   inputs as changing 40 ps after its own edge, so each unit's hold repair pads only its own
   short paths. A unit laid out alone takes its clock edge from the clock pin of one of its own
   registers, so the port times follow its clock tree at each corner.
-- The paths from the reset controller's registers are cut, because the reset nets are
-  unbuffered before placement. Ports driven by the reset controller, ports that the whole
-  netlist holds constant (tied by case analysis in the unit's layout), ports whose loads reach
-  no flop or port, and outputs that drive nothing keep default budgets with their reason listed:
-  due from the sender at 40 % of the period and taken by the receiver at 55 %.
+- The paths through the reset nets (`rst_por_no` and `rst_sys_no` of the reset controller) are
+  cut, because these nets are unbuffered before placement. Ports on the reset nets, ports that
+  the whole netlist holds constant (tied by case analysis in the unit's layout), ports whose
+  loads reach no flop or port, and outputs that drive nothing keep default budgets with their
+  reason listed: due from the sender at 40 % of the period and taken by the receiver at 55 %.
+- The units that refuse transfers in the cycle a reset is asserted gate their READY and VALID
+  outputs with `rst_gate_no`, which carries the same value as `rst_sys_no` in every cycle from a
+  vote of its own on the same flops. This net and the reset controller's flags
+  (`supervisor_reset_o`, `tmr_corrected_o`) are timed like any port between units. The units keep
+  `rst_ni` for their flop resets and for logic that ends at a flop.
 - Only pins that feed two-flop synchronizers are untimed (`sup_reset_req_i`, `sys_irq_i`, and
   `rst_ni` at `cv_top` and at the reset controller).
 
