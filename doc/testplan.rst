@@ -1577,7 +1577,9 @@ Resets
        nothing.
      - ``reset_sync_upset`` 111 (``rst_ni`` synchronizer); ``sup_filter_upset`` 117 (one filter
        copy set to its honoring count with the request low, and no reset follows). A copy that
-       loses its count while a request is honored is not tested
+       loses its count while a request is honored is not tested. The port gate, voted on its
+       own from the same copies, equals the system reset in every cycle (reset-control checker
+       in every run, and the reset bench's pin skew and filter tests)
      - partial (filter copy cleared during a request)
      - ``cp_sup_filter_upset``
    * - RS-8
