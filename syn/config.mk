@@ -74,7 +74,8 @@ PARTS                      = u_router.u_ctrl:cv_router_ctrl:SRAM_BYTES=$(SRAM_BY
                              u_sram_ctrl.g_bank[6].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS):BANK=6 \
                              u_sram_ctrl.g_bank[7].u_bank:cv_sram_bank:ROWS=$(SRAM_ROWS):BANK=7
 
-PIN_DENSE_PARTS            = u_sram_ctrl.u_row_pipe.u_fetch u_sram_ctrl.u_row_pipe.u_merge u_router.u_ctrl
+PIN_DENSE_PARTS            = u_sram_ctrl.u_row_pipe.u_fetch u_sram_ctrl.u_row_pipe.u_merge u_router.u_ctrl \
+                             u_sram_ctrl.u_bank_mux
 
 UNIT                      ?=
 
@@ -97,7 +98,8 @@ export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports
 # The row pipeline's fetch and merge parts carry whole rows on their ports. The fetch part has
 # 3,745 port bits, more than the 3,268 pin positions of M4 and M5 two tracks apart on the edge of
 # its die. Their pins go on M4 to M7, one track apart. So do those of the router's control part,
-# whose 3,297 port bits meet only 1,076 positions on the edge of its small die.
+# whose 3,297 port bits meet only 1,076 positions on the edge of its small die, and those of the
+# bank select, whose 6,097 port bits met 2,672 positions.
 ifneq ($(filter $(UNIT),$(PIN_DENSE_PARTS)),)
 export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7

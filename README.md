@@ -83,7 +83,7 @@ Python 3 must be on the path.
 | `make synth` | full-size (1 MiB) synthesis on ASAP7 and post-synthesis timing (outside CI, needs `FLOW_HOME`) |
 | `make netlist` | synthesis of the 64 KiB build with its cells by unit and by part of the split units (outside CI, needs `FLOW_HOME`); `UNIT=<instance>` synthesizes one unit or part alone, as `make pnr` does, with its cells by part |
 | `make budgets` | port budgets of the units (`syn/port_budgets.tcl`) from the timing of the `make netlist` netlist (outside CI) |
-| `make pnr` | with `UNIT=<instance>`, one unit or part of `UNITS` or `PARTS` in `syn/config.mk` synthesized and laid out alone, with its port budgets, the copy stripes and the report of `syn/report.py` (setup and hold at both corners, DRC count), failing on any miss; without `UNIT`, every unit and part in turn. Not every unit and part passes it (Layout results), and some have not been laid out with the constraints of this tree (outside CI, needs `FLOW_HOME`) |
+| `make pnr` | with `UNIT=<instance>`, one unit or part of `UNITS` or `PARTS` in `syn/config.mk` synthesized and laid out alone, with its port budgets, the copy stripes and the report of `syn/report.py` (setup and hold at both corners, DRC count), failing on any miss; without `UNIT`, the cell table of the whole build and then every unit and part, `PNR_JOBS` side by side (one per 10 GB of memory), each to its end, with a summary line for each and a failure at the end if any missed. It does not pass today (Layout results) (outside CI, needs `FLOW_HOME`) |
 | `make copy_distance` | with `UNIT=<instance>`, the distance between the closest flops of two copies of each triplicated register and synchronizer in that unit's `make pnr` layout (`COPY_ODB=3_place.odb` for the placed one), the five closest registers and the count below `COPY_DISTANCE_UM` of `syn/config.mk`; fails on a register below it, a unit with no triplicated register, a copy it cannot name or a flop not placed (outside CI, needs OpenROAD) |
 | `make gls` | Icarus run of the `make netlist` netlist from unknown flops and RAM contents through reset, checking the control outputs for unknown values (outside CI, needs `FLOW_HOME`) |
 | `make gls_rtl` | the same reset check on the RTL, which yosys reads into generic cells that also start unknown; needs no flow and runs in one to two minutes (outside CI) |
@@ -93,9 +93,11 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 
 ## Measured results
 
-The RTL, testbench, proofs and scripts that CI runs are those of commit f2d6808, and the clean
-clones of commits 23530fb, b6e9057 and 3e285dc named below carry them unchanged. A figure measured on
-other RTL names its commit.
+The figures below that name no other commit were measured on the RTL, testbench, proofs and
+scripts of commit f2d6808, which the clean clones of commits 23530fb, b6e9057 and 3e285dc named
+below carry unchanged. The current RTL (commit 287489c) differs from it only in the reset port
+gate (`rst_gate_no`, Port budgets), with its benches and proof harnesses driving the new input.
+A figure measured on other RTL names its commit.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -114,7 +116,7 @@ other RTL names its commit.
 | CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. On eight cores with nothing beside it, a clean clone of commit b6e9057 took 2,293 s (38 minutes) and 285 minutes of user CPU, and a few hours later one of commit 3e285dc, which differs only in documents, took 5,344 s (89 minutes) and 666 minutes of user CPU, with test 4,507 s, mutants 3,210 s and formal 356 s of wall time side by side. The same work took 2.3 times the CPU time in the second run, and the cause was not looked into. Both passed with lint and elab clean, unit benches 49 passed, test 340 passed and 0 failed, formal 161 passed, mutants 46 killed, 3 proved, 1 waived, and the coverage above. The rehearsal of commit 23530fb that gave the figures above took 4,792 s and 368 minutes of user CPU beside two to four layouts of two cores each. A two-core machine was not timed (Known issues, CI run time) | `.ci/run` |
 | cells, 1 MiB build | | 442,446 cells, 471,005 um2 with the macros (three copies of each of the 252 triplicated registers, each with its flops), measured on the RTL of commit 8c97f1e. The RTL has changed since, and its present form has not been synthesized at full size | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +146.6 ps, no negative data-path slack, from the patrol scrubber's address register to a slot of the SRAM write merge's AW queue, measured on the RTL of commit 8c97f1e | `make synth` |
-| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | missed. With the constraints of this tree, which now check that block outputs hold for 111 ps, 8 units were laid out: every net routed with no DRC error and every hold figure met at both corners, `u_reset_ctrl` meets every figure, and the replicator, lane ingress 0, sequencer, response merge, voter, register file and egress miss setup at the slow corner by 15.4 ps to 587.5 ps (best of their runs). 12 more units and parts were laid out on commit 2cabeff (3 of them stopped before or in routing), and 24 of the 44 have not been laid out on the re-cut RTL. See Layout results | `make pnr UNIT=...` |
+| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | missed. In the latest layout of each unit and part, 8 of the 44 meet every figure (2 of them on RTL 2cabeff), 17 route every net with no DRC error and meet hold at both corners but miss setup by 15.4 to 1,055.5 ps, 7 stopped before routing ended, and 12 have none. No layout has been run on the current RTL. See Layout results | `make pnr`, `make pnr UNIT=...` |
 | separation of the copies of each triplicated register and synchronizer in layout | 5 um, our assumption (Copy separation) | met on the three units laid out with the copy stripes: 8.42 um at the closest in `u_replicator`, 6.48 um in `u_voter` and 5.99 um in `u_reset_ctrl` on its larger core, against 0.27 um without stripes in every unit measured (replicator, voter, reset controller, response merge, register file, egress). The other units have not been laid out with them | `make copy_distance UNIT=...` |
 | gate-level simulation, 64 KiB netlist | from X in Icarus, every control output known after reset, and one top-level test passes | 72,000 checks over 4,000 cycles with no unknown on the netlist of commit 2cabeff. `make gls_test` last ran on the netlist of commit 8c97f1e (`irq_same_cycle` 61 passed) and was not run on that of 2cabeff. Neither has been run on the netlist of the current RTL | `make gls`, `make gls_test` |
 | cells, 64 KiB build | | 445,892 standard cells and 28 macros, 134,955 um2 with the macros, RTL of commit 2cabeff | `make netlist` |
@@ -363,99 +365,90 @@ merge's start and allocation, which depend on their own registers.
 
 ### Layout results
 
-Each row of the first table is one `make pnr UNIT=...` run with the constraints of this tree, in
-which a block output must hold for 5 % of the period (111 ps) after the clock edge, as the block's
-inputs assume of their neighbours. The RTL column names the commit. Runs of commit 8a92665 set no
-setup margin in the flow, those of f2d6808 and later set `SETUP_SLACK_MARGIN` to 40 ps with the
-last-gasp repair, and only the runs marked with copy stripes place the copies apart (Copy
-separation). The closest copies are from `make copy_distance`. Two to four layouts ran side by
-side with two cores each, beside other builds.
+`make pnr` without `UNIT` synthesizes the whole 64 KiB build for its cell table and lays out all
+44 units and parts, each alone from its own RTL with its port budgets, two at a time on a
+machine of 24 GB (`PNR_JOBS`, one per 10 GB), and every layout runs to its end. Each layout's log
+goes to `build/pnr/logs`, and the run ends with one line per layout and its figures and fails if
+any layout misses a figure: an unrouted net, a router DRC error, or negative setup or hold slack
+at the slow (WC) or fast (BC) corner. `make pnr` does not pass today.
 
-| unit or part | RTL | copy stripes | cells | setup WC | hold WC | setup BC | hold BC | DRC errors | closest copies | result |
+No layout has been run on the current RTL, which gates ports with `rst_gate_no` (Port budgets),
+or with the port budgets written from its netlist. The table gives the latest layout of each unit
+and part that has one. The RTL column names the commit whose RTL it ran on (commits f2d6808 to
+1748b71 carry the same RTL), and the budgets column the commit of the netlist behind its port
+budgets. Runs on RTL f2d6808 and later set `SETUP_SLACK_MARGIN` to 40 ps with the last-gasp
+repair, runs on 2cabeff and 8a92665 set no margin, and the runs on 2cabeff RTL checked no hold at
+block outputs. Two to five layouts ran side by side with two cores each, beside other builds.
+
+| unit or part | RTL | budgets | stripes | cells | setup WC | hold WC | setup BC | hold BC | DRC | result or cause |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `u_reset_ctrl` | 23530fb | yes, 13 um core | 84 | +574.7 ps | +54.8 ps | +744.1 ps | +17.0 ps | 0 | 5.99 um | meets every figure |
-| `u_replicator` | 8a92665 | no | 13,609 | -64.3 ps | +36.8 ps | +127.2 ps | +13.5 ps | 0 | 0.27 um | setup missed |
-| `u_replicator` | 8a92665 | yes | 13,609 | -15.4 ps | +37.5 ps | +143.7 ps | +10.2 ps | 0 | 8.42 um | setup missed |
-| `g_ingress[0].u_ingress` | 8a92665 | none to place | 16,288 | -26.4 ps | +34.1 ps | +138.4 ps | +23.5 ps | 0 | | setup missed |
-| `g_ingress[0].u_ingress` | f2d6808 | none to place | 16,288 | -33.9 ps | +36.9 ps | +132.6 ps | +18.2 ps | 0 | | setup missed |
-| `u_voter` | f2d6808 | no | 11,672 | -294.5 ps | +80.2 ps | +20.9 ps | +15.6 ps | 0 | 0.27 um | setup missed |
-| `u_voter` | 23530fb | yes, 60 % fill | 11,672 | -315.4 ps | +84.1 ps | +12.2 ps | +19.8 ps | 0 | 6.48 um | setup missed |
-| `u_resp_merge` | f2d6808 | no | 18,832 | -94.8 ps | +73.6 ps | +102.4 ps | +14.8 ps | 0 | 0.27 um | setup missed |
-| `u_sequencer` | f2d6808 | no | 38,157 | -71.0 ps | +39.9 ps | +131.6 ps | +20.4 ps | 0 | 0.27 um | setup missed |
-| `u_regfile` | 8a92665 | no | 25,108 | -371.4 ps | +54.5 ps | -60.3 ps | +14.2 ps | 0 | 0.27 um | setup missed |
-| `u_egress` | 8a92665 | no | 29,053 | -587.5 ps | +74.8 ps | -540.5 ps | +30.4 ps | 0 | 0.27 um | setup missed |
+| `u_reset_ctrl` | 23530fb | 2cabeff | yes, 7 % core | 84 | +574.7 ps | +54.8 ps | +744.1 ps | +17.0 ps | 0 | meets every figure |
+| `u_word_arb` | f2d6808 | 2cabeff | yes, 10 % core | 658 | +162.6 ps | +20.0 ps | +211.6 ps | +10.4 ps | 0 | meets every figure |
+| `u_sram_ctrl.u_fill` | f2d6808 | 2cabeff | yes, 5 % core | 140 | +62.7 ps | +49.0 ps | +161.2 ps | +34.7 ps | 0 | meets every figure |
+| `u_sram_ctrl.u_arb` | f2d6808 | 2cabeff | yes, 2 % core | 37 | +45.1 ps | +61.8 ps | +113.9 ps | +39.2 ps | 0 | meets every figure |
+| `u_sram_ctrl.u_report` | f2d6808 | 2cabeff | yes | 440 | +124.5 ps | +30.3 ps | +173.6 ps | +18.1 ps | 0 | meets every figure |
+| `u_sram_ctrl.u_rec_slot` | f2d6808 | 2cabeff | yes | 893 | +43.1 ps | +54.6 ps | +119.5 ps | +16.6 ps | 0 | meets every figure |
+| `u_sram_ctrl.u_replay_slot` | 2cabeff | 2cabeff | no | 2,309 | +62.3 ps | +50.5 ps | +128.4 ps | +15.8 ps | 0 | meets every figure, block-output hold unchecked |
+| `u_hold_buffer.u_beats` | 2cabeff | 2cabeff | no | 4,616 | +32.4 ps | +33.5 ps | +142.7 ps | +1.8 ps | 0 | meets every figure, block-output hold unchecked |
+| `u_router.u_ar_table` | 2cabeff | 2cabeff | no | 20,861 | -17.3 ps | +69.4 ps | +138.3 ps | +30.9 ps | 0 | AW handshake path |
+| `g_ingress[0].u_ingress` | f2d6808 | 2cabeff | none to place | 16,288 | -33.9 ps | +36.9 ps | +132.6 ps | +18.2 ps | 0 | W FIFO head select into `req.w_head`, on the vote path |
+| `u_sram_ctrl.g_bank[1].u_bank` | f2d6808 | 2cabeff | none to place | 1,218 | -34.6 ps | +92.7 ps | +76.5 ps | +29.5 ps | 0 | row grant, on the SRAM request loop |
+| `u_sram_ctrl.u_row_pipe.u_b_queue` | f2d6808 | 2cabeff | yes | 1,674 | -40.5 ps | +84.2 ps | +183.5 ps | +31.4 ps | 0 | corrected flag from the slot decoder to `tmr_corrected_o` |
+| `u_sram_ctrl.u_word_slot` | 2cabeff | 2cabeff | no | 3,205 | -50.3 ps | +67.7 ps | +128.2 ps | +32.8 ps | 0 | SRAM request loop |
+| `u_sequencer` | f2d6808 | 2cabeff | no | 38,157 | -71.0 ps | +39.9 ps | +131.6 ps | +20.4 ps | 0 | a lane's halted flag into the triplicated control register |
+| `u_replicator` | 8a92665 | 2cabeff | yes | 13,609 | -15.4 ps | +37.5 ps | +143.7 ps | +10.2 ps | 0 | offset select through the read data to `lane_rdata_o` |
+| `u_resp_merge` | f2d6808 | 2cabeff | no | 18,832 | -94.8 ps | +73.6 ps | +102.4 ps | +14.8 ps | 0 | write-order allocation, on the AW handshake path |
+| `u_sram_ctrl.u_scrubber` | f2d6808 | 2cabeff | yes, 15 % core | 1,763 | -162.3 ps | +75.5 ps | +52.9 ps | +37.5 ps | 0 | patrol request, on the SRAM request loop |
+| `u_watchdog` | f2d6808 | f2d6808 | yes, 25 % core | 7,742 | -202.7 ps | +67.3 ps | +52.6 ps | +18.7 ps | 0 | a lane's heartbeat count, due at 87 % of the period, into its sample register |
+| `u_voter` | f2d6808 | 2cabeff | no | 11,672 | -294.5 ps | +80.2 ps | +20.9 ps | +15.6 ps | 0 | AW handshake path (`route.aw_passed`) |
+| `u_regfile` | 8a92665 | 2cabeff | no | 25,108 | -371.4 ps | +54.5 ps | -60.3 ps | +14.2 ps | 0 | `rst_ni` to `pslverr_o`, now gated by `rst_gate_ni` |
+| `u_event_log` | f2d6808 | f2d6808 | yes | 18,679 | -549.0 ps | +12.8 ps | -503.4 ps | +11.9 ps | 0 | `rst_ni` to `rec.req_valid`, now gated by `rst_gate_ni` |
+| `u_sram_ctrl.u_read_pipe` | f2d6808 | f2d6808 | yes | 17,195 | -552.2 ps | +47.6 ps | +112.1 ps | +13.7 ps | 0 | corrected flags of its queues to `tmr_corrected_o` |
+| `u_egress` | 8a92665 | 2cabeff | no | 29,053 | -587.5 ps | +74.8 ps | -540.5 ps | +30.4 ps | 0 | `rst_ni` to its event valid, now gated by `rst_gate_ni` |
+| `u_sram_ctrl.u_row_pipe.u_control` | 2cabeff | 2cabeff | no | 13,542 | -965.5 ps | +60.5 ps | -903.2 ps | +28.9 ps | 0 | SRAM request loop |
+| `u_router.u_ar_queue` | 2cabeff | 2cabeff | no | 10,003 | -1,055.5 ps | +65.9 ps | -1,011.5 ps | +31.2 ps | 0 | an unloaded output, untimed since |
+| `u_undo_log` | f2d6808 | f2d6808 | yes | | | | | | | stopped in clock tree synthesis: its delay buffer, placed over a macro, found no free row |
+| `u_sram_ctrl.u_bank_mux` | f2d6808 | f2d6808 | | | | | | | | stopped in pin placement (6,097 port bits, 2,672 positions), now placed as a pin-dense part and not run again |
+| `u_router.u_ctrl` | 2cabeff | 2cabeff | | | | | | | | stopped in pin placement, now placed as a pin-dense part and not run again |
+| `u_hold_buffer.u_control` | 2cabeff | 2cabeff | | | | | | | | stopped in detailed routing for lack of memory, -423 ps after global routing |
+| `u_hold_buffer.u_payload` | 2cabeff | 2cabeff | | | | | | | | stopped in detailed routing for lack of memory |
+| `u_sram_ctrl.u_write_merge` | f2d6808 | f2d6808 | yes | | | | | | | stopped by hand in repair after placement, with all 6,333 endpoints failing; its `op_take_i` lies on the SRAM request loop |
+| `u_router.u_w_queue` | f2d6808 | f2d6808 | | | | | | | | stopped by hand in repair after placement, with all 3,783 endpoints failing from `in_valid_i`, due at 82 % of the period on the vote path |
 
-Every one of these layouts routed every net with no DRC error, and every hold figure is met at
-both corners, block outputs included. Their setup misses have these causes:
+Not in the table: lane ingresses 1 and 2 (lane 0's module with another lane number), the
+router's AW queue (the AR queue's module), the row pipeline's fetch and merge parts, and banks 0
+and 2 to 7 (bank 0 missed by 82.6 ps on RTL 2cabeff, before the hold check at block outputs). So
+8 of the 44 meet every figure in their latest layout, 2 of them on older RTL, 24 miss or stopped,
+and 12 have no layout in the table.
 
-- The register file gates `pslverr_o` and the egress gates its event valid output with `rst_ni`,
-  which keeps the default start of 55 % of the period, as in the hold buffer's control part below.
-  The register file misses by 371.4 ps from `rst_ni` to `pslverr_o`, a block output due at 70 %
-  of the period, and the egress by 587.5 ps from `rst_ni` to its event valid, due at 33 %.
-- The voter's worst path starts at `route.aw_passed`, the AW queue's take flag, which arrives at
-  86 % of the period at the end of the AW handshake path across five boundaries described below.
-  The response merge's starts at the write-order allocation from the router's control part, which
-  arrives at 82 % of the period on the same path. Synthesized alone the merge has 18,832
-  cells. The `make netlist` of commit 2cabeff, before the count of open writes for each order
-  entry, gave it 12,879 in the whole netlist, and the two figures come from different syntheses.
-- The replicator's worst path runs from `lanetime.offset`, which selects the tap of each lane's
-  delay line, through the read data to `lane_rdata_o`, a block output. The offset changes only
-  at a restart, but the select reaches every data bit in the cycle.
-- The lane ingress's worst path runs from the W FIFO's read pointer through the head select to
-  `req.w_head`, whose boundary time leaves the unit 27 % of the period. The setup margin of the
-  second run did not help, so the first run's figure is the best of two attempts.
-- The sequencer's worst path starts at a lane's halted flag from the lane ingress
-  (`lane_mon[2].halted`), whose boundary time is 68 % of the period, and ends in its triplicated
-  control register.
+Every layout that finished routed every net with no DRC error, and every hold figure is met at
+both corners. The setup misses come from three causes that lie across the units, as the port
+budgets show (2,006 ports on paths whose logic before placement does not fit beside the fixed
+allowances, Port budgets):
 
-The second table holds the runs on the RTL of commit 2cabeff (the re-cut router, hold buffer and
-SRAM controller), with the port budgets of `make budgets` on that netlist. Their constraints gave
-block outputs a minimum delay of +111 ps, which let an output change as early as 91 ps before the
-clock edge, so the hold figures of the units with block outputs checked nothing there. The
-lane-write keep rule of the row control part and the sequencer fixes came later and have not been
-laid out. Three layouts ran side by side with two cores each.
+- Reset gating. The units gated READY and VALID outputs with `rst_ni`, a reset net that keeps
+  the default budget of 55 % of the period. The current RTL gates them with `rst_gate_no` instead,
+  a vote of its own that is timed as a data path; the register file, egress, event log, hold
+  buffer parts, lane ingresses and replicator have not been laid out with it.
+- The vote path. From the sequencer's lane-time offset through each lane ingress's tap select,
+  the voter, the router's control part and the hold buffer's control part to the egress, and back
+  into the voter as the AW queue's take flag (`route.aw_passed`), single-cycle paths cross four to
+  six unit boundaries. The worst lacks 549 ps on `route.aw_passed` and 428 ps on
+  `lanetime.offset`. A re-cut was drawn up and tried on a scratch build, with every beat at the
+  same cycle: the voter decides the passed flag from registered room and empty flags of the AW
+  queue, the hold buffer and the egress, the egress forms its owed-beat sums ahead of the late
+  push flag, and the ingress takes its tap select from a register. It had no design review and
+  is not in the RTL.
+- The SRAM request loop. A requester's request, the bank grant and the take run through the
+  scrubber or a slot, the row pipeline's control part, the bank arbiter and back, in one cycle
+  across four or five part boundaries, short by up to 806 ps. A re-cut that moves the arbiter into
+  the row control part and registers the patrol request was drawn up and tried on a scratch build
+  (SRAM bench and 34 top-level tests passed), with two patrol rows at least two cycles apart
+  instead of one. Its design review did not finish, and it is not in the RTL.
 
-| unit or part | cells | setup WC | hold WC | setup BC | hold BC | DRC errors | result |
-|---|---|---|---|---|---|---|---|
-| `u_sram_ctrl.u_replay_slot` | 2,309 | +62.3 ps | +50.5 ps | +128.4 ps | +15.8 ps | 0 | meets every figure |
-| `u_hold_buffer.u_beats` | 4,616 | +32.4 ps | +33.5 ps | +142.7 ps | +1.8 ps | 0 | meets every figure |
-| `u_router.u_ar_table` | 20,861 | -17.3 ps | +69.4 ps | +138.3 ps | +30.9 ps | 0 | setup missed |
-| `u_sram_ctrl.u_row_pipe.u_b_queue` | 1,674 | -18.6 ps | +74.2 ps | +186.0 ps | +31.4 ps | 0 | setup missed |
-| `u_sram_ctrl.u_word_slot` | 3,205 | -50.3 ps | +67.7 ps | +128.2 ps | +32.8 ps | 0 | setup missed |
-| `u_sram_ctrl.g_bank[0].u_bank` | 1,218 | -82.6 ps | +79.6 ps | +63.4 ps | +24.8 ps | 0 | setup missed |
-| `u_watchdog` | 7,742 | -174.4 ps | +38.3 ps | +73.9 ps | +16.2 ps | 0 | setup missed |
-| `u_voter` | 11,525 | -256.7 ps | +81.1 ps | +40.7 ps | +18.3 ps | 0 | setup missed |
-| `u_sram_ctrl.u_row_pipe.u_control` | 13,542 | -965.5 ps | +60.5 ps | -903.2 ps | +28.9 ps | 0 | setup missed |
-| `u_router.u_ar_queue` | 10,003 | -1,055.5 ps | +65.9 ps | -1,011.5 ps | +31.2 ps | 0 | setup missed |
-| `u_router.u_ctrl` | | | | | | | stopped in pin placement (3,297 pins on 1,076 positions) |
-| `u_hold_buffer.u_control` | | | | | | | stopped in detailed routing for lack of memory, -423 ps setup after global routing |
-| `u_hold_buffer.u_payload` | | | | | | | stopped in detailed routing for lack of memory |
-
-Every layout that finished routed every net with no DRC error, and every hold figure is met. The
-setup misses have these causes:
-
-- The row control part ran with `handoff_ready_i` untimed where the undo log ties it high; the
-  constraints now tie such ports by case analysis. It also misses its budgets on the bank
-  request (`read_req_o`), whose path from the scrubber through the arbiter and back is 862 ps
-  longer than the fixed allowances of its five boundaries leave room for.
-- The AR queue ran before outputs that drive nothing were left untimed, and its worst path ends
-  at such an output.
-- The hold buffer's control part gates its READY and VALID outputs with `rst_ni`, which keeps the
-  default start of 55 % of the period, so those outputs cannot meet their budgets. The reset
-  input needs a budget of its own or the gating must move behind a register.
-- The voter, the watchdog, the word slot, the B queue, the AR table and the bank miss by 17 to
-  257 ps on paths whose share of the period is set by the fixed allowances of the boundaries they
-  cross. The AW handshake path from a lane ingress through the voter, the router's control part,
-  the hold buffer's control part and back into the voter through the AW queue's take flag takes
-  1,535 ps before placement and crosses five boundaries, whose allowances cost 870 ps.
-
-Not laid out with the constraints of this tree or on commit 2cabeff: the lane ingresses 1 and 2
-(the same module as lane 0 with another lane number), `u_undo_log`, `u_event_log`, `u_word_arb`,
-the router's AW and W queues, and the SRAM fill, read pipeline, write merge, record slot,
-scrubber, fetch and merge parts, arbiter, bank select, report part and banks 1 to 7. On the RTL
-before the re-cut (commit 031395a), 6 of 17 units and parts met every figure (`u_reset_ctrl`,
-`u_word_arb`, `u_replicator`, the hold buffer's beat store, the SRAM fill and the scrubber), and
-the voter (-74.9 ps), the watchdog (-26.3 ps) and nine others missed setup or hold.
+The corrected flags of the SRAM queues and read pipeline reach `tmr_corrected_o` through their
+SECDED decoders late in the cycle, and the watchdog takes the lanes' heartbeat counts late. These
+are paths within the budgets' sums that the layouts do not meet, and they have no fix yet.
 
 ### Copy separation
 
@@ -526,10 +519,10 @@ takes from `syn/port_budgets.tcl`. `make budgets` writes that file with OpenSTA 
 - `make budgets` times the file back on the netlist with every combinational cell free and
   fails where the budgets along a path between units add up to more than the period less the
   uncertainty, or where a port of a laid-out unit has neither an entry nor a listed default.
-  On this netlist it passes with 0 late points and 73.1 ps of worst endpoint slack, and warns
-  that 2,030 ports lie on paths whose logic before placement does not fit beside the fixed
-  allowances (worst by 863 ps on the patrol request through the row control part and the
-  arbiter), so the units on those paths get less than their logic delay.
+  On the netlist of commit 1748b71 it passes with 0 late points and 76.3 ps of worst endpoint
+  slack, and warns that 2,006 ports lie on paths whose logic before placement does not fit
+  beside the fixed allowances (worst by 806 ps on the bank grant of the SRAM request loop), so
+  the units on those paths get less than their logic delay.
 - A sender holds its outputs for 40 ps after its own clock edge, and the receiver takes its
   inputs as changing 40 ps after its own edge, so each unit's hold repair pads only its own
   short paths. A unit laid out alone takes its clock edge from the clock pin of one of its own
@@ -547,9 +540,11 @@ takes from `syn/port_budgets.tcl`. `make budgets` writes that file with OpenSTA 
 - Only pins that feed two-flop synchronizers are untimed (`sup_reset_req_i`, `sys_irq_i`, and
   `rst_ni` at `cv_top` and at the reset controller).
 
-The port budgets in the tree were written by the generator of `make budgets` from the netlist of
-commit 2cabeff, run by its Makefile command on that netlist rather than through the target,
-which would have synthesized again.
+The port budgets in the tree were written by `make budgets` from the netlist of commit 1748b71,
+whose RTL is that of f2d6808, before the reset port gate. That run was stopped in its check, and
+the generator's own command on the same netlist wrote the same file and passed the check. The ports of `rst_gate_no` have no entry in it and keep the
+default budget, which `syn/constraint.sdc` reports for each unit, until `make budgets` runs on
+the current RTL.
 
 ### Gate-level simulation
 
@@ -623,13 +618,13 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 
 | item | reason |
 |---|---|
-| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) with the copies placed apart, and the netlist checks on the released RTL. Only `u_reset_ctrl` meets every figure with the constraints of this tree, `u_sram_ctrl.u_replay_slot` and `u_hold_buffer.u_beats` met them on commit 2cabeff with the block outputs' hold unchecked, the other units that ran miss setup or stopped, and 24 of the 44 units and parts have not been laid out on the re-cut RTL (Layout results). `make gls` passed on the netlist of commit 2cabeff, `make gls_test` was not run on it, and neither has been run on the current RTL |
+| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) with the copies placed apart, and the netlist checks on the released RTL. `make pnr` fails: 8 of the 44 units and parts meet every figure in their latest layout, 24 miss setup or stopped, 12 have no layout, and none has been laid out on the current RTL (Layout results). `make gls` passed on the netlist of commit 2cabeff, `make gls_test` was not run on it, and neither has been run on the current RTL |
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
 | patrol and same-row tests at the top level | `sram_patrol_lane_race` finds the patrol's row and phase from probe upsets and takes the patrol to walk one row of the bank every interval, upward, which the specification does not state; the test fails if the probes show otherwise. No lane write lands between a patrol's bank read and its write-back of the same row, because the row pipeline takes a same-row operation only in the last stage-3 cycle of the one ahead, so the write-back drop rule itself is not reached at the top level for the patrol. A patrol taken within 3 cycles behind a whole-line or same-codeword write reads the bank after that write and writes nothing back, which the test checks. For the same reason two lane writes to one row enter the row pipeline 3 cycles apart at the closest, not on consecutive cycles, and `sram_same_row_pair` shows the second taken before the first has written its row. Both tests read the take cycles from the link between the SRAM controller's requesters and its row pipeline, an internal net that a restructured controller must keep. Since the SRAM controller was cut at its register seams they read the take vector and the patrol and lane row addresses on that link in `cv_sram_ctrl`, and all three seeds of each passed once on a build of the SRAM test area without counters |
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
 | CI run time | missed: clean clones that carry the current RTL and tests took 2,293 s and 285 minutes of user CPU (commit b6e9057) and 5,344 s and 666 minutes (commit 3e285dc) on eight cores with nothing beside them (Measured results), against the aim of about half an hour and the CPU target of 150 minutes. A two-core machine was not timed; even at the CPU time of the faster run it would need over 140 minutes, past the 120-minute limit. The jobs take their slots from one pool of `nproc` jobs, longest first by `scripts/ci_times.tsv`; the hold proof at 4 writes and 8 beats runs only in `make regress`, with 2 writes and 2 beats in CI, and the longest proof in CI took 485 s of its 3,600 s limit in the rehearsal of commit 23530fb beside two to four layouts |
 | simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
-| `make pnr` | not every unit and part has been laid out with the constraints of this tree. Not laid out on the re-cut RTL: lane ingresses 1 and 2, `u_undo_log`, `u_event_log`, `u_word_arb`, the router's AW and W queues, and the SRAM fill, read pipeline, write merge, record slot, scrubber, fetch and merge parts, arbiter, bank select, report part and banks 1 to 7; the parts of the hold buffer and of the SRAM controller, split or cut again after `make budgets` last ran, have no port budgets of their own. Of the units that ran, most miss setup on their ports because of the port budgets (see port budgets below): the reset gating of outputs against the default reset budget (register file -371.4 ps, egress -587.5 ps, hold buffer control part), the AW handshake path across five boundaries (voter -294.5 ps, response merge -94.8 ps, AR table), the replicator's offset select (-15.4 ps) and a lane's halted flag into the sequencer (-71.0 ps). The lane ingress missed by -26.4 ps and then -33.9 ps with a setup margin, so it stays listed after two attempts. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
+| `make pnr` | fails. Best figures of the units that miss, in their latest layout: setup at the slow corner short by 15.4 ps (replicator), 17.3 ps (AR table), 33.9 ps (lane ingress 0, after two attempts), 34.6 ps (bank 1), 40.5 ps (B queue), 50.3 ps (word slot), 71.0 ps (sequencer), 94.8 ps (response merge), 162.3 ps (scrubber), 202.7 ps (watchdog), 294.5 ps (voter), 371.4 ps (register file), 549.0 ps (event log), 552.2 ps (read pipeline), 587.5 ps (egress), 965.5 ps (row control part) and 1,055.5 ps (AR queue), with hold met and no DRC error in each. Stopped: the undo log in clock tree synthesis (a delay buffer over a macro found no free row), the bank select and the router's control part in pin placement (both now placed as pin-dense parts, not run again), the hold buffer's control and payload parts in detailed routing for lack of memory, and the write merge and W queue in repair after placement, stopped by hand with every endpoint failing. Not laid out: lane ingresses 1 and 2, the AW queue, the fetch and merge parts and banks 0 and 2 to 7. The causes across units are the reset gating of outputs (changed in the current RTL, not laid out since), the vote path and the SRAM request loop (re-cuts drawn up and tried on scratch builds, not reviewed and not in the RTL), and the late corrected flags of the SRAM queues and the watchdog's late heartbeat input (no fix yet); see Layout results. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
 | cell count | far above the 55,000 planned. In the 64 KiB build of commit 2cabeff (`make netlist`) the SRAM controller (129,472), the router (55,225) and the hold buffer (47,450) hold most of them, then the sequencer (32,671), the register file (31,622), the egress (24,375) and the three lane ingresses (about 16,200 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are from commit 8c97f1e (Measured results); the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
 | gate-level simulation | `make gls` and `make gls_test` run the synthesis netlist before placement without delays, so they check no timing, and no netlist after layout has been simulated. `make gls` holds every input at zero, so it does not look for unknowns that only traffic would wake. `make gls_test` has run `irq_same_cycle` 61 and `traffic_s0` 11 only. Its bench holds only the traffic and interrupt areas and leaves out the bound checkers, the step-time check, the ladder model's strike feed and the lane-area image and checkpoint slot comparisons (see Gate-level simulation). `scripts/gls_cells.py` reads the typical-corner RVT Liberty files and stops at a flop with an asynchronous clear or preset or at a clock gate, which the netlist does not use today |
@@ -640,10 +635,10 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | sequencer answer queues | the state engine keeps each lane's answers in a plain flop queue. A flip in its count that makes the queue look empty after the lane has answered leaves the step waiting, and the flush, state, fill and load steps have no time-out of their own, so the sequencer hangs until a reset. Treating a head tag that the lane owes nothing for while its queue is empty as a miss of that lane would close it; it was found by reading and is not built or tested |
 | spare-slot codeword | an uncorrectable codeword in the spare checkpoint slot, which needs two upsets in one codeword before the patrol reaches it, fails every half-codeword state write into it, so no checkpoint into that slot commits; in slot 0 the boot checkpoint ends in the full-reset request after every supervisor reset until `rst_ni` (design review SQ-6). Whole-codeword slot writes on the SRAM word port would close it |
 | CTRL write beside a retirement | a CTRL write is judged against the vote mask of its access phase, so a write that clears a voting lane in the cycle, or the cycle before, that a ladder retirement, a rollback left-out or a checkpoint's missed step takes another lane out is answered OKAY, and the lanes stop with the full-reset request (design review SQ-10). Closing it needs those same-cycle decisions at the register file |
-| port budgets | `make budgets` passes on the netlist of the re-cut RTL, but 2,030 ports lie on paths whose logic before placement does not fit beside the fixed allowances, so the units on those paths get less than their logic delay; the allowances (45 ps per port buffer, 84 ps per wire) are taken from earlier layouts, not from an assembled floorplan; the budgets come from the netlist before timing repair with an ideal clock and the reset tree cut; the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered; `syn/port_budgets.tcl` was written by the generator's own command on the existing netlist, not through `make budgets`, which synthesizes again |
+| port budgets | `make budgets` on the netlist of commit 1748b71 (the RTL of f2d6808) passes with no late point and 76.3 ps of worst endpoint slack, but 2,006 ports lie on paths whose logic before placement does not fit beside the fixed allowances, worst by 806 ps on the SRAM bank grant, so the units on those paths get less than their logic delay. `syn/port_budgets.tcl` is that file; the current RTL adds `rst_gate_no`, whose ports have no entry there and keep the default budget until `make budgets` runs again. The allowances (45 ps per port buffer, 84 ps per wire) are taken from earlier layouts, not from an assembled floorplan; the budgets come from the netlist before timing repair with an ideal clock and the reset nets cut; the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered |
 | reset control correction flag | the flag compares only the supervisor filter copies, and only after the request copies have agreed for 4 cycles out of reset, so an upset in a synchronizer flop, or in a filter copy within 4 cycles of a request edge or of the end of the reset, is outvoted without a report, and a synchronizer copy stuck at one value is never reported (as for the replicator's interrupt synchronizers). The settle counter is one copy, so an upset in it within those cycles can report a pin edge as a correction. Found by reading, not tested |
 | writes finished by the voter | the reference model does not know when a rollback's drain step begins, so a device burst that the voter finishes there without HOLD would draw a false model error; no test reaches that case. The design review of the change did not check the undo log under long null-strobe bursts or a retirement in mid-burst under HOLD, and the drain-limit case of FW-3 (a device that stalls W for 4,096 cycles) has no test |
-| copy separation | the copy stripes of `syn/copy_regions.tcl` have been laid out only on `u_reset_ctrl`, `u_replicator` and `u_voter` (Copy separation), the first two with stripes sized before the 60 % fill; every other unit and part has been laid out only without them, with copies 0.27 um apart where measured, and no unit with macros has been placed with them. The SRAM arbiter (37 cells), the power-on fill (140) and the word arbiter (645) hold triplicated registers in cores of a few micrometres, so like the reset controller they are likely to need a larger core, or the hook stops their floorplan when three stripes do not fit. The target distance is our assumption, not a figure of the requirements or of upset data. The reset controller's supervisor filter counters (`filter_q`) are triplicated but flattened into its own module without a copy index in their names, so they are neither placed in the stripes nor measured. The stripes separate the copies in the plane only, and a particle at a shallow angle can reach farther than any gap |
+| copy separation | the copy stripes of `syn/copy_regions.tcl` have been laid out on `u_reset_ctrl`, `u_replicator`, `u_voter`, `u_word_arb`, the SRAM fill, arbiter, report part, record slot, scrubber and B queue, `u_watchdog`, `u_event_log` and the SRAM read pipeline; `make copy_distance` was run only on the first three (Copy separation), and every other unit and part has been laid out only without stripes, with copies 0.27 um apart where measured. The only unit with macros placed with them, the undo log, stopped in clock tree synthesis. Units whose copies hold over a tenth of their area each, and the smallest units, get cores drawn at a lower utilization (`SPARSE_CORES` of `syn/config.mk`), which lengthens their wires. The target distance is our assumption, not a figure of the requirements or of upset data. The reset controller's supervisor filter counters (`filter_q`) are triplicated but flattened into its own module without a copy index in their names, so they are neither placed in the stripes nor measured. The stripes separate the copies in the plane only, and a particle at a shallow angle can reach farther than any gap |
 | parents of split units | the router, the SRAM controller, its row pipeline and the hold buffer hold only their parts and wires: the router's former own logic is the part `u_router.u_ctrl`, the SRAM controller keeps one tie cell in `make netlist UNIT=u_sram_ctrl`, and the hold buffer's 525 cells synthesized alone are port-to-port buffers of the read channels. The parts are not assembled under their parents |
 | undo-log marks | two log upsets in one marked codeword that keep its syndrome class are not detected: an uncorrectable codeword becomes another uncorrectable one, and a single-error codeword of a bad row is written back with its error at another position |
 | SRAM queue tests | the top-level test of a poisoned W entry holds the undo-log hand-off ready low for a few cycles, with assertions off, to place a W beat behind the queue head; R, B, correction write-back and replay-slot entries have SRAM-bench tests only; the router AR table's report to the SRAM controller has top-level tests only (the SRAM bench holds it low), and the lost-read tests always use the same script of eight 16-beat reads with distinct IDs, so no lost read has a younger read of its own ID or a device read behind it |
