@@ -408,7 +408,7 @@ block outputs. Two to five layouts ran side by side with two cores each, beside 
 | `u_sram_ctrl.u_row_pipe.u_control` | 2cabeff | 2cabeff | no | 13,542 | -965.5 ps | +60.5 ps | -903.2 ps | +28.9 ps | 0 | SRAM request loop |
 | `u_router.u_ar_queue` | 2cabeff | 2cabeff | no | 10,003 | -1,055.5 ps | +65.9 ps | -1,011.5 ps | +31.2 ps | 0 | an unloaded output, untimed since |
 | `u_undo_log` | f2d6808 | f2d6808 | yes | | | | | | | stopped in clock tree synthesis: its delay buffer, placed over a macro, found no free row |
-| `u_sram_ctrl.u_bank_mux` | f2d6808 | f2d6808 | | | | | | | | stopped in pin placement (6,097 port bits, 2,672 positions), now placed as a pin-dense part and not run again |
+| `u_sram_ctrl.u_bank_mux` | f2d6808 | f2d6808 | | | | | | | | stopped in pin placement (6,097 port bits, 2,672 positions); as a pin-dense part its pins have since been placed in a run that stopped after pin placement, and the layout was not run again |
 | `u_router.u_ctrl` | 2cabeff | 2cabeff | | | | | | | | stopped in pin placement, now placed as a pin-dense part and not run again |
 | `u_hold_buffer.u_control` | 2cabeff | 2cabeff | | | | | | | | stopped in detailed routing for lack of memory, -423 ps after global routing |
 | `u_hold_buffer.u_payload` | 2cabeff | 2cabeff | | | | | | | | stopped in detailed routing for lack of memory |
