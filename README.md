@@ -423,7 +423,7 @@ and 12 have no layout in the table.
 
 Every layout that finished routed every net with no DRC error, and every hold figure is met at
 both corners. The setup misses come from three causes that lie across the units, as the port
-budgets show (2,006 ports on paths whose logic before placement does not fit beside the fixed
+budgets show (1,041 ports on the current RTL on paths whose logic before placement does not fit beside the fixed
 allowances, Port budgets):
 
 - Reset gating. The units gated READY and VALID outputs with `rst_ni`, a reset net that keeps
@@ -519,10 +519,12 @@ takes from `syn/port_budgets.tcl`. `make budgets` writes that file with OpenSTA 
 - `make budgets` times the file back on the netlist with every combinational cell free and
   fails where the budgets along a path between units add up to more than the period less the
   uncertainty, or where a port of a laid-out unit has neither an entry nor a listed default.
-  On the netlist of commit 1748b71 it passes with 0 late points and 76.3 ps of worst endpoint
-  slack, and warns that 2,006 ports lie on paths whose logic before placement does not fit
-  beside the fixed allowances (worst by 806 ps on the bank grant of the SRAM request loop), so
-  the units on those paths get less than their logic delay.
+  On the netlist of the current RTL (commit 287489c) it passes with 0 late points and 76.2 ps
+  of worst endpoint slack, and warns that 1,041 ports lie on paths whose logic before placement
+  does not fit beside the fixed allowances (worst by 806 ps on the bank grant of the SRAM request
+  loop), so the units on those paths get less than their logic delay. On the RTL before the
+  reset port gate (commit 1748b71) it warned of 2,006 such ports, and the difference between
+  the two lists was not looked into.
 - A sender holds its outputs for 40 ps after its own clock edge, and the receiver takes its
   inputs as changing 40 ps after its own edge, so each unit's hold repair pads only its own
   short paths. A unit laid out alone takes its clock edge from the clock pin of one of its own
@@ -540,11 +542,8 @@ takes from `syn/port_budgets.tcl`. `make budgets` writes that file with OpenSTA 
 - Only pins that feed two-flop synchronizers are untimed (`sup_reset_req_i`, `sys_irq_i`, and
   `rst_ni` at `cv_top` and at the reset controller).
 
-The port budgets in the tree were written by `make budgets` from the netlist of commit 1748b71,
-whose RTL is that of f2d6808, before the reset port gate. That run was stopped in its check, and
-the generator's own command on the same netlist wrote the same file and passed the check. The ports of `rst_gate_no` have no entry in it and keep the
-default budget, which `syn/constraint.sdc` reports for each unit, until `make budgets` runs on
-the current RTL.
+The port budgets in the tree were written by `make budgets` from the netlist of the current RTL
+(commit 287489c).
 
 ### Gate-level simulation
 
@@ -635,7 +634,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | sequencer answer queues | the state engine keeps each lane's answers in a plain flop queue. A flip in its count that makes the queue look empty after the lane has answered leaves the step waiting, and the flush, state, fill and load steps have no time-out of their own, so the sequencer hangs until a reset. Treating a head tag that the lane owes nothing for while its queue is empty as a miss of that lane would close it; it was found by reading and is not built or tested |
 | spare-slot codeword | an uncorrectable codeword in the spare checkpoint slot, which needs two upsets in one codeword before the patrol reaches it, fails every half-codeword state write into it, so no checkpoint into that slot commits; in slot 0 the boot checkpoint ends in the full-reset request after every supervisor reset until `rst_ni` (design review SQ-6). Whole-codeword slot writes on the SRAM word port would close it |
 | CTRL write beside a retirement | a CTRL write is judged against the vote mask of its access phase, so a write that clears a voting lane in the cycle, or the cycle before, that a ladder retirement, a rollback left-out or a checkpoint's missed step takes another lane out is answered OKAY, and the lanes stop with the full-reset request (design review SQ-10). Closing it needs those same-cycle decisions at the register file |
-| port budgets | `make budgets` on the netlist of commit 1748b71 (the RTL of f2d6808) passes with no late point and 76.3 ps of worst endpoint slack, but 2,006 ports lie on paths whose logic before placement does not fit beside the fixed allowances, worst by 806 ps on the SRAM bank grant, so the units on those paths get less than their logic delay. `syn/port_budgets.tcl` is that file; the current RTL adds `rst_gate_no`, whose ports have no entry there and keep the default budget until `make budgets` runs again. The allowances (45 ps per port buffer, 84 ps per wire) are taken from earlier layouts, not from an assembled floorplan; the budgets come from the netlist before timing repair with an ideal clock and the reset nets cut; the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered |
+| port budgets | `make budgets` on the netlist of the current RTL passes with no late point and 76.2 ps of worst endpoint slack, but 1,041 ports lie on paths whose logic before placement does not fit beside the fixed allowances, worst by 806 ps on the SRAM bank grant, so the units on those paths get less than their logic delay. The allowances (45 ps per port buffer, 84 ps per wire) are taken from earlier layouts, not from an assembled floorplan; the budgets come from the netlist before timing repair with an ideal clock and the reset nets cut; the port times of a unit laid out alone follow the clock pin of one of its registers, so the skew between that register and the others is not covered |
 | reset control correction flag | the flag compares only the supervisor filter copies, and only after the request copies have agreed for 4 cycles out of reset, so an upset in a synchronizer flop, or in a filter copy within 4 cycles of a request edge or of the end of the reset, is outvoted without a report, and a synchronizer copy stuck at one value is never reported (as for the replicator's interrupt synchronizers). The settle counter is one copy, so an upset in it within those cycles can report a pin edge as a correction. Found by reading, not tested |
 | writes finished by the voter | the reference model does not know when a rollback's drain step begins, so a device burst that the voter finishes there without HOLD would draw a false model error; no test reaches that case. The design review of the change did not check the undo log under long null-strobe bursts or a retirement in mid-burst under HOLD, and the drain-limit case of FW-3 (a device that stalls W for 4,096 cycles) has no test |
 | copy separation | the copy stripes of `syn/copy_regions.tcl` have been laid out on `u_reset_ctrl`, `u_replicator`, `u_voter`, `u_word_arb`, the SRAM fill, arbiter, report part, record slot, scrubber and B queue, `u_watchdog`, `u_event_log` and the SRAM read pipeline; `make copy_distance` was run only on the first three (Copy separation), and every other unit and part has been laid out only without stripes, with copies 0.27 um apart where measured. The only unit with macros placed with them, the undo log, stopped in clock tree synthesis. Units whose copies hold over a tenth of their area each, and the smallest units, get cores drawn at a lower utilization (`SPARSE_CORES` of `syn/config.mk`), which lengthens their wires. The target distance is our assumption, not a figure of the requirements or of upset data. The reset controller's supervisor filter counters (`filter_q`) are triplicated but flattened into its own module without a copy index in their names, so they are neither placed in the stripes nor measured. The stripes separate the copies in the plane only, and a particle at a shallow angle can reach farther than any gap |
