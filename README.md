@@ -113,9 +113,9 @@ A figure measured on other RTL names its commit.
 | RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 97.9 % (2,123 of 2,168), branches 98.3 % (812 of 826); 272 of 275 cover points hit, and 161 of the 162 cover point names of `doc/testplan.rst` written; the other 3 points and 1 name are listed by name with their reasons (Known issues, coverage). From `make coverage` in a rehearsal of `.ci/run` on a clean clone of commit 23530fb | `make coverage` |
 | formal proofs | ordering, ownership, nothing lost or duplicated | 161 properties and cover points pass in `make formal` in a rehearsal of `.ci/run` on a clean clone of commit 23530fb (1,198 s CPU, the longest proof 485 s of its 3,600 s limit beside layouts): the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, single release on the whole egress port proved unbounded by `abc pdr` at 2 open bursts of 1 or 2 beats and 2 IDs, single release at the hold buffer's device side proved unbounded by k-induction at 2 writes and 2 beats (and at 4 writes and 8 beats in `make regress`, proved once in 2,918 s on the RTL of commit 627f1fe and not run since), the last beat of a committed write leaving within its bound proved at 2 writes and 2 beats, the rollback rule proved unbounded on the sequencer, and the step from idle order tables to answered device writes proved on the response merge and bounded at depth 12 on the hold buffer | `make formal`, `make regress` |
 | mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36) and 1 waived because it does not build (M33), in the same rehearsal of `.ci/run` (commit 23530fb). Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
-| CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. On eight cores with nothing beside it, a clean clone of commit b6e9057 took 2,293 s (38 minutes) and 285 minutes of user CPU, and a few hours later one of commit 3e285dc, which differs only in documents, took 5,344 s (89 minutes) and 666 minutes of user CPU, with test 4,507 s, mutants 3,210 s and formal 356 s of wall time side by side. The same work took 2.3 times the CPU time in the second run, and the cause was not looked into. Both passed with lint and elab clean, unit benches 49 passed, test 340 passed and 0 failed, formal 161 passed, mutants 46 killed, 3 proved, 1 waived, and the coverage above. The rehearsal of commit 23530fb that gave the figures above took 4,792 s and 368 minutes of user CPU beside two to four layouts of two cores each. A two-core machine was not timed (Known issues, CI run time) | `.ci/run` |
-| cells, 1 MiB build | | 442,446 cells, 471,005 um2 with the macros (three copies of each of the 252 triplicated registers, each with its flops), measured on the RTL of commit 8c97f1e. The RTL has changed since, and its present form has not been synthesized at full size | `make synth` |
-| clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst setup slack +146.6 ps, no negative data-path slack, from the patrol scrubber's address register to a slot of the SRAM write merge's AW queue, measured on the RTL of commit 8c97f1e | `make synth` |
+| CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. On eight cores with nothing beside it, a clean clone of commit b6e9057 took 2,293 s (38 minutes) and 285 minutes of user CPU, and a few hours later one of commit 3e285dc, which differs only in documents, took 5,344 s (89 minutes) and 666 minutes of user CPU, with test 4,507 s, mutants 3,210 s and formal 356 s of wall time side by side. The same work took 2.3 times the CPU time in the second run, and the cause was not looked into. Both passed with lint and elab clean, unit benches 49 passed, test 340 passed and 0 failed, formal 161 passed, mutants 46 killed, 3 proved, 1 waived, and the coverage above. The rehearsal of commit 23530fb that gave the figures above took 4,792 s and 368 minutes of user CPU beside two to four layouts of two cores each. A clean clone of the current RTL (commit 287489c) passed in 6,914 s and 522 minutes of user CPU beside `make budgets`, `make synth` and two to three layouts, with lint and elab clean, unit benches 49 passed, test 340 passed and 0 failed, formal 161 passed, mutants 46 killed, 3 proved, 1 waived, and 2,121 of 2,159 lines (98.2 %), 812 of 826 branches (98.3 %) and 272 of 275 cover points. A two-core machine was not timed (Known issues, CI run time) | `.ci/run` |
+| cells, 1 MiB build | | 449,091 cells, 471,744 um2 with the macros (three copies of each of the 259 triplicated registers, each with its flops), on the current RTL (commit 287489c) | `make synth` |
+| clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst data-path setup slack +100.7 ps, no negative data-path slack, on the current RTL (commit 287489c), with the paths through the reset nets cut | `make synth` |
 | layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | missed. In the latest layout of each unit and part, 8 of the 44 meet every figure (2 of them on RTL 2cabeff), 17 route every net with no DRC error and meet hold at both corners but miss setup by 15.4 to 1,055.5 ps, 7 stopped before routing ended, and 12 have none. On the current RTL only the register file, event log and egress have been laid out again (Layout results). See Layout results | `make pnr`, `make pnr UNIT=...` |
 | separation of the copies of each triplicated register and synchronizer in layout | 5 um, our assumption (Copy separation) | met on the three units laid out with the copy stripes: 8.42 um at the closest in `u_replicator`, 6.48 um in `u_voter` and 5.99 um in `u_reset_ctrl` on its larger core, against 0.27 um without stripes in every unit measured (replicator, voter, reset controller, response merge, register file, egress). The other units have not been laid out with them | `make copy_distance UNIT=...` |
 | gate-level simulation, 64 KiB netlist | from X in Icarus, every control output known after reset, and one top-level test passes | 72,000 checks over 4,000 cycles with no unknown on the netlist of commit 2cabeff. `make gls_test` last ran on the netlist of commit 8c97f1e (`irq_same_cycle` 61 passed) and was not run on that of 2cabeff. Neither has been run on the netlist of the current RTL | `make gls`, `make gls_test` |
@@ -633,7 +633,7 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 | simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
 | `make pnr` | fails. Best figures of the units that miss, in their latest layout: setup at the slow corner short by 15.4 ps (replicator), 17.3 ps (AR table), 33.9 ps (lane ingress 0, after two attempts), 34.6 ps (bank 1), 40.5 ps (B queue), 50.3 ps (word slot), 71.0 ps (sequencer), 94.8 ps (response merge), 162.3 ps (scrubber), 202.7 ps (watchdog), 294.5 ps (voter), 371.4 ps (register file), 549.0 ps (event log), 552.2 ps (read pipeline), 587.5 ps (egress), 965.5 ps (row control part) and 1,055.5 ps (AR queue), with hold met and no DRC error in each. Stopped: the undo log in clock tree synthesis (a delay buffer over a macro found no free row), the bank select and the router's control part in pin placement (both now placed as pin-dense parts, not run again), the hold buffer's control and payload parts in detailed routing for lack of memory, and the write merge and W queue in repair after placement, stopped by hand with every endpoint failing. Not laid out: lane ingresses 1 and 2, the AW queue, the fetch and merge parts and banks 0 and 2 to 7. On the current RTL the register file stopped in global placement (divergence, GPL-0307), the egress was at -504.1 ps after clock tree synthesis on the vote path and was stopped, and the event log was at +54.7 ps after clock tree synthesis. The causes across units are the reset gating of outputs (changed in the current RTL), the vote path and the SRAM request loop (re-cuts drawn up and tried on scratch builds, not reviewed and not in the RTL), and the late corrected flags of the SRAM queues and the watchdog's late heartbeat input (no fix yet); see Layout results. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
 | cell count | far above the 55,000 planned. In the 64 KiB build of commit 2cabeff (`make netlist`) the SRAM controller (129,472), the router (55,225) and the hold buffer (47,450) hold most of them, then the sequencer (32,671), the register file (31,622), the egress (24,375) and the three lane ingresses (about 16,200 each) |
-| synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are from commit 8c97f1e (Measured results); the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
+| synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are from the current RTL, commit 287489c (Measured results), and `make synth` took about 50 minutes beside CI and layouts; the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
 | gate-level simulation | `make gls` and `make gls_test` run the synthesis netlist before placement without delays, so they check no timing, and no netlist after layout has been simulated. `make gls` holds every input at zero, so it does not look for unknowns that only traffic would wake. `make gls_test` has run `irq_same_cycle` 61 and `traffic_s0` 11 only. Its bench holds only the traffic and interrupt areas and leaves out the bound checkers, the step-time check, the ladder model's strike feed and the lane-area image and checkpoint slot comparisons (see Gate-level simulation). `scripts/gls_cells.py` reads the typical-corner RVT Liberty files and stops at a flop with an asynchronous clear or preset or at a clock gate, which the netlist does not use today |
 | formal proofs | the hold-buffer proofs stop at 4 writes and 8 beats, because the induction step did not finish in 10 minutes at 8 writes and 16 beats, and that size (`hold_order_wide`) runs only in `make regress`, outside CI, while CI proves the same properties at 2 writes and 2 beats (`hold_order`). Its induction step took from 388 s to about 53 minutes in earlier CI runs. On this eight-core machine under a load average of 33 to 44 from other work, run with no other proof, it reached the 3,600 s limit of `scripts/formal.py` undecided on the RTL before the re-cut of the hold buffer, and was proved in 2,918 s on the RTL of commit 627f1fe, after that re-cut, still close to the limit. The new invariants did not make its induction step short. The bound on the release of a committed write's last beat (`watched_released_in_bound`) is proved at 2 writes and 2 beats only. At 4 writes and 8 beats `abc pdr` was stopped undecided after 25 minutes with 3 of its 36 properties proved (an earlier start after 3 minutes), and k-induction was not tried, because no invariant ties the count to the beats left ahead of the write. The egress port is proved at 2 open bursts of 1 or 2 beats only. The rules its proof takes from the device side for lane bursts (W beats after their AW and in AW order, no beat of a lane burst after a supervisor reset) and the rule that held and lane bursts are never owed together are checked in the benches and not proved. The step from idle order tables to every device write being placed and answered is proved on the response merge only. The hold buffer's part (`answer_owed`, `answer_after_place`) is bounded at depth 12 at 2 writes and 2 beats, because `abc pdr` did not converge on it in three attempts of 4 to 18 minutes and a port-level harness cannot name the invariants that k-induction needs. The two parts are joined by the router's rule that a write's order-table entry is allocated before the hold buffer takes it, which is checked in every top-level run and not proved, and that the port-level counts match the hold buffer's pointers, in which the hold harness and M36's proof state the discard rule, is read from the RTL and not proved. The device-side rules of `hold_release` keep a list of the AWs sent, whose bound (`rule_list_fits`) is checked only to depth 12 in `hold_answer`. The strengthening invariants of the hold-buffer proofs that name only the RTL are in the bench checker `cv_hold_parts_sva`, and those that name the harness's counts or the watched write are in the harness only. `hold_order` and `hold_order_wide` still let the device return a B that no direct write owes and let more device writes be open than the order tables hold, which wraps the buffer's count of open direct writes and ends the serviced cycles, so in such traces their AW release bound holds trivially; `hold_release` has both rules, at 2 writes and 2 beats. `make formal` starts at most one proof per core, so on a two-core machine the long proofs no longer share the cores with fifteen others, and the CI set was not timed on such a machine |
 | coverage | `dv/cover_point_exclusions.txt` lists one cover point name of `doc/testplan.rst` that is not written (`cp_classify_upset_site`) and three written points that `make test` does not hit: the saturated counter, which no simulated run reaches, a watchdog resync request in the drain, replay or load step of a rollback, which the specification rules out because an episode opened during a sequence asks for no resync (`SEQ_CMD.ROLLBACK` writes in those steps have their own point, `cp_command_during_rollback`), and a lane grant in the first cycle after the flush step. `make coverage` passes with them and fails on any new unhit point or unwritten name, and on a listed point that a run hits. Several points watch lane 0 only or read a rule through the status and event records (test plan, Code coverage). The outbound R correction, the supervisor filter upset and two undo-log records in successive cycles were last counted on one-area benches with counters, not by `make coverage`, and the last depends on a gap taken from measured runs |
