@@ -116,7 +116,7 @@ A figure measured on other RTL names its commit.
 | CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. On eight cores with nothing beside it, a clean clone of commit b6e9057 took 2,293 s (38 minutes) and 285 minutes of user CPU, and a few hours later one of commit 3e285dc, which differs only in documents, took 5,344 s (89 minutes) and 666 minutes of user CPU, with test 4,507 s, mutants 3,210 s and formal 356 s of wall time side by side. The same work took 2.3 times the CPU time in the second run, and the cause was not looked into. Both passed with lint and elab clean, unit benches 49 passed, test 340 passed and 0 failed, formal 161 passed, mutants 46 killed, 3 proved, 1 waived, and the coverage above. The rehearsal of commit 23530fb that gave the figures above took 4,792 s and 368 minutes of user CPU beside two to four layouts of two cores each. A clean clone of the current RTL (commit 287489c) passed in 6,914 s and 522 minutes of user CPU beside `make budgets`, `make synth` and two to three layouts, with lint and elab clean, unit benches 49 passed, test 340 passed and 0 failed, formal 161 passed, mutants 46 killed, 3 proved, 1 waived, and 2,121 of 2,159 lines (98.2 %), 812 of 826 branches (98.3 %) and 272 of 275 cover points. A two-core machine was not timed (Known issues, CI run time) | `.ci/run` |
 | cells, 1 MiB build | | 449,091 cells, 471,744 um2 with the macros (three copies of each of the 259 triplicated registers, each with its flops), on the current RTL (commit 287489c) | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst data-path setup slack +100.7 ps, no negative data-path slack, on the current RTL (commit 287489c), with the paths through the reset nets cut | `make synth` |
-| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | missed. In the latest layout of each unit and part, 8 of the 44 meet every figure (2 of them on RTL 2cabeff), 17 route every net with no DRC error and meet hold at both corners but miss setup by 15.4 to 1,055.5 ps, 7 stopped before routing ended, and 12 have none. On the current RTL only the register file, event log and egress have been laid out again (Layout results). See Layout results | `make pnr`, `make pnr UNIT=...` |
+| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | missed. In the latest layout of each unit and part, 9 of the 44 meet every figure (2 of them on RTL 2cabeff, 1 on the current RTL), 14 route every net with no DRC error and meet hold at both corners but miss setup by 15.4 to 1,055.5 ps, 9 stopped before routing ended (the register file and egress among them, on the current RTL), and 12 have none. See Layout results | `make pnr`, `make pnr UNIT=...` |
 | separation of the copies of each triplicated register and synchronizer in layout | 5 um, our assumption (Copy separation) | met on the three units laid out with the copy stripes: 8.42 um at the closest in `u_replicator`, 6.48 um in `u_voter` and 5.99 um in `u_reset_ctrl` on its larger core, against 0.27 um without stripes in every unit measured (replicator, voter, reset controller, response merge, register file, egress). The other units have not been laid out with them | `make copy_distance UNIT=...` |
 | gate-level simulation, 64 KiB netlist | from X in Icarus, every control output known after reset, and one top-level test passes | 72,000 checks over 4,000 cycles with no unknown on the netlist of commit 2cabeff. `make gls_test` last ran on the netlist of commit 8c97f1e (`irq_same_cycle` 61 passed) and was not run on that of 2cabeff. Neither has been run on the netlist of the current RTL | `make gls`, `make gls_test` |
 | cells, 64 KiB build | | 445,892 standard cells and 28 macros, 134,955 um2 with the macros, RTL of commit 2cabeff | `make netlist` |
@@ -404,7 +404,7 @@ block outputs. Two to five layouts ran side by side with two cores each, beside 
 | `u_voter` | f2d6808 | 2cabeff | no | 11,672 | -294.5 ps | +80.2 ps | +20.9 ps | +15.6 ps | 0 | AW handshake path (`route.aw_passed`) |
 | `u_regfile` | 8a92665 | 2cabeff | no | 25,108 | -371.4 ps | +54.5 ps | -60.3 ps | +14.2 ps | 0 | `rst_ni` to `pslverr_o`, now gated by `rst_gate_ni` |
 | `u_regfile` | 287489c | 287489c | yes, 30 % core | | | | | | | stopped in global placement, which diverged (GPL-0307) |
-| `u_event_log` | f2d6808 | f2d6808 | yes | 18,679 | -549.0 ps | +12.8 ps | -503.4 ps | +11.9 ps | 0 | `rst_ni` to `rec.req_valid`, now gated by `rst_gate_ni` |
+| `u_event_log` | 287489c | 287489c | yes | 18,693 | +53.0 ps | +19.0 ps | +157.6 ps | +11.0 ps | 0 | meets every figure (on RTL f2d6808 it missed by 549.0 ps from `rst_ni` to `rec.req_valid`) |
 | `u_sram_ctrl.u_read_pipe` | f2d6808 | f2d6808 | yes | 17,195 | -552.2 ps | +47.6 ps | +112.1 ps | +13.7 ps | 0 | corrected flags of its queues to `tmr_corrected_o` |
 | `u_egress` | 8a92665 | 2cabeff | no | 29,053 | -587.5 ps | +74.8 ps | -540.5 ps | +30.4 ps | 0 | `rst_ni` to its event valid, now gated by `rst_gate_ni` |
 | `u_egress` | 287489c | 287489c | yes, 25 % core | | | | | | | stopped by hand in repair after global routing; -504.1 ps after clock tree synthesis, from `device.aw_valid` on the vote path into its burst record |
@@ -421,7 +421,7 @@ block outputs. Two to five layouts ran side by side with two cores each, beside 
 Not in the table: lane ingresses 1 and 2 (lane 0's module with another lane number), the
 router's AW queue (the AR queue's module), the row pipeline's fetch and merge parts, and banks 0
 and 2 to 7 (bank 0 missed by 82.6 ps on RTL 2cabeff, before the hold check at block outputs). So
-8 of the 44 meet every figure in their latest layout, 2 of them on older RTL, 24 miss or stopped,
+9 of the 44 meet every figure in their latest layout, 2 of them on RTL 2cabeff, 23 miss or stopped,
 and 12 have no layout in the table.
 
 Every layout that finished routed every net with no DRC error, and every hold figure is met at
@@ -431,8 +431,7 @@ allowances, Port budgets):
 
 - Reset gating. The units gated READY and VALID outputs with `rst_ni`, a reset net that keeps
   the default budget of 55 % of the period. The current RTL gates them with `rst_gate_no` instead,
-  a vote of its own that is timed as a data path. With it the event log met setup at +54.7 ps
-  after clock tree synthesis (its layout had not finished when this was written), the egress's
+  a vote of its own that is timed as a data path. With it the event log meets every figure, the egress's
   worst path moved to the vote path (-504.1 ps after clock tree synthesis), and the register
   file stopped in global placement. The hold buffer parts, lane ingresses and replicator have not
   been laid out with it. The egress still gates `m_rready_o` and `m_bready_o` with `rst_por_ni`,
@@ -625,13 +624,13 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 
 | item | reason |
 |---|---|
-| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) with the copies placed apart, and the netlist checks on the released RTL. `make pnr` fails: 8 of the 44 units and parts meet every figure in their latest layout, 24 miss setup or stopped, 12 have no layout, and only the register file, event log and egress have been laid out on the current RTL, none of them to a full pass (Layout results). `make gls` passed on the netlist of commit 2cabeff, `make gls_test` was not run on it, and neither has been run on the current RTL |
+| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) with the copies placed apart, and the netlist checks on the released RTL. `make pnr` fails: 9 of the 44 units and parts meet every figure in their latest layout, 23 miss setup or stopped, 12 have no layout, and only the register file, event log and egress have been laid out on the current RTL, of which only the event log meets every figure (Layout results). `make gls` passed on the netlist of commit 2cabeff, `make gls_test` was not run on it, and neither has been run on the current RTL |
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
 | patrol and same-row tests at the top level | `sram_patrol_lane_race` finds the patrol's row and phase from probe upsets and takes the patrol to walk one row of the bank every interval, upward, which the specification does not state; the test fails if the probes show otherwise. No lane write lands between a patrol's bank read and its write-back of the same row, because the row pipeline takes a same-row operation only in the last stage-3 cycle of the one ahead, so the write-back drop rule itself is not reached at the top level for the patrol. A patrol taken within 3 cycles behind a whole-line or same-codeword write reads the bank after that write and writes nothing back, which the test checks. For the same reason two lane writes to one row enter the row pipeline 3 cycles apart at the closest, not on consecutive cycles, and `sram_same_row_pair` shows the second taken before the first has written its row. Both tests read the take cycles from the link between the SRAM controller's requesters and its row pipeline, an internal net that a restructured controller must keep. Since the SRAM controller was cut at its register seams they read the take vector and the patrol and lane row addresses on that link in `cv_sram_ctrl`, and all three seeds of each passed once on a build of the SRAM test area without counters |
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
 | CI run time | missed: clean clones that carry the current RTL and tests took 2,293 s and 285 minutes of user CPU (commit b6e9057) and 5,344 s and 666 minutes (commit 3e285dc) on eight cores with nothing beside them (Measured results), against the aim of about half an hour and the CPU target of 150 minutes. A two-core machine was not timed; even at the CPU time of the faster run it would need over 140 minutes, past the 120-minute limit. The jobs take their slots from one pool of `nproc` jobs, longest first by `scripts/ci_times.tsv`; the hold proof at 4 writes and 8 beats runs only in `make regress`, with 2 writes and 2 beats in CI, and the longest proof in CI took 485 s of its 3,600 s limit in the rehearsal of commit 23530fb beside two to four layouts |
 | simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
-| `make pnr` | fails. Best figures of the units that miss, in their latest layout: setup at the slow corner short by 15.4 ps (replicator), 17.3 ps (AR table), 33.9 ps (lane ingress 0, after two attempts), 34.6 ps (bank 1), 40.5 ps (B queue), 50.3 ps (word slot), 71.0 ps (sequencer), 94.8 ps (response merge), 162.3 ps (scrubber), 202.7 ps (watchdog), 294.5 ps (voter), 371.4 ps (register file), 549.0 ps (event log), 552.2 ps (read pipeline), 587.5 ps (egress), 965.5 ps (row control part) and 1,055.5 ps (AR queue), with hold met and no DRC error in each. Stopped: the undo log in clock tree synthesis (a delay buffer over a macro found no free row), the bank select and the router's control part in pin placement (both now placed as pin-dense parts, not run again), the hold buffer's control and payload parts in detailed routing for lack of memory, and the write merge and W queue in repair after placement, stopped by hand with every endpoint failing. Not laid out: lane ingresses 1 and 2, the AW queue, the fetch and merge parts and banks 0 and 2 to 7. On the current RTL the register file stopped in global placement (divergence, GPL-0307), the egress was at -504.1 ps after clock tree synthesis on the vote path and was stopped, and the event log was at +54.7 ps after clock tree synthesis. The causes across units are the reset gating of outputs (changed in the current RTL), the vote path and the SRAM request loop (re-cuts drawn up and tried on scratch builds, not reviewed and not in the RTL), and the late corrected flags of the SRAM queues and the watchdog's late heartbeat input (no fix yet); see Layout results. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
+| `make pnr` | fails. Best figures of the units that miss, in their latest finished layout: setup at the slow corner short by 15.4 ps (replicator), 17.3 ps (AR table), 33.9 ps (lane ingress 0, after two attempts), 34.6 ps (bank 1), 40.5 ps (B queue), 50.3 ps (word slot), 71.0 ps (sequencer), 94.8 ps (response merge), 162.3 ps (scrubber), 202.7 ps (watchdog), 294.5 ps (voter), 371.4 ps (register file), 552.2 ps (read pipeline), 587.5 ps (egress), 965.5 ps (row control part) and 1,055.5 ps (AR queue), with hold met and no DRC error in each. Stopped: the undo log in clock tree synthesis (a delay buffer over a macro found no free row), the bank select and the router's control part in pin placement (both now placed as pin-dense parts, not run again), the hold buffer's control and payload parts in detailed routing for lack of memory, and the write merge and W queue in repair after placement, stopped by hand with every endpoint failing. Not laid out: lane ingresses 1 and 2, the AW queue, the fetch and merge parts and banks 0 and 2 to 7. On the current RTL the register file stopped in global placement (divergence, GPL-0307), the egress was at -504.1 ps after clock tree synthesis on the vote path and was stopped, and the event log met every figure. The causes across units are the reset gating of outputs (changed in the current RTL), the vote path and the SRAM request loop (re-cuts drawn up and tried on scratch builds, not reviewed and not in the RTL), and the late corrected flags of the SRAM queues and the watchdog's late heartbeat input (no fix yet); see Layout results. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
 | cell count | far above the 55,000 planned. In the 64 KiB build of commit 2cabeff (`make netlist`) the SRAM controller (129,472), the router (55,225) and the hold buffer (47,450) hold most of them, then the sequencer (32,671), the register file (31,622), the egress (24,375) and the three lane ingresses (about 16,200 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are from the current RTL, commit 287489c (Measured results), and `make synth` took about 50 minutes beside CI and layouts; the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
 | gate-level simulation | `make gls` and `make gls_test` run the synthesis netlist before placement without delays, so they check no timing, and no netlist after layout has been simulated. `make gls` holds every input at zero, so it does not look for unknowns that only traffic would wake. `make gls_test` has run `irq_same_cycle` 61 and `traffic_s0` 11 only. Its bench holds only the traffic and interrupt areas and leaves out the bound checkers, the step-time check, the ladder model's strike feed and the lane-area image and checkpoint slot comparisons (see Gate-level simulation). `scripts/gls_cells.py` reads the typical-corner RVT Liberty files and stops at a flop with an asynchronous clear or preset or at a clock gate, which the netlist does not use today |
