@@ -421,7 +421,8 @@ the start acknowledge, was replaced by that change.
      - low
      - The issue register pops and reloads only on a presented AR that the SRAM takes, so a
        failed entry neither leaves nor is overwritten. The decoder's flag now reaches the start
-       acknowledge, a path not yet timed because the current RTL has no synthesis figures.
+       acknowledge, a path that ``make synth`` times on the current RTL, with no negative
+       data-path slack before placement (README, Measured results).
      - router checker (no start in the cycle the entry is found or after it) in
        ``router_table_ue`` and ``router_table_ue_held``
    * - AT-4
@@ -448,8 +449,9 @@ the start acknowledge, was replaced by that change.
      - The started entry is loaded into a spare register beside the issue register in the start
        cycle, so ``ar_o`` has two decoders side by side and one 2:1 select. A registered copy of
        the table entry, loaded a cycle after the start, was not taken, because an AR can be
-       taken in its first presented cycle. The part meets its port times before placement
-       (``ar_o`` at 975 ps), and it has not been laid out.
+       taken in its first presented cycle. Before placement the part met the port times of the
+       budgets of that time (``ar_o`` at 975 ps). Its layout on RTL 2cabeff, whose AR table is the
+       current one, misses setup at the slow corner by 17.3 ps (README, Layout results).
      - ``router_path_taken`` and ``router_path_issue``; OpenSTA on ``make netlist
        UNIT=u_router.u_ar_table``
 

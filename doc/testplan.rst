@@ -2133,26 +2133,24 @@ The voter bench binds the two voter checkers, and the hold bench binds the egres
 release and hold release checkers. The hold bench and the top-level bench bind
 ``cv_hold_parts_sva`` to the hold buffer, and the hold-buffer proofs read it as well. The top-level bench binds the egress release checker to the
 egress, the placed-and-answered and order-idle checkers to the top level, and the rollback-rule
-checker to the sequencer. The hold bench's 45 tests passed with the egress release checker
-as it is now. Eighteen top-level tests passed with the new checkers on the full bench without
-counters: ``held_write_after_retire`` 261, ``dmr_to_tmr_drain`` 262, ``rollback_restart_drain``
-263, ``supervisor_reset_keeps_held`` 264, ``dr11_rollback_draining`` 274, ``dr13_posted_okay``
-275, the seven ``reset_*`` tests 71 to 77, ``traffic_s0`` 11, ``early_release_beats`` 267,
-``retire_lane`` 81, ``dmr_to_tmr_register`` 276 and ``hold_full_w_queues`` 601. The full
-top-level suite was not run with them. A harness
+checker to the sequencer. Every top-level build and the hold bench carry these binds, so every
+run of ``make test`` checks them. The CI run of a clean clone of the current RTL (commit 287489c)
+passed ``make test`` with them. A harness
 drives the unit's inputs from free signals, holds reset in the first cycle and adds only the
 assumptions and narrowings named below.
 
-In the ``make formal`` of the ``.ci/run`` rehearsal on a clean clone of commit 23530fb, which
-carries the current RTL and proofs, all 161 properties and cover points passed, and the longest
-proof took 485 s beside two to four layouts. On the RTL of commit 627f1fe, run one proof at a time
+In the ``make formal`` of the CI run of a clean clone of the current RTL (commit 287489c), all 161
+properties and cover points passed; the run times of that run are not on record. In the
+``.ci/run`` rehearsal on a clean clone of commit 23530fb, whose RTL and proofs are those of commit
+f2d6808, before the reset port gate, all 161 passed as well, and the longest proof took 485 s
+beside two to four layouts. On the RTL of commit 627f1fe, run one proof at a time
 (``scripts/formal.py --jobs 1``) beside other builds at a load average of 33 to 44, the 159 then
 written passed, three of them bounded, in 1,874 s of wall time, the longest being
 ``egress_release`` (489 s), ``hold_release`` (425 s) and ``hold_answer`` (329 s), and
 ``hold_order_wide`` (``make regress``) proved its 38 properties in 2,918 s alone in the same
 conditions. On the RTL before the hold buffer's re-cut it reached the 3,600 s limit undecided.
-The run times in the table below come from earlier runs, and not all of them were measured on
-the current RTL.
+The run times in the table below come from runs on earlier RTL, none of them on the current
+RTL.
 
 The voter rule is proved with ``abc pdr`` on one channel with 4-bit payloads and a 4-deep token
 queue, and on the whole voter at its shipped sizes, where it is proved for the AW, W and AR
@@ -2762,9 +2760,11 @@ or count keeps that lane's FIFO checks off until the restart clears the FIFO, an
 AXI checker and read checks stay off until the closing checkpoint. Everything the lanes hand over
 is still voted and checked.
 
-In the ``.ci/run`` rehearsal on a clean clone of commit 23530fb, which carries the current RTL,
-every part passed and all 1,024 upsets were masked without rollback, full reset, corruption or
-hang.
+In the ``.ci/run`` rehearsal on a clean clone of commit 23530fb, which carries the RTL of commit
+f2d6808, before the reset port gate, every part passed and all 1,024 upsets were masked without
+rollback, full reset, corruption or hang. In the CI run of a clean clone of the current RTL
+(commit 287489c) every part passed again, which needs at least 99% masked and no corruption in
+each; its counts are not on record.
 An upset can leave a lane diverging after its resync, so the watchdog opens a second episode on
 that lane within the window and asks for a lane reset. The harness follows such a reset outside
 the ladder tests when the model's ladder holds the rung-2 episode, taking the lane out of the
@@ -2984,25 +2984,27 @@ three ranges are the bodies of register-map functions whose counters Verilator n
 ``counter_offset`` and ``counts_event`` in ``cv_reg_counters`` and ``config_offset`` in
 ``cv_regfile`` are called only with an unrolled loop index and fold to constants, and
 ``config_width`` in ``cv_reg_inject`` is called from a continuous assignment, where its ``default``
-arm reads zero although it is taken from reset on. They remove 58 lines and 8 branches.
+arm reads zero although it is taken from reset on. In the run on commit 1b82998 they removed 58
+lines and 8 branches.
 
 ``dv/cover_point_exclusions.txt`` holds one cover point or plan name per line with its reason, in
 at least three words. A listed point that is hit, or a listed name that is neither a written point
-nor an unwritten plan name, fails the target, so an entry cannot outlive its reason. One point is
-listed because it cannot be hit: ``cp_counter_saturate``, because a counter saturates only after
-2^32 - 1 events of its kind, far more than any simulated run gives. The saturation rule of RG-9
-therefore stays unchecked. The other entries are coverage gaps, kept in the README known issues:
-four written points that no test of ``make test`` hits yet and one plan name with no point
-written yet. Listing them keeps the target able to fail on a new gap.
+nor an unwritten plan name, fails the target, so an entry cannot outlive its reason. Two points
+are listed because they cannot be hit: ``cp_counter_saturate``, because a counter saturates only
+after 2^32 - 1 events of its kind, far more than any simulated run gives, and
+``cp_request_during_rollback`` (see Cover points). The saturation rule of RG-9 therefore stays
+unchecked. The other entries are coverage gaps, kept in the README known issues: one written point
+that no test of ``make test`` hits yet and one plan name with no point written yet. Listing them
+keeps the target able to fail on a new gap.
 
 Results
 ~~~~~~~
 
-The figures after exclusions and the cover points come from the counts of the ``.ci/run``
-rehearsal on a clean clone of commit 23530fb, which carries the current RTL and tests, and in which
-every run of ``make test`` passed. The figures without exclusions and the table of files below come
-from a CI run on the RTL of commit 1b82998, before the SRAM row-stage check, the router AR table
-check and the rollback halt under HOLD, and were not measured on the current RTL.
+The figures after exclusions and the cover points come from the counts of the CI run of a clean
+clone of the current RTL (commit 287489c), which passed ``make test``. The figures
+without exclusions and the table of files below come from a CI run on the RTL of commit 1b82998,
+before the SRAM row-stage check, the router AR table check and the rollback halt under HOLD, and
+were not measured on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -3013,9 +3015,9 @@ check and the rollback halt under HOLD, and were not measured on the current RTL
      - percent
      - target
    * - lines, after exclusions
-     - 2,123
-     - 2,168
-     - 97.9
+     - 2,121
+     - 2,159
+     - 98.2
      - 90
    * - branches, after exclusions
      - 812
@@ -3300,9 +3302,11 @@ only moved were pointed at the same text on the new line. No row was redrawn.
 Results
 ~~~~~~~
 
-In the ``.ci/run`` rehearsal on a clean clone of commit 23530fb, and again in the run on a clean
-clone of commit b6e9057, both of which carry the current RTL and tests, ``make mutants`` judged all
-50 rows: 46 killed, 3 proved equivalent, 1 waived and no failure.
+In the CI run of a clean clone of the current RTL (commit 287489c), ``make mutants`` judged all 50
+rows: 46 killed, 3 proved equivalent, 1 waived and no failure. The ``.ci/run`` rehearsal on a
+clean clone of commit 23530fb and the run on a clean clone of commit b6e9057, which carry the RTL
+and tests of commit f2d6808, before the reset port gate and the mutant rows' moved lines, gave the
+same counts.
 
 Some kills are weaker than the count suggests.
 

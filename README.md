@@ -93,11 +93,12 @@ The 64 KiB build is the same RTL with `SRAM_BYTES = 65536`.
 
 ## Measured results
 
-The figures below that name no other commit were measured on the RTL, testbench, proofs and
-scripts of commit f2d6808, which the clean clones of commits 23530fb, b6e9057 and 3e285dc named
-below carry unchanged. The current RTL (commit 287489c) differs from it only in the reset port
-gate (`rst_gate_no`, Port budgets), with its benches and proof harnesses driving the new input.
-A figure measured on other RTL names its commit.
+The figures below that name no other commit were measured on the RTL, testbench and proofs of
+commit f2d6808, which the clean clones of commits 23530fb, b6e9057 and 3e285dc named below carry
+unchanged (they differ from it only in the layout scripts and their make target). The current RTL
+(commit 287489c) differs from it only in the reset port gate (`rst_gate_no`, Port budgets), with
+its benches and proof harnesses driving the new input. A figure measured on other RTL names its
+commit.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -110,14 +111,14 @@ A figure measured on other RTL names its commit.
 | undo-log replay of 256 entries | | 517 cycles through the SRAM replay slot | `make test` (undo-log bench) |
 | checkpoint state step, 512 state words | | 1,035 cycles in the boot checkpoint, slot writes 2.00 cycles apart, paced by the state port (1,484 cycles and 2.87 before word writes to one row were chained); the SRAM word port alone takes 64 writes to 8 rows at 1.00 cycle each | `make test` (`sram_state_rate` 109, SRAM `word_rate`) |
 | single-lane upsets masked without rollback, 1,024 upsets on fixed seeds | 99 %, no data corruption | 1,024 of 1,024 (100 %) masked, no rollback, full reset, corruption or hang: parts 401 to 408 in a rehearsal of `.ci/run` on a clean clone of commit 23530fb | `make test` (`classify` 401 to 408) |
-| RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 97.9 % (2,123 of 2,168), branches 98.3 % (812 of 826); 272 of 275 cover points hit, and 161 of the 162 cover point names of `doc/testplan.rst` written; the other 3 points and 1 name are listed by name with their reasons (Known issues, coverage). From `make coverage` in a rehearsal of `.ci/run` on a clean clone of commit 23530fb | `make coverage` |
+| RTL line and branch coverage, after 3 excluded ranges | 90 % each | lines 98.2 % (2,121 of 2,159), branches 98.3 % (812 of 826); 272 of 275 cover points hit, and 161 of the 162 cover point names of `doc/testplan.rst` written; the other 3 points and 1 name are listed by name with their reasons (Known issues, coverage). From `make coverage` in the `.ci/run` of a clean clone of the current RTL (commit 287489c) | `make coverage` |
 | formal proofs | ordering, ownership, nothing lost or duplicated | 161 properties and cover points pass in `make formal` in a rehearsal of `.ci/run` on a clean clone of commit 23530fb (1,198 s CPU, the longest proof 485 s of its 3,600 s limit beside layouts): the voter rule proved unbounded for one channel and the whole voter, the egress stage proved, single release on the whole egress port proved unbounded by `abc pdr` at 2 open bursts of 1 or 2 beats and 2 IDs, single release at the hold buffer's device side proved unbounded by k-induction at 2 writes and 2 beats (and at 4 writes and 8 beats in `make regress`, proved once in 2,918 s on the RTL of commit 627f1fe and not run since), the last beat of a committed write leaving within its bound proved at 2 writes and 2 beats, the rollback rule proved unbounded on the sequencer, and the step from idle order tables to answered device writes proved on the response merge and bounded at depth 12 on the hold buffer | `make formal`, `make regress` |
 | mutants | 30 drawn, at most 2 waived | 50 rows, half in control logic: 46 killed, 3 proved equivalent by a tool in every run (M17, M18, M36) and 1 waived because it does not build (M33), in the same rehearsal of `.ci/run` (commit 23530fb). Details and the weaker kills in `doc/testplan.rst` (Mutants) | `make mutants` |
-| CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. On eight cores with nothing beside it, a clean clone of commit b6e9057 took 2,293 s (38 minutes) and 285 minutes of user CPU, and a few hours later one of commit 3e285dc, which differs only in documents, took 5,344 s (89 minutes) and 666 minutes of user CPU, with test 4,507 s, mutants 3,210 s and formal 356 s of wall time side by side. The same work took 2.3 times the CPU time in the second run, and the cause was not looked into. Both passed with lint and elab clean, unit benches 49 passed, test 340 passed and 0 failed, formal 161 passed, mutants 46 killed, 3 proved, 1 waived, and the coverage above. The rehearsal of commit 23530fb that gave the figures above took 4,792 s and 368 minutes of user CPU beside two to four layouts of two cores each. A clean clone of the current RTL (commit 287489c) passed in 6,914 s and 522 minutes of user CPU beside `make budgets`, `make synth` and two to three layouts, with lint and elab clean, unit benches 49 passed, test 340 passed and 0 failed, formal 161 passed, mutants 46 killed, 3 proved, 1 waived, and 2,121 of 2,159 lines (98.2 %), 812 of 826 branches (98.3 %) and 272 of 275 cover points. A two-core machine was not timed (Known issues, CI run time) | `.ci/run` |
+| CI run (`.ci/run` on a clean clone) | about 30 minutes | missed. On eight cores with nothing beside it, a clean clone of commit b6e9057 took 2,293 s (38 minutes) and 285 minutes of user CPU, and a few hours later one of commit 3e285dc, which differs only in documents, took 5,344 s (89 minutes) and 666 minutes of user CPU, with test 4,507 s, mutants 3,210 s and formal 356 s of wall time side by side. The same work took 2.3 times the CPU time in the second run, and the cause was not looked into. The rehearsal of commit 23530fb that the rows above name took 4,792 s and 368 minutes of user CPU beside two to four layouts of two cores each. A clean clone of the current RTL (commit 287489c) took 6,914 s and 522 minutes of user CPU beside `make budgets`, `make synth` and two to three layouts. The runs of b6e9057, 3e285dc and 287489c passed, each with lint and elab clean, unit benches 49 passed, test 340 passed and 0 failed, formal 161 passed and mutants 46 killed, 3 proved and 1 waived. A two-core machine was not timed (Known issues, CI run time) | `.ci/run` |
 | cells, 1 MiB build | | 449,091 cells, 471,744 um2 with the macros (three copies of each of the 259 triplicated registers, each with its flops), on the current RTL (commit 287489c) | `make synth` |
 | clock, 1 MiB build, slow corner, data paths after the floorplan repair | 450 MHz (2,220 ps) | met before placement: worst data-path setup slack +100.7 ps, no negative data-path slack, on the current RTL (commit 287489c), with the paths through the reset nets cut | `make synth` |
-| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | missed. In the latest layout of each unit and part, 9 of the 44 meet every figure (2 of them on RTL 2cabeff, 1 on the current RTL), 14 route every net with no DRC error and meet hold at both corners but miss setup by 15.4 to 1,055.5 ps, 9 stopped before routing ended (the register file and egress among them, on the current RTL), and 12 have none. See Layout results | `make pnr`, `make pnr UNIT=...` |
-| separation of the copies of each triplicated register and synchronizer in layout | 5 um, our assumption (Copy separation) | met on the three units laid out with the copy stripes: 8.42 um at the closest in `u_replicator`, 6.48 um in `u_voter` and 5.99 um in `u_reset_ctrl` on its larger core, against 0.27 um without stripes in every unit measured (replicator, voter, reset controller, response merge, register file, egress). The other units have not been laid out with them | `make copy_distance UNIT=...` |
+| layout of the 64 KiB build, unit by unit | every net routed, no DRC or slack violation | missed. In the latest layout of each unit and part, 7 of the 44 meet every figure (the event log on the current RTL, the other six on RTL f2d6808). 2 more, on RTL 2cabeff, meet every figure that their layouts checked, which did not include hold at block outputs. 14 route every net with no DRC error but miss setup by 15.4 to 1,055.5 ps: 10 of them (9 on RTL f2d6808, the replicator on 8a92665) meet hold at both corners, and 4 on RTL 2cabeff meet it where it was checked, which was not at block outputs. 9 stopped before routing ended (the register file and egress among them, on the current RTL), and 12 have none. See Layout results | `make pnr`, `make pnr UNIT=...` |
+| separation of the copies of each triplicated register and synchronizer in layout | 5 um, our assumption (Copy separation) | met on the three units measured with the copy stripes: 8.42 um at the closest in `u_replicator` (RTL 8a92665), 6.48 um in `u_voter` and 5.99 um in `u_reset_ctrl` on its larger core, against 0.27 um without stripes in every unit measured (replicator, reset controller, register file and egress on RTL 8a92665, voter, response merge and sequencer on f2d6808). The other units laid out with the stripes were not measured (Known issues, copy separation) | `make copy_distance UNIT=...` |
 | gate-level simulation, 64 KiB netlist | from X in Icarus, every control output known after reset, and one top-level test passes | 72,000 checks over 4,000 cycles with no unknown on the netlist of commit 2cabeff. `make gls_test` last ran on the netlist of commit 8c97f1e (`irq_same_cycle` 61 passed) and was not run on that of 2cabeff. Neither has been run on the netlist of the current RTL | `make gls`, `make gls_test` |
 | cells, 64 KiB build | | 445,892 standard cells and 28 macros, 134,955 um2 with the macros, RTL of commit 2cabeff | `make netlist` |
 
@@ -162,8 +163,8 @@ about 80 CPU seconds each, so they stay on the full counting build.
 In a run of `.ci/run` with these builds on a clean clone of commit be53b57, with nothing beside it,
 the ten long runs took 180 to 453 s each (the classification parts 180 to 220 s, `mixed_traffic` 401
 453 s), where earlier CI runs took 740 to 938 s and 1,520 s beside other work. The whole run took
-1,205 s, and its formal job (1,108 s) set its end. The runs on the current RTL are in Measured
-results. A two-core machine was not timed.
+1,205 s, and its formal job (1,108 s) set its end. The later CI runs, one of them on the current
+RTL, are in Measured results. A two-core machine was not timed.
 
 ## Synthesis and layout
 
@@ -261,14 +262,14 @@ cycle it arrives (egress timing in the interface specification).
 
 | part | from | to | reason |
 |---|---|---|---|
-| `u_control` | voted AW length, `dmr`, `rst_ni`, `discard`, device AW ready | voted AW ready | a direct AW is taken in the cycle the egress takes it, and a held AW's room depends on its length |
-| `u_control` | voted AW valid and length, `dmr`, `rst_ni`, `discard` | device AW valid | a direct AW is passed in the cycle it arrives |
+| `u_control` | voted AW length, `dmr`, `rst_gate_ni`, `discard`, device AW ready | voted AW ready | a direct AW is taken in the cycle the egress takes it, and a held AW's room depends on its length |
+| `u_control` | voted AW valid and length, `dmr`, `rst_gate_ni`, `discard` | device AW valid | a direct AW is passed in the cycle it arrives |
 | `u_control` | voted AW copies | device AW copies | the three copies of a direct AW pass unvoted and unregistered |
 | `u_control` | voted W valid, beat store output valid | device W valid | a direct W beat is passed in the cycle it arrives |
-| `u_control` | device W ready, beat store output valid, `rst_ni` | voted W ready | a direct W beat is taken in the cycle the egress takes it |
-| `u_control` | egress B valid, held flag and B fields, `rst_ni` | merge B valid and B fields | the B of a direct write goes to the merge in the cycle it arrives, and a posted OKAY yields to it |
+| `u_control` | device W ready, beat store output valid, `rst_gate_ni` | voted W ready | a direct W beat is taken in the cycle the egress takes it |
+| `u_control` | egress B valid, held flag and B fields, `rst_gate_ni` | merge B valid and B fields | the B of a direct write goes to the merge in the cycle it arrives, and a posted OKAY yields to it |
 | `u_control` | egress B held flag, merge B ready | egress B ready | a held B is always taken, a direct B when the merge takes it |
-| `u_payload` | `rst_ni` | event valid | a `HELD_B_ERROR` event waits while the register file is in reset |
+| `u_payload` | `rst_gate_ni` | event valid | a `HELD_B_ERROR` event waits while the register file is in reset |
 | `u_beats` | voted W copies | device W copies | the three copies of a direct W beat pass unvoted and unregistered |
 
 The issue register of the control part copies the payload of the next AW to send a cycle ahead,
@@ -372,14 +373,16 @@ goes to `build/pnr/logs`, and the run ends with one line per layout and its figu
 any layout misses a figure: an unrouted net, a router DRC error, or negative setup or hold slack
 at the slow (WC) or fast (BC) corner. `make pnr` does not pass today.
 
-Only the register file, the event log and the egress have been laid out on the current RTL,
-which gates ports with `rst_gate_no` (Port budgets), with the port budgets written from its
-netlist (commit 287489c). The table gives the latest layout of each unit
-and part that has one. The RTL column names the commit whose RTL it ran on (commits f2d6808 to
-1748b71 carry the same RTL), and the budgets column the commit of the netlist behind its port
-budgets. Runs on RTL f2d6808 and later set `SETUP_SLACK_MARGIN` to 40 ps with the last-gasp
-repair, runs on 2cabeff and 8a92665 set no margin, and the runs on 2cabeff RTL checked no hold at
-block outputs. Two to five layouts ran side by side with two cores each, beside other builds.
+Only the register file, the event log and the egress have been laid out on the current RTL
+(commit 287489c), with the port budgets written from its netlist. The table gives the latest
+layout of each unit and part that has one. The RTL column names the commit whose RTL it ran on:
+commits f2d6808 to 1748b71 carry the same RTL, and the current RTL differs from it only in the
+port gate (`rst_gate_no`, Port budgets), which changed the reset controller, the lane ingresses,
+the replicator, the hold buffer's parts, the egress, the event log and the register file. The
+budgets column names the commit of the netlist behind its port budgets. Runs on RTL f2d6808 and
+later set `SETUP_SLACK_MARGIN` to 40 ps with the last-gasp repair, runs on 2cabeff and 8a92665
+set no margin, and the runs on 2cabeff RTL checked no hold at block outputs. Two to five layouts
+ran side by side with two cores each, beside other builds.
 
 | unit or part | RTL | budgets | stripes | cells | setup WC | hold WC | setup BC | hold BC | DRC | result or cause |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -389,13 +392,13 @@ block outputs. Two to five layouts ran side by side with two cores each, beside 
 | `u_sram_ctrl.u_arb` | f2d6808 | 2cabeff | yes, 2 % core | 37 | +45.1 ps | +61.8 ps | +113.9 ps | +39.2 ps | 0 | meets every figure |
 | `u_sram_ctrl.u_report` | f2d6808 | 2cabeff | yes | 440 | +124.5 ps | +30.3 ps | +173.6 ps | +18.1 ps | 0 | meets every figure |
 | `u_sram_ctrl.u_rec_slot` | f2d6808 | 2cabeff | yes | 893 | +43.1 ps | +54.6 ps | +119.5 ps | +16.6 ps | 0 | meets every figure |
-| `u_sram_ctrl.u_replay_slot` | 2cabeff | 2cabeff | no | 2,309 | +62.3 ps | +50.5 ps | +128.4 ps | +15.8 ps | 0 | meets every figure, block-output hold unchecked |
-| `u_hold_buffer.u_beats` | 2cabeff | 2cabeff | no | 4,616 | +32.4 ps | +33.5 ps | +142.7 ps | +1.8 ps | 0 | meets every figure, block-output hold unchecked |
-| `u_router.u_ar_table` | 2cabeff | 2cabeff | no | 20,861 | -17.3 ps | +69.4 ps | +138.3 ps | +30.9 ps | 0 | AW handshake path |
+| `u_sram_ctrl.u_replay_slot` | 2cabeff | 2cabeff | no | 2,309 | +62.3 ps | +50.5 ps | +128.4 ps | +15.8 ps | 0 | meets every figure it checked, block-output hold unchecked |
+| `u_hold_buffer.u_beats` | 2cabeff | 2cabeff | no | 4,616 | +32.4 ps | +33.5 ps | +142.7 ps | +1.8 ps | 0 | meets every figure it checked, block-output hold unchecked |
+| `u_router.u_ar_table` | 2cabeff | 2cabeff | no | 20,861 | -17.3 ps | +69.4 ps | +138.3 ps | +30.9 ps | 0 | AW handshake path, block-output hold unchecked |
 | `g_ingress[0].u_ingress` | f2d6808 | 2cabeff | none to place | 16,288 | -33.9 ps | +36.9 ps | +132.6 ps | +18.2 ps | 0 | W FIFO head select into `req.w_head`, on the vote path |
 | `u_sram_ctrl.g_bank[1].u_bank` | f2d6808 | 2cabeff | none to place | 1,218 | -34.6 ps | +92.7 ps | +76.5 ps | +29.5 ps | 0 | row grant, on the SRAM request loop |
 | `u_sram_ctrl.u_row_pipe.u_b_queue` | f2d6808 | 2cabeff | yes | 1,674 | -40.5 ps | +84.2 ps | +183.5 ps | +31.4 ps | 0 | corrected flag from the slot decoder to `tmr_corrected_o` |
-| `u_sram_ctrl.u_word_slot` | 2cabeff | 2cabeff | no | 3,205 | -50.3 ps | +67.7 ps | +128.2 ps | +32.8 ps | 0 | SRAM request loop |
+| `u_sram_ctrl.u_word_slot` | 2cabeff | 2cabeff | no | 3,205 | -50.3 ps | +67.7 ps | +128.2 ps | +32.8 ps | 0 | SRAM request loop, block-output hold unchecked |
 | `u_sequencer` | f2d6808 | 2cabeff | no | 38,157 | -71.0 ps | +39.9 ps | +131.6 ps | +20.4 ps | 0 | a lane's halted flag into the triplicated control register |
 | `u_replicator` | 8a92665 | 2cabeff | yes | 13,609 | -15.4 ps | +37.5 ps | +143.7 ps | +10.2 ps | 0 | offset select through the read data to `lane_rdata_o` |
 | `u_resp_merge` | f2d6808 | 2cabeff | no | 18,832 | -94.8 ps | +73.6 ps | +102.4 ps | +14.8 ps | 0 | write-order allocation, on the AW handshake path |
@@ -408,8 +411,8 @@ block outputs. Two to five layouts ran side by side with two cores each, beside 
 | `u_sram_ctrl.u_read_pipe` | f2d6808 | f2d6808 | yes | 17,195 | -552.2 ps | +47.6 ps | +112.1 ps | +13.7 ps | 0 | corrected flags of its queues to `tmr_corrected_o` |
 | `u_egress` | 8a92665 | 2cabeff | no | 29,053 | -587.5 ps | +74.8 ps | -540.5 ps | +30.4 ps | 0 | `rst_ni` to its event valid, now gated by `rst_gate_ni` |
 | `u_egress` | 287489c | 287489c | yes, 25 % core | | | | | | | stopped by hand in repair after global routing; -504.1 ps after clock tree synthesis, from `device.aw_valid` on the vote path into its burst record |
-| `u_sram_ctrl.u_row_pipe.u_control` | 2cabeff | 2cabeff | no | 13,542 | -965.5 ps | +60.5 ps | -903.2 ps | +28.9 ps | 0 | SRAM request loop |
-| `u_router.u_ar_queue` | 2cabeff | 2cabeff | no | 10,003 | -1,055.5 ps | +65.9 ps | -1,011.5 ps | +31.2 ps | 0 | an unloaded output, untimed since |
+| `u_sram_ctrl.u_row_pipe.u_control` | 2cabeff | 2cabeff | no | 13,542 | -965.5 ps | +60.5 ps | -903.2 ps | +28.9 ps | 0 | SRAM request loop, block-output hold unchecked |
+| `u_router.u_ar_queue` | 2cabeff | 2cabeff | no | 10,003 | -1,055.5 ps | +65.9 ps | -1,011.5 ps | +31.2 ps | 0 | an unloaded output, untimed since, block-output hold unchecked |
 | `u_undo_log` | f2d6808 | f2d6808 | yes | | | | | | | stopped in clock tree synthesis: its delay buffer, placed over a macro, found no free row |
 | `u_sram_ctrl.u_bank_mux` | f2d6808 | f2d6808 | | | | | | | | stopped in pin placement (6,097 port bits, 2,672 positions); as a pin-dense part its pins have since been placed in a run that stopped after pin placement, and the layout was not run again |
 | `u_router.u_ctrl` | 2cabeff | 2cabeff | | | | | | | | stopped in pin placement, now placed as a pin-dense part and not run again |
@@ -421,13 +424,14 @@ block outputs. Two to five layouts ran side by side with two cores each, beside 
 Not in the table: lane ingresses 1 and 2 (lane 0's module with another lane number), the
 router's AW queue (the AR queue's module), the row pipeline's fetch and merge parts, and banks 0
 and 2 to 7 (bank 0 missed by 82.6 ps on RTL 2cabeff, before the hold check at block outputs). So
-9 of the 44 meet every figure in their latest layout, 2 of them on RTL 2cabeff, 23 miss or stopped,
-and 12 have no layout in the table.
+7 of the 44 meet every figure in their latest layout, 2 more meet every figure that their layouts
+checked, 23 miss setup or stopped, and 12 have no layout in the table.
 
-Every layout that finished routed every net with no DRC error, and every hold figure is met at
-both corners. The setup misses come from three causes that lie across the units, as the port
-budgets show (1,041 ports on the current RTL on paths whose logic before placement does not fit beside the fixed
-allowances, Port budgets):
+Every layout that finished routed every net with no DRC error and met hold at both corners
+wherever hold was checked; the six on RTL 2cabeff checked none at block outputs. The setup misses
+come from three causes that lie across the units, as the port budgets show (1,041 ports on the
+current RTL on paths whose logic before placement does not fit beside the fixed allowances, Port
+budgets):
 
 - Reset gating. The units gated READY and VALID outputs with `rst_ni`, a reset net that keeps
   the default budget of 55 % of the period. The current RTL gates them with `rst_gate_no` instead,
@@ -481,7 +485,8 @@ that do not overlap (FPGA Fault Tolerance in Radiation Environments, sections 2.
 `make copy_distance UNIT=<instance>` measures the centre-to-centre distance between every pair of
 flops in two different copies of one register, whichever bits they hold, and reports the
 smallest per register. Each row below is one `make pnr UNIT=...` run on the RTL of commit
-8a92665, with the constraints of this tree, one layout at a time on two cores. The rows without
+8a92665 unless it names another commit, with the SDC of this tree and the port budgets from the
+netlist of commit 2cabeff, one layout at a time on two cores. The rows without
 stripes ran before the hook was added, and the second row before the reset controller's
 core was drawn larger.
 
@@ -624,13 +629,13 @@ Each line is a feature not yet built, a missed target or a failing test kept in 
 
 | item | reason |
 |---|---|
-| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) with the copies placed apart, and the netlist checks on the released RTL. `make pnr` fails: 9 of the 44 units and parts meet every figure in their latest layout, 23 miss setup or stopped, 12 have no layout, and only the register file, event log and egress have been laid out on the current RTL, of which only the event log meets every figure (Layout results). `make gls` passed on the netlist of commit 2cabeff, `make gls_test` was not run on it, and neither has been run on the current RTL |
+| release 1.0 | not stated. Every feature of the Features table is built and tested at the top level, but a release also needs `make pnr` to pass for every unit and part (every net routed, no DRC error, no negative setup or hold slack at both corners) with the copies placed apart, and the netlist checks on the released RTL. `make pnr` fails (`make pnr` below, Layout results), and neither `make gls` nor `make gls_test` has been run on the netlist of the current RTL (Measured results) |
 | bank model: the write-back drop rule | never acts in the modelled pipeline, so no planted fault shows it can fail |
 | patrol and same-row tests at the top level | `sram_patrol_lane_race` finds the patrol's row and phase from probe upsets and takes the patrol to walk one row of the bank every interval, upward, which the specification does not state; the test fails if the probes show otherwise. No lane write lands between a patrol's bank read and its write-back of the same row, because the row pipeline takes a same-row operation only in the last stage-3 cycle of the one ahead, so the write-back drop rule itself is not reached at the top level for the patrol. A patrol taken within 3 cycles behind a whole-line or same-codeword write reads the bank after that write and writes nothing back, which the test checks. For the same reason two lane writes to one row enter the row pipeline 3 cycles apart at the closest, not on consecutive cycles, and `sram_same_row_pair` shows the second taken before the first has written its row. Both tests read the take cycles from the link between the SRAM controller's requesters and its row pipeline, an internal net that a restructured controller must keep. Since the SRAM controller was cut at its register seams they read the take vector and the patrol and lane row addresses on that link in `cv_sram_ctrl`, and all three seeds of each passed once on a build of the SRAM test area without counters |
 | bank model: stage shift | the clock of the bank pipeline model shifts its stages in ascending order, so an entry goes from macro data to the write stage in one clock and the two decode stages hold only unused copies. A shift in the right order was tried once and had not finished after 47 million states and 216 s |
-| CI run time | missed: clean clones that carry the current RTL and tests took 2,293 s and 285 minutes of user CPU (commit b6e9057) and 5,344 s and 666 minutes (commit 3e285dc) on eight cores with nothing beside them (Measured results), against the aim of about half an hour and the CPU target of 150 minutes. A two-core machine was not timed; even at the CPU time of the faster run it would need over 140 minutes, past the 120-minute limit. The jobs take their slots from one pool of `nproc` jobs, longest first by `scripts/ci_times.tsv`; the hold proof at 4 writes and 8 beats runs only in `make regress`, with 2 writes and 2 beats in CI, and the longest proof in CI took 485 s of its 3,600 s limit in the rehearsal of commit 23530fb beside two to four layouts |
+| CI run time | missed: every run timed so far took longer than the aim of about half an hour and more user CPU than the target of 150 minutes (Measured results, CI run). A two-core machine was not timed; even at the CPU time of the fastest run (285 minutes, commit b6e9057) it would need over 140 minutes, past the 120-minute limit. The jobs take their slots from one pool of `nproc` jobs, longest first by `scripts/ci_times.tsv`; the hold proof at 4 writes and 8 beats runs only in `make regress`, with 2 writes and 2 beats in CI, and the longest proof in CI took 485 s of its 3,600 s limit in the rehearsal of commit 23530fb (RTL f2d6808) beside two to four layouts |
 | simulation speed | the counting builds and the full bench without counters still hold every test area, so the first seeds of the top-level list and `egress_latency` keep Verilator's second evaluation of the combinational logic (see Simulation speed). The bound checkers took 16 to 47 % of the CPU time of a shortened classification run (`classify` 401 `+upsets=16`, four pairs of runs with and without them, too noisy to split further), and were not changed. The mutant and formal jobs were not profiled |
-| `make pnr` | fails. Best figures of the units that miss, in their latest finished layout: setup at the slow corner short by 15.4 ps (replicator), 17.3 ps (AR table), 33.9 ps (lane ingress 0, after two attempts), 34.6 ps (bank 1), 40.5 ps (B queue), 50.3 ps (word slot), 71.0 ps (sequencer), 94.8 ps (response merge), 162.3 ps (scrubber), 202.7 ps (watchdog), 294.5 ps (voter), 371.4 ps (register file), 552.2 ps (read pipeline), 587.5 ps (egress), 965.5 ps (row control part) and 1,055.5 ps (AR queue), with hold met and no DRC error in each. Stopped: the undo log in clock tree synthesis (a delay buffer over a macro found no free row), the bank select and the router's control part in pin placement (both now placed as pin-dense parts, not run again), the hold buffer's control and payload parts in detailed routing for lack of memory, and the write merge and W queue in repair after placement, stopped by hand with every endpoint failing. Not laid out: lane ingresses 1 and 2, the AW queue, the fetch and merge parts and banks 0 and 2 to 7. On the current RTL the register file stopped in global placement (divergence, GPL-0307), the egress was at -504.1 ps after clock tree synthesis on the vote path and was stopped, and the event log met every figure. The causes across units are the reset gating of outputs (changed in the current RTL), the vote path and the SRAM request loop (re-cuts drawn up and tried on scratch builds, not reviewed and not in the RTL), and the late corrected flags of the SRAM queues and the watchdog's late heartbeat input (no fix yet); see Layout results. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
+| `make pnr` | fails. Best figures of the units that miss, in their latest finished layout, on the RTL of commit f2d6808 where no other is named and on the current RTL for none: setup at the slow corner short by 15.4 ps (replicator, RTL 8a92665), 17.3 ps (AR table, RTL 2cabeff), 33.9 ps (lane ingress 0, after two attempts), 34.6 ps (bank 1), 40.5 ps (B queue), 50.3 ps (word slot, RTL 2cabeff), 71.0 ps (sequencer), 94.8 ps (response merge), 162.3 ps (scrubber), 202.7 ps (watchdog), 294.5 ps (voter), 371.4 ps (register file, RTL 8a92665), 552.2 ps (read pipeline), 587.5 ps (egress, RTL 8a92665), 965.5 ps (row control part, RTL 2cabeff) and 1,055.5 ps (AR queue, RTL 2cabeff), with no DRC error in each and hold met at both corners wherever it was checked (the layouts on RTL 2cabeff checked none at block outputs). Stopped: the undo log in clock tree synthesis (a delay buffer over a macro found no free row), the bank select and, on RTL 2cabeff, the router's control part in pin placement (both now placed as pin-dense parts, not run again), the hold buffer's control and payload parts, on RTL 2cabeff, in detailed routing for lack of memory, and the write merge and W queue in repair after placement, stopped by hand with every endpoint failing. No layout: lane ingresses 1 and 2, the AW queue, the fetch and merge parts and banks 2 to 7, and bank 0 only on RTL 2cabeff, before the hold check at block outputs (82.6 ps short). On the current RTL the register file stopped in global placement (divergence, GPL-0307), the egress was at -504.1 ps after clock tree synthesis on the vote path and was stopped, and the event log met every figure. The causes across units are the reset gating of outputs (changed in the current RTL), the vote path and the SRAM request loop (re-cuts drawn up and tried on scratch builds, not reviewed and not in the RTL), and the late corrected flags of the SRAM queues and the watchdog's late heartbeat input (no fix yet); see Layout results. The layouts are not assembled under `cv_top`, so no timing of the assembled block exists |
 | cell count | far above the 55,000 planned. In the 64 KiB build of commit 2cabeff (`make netlist`) the SRAM controller (129,472), the router (55,225) and the hold buffer (47,450) hold most of them, then the sequencer (32,671), the register file (31,622), the egress (24,375) and the three lane ingresses (about 16,200 each) |
 | synthesis timing | measured after the floorplan repair and before placement with the reset tree cut, because its nets are unbuffered then; wire load is estimated and no timing of the assembled layout exists. The 1 MiB figures are from the current RTL, commit 287489c (Measured results), and `make synth` took about 50 minutes beside CI and layouts; the data-path timing of the 64 KiB build was measured only through `make budgets`, which takes the slack of each port from it and prints no summary |
 | gate-level simulation | `make gls` and `make gls_test` run the synthesis netlist before placement without delays, so they check no timing, and no netlist after layout has been simulated. `make gls` holds every input at zero, so it does not look for unknowns that only traffic would wake. `make gls_test` has run `irq_same_cycle` 61 and `traffic_s0` 11 only. Its bench holds only the traffic and interrupt areas and leaves out the bound checkers, the step-time check, the ladder model's strike feed and the lane-area image and checkpoint slot comparisons (see Gate-level simulation). `scripts/gls_cells.py` reads the typical-corner RVT Liberty files and stops at a flop with an asynchronous clear or preset or at a clock gate, which the netlist does not use today |
