@@ -2133,8 +2133,8 @@ The voter bench binds the two voter checkers, and the hold bench binds the egres
 release and hold release checkers. The hold bench and the top-level bench bind
 ``cv_hold_parts_sva`` to the hold buffer, and the hold-buffer proofs read it as well. The top-level bench binds the egress release checker to the
 egress, the placed-and-answered and order-idle checkers to the top level, and the rollback-rule
-checker to the sequencer. Every top-level build and the hold bench carry these binds, so every
-run of ``make test`` checks them. The CI run of a clean clone of the current RTL (commit 287489c)
+checker to the sequencer. Every top-level build of ``make test`` and the hold bench carry these
+binds, so every run of ``make test`` checks them. The CI run of a clean clone of the current RTL (commit 287489c)
 passed ``make test`` with them. A harness
 drives the unit's inputs from free signals, holds reset in the first cycle and adds only the
 assumptions and narrowings named below.
